@@ -1,0 +1,367 @@
+Interfaces
+==========
+
+This chapter fixes every format and boundary that units are written against: the host
+data structures, the on-flash sector format, the BCH code conventions, the NAND PHY
+interface and the inter-unit structs. The structs are declared in ``rtl/common/idn_pkg.sv``
+(fixed widths) and by the macro ``IDN_TYPEDEFS(CFG)`` in ``rtl/common/idn_typedefs.svh``
+(widths that depend on the configuration). Sizes named ``S``, ``m``, ``t``, ``p`` are the
+sector size, the field degree, the correction strength and the lane width.
+
+Host data structures
+--------------------
+
+All host structures are little-endian: byte ``i`` of a structure occupies bits
+``[8i+7:8i]`` of its packed struct, and byte ``i`` of an AXI beat occupies data bits
+``[8i+7:8i]``.
+
+Submission rings and doorbells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four submission rings (SQ 0..3) of 64-byte descriptors. Each ring has a base address
+(64-byte aligned), a size of ``2^SIZE`` entries (``SIZE`` 1..16; 0 disables the ring), a
+tail doorbell written by firmware (index of the next entry firmware will fill) and a head
+index owned by the block (index of the next entry the block will fetch). The ring is empty
+when head equals tail. Entry ``i`` is at ``base + 64 * i``. The head register is readable;
+firmware may reuse an entry once the head has passed it.
+
+Ring fetch picks rings by weighted round-robin (weight 1..255 per ring, register
+``SQ_WEIGHT``) and reads up to ``PREFETCH`` consecutive descriptors of one ring in one
+burst, limited by free prefetch space; a burst never wraps the ring and never crosses a
+4 KiB boundary. When the die queue of a ring's head descriptor is full, that ring waits and
+the other rings go on.
+
+Completion rings
+~~~~~~~~~~~~~~~~
+
+Four completion rings (CQ 0..3) of 16-byte entries; the completion of a command fetched
+from SQ ``r`` goes to CQ ``r``. Each ring has a base (64-byte aligned), a size of ``2^SIZE``
+entries, a tail index owned by the block and a head doorbell written by firmware (index of
+the next entry firmware will read). The block writes an entry only when the ring is not
+full (``tail + 1 == head`` modulo the size is full), so it never overwrites an unread entry;
+a full ring holds that ring's completions and no other ring's. The phase bit of the entries
+written on the first pass over the ring is 1 and flips on every wrap; firmware clears the
+ring memory before enabling it.
+
+Completions are written out of order, in the order commands finish. A command's completion
+is written only after the write responses of all its data; the completion interrupt counts
+a completion only after the completion's own write response.
+
+Descriptor
+~~~~~~~~~~
+
+64 bytes: a 16-byte header and eight 6-byte scatter segments (``idn_desc_t``).
+
+=======  ============  ==============================================================
+Byte     Field         Meaning
+=======  ============  ==============================================================
+0 [3:0]  opcode        ``idn_opc_e``: 1 read, 2 program, 3 erase, 4 reset, 5 read ID,
+                       6 read status, 7 set features, 8 get features, 9 raw read,
+                       10 raw program; others invalid
+0 [7:4]  flags         bit 0: interrupt on completion (counts toward coalescing);
+                       other bits zero
+1        tag           0..tags-1, chosen by firmware
+2        die           global die index ``channel * DIES_PER_CH + die in channel``
+3        plane_mask    bits [1:0]: planes; non-zero for read, program, erase; other bits
+                       zero
+4..5     block         block within a plane
+6..7     page          page within the block
+8..11    sect_mask     bit ``16p + i``: sector ``i`` of plane ``p`` (reads, programs);
+                       set features: the four parameter bytes P1..P4 (byte 8 = P1)
+12       t             correction strength, ``T_MIN..T_MAX`` (reads and programs with ECC)
+13       retry_ctl     bit 7: read retry enabled; bits [3:0]: attempts after the first
+                       read (0..15)
+14       retry_first   bits [3:0]: first retry table entry
+15       feat_addr     feature address (set/get features); address byte (read ID)
+16..63   seg[0..7]     segment ``j`` at bytes ``16 + 6j .. 21 + 6j``
+=======  ============  ==============================================================
+
+A segment is 48 bits: bits [6:0] length in 64-byte units (1..64, 0 ends the list), bits
+[47:7] host address bits [46:6] (segments are 64-byte aligned; bit 47 of the host address
+is zero). The segments, taken in order up to the first zero length, form the command's
+host buffer; the ``k``-th selected sector of a read or program (in increasing sector index
+order, plane 0 first) occupies bytes ``k*S .. k*S+S-1`` of that buffer. A raw sector
+occupies a stride of ``A(t)`` rounded up to 64 bytes, where ``A(t)`` is the sector area
+below.
+
+A descriptor is invalid, completes at once with status ``INVALID`` and never reaches a die
+when: the opcode is undefined; the die is out of range; a reserved bit is set; for read,
+program, erase, raw read and raw program the plane mask is zero or names a plane beyond
+``PLANES``; for read and program ``t`` is outside ``T_MIN..T_MAX``, the sector mask is zero
+or names a sector outside the planes of the plane mask or beyond the sectors per page; the
+page does not fit the page bits of ``ADDR_FMT``; the scatter list covers fewer bytes than
+the selected sectors need. A descriptor whose tag is still busy is consumed, not executed
+and not completed (a completion by that tag would be confused with the running command's):
+the error log records ring, index and tag, and the error interrupt status ``TAG_BUSY`` is
+set.
+
+Completion entry
+~~~~~~~~~~~~~~~~
+
+16 bytes (``idn_cpl_t``).
+
+=========  ============  ============================================================
+Byte       Field         Meaning
+=========  ============  ============================================================
+0          tag
+1          status        ``idn_status_e``: 0 OK, 1 INVALID, 2 UNCORR, 3 PROG_FAIL,
+                         4 ERASE_FAIL, 5 TIMEOUT, 6 RESET_ABORT, 7 AXI_ERR, 8 ABORTED
+2          sq            submission ring of the command
+3          retries       read-retry attempts used
+4..7       result        read: failed (uncorrectable) sector mask; program or erase
+                         fail: plane mask; read ID: four ID bytes; read status: the status
+                         byte; get features: P1..P4
+8..11      erased_mask   sectors delivered as erased (all ones)
+12..13     tot_cbits     bits corrected in the command (saturating)
+14         max_cbits     most bits corrected in one sector
+15 [6:0]   reserved      zero
+15 [7]     phase         see the completion rings
+=========  ============  ============================================================
+
+A read completes ``OK`` when every selected sector was delivered (clean, corrected or
+erased), possibly after retries; ``UNCORR`` when sectors remain uncorrectable after the
+retry policy, with those sectors in ``result`` and not written to host memory.
+
+On-flash format
+---------------
+
+Sector area
+~~~~~~~~~~~
+
+Each sector occupies an area of ``A(t) = S + 8 + P(t)`` bytes, ``P(t) = ceil(m*t/8)``:
+
+=====================  ===========  =============================================
+Bytes                  Field        Content
+=====================  ===========  =============================================
+``0 .. S-1``           data         host data
+``S .. S+3``           address tag  ``idn_atag_t``, little-endian: [31:27] die,
+                                    [26:22] sector index, [21:16] page bits [5:0],
+                                    [15:0] block
+``S+4 .. S+7``         CRC-32       over bytes ``0 .. S+3``, little-endian
+``S+8 .. S+7+P(t)``    parity       BCH parity, see below
+=====================  ===========  =============================================
+
+The CRC is CRC-32 with the IEEE 802.3 polynomial in reflected form (``EDB88320h``),
+initial value and final XOR ``FFFFFFFFh`` (the value of zlib's ``crc32``). Raw reads and
+programs move the area as it is, with no codec, CRC or scrambler.
+
+Page layout
+~~~~~~~~~~~
+
+Sector ``i`` of plane ``p`` starts at column ``i * A(t)`` of that plane's page; a page
+written with one ``t`` must be read with the same ``t``. The die's page, including its
+spare area, must hold ``SPP * A(T_MAX)`` bytes (18,528 bytes datacenter, 2,132 bytes boot).
+Columns take two address cycles, low byte first. The row address takes three cycles, low
+byte first: ``row = (block << (PB + 1)) | (plane << PB) | page``, with ``PB`` the page bits
+of register ``ADDR_FMT``.
+
+Scrambler
+~~~~~~~~~
+
+The whole sector area except raw ones is scrambled after encoding and descrambled before
+decoding: bit ``k`` of the area (byte ``k/8``, bit ``7 - k%8``, bit 7 first) is XORed with
+output bit ``k`` of a Fibonacci LFSR ``x^32 + x^22 + x^2 + x + 1``:
+``out = s[31]``, ``s <= {s[30:0], s[31] ^ s[21] ^ s[1] ^ s[0]}``, one step per bit. The
+state is loaded at the start of each sector area with ``idn_scr_seed(die, block, page,
+sector index)`` (``idn_pkg``), so any sector can be read alone. Register ``CTRL.SCR_EN``
+(reset 1) enables it.
+
+Zero-bit count and erased sectors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PHY adapter counts the zero bits of each sector area as read from the die, before
+descrambling. A sector whose count is at or below register ``ERASED_THRESH`` is erased: it
+is not decoded, it is delivered as all ones and flagged in ``erased_mask``.
+
+BCH code
+--------
+
+Field and code
+~~~~~~~~~~~~~~
+
+``GF(2^m)`` is built on the primitive polynomials ``x^13 + x^4 + x^3 + x + 1``,
+``x^14 + x^10 + x^6 + x + 1`` and ``x^15 + x + 1``; ``alpha`` is a root; an element is a
+vector whose bit ``i`` is the coefficient of ``alpha^i``. The reference vectors pass the
+same polynomial to the galois package explicitly. The generator polynomial of strength
+``t`` is ``g_t(x) = LCM(M_1, M_3, ..., M_(2t-1))``, the product of the distinct odd minimal
+polynomials; the codec's sub-LFSRs are ``M_1, M_3, ..., M_(2T_MAX-1)`` (the codec chapter
+states which of them coincide, if any, in the shipped fields).
+
+Message and parity
+~~~~~~~~~~~~~~~~~~
+
+The message is the first ``S + 8`` bytes of the area (data, address tag, CRC):
+``k = 8(S + 8)`` bits, taken in stored order, bit 7 of byte 0 first, as the coefficients of
+``u(x)`` from ``x^(k-1)`` down to ``x^0``. The parity is
+``p(x) = u(x) x^(mt) mod g_t(x)``, stored from the coefficient of ``x^(mt-1)`` down to
+``x^0`` in ``P(t)`` bytes, bit 7 first, followed by ``e = 8P(t) - mt`` zero bits in the
+low bits of the last byte. The stored area, as a bit stream of ``n' = 8A(t)`` bits, is
+therefore ``c(x) x^e`` with ``c(x) = u(x) x^(mt) + p(x)``: itself a codeword of the same
+code (``n' <= 2^m - 1``), so the decoder treats the stored stream as the received word
+with no shift. Position ``j`` (``0 <= j < n'``) is the coefficient of ``x^j``: stored bit
+``n' - 1 - j`` of the area, byte ``(n'-1-j) / 8``, bit ``7 - (n'-1-j) % 8``. Errors in the
+``e`` pad bits are stored-bit errors like any other and are corrected.
+
+Lane blocks
+~~~~~~~~~~~
+
+A lane consumes the stored stream right-aligned in ``p``-bit blocks: the first block
+starts with ``z = (p - n' mod p) mod p`` zero bits (whole bytes, since ``n'`` is a
+multiple of 8) and the last block ends with position 0. Block ``b = 0`` is the first in
+time; in a block vector, bit ``p-1`` is the earliest bit, so byte ``q`` of the block (the
+``q``-th byte in time) sits at bits ``[p-1-8q : p-8-8q]`` (a byte reversal of the buffer's
+little-endian word lanes). Leading zeros change no syndrome and no parity.
+
+Decoding
+~~~~~~~~
+
+Syndromes ``S_i = r(alpha^i)`` for ``i = 1 .. 2t``; even ones are squares
+(``S_2i = S_i^2``). A sector whose syndromes ``S_1 .. S_2t`` are all zero is clean. The
+key equation solver runs ``t`` iterations of the inversionless Berlekamp-Massey algorithm
+(discrepancies of odd iterations are zero) and returns the reversed error locator
+``sigma~(x) = x^v sigma(1/x)``, where ``sigma(x) = prod (1 + X_l x)``, ``X_l = alpha^(j_l)``
+and ``v`` is its degree. A degree above ``t`` is uncorrectable. The roots of ``sigma~`` are
+the ``X_l`` themselves, so the Chien search evaluates ``sigma~(alpha^j)`` for
+``j = 0 .. n'-1`` and needs no offset for the shortened length. A root count that differs
+from the degree is uncorrectable. The derivations of the unrolled sub-LFSRs, the basis
+transformers and the folded solver are in the codec chapter.
+
+After correction the unit checks: ``CRC-32(data, address tag) == CRC field``, address tag
+equal to the expected one, and root count equal to the degree. Any failure makes the sector
+uncorrectable (``idn_sres_e`` names the reason). With ``t + 1`` errors a sector is never
+delivered as clean or corrected: a miscorrection to another codeword is caught by the CRC
+(or the address tag).
+
+NAND PHY interface
+------------------
+
+One interface per channel (``phy_req_t`` out, ``phy_rsp_t`` in, core clock). The PHY
+itself and the dies are testbench models; this section is their contract.
+
+===========  =====  =================================================================
+Signal       Dir    Meaning
+===========  =====  =================================================================
+ce_n[D]      out    chip enable per die, active low; at most one low at a time
+cle          out    the ``we`` beats of this cycle are command beats
+ale          out    the ``we`` beats of this cycle are address beats
+we[B]        out    write strobe per beat: command, address or data-in byte ``dq[b]``
+re[B]        out    read strobe per beat: one data-out byte requested from the die
+dq[B][8]     out    bytes driven with ``we`` (beat 0 first in time)
+dq_oe        out    the controller drives DQ (required with ``we``)
+dqs_oe       out    the controller drives DQS (required with data-in ``we`` beats)
+dqs_gate     out    capture window: returned bytes are accepted only while high
+rb_n[D]      in     ready/busy per die, open drain, asynchronous to the core clock
+dq_valid[B]  in     returned byte ``dq[b]`` is valid (beat 0 first in time)
+dq[B][8]     in     returned data-out bytes
+===========  =====  =================================================================
+
+``D`` is ``DIES_PER_CH`` and ``B`` is ``PHY_BEATS``. Rules:
+
+* In one cycle ``we`` and ``re`` are never both set; ``cle`` and ``ale`` are never both
+  set; command and address cycles carry at most one ``we`` beat each and are spaced by at
+  least ``T_CA`` cycles. Data-in cycles may carry up to ``B`` beats (``cle = ale = 0``,
+  ``dqs_oe = 1``).
+* A data-out byte requested by ``re`` in cycle ``c`` returns ``L`` cycles later, in request
+  order, ``L`` fixed per PHY between 2 and ``IDN_PHY_LAT_MAX`` (8). The controller holds
+  ``dqs_gate`` high from the first ``re`` cycle until every requested byte has returned;
+  bytes returned outside the gate are lost, which the PHY model reports as an error.
+* Receive credits: the sequencer issues ``re`` beats only against credits of the PHY
+  adapter's receive FIFO, so bytes already in flight always have room; no back-pressure
+  exists on ``dq_valid``.
+* ``rb_n`` is synchronized in the PHY adapter (two flops); the sequencer sees it late and
+  must wait ``T_WB`` after the last command beat before trusting it.
+* Timing registers (core cycles) apply as: ``T_CS`` CE low to the first beat; ``T_CH`` last
+  beat to CE high; ``T_CA`` between command/address beats; ``T_ADL`` last address beat to
+  first data-in beat; ``T_WHR`` last command/address beat to first ``re``; ``T_RHW`` last
+  ``re`` beat returned to the next ``we``; ``T_CCS`` change-column confirm to first ``re``
+  or data-in beat; ``T_RR`` ready to first ``re``; ``T_WB`` last command beat to R/B# or
+  status valid; ``T_FEAT`` set/get features busy time (polled as busy). The PHY model
+  checks each against the value programmed and reports a violation.
+
+Inter-unit interfaces
+---------------------
+
+Handshakes. *valid/ready*: the producer holds ``valid`` and the payload stable until
+``ready``; a transfer happens in a cycle with both high; ``ready`` may depend on ``valid``
+but ``valid`` never depends on ``ready``. *Credited*: the receiver's queue depth is the
+initial credit count; the sender sends only with a credit and the receiver returns one
+credit pulse per freed entry. *Pulse*: one-cycle event with no back-pressure; the receiver
+always accepts. Every boundary below carries assertions for its handshake.
+
+==========================  ==========================  =========================  ==========
+From                        To                          Struct                     Handshake
+==========================  ==========================  =========================  ==========
+AXI bridge (host side)      host AXI4 slave             ``axi_req_t/axi_rsp_t``    AXI4
+AXI master                  AXI bridge (core side)      ``axi_req_t/axi_rsp_t``    AXI4
+ring fetch, DMA             AXI master read clients     ``mem_req_t``              v/r
+AXI master                  read clients                ``mem_rdat_t``             v/r
+completion writer, DMA      AXI master write clients    ``mem_req_t, mem_wdat_t``  v/r
+AXI master                  write clients               ``mem_wrsp_t``             v/r
+APB bridge                  register file               ``idn_reg_req_t/rsp_t``    v/r
+front end                   die scheduler               ``idn_cmd_t``              credit/die
+die scheduler               buffer manager              ``idn_res_req_t/rsp_t``    v/r
+die scheduler               DMA                         ``idn_prog_fetch_t``       v/r
+die scheduler               channel sequencer           ``idn_op_t``               v/r
+channel sequencer           scheduler, recovery         ``idn_op_ev_t``            pulse
+PHY adapter                 codec                       ``idn_dec_job_t``          v/r
+DMA                         codec                       ``idn_enc_job_t``          v/r
+codec                       recovery engine             ``idn_sec_res_t``          v/r
+codec                       DMA                         ``idn_enc_done_t``         v/r
+recovery engine             DMA                         ``idn_deliver_t``          v/r
+DMA                         recovery engine             ``idn_dma_ev_t``           v/r
+DMA                         front end (tag table)       tag / ``idn_sgl_t``        v/r
+recovery engine             completion writer           ``idn_cpl_req_t``          v/r
+buffer clients              buffer manager              ``buf_req_t/buf_rsp_t``    v/r + rsp
+buffer clients              buffer manager (free)       ``idn_free_req_t``         v/r
+==========================  ==========================  =========================  ==========
+
+Memory clients of the AXI master
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request names a bus-aligned address, a length of 1 to ``4096 / (AXI_DW/8)`` beats and a
+24-bit context that the master returns unchanged. The master splits a request at 4 KiB
+boundaries and at 256 beats, gives each AXI transaction its own ID from a free pool (32
+read IDs, 16 write IDs), and returns read data per client with the beat index within the
+request, so a client can place out-of-order data directly (the DMA writes it into the
+buffer slot recorded for the context). Read data of one request may interleave with other
+requests' data but its own beats come in order. A write client sends ``beats`` data beats
+after its request is accepted, in request order; the master returns one ``mem_wrsp_t`` per
+request after all its AXI write responses, with ``err`` set when any was SLVERR or
+DECERR. A read beat with SLVERR or DECERR carries ``err``.
+
+Buffer client port
+~~~~~~~~~~~~~~~~~~
+
+Each client has one request port (``buf_req_t``, valid/ready: slot, word index, write
+enable, write data) and one response output (``buf_rsp_t`` with a valid, no ready). Words
+are ``AXI_DW`` bits; word ``w`` of a slot holds bytes ``w*AXI_DW/8 ..`` of the sector area
+(byte 0 in the low bits). Read responses return in request order, a fixed number of cycles
+after the grant; a client issues a read only when it has room for the response. Writes are
+whole words; the last word of an area is padded with zero bytes by its writer. The slot
+holds ``idn_slot_words(CFG)`` words (19 datacenter, 67 boot).
+
+Buffer reservation and slot chains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reservation (``idn_res_req_t``: count of slots, program flag) is granted whole or not at
+all, in arrival order, when the free list holds ``count`` slots and, for a program, the
+program quota (register ``PROG_QUOTA``) allows them. The response names the head of a
+chain of ``count`` slots linked in the buffer manager's next table; a client walks the
+chain through the manager's next-slot lookup port (slot in, next slot out, valid/ready,
+in-order responses). Slots are freed one at a time (``idn_free_req_t``): read slots by the
+DMA after the host write response, program slots by the channel after the data is in the
+die's page register, failed or discarded slots by the recovery engine.
+
+Buffer, codec and delivery
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decode job is queued when a codeword has landed in its slot; it carries the zero count,
+the expected address tag and the tag and sector index. The codec reads the slot, corrects
+it in place and returns ``idn_sec_res_t``; the recovery engine decides delivery
+(``idn_deliver_t``) or retry; the DMA writes delivered sectors to host memory (all ones for
+an erased sector), frees the slot after the write response and reports
+``IDN_DEV_DELIVERED``. For a program, the scheduler reserves the page's slots and sends
+``idn_prog_fetch_t``; the DMA reads the host data into the chain, queues one encode job
+per sector (the lane writes address tag, CRC and parity into the spare words) and reports
+``IDN_DEV_PROG_READY`` after the last ``idn_enc_done_t`` of the tag; the scheduler then
+issues the program to the channel.

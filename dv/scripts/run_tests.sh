@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# run_tests.sh LIST BUILD_DIR JOBS
+# Builds each testbench named in LIST once per configuration with Verilator (assertions on,
+# random initial state) and runs its tests in parallel. A test passes only when the
+# simulation exits 0 and prints "IDN-TEST PASS <name>"; a build error, a crash, a missing
+# line or the wall-clock limit is a failure. Tests listed in dv/known_issues.txt run and are
+# reported, but their failure does not fail the run; a known issue that passes is reported.
+# LIST lines: name config top filelist [plusargs...]   (config: DATACENTER or BOOT)
+set -u
+list=$1; build=$2; jobs=${3:-2}
+limit=${IDN_TEST_TIMEOUT:-1800}
+known=dv/known_issues.txt
+mkdir -p "$build/logs"
+command -v verilator >/dev/null || { echo "verilator not found"; exit 1; }
+mapfile -t tests < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list")
+[ ${#tests[@]} -gt 0 ] || { echo "no tests in $list"; exit 1; }
+
+build_one() {  # top cfg filelist
+  local top=$1 cfg=$2 fl=$3 dir="$build/$1.$2"
+  mkdir -p "$dir"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -Irtl/common -f rtl/rtl.f -f "$fl" \
+    +define+IDN_CFG=IDN_CFG_"$cfg" --top-module "$top" -Mdir "$dir" \
+    -O2 --build-jobs 2 >"$dir/build.log" 2>&1 && echo ok >"$dir/built" \
+    || echo "build failed: $top ($cfg), see $dir/build.log"
+}
+export -f build_one; export build
+
+# Build each (top, config) once.
+printf '%s\n' "${tests[@]}" | awk '{print $3, $2, $4}' | sort -u |
+  xargs -P "$jobs" -L 1 bash -c 'rm -f "$build/$0.$1/built"; build_one "$0" "$1" "$2"'
+
+run_one() {  # name cfg top filelist plusargs...
+  local name=$1 cfg=$2 top=$3; shift 4
+  local dir="$build/$top.$cfg" log="$build/logs/$name.log"
+  if [ ! -f "$dir/built" ]; then echo "FAIL $name (build)" >"$log.res"; return; fi
+  local seed; seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
+  timeout "$limit" "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+$((seed % 1000 + 1)) \
+    "$@" >"$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^IDN-TEST PASS $name\b" "$log"; then
+    echo "PASS $name" >"$log.res"
+  elif [ $rc -eq 124 ]; then echo "FAIL $name (wall-clock limit)" >"$log.res"
+  else echo "FAIL $name (exit $rc)" >"$log.res"; fi
+}
+export -f run_one; export limit
+printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+pass=0; fail=0; kfail=0; kpass=0
+for t in "${tests[@]}"; do
+  name=$(echo "$t" | awk '{print $1}')
+  res=$(cat "$build/logs/$name.log.res" 2>/dev/null || echo "FAIL $name (no result)")
+  if grep -q "^$name\b" "$known" 2>/dev/null; then
+    case $res in PASS*) kpass=$((kpass+1)); echo "$res (listed as a known issue)";;
+      *) kfail=$((kfail+1)); echo "$res (known issue: $(grep "^$name\b" "$known" | cut -d' ' -f2-))";;
+    esac
+  else
+    case $res in PASS*) pass=$((pass+1));; *) fail=$((fail+1)); tail -5 "$build/logs/$name.log" 2>/dev/null;; esac
+    echo "$res"
+  fi
+done
+echo "known issues: $kfail failed, $kpass passed (not counted below)"
+echo "$pass passed, $fail failed"
+[ $fail -eq 0 ]

@@ -1,0 +1,1 @@
+rtl/common/idn_pkg.sv
