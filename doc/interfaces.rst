@@ -365,3 +365,101 @@ an erased sector), frees the slot after the write response and reports
 per sector (the lane writes address tag, CRC and parity into the spare words) and reports
 ``IDN_DEV_PROG_READY`` after the last ``idn_enc_done_t`` of the tag; the scheduler then
 issues the program to the channel.
+
+Unit ports
+----------
+
+Each unit's top module, its parameters and its ports. All take ``CFG`` (``idn_cfg_t``) and
+the struct types they use as type parameters, ``clk_i`` and the active-low asynchronous
+``rst_ni`` of the core clock unless noted. ``X_valid``/``X_ready`` pairs follow the
+valid/ready rule; arrays are packed, index = client or channel. ``ctl_i`` is the
+``idn_ctl_t`` of the register file; ``abort_valid_i``/``abort_tag_i`` is the abort pulse
+broadcast by the register file to every unit that holds commands.
+
+``idn_axi_bridge`` (types ``axi_req_t``, ``axi_rsp_t``)
+  ``clk_host_i``, ``rst_host_ni``, ``m_axi_req_o``, ``m_axi_rsp_i`` (host side: the block's
+  AXI4 master port); ``clk_core_i``, ``rst_core_ni``, ``s_axi_req_i``, ``s_axi_rsp_o``
+  (core side, from the AXI master). One asynchronous FIFO per AXI channel.
+
+``idn_axi_master`` (``axi_*``, ``mem_req_t``, ``mem_rdat_t``, ``mem_wdat_t``,
+``mem_wrsp_t``; ``N_RD = 2``, ``N_WR = 2``)
+  Read clients ``rd_req_i/valid_i/ready_o``, ``rd_dat_o/valid_o/ready_i`` (client 0 ring
+  fetch, 1 DMA); write clients ``wr_req_i/valid_i/ready_o``, ``wr_dat_i/valid_i/ready_o``,
+  ``wr_rsp_o/valid_o/ready_i`` (client 0 completion writer, 1 DMA); ``axi_req_o``,
+  ``axi_rsp_i``.
+
+``idn_apb_bridge``
+  ``clk_host_i``, ``rst_host_ni``, ``apb_req_i`` (``idn_apb_req_t``), ``apb_rsp_o``;
+  ``clk_core_i``, ``rst_core_ni``, ``reg_req_o/valid_o/ready_i`` (``idn_reg_req_t``),
+  ``reg_rsp_i/valid_i`` (``idn_reg_rsp_t``).
+
+``idn_regs``
+  ``reg_req_i/valid_i/ready_o``, ``reg_rsp_o/valid_o``; ``ctl_o`` (``idn_ctl_t``),
+  ``fetch_en_o``, ``ring_regs_o[NUM_SQ]`` (``idn_ring_regs_t``), ``ring_stat_i[NUM_SQ]``
+  (``idn_ring_stat_t``), ``abort_valid_o``, ``abort_tag_o``; ``err_ev_i[2]`` with
+  ``err_ev_valid_i[2]`` (0 front end, 1 recovery engine; ``idn_err_ev_t`` pulses);
+  ``cpl_ev_i``/``cpl_ev_valid_i`` (``idn_cpl_ev_t`` pulse); ``dq_busy_i[NUM_CH]`` (level,
+  one per channel per cycle); ``idle_i``; ``irq_cpl_o``, ``irq_err_o`` (core domain levels;
+  the top synchronizes them into the host clock).
+
+``idn_fe`` (front end; ``mem_*``)
+  Fetch read client ``rd_req_o/valid_o/ready_i``, ``rd_dat_i/valid_i/ready_o``; completion
+  write client ``wr_req_o/...``, ``wr_dat_o/...``, ``wr_rsp_i/valid_i/ready_o``;
+  ``fetch_en_i``, ``ring_regs_i[NUM_SQ]``, ``ring_stat_o[NUM_SQ]``; ``cmd_o``/``cmd_valid_o``
+  (``idn_cmd_t``, to the scheduler and snooped by the recovery engine) with
+  ``cmd_credit_i[NUM_DIES]`` (one pulse per freed die queue entry; initial credits
+  ``DIE_Q_DEPTH`` per die); ``cpl_req_i/valid_i/ready_o`` (``idn_cpl_req_t``);
+  ``sgl_tag_i/sgl_valid_i/sgl_ready_o`` and ``sgl_o/sgl_valid_o`` (``idn_sgl_t``, in order,
+  no back-pressure on the response); ``abort_*``; ``err_ev_o/valid_o``;
+  ``cpl_ev_o/valid_o``; ``busy_o`` (any tag busy). The front end owns tag allocation: a tag
+  is busy from fetch until its completion's write response.
+
+``idn_sched`` (die scheduler)
+  ``cmd_i/cmd_valid_i``, ``cmd_credit_o[NUM_DIES]``; ``op_o[NUM_CH]/op_valid_o/op_ready_i``
+  (``idn_op_t``); ``op_ev_i[NUM_CH]/op_ev_valid_i`` (pulses from the channels);
+  ``rec_ev_o/valid_o/ready_i`` (``idn_op_ev_t``: every channel event, plus ``CUT`` events,
+  to the recovery engine, with the global die in ``tag``-matching context); ``retry_i``
+  /``retry_valid_i``/``retry_ready_o`` (``idn_retry_req_t``); ``res_req_o/valid_o/ready_i``,
+  ``res_rsp_i/valid_i/ready_o``; ``prog_fetch_o/valid_o/ready_i``; ``prog_ready_tag_i``
+  /``prog_ready_valid_i`` (pulse from the DMA); ``ctl_i``, ``abort_*``.
+  ``rec_ev_o`` carries the global die index in field ``ldie`` widened by the channel: the
+  recovery engine matches events by tag only.
+
+``idn_chan`` (one channel: ``idn_seq`` and ``idn_phy``; ``buf_req_t``, ``buf_rsp_t``,
+``phy_req_t``, ``phy_rsp_t``; parameter ``CH``, the channel index)
+  ``op_i/valid_i/ready_o``, ``op_ev_o/valid_o``; ``phy_req_o``, ``phy_rsp_i``; buffer port
+  ``buf_req_o/valid_o/ready_i``, ``buf_rsp_i/valid_i``; next-slot lookup
+  ``nxt_slot_o/valid_o/ready_i``, ``nxt_rsp_i/valid_i`` (``idn_slot_t``); ``free_o``
+  /``free_valid_o``/``free_ready_i`` (``idn_free_req_t``, program slots);
+  ``dec_job_o/valid_o/ready_i`` (``idn_dec_job_t``); ``ctl_i``, ``abort_*``;
+  ``dq_busy_o``.
+
+``idn_buf`` (buffer manager; ``buf_req_t``, ``buf_rsp_t``)
+  Client ports ``req_i[N_CLI]/valid_i/ready_o``, ``rsp_o[N_CLI]/rsp_valid_o`` with
+  ``N_CLI = NUM_CH + NUM_LANES + 3``: clients ``0..NUM_CH-1`` channels,
+  ``NUM_CH..NUM_CH+NUM_LANES-1`` codec lanes, then the correction unit, the DMA read port
+  and the DMA write port. ``res_req_i/valid_i/ready_o``, ``res_rsp_o/valid_o/ready_i``;
+  next-slot lookups ``nxt_slot_i[NUM_CH+1]/valid_i/ready_o``, ``nxt_rsp_o/valid_o``
+  (channels, then the DMA); frees ``free_i[NUM_CH+2]/valid_i/ready_o`` (channels, DMA,
+  recovery engine); ``ctl_i``; ``free_count_o``.
+
+``idn_codec`` (``buf_req_t``, ``buf_rsp_t``, ``syn_job_t``, ``loc_job_t``,
+``err_blk_t``)
+  ``dec_job_i[NUM_CH]/valid_i/ready_o``, ``enc_job_i/valid_i/ready_o``; buffer ports
+  ``buf_req_o[NUM_LANES+1]/valid_o/ready_i``, ``buf_rsp_i/valid_i`` (lanes, then the
+  correction unit); ``sec_res_o/valid_o/ready_i``, ``enc_done_o/valid_o/ready_i``;
+  ``ctl_i``, ``abort_*``.
+
+``idn_dma`` (``mem_*``, ``buf_req_t``, ``buf_rsp_t``)
+  AXI read client ``rd_*`` and write client ``wr_*`` (as the front end's); buffer read port
+  and write port ``bufr_*``, ``bufw_*``; next-slot lookup ``nxt_*``; ``free_o/...``;
+  ``prog_fetch_i/valid_i/ready_o``; ``enc_job_o/valid_o/ready_i``,
+  ``enc_done_i/valid_i/ready_o``; ``prog_ready_tag_o/valid_o`` (pulse to the scheduler);
+  ``deliver_i/valid_i/ready_o``; ``dma_ev_o/valid_o/ready_i`` (to the recovery engine);
+  ``sgl_tag_o/valid_o/ready_i``, ``sgl_i/valid_i``; ``abort_*``.
+
+``idn_rec`` (recovery engine)
+  ``cmd_i/cmd_valid_i`` (snoop, always accepted); ``sec_res_i/valid_i/ready_o``;
+  ``ev_i/valid_i/ready_o`` (from the scheduler); ``dma_ev_i/valid_i/ready_o``;
+  ``deliver_o/valid_o/ready_i``; ``free_o/valid_o/ready_i``; ``retry_o/valid_o/ready_i``;
+  ``cpl_req_o/valid_o/ready_i``; ``err_ev_o/valid_o``; ``ctl_i``, ``abort_*``.

@@ -487,7 +487,9 @@ package idn_pkg;
     IDN_EV_TIMEOUT   = 3'd2,  // operation timed out
     IDN_EV_SUSPENDED = 3'd3,  // suspend took effect
     IDN_EV_RESUMED   = 3'd4,  // resume issued
-    IDN_EV_RESET_DONE = 3'd5  // channel reset finished (tRST waited on every die)
+    IDN_EV_RESET_DONE = 3'd5, // channel reset finished (tRST waited on every die)
+    IDN_EV_CUT       = 3'd6   // scheduler: operation removed by an abort, or a program or
+                              // erase cut by a channel reset (complete as aborted/reset-abort)
   } idn_ev_e;
 
   typedef struct packed {
@@ -500,6 +502,16 @@ package idn_pkg;
     logic [1:0]            fail_planes; // planes reporting FAIL (enhanced status)
     logic [IDN_FEAT_W-1:0] result;      // read ID / get features bytes, status byte
   } idn_op_ev_t;
+
+  // Recovery engine -> die scheduler: re-read the failed sectors of a read after setting the
+  // read-retry feature to a table entry. The scheduler runs retries of a die exclusively and
+  // restores the default read level (RETRY_DEFAULT) when done is set.
+  typedef struct packed {
+    idn_tag_t               tag;
+    idn_smask_t             sect_mask;  // sectors to re-read
+    logic [IDN_RETRY_W-1:0] retry_idx;  // retry table entry for this attempt
+    logic                   done;       // no re-read: only restore the default read level
+  } idn_retry_req_t;
 
   // Die scheduler -> DMA: fetch the host data of a program into its reserved slot chain.
   typedef struct packed {
