@@ -1,0 +1,24 @@
+Idaho-NFC NAND flash controller
+===============================
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interfaces
+   registers
+   common
+   codec_lane
+   codec
+   buf
+   dma
+   sched
+   rec
+   seq
+   phy
+   axi
+   fe
+   regs
+   integration
+   testplan
+   testplan_nand

@@ -1,0 +1,90 @@
+Test plan
+=========
+
+The tests are written from this specification. Expected values come from the
+transaction-level reference model, from models of the specification written by the test
+writers (NAND die and PHY, AXI memory, buffer), or from an independent implementation: the
+galois package's BCH class, with the project's primitive polynomials, produces the
+fixed-seed codewords, syndromes, locators and decode verdicts in ``dv/tests/cases``. No
+expected value is taken from the RTL.
+
+Every test runs under Verilator with assertions on, from a random initial state
+(``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``), on fixed seeds,
+with a cycle watchdog that fails the test. ``make test`` runs the list in
+``dv/tests.txt``; tests listed in ``dv/known_issues.txt`` run and are reported without
+failing the target.
+
+Levels
+------
+
+* Common cells: one bench per cell (FIFOs with back-pressure and reset in mid-traffic,
+  asynchronous FIFO at a 2.0/2.5 ns clock ratio in both directions, synchronizers,
+  arbiters with fairness checks, credit counter, RAM wrappers). SymbiYosys proves the
+  synchronous FIFO, the round-robin arbiter and the credit counter; the same properties
+  are concurrent assertions run in Verilator.
+* Codec (the hardest unit, with its own bench): encoder parity, CRC and address tag bit for
+  bit against galois at t = 4, 17, 40, 72 over GF(2^14) and t = 4, 8 over GF(2^13);
+  syndromes, locators, error positions, corrected output and failure verdicts; t changing
+  on every back-to-back sector while earlier ones are in the solvers; random traffic with
+  back-pressure on every output; reset under traffic; latency and throughput in cycles.
+* Buffer manager: reservation order and quota, free-list integrity, bank arbitration under
+  all clients, data integrity.
+* Die scheduler: same-block order, two-plane merge, read priority and suspend, credits,
+  retry exclusivity, timeout and channel reset.
+* Channel (sequencer and PHY adapter) with the NAND PHY and die models: every operation
+  kind, column changes, scrambler round trip, status fail, timeout and reset, credits under
+  a slow receive side, DQ-busy fraction.
+* AXI master and front end: ID pools, 4 KiB and 256-beat splitting, out-of-order
+  responses, errors; weighted round-robin, prefetch, tag busy, invalid fields, completion
+  ring wrap and phase, completion-ring-full back-pressure.
+* Top level: class-based environment with the AXI memory model (random or fixed latency,
+  back-pressure, out-of-order responses, injected SLVERR/DECERR), APB agent and register
+  layer, firmware model (rings, doorbells, completion reaping by phase, interrupts,
+  aborts), one NAND PHY and die model set per channel, the reference model and an
+  end-to-end scoreboard checking every byte written to host memory, every completion and
+  the ordering rules.
+
+Corner cases
+------------
+
+================================================  ======================================
+Case                                              Where
+================================================  ======================================
+t and t+1 errors, errors in parity and in the     codec bench, top-level read tests
+last partial block; t+1 never delivered as clean
+t changing between back-to-back sectors while     codec bench
+earlier sectors are in the solvers
+a read that suspends a program, with a die        scheduler test, top level
+timeout landing at the same moment
+SLVERR during a retry                             top level
+an abort mid data-out                             channel test, top level
+erased page                                       codec bench, top level
+program and erase status fail                     channel test, top level
+completion ring full                              front-end test
+================================================  ======================================
+
+Cover points
+------------
+
+Operation kinds (all ten opcodes); t values (4, 17, 40, 72 and random); error count per
+sector (0, 1, t/2, t, t+1); planes (one, two, merged); rings (0..3) and their weights;
+status codes (all nine); retry depth (0, 1, exhausted); abort points (queued, data out,
+codec, delivery); AXI responses (OKAY, SLVERR, DECERR on read and write); completion ring
+wrap; buffer quota reached.
+
+Acceptance measurements
+-----------------------
+
+Datacenter, t = 40 unless noted. Each is measured by a named test in cycles and reported by
+it; the README gives each figure with the make target that measured it.
+
+1. Two-plane 16 KiB cache reads across all 32 dies, die tR 4,000 cycles, 20 random bit
+   errors per sector, fixed 100-cycle AXI latency: corrected bytes written to host memory
+   divided by the cycles from the first doorbell to the last completion, at least 26 bytes
+   per cycle.
+2. Random 4 KiB reads, one per die: each channel's DQ-busy counter over a 20,000-cycle
+   window in steady state, at least 80% for every channel.
+3. t = 72 with 72 errors: cycles from the last codeword beat into the lane to the sector
+   result, at most 400; a clean sector at most 24.
+4. Sequential two-plane programs, tPROG 12,000 cycles: bytes read from AXI divided by the
+   cycles of the measurement window, at least 24 bytes per cycle.
