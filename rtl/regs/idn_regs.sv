@@ -1,0 +1,642 @@
+// idn_regs: register file and interrupts of the block (core domain).
+// Function: the register map of the specification's register chapter: identity and
+//   configuration readback, global control, per-ring registers and doorbells, opcode
+//   table, NAND timings, timeouts, retry table, coalesced completion interrupt, error
+//   interrupt, error log, abort by tag, per-class command counters and per-channel DQ-busy
+//   counters. Static controls leave on ctl_o and ring_regs_o.
+// Latency: a request is answered on reg_rsp_o one cycle after it is accepted.
+// Handshakes: reg_req valid/ready (always ready); reg_rsp_valid_o is a one-cycle pulse;
+//   event inputs and abort_valid_o are pulses; irq outputs are registered levels.
+module idn_regs #(
+    parameter idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // Register access from the APB bridge
+    input  idn_pkg::idn_reg_req_t                    reg_req_i,
+    input  logic                                     reg_req_valid_i,
+    output logic                                     reg_req_ready_o,
+    output idn_pkg::idn_reg_rsp_t                    reg_rsp_o,
+    output logic                                     reg_rsp_valid_o,
+    // Static control
+    output idn_pkg::idn_ctl_t                        ctl_o,
+    output logic                                     fetch_en_o,
+    // Rings
+    output idn_pkg::idn_ring_regs_t [CFG.NUM_SQ-1:0] ring_regs_o,
+    input  idn_pkg::idn_ring_stat_t [CFG.NUM_SQ-1:0] ring_stat_i,
+    // Abort by tag
+    output logic                                     abort_valid_o,
+    output idn_pkg::idn_tag_t                        abort_tag_o,
+    // Events: errors (0 front end, 1 recovery engine), completions, activity
+    input  idn_pkg::idn_err_ev_t    [           1:0] err_ev_i,
+    input  logic                    [           1:0] err_ev_valid_i,
+    input  idn_pkg::idn_cpl_ev_t                     cpl_ev_i,
+    input  logic                                     cpl_ev_valid_i,
+    input  logic                    [CFG.NUM_CH-1:0] dq_busy_i,
+    input  logic                                     idle_i,
+    // Interrupts (core domain)
+    output logic                                     irq_cpl_o,
+    output logic                                     irq_err_o
+);
+  import idn_pkg::*;
+
+  if (!idn_cfg_ok(CFG)) begin : g_cfg_check
+    $error("idn_regs: illegal configuration");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------------------
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_CFG0 = 16'h0004;
+  localparam logic [15:0] A_CFG1 = 16'h0008;
+  localparam logic [15:0] A_CFG2 = 16'h000C;
+  localparam logic [15:0] A_CFG3 = 16'h0010;
+  localparam logic [15:0] A_CTRL = 16'h0020;
+  localparam logic [15:0] A_STATUS = 16'h0024;
+  localparam logic [15:0] A_ERASED = 16'h0028;
+  localparam logic [15:0] A_QUOTA = 16'h002C;
+  localparam logic [15:0] A_ADDR_FMT = 16'h0030;
+  localparam logic [15:0] A_SUSP_CTRL = 16'h0034;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0040;
+  localparam logic [15:0] A_IRQ_MASK = 16'h0044;
+  localparam logic [15:0] A_COAL_COUNT = 16'h0048;
+  localparam logic [15:0] A_COAL_TMO = 16'h004C;
+  localparam logic [15:0] A_ERR_LOG0 = 16'h0050;
+  localparam logic [15:0] A_ERR_LOG1 = 16'h0054;
+  localparam logic [15:0] A_ABORT = 16'h0058;
+  localparam logic [15:0] A_CMD_COUNT = 16'h0060;  // five words
+  localparam logic [15:0] A_DQ_BUSY = 16'h0080;  // eight words
+  localparam logic [15:0] A_SQ = 16'h0100;  // ring r at + 0x20 * r
+  localparam logic [15:0] A_CQ = 16'h0200;
+  localparam logic [15:0] A_OPT = 16'h0400;
+  localparam logic [15:0] A_TIM = 16'h0500;
+  localparam logic [15:0] A_TMO = 16'h0540;
+  localparam logic [15:0] A_RETRY = 16'h0600;
+  localparam logic [15:0] A_RETRY_DEF = 16'h0640;
+
+  // Ring register offsets within a ring's 0x20 window
+  localparam logic [4:0] R_BASE_LO = 5'h00;
+  localparam logic [4:0] R_BASE_HI = 5'h04;
+  localparam logic [4:0] R_SIZE = 5'h08;
+  localparam logic [4:0] R_DOOR = 5'h0C;  // SQ_TAIL or CQ_HEAD
+  localparam logic [4:0] R_INDEX = 5'h10;  // SQ_HEAD or CQ_TAIL (read-only)
+  localparam logic [4:0] R_WEIGHT = 5'h14;  // SQ only
+  localparam logic [4:0] R_SQ_CTRL = 5'h18;
+  localparam logic [4:0] R_CQ_CTRL = 5'h14;
+
+  localparam logic [31:0] ID_VALUE = 32'h494E_4401;
+  localparam int unsigned NUM_CLS = 5;  // command counter classes
+  localparam int unsigned CLS_ERR = 4;
+  localparam int unsigned CTRL_EN = 0;
+  localparam int unsigned CTRL_SCR_EN = 1;
+  localparam int unsigned CTRL_SUSP_EN = 2;
+  localparam int unsigned IRQ_CPL = 0;
+  localparam int unsigned IRQ_SQ_FETCH = 8;
+  localparam int unsigned IRQ_CQ_WRITE = 9;
+  localparam int unsigned IRQ_TAG_BUSY = 10;
+  localparam int unsigned IRQ_CH_RESET = 11;
+  localparam logic [31:0] IRQ_ERR_BITS = 32'h0000_0F00;
+  localparam logic [31:0] IRQ_BITS = IRQ_ERR_BITS | 32'h1;
+  localparam int unsigned NUM_RINGS = CFG.NUM_SQ;
+  localparam int unsigned NUM_RETRY = CFG.RETRY_ENTRIES;
+
+  localparam logic [IDN_TIM_NUM-1:0][IDN_TIM_W-1:0] TIM_RESET = {
+    16'd4000,  // T_RST
+    16'd64,  // POLL_I
+    16'd8000,  // POLL_E
+    16'd8000,  // POLL_P
+    16'd3000,  // POLL_R
+    16'd400,  // T_FEAT
+    16'd2,  // T_CH
+    16'd8,  // T_CS
+    16'd8,  // T_RR
+    16'd40,  // T_WB
+    16'd80,  // T_CCS
+    16'd40,  // T_RHW
+    16'd48,  // T_WHR
+    16'd60,  // T_ADL
+    16'd4  // T_CA
+  };
+  localparam logic [IDN_TMO_NUM-1:0][IDN_TMR_W-1:0] TMO_RESET = {
+    32'd40000,  // other
+    32'd400000,  // reset
+    32'd16000000,  // erase
+    32'd4000000,  // program
+    32'd400000  // read
+  };
+  localparam logic [IDN_SLOT_W-1:0] QUOTA_RESET = IDN_SLOT_W'(CFG.BUF_SECTORS / 2);
+
+  // ---------------------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------------------
+  logic           [               2:0]                 ctrl_q;
+  logic           [    IDN_ZCNT_W-1:0]                 erased_q;
+  logic           [    IDN_SLOT_W-1:0]                 quota_q;
+  logic           [               3:0]                 page_bits_q;
+  logic           [IDN_SUSP_RUN_W-1:0]                 susp_run_q;
+  logic           [               3:0]                 susp_max_q;
+  logic           [              31:0]                 irq_status_q;
+  logic           [              31:0]                 irq_mask_q;
+  logic           [              15:0]                 coal_count_q;
+  logic           [              31:0]                 coal_tmo_q;
+  logic           [              31:0]                 err_log0_q;
+  logic           [              31:0]                 err_log1_q;
+  idn_opt_entry_t [   IDN_OPT_NUM-1:0]                 opt_q;
+  logic           [   IDN_TIM_NUM-1:0][ IDN_TIM_W-1:0] tim_q;
+  logic           [   IDN_TMO_NUM-1:0][ IDN_TMR_W-1:0] tmo_q;
+  logic           [     NUM_RETRY-1:0][IDN_FEAT_W-1:0] retry_q;
+  logic           [    IDN_FEAT_W-1:0]                 retry_def_q;
+  logic           [       NUM_CLS-1:0][          31:0] cmd_cnt_q;
+  logic           [    CFG.NUM_CH-1:0][          31:0] dq_busy_q;
+
+  logic           [     NUM_RINGS-1:0][IDN_ADDR_W-1:0] sq_base_q;
+  logic           [     NUM_RINGS-1:0][           4:0] sq_size_q;
+  logic           [     NUM_RINGS-1:0][IDN_RIDX_W-1:0] sq_tail_q;
+  logic           [     NUM_RINGS-1:0][           7:0] sq_weight_q;
+  logic           [     NUM_RINGS-1:0][IDN_ADDR_W-1:0] cq_base_q;
+  logic           [     NUM_RINGS-1:0][           4:0] cq_size_q;
+  logic           [     NUM_RINGS-1:0][IDN_RIDX_W-1:0] cq_head_q;
+  logic           [     NUM_RINGS-1:0]                 sq_restart_q;
+  logic           [     NUM_RINGS-1:0]                 cq_restart_q;
+
+  // Coalescing
+  logic           [              15:0]                 coal_pend_q;  // counted completions pending
+  logic           [              31:0]                 coal_timer_q;
+  logic                                                coal_fire;
+
+  // Access decode
+  logic                                                wr;
+  logic                                                rd;
+  logic           [              15:0]                 addr;
+  logic           [              31:0]                 wmask;
+  logic           [              31:0]                 rdata;
+  logic                                                hit;
+  logic                                                ro_hit;  // read-only register written
+  logic           [              31:0]                 cur;  // current value at addr
+
+  assign reg_req_ready_o = 1'b1;
+  assign wr = reg_req_valid_i && reg_req_i.write;
+  assign rd = reg_req_valid_i && !reg_req_i.write;
+  assign addr = {reg_req_i.addr[15:2], 2'b00};
+  assign wmask = {
+    {8{reg_req_i.wstrb[3]}},
+    {8{reg_req_i.wstrb[2]}},
+    {8{reg_req_i.wstrb[1]}},
+    {8{reg_req_i.wstrb[0]}}
+  };
+
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] wdata, logic [31:0] mask);
+    return (old & ~mask) | (wdata & mask);
+  endfunction
+
+  // Window decodes
+  function automatic logic in_win(logic [15:0] a, logic [15:0] base, int unsigned words);
+    return (a >= base) && (a < base + 16'(4 * words));
+  endfunction
+
+  logic [6:0] off_sq;  // offset within the ring windows (four rings of 0x20 bytes)
+  logic [6:0] off_cq;
+  logic [1:0] ring_sq;
+  logic [1:0] ring_cq;
+  logic [4:0] roff_sq;
+  logic [4:0] roff_cq;
+  logic       in_sq;
+  logic       in_cq;
+  logic       in_opt;
+  logic       in_tim;
+  logic       in_tmo;
+  logic       in_retry;
+  logic       in_cmd_cnt;
+  logic       in_dq_busy;
+  logic [4:0] idx_opt;
+  logic [3:0] idx_tim;
+  logic [2:0] idx_tmo;
+  logic [3:0] idx_retry;
+  logic [2:0] idx_cnt;
+  logic [2:0] idx_dq;
+
+  assign off_sq     = 7'(addr - A_SQ);
+  assign off_cq     = 7'(addr - A_CQ);
+  assign ring_sq    = off_sq[6:5];
+  assign ring_cq    = off_cq[6:5];
+  assign roff_sq    = off_sq[4:0];
+  assign roff_cq    = off_cq[4:0];
+  assign in_sq      = in_win(addr, A_SQ, 8 * NUM_RINGS) && (roff_sq <= R_SQ_CTRL);
+  assign in_cq      = in_win(addr, A_CQ, 8 * NUM_RINGS) && (roff_cq <= R_CQ_CTRL);
+  assign in_opt     = in_win(addr, A_OPT, IDN_OPT_NUM);
+  assign in_tim     = in_win(addr, A_TIM, IDN_TIM_NUM);
+  assign in_tmo     = in_win(addr, A_TMO, IDN_TMO_NUM);
+  assign in_retry   = in_win(addr, A_RETRY, NUM_RETRY);
+  assign in_cmd_cnt = in_win(addr, A_CMD_COUNT, NUM_CLS);
+  assign in_dq_busy = in_win(addr, A_DQ_BUSY, CFG.NUM_CH);
+  assign idx_opt    = 5'((addr - A_OPT) >> 2);
+  assign idx_tim    = 4'((addr - A_TIM) >> 2);
+  assign idx_tmo    = 3'((addr - A_TMO) >> 2);
+  assign idx_retry  = 4'((addr - A_RETRY) >> 2);
+  assign idx_cnt    = 3'((addr - A_CMD_COUNT) >> 2);
+  assign idx_dq     = 3'((addr - A_DQ_BUSY) >> 2);
+
+  // ---------------------------------------------------------------------------------------
+  // Read multiplexer: also gives the current value for byte-masked writes.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    cur    = '0;
+    hit    = 1'b1;
+    ro_hit = 1'b0;
+    if (in_sq) begin
+      case (roff_sq)
+        R_BASE_LO: cur = {sq_base_q[ring_sq][31:6], 6'h0};
+        R_BASE_HI: cur = {16'h0, sq_base_q[ring_sq][47:32]};
+        R_SIZE:    cur = {27'h0, sq_size_q[ring_sq]};
+        R_DOOR:    cur = {16'h0, sq_tail_q[ring_sq]};
+        R_INDEX: begin
+          cur    = {16'h0, ring_stat_i[ring_sq].sq_head};
+          ro_hit = 1'b1;
+        end
+        R_WEIGHT:  cur = {24'h0, sq_weight_q[ring_sq]};
+        R_SQ_CTRL: cur = {31'h0, ring_stat_i[ring_sq].sq_stopped};
+        default:   hit = 1'b0;
+      endcase
+    end else if (in_cq) begin
+      case (roff_cq)
+        R_BASE_LO: cur = {cq_base_q[ring_cq][31:6], 6'h0};
+        R_BASE_HI: cur = {16'h0, cq_base_q[ring_cq][47:32]};
+        R_SIZE:    cur = {27'h0, cq_size_q[ring_cq]};
+        R_DOOR:    cur = {16'h0, cq_head_q[ring_cq]};
+        R_INDEX: begin
+          cur    = {16'h0, ring_stat_i[ring_cq].cq_tail};
+          ro_hit = 1'b1;
+        end
+        R_CQ_CTRL: cur = {31'h0, ring_stat_i[ring_cq].cq_stopped};
+        default:   hit = 1'b0;
+      endcase
+    end else if (in_opt) begin
+      cur = {23'h0, opt_q[idx_opt].en, opt_q[idx_opt].code};
+    end else if (in_tim) begin
+      cur = {16'h0, tim_q[idx_tim]};
+    end else if (in_tmo) begin
+      cur = tmo_q[idx_tmo];
+    end else if (in_retry) begin
+      cur = retry_q[idx_retry];
+    end else if (in_cmd_cnt) begin
+      cur    = cmd_cnt_q[idx_cnt];
+      ro_hit = 1'b1;
+    end else if (in_dq_busy) begin
+      cur    = dq_busy_q[idx_dq];
+      ro_hit = (idx_dq != 3'd0);   // a write to the first word clears all counters
+    end else begin
+      case (addr)
+        A_ID: begin
+          cur    = ID_VALUE;
+          ro_hit = 1'b1;
+        end
+        A_CFG0: begin
+          cur    = {8'(CFG.GF_M), 8'(CFG.T_MAX), 8'(CFG.DIES_PER_CH), 8'(CFG.NUM_CH)};
+          ro_hit = 1'b1;
+        end
+        A_CFG1: begin
+          cur    = {16'(CFG.PAGE_BYTES / 8), 16'(CFG.SECTOR_BYTES)};
+          ro_hit = 1'b1;
+        end
+        A_CFG2: begin
+          cur    = {16'(CFG.BUF_SECTORS), 16'(CFG.NUM_TAGS)};
+          ro_hit = 1'b1;
+        end
+        A_CFG3: begin
+          cur    = {8'(CFG.NUM_SOLVERS), 8'(CFG.NUM_LANES), 16'(CFG.AXI_DW)};
+          ro_hit = 1'b1;
+        end
+        A_CTRL:       cur = {29'h0, ctrl_q};
+        A_STATUS: begin
+          cur = '0;
+          cur[0] = idle_i;
+          for (int r = 0; r < NUM_RINGS; r++) begin
+            cur[8+r]  = ring_stat_i[r].sq_stopped;
+            cur[12+r] = ring_stat_i[r].cq_stopped;
+          end
+          ro_hit = 1'b1;
+        end
+        A_ERASED:     cur = {18'h0, erased_q};
+        A_QUOTA:      cur = {22'h0, quota_q};
+        A_ADDR_FMT:   cur = {28'h0, page_bits_q};
+        A_SUSP_CTRL:  cur = {4'h0, susp_max_q, susp_run_q};
+        A_IRQ_STATUS: cur = irq_status_q;
+        A_IRQ_MASK:   cur = irq_mask_q;
+        A_COAL_COUNT: cur = {16'h0, coal_count_q};
+        A_COAL_TMO:   cur = coal_tmo_q;
+        A_ERR_LOG0: begin
+          cur    = err_log0_q;
+          ro_hit = 1'b1;
+        end
+        A_ERR_LOG1: begin
+          cur    = err_log1_q;
+          ro_hit = 1'b1;
+        end
+        A_ABORT:      cur = '0;
+        A_RETRY_DEF:  cur = retry_def_q;
+        default:      hit = 1'b0;
+      endcase
+    end
+  end
+
+  assign rdata = cur;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_rsp_valid_o <= 1'b0;
+      reg_rsp_o       <= '0;
+    end else begin
+      reg_rsp_valid_o <= reg_req_valid_i;
+      if (reg_req_valid_i) begin
+        reg_rsp_o.err   <= !hit || (wr && ro_hit);
+        reg_rsp_o.rdata <= (rd && hit) ? rdata : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Writes: global control
+  // ---------------------------------------------------------------------------------------
+  logic        wr_ok;
+  logic [31:0] wval;  // byte-merged write value
+
+  assign wr_ok = wr && hit && !ro_hit;
+  assign wval  = merge(cur, reg_req_i.wdata, wmask);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q       <= 3'b010;
+      erased_q     <= IDN_ZCNT_W'(64);
+      quota_q      <= QUOTA_RESET;
+      page_bits_q  <= 4'd8;
+      susp_run_q   <= IDN_SUSP_RUN_W'(1000);
+      susp_max_q   <= 4'd4;
+      irq_mask_q   <= '0;
+      coal_count_q <= 16'd1;
+      coal_tmo_q   <= '0;
+      retry_def_q  <= '0;
+    end else if (wr_ok) begin
+      case (addr)
+        A_CTRL:       ctrl_q <= wval[2:0];
+        A_ERASED:     erased_q <= wval[IDN_ZCNT_W-1:0];
+        A_QUOTA:      quota_q <= wval[IDN_SLOT_W-1:0];
+        A_ADDR_FMT:   page_bits_q <= wval[3:0];
+        A_SUSP_CTRL: begin
+          susp_run_q <= wval[IDN_SUSP_RUN_W-1:0];
+          susp_max_q <= wval[27:24];
+        end
+        A_IRQ_MASK:   irq_mask_q <= wval & IRQ_BITS;
+        A_COAL_COUNT: coal_count_q <= wval[15:0];
+        A_COAL_TMO:   coal_tmo_q <= wval;
+        A_RETRY_DEF:  retry_def_q <= wval;
+        default:      ;
+      endcase
+    end
+  end
+
+  // Opcode table, timings, timeouts, retry table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < IDN_OPT_NUM; i++) begin
+        opt_q[i] <= idn_opt_reset_value(idn_opt_e'(i));
+      end
+      tim_q   <= TIM_RESET;
+      tmo_q   <= TMO_RESET;
+      retry_q <= '0;
+    end else if (wr_ok) begin
+      if (in_opt) begin
+        opt_q[idx_opt].code <= wval[7:0];
+        opt_q[idx_opt].en   <= wval[8];
+      end
+      if (in_tim) begin
+        tim_q[idx_tim] <= wval[IDN_TIM_W-1:0];
+      end
+      if (in_tmo) begin
+        tmo_q[idx_tmo] <= wval;
+      end
+      if (in_retry) begin
+        retry_q[idx_retry] <= wval;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Rings: base, size, weight, doorbells; restart pulses when STOPPED is written to 0.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_base_q    <= '0;
+      sq_size_q    <= '0;
+      sq_tail_q    <= '0;
+      sq_weight_q  <= {NUM_RINGS{8'd1}};
+      cq_base_q    <= '0;
+      cq_size_q    <= '0;
+      cq_head_q    <= '0;
+      sq_restart_q <= '0;
+      cq_restart_q <= '0;
+    end else begin
+      sq_restart_q <= '0;
+      cq_restart_q <= '0;
+      if (wr_ok && in_sq) begin
+        case (roff_sq)
+          R_BASE_LO: sq_base_q[ring_sq][31:6] <= wval[31:6];
+          R_BASE_HI: sq_base_q[ring_sq][47:32] <= wval[15:0];
+          R_SIZE:    sq_size_q[ring_sq] <= wval[4:0];
+          R_DOOR:    sq_tail_q[ring_sq] <= wval[IDN_RIDX_W-1:0];
+          R_WEIGHT:  sq_weight_q[ring_sq] <= (wval[7:0] == 8'd0) ? 8'd1 : wval[7:0];
+          R_SQ_CTRL: sq_restart_q[ring_sq] <= !wval[0] && ring_stat_i[ring_sq].sq_stopped;
+          default:   ;
+        endcase
+      end
+      if (wr_ok && in_cq) begin
+        case (roff_cq)
+          R_BASE_LO: cq_base_q[ring_cq][31:6] <= wval[31:6];
+          R_BASE_HI: cq_base_q[ring_cq][47:32] <= wval[15:0];
+          R_SIZE:    cq_size_q[ring_cq] <= wval[4:0];
+          R_DOOR:    cq_head_q[ring_cq] <= wval[IDN_RIDX_W-1:0];
+          R_CQ_CTRL: cq_restart_q[ring_cq] <= !wval[0] && ring_stat_i[ring_cq].cq_stopped;
+          default:   ;
+        endcase
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_out
+    assign ring_regs_o[r].sq_base    = {sq_base_q[r][47:6], 6'h0};
+    assign ring_regs_o[r].sq_size    = sq_size_q[r];
+    assign ring_regs_o[r].sq_tail    = sq_tail_q[r];
+    assign ring_regs_o[r].sq_weight  = sq_weight_q[r];
+    assign ring_regs_o[r].sq_restart = sq_restart_q[r];
+    assign ring_regs_o[r].cq_base    = {cq_base_q[r][47:6], 6'h0};
+    assign ring_regs_o[r].cq_size    = cq_size_q[r];
+    assign ring_regs_o[r].cq_head    = cq_head_q[r];
+    assign ring_regs_o[r].cq_restart = cq_restart_q[r];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Abort by tag
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_o <= 1'b0;
+      abort_tag_o   <= '0;
+    end else begin
+      abort_valid_o <= wr_ok && (addr == A_ABORT);
+      if (wr_ok && (addr == A_ABORT)) begin
+        abort_tag_o <= reg_req_i.wdata[IDN_TAG_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------------------
+  logic dq_clear;
+  assign dq_clear = wr_ok && in_dq_busy && (idx_dq == 3'd0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_cnt_q <= '0;
+    end else if (cpl_ev_valid_i) begin
+      for (int c = 0; c < CLS_ERR; c++) begin
+        if (cpl_ev_i.cls == 3'(c)) begin
+          cmd_cnt_q[c] <= cmd_cnt_q[c] + 32'd1;
+        end
+      end
+      if (cpl_ev_i.err) begin
+        cmd_cnt_q[CLS_ERR] <= cmd_cnt_q[CLS_ERR] + 32'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dq_busy_q <= '0;
+    end else if (dq_clear) begin
+      dq_busy_q <= '0;
+    end else begin
+      for (int c = 0; c < CFG.NUM_CH; c++) begin
+        if (dq_busy_i[c]) begin
+          dq_busy_q[c] <= dq_busy_q[c] + 32'd1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Interrupt coalescing: CPL rises when coal_count flagged completions are pending, or when
+  // the oldest pending one has waited coal_tmo cycles (0 disables the timeout).
+  // ---------------------------------------------------------------------------------------
+  logic [15:0] coal_pend_inc;
+  assign coal_pend_inc = coal_pend_q + 16'(cpl_ev_valid_i && cpl_ev_i.irq);
+  assign coal_fire     = (coal_pend_inc != 16'd0) &&
+                         ((coal_pend_inc >= coal_count_q) ||
+                          ((coal_tmo_q != '0) && (coal_timer_q >= coal_tmo_q)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coal_pend_q  <= '0;
+      coal_timer_q <= '0;
+    end else if (coal_fire) begin
+      coal_pend_q  <= '0;
+      coal_timer_q <= '0;
+    end else begin
+      coal_pend_q <= coal_pend_inc;
+      if (coal_pend_q != 16'd0) begin
+        coal_timer_q <= coal_timer_q + 32'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Interrupt status (write one to clear) and error log (source 0 wins a tie; both set
+  // their status bits).
+  // ---------------------------------------------------------------------------------------
+  logic        [31:0] irq_set;
+  logic               log_take;
+  idn_err_ev_t        log_ev;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_CPL] = coal_fire;
+    for (int s = 0; s < 2; s++) begin
+      if (err_ev_valid_i[s]) begin
+        case (err_ev_i[s].code)
+          IDN_ERR_TAG_BUSY: irq_set[IRQ_TAG_BUSY] = 1'b1;
+          IDN_ERR_SQ_FETCH: irq_set[IRQ_SQ_FETCH] = 1'b1;
+          IDN_ERR_CQ_WRITE: irq_set[IRQ_CQ_WRITE] = 1'b1;
+          IDN_ERR_DIE_TMO: irq_set[IRQ_CH_RESET] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign log_take = |err_ev_valid_i;
+  assign log_ev   = err_ev_valid_i[0] ? err_ev_i[0] : err_ev_i[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      err_log0_q   <= '0;
+      err_log1_q   <= '0;
+    end else begin
+      if (wr_ok && (addr == A_IRQ_STATUS)) begin
+        irq_status_q <= (irq_status_q & ~(reg_req_i.wdata & wmask)) | irq_set;
+      end else begin
+        irq_status_q <= irq_status_q | irq_set;
+      end
+      if (log_take) begin
+        err_log0_q <= {log_ev.ridx, 6'h0, log_ev.ring, log_ev.tag};
+        err_log1_q <= {16'h0, 3'h0, log_ev.die, log_ev.code};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_cpl_o <= 1'b0;
+      irq_err_o <= 1'b0;
+    end else begin
+      irq_cpl_o <= irq_status_q[IRQ_CPL] && irq_mask_q[IRQ_CPL];
+      irq_err_o <= |(irq_status_q & irq_mask_q & IRQ_ERR_BITS);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Static control out
+  // ---------------------------------------------------------------------------------------
+  assign fetch_en_o          = ctrl_q[CTRL_EN];
+  assign ctl_o.opt           = opt_q;
+  assign ctl_o.tim           = tim_q;
+  assign ctl_o.tmo           = tmo_q;
+  assign ctl_o.page_bits     = page_bits_q;
+  assign ctl_o.scr_en        = ctrl_q[CTRL_SCR_EN];
+  assign ctl_o.susp_en       = ctrl_q[CTRL_SUSP_EN];
+  assign ctl_o.susp_min_run  = susp_run_q;
+  assign ctl_o.susp_max      = susp_max_q;
+  assign ctl_o.erased_thresh = erased_q;
+  assign ctl_o.prog_quota    = quota_q;
+  assign ctl_o.retry_tab     = retry_q;
+  assign ctl_o.retry_default = retry_def_q;
+
+`ifndef SYNTHESIS
+  // One response per request, one cycle later.
+  a_rsp_follows_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_req_valid_i |=> reg_rsp_valid_o);
+  a_rsp_only_after_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_valid_o |-> $past(
+      reg_req_valid_i
+  ));
+  // Only defined bits in the interrupt status.
+  a_irq_bits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (irq_status_q & ~IRQ_BITS) == '0);
+  // The abort pulse carries the tag written in the same access.
+  a_abort_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_valid_o |-> abort_tag_o == $past(
+      reg_req_i.wdata[IDN_TAG_W-1:0]
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/regs/idn_apb_bridge.sv
+rtl/regs/idn_regs.sv
