@@ -1,0 +1,67 @@
+/* idn_drv.c: ring setup, submission and completion reaping (see idn_drv.h). */
+#include "idn_drv.h"
+
+void idn_ring_init(struct idn_ring *ring, uint32_t index, uint32_t weight)
+{
+  ring->index = index;
+  ring->sq_tail = 0;
+  ring->cq_head = 0;
+  ring->phase = 1;
+  idn_reg_write(IDN_SQ(index) + IDN_RING_BASE_LO, (uint32_t)ring->sq_bus);
+  idn_reg_write(IDN_SQ(index) + IDN_RING_BASE_HI, (uint32_t)(ring->sq_bus >> 32));
+  idn_reg_write(IDN_SQ(index) + IDN_SQ_WEIGHT, weight);
+  idn_reg_write(IDN_SQ(index) + IDN_RING_SIZE, ring->log2_size);
+  idn_reg_write(IDN_CQ(index) + IDN_RING_BASE_LO, (uint32_t)ring->cq_bus);
+  idn_reg_write(IDN_CQ(index) + IDN_RING_BASE_HI, (uint32_t)(ring->cq_bus >> 32));
+  idn_reg_write(IDN_CQ(index) + IDN_RING_SIZE, ring->log2_size);
+}
+
+/* Copies the descriptor into the next free entry and rings the doorbell. Returns -1 when
+ * the ring is full (the block has not fetched far enough). */
+int idn_submit(struct idn_ring *ring, const struct idn_desc *desc)
+{
+  uint32_t mask = (1u << ring->log2_size) - 1u;
+  uint32_t next = (ring->sq_tail + 1u) & mask;
+  uint32_t head = idn_reg_read(IDN_SQ(ring->index) + IDN_RING_INDEX) & mask;
+  if (next == head) {
+    return -1;
+  }
+  ring->sq[ring->sq_tail] = *desc;
+  ring->sq_tail = next;
+  idn_reg_write(IDN_SQ(ring->index) + IDN_RING_DOORBELL, ring->sq_tail);
+  return 0;
+}
+
+/* Takes one completion if its phase bit shows it is new; returns 1 when one was taken. */
+int idn_reap(struct idn_ring *ring, struct idn_cpl *out)
+{
+  uint32_t mask = (1u << ring->log2_size) - 1u;
+  const volatile struct idn_cpl *entry = &ring->cq[ring->cq_head];
+  if (((entry->phase_rsvd >> 7) & 1u) != ring->phase) {
+    return 0;
+  }
+  *out = *(const struct idn_cpl *)entry;
+  ring->cq_head = (ring->cq_head + 1u) & mask;
+  if (ring->cq_head == 0) {
+    ring->phase ^= 1u;
+  }
+  idn_reg_write(IDN_CQ(ring->index) + IDN_RING_DOORBELL, ring->cq_head);
+  return 1;
+}
+
+void idn_set_segment(struct idn_desc *desc, unsigned seg, uint64_t addr, uint32_t bytes)
+{
+  uint64_t v = ((addr >> 6) << 7) | (uint64_t)((bytes / 64u) & 0x7Fu);
+  for (unsigned i = 0; i < 6; i++) {
+    desc->seg[seg][i] = (uint8_t)(v >> (8u * i));
+  }
+}
+
+void idn_enable(uint32_t coal_count, uint32_t coal_timeout)
+{
+  idn_reg_write(IDN_IRQ_COAL_COUNT, coal_count);
+  idn_reg_write(IDN_IRQ_COAL_TIMEOUT, coal_timeout);
+  idn_reg_write(IDN_IRQ_MASK, IDN_IRQ_CPL | IDN_IRQ_SQ_FETCH_ERR | IDN_IRQ_CQ_WRITE_ERR |
+                IDN_IRQ_TAG_BUSY | IDN_IRQ_CH_RESET);
+  idn_reg_write(IDN_CTRL, IDN_CTRL_EN | IDN_CTRL_SCR_EN);
+}
