@@ -550,6 +550,7 @@ package idn_pkg;
     logic [IDN_ZCNT_W-1:0] zero_cnt;    // zero bits on the raw (scrambled) side
     idn_atag_t             atag;        // expected physical address tag
     logic [IDN_CH_W-1:0]   ch;
+    logic                  raw;         // raw read: no decode; the codec reports it CLEAN
   } idn_dec_job_t;
 
   // Context of one decoded sector inside the codec: travels with the syndromes, the locator
