@@ -1,0 +1,298 @@
+Common cells
+============
+
+The common cells in ``rtl/common`` are the configuration-independent building blocks of the
+controller: FIFOs, clock-domain crossing cells, RAM and clock-gate technology wrappers,
+arbiters, a credit counter and small combinational helpers. They take a data type ``T`` or
+``WIDTH``/``DEPTH`` parameters instead of the configuration struct. Every cell uses the
+house conventions: clock ``clk_i``, active-low asynchronous reset ``rst_ni``, valid/ready
+handshakes in which valid stays high and the payload stable until ready, and concurrent
+assertions at the end of the module inside ```ifndef SYNTHESIS``. Illegal parameters stop
+elaboration with ``$error``.
+
+Every clock or reset crossing in the design goes through ``idn_sync``,
+``idn_rst_sync``, ``idn_pulse_sync``, ``idn_handshake_sync`` or ``idn_fifo_async``;
+every RAM through ``idn_ram_sp`` or ``idn_ram_tp``; every clock gate through
+``idn_clk_gate``.
+
+.. contents::
+   :local:
+
+idn_fifo
+--------
+
+Synchronous FIFO of ``DEPTH`` entries of type ``T``.
+
+Parameters
+  ``T`` (entry type), ``DEPTH`` (1 or more, any integer, not only powers of two),
+  ``FALL_THROUGH`` (0), ``USE_RAM`` (0). ``count_o`` is ``$clog2(DEPTH + 1)`` bits.
+
+Ports
+  ``in_valid_i``/``in_ready_o``/``in_data_i`` (push), ``out_valid_o``/``out_ready_i``/
+  ``out_data_o`` (pop), ``count_o`` (entries held).
+
+Storage
+  ``USE_RAM = 0``: a circular buffer of flops; the pointers wrap at ``DEPTH``.
+  ``USE_RAM = 1``: an ``idn_ram_tp`` of ``DEPTH`` words followed by a two-entry flop output
+  stage (an ``idn_fifo`` itself). A RAM read is issued only when the output stage will
+  have room for its data one cycle later (entries in the stage plus the read in flight,
+  minus the pop of the cycle, at most one), so the output sustains one pop per cycle. An
+  entry bypasses the RAM when the RAM holds nothing, no read is in flight and the stage
+  has room. Use the RAM form for deep FIFOs (above 4,096 bits it maps to macros).
+
+Latency
+  Push to ``out_valid_o``: 1 cycle (flops; RAM form with the bypass), 0 cycles with
+  ``FALL_THROUGH = 1`` on an empty FIFO (the input is presented at the output and is not
+  stored if it is taken in the same cycle), 3 cycles through the RAM.
+
+Handshake
+  ``in_ready_o`` is ``count != DEPTH`` from a register: there is no combinational path from
+  ``out_ready_i`` to ``in_ready_o``, so a full FIFO does not take a push in the cycle it is
+  popped. Consequently ``DEPTH = 1`` without fall-through carries one entry every two
+  cycles; depth 2 or more (or depth 1 with fall-through) carries one per cycle.
+  ``out_valid_o`` is registered except with ``FALL_THROUGH = 1`` on an empty FIFO.
+
+Assertions
+  ``a_count_max`` (count at most ``DEPTH``), ``a_no_push_full`` (a push only below
+  ``DEPTH``), ``a_no_pop_empty`` (a pop only with an entry, or a fall-through entry),
+  ``a_out_stable`` (output valid and data held while stalled), ``a_in_stable`` (the
+  source holds valid and data until ready); in the RAM form ``a_stage_room``,
+  ``a_stage_one_source``, ``a_ram_cnt_max``; in the flop form ``a_no_read_empty``.
+
+idn_fifo_async
+--------------
+
+Dual-clock FIFO, flop storage (the platform has no dual-clock RAM).
+
+Parameters
+  ``T``, ``DEPTH`` (power of two, 2 or more), ``STAGES`` (synchronizer flops, 2).
+
+Ports
+  Write domain ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``/``wr_ready_o``/``wr_data_i``;
+  read domain ``rd_clk_i``, ``rd_rst_ni``, ``rd_valid_o``/``rd_ready_i``/``rd_data_o``.
+
+Operation
+  Each side keeps a binary and a registered Gray pointer of ``log2(DEPTH) + 1`` bits. The
+  Gray pointers cross through ``idn_sync``. Full (write Gray pointer equal to the read
+  Gray pointer with its two top bits inverted) and empty (read pointer equal to the
+  synchronized write pointer) are computed from the next local pointer and registered.
+  Both flags are pessimistic: a slot freed or an entry written becomes visible on the far
+  side ``STAGES + 1`` cycles later. ``rd_data_o`` is a multiplexer over write-domain
+  flops; an entry is stable from the time its write-pointer update is seen by the read
+  side until it is popped. The path from the storage flops to ``rd_data_o`` and the Gray
+  pointer paths are the crossing paths for timing constraints (maximum delay of one
+  destination period, no hold requirement across the domains).
+
+Latency
+  Push to ``rd_valid_o``: ``STAGES + 2`` read cycles plus up to one cycle of sampling.
+
+Reset
+  Each side has its own asynchronous reset, released in its own domain (through
+  ``idn_rst_sync``). Both sides must be reset together: a one-sided reset loses or
+  duplicates entries.
+
+Assertions
+  Write side: ``a_wr_no_push_full``, ``a_wr_stable``, ``a_wr_level`` (write pointer
+  minus synchronized read pointer at most ``DEPTH``). Read side: ``a_rd_no_pop_empty``,
+  ``a_rd_stable``, ``a_rd_level`` (synchronized write pointer minus read pointer at most
+  ``DEPTH``).
+
+idn_sync
+--------
+
+``STAGES``-flop synchronizer (default 2, at least 2) for ``WIDTH`` independent level
+signals, reset to ``RESET_VALUE``. Latency ``STAGES`` destination cycles. Each bit is
+synchronized separately: a multi-bit value must be Gray coded or held stable until it has
+been sampled (as the handshake synchronizer does).
+
+idn_rst_sync
+------------
+
+Reset synchronizer with ``STAGES`` flops (default 2): ``rst_no`` falls asynchronously with
+``rst_ni`` and rises ``STAGES`` rising edges of ``clk_i`` after ``rst_ni`` rises. The output
+is the last flop ANDed with ``rst_ni``, so the assertion is level-sensitive and also
+holds in simulation before the first clock edge; the release still comes from the flop
+chain only.
+
+idn_pulse_sync
+--------------
+
+Toggle-based pulse synchronizer. A one-cycle ``src_pulse_i`` flips a source toggle flop; the
+toggle is synchronized into the destination domain, where each change gives a one-cycle
+``dst_pulse_o`` (2 to 3 destination cycles later). The destination toggle returns to the
+source; ``src_busy_o`` is high from the pulse until it has returned (about
+``STAGES + 1`` cycles of each domain). A pulse while ``src_busy_o`` is high is not
+transferred and fires ``a_no_pulse_when_busy``: the sender waits for busy low or merges its
+events itself. Both resets are asserted together.
+
+idn_handshake_sync
+------------------
+
+Two-phase request/acknowledge synchronizer carrying one word of type ``T`` at a time (used by
+the APB bridge, one instance per direction).
+
+Source side
+  ``src_valid_i``/``src_ready_o``/``src_data_i``. ``src_ready_o`` is high while no word is in
+  flight (request toggle equal to the returned acknowledge). A transfer captures the word
+  in a source register, which then stays constant until the acknowledge returns, and flips
+  the request.
+
+Destination side
+  ``dst_valid_o``/``dst_ready_i``/``dst_data_o``. A change of the synchronized request
+  copies the source register into a destination register (it has been stable for at
+  least ``STAGES`` destination cycles) and raises ``dst_valid_o``; the destination
+  transfer flips the acknowledge.
+
+Latency
+  ``dst_valid_o`` 3 to 4 destination cycles after the source transfer; ``src_ready_o``
+  high again 3 to 4 source cycles after the destination transfer. Measured round trip at
+  a 2.0 ns / 2.5 ns clock pair with a ready destination: at most 16 source cycles.
+
+Assertions
+  ``a_src_stable``, ``a_dst_stable``, ``a_dst_no_overrun``.
+
+idn_ram_sp and idn_ram_tp
+-------------------------
+
+Technology RAM wrappers. ``idn_ram_sp``: one read/write port (``req_i``, ``we_i``,
+``addr_i``, ``wdata_i``, ``rdata_o``). ``idn_ram_tp``: one write port (``wr_en_i``,
+``wr_addr_i``, ``wr_data_i``) and one read port (``rd_en_i``, ``rd_addr_i``,
+``rd_data_o``) on one clock. Parameters ``WIDTH`` and ``DEPTH`` (2 or more). No write mask:
+partial writes are read-modify-write in the client.
+
+Timing
+  Read latency 1: the read data is valid in the cycle after the read. It is undefined
+  after a write or an idle cycle (``idn_ram_sp``), after a cycle without a read or when
+  the word read is written in the same cycle (``idn_ram_tp``); the macros do not hold
+  their output. The simulation model drives X in those cases (random values with
+  Verilator's ``--x-assign unique``), so a client that relies on a held output fails in
+  simulation.
+
+Mapping policy
+  An array of at most 4,096 bits is a flop array in every build. With
+  ``IDN_ASAP7_MACROS`` defined, a larger array is tiled from the ASAP7 macros:
+  single-port ``fakeram7_64x21``, ``64x25``, ``64x28``, ``64x256``, ``128x64``,
+  ``256x32``, ``256x34``, ``256x256``, ``2048x39`` (depth x width; ports ``clk``, ``ce_in``,
+  ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``) and two-port ``fakeregfile_32x46``,
+  ``64x64``, ``128x64`` (ports ``wclk``, ``wen_in``, ``waddr_in``, ``wdata_in``,
+  ``wmask_in``, ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``; both clocks tied to
+  ``clk_i``, the mask to all ones). ``idn_ram_pkg::idn_ram_pick`` chooses at elaboration
+  the macro whose tiling has the smallest total outline area (then the fewest macros):
+  columns split the word (the last column padded), rows split the address range and
+  are selected by the upper address bits; only the addressed row is enabled, and the row
+  of a read is registered to select the read data one cycle later. Without the define
+  every array stays a behavioural array (the default lint and elaboration builds).
+  ``dv/common/macro_models`` holds simulation models of the macros (generated by
+  ``gen_macro_models.py``) for the macro-build test.
+
+Assertions
+  Address within ``DEPTH`` on every access.
+
+idn_rr_arb
+----------
+
+Round-robin arbiter of ``N`` requesters.
+
+Ports
+  ``req_i``, one-hot ``gnt_o`` and its index ``gnt_idx_o``, ``ack_i`` (the grant of the
+  cycle is used; ignored without a grant, so it may be the downstream ready itself),
+  ``lock_i`` (with ``ack_i``: the transfer continues).
+
+Operation
+  The grant is combinational from ``req_i``: the first requester above the last one
+  served, else the lowest (a masked and an unmasked lowest-one search). A grant that is
+  not acknowledged is held in the next cycle while its requester keeps requesting, so a
+  valid/ready multiplexer behind the arbiter keeps its payload stable. An acknowledge with
+  ``lock_i`` keeps the grant for the next beat of a multi-beat transfer, also over cycles
+  in which the owner does not request; an acknowledge without ``lock_i`` ends the
+  transfer and moves the priority past the winner. A requester that keeps its request up
+  is served before ``N`` transfers of others end.
+
+Assertions
+  ``a_gnt_onehot``, ``a_gnt_to_req``, ``a_gnt_if_req`` (a free arbiter grants when there is
+  a request), ``a_req_held`` (a requester keeps its request until acknowledged),
+  ``a_fair`` (per requester: fewer than ``N`` transfers of others while it waits).
+
+idn_wrr_arb
+-----------
+
+Weighted round-robin arbiter: as ``idn_rr_arb``, with ``weight_i[i]`` (``WEIGHT_W`` bits,
+default 8) transfers per turn. The owner of the turn stays in the priority mask until it
+has had its weight of transfers (a weight of 0 counts as 1) or stops requesting while
+another requester is served; the turn then passes on in order. Weights are read when a
+transfer ends and may change at any time. Under full load the requesters share the
+transfers in the ratio of their weights (measured 39:78:114:156 for weights 1:2:3:4). A
+waiting requester is served within ``(N - 1) * (2^WEIGHT_W - 1)`` transfers of others
+(``a_fair``); the other assertions as for ``idn_rr_arb`` plus ``a_owner_onehot``.
+
+idn_credit_cnt
+--------------
+
+Credit counter: ``avail_o`` credits (``$clog2(MAX + 1)`` bits), ``MAX`` after reset.
+``take_i`` spends one credit, ``ret_i`` (up to ``MAX_RET`` per cycle, default 1) returns
+credits; a take and returns in one cycle are netted. ``avail_o`` and ``has_credit_o`` are
+registered: a credit returned in a cycle can be spent in the next one. Assertions:
+``a_no_take_without_credit``, ``a_no_overflow`` (returns never exceed the outstanding
+credits, so the count never exceeds ``MAX``), ``a_ret_max``, ``a_avail_max``,
+``a_has_credit``. The count cannot go below zero because a take needs a credit.
+
+idn_clk_gate
+------------
+
+Clock gate: ``clk_o`` follows ``clk_i`` while ``en_i`` or ``test_en_i`` (scan shift) was
+high at the end of the preceding low phase. Simulation: a latch transparent while
+``clk_i`` is low, ANDed with the clock. Synthesis with ``IDN_ASAP7_MACROS``: the ASAP7
+integrated clock gate ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA``, ``SE``, ``GCLK``). Synthesis
+without it: a flop on the falling edge of ``clk_i`` captures the enable and an AND gate
+gates the clock, so the default build has no latch; the enable must then settle by the
+falling edge (half a cycle after a rising-edge launch) instead of by the next rising edge.
+An enable set in cycle n gates the pulse of cycle n + 1.
+
+Combinational helpers
+---------------------
+
+``idn_popcount``
+  Number of ones of ``WIDTH`` bits, a balanced adder tree of nested instances.
+
+``idn_lzc``
+  ``MODE_LEADING = 0``: trailing zero count, the index of the lowest set bit (find first
+  set); ``MODE_LEADING = 1``: leading zero count. ``empty_o`` flags a zero input (the count
+  is then zero).
+
+``idn_onehot_to_bin``
+  Index of the set bit of a one-hot vector (an OR of the indices of all set bits).
+
+Verification
+------------
+
+Unit tests (``dv/common``, registered as ``cells_*``, one configuration since the cells do not
+depend on it) use fixed seeds, a cycle watchdog and expected values from queue or array
+models or plain reference loops:
+
+* ``cells_fifo``: eleven FIFOs side by side (flop depths 1 to 5, fall-through depths 1 and
+  3, a struct type, RAM-backed depths 2, 7 and 37) under random backpressure on both
+  sides, resets in mid-traffic; data order, count, ready and valid checked every cycle;
+  one pop per cycle measured in a streaming phase.
+* ``cells_fifo_async``: depths 4 and 16 between 2.0 ns and 2.5 ns clocks in both
+  directions, full and empty phases, resets in mid-traffic through ``idn_rst_sync``;
+  more than 5,000 words per FIFO checked.
+* ``cells_sync``, ``cells_rst_sync``, ``cells_pulse_sync``, ``cells_handshake_sync``:
+  exact latency, asynchronous assertion and synchronous release, every pulse or word
+  exactly once at two clock ratios.
+* ``cells_ram_sp``, ``cells_ram_tp``, ``cells_ram_macro``: random accesses against a
+  reference array, the last in the macro build (tiling in rows and columns, and a
+  RAM-backed FIFO on macros).
+* ``cells_rr_arb``, ``cells_wrr_arb``: grant against an index-based reference model every
+  cycle, with multi-beat locked transfers, pauses between beats, back-to-back requests,
+  acknowledges without a grant, weight changes, and a fairness count.
+* ``cells_credit_cnt``, ``cells_clk_gate``, ``cells_bits``.
+
+Formal proofs (``dv/formal``, ``run_formal.sh``; SymbiYosys, about 8 seconds in all):
+``idn_fifo`` (flop depth 4 and 3, fall-through depth 3, RAM-backed depth 5: count,
+ready, valid, stability and data order against a reference queue), ``idn_rr_arb``
+(``N = 4``: one-hot, grant to a requester, work conservation, fairness, grant hold and
+lock) and ``idn_credit_cnt`` (``MAX = 5``, one and two returns per cycle: bounds, reference
+count, step). The FIFO and arbiter proofs use property-directed reachability (``abc pdr``),
+the credit counter k-induction (``smtbmc yices``). The properties are one-expression
+assertions with explicit previous-cycle registers in a wrapper per block; the same
+properties are concurrent assertions in the RTL and run in every simulation.

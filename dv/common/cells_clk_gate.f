@@ -1,0 +1,3 @@
++incdir+dv/common
+dv/common/cells_tb_pkg.sv
+dv/common/tb_cells_clk_gate.sv
