@@ -1,0 +1,53 @@
+// idn_lane_syn: syndromes and clean flag from the final section states of one sector.
+// Function: S_j for j = 1 .. 2*T_MAX, each one constant basis-transformer matrix applied to
+//   the state of the section of the odd part o of j (S_(o 2^k) = S_o^(2^k): the squarings
+//   are merged into the matrix). Syndromes above 2t are forced to zero. Clean: every state
+//   bit that carries the remainder (the low deg M_(2i+1) bits of the sections below t) is
+//   zero; the basis transformers are invertible on those bits, so this equals S_1..S_2t = 0.
+// Latency: combinational (the lane registers the result).
+// Handshakes: none.
+module idn_lane_syn #(
+    parameter idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
+    localparam int unsigned M = CFG.GF_M,
+    localparam int unsigned NSEC = CFG.T_MAX
+) (
+    input  logic            [  NSEC-1:0][M-1:0] state_i,
+    input  idn_pkg::idn_t_t                     t_i,
+    output logic            [2*NSEC-1:0][M-1:0] syn_o,
+    output logic                                clean_o
+);
+
+  localparam idn_lane_tab_pkg::lt_bt_t SYN_BT = idn_lane_tab_pkg::lt_syn_bt(CFG);
+  localparam idn_lane_tab_pkg::lt_deg_t SEC_DEG = idn_lane_tab_pkg::lt_sec_deg(CFG);
+
+  // Section of syndrome index j (S_(j+1)): odd part o of j+1, section (o-1)/2.
+  function automatic int unsigned syn_sec(int unsigned j);
+    int unsigned o;
+    o = j + 1;
+    while ((o % 2) == 0) o = o / 2;
+    return (o - 1) / 2;
+  endfunction
+
+  logic [NSEC-1:0] sec_used;
+  logic [NSEC-1:0] sec_zero;
+
+  for (genvar j = 0; j < 2 * NSEC; j++) begin : g_syn
+    localparam int unsigned SEC = syn_sec(j);
+    localparam logic [M*M-1:0] BT = SYN_BT[j][M*M-1:0];
+    logic [M-1:0] s;
+    for (genvar r = 0; r < M; r++) begin : g_row
+      assign s[r] = ^(state_i[SEC] & BT[r*M+:M]);
+    end
+    assign syn_o[j] = (8'(j) < {t_i, 1'b0}) ? s : '0;
+  end
+
+  for (genvar i = 0; i < NSEC; i++) begin : g_clean
+    localparam int unsigned DEG = 32'(SEC_DEG[i]);
+    localparam logic [M-1:0] DEG_MASK = M'((1 << DEG) - 1);
+    assign sec_used[i] = (idn_pkg::idn_t_t'(i) < t_i);
+    assign sec_zero[i] = ((state_i[i] & DEG_MASK) == '0);
+  end
+
+  assign clean_o = &(sec_zero | ~sec_used);
+
+endmodule
