@@ -1,0 +1,121 @@
+Buffer manager
+==============
+
+The buffer manager (``idn_buf``) holds every sector on its way between the NAND channels,
+the codec and host memory. It contains the banked sector SRAM with its client arbiters
+(``idn_buf_banks``) and the slot allocator (``idn_buf_alloc``: free list, reservations,
+slot chains, next-slot lookups, frees). Ports and handshakes are those of the interface
+chapter (buffer client port; buffer reservation and slot chains; unit ports).
+
+Sector SRAM
+-----------
+
+Words are ``AXI_DW`` bits. A slot holds ``idn_slot_words(CFG)`` words (19 datacenter, 67
+boot); ``BUF_SECTORS`` slots (384, 16). Word ``w`` of slot ``s`` has the linear address
+``a = s * SLOT_WORDS + w``. The bank is the low ``log2(BUF_BANKS)`` bits of ``a`` and the
+row inside the bank the remaining bits, so consecutive words of a slot are in consecutive
+banks and a client streaming a sector rotates over all banks. ``BUF_SECTORS * SLOT_WORDS``
+is a multiple of ``BUF_BANKS`` in both configurations (checked at elaboration), so no row
+is wasted: 4 banks of 1,824 x 512 bits (datacenter), 2 banks of 536 x 64 bits (boot). Each
+bank is one ``idn_ram_sp``.
+
+The low bits of a product depend only on the low bits of its factors, so the bank index is
+a two-bit multiply-add of the low bits of slot and word and is ready early; the row (a
+constant multiply, i.e. shifts and adds, plus the word) is formed per client in parallel
+with the arbitration and selected by the grant.
+
+Pipeline of a client access:
+
+=======  ==========================================================================
+Cycle    Action
+=======  ==========================================================================
+c        request valid; per-bank round-robin grant; ``req_ready_o`` = grant
+c+1      bank access register drives the RAM (row, write enable, data, client)
+c+2      RAM read data; matched to its client by the registered client index
+c+3      per-client response register: ``rsp_valid_o`` and ``rsp_o``
+=======  ==========================================================================
+
+Every read has the same latency (3 cycles after the grant), and a client has one request
+port, so its responses return in request order. A write granted in cycle ``c`` is written
+in ``c+1``; any read granted later to the same bank is performed later, so it sees the
+write. Each bank has its own round-robin arbiter (``idn_buf_rr_arb``) over all
+``N_CLI = NUM_CH + NUM_LANES + 3`` clients: the priority moves past each winner, so a
+client holding a request is granted within ``N_CLI`` grants of that bank. The steady-state
+demand at the full read rate is about 1.5 words per cycle against ``BUF_BANKS`` words per
+cycle available.
+
+Slot allocator
+--------------
+
+*Free list.* A FIFO of slot indices in an ``idn_ram_tp`` (384 x 9 bits datacenter), with
+read and write pointers that wrap at ``BUF_SECTORS`` and a free count. After reset a
+counter pushes slots ``0 .. BUF_SECTORS-1``, one per cycle; until it is done
+``res_req_ready_o`` and ``free_ready_o`` stay low, and ``free_count_o`` reaches
+``BUF_SECTORS`` when it is done (384 cycles datacenter, 16 boot).
+
+*Reservations.* The request at the reservation port is the head of the queue of
+reservations; it is granted whole when the free count holds ``count`` slots and, for a
+program, the program-held count plus ``count`` is at most ``ctl_i.prog_quota``. While it
+waits, ``res_req_ready_o`` is low, so no later request passes it: arrival order holds and
+a large request is not starved by small ones. The grant subtracts ``count`` from the free
+count at once (and adds it to the program-held count). From the grant cycle the allocator
+pops one slot per cycle; each popped slot is written into the next-slot table entry of
+the previous one (the first becomes the head). The response (head slot) is valid the cycle
+after the last link was written, ``count + 1`` cycles after the grant, and the next
+reservation is accepted after the response is taken. The next-slot entry of the last slot
+of a chain is not written; a client knows the length of its chain.
+
+*Frees.* ``NUM_CH + 2`` free ports (channels, DMA, recovery engine) share one round-robin
+arbiter; the winner is registered and pushed into the free list in the next cycle, and
+counted in the free count at the same time. A free with ``prog`` set decrements the
+program-held count. Throughput one free per cycle.
+
+*Next-slot lookups.* The table is an ``idn_ram_tp`` (one write port for the chain build,
+one read port). ``NUM_CH + 1`` lookup ports (channels, DMA) share one round-robin arbiter;
+the table is read in the grant cycle and the result registered, so a lookup returns two
+cycles after its grant on the requesting port's ``nxt_rsp_valid_o``. One lookup per cycle
+is far above the demand (one per sector per client).
+
+Hazards: a slot popped in cycle ``c`` was counted in the free count before the grant, so
+its free-list entry was written at least one cycle earlier. The chain table entries being
+written belong to a chain no client has yet; a client looks up only slots of chains it was
+given.
+
+Assertions
+----------
+
+Concurrent SVA at the end of each module: valid/ready stability of every client, lookup,
+free and reservation port; slot and word range of every request; one-hot per-bank grants
+and at most one bank answering a client per cycle; reservation count in range; free count
+never above ``BUF_SECTORS`` and no program free with no program slot held; with a
+simulation-only ownership bitmap, no slot popped that is not in the free list and no slot
+pushed that is already in it (double free); no reservation or free accepted before the
+free list is initialized, and the free count complete when it is.
+
+Verification
+------------
+
+``dv/buf/tb_idn_buf`` (class-based: scoreboard of owned slots, reservation/lookup/free
+agent, client agent, test) runs five tests in both configurations, each ending with the
+free-list integrity check (every slot free, then reserved again as chains that together
+hold each slot exactly once):
+
+* ``buf_fair``: a large reservation waits at the head while only two slots are free and
+  small requests queue behind it; slots are freed one at a time; the large one must be
+  granted within 12 cycles of fitting and before every small one.
+* ``buf_quota``: random program and read traffic against a quota, then the quota full: a
+  program request and a read request queued behind it must both wait 100 cycles and go
+  once a program slot is freed.
+* ``buf_random``: one owner per lookup port reserves, walks, holds and frees random chains
+  (reads and programs) through random free ports.
+* ``buf_banks``: every client port at once writes and reads its own slots with random
+  idle cycles and streaming, checking data, the 3-cycle latency and order, with
+  reservation traffic at the same time.
+* ``buf_reset``: reset asserted between clock edges under reservation and client traffic,
+  then initialization, random traffic and the integrity check.
+
+The scoreboard fails a grant beyond the free slots or the quota, a slot handed out twice,
+a free of a slot not held, a reservation that fits the model for 12 cycles without a
+grant, a lookup latency other than 2 and any read data, latency or order mismatch. Every
+test has a cycle watchdog. The quota check was confirmed to fail on a copy of the
+allocator with the quota term removed from the grant condition.

@@ -1,0 +1,296 @@
+// idn_dma: DMA between host memory and the buffer.
+// Function: idn_dma_prog fetches program data into the reserved slot chains and queues the
+//   encode jobs; idn_dma_dlv writes delivered read sectors to host memory and frees their
+//   slots. This top shares the scatter-list lookup port between them (round-robin with the
+//   grant held until accepted; responses return in request order and are routed by a
+//   two-entry FIFO of requester indices) and merges their events (round-robin).
+// Latency: see the two paths; one cycle of arbitration on the shared ports, none added on
+//   the AXI, buffer, free and codec ports.
+// Handshakes: valid/ready on every port; sgl_i/sgl_valid_i, bufr_rsp_i and nxt_rsp_i have
+//   no ready (each request has room for its response).
+module idn_dma #(
+    parameter idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
+    parameter type mem_req_t = logic,
+    parameter type mem_rdat_t = logic,
+    parameter type mem_wdat_t = logic,
+    parameter type mem_wrsp_t = logic,
+    parameter type buf_req_t = logic,
+    parameter type buf_rsp_t = logic
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // AXI master read client
+    output mem_req_t                 rd_req_o,
+    output logic                     rd_req_valid_o,
+    input  logic                     rd_req_ready_i,
+    input  mem_rdat_t                rd_dat_i,
+    input  logic                     rd_dat_valid_i,
+    output logic                     rd_dat_ready_o,
+    // AXI master write client
+    output mem_req_t                 wr_req_o,
+    output logic                     wr_req_valid_o,
+    input  logic                     wr_req_ready_i,
+    output mem_wdat_t                wr_dat_o,
+    output logic                     wr_dat_valid_o,
+    input  logic                     wr_dat_ready_i,
+    input  mem_wrsp_t                wr_rsp_i,
+    input  logic                     wr_rsp_valid_i,
+    output logic                     wr_rsp_ready_o,
+    // Buffer read port
+    output buf_req_t                 bufr_req_o,
+    output logic                     bufr_req_valid_o,
+    input  logic                     bufr_req_ready_i,
+    input  buf_rsp_t                 bufr_rsp_i,
+    input  logic                     bufr_rsp_valid_i,
+    // Buffer write port
+    output buf_req_t                 bufw_req_o,
+    output logic                     bufw_req_valid_o,
+    input  logic                     bufw_req_ready_i,
+    input  buf_rsp_t                 bufw_rsp_i,
+    input  logic                     bufw_rsp_valid_i,
+    // Next-slot lookup
+    output idn_pkg::idn_slot_t       nxt_slot_o,
+    output logic                     nxt_valid_o,
+    input  logic                     nxt_ready_i,
+    input  idn_pkg::idn_slot_t       nxt_rsp_i,
+    input  logic                     nxt_rsp_valid_i,
+    // Slot frees (read slots after the host write response)
+    output idn_pkg::idn_free_req_t   free_o,
+    output logic                     free_valid_o,
+    input  logic                     free_ready_i,
+    // Program fetches from the scheduler
+    input  idn_pkg::idn_prog_fetch_t prog_fetch_i,
+    input  logic                     prog_fetch_valid_i,
+    output logic                     prog_fetch_ready_o,
+    // Codec
+    output idn_pkg::idn_enc_job_t    enc_job_o,
+    output logic                     enc_job_valid_o,
+    input  logic                     enc_job_ready_i,
+    input  idn_pkg::idn_enc_done_t   enc_done_i,
+    input  logic                     enc_done_valid_i,
+    output logic                     enc_done_ready_o,
+    // Program ready pulse to the scheduler
+    output idn_pkg::idn_tag_t        prog_ready_tag_o,
+    output logic                     prog_ready_valid_o,
+    // Deliveries from the recovery engine, events back
+    input  idn_pkg::idn_deliver_t    deliver_i,
+    input  logic                     deliver_valid_i,
+    output logic                     deliver_ready_o,
+    output idn_pkg::idn_dma_ev_t     dma_ev_o,
+    output logic                     dma_ev_valid_o,
+    input  logic                     dma_ev_ready_i,
+    // Scatter-list lookup in the front end's tag table
+    output idn_pkg::idn_tag_t        sgl_tag_o,
+    output logic                     sgl_valid_o,
+    input  logic                     sgl_ready_i,
+    input  idn_pkg::idn_sgl_t        sgl_i,
+    input  logic                     sgl_valid_i,
+    // Abort by tag
+    input  logic                     abort_valid_i,
+    input  idn_pkg::idn_tag_t        abort_tag_i
+);
+
+  import idn_pkg::*;
+
+  // Status outputs of FIFOs sized so that they never fill or whose count is not needed.
+  logic unused_in_ready_o_1;
+  logic [1:0] unused_count_o_2;
+
+  localparam int unsigned REQ_PROG = 0;
+  localparam int unsigned REQ_DLV = 1;
+  localparam int unsigned NREQ = 2;
+
+  initial begin
+    if (!idn_cfg_ok(CFG)) $fatal(1, "idn_dma: illegal configuration");
+  end
+
+  // The write port's read responses carry nothing.
+  buf_rsp_t unused_bufw_rsp;
+  logic     unused_bufw_rsp_valid;
+  assign unused_bufw_rsp       = bufw_rsp_i;
+  assign unused_bufw_rsp_valid = bufw_rsp_valid_i;
+
+  // ---------------------------------------------------------------------------------------
+  // Paths
+  // ---------------------------------------------------------------------------------------
+  idn_tag_t    [NREQ-1:0] sub_sgl_tag;
+  logic        [NREQ-1:0] sub_sgl_valid;
+  logic        [NREQ-1:0] sub_sgl_ready;
+  logic        [NREQ-1:0] sub_sgl_rsp_valid;
+  idn_dma_ev_t [NREQ-1:0] sub_ev;
+  logic        [NREQ-1:0] sub_ev_valid;
+  logic        [NREQ-1:0] sub_ev_ready;
+
+  idn_dma_prog #(
+      .CFG       (CFG),
+      .mem_req_t (mem_req_t),
+      .mem_rdat_t(mem_rdat_t),
+      .buf_req_t (buf_req_t)
+  ) u_prog (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fetch_i           (prog_fetch_i),
+      .fetch_valid_i     (prog_fetch_valid_i),
+      .fetch_ready_o     (prog_fetch_ready_o),
+      .sgl_tag_o         (sub_sgl_tag[REQ_PROG]),
+      .sgl_valid_o       (sub_sgl_valid[REQ_PROG]),
+      .sgl_ready_i       (sub_sgl_ready[REQ_PROG]),
+      .sgl_i             (sgl_i),
+      .sgl_valid_i       (sub_sgl_rsp_valid[REQ_PROG]),
+      .nxt_slot_o        (nxt_slot_o),
+      .nxt_valid_o       (nxt_valid_o),
+      .nxt_ready_i       (nxt_ready_i),
+      .nxt_rsp_i         (nxt_rsp_i),
+      .nxt_rsp_valid_i   (nxt_rsp_valid_i),
+      .rd_req_o          (rd_req_o),
+      .rd_req_valid_o    (rd_req_valid_o),
+      .rd_req_ready_i    (rd_req_ready_i),
+      .rd_dat_i          (rd_dat_i),
+      .rd_dat_valid_i    (rd_dat_valid_i),
+      .rd_dat_ready_o    (rd_dat_ready_o),
+      .bufw_req_o        (bufw_req_o),
+      .bufw_req_valid_o  (bufw_req_valid_o),
+      .bufw_req_ready_i  (bufw_req_ready_i),
+      .enc_job_o         (enc_job_o),
+      .enc_job_valid_o   (enc_job_valid_o),
+      .enc_job_ready_i   (enc_job_ready_i),
+      .enc_done_i        (enc_done_i),
+      .enc_done_valid_i  (enc_done_valid_i),
+      .enc_done_ready_o  (enc_done_ready_o),
+      .prog_ready_tag_o  (prog_ready_tag_o),
+      .prog_ready_valid_o(prog_ready_valid_o),
+      .ev_o              (sub_ev[REQ_PROG]),
+      .ev_valid_o        (sub_ev_valid[REQ_PROG]),
+      .ev_ready_i        (sub_ev_ready[REQ_PROG]),
+      .abort_valid_i     (abort_valid_i),
+      .abort_tag_i       (abort_tag_i)
+  );
+
+  idn_dma_dlv #(
+      .CFG       (CFG),
+      .mem_req_t (mem_req_t),
+      .mem_wdat_t(mem_wdat_t),
+      .mem_wrsp_t(mem_wrsp_t),
+      .buf_req_t (buf_req_t),
+      .buf_rsp_t (buf_rsp_t)
+  ) u_dlv (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dlv_i           (deliver_i),
+      .dlv_valid_i     (deliver_valid_i),
+      .dlv_ready_o     (deliver_ready_o),
+      .sgl_tag_o       (sub_sgl_tag[REQ_DLV]),
+      .sgl_valid_o     (sub_sgl_valid[REQ_DLV]),
+      .sgl_ready_i     (sub_sgl_ready[REQ_DLV]),
+      .sgl_i           (sgl_i),
+      .sgl_valid_i     (sub_sgl_rsp_valid[REQ_DLV]),
+      .wr_req_o        (wr_req_o),
+      .wr_req_valid_o  (wr_req_valid_o),
+      .wr_req_ready_i  (wr_req_ready_i),
+      .wr_dat_o        (wr_dat_o),
+      .wr_dat_valid_o  (wr_dat_valid_o),
+      .wr_dat_ready_i  (wr_dat_ready_i),
+      .wr_rsp_i        (wr_rsp_i),
+      .wr_rsp_valid_i  (wr_rsp_valid_i),
+      .wr_rsp_ready_o  (wr_rsp_ready_o),
+      .bufr_req_o      (bufr_req_o),
+      .bufr_req_valid_o(bufr_req_valid_o),
+      .bufr_req_ready_i(bufr_req_ready_i),
+      .bufr_rsp_i      (bufr_rsp_i),
+      .bufr_rsp_valid_i(bufr_rsp_valid_i),
+      .free_o          (free_o),
+      .free_valid_o    (free_valid_o),
+      .free_ready_i    (free_ready_i),
+      .ev_o            (sub_ev[REQ_DLV]),
+      .ev_valid_o      (sub_ev_valid[REQ_DLV]),
+      .ev_ready_i      (sub_ev_ready[REQ_DLV]),
+      .abort_valid_i   (abort_valid_i),
+      .abort_tag_i     (abort_tag_i)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Scatter-list port: grant held until the front end takes the request
+  // ---------------------------------------------------------------------------------------
+  logic [NREQ-1:0] sgl_gnt;
+  logic            sgl_gnt_idx;
+  logic            sgl_fire;
+  logic            owner_valid;
+  logic            owner;
+
+  idn_rr_arb #(
+      .N(NREQ)
+  ) u_sgl_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (sub_sgl_valid),
+      .gnt_o    (sgl_gnt),
+      .gnt_idx_o(sgl_gnt_idx),
+      .ack_i    (sgl_fire),
+      .lock_i   (1'b0)
+  );
+
+  assign sgl_valid_o   = (sgl_gnt != '0);
+  assign sgl_tag_o     = sub_sgl_tag[sgl_gnt_idx];
+  assign sgl_fire      = sgl_valid_o && sgl_ready_i;
+  assign sub_sgl_ready = sgl_gnt & {NREQ{sgl_ready_i}};
+
+  // Each path has at most one lookup outstanding, so two entries always have room.
+  idn_fifo #(
+      .T    (logic),
+      .DEPTH(NREQ)
+  ) u_sgl_owner (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (sgl_fire),
+      .in_ready_o (unused_in_ready_o_1),
+      .in_data_i  (sgl_gnt_idx),
+      .out_valid_o(owner_valid),
+      .out_ready_i(sgl_valid_i),
+      .out_data_o (owner),
+      .count_o    (unused_count_o_2)
+  );
+
+  assign sub_sgl_rsp_valid[REQ_PROG] = sgl_valid_i && (owner == 1'b0);
+  assign sub_sgl_rsp_valid[REQ_DLV]  = sgl_valid_i && (owner == 1'b1);
+
+  // ---------------------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------------------
+  logic [NREQ-1:0] ev_gnt;
+  logic            ev_gnt_idx;
+
+  idn_rr_arb #(
+      .N(NREQ)
+  ) u_ev_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (sub_ev_valid),
+      .gnt_o    (ev_gnt),
+      .gnt_idx_o(ev_gnt_idx),
+      .ack_i    (dma_ev_valid_o && dma_ev_ready_i),
+      .lock_i   (1'b0)
+  );
+
+  assign dma_ev_valid_o = (ev_gnt != '0);
+  assign dma_ev_o       = sub_ev[ev_gnt_idx];
+  assign sub_ev_ready   = ev_gnt & {NREQ{dma_ev_ready_i}};
+
+`ifndef SYNTHESIS
+  a_sgl_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sgl_valid_o && !sgl_ready_i |=> sgl_valid_o && $stable(
+      sgl_tag_o
+  ))
+  else $error("idn_dma: scatter-list request not held");
+  a_sgl_rsp_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sgl_valid_i |-> owner_valid)
+  else $error("idn_dma: scatter-list response without a request");
+  a_ev_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dma_ev_valid_o && !dma_ev_ready_i |=> dma_ev_valid_o && $stable(
+      dma_ev_o
+  ))
+  else $error("idn_dma: event not held");
+`endif
+
+endmodule
