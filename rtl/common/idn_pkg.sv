@@ -12,137 +12,137 @@ package idn_pkg;
   // Configuration
   // ---------------------------------------------------------------------------------------
   typedef struct packed {
-    int unsigned NUM_CH;        // NAND channels
-    int unsigned DIES_PER_CH;   // dies per channel (power of two)
-    int unsigned AXI_DW;        // AXI data width in bits; also the buffer word width
-    int unsigned AXI_AW;        // AXI address width in bits
-    int unsigned AXI_IDW;       // AXI ID width in bits
-    int unsigned AXI_MAX_RD;    // outstanding AXI reads, each on its own ID
-    int unsigned AXI_MAX_WR;    // outstanding AXI writes, each on its own ID
-    int unsigned NUM_TAGS;      // queued commands (tag table entries)
-    int unsigned NUM_SQ;        // submission rings
-    int unsigned NUM_CQ;        // completion rings
-    int unsigned PREFETCH;      // descriptors held in the prefetch buffer
-    int unsigned NUM_LANES;     // codec lanes
-    int unsigned LANE_W;        // codec lane width p in bits per cycle
-    int unsigned NUM_SOLVERS;   // key equation solvers
-    int unsigned SOLVER_PE;     // processing elements per solver (fold width W)
-    int unsigned GF_M;          // Galois field degree m
-    int unsigned SECTOR_BYTES;  // user data bytes per sector S
-    int unsigned T_MIN;         // smallest t
-    int unsigned T_MAX;         // largest t
-    int unsigned PAGE_BYTES;    // user data bytes per page and plane
-    int unsigned PLANES;        // planes per die
-    int unsigned BUF_SECTORS;   // buffer slots
-    int unsigned BUF_BANKS;     // single-port buffer banks
-    int unsigned DIE_Q_DEPTH;   // entries per die queue
-    int unsigned PHY_BEATS;     // DQ beats per core cycle per channel
-    int unsigned RETRY_ENTRIES; // read-retry table entries
+    int unsigned NUM_CH;         // NAND channels
+    int unsigned DIES_PER_CH;    // dies per channel (power of two)
+    int unsigned AXI_DW;         // AXI data width in bits; also the buffer word width
+    int unsigned AXI_AW;         // AXI address width in bits
+    int unsigned AXI_IDW;        // AXI ID width in bits
+    int unsigned AXI_MAX_RD;     // outstanding AXI reads, each on its own ID
+    int unsigned AXI_MAX_WR;     // outstanding AXI writes, each on its own ID
+    int unsigned NUM_TAGS;       // queued commands (tag table entries)
+    int unsigned NUM_SQ;         // submission rings
+    int unsigned NUM_CQ;         // completion rings
+    int unsigned PREFETCH;       // descriptors held in the prefetch buffer
+    int unsigned NUM_LANES;      // codec lanes
+    int unsigned LANE_W;         // codec lane width p in bits per cycle
+    int unsigned NUM_SOLVERS;    // key equation solvers
+    int unsigned SOLVER_PE;      // processing elements per solver (fold width W)
+    int unsigned GF_M;           // Galois field degree m
+    int unsigned SECTOR_BYTES;   // user data bytes per sector S
+    int unsigned T_MIN;          // smallest t
+    int unsigned T_MAX;          // largest t
+    int unsigned PAGE_BYTES;     // user data bytes per page and plane
+    int unsigned PLANES;         // planes per die
+    int unsigned BUF_SECTORS;    // buffer slots
+    int unsigned BUF_BANKS;      // single-port buffer banks
+    int unsigned DIE_Q_DEPTH;    // entries per die queue
+    int unsigned PHY_BEATS;      // DQ beats per core cycle per channel
+    int unsigned RETRY_ENTRIES;  // read-retry table entries
   } idn_cfg_t;
 
   localparam idn_cfg_t IDN_CFG_DATACENTER = '{
-    NUM_CH:        8,
-    DIES_PER_CH:   4,
-    AXI_DW:        512,
-    AXI_AW:        48,
-    AXI_IDW:       5,
-    AXI_MAX_RD:    32,
-    AXI_MAX_WR:    16,
-    NUM_TAGS:      256,
-    NUM_SQ:        4,
-    NUM_CQ:        4,
-    PREFETCH:      8,
-    NUM_LANES:     4,
-    LANE_W:        64,
-    NUM_SOLVERS:   4,
-    SOLVER_PE:     37,
-    GF_M:          14,
-    SECTOR_BYTES:  1024,
-    T_MIN:         4,
-    T_MAX:         72,
-    PAGE_BYTES:    16384,
-    PLANES:        2,
-    BUF_SECTORS:   384,
-    BUF_BANKS:     4,
-    DIE_Q_DEPTH:   8,
-    PHY_BEATS:     4,
-    RETRY_ENTRIES: 16
+      NUM_CH: 8,
+      DIES_PER_CH: 4,
+      AXI_DW: 512,
+      AXI_AW: 48,
+      AXI_IDW: 5,
+      AXI_MAX_RD: 32,
+      AXI_MAX_WR: 16,
+      NUM_TAGS: 256,
+      NUM_SQ: 4,
+      NUM_CQ: 4,
+      PREFETCH: 8,
+      NUM_LANES: 4,
+      LANE_W: 64,
+      NUM_SOLVERS: 4,
+      SOLVER_PE: 37,
+      GF_M: 14,
+      SECTOR_BYTES: 1024,
+      T_MIN: 4,
+      T_MAX: 72,
+      PAGE_BYTES: 16384,
+      PLANES: 2,
+      BUF_SECTORS: 384,
+      BUF_BANKS: 4,
+      DIE_Q_DEPTH: 8,
+      PHY_BEATS: 4,
+      RETRY_ENTRIES: 16
   };
 
   localparam idn_cfg_t IDN_CFG_BOOT = '{
-    NUM_CH:        2,
-    DIES_PER_CH:   2,
-    AXI_DW:        64,
-    AXI_AW:        48,
-    AXI_IDW:       5,
-    AXI_MAX_RD:    32,
-    AXI_MAX_WR:    16,
-    NUM_TAGS:      16,
-    NUM_SQ:        4,
-    NUM_CQ:        4,
-    PREFETCH:      4,
-    NUM_LANES:     1,
-    LANE_W:        16,
-    NUM_SOLVERS:   1,
-    SOLVER_PE:     9,
-    GF_M:          13,
-    SECTOR_BYTES:  512,
-    T_MIN:         4,
-    T_MAX:         8,
-    PAGE_BYTES:    2048,
-    PLANES:        2,
-    BUF_SECTORS:   16,
-    BUF_BANKS:     2,
-    DIE_Q_DEPTH:   8,
-    PHY_BEATS:     4,
-    RETRY_ENTRIES: 16
+      NUM_CH: 2,
+      DIES_PER_CH: 2,
+      AXI_DW: 64,
+      AXI_AW: 48,
+      AXI_IDW: 5,
+      AXI_MAX_RD: 32,
+      AXI_MAX_WR: 16,
+      NUM_TAGS: 16,
+      NUM_SQ: 4,
+      NUM_CQ: 4,
+      PREFETCH: 4,
+      NUM_LANES: 1,
+      LANE_W: 16,
+      NUM_SOLVERS: 1,
+      SOLVER_PE: 9,
+      GF_M: 13,
+      SECTOR_BYTES: 512,
+      T_MIN: 4,
+      T_MAX: 8,
+      PAGE_BYTES: 2048,
+      PLANES: 2,
+      BUF_SECTORS: 16,
+      BUF_BANKS: 2,
+      DIE_Q_DEPTH: 8,
+      PHY_BEATS: 4,
+      RETRY_ENTRIES: 16
   };
 
   // ---------------------------------------------------------------------------------------
   // Architectural field widths (fixed by the descriptor and completion formats; a
   // configuration uses the low values of each field)
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned IDN_TAG_W       = 8;   // tag, up to 256 commands
-  localparam int unsigned IDN_DIE_W       = 5;   // global die index, up to 32 dies
-  localparam int unsigned IDN_CH_W        = 3;   // channel index, up to 8 channels
-  localparam int unsigned IDN_LDIE_W      = 3;   // die within a channel, up to 8
-  localparam int unsigned IDN_BLOCK_W     = 16;  // block within a plane
-  localparam int unsigned IDN_PAGE_W      = 16;  // page within a block
-  localparam int unsigned IDN_PLANES_MAX  = 2;
-  localparam int unsigned IDN_SPP_MAX     = 16;  // sectors per page and plane
-  localparam int unsigned IDN_SMASK_W     = IDN_PLANES_MAX * IDN_SPP_MAX;  // 32
-  localparam int unsigned IDN_SECT_W      = 5;   // sector index in a two-plane page
-  localparam int unsigned IDN_T_W         = 7;   // t, 0..127
-  localparam int unsigned IDN_SLOT_W      = 10;  // buffer slot index, up to 1024 slots
-  localparam int unsigned IDN_ADDR_W      = 48;  // host address
-  localparam int unsigned IDN_SEGS        = 8;   // scatter segments per descriptor
-  localparam int unsigned IDN_SEG_UNIT    = 64;  // scatter segment granule in bytes
-  localparam int unsigned IDN_SEG_LEN_W   = 7;   // segment length in 64-byte units, 0..64
-  localparam int unsigned IDN_SEG_ADDR_W  = 41;  // segment address bits [46:6]
-  localparam int unsigned IDN_DESC_BYTES  = 64;
-  localparam int unsigned IDN_CPL_BYTES   = 16;
-  localparam int unsigned IDN_RING_W      = 2;   // ring index, four rings
-  localparam int unsigned IDN_RIDX_W      = 16;  // ring entry index (ring size up to 64 Ki)
-  localparam int unsigned IDN_RETRY_W     = 4;   // retry table index and attempt count
-  localparam int unsigned IDN_ZCNT_W      = 14;  // zero-bit count of one sector area
-  localparam int unsigned IDN_CBITS_W     = 8;   // corrected bits of one sector
-  localparam int unsigned IDN_CTOT_W      = 16;  // corrected bits of one command
-  localparam int unsigned IDN_TMR_W       = 32;  // timeout counters in core cycles
-  localparam int unsigned IDN_TIM_W       = 16;  // NAND timing registers in core cycles
-  localparam int unsigned IDN_ATAG_W      = 32;  // physical address tag in the metadata
-  localparam int unsigned IDN_CRC_W       = 32;
-  localparam int unsigned IDN_NSTAT_W     = 8;   // NAND status byte
-  localparam int unsigned IDN_FEAT_W      = 32;  // four feature parameter bytes
-  localparam int unsigned IDN_META_BYTES  = 8;   // address tag and CRC-32 after the data
-  localparam int unsigned IDN_APB_AW      = 16;
-  localparam int unsigned IDN_APB_DW      = 32;
-  localparam int unsigned IDN_AXI_BURST_MAX = 256;   // AXI4 INCR beats
-  localparam int unsigned IDN_AXI_4K      = 4096;
-  localparam int unsigned IDN_MBEATS_W    = 10;  // memory client request length, 1..512 beats
-  localparam int unsigned IDN_MCTX_W      = 24;  // memory client context, defined by the client
-  localparam int unsigned IDN_BWORD_W     = 7;   // word index in a buffer slot, up to 128
-  localparam int unsigned IDN_EBLK_W      = 10;  // lane block index in a codeword
-  localparam int unsigned IDN_PHY_LAT_MAX = 8;   // PHY read-return latency, core cycles
+  localparam int unsigned IDN_TAG_W = 8;  // tag, up to 256 commands
+  localparam int unsigned IDN_DIE_W = 5;  // global die index, up to 32 dies
+  localparam int unsigned IDN_CH_W = 3;  // channel index, up to 8 channels
+  localparam int unsigned IDN_LDIE_W = 3;  // die within a channel, up to 8
+  localparam int unsigned IDN_BLOCK_W = 16;  // block within a plane
+  localparam int unsigned IDN_PAGE_W = 16;  // page within a block
+  localparam int unsigned IDN_PLANES_MAX = 2;
+  localparam int unsigned IDN_SPP_MAX = 16;  // sectors per page and plane
+  localparam int unsigned IDN_SMASK_W = IDN_PLANES_MAX * IDN_SPP_MAX;  // 32
+  localparam int unsigned IDN_SECT_W = 5;  // sector index in a two-plane page
+  localparam int unsigned IDN_T_W = 7;  // t, 0..127
+  localparam int unsigned IDN_SLOT_W = 10;  // buffer slot index, up to 1024 slots
+  localparam int unsigned IDN_ADDR_W = 48;  // host address
+  localparam int unsigned IDN_SEGS = 8;  // scatter segments per descriptor
+  localparam int unsigned IDN_SEG_UNIT = 64;  // scatter segment granule in bytes
+  localparam int unsigned IDN_SEG_LEN_W = 7;  // segment length in 64-byte units, 0..64
+  localparam int unsigned IDN_SEG_ADDR_W = 41;  // segment address bits [46:6]
+  localparam int unsigned IDN_DESC_BYTES = 64;
+  localparam int unsigned IDN_CPL_BYTES = 16;
+  localparam int unsigned IDN_RING_W = 2;  // ring index, four rings
+  localparam int unsigned IDN_RIDX_W = 16;  // ring entry index (ring size up to 64 Ki)
+  localparam int unsigned IDN_RETRY_W = 4;  // retry table index and attempt count
+  localparam int unsigned IDN_ZCNT_W = 14;  // zero-bit count of one sector area
+  localparam int unsigned IDN_CBITS_W = 8;  // corrected bits of one sector
+  localparam int unsigned IDN_CTOT_W = 16;  // corrected bits of one command
+  localparam int unsigned IDN_TMR_W = 32;  // timeout counters in core cycles
+  localparam int unsigned IDN_TIM_W = 16;  // NAND timing registers in core cycles
+  localparam int unsigned IDN_ATAG_W = 32;  // physical address tag in the metadata
+  localparam int unsigned IDN_CRC_W = 32;
+  localparam int unsigned IDN_NSTAT_W = 8;  // NAND status byte
+  localparam int unsigned IDN_FEAT_W = 32;  // four feature parameter bytes
+  localparam int unsigned IDN_META_BYTES = 8;  // address tag and CRC-32 after the data
+  localparam int unsigned IDN_APB_AW = 16;
+  localparam int unsigned IDN_APB_DW = 32;
+  localparam int unsigned IDN_AXI_BURST_MAX = 256;  // AXI4 INCR beats
+  localparam int unsigned IDN_AXI_4K = 4096;
+  localparam int unsigned IDN_MBEATS_W = 10;  // memory client request length, 1..512 beats
+  localparam int unsigned IDN_MCTX_W = 24;  // memory client context, defined by the client
+  localparam int unsigned IDN_BWORD_W = 7;  // word index in a buffer slot, up to 128
+  localparam int unsigned IDN_EBLK_W = 10;  // lane block index in a codeword
+  localparam int unsigned IDN_PHY_LAT_MAX = 8;  // PHY read-return latency, core cycles
 
   // Primitive polynomials of the fields, without the x^m term, bit i = coefficient of x^i.
   //   GF(2^13): x^13 + x^4 + x^3 + x + 1
@@ -271,8 +271,8 @@ package idn_pkg;
     IDN_NOP_READ_STATUS = 4'd5,
     IDN_NOP_SET_FEAT    = 4'd6,
     IDN_NOP_GET_FEAT    = 4'd7,
-    IDN_NOP_SUSPEND     = 4'd8,   // scheduler-issued: suspend the die's program or erase
-    IDN_NOP_RESUME      = 4'd9    // scheduler-issued: resume it
+    IDN_NOP_SUSPEND     = 4'd8,  // scheduler-issued: suspend the die's program or erase
+    IDN_NOP_RESUME      = 4'd9   // scheduler-issued: resume it
   } idn_nop_e;
 
   // Opcode table entries (register file, one byte and an enable bit each)
@@ -341,12 +341,12 @@ package idn_pkg;
   endfunction
 
   // NAND status byte bits (ONFI read status)
-  localparam int unsigned IDN_NST_FAIL  = 0;  // FAIL of the last operation
+  localparam int unsigned IDN_NST_FAIL = 0;  // FAIL of the last operation
   localparam int unsigned IDN_NST_FAILC = 1;  // FAILC of the previous cache operation
-  localparam int unsigned IDN_NST_CSP   = 3;  // command suspended
-  localparam int unsigned IDN_NST_ARDY  = 5;  // array ready
-  localparam int unsigned IDN_NST_RDY   = 6;  // ready for a command
-  localparam int unsigned IDN_NST_WP_N  = 7;  // not write protected
+  localparam int unsigned IDN_NST_CSP = 3;  // command suspended
+  localparam int unsigned IDN_NST_ARDY = 5;  // array ready
+  localparam int unsigned IDN_NST_RDY = 6;  // ready for a command
+  localparam int unsigned IDN_NST_WP_N = 7;  // not write protected
 
   // ---------------------------------------------------------------------------------------
   // Descriptor, 64 bytes, little-endian: byte i of the descriptor is bits [8i+7:8i].
@@ -354,79 +354,79 @@ package idn_pkg;
   typedef struct packed {
     logic [IDN_SEG_ADDR_W-1:0] addr;  // bits [47:7]: host address bits [46:6]
     logic [IDN_SEG_LEN_W-1:0]  len;   // bits [6:0]: length in 64-byte units, 0 ends the list
-  } idn_seg_t;                        // 48 bits, six bytes
+  } idn_seg_t;  // 48 bits, six bytes
 
   // Header, 16 bytes. The packed order lists the most significant field first, so the
   // first field here sits in bytes 15..14 and opcode in byte 0.
   typedef struct packed {
-    logic [7:0]              feat_addr;    // byte 15: feature address (set/get features),
-                                           //          address byte (read ID)
-    logic [7:0]              retry_first;  // byte 14: first retry table entry, bits [3:0]
-    logic [7:0]              retry_ctl;    // byte 13: [7] retry enable, [3:0] attempts
-    logic [7:0]              t;            // byte 12: correction strength t
-    logic [IDN_SMASK_W-1:0]  sect_mask;    // bytes 11..8: bit p*16+i = sector i of plane p;
-                                           //   set features: the four parameter bytes
-    logic [IDN_PAGE_W-1:0]   page;         // bytes 7..6
-    logic [IDN_BLOCK_W-1:0]  block;        // bytes 5..4: block within a plane
-    logic [7:0]              plane_mask;   // byte 3: [1:0] planes, rest zero
-    logic [7:0]              die;          // byte 2: global die index
-    logic [7:0]              tag;          // byte 1
-    logic [3:0]              flags;        // byte 0 [7:4]: [0] interrupt on completion
-    logic [3:0]              opcode;       // byte 0 [3:0]: idn_opc_e
+    logic [7:0]             feat_addr;    // byte 15: feature address (set/get features),
+                                          //          address byte (read ID)
+    logic [7:0]             retry_first;  // byte 14: first retry table entry, bits [3:0]
+    logic [7:0]             retry_ctl;    // byte 13: [7] retry enable, [3:0] attempts
+    logic [7:0]             t;            // byte 12: correction strength t
+    logic [IDN_SMASK_W-1:0] sect_mask;    // bytes 11..8: bit p*16+i = sector i of plane p;
+                                          //   set features: the four parameter bytes
+    logic [IDN_PAGE_W-1:0]  page;         // bytes 7..6
+    logic [IDN_BLOCK_W-1:0] block;        // bytes 5..4: block within a plane
+    logic [7:0]             plane_mask;   // byte 3: [1:0] planes, rest zero
+    logic [7:0]             die;          // byte 2: global die index
+    logic [7:0]             tag;          // byte 1
+    logic [3:0]             flags;        // byte 0 [7:4]: [0] interrupt on completion
+    logic [3:0]             opcode;       // byte 0 [3:0]: idn_opc_e
   } idn_desc_hdr_t;
 
   typedef struct packed {
     idn_seg_t [IDN_SEGS-1:0] seg;  // segment j in bytes 16+6j .. 21+6j
     idn_desc_hdr_t           hdr;  // bytes 0..15
-  } idn_desc_t;                    // 512 bits
+  } idn_desc_t;  // 512 bits
 
   localparam int unsigned IDN_FLAG_IRQ = 0;
 
   // Completion entry, 16 bytes, little-endian.
   typedef struct packed {
-    logic                    phase;       // bit 127: flips on each wrap of the ring
-    logic [6:0]              rsvd;        // bits 126..120, zero
-    logic [IDN_CBITS_W-1:0]  max_cbits;   // byte 14: most bits corrected in one sector
-    logic [IDN_CTOT_W-1:0]   tot_cbits;   // bytes 13..12: bits corrected in the command
-    logic [IDN_SMASK_W-1:0]  erased_mask; // bytes 11..8: sectors delivered as erased
-    logic [IDN_SMASK_W-1:0]  result;      // bytes 7..4: failed sector mask (read),
+    logic                   phase;        // bit 127: flips on each wrap of the ring
+    logic [6:0]             rsvd;         // bits 126..120, zero
+    logic [IDN_CBITS_W-1:0] max_cbits;    // byte 14: most bits corrected in one sector
+    logic [IDN_CTOT_W-1:0]  tot_cbits;    // bytes 13..12: bits corrected in the command
+    logic [IDN_SMASK_W-1:0] erased_mask;  // bytes 11..8: sectors delivered as erased
+    logic [IDN_SMASK_W-1:0] result;       // bytes 7..4: failed sector mask (read),
                                           //   plane mask (program or erase fail),
                                           //   ID / status / feature bytes (small results)
-    logic [7:0]              retries;     // byte 3: read-retry attempts used
-    logic [7:0]              sq;          // byte 2: submission ring of the command
-    logic [7:0]              status;      // byte 1: idn_status_e
-    logic [7:0]              tag;         // byte 0
-  } idn_cpl_t;                            // 128 bits
+    logic [7:0]             retries;      // byte 3: read-retry attempts used
+    logic [7:0]             sq;           // byte 2: submission ring of the command
+    logic [7:0]             status;       // byte 1: idn_status_e
+    logic [7:0]             tag;          // byte 0
+  } idn_cpl_t;  // 128 bits
 
   // ---------------------------------------------------------------------------------------
   // Inter-unit structs of fixed width
   // ---------------------------------------------------------------------------------------
-  typedef logic [IDN_TAG_W-1:0]   idn_tag_t;
-  typedef logic [IDN_SLOT_W-1:0]  idn_slot_t;
+  typedef logic [IDN_TAG_W-1:0] idn_tag_t;
+  typedef logic [IDN_SLOT_W-1:0] idn_slot_t;
   typedef logic [IDN_SMASK_W-1:0] idn_smask_t;
-  typedef logic [IDN_SECT_W-1:0]  idn_sect_t;
-  typedef logic [IDN_T_W-1:0]     idn_t_t;
+  typedef logic [IDN_SECT_W-1:0] idn_sect_t;
+  typedef logic [IDN_T_W-1:0] idn_t_t;
 
   typedef struct packed {
-    logic                  en;
+    logic                   en;
     logic [IDN_RETRY_W-1:0] attempts;  // attempts after the first read, 0..15
     logic [IDN_RETRY_W-1:0] first;     // first retry table entry
   } idn_retry_pol_t;
 
   // Front end -> die scheduler: one validated command (credited per die).
   typedef struct packed {
-    idn_tag_t              tag;
-    idn_nop_e              kind;
-    logic                  raw;         // raw read or program: no codec, no scrambler
-    logic [IDN_DIE_W-1:0]  die;
-    logic [1:0]            plane_mask;
+    idn_tag_t               tag;
+    idn_nop_e               kind;
+    logic                   raw;         // raw read or program: no codec, no scrambler
+    logic [IDN_DIE_W-1:0]   die;
+    logic [1:0]             plane_mask;
     logic [IDN_BLOCK_W-1:0] block;
-    logic [IDN_PAGE_W-1:0] page;
-    idn_smask_t            sect_mask;   // selected sectors (reads and programs)
-    idn_t_t                t;
-    idn_retry_pol_t        retry;
-    logic [7:0]            feat_addr;
-    logic [IDN_FEAT_W-1:0] feat_data;
+    logic [IDN_PAGE_W-1:0]  page;
+    idn_smask_t             sect_mask;   // selected sectors (reads and programs)
+    idn_t_t                 t;
+    idn_retry_pol_t         retry;
+    logic [7:0]             feat_addr;
+    logic [IDN_FEAT_W-1:0]  feat_data;
   } idn_cmd_t;
 
   // Physical address tag written in each sector's metadata and checked on read.
@@ -439,8 +439,7 @@ package idn_pkg;
 
   function automatic idn_atag_t idn_make_atag(logic [IDN_DIE_W-1:0] die,
                                               logic [IDN_BLOCK_W-1:0] block,
-                                              logic [IDN_PAGE_W-1:0] page,
-                                              idn_sect_t sect);
+                                              logic [IDN_PAGE_W-1:0] page, idn_sect_t sect);
     idn_atag_t a;
     a.die   = die;
     a.sect  = sect;
@@ -452,8 +451,7 @@ package idn_pkg;
   // Scrambler seed of one sector area. Never zero.
   function automatic logic [31:0] idn_scr_seed(logic [IDN_DIE_W-1:0] die,
                                                logic [IDN_BLOCK_W-1:0] block,
-                                               logic [IDN_PAGE_W-1:0] page,
-                                               idn_sect_t sect);
+                                               logic [IDN_PAGE_W-1:0] page, idn_sect_t sect);
     logic [31:0] s;
     s = {die, sect, 6'h2A, block} ^ {page, 16'h0000} ^ 32'h9E37_79B9;
     if (s == 32'h0) s = 32'h1;
@@ -463,44 +461,45 @@ package idn_pkg;
   // Die scheduler -> channel sequencer: one NAND operation on one die. A merged two-plane
   // operation carries the tag of each plane; sectors of plane p belong to tag[p].
   typedef struct packed {
-    idn_nop_e              kind;
-    logic                  raw;
-    logic                  cache;       // read: cache read follows; program: cache program
-    logic                  retry;       // read-retry re-read (only failed sectors selected)
-    logic [IDN_RETRY_W-1:0] retry_idx;  // retry table entry to set before the re-read
-    logic [IDN_LDIE_W-1:0] ldie;        // die within the channel
-    logic [1:0]            plane_mask;
+    idn_nop_e               kind;
+    logic                   raw;
+    logic                   cache;         // read: cache read follows; program: cache program
+    logic                   retry;         // read-retry re-read (only failed sectors selected)
+    logic [IDN_RETRY_W-1:0] retry_idx;     // retry table entry to set before the re-read
+    logic [IDN_LDIE_W-1:0]  ldie;          // die within the channel
+    logic [1:0]             plane_mask;
     logic [IDN_BLOCK_W-1:0] block;
-    logic [IDN_PAGE_W-1:0] page;
-    idn_smask_t            sect_mask;
-    idn_t_t                t;
-    idn_tag_t [1:0]        tag;         // per plane
-    idn_slot_t             head_slot;   // first slot of the reserved chain (reads, programs)
-    logic [7:0]            feat_addr;
-    logic [IDN_FEAT_W-1:0] feat_data;
+    logic [IDN_PAGE_W-1:0]  page;
+    idn_smask_t             sect_mask;
+    idn_t_t                 t;
+    idn_tag_t [1:0]         tag;           // per plane
+    idn_slot_t              head_slot;     // first slot of the reserved chain (reads, programs)
+    idn_slot_t              head_slot_p1;  // merged two-plane program: plane 1's own chain
+    logic [7:0]             feat_addr;
+    logic [IDN_FEAT_W-1:0]  feat_data;
   } idn_op_t;
 
   // Channel sequencer -> die scheduler and recovery engine: operation events.
   typedef enum logic [2:0] {
-    IDN_EV_DATA_DONE = 3'd0,  // read: all data out of the die; program: data in, confirmed
-    IDN_EV_OP_DONE   = 3'd1,  // operation finished; status byte valid
-    IDN_EV_TIMEOUT   = 3'd2,  // operation timed out
-    IDN_EV_SUSPENDED = 3'd3,  // suspend took effect
-    IDN_EV_RESUMED   = 3'd4,  // resume issued
-    IDN_EV_RESET_DONE = 3'd5, // channel reset finished (tRST waited on every die)
-    IDN_EV_CUT       = 3'd6   // scheduler: operation removed by an abort, or a program or
-                              // erase cut by a channel reset (complete as aborted/reset-abort)
+    IDN_EV_DATA_DONE  = 3'd0,  // read: all data out of the die; program: data in, confirmed
+    IDN_EV_OP_DONE    = 3'd1,  // operation finished; status byte valid
+    IDN_EV_TIMEOUT    = 3'd2,  // operation timed out
+    IDN_EV_SUSPENDED  = 3'd3,  // suspend took effect
+    IDN_EV_RESUMED    = 3'd4,  // resume issued
+    IDN_EV_RESET_DONE = 3'd5,  // channel reset finished (tRST waited on every die)
+    IDN_EV_CUT        = 3'd6   // scheduler: operation removed by an abort, or a program or
+                               // erase cut by a channel reset (complete as aborted/reset-abort)
   } idn_ev_e;
 
   typedef struct packed {
-    idn_ev_e               ev;
-    idn_nop_e              kind;
-    logic [IDN_LDIE_W-1:0] ldie;
-    logic [1:0]            plane_mask;
-    idn_tag_t [1:0]        tag;
-    logic [IDN_NSTAT_W-1:0] nstat;      // final status byte (ORed over planes for FAIL)
-    logic [1:0]            fail_planes; // planes reporting FAIL (enhanced status)
-    logic [IDN_FEAT_W-1:0] result;      // read ID / get features bytes, status byte
+    idn_ev_e                ev;
+    idn_nop_e               kind;
+    logic [IDN_LDIE_W-1:0]  ldie;
+    logic [1:0]             plane_mask;
+    idn_tag_t [1:0]         tag;
+    logic [IDN_NSTAT_W-1:0] nstat;        // final status byte (ORed over planes for FAIL)
+    logic [1:0]             fail_planes;  // planes reporting FAIL (enhanced status)
+    logic [IDN_FEAT_W-1:0]  result;       // read ID / get features bytes, status byte
   } idn_op_ev_t;
 
   // Recovery engine -> die scheduler: re-read the failed sectors of a read after setting the
@@ -515,29 +514,29 @@ package idn_pkg;
 
   // Die scheduler -> DMA: fetch the host data of a program into its reserved slot chain.
   typedef struct packed {
-    idn_tag_t              tag;
-    logic                  raw;
-    idn_slot_t             head_slot;
-    idn_smask_t            sect_mask;   // selected sectors of this tag (its planes only)
-    idn_t_t                t;
-    logic [IDN_DIE_W-1:0]  die;
+    idn_tag_t               tag;
+    logic                   raw;
+    idn_slot_t              head_slot;
+    idn_smask_t             sect_mask;  // selected sectors of this tag (its planes only)
+    idn_t_t                 t;
+    logic [IDN_DIE_W-1:0]   die;
     logic [IDN_BLOCK_W-1:0] block;
-    logic [IDN_PAGE_W-1:0] page;
+    logic [IDN_PAGE_W-1:0]  page;
   } idn_prog_fetch_t;
 
   // Buffer reservation (scheduler -> buffer manager), all-or-nothing, in arrival order.
   typedef struct packed {
-    logic                  prog;        // counts against the program quota
-    logic [IDN_SECT_W:0]   count;       // slots, 1..32
+    logic                prog;   // counts against the program quota
+    logic [IDN_SECT_W:0] count;  // slots, 1..32
   } idn_res_req_t;
 
   typedef struct packed {
-    idn_slot_t             head_slot;   // chain of count slots linked by the next table
+    idn_slot_t head_slot;  // chain of count slots linked by the next table
   } idn_res_rsp_t;
 
   typedef struct packed {
-    logic                  prog;        // the slot was counted against the program quota
-    idn_slot_t             slot;
+    logic      prog;  // the slot was counted against the program quota
+    idn_slot_t slot;
   } idn_free_req_t;
 
   // Codec jobs. A decode job is queued when a whole codeword has landed in its slot; an
@@ -545,30 +544,30 @@ package idn_pkg;
   typedef struct packed {
     idn_slot_t             slot;
     idn_tag_t              tag;
-    idn_sect_t             sect;        // sector index in the two-plane page
+    idn_sect_t             sect;      // sector index in the two-plane page
     idn_t_t                t;
-    logic [IDN_ZCNT_W-1:0] zero_cnt;    // zero bits on the raw (scrambled) side
-    idn_atag_t             atag;        // expected physical address tag
+    logic [IDN_ZCNT_W-1:0] zero_cnt;  // zero bits on the raw (scrambled) side
+    idn_atag_t             atag;      // expected physical address tag
     logic [IDN_CH_W-1:0]   ch;
-    logic                  raw;         // raw read: no decode; the codec reports it CLEAN
+    logic                  raw;       // raw read: no decode; the codec reports it CLEAN
   } idn_dec_job_t;
 
   // Context of one decoded sector inside the codec: travels with the syndromes, the locator
   // and the error blocks, so results may leave out of order and are matched by context.
   typedef struct packed {
-    idn_dec_job_t          job;
-    logic [IDN_CRC_W-1:0]  crc_calc;    // CRC-32 computed over the raw data and metadata
-    logic [IDN_CRC_W-1:0]  crc_stored;  // CRC field as read
-    idn_atag_t             atag_stored; // address tag field as read
-    logic                  clean;       // all syndromes zero
+    idn_dec_job_t         job;
+    logic [IDN_CRC_W-1:0] crc_calc;     // CRC-32 computed over the raw data and metadata
+    logic [IDN_CRC_W-1:0] crc_stored;   // CRC field as read
+    idn_atag_t            atag_stored;  // address tag field as read
+    logic                 clean;        // all syndromes zero
   } idn_dec_ctx_t;
 
   typedef struct packed {
-    idn_slot_t             slot;
-    idn_tag_t              tag;
-    idn_sect_t             sect;
-    idn_t_t                t;
-    idn_atag_t             atag;        // written into the metadata
+    idn_slot_t slot;
+    idn_tag_t  tag;
+    idn_sect_t sect;
+    idn_t_t    t;
+    idn_atag_t atag;  // written into the metadata
   } idn_enc_job_t;
 
   typedef enum logic [2:0] {
@@ -584,41 +583,41 @@ package idn_pkg;
   // Codec -> recovery engine: result of one decoded sector. Its slot holds the corrected
   // data (clean and corrected sectors).
   typedef struct packed {
-    idn_slot_t             slot;
-    idn_tag_t              tag;
-    idn_sect_t             sect;
-    idn_sres_e             res;
-    logic [IDN_CBITS_W-1:0] cbits;      // bits corrected
+    idn_slot_t              slot;
+    idn_tag_t               tag;
+    idn_sect_t              sect;
+    idn_sres_e              res;
+    logic [IDN_CBITS_W-1:0] cbits;  // bits corrected
   } idn_sec_res_t;
 
   typedef struct packed {
-    idn_slot_t             slot;
-    idn_tag_t              tag;
-    idn_sect_t             sect;
+    idn_slot_t slot;
+    idn_tag_t  tag;
+    idn_sect_t sect;
   } idn_enc_done_t;
 
   // Recovery engine -> DMA: write one sector to host memory, then free its slot.
   typedef struct packed {
-    idn_slot_t             slot;
-    idn_tag_t              tag;
-    idn_sect_t             sect;
-    logic                  erased;      // write all ones instead of the slot contents
-    logic                  raw;         // raw sector: the whole area, not only the data
-    idn_t_t                t;           // raw: area size
+    idn_slot_t slot;
+    idn_tag_t  tag;
+    idn_sect_t sect;
+    logic      erased;  // write all ones instead of the slot contents
+    logic      raw;     // raw sector: the whole area, not only the data
+    idn_t_t    t;       // raw: area size
   } idn_deliver_t;
 
   // DMA -> recovery engine
   typedef enum logic [1:0] {
     IDN_DEV_DELIVERED = 2'd0,  // a sector's write response came back OK; slot freed
-    IDN_DEV_PROG_READY = 2'd1, // all sectors of a program are in the buffer and encoded
-    IDN_DEV_AXI_ERR   = 2'd2,  // SLVERR or DECERR on a data transfer of the tag
-    IDN_DEV_DRAINED   = 2'd3   // after an AXI error or abort: nothing of the tag in flight
+    IDN_DEV_PROG_READY = 2'd1,  // all sectors of a program are in the buffer and encoded
+    IDN_DEV_AXI_ERR = 2'd2,  // SLVERR or DECERR on a data transfer of the tag
+    IDN_DEV_DRAINED = 2'd3  // after an AXI error or abort: nothing of the tag in flight
   } idn_dma_ev_e;
 
   typedef struct packed {
-    idn_dma_ev_e           ev;
-    idn_tag_t              tag;
-    idn_sect_t             sect;
+    idn_dma_ev_e ev;
+    idn_tag_t    tag;
+    idn_sect_t   sect;
   } idn_dma_ev_t;
 
   // Scatter list lookup (DMA -> front end tag table)
@@ -629,13 +628,13 @@ package idn_pkg;
 
   // Recovery engine -> completion writer
   typedef struct packed {
-    idn_tag_t              tag;
-    idn_status_e           status;
-    idn_smask_t            result;
-    idn_smask_t            erased_mask;
-    logic [IDN_CTOT_W-1:0] tot_cbits;
+    idn_tag_t               tag;
+    idn_status_e            status;
+    idn_smask_t             result;
+    idn_smask_t             erased_mask;
+    logic [IDN_CTOT_W-1:0]  tot_cbits;
     logic [IDN_CBITS_W-1:0] max_cbits;
-    logic [7:0]            retries;
+    logic [7:0]             retries;
   } idn_cpl_req_t;
 
   // ---------------------------------------------------------------------------------------
@@ -673,64 +672,64 @@ package idn_pkg;
 
   // Static control of the NAND side, codec and buffer (register file -> units).
   typedef struct packed {
-    idn_opt_entry_t [IDN_OPT_NUM-1:0]           opt;
-    logic [IDN_TIM_NUM-1:0][IDN_TIM_W-1:0]      tim;
-    logic [IDN_TMO_NUM-1:0][IDN_TMR_W-1:0]      tmo;
-    logic [3:0]                                 page_bits;
-    logic                                       scr_en;
-    logic                                       susp_en;
-    logic [IDN_SUSP_RUN_W-1:0]                  susp_min_run;
-    logic [3:0]                                 susp_max;
-    logic [IDN_ZCNT_W-1:0]                      erased_thresh;
-    logic [IDN_SLOT_W-1:0]                      prog_quota;
-    logic [15:0][IDN_FEAT_W-1:0]                retry_tab;
-    logic [IDN_FEAT_W-1:0]                      retry_default;
+    idn_opt_entry_t [IDN_OPT_NUM-1:0]      opt;
+    logic [IDN_TIM_NUM-1:0][IDN_TIM_W-1:0] tim;
+    logic [IDN_TMO_NUM-1:0][IDN_TMR_W-1:0] tmo;
+    logic [3:0]                            page_bits;
+    logic                                  scr_en;
+    logic                                  susp_en;
+    logic [IDN_SUSP_RUN_W-1:0]             susp_min_run;
+    logic [3:0]                            susp_max;
+    logic [IDN_ZCNT_W-1:0]                 erased_thresh;
+    logic [IDN_SLOT_W-1:0]                 prog_quota;
+    logic [15:0][IDN_FEAT_W-1:0]           retry_tab;
+    logic [IDN_FEAT_W-1:0]                 retry_default;
   } idn_ctl_t;
 
   // Ring registers (register file -> front end), one per ring.
   typedef struct packed {
-    logic [IDN_ADDR_W-1:0]  sq_base;
-    logic [4:0]             sq_size;    // log2 entries, 0 disabled
-    logic [IDN_RIDX_W-1:0]  sq_tail;
-    logic [7:0]             sq_weight;
-    logic                   sq_restart; // pulse: firmware cleared SQ_CTRL.STOPPED
-    logic [IDN_ADDR_W-1:0]  cq_base;
-    logic [4:0]             cq_size;
-    logic [IDN_RIDX_W-1:0]  cq_head;
-    logic                   cq_restart; // pulse: firmware cleared CQ_CTRL.STOPPED
+    logic [IDN_ADDR_W-1:0] sq_base;
+    logic [4:0]            sq_size;     // log2 entries, 0 disabled
+    logic [IDN_RIDX_W-1:0] sq_tail;
+    logic [7:0]            sq_weight;
+    logic                  sq_restart;  // pulse: firmware cleared SQ_CTRL.STOPPED
+    logic [IDN_ADDR_W-1:0] cq_base;
+    logic [4:0]            cq_size;
+    logic [IDN_RIDX_W-1:0] cq_head;
+    logic                  cq_restart;  // pulse: firmware cleared CQ_CTRL.STOPPED
   } idn_ring_regs_t;
 
   // Ring status (front end -> register file), one per ring.
   typedef struct packed {
-    logic [IDN_RIDX_W-1:0]  sq_head;
-    logic                   sq_stopped;
-    logic [IDN_RIDX_W-1:0]  cq_tail;
-    logic                   cq_stopped;
+    logic [IDN_RIDX_W-1:0] sq_head;
+    logic                  sq_stopped;
+    logic [IDN_RIDX_W-1:0] cq_tail;
+    logic                  cq_stopped;
   } idn_ring_stat_t;
 
   typedef enum logic [7:0] {
-    IDN_ERR_NONE      = 8'd0,
-    IDN_ERR_TAG_BUSY  = 8'd1,
-    IDN_ERR_SQ_FETCH  = 8'd2,
-    IDN_ERR_CQ_WRITE  = 8'd3,
-    IDN_ERR_DIE_TMO   = 8'd4
+    IDN_ERR_NONE     = 8'd0,
+    IDN_ERR_TAG_BUSY = 8'd1,
+    IDN_ERR_SQ_FETCH = 8'd2,
+    IDN_ERR_CQ_WRITE = 8'd3,
+    IDN_ERR_DIE_TMO  = 8'd4
   } idn_err_e;
 
   // Error log event (front end or recovery engine -> register file), pulse.
   typedef struct packed {
-    idn_err_e               code;
-    idn_tag_t               tag;
-    logic [IDN_RING_W-1:0]  ring;
-    logic [IDN_RIDX_W-1:0]  ridx;
-    logic [IDN_DIE_W-1:0]   die;
+    idn_err_e              code;
+    idn_tag_t              tag;
+    logic [IDN_RING_W-1:0] ring;
+    logic [IDN_RIDX_W-1:0] ridx;
+    logic [IDN_DIE_W-1:0]  die;
   } idn_err_ev_t;
 
   // Completion written (front end -> register file), pulse after the completion's own write
   // response: counts toward interrupt coalescing when irq is set.
   typedef struct packed {
-    logic                   irq;
-    logic [2:0]             cls;        // 0 read, 1 program, 2 erase, 3 other
-    logic                   err;        // status not OK
+    logic       irq;
+    logic [2:0] cls;  // 0 read, 1 program, 2 erase, 3 other
+    logic       err;  // status not OK
   } idn_cpl_ev_t;
 
   // ---------------------------------------------------------------------------------------
@@ -766,10 +765,10 @@ package idn_pkg;
   } idn_reg_rsp_t;
 
   // AXI response codes
-  localparam logic [1:0] IDN_AXI_OKAY   = 2'b00;
+  localparam logic [1:0] IDN_AXI_OKAY = 2'b00;
   localparam logic [1:0] IDN_AXI_EXOKAY = 2'b01;
   localparam logic [1:0] IDN_AXI_SLVERR = 2'b10;
   localparam logic [1:0] IDN_AXI_DECERR = 2'b11;
-  localparam logic [1:0] IDN_AXI_INCR   = 2'b01;
+  localparam logic [1:0] IDN_AXI_INCR = 2'b01;
 
 endpackage
