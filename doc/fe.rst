@@ -1,0 +1,144 @@
+Front end
+=========
+
+``idn_fe`` takes descriptors from the four submission rings, validates them, sends valid
+commands to the die scheduler, keeps the tag table and writes completions to the four
+completion rings. Submodules: ``idn_fe_fetch`` (ring fetch and prefetch buffer),
+``idn_fe_disp`` with ``idn_fe_check`` (dispatch and validation), ``idn_fe_tags`` (tag
+table) and ``idn_fe_cpl`` (completion writer). Besides the ports of the interface chapter it
+takes ``ctl_i`` for the page bits of ``ADDR_FMT``.
+
+Ring fetch and prefetch
+-----------------------
+
+Per submission ring: the head (next entry to fetch; ``SQ_HEAD``), a stopped flag and a
+prefetch buffer of ``PREFETCH`` descriptors. The buffers sit in one two-port RAM of
+``NUM_SQ * PREFETCH * 512 / AXI_DW`` words of ``AXI_DW`` bits (32 x 512 datacenter,
+128 x 64 boot); a descriptor is one word at 512 bits and eight at 64 bits. Each ring has its
+own buffer, so a ring whose head waits for a die never takes buffer space from the others.
+
+A ring may fetch when ``fetch_en_i`` is high, its size is 1..16, it is not stopped, it has
+entries (``tail != head``), no fetch of it is in flight and its buffer has room. The fetch
+address (``base + 64 * head``), the entries present, the entries to the ring end and the
+buffer space are registered per ring every cycle, so the arbiter sees only small clamped
+counts; a ring is not eligible in the cycle after its head moved. The weighted round-robin
+arbiter (``idn_wrr_arb``, ``SQ_WEIGHT`` fetches per turn) picks one ring; the burst is
+``min(entries, buffer space, entries to the ring end, descriptors to the next 4 KiB
+boundary)``, at most ``PREFETCH``, so a burst never wraps the ring and never crosses 4 KiB.
+The read context carries the ring and the first reserved slot; each beat lands in its slot
+by the beat index. The request's last beat commits the burst: the head advances and the
+descriptors become available to dispatch. An error beat marks the burst; at its last beat
+the ring stops (``sq_stopped``), the reserved slots are returned, the head stays on the
+burst's first entry and an SQ fetch error event names the ring and that index.
+``sq_restart`` clears the stop; the ring then fetches the same entries again, so no
+descriptor is lost or duplicated. A disabled ring (size 0) with nothing in flight returns
+its head to 0.
+
+Dispatch and validation
+-----------------------
+
+The dispatch unit takes one descriptor at a time: select (weighted round robin,
+``SQ_WEIGHT`` descriptors per turn, among rings with a landed descriptor, a free invalid
+completion slot and no unresolved wait), read the ``512 / AXI_DW`` words, two validation
+stages, act. That is ``BPD + 4`` cycles per descriptor (5 at 512 bits, 12 at 64 bits),
+against a command rate of the order of one per hundred cycles at the specified workloads.
+Since fetches are bounded by each ring's buffer space and buffers drain only through
+dispatch, the dispatch weights set the ring shares when the block is busy (measured below).
+
+Stage 1 checks every rule of the descriptor section: opcode defined, tag below
+``NUM_TAGS`` (a tag out of range is a field out of range), die below the die count, reserved
+bits (flags [3:1], plane mask [7:2], retry control [6:4], first retry entry [7:4]), a plane
+mask naming only existing planes and not zero for read, program, erase, raw read and raw
+program; for read, program and raw operations ``t`` in ``T_MIN..T_MAX``, a sector mask not
+zero and inside the selected planes and ``SPP``, the page inside ``ADDR_FMT.PB`` page bits,
+every segment up to the first zero length at most 64 units. Raw operations get the ``t`` and
+sector checks too: their sector stride ``A(t)`` rounded to 64 bytes depends on ``t``. It
+also counts the selected sectors and the scatter list length (64-byte units). Stage 2
+compares the list length with ``sectors * stride`` (``S`` for ECC operations).
+
+Action, in this order:
+
+1. Tag busy and its completion write already issued: the ring waits for the tag (firmware
+   may read a completion before the block has its write response and reuse the tag at
+   once); nothing is reported.
+2. Tag busy otherwise: the descriptor is consumed, a ``TAG_BUSY`` error event names ring,
+   ring index and tag; no completion.
+3. Invalid: the descriptor is consumed and an ``INVALID`` completion (all other fields zero)
+   goes to the completion writer's slot of that ring; a tag in range is marked busy until
+   that completion's write response.
+4. Valid, no credit for its die: the ring waits with its head in the buffer until the die
+   has a credit again; other rings go on (head-of-line per ring).
+5. Valid: one credit taken, ``cmd_o`` pulses, the tag table entry is written, consumed.
+
+Per die an ``idn_credit_cnt`` starts at ``DIE_Q_DEPTH`` and gets one credit per
+``cmd_credit_i`` pulse.
+
+Tag table
+---------
+
+Busy bits in flops (set by dispatch, cleared by the completion writer) with a busy count for
+``busy_o``; a second bit per tag marks a completion write in flight. Two ``idn_ram_tp`` by
+tag: meta data (ring, completion class, interrupt flag) for the completion writer, and the
+scatter list with the sector mask (``idn_sgl_t``, 416 bits) for the DMA. The lookup port is
+always ready and answers in order two cycles after the request (RAM read and an output
+register), with no back-pressure. Abort by tag needs nothing here: an aborted command keeps
+its tag until its completion from the recovery engine has been written.
+
+Completion writer
+-----------------
+
+A completion request is accepted into a register while the meta RAM is read; then its
+fields are written by tag into an entry RAM and the tag is linked into its ring's list
+(head, tail, next-tag RAM). Storage is bounded by the tag count and a full ring holds only
+its own entries. Each ring also has one slot for an ``INVALID`` completion from dispatch
+(dispatch of a ring waits while its slot is full).
+
+A ring is served (round robin) when it has an entry, is enabled, not stopped and not full
+(``tail + 1 == head doorbell``). The writer takes the entry, assigns the ring's tail and
+phase (1 on the first pass, flipping at each wrap) and advances the tail, forms the 16-byte
+``idn_cpl_t`` and writes it through the AXI write client at ``base + 16 * tail``: one beat
+with 16 byte strobes at 512 bits, two full beats at 64 bits. Up to eight writes are in
+flight, each in a slot (tag, ring, index, phase, class, interrupt flag, error status). After
+its write response the tag is freed and ``cpl_ev_o`` pulses (interrupt flag, class, status
+not OK). One completion is formed every ``4 + beats`` cycles; the write latency overlaps
+through the in-flight slots.
+
+A completion write error stops that ring (``cq_stopped``) and raises a CQ write error event
+(tag, ring, index). The entry keeps its slot, index and phase and its tag stays busy; after
+``cq_restart`` it is written again before any new entry of that ring, so the ring has no
+hole. Entries of the ring already in flight complete normally.
+
+Error events of fetch, dispatch and completion writer are merged, one per cycle, in that
+priority; a source holds its event (and stops taking the input that could raise another)
+until it is taken.
+
+Assertions
+----------
+
+Handshake stability on the client ports, the completion request and the error event
+sources; no read data for a ring without a fetch in flight; a fetch within 4 KiB and the ring;
+buffer counts within ``PREFETCH``; pops only of landed descriptors; credits only taken when
+available and never above ``DIE_Q_DEPTH``; a tag taken only when free, freed only when busy,
+scatter list and meta reads only for busy tags; invalid completions only into free slots;
+no completion written to a full ring; write responses only for busy in-flight slots; one-hot
+grants.
+
+Tests
+-----
+
+``tb_idn_fe`` drives the unit with a host memory model on the client ports (random latency
+and ready, error injection), a firmware model (descriptors with the reference rules of the
+descriptor section, doorbells, completion rings read by phase and compared field by field) and
+a scheduler, DMA and recovery stub (commands against the reference decode, per-die queue
+depth, scatter lists, completion requests with random status). Tests in both
+configurations: ``fe_rand``, ``fe_wrr``, ``fe_prefetch``, ``fe_tagbusy``, ``fe_credit``,
+``fe_cqfull``, ``fe_fetcherr``, ``fe_cqerr``, ``fe_reset`` (reset with traffic in
+flight); each ends with every descriptor resolved, every tag free, heads at the tails and
+completion events matching the completions read.
+
+Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
+backlogged, fast scheduler): 532, 268, 134 and 66 of 1,000 commands in both configurations
+(weight shares 533, 267, 133, 67); the test accepts 25 % deviation per ring.
+
+Not covered by a test: covergroups (none yet), a ring size or base changed while the ring
+holds descriptors (firmware must quiesce a ring before reprogramming it).

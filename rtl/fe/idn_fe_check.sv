@@ -1,0 +1,239 @@
+// idn_fe_check: descriptor validation and command decode.
+// Function: from one descriptor (registered by the caller) computes, in two register
+//   stages, whether it is invalid under the descriptor rules of the specification (a tag
+//   beyond NUM_TAGS is a field out of range and makes it invalid too), its
+//   command (idn_cmd_t), completion class, interrupt flag and scatter list. Stage 1 checks
+//   every field and counts the selected sectors and the scatter list length; stage 2
+//   compares the list length with the bytes the selected sectors need (S per sector, or
+//   the raw sector stride: A(t) rounded up to 64 bytes).
+// Latency: start_i to valid_o 2 cycles; the result holds until the next start_i.
+// Handshakes: start_i is a pulse with desc_i stable in that cycle.
+module idn_fe_check #(
+    parameter idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // Descriptor and register fields
+    input  logic                     start_i,
+    input  idn_pkg::idn_desc_t       desc_i,
+    input  logic               [3:0] page_bits_i,
+    // Result
+    output logic                     valid_o,
+    output logic                     invalid_o,
+    output idn_pkg::idn_cmd_t        cmd_o,
+    output logic               [1:0] cls_o,
+    output logic                     irq_o,
+    output idn_pkg::idn_sgl_t        sgl_o
+);
+
+  import idn_pkg::*;
+
+  localparam int unsigned SPP = idn_spp(CFG);
+  localparam int unsigned NDIES = idn_num_dies(CFG);
+  localparam int unsigned UNIT = IDN_SEG_UNIT;  // 64 bytes
+  localparam int unsigned SEC_UNITS = CFG.SECTOR_BYTES / UNIT;  // data sector in 64 B units
+  localparam int unsigned UNITS_W = $clog2(IDN_SEGS * 64 + 1);  // scatter list in 64 B units
+  localparam int unsigned NSEC_W = $clog2(IDN_SMASK_W + 1);
+  localparam int unsigned AREA_W = 16;
+  localparam int unsigned SU_W = 8;  // sector stride in 64 B units
+  localparam int unsigned NEED_W = NSEC_W + SU_W;
+  localparam logic [6:0] SEG_LEN_MAX = 7'd64;
+
+  // Completion classes
+  localparam logic [1:0] CLS_READ = 2'd0;
+  localparam logic [1:0] CLS_PROG = 2'd1;
+  localparam logic [1:0] CLS_ERASE = 2'd2;
+  localparam logic [1:0] CLS_OTHER = 2'd3;
+
+  initial begin
+    if (CFG.SECTOR_BYTES % UNIT != 0) $fatal(1, "idn_fe_check: sector not a multiple of 64 B");
+    if (SPP > IDN_SPP_MAX) $fatal(1, "idn_fe_check: too many sectors per page");
+  end
+
+  idn_desc_hdr_t hdr;
+  assign hdr = desc_i.hdr;
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 1: field checks, sector count, scatter list length, sector stride
+  // ---------------------------------------------------------------------------------------
+  logic                       op_ok;
+  logic                       is_data;  // read, program, raw read, raw program
+  logic                       is_plane;  // data operations and erase
+  logic                       is_raw;
+  logic                       bad1;
+  logic     [IDN_SMASK_W-1:0] allowed;
+  logic     [     NSEC_W-1:0] nsec;
+  logic     [    UNITS_W-1:0] seg_units;
+  logic                       seg_bad;
+  logic     [     AREA_W-1:0] area;
+  logic     [       SU_W-1:0] stride;
+  idn_cmd_t                   cmd;
+  logic     [            1:0] cls;
+
+  always_comb begin
+    op_ok    = 1'b1;
+    is_data  = 1'b0;
+    is_raw   = 1'b0;
+    cls      = CLS_OTHER;
+    cmd      = '0;
+    cmd.kind = IDN_NOP_RESET;
+    case (hdr.opcode)
+      IDN_OPC_READ: begin
+        cmd.kind = IDN_NOP_READ;
+        is_data  = 1'b1;
+        cls      = CLS_READ;
+      end
+      IDN_OPC_PROGRAM: begin
+        cmd.kind = IDN_NOP_PROGRAM;
+        is_data  = 1'b1;
+        cls      = CLS_PROG;
+      end
+      IDN_OPC_ERASE: begin
+        cmd.kind = IDN_NOP_ERASE;
+        cls      = CLS_ERASE;
+      end
+      IDN_OPC_RESET:       cmd.kind = IDN_NOP_RESET;
+      IDN_OPC_READ_ID:     cmd.kind = IDN_NOP_READ_ID;
+      IDN_OPC_READ_STATUS: cmd.kind = IDN_NOP_READ_STATUS;
+      IDN_OPC_SET_FEAT:    cmd.kind = IDN_NOP_SET_FEAT;
+      IDN_OPC_GET_FEAT:    cmd.kind = IDN_NOP_GET_FEAT;
+      IDN_OPC_RAW_READ: begin
+        cmd.kind = IDN_NOP_READ;
+        is_data  = 1'b1;
+        is_raw   = 1'b1;
+        cls      = CLS_READ;
+      end
+      IDN_OPC_RAW_PROGRAM: begin
+        cmd.kind = IDN_NOP_PROGRAM;
+        is_data  = 1'b1;
+        is_raw   = 1'b1;
+        cls      = CLS_PROG;
+      end
+      default:             op_ok = 1'b0;
+    endcase
+    is_plane           = is_data || (hdr.opcode == IDN_OPC_ERASE);
+    cmd.tag            = hdr.tag;
+    cmd.raw            = is_raw;
+    cmd.die            = IDN_DIE_W'(hdr.die);
+    cmd.plane_mask     = hdr.plane_mask[1:0];
+    cmd.block          = hdr.block;
+    cmd.page           = hdr.page;
+    cmd.sect_mask      = hdr.sect_mask;
+    cmd.t              = IDN_T_W'(hdr.t);
+    cmd.retry.en       = hdr.retry_ctl[7];
+    cmd.retry.attempts = hdr.retry_ctl[IDN_RETRY_W-1:0];
+    cmd.retry.first    = hdr.retry_first[IDN_RETRY_W-1:0];
+    cmd.feat_addr      = hdr.feat_addr;
+    cmd.feat_data      = hdr.sect_mask;  // set features: P1..P4
+  end
+
+  // Sectors that the plane mask allows.
+  always_comb begin
+    allowed = '0;
+    for (int unsigned p = 0; p < CFG.PLANES; p++) begin
+      if (hdr.plane_mask[p]) begin
+        allowed[IDN_SPP_MAX*p+:IDN_SPP_MAX] = IDN_SPP_MAX'((1 << SPP) - 1);
+      end
+    end
+  end
+
+  idn_popcount #(
+      .WIDTH(IDN_SMASK_W)
+  ) u_nsec (
+      .in_i (hdr.sect_mask),
+      .cnt_o(nsec)
+  );
+
+  // Scatter list: segments up to the first zero length; each 1..64 seg_units.
+  always_comb begin
+    logic alive;
+    alive = 1'b1;
+    seg_units = '0;
+    seg_bad = 1'b0;
+    for (int unsigned j = 0; j < IDN_SEGS; j++) begin
+      alive = alive && (desc_i.seg[j].len != '0);
+      if (alive) begin
+        seg_units = seg_units + UNITS_W'(desc_i.seg[j].len);
+        seg_bad   = seg_bad || (desc_i.seg[j].len > SEG_LEN_MAX);
+      end
+    end
+  end
+
+  // Raw sector stride: A(t) = S + 8 + ceil(m * t / 8) bytes, rounded up to 64 bytes.
+  always_comb begin
+    area   = AREA_W'(CFG.SECTOR_BYTES + IDN_META_BYTES) +
+        AREA_W'((AREA_W'(CFG.GF_M) * AREA_W'(hdr.t[IDN_T_W-1:0]) + AREA_W'(7)) >> 3);
+    stride = is_raw ? SU_W'((area + AREA_W'(UNIT - 1)) >> $clog2(UNIT)) : SU_W'(SEC_UNITS);
+  end
+
+  always_comb begin
+    bad1 = !op_ok;
+    bad1 |= (32'(hdr.tag) >= CFG.NUM_TAGS);
+    bad1 |= (32'(hdr.die) >= NDIES);
+    // Reserved bits
+    bad1 |= (hdr.flags[3:1] != '0) || (hdr.plane_mask[7:2] != '0) ||
+        (hdr.retry_ctl[6:4] != '0) || (hdr.retry_first[7:4] != '0);
+    // Planes
+    bad1 |= is_plane && ((hdr.plane_mask[1:0] == '0) || ((CFG.PLANES < 2) && hdr.plane_mask[1]));
+    // t and sectors (raw sectors need t too: it sets their stride and size)
+    bad1 |= is_data && ((32'(hdr.t) < CFG.T_MIN) || (32'(hdr.t) > CFG.T_MAX));
+    bad1 |= is_data && ((hdr.sect_mask == '0) || ((hdr.sect_mask & ~allowed) != '0));
+    // Page within the page bits of the row address
+    bad1 |= is_data && ((hdr.page >> page_bits_i) != '0);
+    bad1 |= is_data && seg_bad;
+  end
+
+  logic               s1_valid_q;
+  logic               s1_bad_q;
+  logic               s1_data_q;
+  logic [ NSEC_W-1:0] s1_nsec_q;
+  logic [UNITS_W-1:0] s1_units_q;
+  logic [   SU_W-1:0] s1_stride_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      valid_o    <= 1'b0;
+    end else begin
+      s1_valid_q <= start_i;
+      if (start_i) begin
+        valid_o <= 1'b0;
+      end else if (s1_valid_q) begin
+        valid_o <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      s1_bad_q        <= bad1;
+      s1_data_q       <= is_data;
+      s1_nsec_q       <= nsec;
+      s1_units_q      <= seg_units;
+      s1_stride_q     <= stride;
+      cmd_o           <= cmd;
+      cls_o           <= cls;
+      irq_o           <= hdr.flags[IDN_FLAG_IRQ];
+      sgl_o.sect_mask <= hdr.sect_mask;
+      sgl_o.seg       <= desc_i.seg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 2: scatter list length against the bytes the sectors need
+  // ---------------------------------------------------------------------------------------
+  logic [NEED_W-1:0] need;
+  assign need = NEED_W'(s1_nsec_q) * NEED_W'(s1_stride_q);
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      invalid_o <= s1_bad_q || (s1_data_q && (NEED_W'(s1_units_q) < need));
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> !start_i);
+`endif
+
+endmodule

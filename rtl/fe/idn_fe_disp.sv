@@ -1,0 +1,356 @@
+// idn_fe_disp: descriptor dispatch: ring selection, validation, die credits, tag allocation.
+// Function: picks by weighted round robin (SQ_WEIGHT descriptors per turn) a ring with a
+//   landed descriptor whose invalid-completion slot is free and whose head is not waiting
+//   for a die credit, reads the head descriptor from the prefetch RAM, validates it
+//   (idn_fe_check) and acts: a busy tag -> TAG_BUSY error event, descriptor consumed;
+//   invalid -> INVALID completion through the completion writer's slot of the ring (a tag
+//   in range is marked busy until that completion's write response), consumed; valid
+//   without a credit for its die -> the ring waits (its head stays, other rings go on)
+//   until the die has a credit again; valid -> cmd_o pulse, one credit taken, the tag
+//   table entry written, consumed. A tag whose completion write is already in flight is
+//   about to be free (firmware may have read the entry before the block has the write
+//   response): that ring waits for the tag instead of reporting TAG_BUSY. Per die a
+//   credit counter starts at DIE_Q_DEPTH and gets one credit back per cmd_credit_i pulse.
+// Latency: one descriptor per BPD + 4 cycles (5 at 512 bits); cmd_o is registered.
+// Handshakes: cmd_o and tag writes are pulses; the error event is valid/ready; the
+//   invalid completion push is a pulse into a slot known to be free.
+module idn_fe_disp #(
+    parameter  idn_pkg::idn_cfg_t CFG    = idn_pkg::IDN_CFG_DATACENTER,
+    localparam int unsigned       NSQ    = CFG.NUM_SQ,
+    localparam int unsigned       RW     = idn_pkg::IDN_RIDX_W,
+    localparam int unsigned       BPD    = 512 / CFG.AXI_DW,
+    localparam int unsigned       WORD_W = (BPD > 1) ? $clog2(BPD) : 1,
+    localparam int unsigned       NDIES  = idn_pkg::idn_num_dies(CFG)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Registers
+    input idn_pkg::idn_ring_regs_t [NSQ-1:0] ring_regs_i,
+    input logic [3:0] page_bits_i,
+    // Prefetch buffer
+    input logic [NSQ-1:0] dsc_avail_i,
+    input logic [NSQ-1:0][RW-1:0] dsc_idx_i,
+    output logic dsc_rd_en_o,
+    output logic [1:0] dsc_rd_ring_o,
+    output logic [WORD_W-1:0] dsc_rd_word_o,
+    input logic [CFG.AXI_DW-1:0] dsc_rd_data_i,
+    output logic dsc_pop_o,
+    output logic [1:0] dsc_pop_ring_o,
+    // Commands to the die scheduler, credits back
+    output idn_pkg::idn_cmd_t cmd_o,
+    output logic cmd_valid_o,
+    input logic [NDIES-1:0] cmd_credit_i,
+    // Tag table
+    input logic [CFG.NUM_TAGS-1:0] tag_busy_i,
+    input logic [CFG.NUM_TAGS-1:0] tag_cplw_i,  // completion write in flight
+    output logic tag_set_o,
+    output logic tag_set_cmd_o,  // entry with meta and list
+    output idn_pkg::idn_tag_t tag_set_tag_o,
+    output logic [1:0] tag_set_ring_o,
+    output logic [1:0] tag_set_cls_o,
+    output logic tag_set_irq_o,
+    output idn_pkg::idn_sgl_t tag_set_sgl_o,
+    // Invalid completions (one slot per ring in the completion writer)
+    input logic [NSQ-1:0] inv_free_i,
+    output logic inv_push_o,
+    output logic [1:0] inv_ring_o,
+    output idn_pkg::idn_tag_t inv_tag_o,
+    output logic inv_tag_ok_o,  // tag in range, marked busy
+    output logic [1:0] inv_cls_o,
+    output logic inv_irq_o,
+    // TAG_BUSY error event
+    output logic err_valid_o,
+    input logic err_ready_i,
+    output idn_pkg::idn_tag_t err_tag_o,
+    output logic [1:0] err_ring_o,
+    output logic [RW-1:0] err_ridx_o
+);
+
+  import idn_pkg::*;
+
+  localparam int unsigned DIE_W = (NDIES > 1) ? $clog2(NDIES) : 1;
+  localparam int unsigned WCNT_W = $clog2(BPD + 1);
+  localparam int unsigned TW = $clog2(CFG.NUM_TAGS);
+
+  typedef enum logic [2:0] {
+    S_IDLE,   // select a ring
+    S_READ,   // read the descriptor words
+    S_CHECK,  // validation stages
+    S_ACT,    // act on the result
+    S_ERR     // wait for the error event to be taken
+  } state_e;
+
+  state_e state_q;
+  logic [1:0] ring_q;
+  logic [WCNT_W-1:0] rd_cnt_q;  // words read
+  logic rd_dv_q;  // RAM data valid this cycle
+  logic [WORD_W-1:0] rd_dw_q;  // word index of that data
+  logic [511:0] desc_q;
+  logic chk_start_q;
+  logic [NSQ-1:0] blk_q;  // ring waits for a credit of blk_die_q
+  logic [NSQ-1:0][DIE_W-1:0] blk_die_q;
+  logic [NSQ-1:0] tblk_q;  // ring waits for tag tblk_tag_q to be freed
+  logic [NSQ-1:0][TW-1:0] tblk_tag_q;
+  logic [NDIES-1:0] has_credit;
+  logic [NDIES-1:0] take;
+  logic [NDIES-1:0][$clog2(CFG.DIE_Q_DEPTH + 1)-1:0] unused_avail;
+
+  // Check results
+  logic chk_valid;
+  logic chk_invalid;
+  idn_cmd_t chk_cmd;
+  logic [1:0] chk_cls;
+  logic chk_irq;
+  idn_sgl_t chk_sgl;
+  logic tag_in_range;
+  logic tag_busy;
+  logic tag_closing;  // busy, its completion write in flight
+  logic die_credit;
+
+  // ---------------------------------------------------------------------------------------
+  // Ring selection
+  // ---------------------------------------------------------------------------------------
+  logic [NSQ-1:0] sel_req;
+  logic [NSQ-1:0] gnt;
+  logic [1:0] gnt_idx;
+  logic [NSQ-1:0][7:0] weight;
+  logic select;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      sel_req[r] = (state_q == S_IDLE) && dsc_avail_i[r] && inv_free_i[r] &&
+          (!blk_q[r] || has_credit[blk_die_q[r]]) && (!tblk_q[r] || !tag_busy_i[tblk_tag_q[r]]);
+      weight[r] = ring_regs_i[r].sq_weight;
+    end
+  end
+
+  idn_wrr_arb #(
+      .N       (NSQ),
+      .WEIGHT_W(8)
+  ) u_wrr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (sel_req),
+      .weight_i (weight),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx),
+      .ack_i    (select),
+      .lock_i   (1'b0)
+  );
+
+  assign select = (gnt != '0);
+
+  // ---------------------------------------------------------------------------------------
+  // Descriptor read: BPD words, data one cycle after each read
+  // ---------------------------------------------------------------------------------------
+  assign dsc_rd_en_o = (state_q == S_READ) && (rd_cnt_q != WCNT_W'(BPD));
+  assign dsc_rd_ring_o = ring_q;
+  assign dsc_rd_word_o = WORD_W'(rd_cnt_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_dv_q <= 1'b0;
+      rd_dw_q <= '0;
+    end else begin
+      rd_dv_q <= dsc_rd_en_o;
+      rd_dw_q <= dsc_rd_word_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_dv_q) begin
+      desc_q[32'(rd_dw_q)*CFG.AXI_DW+:CFG.AXI_DW] <= dsc_rd_data_i;
+    end
+  end
+
+  idn_fe_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (chk_start_q),
+      .desc_i     (idn_desc_t'(desc_q)),
+      .page_bits_i(page_bits_i),
+      .valid_o    (chk_valid),
+      .invalid_o  (chk_invalid),
+      .cmd_o      (chk_cmd),
+      .cls_o      (chk_cls),
+      .irq_o      (chk_irq),
+      .sgl_o      (chk_sgl)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Outcome
+  // ---------------------------------------------------------------------------------------
+  logic act;  // the descriptor is acted on in this cycle
+  logic act_busy;
+  logic act_tag_wait;
+  logic act_invalid;
+  logic act_wait;
+  logic act_issue;
+
+  assign tag_in_range = (32'(chk_cmd.tag) < CFG.NUM_TAGS);
+  assign tag_busy     = tag_in_range && tag_busy_i[chk_cmd.tag[TW-1:0]];
+  assign tag_closing  = tag_busy && tag_cplw_i[chk_cmd.tag[TW-1:0]];
+  assign die_credit   = has_credit[chk_cmd.die[DIE_W-1:0]];
+
+  assign act          = (state_q == S_ACT) && chk_valid;
+  assign act_busy     = act && tag_busy && !tag_closing;
+  assign act_tag_wait = act && tag_closing;
+  assign act_invalid  = act && !tag_busy && chk_invalid;
+  assign act_wait     = act && !tag_busy && !chk_invalid && !die_credit;
+  assign act_issue    = act && !tag_busy && !chk_invalid && die_credit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= S_IDLE;
+      ring_q      <= '0;
+      rd_cnt_q    <= '0;
+      chk_start_q <= 1'b0;
+    end else begin
+      chk_start_q <= 1'b0;
+      case (state_q)
+        S_IDLE: begin
+          if (select) begin
+            state_q  <= S_READ;
+            ring_q   <= gnt_idx;
+            rd_cnt_q <= '0;
+          end
+        end
+        S_READ: begin
+          if (dsc_rd_en_o) begin
+            rd_cnt_q <= rd_cnt_q + WCNT_W'(1);
+          end
+          // The last word lands in the cycle after its read.
+          if (rd_dv_q && (rd_dw_q == WORD_W'(BPD - 1))) begin
+            state_q     <= S_CHECK;
+            chk_start_q <= 1'b1;
+          end
+        end
+        S_CHECK: begin
+          state_q <= S_ACT;
+        end
+        S_ACT: begin
+          if (act_busy) begin
+            state_q <= S_ERR;
+          end else if (act) begin
+            state_q <= S_IDLE;
+          end
+        end
+        S_ERR: begin
+          if (err_ready_i) begin
+            state_q <= S_IDLE;
+          end
+        end
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  // A ring waits on a die credit with its head descriptor left in the buffer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_q      <= '0;
+      blk_die_q  <= '0;
+      tblk_q     <= '0;
+      tblk_tag_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NSQ; r++) begin
+        if (act && (ring_q == 2'(r))) begin
+          blk_q[r]      <= act_wait;
+          blk_die_q[r]  <= chk_cmd.die[DIE_W-1:0];
+          tblk_q[r]     <= act_tag_wait;
+          tblk_tag_q[r] <= chk_cmd.tag[TW-1:0];
+        end
+      end
+    end
+  end
+
+  assign dsc_pop_o      = act_invalid || act_issue || ((state_q == S_ERR) && err_ready_i);
+  assign dsc_pop_ring_o = ring_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Die credits
+  // ---------------------------------------------------------------------------------------
+  for (genvar d = 0; d < NDIES; d++) begin : g_die
+    assign take[d] = act_issue && (chk_cmd.die[DIE_W-1:0] == DIE_W'(d));
+    idn_credit_cnt #(
+        .MAX    (CFG.DIE_Q_DEPTH),
+        .MAX_RET(1)
+    ) u_credit (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .take_i      (take[d]),
+        .has_credit_o(has_credit[d]),
+        .avail_o     (unused_avail[d]),
+        .ret_i       (cmd_credit_i[d])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_o <= 1'b0;
+    end else begin
+      cmd_valid_o <= act_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act_issue) begin
+      cmd_o <= chk_cmd;
+    end
+  end
+
+  assign tag_set_o      = act_issue || (act_invalid && tag_in_range);
+  assign tag_set_cmd_o  = act_issue;
+  assign tag_set_tag_o  = chk_cmd.tag;
+  assign tag_set_ring_o = ring_q;
+  assign tag_set_cls_o  = chk_cls;
+  assign tag_set_irq_o  = chk_irq;
+  assign tag_set_sgl_o  = chk_sgl;
+
+  assign inv_push_o     = act_invalid;
+  assign inv_ring_o     = ring_q;
+  assign inv_tag_o      = chk_cmd.tag;
+  assign inv_tag_ok_o   = tag_in_range;
+  assign inv_cls_o      = chk_cls;
+  assign inv_irq_o      = chk_irq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_tag_o  <= '0;
+      err_ring_o <= '0;
+      err_ridx_o <= '0;
+    end else if (act_busy) begin
+      err_tag_o  <= chk_cmd.tag;
+      err_ring_o <= ring_q;
+      err_ridx_o <= dsc_idx_i[ring_q];
+    end
+  end
+  assign err_valid_o = (state_q == S_ERR);
+
+`ifndef SYNTHESIS
+  a_inv_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_push_o |-> inv_free_i[inv_ring_o]);
+  a_pop_avail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dsc_pop_o |-> dsc_avail_i[ring_q]);
+  a_take_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) act_issue |-> (32'(chk_cmd.die) < NDIES));
+  a_set_free_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tag_set_o |-> !tag_busy_i[tag_set_tag_o[TW-1:0]]);
+  a_err_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    err_valid_o && !err_ready_i |=> err_valid_o && $stable(
+      err_tag_o
+  ) && $stable(
+      err_ring_o
+  ));
+  a_select_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));
+`endif
+
+endmodule
