@@ -1,0 +1,315 @@
+Channel sequencer
+=================
+
+One channel sequencer (``idn_seq``) per channel expands the die scheduler's operations
+(``idn_op_t``) into command, address and data cycles on the channel's NAND PHY interface,
+interleaves the channel's dies on the bus, tracks each die's busy time, times out busy
+phases and resets the channel, and reports operation events (``idn_op_ev_t``). It is
+instantiated with its PHY adapter (see the PHY adapter chapter) in ``idn_chan``, whose
+ports are those of the interface chapter (unit ports, ``idn_chan``). Every figure below is
+in core cycles.
+
+Structure
+---------
+
+==================  =====================================================================
+Module              Function
+==================  =====================================================================
+``idn_seq``         operation intake, die contexts, job arbitration, channel reset,
+                    program slot frees, event queue, receive credit counter
+``idn_seq_die``     one per die: running, pending and suspended operation; job requests;
+                    busy-time tracking; timeout; events of the die
+``idn_seq_arb``     grants one die's bus job while the bus engine is idle
+``idn_seq_bus``     bus engine: runs one job (a list of steps), CE# selection, all NAND
+                    timings, data output against credits, data input from the transmit
+                    FIFO, abort cut
+``idn_seq_step``    step lists of the jobs (constant table)
+``idn_seq_walk``    sector walker: sector positions, columns, slot chain walk, sector
+                    descriptors, program slots into the free queue
+``idn_credit_cnt``  (common cell) credits of the PHY adapter's receive FIFO
+==================  =====================================================================
+
+Shared channel types (job, job result, sector descriptors, step kinds, the area function
+and the scrambler matrices) are in ``idn_chan_pkg``.
+
+Operation intake
+----------------
+
+``op_ready_o`` is high when no channel reset is in progress and the pending register of
+the target die (``op_i.ldie``) is empty; every die has one running and one pending
+operation, so the operation port never waits behind a busy die. At intake the sequencer
+derives, once per operation:
+
+* the row address of each plane, ``row = (block << (PB + 1)) | (plane << PB) | page``
+  with ``PB`` = ``ADDR_FMT.PB`` (page bits above ``PB`` masked), three address bytes;
+* the sector area ``A(t) = S + 8 + ceil(m*t/8)``; ``m*t`` is a constant-coefficient
+  multiply (one shifted copy of ``t`` per set bit of ``m``).
+
+Columns are never multiplied: the column of sector ``i`` of a plane, ``i * A(t)``, is
+accumulated one position per cycle by the sector walker and by the start-column scan.
+
+A pending operation starts when the running one has ended (the cycle after its last
+event). A pending program or erase waits while the die has a suspended operation.
+
+Bus jobs
+--------
+
+A die context requests one of four jobs; the bus engine runs one job at a time and the
+channel bus carries only that job's die:
+
+==========  ==========================================================================
+Job         Content
+==========  ==========================================================================
+START       command, address and data-in cycles that start an operation (also the
+            cache read commands 31h and 3Fh)
+POLL        one status read: 78h and the row address of the plane polled, or 70h
+XFER        data output after ready (reads, get features)
+RESET       FFh to one die (channel reset)
+==========  ==========================================================================
+
+Arbitration (``idn_seq_arb``): while the bus engine is idle, START and POLL requests go
+before XFER requests; within a class the dies take turns (round robin from the die after
+the last grant). For ``T_RHW`` cycles after a read's data output another die's XFER is
+held back (the bus cannot carry a write beat sooner in any case): the die that just
+finished usually receives its next operation within that window, and its start commands
+then go first, so its tR overlaps the following data outputs.
+
+CE# and timing rules
+--------------------
+
+The bus engine keeps the last die's CE# low after a job. A job for another die waits until
+every requested byte has returned and ``T_CH`` cycles have passed since the last beat,
+raises CE# for at least one cycle, lowers the new die's CE# and counts ``T_CS`` before the
+first beat. At most one CE# is low at any time.
+
+Each timing register is applied as a minimum distance between beat cycles (a beat in
+cycle ``c`` and the next in ``c + d`` need ``d >= T``):
+
+============  ===========================================================================
+Register      Applied
+============  ===========================================================================
+T_CA          any write beat (command, address, data) to the next command or address
+              beat; also before the first data-in beat
+T_ADL         last address beat to the first data-in beat (program data, feature bytes)
+T_WHR         last command or address beat to the first data-out request
+T_CCS         change column confirm (E0h) to the first data-out request
+T_RR          start of the data-output job (the die was seen ready) to the first request
+T_RHW         last requested byte returned (receive path idle) to the next write beat
+T_CS          CE# low to the first beat
+T_CH          last beat (and last returned byte) to CE# high
+T_WB          last command beat to R/B# trusted: every R/B# check waits ``T_WB + 4``
+              cycles (PHY input flop, two-flop synchronizer, one cycle margin)
+T_FEAT        set features before a retry read: feature bytes to the read command
+T_RST         reset operation: first check after FFh; channel reset: wait after the last FFh
+POLL_FIRST_*  first busy check after a read, program or erase confirm
+POLL_INT      interval between busy checks
+============  ===========================================================================
+
+The counters behind these checks saturate at 16 bits; each check is a 16-bit comparison of
+a counter register with a timing register.
+
+Command sequences
+-----------------
+
+Each row is one beat cycle (command ``C``, address ``A``, data-in ``DI``, data-out ``DO``);
+the gaps between rows follow the timing rules above. ``col`` is the column of the first
+selected sector of the plane (two bytes, low first), ``row`` the plane's row (three bytes,
+low first).
+
+Page read, single plane (START, then XFER after ready)::
+
+   C 00h | A col0 | A col1 | A row0 | A row1 | A row2 | C 30h      (START)
+   DO run 1 (T_RR, T_WHR) | C 05h A col0 A col1 C E0h | DO run 2 ... (XFER)
+
+The die's column pointer is at the first selected sector after the read command, so the
+first run needs no column change.
+
+Two-plane read::
+
+   C 00h A col A row(p0) C 32h | wait T_WB+4, R/B# high | C 00h A col A row(p1) C 30h
+   per plane: C 06h A col0 A col1 A row0 A row1 A row2 C E0h | DO run | C 05h ... C E0h | DO
+
+Random cache read (``op.cache`` on a read and the die's next read pending with the same
+plane mask)::
+
+   A: C 00h A.. C 30h | tR, R/B# high
+   C 00h B.. C 31h (B's START) | R/B# high | A's data from the cache register, every run
+   with a column change (05h, or 06h for two planes) | A's events
+   B (already in the array): R/B# high -> next read pending with cache: C 00h C.. C 31h,
+   else C 3Fh | R/B# high | B's data | B's events
+
+Page program (two-plane: 11h confirm on plane 0, wait T_WB+4 and R/B# high, then plane 1
+with 10h; cache program: 15h instead of the last 10h)::
+
+   C 80h A col0 A col1 A row0 A row1 A row2 | DI ... (T_ADL, 4 beats per cycle) | C 10h
+
+The data of a plane runs from its first to its last selected sector; an unselected
+position in between sends ``A(t)`` bytes of FFh (the erased value, unprogrammed) since the
+opcode table has no random data input command. Each plane's slots are freed (``free_o``,
+``prog = 1``) after its confirm command has been issued.
+
+Other operations::
+
+   block erase       C 60h A row0 A row1 A row2 [C 60h A row(p1) x3] C D0h
+   reset             C FFh                      (first check after T_RST, then 70h)
+   read ID           C 90h A feat_addr | DO 4 bytes (result, first byte in [7:0])
+   read status       C 70h | DO 1 byte
+   set features      C EFh A feat_addr | DI P1 P2 P3 P4 (one cycle)   (busy T_FEAT, 70h)
+   get features      C EEh A feat_addr | busy T_FEAT, R/B# high | DO P1..P4 (T_RR)
+   suspend / resume  C SUSPEND / C RESUME (table entries 20, 21)
+   status poll       C 78h A row0 A row1 A row2 | DO 1 byte   (or C 70h | DO 1 byte)
+   retry read        C EFh A RETRY_FADDR | DI retry_tab[retry_idx] | wait T_FEAT, T_WB+4,
+                     R/B# high | page read as above
+
+Two-plane erase uses the 60h-row-60h-row-D0h form (the opcode table has one erase
+confirm). Suspend runs only with ``CTRL.SUSP_EN`` and both the suspend and resume entries
+enabled; the die must be in the busy phase of a program or erase.
+
+Busy tracking and polling policy
+--------------------------------
+
+After a confirm the die is checked first ``max(POLL_FIRST_x, T_WB + 4)`` cycles later
+(``T_FEAT`` for features, ``T_RST`` for reset, ``POLL_INT`` for suspend and for an
+operation resumed or taken over in a cache read), then every ``POLL_INT`` cycles. A check
+costs no bus time while the die's synchronized R/B# is low. With R/B# high:
+
+* read, get features: the die is ready; its data output job follows (no status command,
+  which would also leave the die in status mode);
+* program, erase: a POLL job reads status 78h with the row of the first plane; with RDY
+  set, a two-plane operation reads 78h for the second plane; FAIL of each plane gives
+  ``fail_planes``; without RDY the next check is ``POLL_INT`` later. When entry
+  ``READ_STAT_EN`` is disabled the poll is 70h and ``fail_planes`` is the plane mask on
+  FAIL;
+* reset, set features, suspend: one 70h status read per check.
+
+Status polling alone (with R/B# never consulted) is not used: a status read takes the bus
+for about ``T_CA * 4 + T_WHR + T_RHW`` cycles, and polling every ``POLL_INT`` cycles while
+other dies transfer data would cost far more bus time than the per-die R/B# lines, which
+the PHY interface provides for every die.
+
+Interleaving
+------------
+
+While a die is in tR, tPROG or tBERS, its context holds no bus request, so the other dies'
+jobs run. With one random 4 KiB read per die (four dies, datacenter, t = 40, tR = 4,000
+cycles), the smoke bench measures the DQ bus busy 85 % of 20,000 cycles after warm-up:
+each read costs its 1,102 data-out cycles plus about 120 cycles of command and gap time.
+
+Data output
+-----------
+
+The sector walker emits one descriptor per selected sector (plane 0 first) with its
+column, plane, whether it opens a run of contiguous sectors and whether it is the plane's
+first; it prefetches the slot chain (head slot, then one next-slot lookup at a time, two
+slots ahead). The bus engine issues a column change before each run (see above) and then
+requests ``PHY_BEATS`` bytes per cycle, one receive credit per cycle; the last cycle of a
+sector area requests only its remaining bytes, so a cycle never spans two sectors and
+contiguous sectors follow without a gap. With a sector's first request the bus engine
+passes its descriptor (slot, tag, sector index ``plane * SPP + i``, t, expected address tag
+of global die ``CH * DIES_PER_CH + ldie``, scrambler seed) to the PHY adapter, which
+queues the decode job when the last word has landed.
+
+Receive credits: the receive FIFO of the PHY adapter has 16 entries of one PHY cycle; the
+credit counter starts at 16, a data-out cycle spends one, the adapter returns one per
+entry it drains. A returned byte always has room; no back-pressure exists on the PHY.
+
+DATA_DONE of a read is reported when its last data-out request has been issued; OP_DONE
+follows with ``nstat`` = E0h (ready, array ready, not write protected): no status is read
+for reads (see the policy above).
+
+Abort by tag
+------------
+
+An abort whose tag is ``op.tag[p]`` of a running read cuts plane ``p``: a data output in
+progress stops at the next cycle boundary (the cycle after the abort pulse issues no
+request), the sector being read is closed by the PHY adapter without a decode job after
+its requested bytes have drained against their credits, and the plane's remaining
+sectors are skipped. An abort that arrives while the read waits (pending or in tR) cuts it
+before its data output. The read still ends with DATA_DONE and OP_DONE. The PHY adapter
+drops decode jobs of a tag aborted since the tag's last operation started on the channel.
+Programs, erases and other operations are not cut: a program finishes and reports its
+real status.
+
+Timeout and channel reset
+-------------------------
+
+Each die context counts its busy phase down from the limit of its kind (``TMO`` read,
+program, erase, reset, other). Expiry is checked only between bus jobs. The channel then:
+
+1. reports ``IDN_EV_TIMEOUT`` with the timed-out operation (lowest die when several);
+2. stops granting jobs, waits for the running job to finish and flushes every die context
+   (running, pending, suspended);
+3. issues FFh to every die of the channel in turn, waits ``T_RST`` after the last;
+4. reports ``IDN_EV_RESET_DONE`` (same die and tags) and accepts operations again.
+
+Operations flushed in step 2 get no further event: the scheduler treats every operation
+of the channel without OP_DONE as interrupted.
+
+Events
+------
+
+``op_ev_o`` is a one-cycle pulse; a four-entry queue serializes the dies' events (channel
+reset events first, then the dies in index order; a die holds its event until queued).
+
+==============  ===============================================================
+Event           When
+==============  ===============================================================
+DATA_DONE       read: last data-out request issued; program: last confirm issued
+OP_DONE         operation finished; ``nstat`` final status (FAIL ORed over planes),
+                ``fail_planes``, ``result`` (ID bytes, status byte, features)
+SUSPENDED       suspend: status RDY after the suspend command
+RESUMED         resume command issued
+TIMEOUT         busy phase limit reached
+RESET_DONE      channel reset finished
+==============  ===============================================================
+
+A suspend or resume carries the tags of the program or erase it acts on. A suspend with
+nothing to suspend (the operation has ended, or suspend is not enabled), or a resume with
+nothing suspended, is dropped without an event, so no event of it can be taken for the
+program's own. A pending suspend waits until the die's program or erase is in its busy
+phase between status reads.
+
+DQ busy
+-------
+
+``dq_busy_o`` is high in every cycle in which the PHY interface carries at least one
+``we`` or ``re`` beat (command, address, data-in or data-out request), registered with the
+PHY outputs.
+
+Assertions
+----------
+
+Bus engine: one beat kind per cycle; beats only with CE# low; credits before data-out;
+descriptor queue room; walker idle at start; short returns only while waiting for them;
+job handshake. Die context: pending register push only when empty; grants only with a
+request; results only for the running job of this die; events stable until taken.
+Sequencer: operation die in range and stable; frees stable; released slots queued; jobs
+taken when offered; reset results only during the channel reset. Walker: start when idle,
+slot queue room, lookup responses expected, handshake stability. Arbiter: one-hot grants
+only to requesters. Credit counter (common cell): no take without credit, no overflow.
+
+Choices where the specification leaves room
+--------------------------------------------
+
+* Busy detection by R/B#-qualified status polling as above; reads and get features are
+  never status-polled and report ``nstat`` = E0h.
+* Single-plane reads output their first run without a column change; every other run, and
+  every run after a cache read command, gets 05h-col-E0h; two-plane reads use
+  06h-col-row-E0h for the first run of each plane.
+* Two-plane read and program wait for R/B# high after the first plane's confirm (32h, 11h)
+  with the bus held; two-plane erase is 60h-row-60h-row-D0h.
+* Program data spans the first to the last selected sector of a plane; holes are FFh.
+* Program slots are freed per plane after that plane's confirm.
+* DATA_DONE of a read is sent after its last request, before the last bytes have landed.
+* The first check of an operation that takes over after a cache read command, a resume or
+  a suspend is ``POLL_INT`` after it; the timeout of a cache-read operation restarts when
+  it takes over.
+* Slot chains: a read, and a two-plane program of one command, have one chain (plane 0
+  sectors, then plane 1). A two-plane program merged from two commands (``tag[0] !=
+  tag[1]``) has one chain per plane; plane 1's chain starts at ``head_slot_p1``.
+* Raw reads queue decode jobs like other reads (``t`` as given, no descrambling) with the
+  job's ``raw`` flag set, so the codec reports them without decoding.
+* A retry read (``op.retry``) is preceded on the bus by set features of the read-retry
+  feature address with ``retry_tab[retry_idx]`` (the bus is held for ``T_FEAT``), as the
+  operation's field description asks; the die scheduler also issues that set features as
+  an operation of its own, so one of the two is redundant.

@@ -1,0 +1,528 @@
+// idn_seq: channel sequencer.
+// Function: accepts NAND operations for the dies of one channel (one running, one pending
+//   and one suspended operation per die; the row address and the sector area size are
+//   derived once at intake), arbitrates the dies' bus jobs onto one bus engine so that
+//   commands and data of one die run while others are busy, walks sector positions and
+//   slot chains for data transfers, frees program slots after their plane's confirm
+//   command, times out busy phases and then resets the channel (FFh to every die, T_RST,
+//   RESET_DONE), and emits the operation events.
+// Latency: an operation for an idle die reaches the bus 3 cycles after acceptance (plus
+//   CE# switching and timing waits).
+// Handshakes: op_i valid/ready (ready depends on the target die's pending register);
+//   events are pulses (an internal queue serializes them); next-slot lookups and frees
+//   valid/ready; receive credits against the PHY adapter's receive FIFO.
+module idn_seq #(
+    parameter  idn_pkg::idn_cfg_t CFG      = idn_pkg::IDN_CFG_DATACENTER,
+    parameter  int unsigned       CH       = 0,
+    parameter  int unsigned       RX_DEPTH = 16,
+    localparam int unsigned       B        = CFG.PHY_BEATS,
+    localparam int unsigned       D        = CFG.DIES_PER_CH
+) (
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  idn_pkg::idn_ctl_t                                          ctl_i,
+    input  logic                                                       abort_valid_i,
+    input  idn_pkg::idn_tag_t                                          abort_tag_i,
+    // Operations from the die scheduler, events back
+    input  idn_pkg::idn_op_t                                           op_i,
+    input  logic                                                       op_valid_i,
+    output logic                                                       op_ready_o,
+    output idn_pkg::idn_op_ev_t                                        op_ev_o,
+    output logic                                                       op_ev_valid_o,
+    // Next-slot lookup and program slot frees
+    output idn_pkg::idn_slot_t                                         nxt_slot_o,
+    output logic                                                       nxt_valid_o,
+    input  logic                                                       nxt_ready_i,
+    input  idn_pkg::idn_slot_t                                         nxt_rsp_i,
+    input  logic                                                       nxt_rsp_valid_i,
+    output idn_pkg::idn_free_req_t                                     free_o,
+    output logic                                                       free_valid_o,
+    input  logic                                                       free_ready_i,
+    // Bus cycle towards the PHY adapter
+    output logic                                                       bus_ce_en_o,
+    output logic                        [idn_pkg::IDN_LDIE_W-1:0]      bus_ce_die_o,
+    output logic                                                       bus_cle_o,
+    output logic                                                       bus_ale_o,
+    output logic                        [                  B-1:0]      bus_we_o,
+    output logic                        [                  B-1:0]      bus_re_o,
+    output logic                        [                  B-1:0][7:0] bus_dq_o,
+    output logic                                                       bus_dqs_oe_o,
+    output logic                                                       bus_rx_seq_o,
+    output logic                                                       bus_rx_first_o,
+    output logic                                                       bus_rx_last_o,
+    // PHY adapter receive side
+    input  logic                                                       rxs_valid_i,
+    input  logic                        [                  B-1:0][7:0] rxs_dq_i,
+    input  logic                                                       rx_credit_i,
+    input  logic                                                       rx_busy_i,
+    output logic                                                       cut_o,
+    output idn_chan_pkg::idn_chan_rxd_t                                rxd_o,
+    output logic                                                       rxd_valid_o,
+    input  logic                                                       rxd_ready_i,
+    // PHY adapter transmit side
+    output idn_chan_pkg::idn_chan_txd_t                                txd_o,
+    output logic                                                       txd_valid_o,
+    input  logic                                                       txd_ready_i,
+    input  logic                                                       txq_valid_i,
+    output logic                                                       txq_ready_o,
+    input  logic                        [                  B-1:0][7:0] txq_dq_i,
+    input  logic                        [                  B-1:0]      txq_be_i,
+    input  logic                                                       txq_last_i,
+    // Synchronized R/B# (1: ready)
+    input  logic                        [                  D-1:0]      rb_i,
+    // Operation accepted (tags that start on this channel)
+    output logic                                                       op_new_valid_o,
+    output idn_pkg::idn_tag_t           [                    1:0]      op_new_tag_o
+);
+
+  import idn_pkg::*;
+  import idn_chan_pkg::*;
+
+  localparam int unsigned SPP = idn_spp(CFG);
+  localparam int unsigned FREE_DEPTH = CFG.PLANES * SPP;
+  localparam int unsigned IW = (D > 1) ? $clog2(D) : 1;
+  localparam int unsigned EVQ_DEPTH = 4;
+
+  initial begin
+    if (!idn_cfg_ok(CFG)) $fatal(1, "idn_seq: illegal configuration");
+    if (D > (1 << IDN_LDIE_W)) $fatal(1, "idn_seq: too many dies per channel");
+    if (CH >= CFG.NUM_CH) $fatal(1, "idn_seq: channel index out of range");
+    if (SPP * idn_area_bytes(CFG, CFG.T_MAX) >= (1 << CH_COL_W))
+      $fatal(1, "idn_seq: page with spare area exceeds the column address");
+    if (idn_area_bytes(CFG, CFG.T_MAX) >= (1 << CH_AREA_W))
+      $fatal(1, "idn_seq: sector area exceeds its counter");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Operation intake: row address per plane, sector area size
+  // ---------------------------------------------------------------------------------------
+  idn_chan_op_t                  cop_in;
+  logic         [         D-1:0] pend_full;
+  logic         [         D-1:0] die_push;
+  logic                          rc_busy;
+  logic         [        IW-1:0] op_die;
+  logic         [           3:0] pb;
+  logic         [IDN_PAGE_W-1:0] page_m;
+
+  assign op_die = IW'(op_i.ldie);
+  assign pb     = ctl_i.page_bits;
+  assign page_m = op_i.page & ~({IDN_PAGE_W{1'b1}} << pb);
+
+  // row = (block << (PB + 1)) | (plane << PB) | page, within the three row address bytes.
+  always_comb begin
+    logic [CH_ROW_W-1:0] blk_sh;
+    cop_in    = '0;
+    cop_in.op = op_i;
+    blk_sh    = CH_ROW_W'(op_i.block) << (pb + 5'd1);
+    for (int unsigned p = 0; p < 2; p++) begin
+      cop_in.row[p] = blk_sh | (CH_ROW_W'(p) << pb) | CH_ROW_W'(page_m);
+    end
+    cop_in.area = idn_chan_area(CFG, op_i.t);
+  end
+
+  assign op_ready_o     = !rc_busy && !pend_full[op_die];
+  assign op_new_valid_o = op_valid_i && op_ready_o;
+  assign op_new_tag_o   = op_i.tag;
+
+  always_comb begin
+    die_push = '0;
+    die_push[op_die] = op_valid_i && op_ready_o;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Die contexts and arbitration
+  // ---------------------------------------------------------------------------------------
+  logic           [ D-1:0] req_valid;
+  idn_chan_job_t  [ D-1:0] req;
+  logic           [ D-1:0] req_long;
+  logic           [ D-1:0] grant;
+  logic           [IW-1:0] sel;
+  idn_chan_jres_t          jres;
+  logic                    jres_valid;
+  idn_op_ev_t     [ D-1:0] dev;
+  logic           [ D-1:0] dev_valid;
+  logic           [ D-1:0] dev_ready;
+  logic           [ D-1:0] tmo;
+  idn_op_t        [ D-1:0] cur_op;
+  logic                    flush;
+  logic                    bus_idle;
+
+  for (genvar d = 0; d < D; d++) begin : g_die
+    idn_seq_die #(
+        .CFG (CFG),
+        .LDIE(d)
+    ) u_die (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .ctl_i        (ctl_i),
+        .flush_i      (flush),
+        .op_valid_i   (die_push[d]),
+        .op_i         (cop_in),
+        .pend_full_o  (pend_full[d]),
+        .req_valid_o  (req_valid[d]),
+        .req_o        (req[d]),
+        .grant_i      (grant[d]),
+        .jres_valid_i (jres_valid && (jres.ldie == IDN_LDIE_W'(d)) && (jres.jk != CH_JOB_RESET)),
+        .jres_i       (jres),
+        .rb_i         (rb_i[d]),
+        .abort_valid_i(abort_valid_i),
+        .abort_tag_i  (abort_tag_i),
+        .ev_o         (dev[d]),
+        .ev_valid_o   (dev_valid[d]),
+        .ev_ready_i   (dev_ready[d]),
+        .tmo_o        (tmo[d]),
+        .cur_op_o     (cur_op[d])
+    );
+    assign req_long[d] = (req[d].jk == CH_JOB_XFER);
+  end
+
+  // After a read's data output, the die usually receives its next operation within a few
+  // cycles. For T_RHW cycles (the bus cannot carry a write beat sooner anyway) another die's
+  // data output is held back, so the next operation's start commands go first and its tR
+  // overlaps the following data outputs.
+  logic [IDN_TIM_W-1:0] hold_q;
+  logic                 hold;
+  logic [        D-1:0] arb_req;
+
+  assign hold    = (hold_q != '0);
+  assign arb_req = req_valid & ~(req_long & {D{hold}});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (jres_valid && (jres.jk == CH_JOB_XFER)) begin
+      hold_q <= ctl_i.tim[IDN_TIM_RHW];
+    end else if (hold) begin
+      hold_q <= hold_q - IDN_TIM_W'(1);
+    end
+  end
+
+  idn_seq_arb #(
+      .D(D)
+  ) u_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (bus_idle && !rc_busy),
+      .req_i  (arb_req),
+      .long_i (req_long),
+      .grant_o(grant),
+      .sel_o  (sel)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Channel reset after a timeout: TIMEOUT event, wait for the bus, flush every context,
+  // FFh to each die, wait T_RST, RESET_DONE event.
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    RC_IDLE,
+    RC_TMO_EV,
+    RC_DRAIN,
+    RC_FF,
+    RC_FF_RUN,
+    RC_WAIT,
+    RC_DONE_EV
+  } rcstate_e;
+
+  rcstate_e                   rc_q;
+  logic       [       IW-1:0] rc_die_q;  // die that timed out
+  logic       [       IW-1:0] rc_cnt_q;  // die being reset
+  idn_nop_e                   rc_kind_q;
+  logic       [          1:0] rc_pmask_q;
+  idn_tag_t   [          1:0] rc_tag_q;
+  logic       [IDN_TIM_W-1:0] rc_wait_q;
+  logic                       rc_ev_valid;
+  logic                       rc_ev_ready;
+  idn_op_ev_t                 rc_ev;
+  logic       [       IW-1:0] tmo_die;
+  logic                       wk_busy;
+
+  always_comb begin
+    tmo_die = '0;
+    for (int i = D - 1; i >= 0; i--) begin
+      if (tmo[i]) tmo_die = IW'(i);
+    end
+  end
+
+  assign rc_busy     = (rc_q != RC_IDLE);
+  assign flush       = (rc_q == RC_DRAIN) && bus_idle && !wk_busy;
+  assign rc_ev_valid = (rc_q == RC_TMO_EV) || (rc_q == RC_DONE_EV);
+
+  always_comb begin
+    rc_ev            = '0;
+    rc_ev.ev         = (rc_q == RC_TMO_EV) ? IDN_EV_TIMEOUT : IDN_EV_RESET_DONE;
+    rc_ev.kind       = rc_kind_q;
+    rc_ev.ldie       = IDN_LDIE_W'(rc_die_q);
+    rc_ev.plane_mask = rc_pmask_q;
+    rc_ev.tag        = rc_tag_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rc_q     <= RC_IDLE;
+      rc_cnt_q <= '0;
+    end else begin
+      unique case (rc_q)
+        RC_IDLE:   if (|tmo) rc_q <= RC_TMO_EV;
+        RC_TMO_EV: if (rc_ev_ready) rc_q <= RC_DRAIN;
+        RC_DRAIN: begin
+          if (flush) begin
+            rc_q     <= RC_FF;
+            rc_cnt_q <= '0;
+          end
+        end
+        RC_FF:     if (bus_idle) rc_q <= RC_FF_RUN;
+        RC_FF_RUN: begin
+          if (jres_valid) begin
+            if (32'(rc_cnt_q) == D - 1) begin
+              rc_q <= RC_WAIT;
+            end else begin
+              rc_cnt_q <= rc_cnt_q + IW'(1);
+              rc_q     <= RC_FF;
+            end
+          end
+        end
+        RC_WAIT:   if (rc_wait_q == '0) rc_q <= RC_DONE_EV;
+        default:   if (rc_ev_ready) rc_q <= RC_IDLE;  // RC_DONE_EV
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((rc_q == RC_IDLE) && (|tmo)) begin
+      rc_die_q   <= tmo_die;
+      rc_kind_q  <= cur_op[tmo_die].kind;
+      rc_pmask_q <= cur_op[tmo_die].plane_mask;
+      rc_tag_q   <= cur_op[tmo_die].tag;
+    end
+    if (rc_q == RC_FF_RUN) begin
+      rc_wait_q <= ctl_i.tim[IDN_TIM_RST];
+    end else if (rc_wait_q != '0) begin
+      rc_wait_q <= rc_wait_q - IDN_TIM_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Bus engine, sector walker, receive credits
+  // ---------------------------------------------------------------------------------------
+  idn_chan_job_t                          job;
+  logic                                   job_valid;
+  logic                                   job_ready;
+  logic                                   wk_start;
+  logic                                   wk_prog;
+  idn_chan_op_t                           wk_cop;
+  idn_chan_wd_t                           wd;
+  logic                                   wd_valid;
+  logic                                   wd_ready;
+  logic                                   release_v;
+  logic          [          IDN_SECT_W:0] release_cnt;
+  logic                                   cr_avail;
+  logic                                   cr_take;
+  logic          [$clog2(RX_DEPTH+1)-1:0] cr_cnt;
+  idn_slot_t                              fpush_slot;
+  logic                                   fpush_valid;
+  logic                                   fpush_ready;
+
+  always_comb begin
+    job       = req[sel];
+    job_valid = |grant;
+    if (rc_q == RC_FF) begin
+      job       = '0;
+      job.jk    = CH_JOB_RESET;
+      job.ldie  = IDN_LDIE_W'(rc_cnt_q);
+      job_valid = bus_idle;
+    end
+  end
+
+  idn_seq_bus #(
+      .CFG(CFG)
+  ) u_bus (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctl_i         (ctl_i),
+      .job_i         (job),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .jres_o        (jres),
+      .jres_valid_o  (jres_valid),
+      .idle_o        (bus_idle),
+      .wk_start_o    (wk_start),
+      .wk_prog_o     (wk_prog),
+      .wk_cop_o      (wk_cop),
+      .wk_busy_i     (wk_busy),
+      .wd_i          (wd),
+      .wd_valid_i    (wd_valid),
+      .wd_ready_o    (wd_ready),
+      .release_o     (release_v),
+      .release_cnt_o (release_cnt),
+      .bus_ce_en_o   (bus_ce_en_o),
+      .bus_ce_die_o  (bus_ce_die_o),
+      .bus_cle_o     (bus_cle_o),
+      .bus_ale_o     (bus_ale_o),
+      .bus_we_o      (bus_we_o),
+      .bus_re_o      (bus_re_o),
+      .bus_dq_o      (bus_dq_o),
+      .bus_dqs_oe_o  (bus_dqs_oe_o),
+      .bus_rx_seq_o  (bus_rx_seq_o),
+      .bus_rx_first_o(bus_rx_first_o),
+      .bus_rx_last_o (bus_rx_last_o),
+      .rxd_o         (rxd_o),
+      .rxd_valid_o   (rxd_valid_o),
+      .rxd_ready_i   (rxd_ready_i),
+      .rxs_valid_i   (rxs_valid_i),
+      .rxs_dq_i      (rxs_dq_i),
+      .rx_busy_i     (rx_busy_i),
+      .cut_o         (cut_o),
+      .cr_avail_i    (cr_avail),
+      .cr_take_o     (cr_take),
+      .txq_valid_i   (txq_valid_i),
+      .txq_ready_o   (txq_ready_o),
+      .txq_dq_i      (txq_dq_i),
+      .txq_be_i      (txq_be_i),
+      .txq_last_i    (txq_last_i),
+      .rb_i          (rb_i),
+      .abort_valid_i (abort_valid_i),
+      .abort_tag_i   (abort_tag_i)
+  );
+
+  idn_seq_walk #(
+      .CFG(CFG),
+      .CH (CH)
+  ) u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (wk_start),
+      .prog_i         (wk_prog),
+      .cop_i          (wk_cop),
+      .scr_en_i       (ctl_i.scr_en),
+      .busy_o         (wk_busy),
+      .wd_o           (wd),
+      .wd_valid_o     (wd_valid),
+      .wd_ready_i     (wd_ready),
+      .txd_o          (txd_o),
+      .txd_valid_o    (txd_valid_o),
+      .txd_ready_i    (txd_ready_i),
+      .nxt_slot_o     (nxt_slot_o),
+      .nxt_valid_o    (nxt_valid_o),
+      .nxt_ready_i    (nxt_ready_i),
+      .nxt_rsp_i      (nxt_rsp_i),
+      .nxt_rsp_valid_i(nxt_rsp_valid_i),
+      .fpush_slot_o   (fpush_slot),
+      .fpush_valid_o  (fpush_valid),
+      .fpush_ready_i  (fpush_ready)
+  );
+
+  idn_credit_cnt #(
+      .MAX    (RX_DEPTH),
+      .MAX_RET(1)
+  ) u_credit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (cr_take),
+      .has_credit_o(cr_avail),
+      .avail_o     (cr_cnt),
+      .ret_i       (rx_credit_i)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Program slot frees: queued in walk order, released per plane after its confirm.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned REL_W = $clog2(2 * FREE_DEPTH + 1);
+
+  idn_slot_t                            fq_slot;
+  logic                                 fq_valid;
+  logic      [$clog2(FREE_DEPTH+1)-1:0] fq_cnt;
+  logic      [               REL_W-1:0] rel_q;
+  logic                                 fq_pop;
+
+  assign fq_pop       = fq_valid && (rel_q != '0) && free_ready_i;
+  assign free_valid_o = fq_valid && (rel_q != '0);
+  assign free_o       = '{prog: 1'b1, slot: fq_slot};
+
+  idn_fifo #(
+      .T    (idn_slot_t),
+      .DEPTH(FREE_DEPTH)
+  ) u_freeq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fpush_valid),
+      .in_ready_o (fpush_ready),
+      .in_data_i  (fpush_slot),
+      .out_valid_o(fq_valid),
+      .out_ready_i(fq_pop),
+      .out_data_o (fq_slot),
+      .count_o    (fq_cnt)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_q <= '0;
+    end else begin
+      rel_q <= rel_q + (release_v ? REL_W'(release_cnt) : '0) - REL_W'(fq_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Events: channel reset first, then the dies in index order, into a short queue that
+  // leaves as one pulse per cycle.
+  // ---------------------------------------------------------------------------------------
+  idn_op_ev_t                           evq_in;
+  logic                                 evq_push;
+  logic                                 evq_in_ready;
+  logic       [$clog2(EVQ_DEPTH+1)-1:0] evq_cnt;
+
+  always_comb begin
+    evq_in      = rc_ev;
+    evq_push    = rc_ev_valid && evq_in_ready;
+    rc_ev_ready = evq_push;
+    dev_ready   = '0;
+    if (!rc_ev_valid) begin
+      for (int i = D - 1; i >= 0; i--) begin
+        if (dev_valid[i]) evq_in = dev[i];
+      end
+      for (int i = 0; i < D; i++) begin
+        if (dev_valid[i] && evq_in_ready && !evq_push) begin
+          dev_ready[i] = 1'b1;
+          evq_push     = 1'b1;
+        end
+      end
+    end
+  end
+
+  idn_fifo #(
+      .T    (idn_op_ev_t),
+      .DEPTH(EVQ_DEPTH)
+  ) u_evq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (evq_push),
+      .in_ready_o (evq_in_ready),
+      .in_data_i  (evq_in),
+      .out_valid_o(op_ev_valid_o),
+      .out_ready_i(1'b1),
+      .out_data_o (op_ev_o),
+      .count_o    (evq_cnt)
+  );
+
+`ifndef SYNTHESIS
+  a_op_die_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_i |-> 32'(op_i.ldie) < D);
+  a_op_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op_valid_i && !op_ready_o |=> op_valid_i && $stable(
+      op_i
+  ));
+  a_free_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid_o && !free_ready_i |=> free_valid_o && $stable(
+      free_o
+  ));
+  a_release_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rel_q) <= 32'(fq_cnt));
+  a_job_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> job_ready);
+  a_reset_wait_jres :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jres_valid && (jres.jk == CH_JOB_RESET) |-> (rc_q == RC_FF_RUN));
+`endif
+
+endmodule

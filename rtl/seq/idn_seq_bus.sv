@@ -1,0 +1,680 @@
+// idn_seq_bus: bus engine of the channel sequencer.
+// Function: runs one bus job at a time (operation start, status poll, data output, channel
+//   reset of one die) as a list of steps (command, address, data-in, data-out, waits),
+//   selects the die's CE# (T_CH before CE# high, T_CS after CE# low) and spaces every beat
+//   by the NAND timing registers: T_CA between command, address and data beats, T_ADL
+//   address to data-in, T_WHR command/address to data-out, T_CCS column change to
+//   data-out, T_RR ready to data-out, T_RHW last returned byte to the next write beat,
+//   T_WB plus the R/B# synchronizer latency before R/B# is trusted. Data output streams
+//   PHY_BEATS bytes per cycle against receive credits, one sector area after the other
+//   (the area's last cycle carries its remaining bytes), with one column change per run of
+//   contiguous selected sectors; an abort of the plane's tag cuts it at the next cycle.
+//   Data input drains the PHY adapter's transmit FIFO.
+// Latency: one beat per cycle at most; a job ends one cycle after its last step.
+// Handshakes: job valid/ready (ready in the idle state); results are one-cycle pulses;
+//   walker descriptors valid/ready; receive descriptors pushed with the sector's first
+//   data-out cycle (the PHY adapter's queue always has room); transmit FIFO valid/ready.
+module idn_seq_bus #(
+    parameter  idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
+    localparam int unsigned       B   = CFG.PHY_BEATS,
+    localparam int unsigned       D   = CFG.DIES_PER_CH
+) (
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  idn_pkg::idn_ctl_t                                           ctl_i,
+    // Job from the die arbiter, result to the die contexts
+    input  idn_chan_pkg::idn_chan_job_t                                 job_i,
+    input  logic                                                        job_valid_i,
+    output logic                                                        job_ready_o,
+    output idn_chan_pkg::idn_chan_jres_t                                jres_o,
+    output logic                                                        jres_valid_o,
+    output logic                                                        idle_o,
+    // Sector walker
+    output logic                                                        wk_start_o,
+    output logic                                                        wk_prog_o,
+    output idn_chan_pkg::idn_chan_op_t                                  wk_cop_o,
+    input  logic                                                        wk_busy_i,
+    input  idn_chan_pkg::idn_chan_wd_t                                  wd_i,
+    input  logic                                                        wd_valid_i,
+    output logic                                                        wd_ready_o,
+    // Program slots released after a plane's confirm command
+    output logic                                                        release_o,
+    output logic                         [  idn_pkg::IDN_SECT_W:0]      release_cnt_o,
+    // Bus cycle towards the PHY adapter
+    output logic                                                        bus_ce_en_o,
+    output logic                         [idn_pkg::IDN_LDIE_W-1:0]      bus_ce_die_o,
+    output logic                                                        bus_cle_o,
+    output logic                                                        bus_ale_o,
+    output logic                         [                  B-1:0]      bus_we_o,
+    output logic                         [                  B-1:0]      bus_re_o,
+    output logic                         [                  B-1:0][7:0] bus_dq_o,
+    output logic                                                        bus_dqs_oe_o,
+    output logic                                                        bus_rx_seq_o,
+    output logic                                                        bus_rx_first_o,
+    output logic                                                        bus_rx_last_o,
+    // PHY adapter receive side
+    output idn_chan_pkg::idn_chan_rxd_t                                 rxd_o,
+    output logic                                                        rxd_valid_o,
+    input  logic                                                        rxd_ready_i,
+    input  logic                                                        rxs_valid_i,
+    input  logic                         [                  B-1:0][7:0] rxs_dq_i,
+    input  logic                                                        rx_busy_i,
+    output logic                                                        cut_o,
+    input  logic                                                        cr_avail_i,
+    output logic                                                        cr_take_o,
+    // PHY adapter transmit side
+    input  logic                                                        txq_valid_i,
+    output logic                                                        txq_ready_o,
+    input  logic                         [                  B-1:0][7:0] txq_dq_i,
+    input  logic                         [                  B-1:0]      txq_be_i,
+    input  logic                                                        txq_last_i,
+    // Synchronized R/B# (1: ready)
+    input  logic                         [                  D-1:0]      rb_i,
+    // Abort by tag
+    input  logic                                                        abort_valid_i,
+    input  idn_pkg::idn_tag_t                                           abort_tag_i
+);
+
+  import idn_pkg::*;
+  import idn_chan_pkg::*;
+
+  localparam int unsigned SPP = idn_spp(CFG);
+  localparam int unsigned POS_W = (SPP > 1) ? $clog2(SPP) : 1;
+  localparam int unsigned IW = (D > 1) ? $clog2(D) : 1;
+  localparam int unsigned TW = IDN_TIM_W;
+  localparam logic [TW-1:0] TSAT = '1;
+  localparam logic [CH_AREA_W-1:0] BEATS_A = CH_AREA_W'(B);
+
+  initial begin
+    if (B < 4) $fatal(1, "idn_seq_bus: features and ID need four beats in one cycle");
+  end
+
+
+  typedef enum logic [2:0] {
+    B_IDLE,
+    B_CE_OFF,
+    B_CE_ON,
+    B_STEP,
+    B_DONE
+  } bstate_e;
+  typedef enum logic [1:0] {
+    R_NEXT,
+    R_CHG,
+    R_DATA
+  } rstate_e;
+
+
+  // ---------------------------------------------------------------------------------------
+  // Job and step state
+  // ---------------------------------------------------------------------------------------
+  bstate_e bst_q;
+  idn_chan_job_t job_q;
+  logic [4:0] step_q;
+  logic plane_q;
+  logic [1:0] cut_q;
+  logic [CH_RES_W-1:0] res_q;
+  logic dseq_wait_q;  // data-out cycle of a short read issued
+  logic din_open_q;  // data-in burst started
+  logic [POS_W-1:0] scan_pos_q;
+  logic [CH_COL_W-1:0] scan_col_q;
+  logic [CH_COL_W-1:0] col_q;
+  logic ce_en_q;
+  logic [IDN_LDIE_W-1:0] ce_die_q;
+  logic [1:0][IDN_SECT_W:0] pcnt_q;  // selected sectors per plane
+  // Data output
+  rstate_e rst_q;
+  logic [2:0] cc_q;  // column change beat
+  logic cc_enh_q;  // column change enhanced (06h, with row)
+  logic cc_plane_q;
+  logic [CH_COL_W-1:0] cc_col_q;
+  logic run_open_q;  // next sector opens a run (timing check applies)
+  logic [CH_AREA_W-1:0] rem_q;  // bytes left of the sector area being read
+  logic dplane_q;  // plane of the sector area being read
+  // Timing
+  logic [TW-1:0] since_we_q;  // any write beat
+  logic [TW-1:0] since_ca_q;  // command or address beat
+  logic [TW-1:0] since_beat_q;  // any beat
+  logic [TW-1:0] since_ce_q;  // CE# low
+  logic [TW-1:0] since_rx_q;  // every requested byte returned
+  logic [TW-1:0] since_start_q;  // job accepted
+  logic rhw_pend_q;  // data output since the last write beat
+  logic ccs_pend_q;  // column change confirm since the last data beat
+  logic re_q1;
+  logic [TW-1:0] twb_lat_q;
+  logic abort_q;
+  idn_tag_t abort_tag_q;
+
+  idn_chan_step_t stp;
+  idn_opt_e cmd_opt;
+  logic [7:0] cmd_code;
+  logic last_plane;
+  logic [SPP-1:0] scan_mask;
+  logic [CH_ROW_W-1:0] row;
+  logic rx_busy_eff;
+  logic rhw_ok;
+  logic ok_ca;
+  logic ok_din;
+  logic ok_dout;
+  logic ok_ce_off;
+  logic fast_first;
+  logic [1:0] abort_hit;
+  logic [7:0] bytes_n;
+
+  logic [TW-1:0] t_ca, t_adl, t_whr, t_rhw, t_ccs, t_rr, t_cs, t_ch, t_feat;
+  assign t_ca   = ctl_i.tim[IDN_TIM_CA];
+  assign t_adl  = ctl_i.tim[IDN_TIM_ADL];
+  assign t_whr  = ctl_i.tim[IDN_TIM_WHR];
+  assign t_rhw  = ctl_i.tim[IDN_TIM_RHW];
+  assign t_ccs  = ctl_i.tim[IDN_TIM_CCS];
+  assign t_rr   = ctl_i.tim[IDN_TIM_RR];
+  assign t_cs   = ctl_i.tim[IDN_TIM_CS];
+  assign t_ch   = ctl_i.tim[IDN_TIM_CH];
+  assign t_feat = ctl_i.tim[IDN_TIM_FEAT];
+
+  // Step of the job in this cycle (step lists per job kind).
+  idn_seq_step u_step (
+      .jk_i  (job_q.jk),
+      .kind_i(job_q.cop.op.kind),
+      .c3f_i (job_q.c3f),
+      .step_i(step_q),
+      .step_o(stp)
+  );
+
+  assign last_plane = plane_q || !job_q.cop.op.plane_mask[1];
+  assign scan_mask  = job_q.cop.op.sect_mask[IDN_SPP_MAX*plane_q+:SPP];
+  assign row        = job_q.cop.row[(job_q.jk==CH_JOB_POLL)?job_q.pp : plane_q];
+  // A single-plane read whose page is still in the page register starts its output at the
+  // column of its read command: no column change for its first run. After a cache read
+  // command the data sits in the cache register and every run gets a column change.
+  assign fast_first = !(&job_q.cop.op.plane_mask) && !job_q.nofast;
+
+  // Command opcode: plane and cache confirms, the poll command.
+  always_comb begin
+    cmd_opt = stp.opt;
+    if (stp.st == ST_CONFIRM) begin
+      if (job_q.cop.op.kind == IDN_NOP_PROGRAM) begin
+        cmd_opt = !last_plane ? IDN_OPT_PROG_2PLANE :
+                  (job_q.cop.op.cache ? IDN_OPT_CACHE_PROG : IDN_OPT_PROG_2);
+      end else begin
+        cmd_opt = !last_plane ? IDN_OPT_READ_2PLANE :
+                  (job_q.c31 ? IDN_OPT_CACHE_SEQ : IDN_OPT_READ_2);
+      end
+    end else if ((job_q.jk == CH_JOB_POLL) && !job_q.use78) begin
+      cmd_opt = IDN_OPT_READ_STATUS;
+    end
+  end
+  assign cmd_code = ctl_i.opt[cmd_opt].code;
+
+  // Bytes of a short data output: status 1, ID and features 4.
+  assign bytes_n = ((job_q.jk == CH_JOB_POLL) ||
+                    (job_q.cop.op.kind == IDN_NOP_READ_STATUS)) ? 8'd1 : 8'd4;
+
+  // ---------------------------------------------------------------------------------------
+  // Timing predicates
+  // ---------------------------------------------------------------------------------------
+  assign rx_busy_eff = rx_busy_i || re_q1;
+  assign rhw_ok = !rhw_pend_q || (!rx_busy_eff && (since_rx_q >= t_rhw));
+  assign ok_ca = (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
+  assign ok_din = (since_ca_q >= t_adl) && (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
+  assign ok_dout     = (since_ca_q >= t_whr) && (!ccs_pend_q || (since_ca_q >= t_ccs)) &&
+      (since_ce_q >= t_cs) && ((job_q.jk != CH_JOB_XFER) || (since_start_q >= t_rr));
+  assign ok_ce_off = !rx_busy_eff && (since_beat_q >= t_ch);
+
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      abort_hit[p] = abort_q && job_q.cop.op.plane_mask[p] &&
+          (job_q.cop.op.tag[p] == abort_tag_q) && (job_q.jk == CH_JOB_XFER) &&
+          (job_q.cop.op.kind == IDN_NOP_READ);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Step execution (combinational): the beat of this cycle and whether the step ends.
+  // ---------------------------------------------------------------------------------------
+  logic                 beat_ca;  // command or address beat issued
+  logic                 beat_cmd;
+  logic                 beat_din;
+  logic                 beat_re;
+  logic [          7:0] ca_byte;
+  logic                 step_done;
+  logic                 step_jump;  // plane loop back
+  logic [          4:0] jump_to;
+  logic                 scan_adv;
+  logic                 ccs_set;
+  // Data output
+  logic [CH_AREA_W-1:0] rem_use;
+  logic                 sec_start;
+  logic                 r_issue;
+  logic                 r_to_next;
+  logic                 r_to_chg;
+  logic                 r_to_data;
+  logic                 r_cut;
+  logic                 r_discard;
+  logic [        B-1:0] re_mask;
+  logic [          7:0] cc_byte;
+  logic                 cc_last;
+
+  assign sec_start = (rem_q == '0);
+  assign rem_use   = sec_start ? job_q.cop.area : rem_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < B; j++) begin
+      re_mask[j] = (rem_use > CH_AREA_W'(j));
+    end
+  end
+
+  // Column change bytes: 06h col col row row row E0h, or 05h col col E0h.
+  always_comb begin
+    cc_last = cc_enh_q ? (cc_q == 3'd6) : (cc_q == 3'd3);
+    unique case (cc_q)
+      3'd0: cc_byte = ctl_i.opt[cc_enh_q?IDN_OPT_CHG_COL_EN : IDN_OPT_CHG_COL_1].code;
+      3'd1: cc_byte = cc_col_q[7:0];
+      3'd2: cc_byte = cc_col_q[15:8];
+      3'd3: cc_byte = cc_enh_q ? job_q.cop.row[cc_plane_q][7:0] : ctl_i.opt[IDN_OPT_CHG_COL_2].code;
+      3'd4: cc_byte = job_q.cop.row[cc_plane_q][15:8];
+      3'd5: cc_byte = job_q.cop.row[cc_plane_q][23:16];
+      default: cc_byte = ctl_i.opt[IDN_OPT_CHG_COL_2].code;
+    endcase
+  end
+
+  always_comb begin
+    beat_ca     = 1'b0;
+    beat_cmd    = 1'b0;
+    beat_din    = 1'b0;
+    beat_re     = 1'b0;
+    ca_byte     = cmd_code;
+    step_done   = 1'b0;
+    step_jump   = 1'b0;
+    jump_to     = '0;
+    scan_adv    = 1'b0;
+    ccs_set     = 1'b0;
+    r_issue     = 1'b0;
+    r_to_next   = 1'b0;
+    r_to_chg    = 1'b0;
+    r_to_data   = 1'b0;
+    r_cut       = 1'b0;
+    r_discard   = 1'b0;
+    txq_ready_o = 1'b0;
+    if (bst_q == B_STEP) begin
+      unique case (stp.st)
+        ST_END:  ;
+        ST_SCAN: begin
+          if (scan_mask[scan_pos_q] || (scan_pos_q == POS_W'(SPP - 1))) begin
+            step_done = 1'b1;
+          end else begin
+            scan_adv = 1'b1;
+          end
+        end
+        ST_CMD, ST_CONFIRM: begin
+          if (ok_ca) begin
+            beat_ca   = 1'b1;
+            beat_cmd  = 1'b1;
+            ca_byte   = cmd_code;
+            step_done = 1'b1;
+          end
+        end
+        ST_COL0, ST_COL1, ST_ROW0, ST_ROW1, ST_ROW2, ST_FADDR, ST_RFADDR: begin
+          if ((job_q.jk == CH_JOB_POLL) && !job_q.use78) begin
+            step_done = 1'b1;  // read status (70h) has no address
+          end else if (ok_ca) begin
+            beat_ca   = 1'b1;
+            step_done = 1'b1;
+            unique case (stp.st)
+              ST_COL0:  ca_byte = col_q[7:0];
+              ST_COL1:  ca_byte = col_q[15:8];
+              ST_ROW0:  ca_byte = row[7:0];
+              ST_ROW1:  ca_byte = row[15:8];
+              ST_ROW2:  ca_byte = row[23:16];
+              ST_FADDR: ca_byte = job_q.cop.op.feat_addr;
+              default:  ca_byte = ctl_i.opt[IDN_OPT_RETRY_FADDR].code;
+            endcase
+          end
+        end
+        ST_DIN_TX: begin
+          if (pcnt_q[plane_q] == '0) begin
+            step_done = 1'b1;  // a plane without selected sectors sends no data
+          end else if (txq_valid_i && (din_open_q || ok_din)) begin
+            beat_din    = 1'b1;
+            txq_ready_o = 1'b1;
+            step_done   = txq_last_i;
+          end
+        end
+        ST_DIN_FEAT, ST_DIN_RETRY: begin
+          if (ok_din) begin
+            beat_din  = 1'b1;
+            step_done = 1'b1;
+          end
+        end
+        ST_WAIT_FEAT: begin
+          step_done = (since_we_q >= t_feat) && (since_we_q >= twb_lat_q) &&
+              rb_i[job_q.ldie[IW-1:0]];
+        end
+        ST_DOUT_SEQ: begin
+          if (dseq_wait_q) begin
+            step_done = rxs_valid_i;
+          end else if (ok_dout) begin
+            beat_re = 1'b1;
+          end
+        end
+        ST_PLANE, ST_PLANE_NW: begin
+          if (last_plane) begin
+            step_done = 1'b1;
+          end else if ((stp.st == ST_PLANE_NW) ||
+                       ((since_we_q >= twb_lat_q) && rb_i[job_q.ldie[IW-1:0]])) begin
+            step_jump = 1'b1;
+            jump_to   = (job_q.cop.op.kind == IDN_NOP_READ) ? CH_READ_BODY : 5'd0;
+          end
+        end
+        ST_RUNS: begin
+          unique case (rst_q)
+            R_NEXT: begin
+              if (wd_valid_i) begin
+                if (cut_q[wd_i.plane]) begin
+                  r_discard = 1'b1;
+                end else if (wd_i.run_first && !(wd_i.plane_first && fast_first)) begin
+                  r_to_chg = 1'b1;
+                end else begin
+                  r_to_data = 1'b1;
+                end
+              end else if (!wk_busy_i) begin
+                step_done = 1'b1;
+              end
+            end
+            R_CHG: begin
+              if (ok_ca) begin
+                beat_ca  = 1'b1;
+                beat_cmd = (cc_q == 3'd0) || cc_last;
+                ca_byte  = cc_byte;
+                ccs_set  = cc_last;
+                if (cc_last) r_to_data = 1'b1;
+              end
+            end
+            default: begin  // R_DATA
+              if (!sec_start && cut_q[dplane_q]) begin
+                r_cut     = 1'b1;
+                r_to_next = 1'b1;
+              end else if (sec_start && (!wd_valid_i || cut_q[wd_i.plane] ||
+                                         (wd_i.run_first && !run_open_q))) begin
+                r_to_next = 1'b1;
+              end else if (cr_avail_i && (!run_open_q || ok_dout)) begin
+                beat_re = 1'b1;
+                r_issue = 1'b1;
+              end
+            end
+          endcase
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign wd_ready_o = r_discard || (r_issue && sec_start);
+  assign rxd_valid_o = r_issue && sec_start;
+  assign rxd_o = wd_i.rxd;
+  assign cr_take_o = r_issue;
+  assign cut_o = r_cut;
+  assign release_o = beat_cmd && (stp.st == ST_CONFIRM) && (job_q.cop.op.kind == IDN_NOP_PROGRAM);
+  assign release_cnt_o = pcnt_q[plane_q];
+
+  // Bus cycle
+  always_comb begin
+    bus_ce_en_o    = ce_en_q;
+    bus_ce_die_o   = ce_die_q;
+    bus_cle_o      = beat_ca && beat_cmd;
+    bus_ale_o      = beat_ca && !beat_cmd;
+    bus_we_o       = '0;
+    bus_re_o       = '0;
+    bus_dq_o       = '0;
+    bus_dqs_oe_o   = beat_din;
+    bus_rx_seq_o   = 1'b0;
+    bus_rx_first_o = 1'b0;
+    bus_rx_last_o  = 1'b0;
+    if (beat_ca) begin
+      bus_we_o[0] = 1'b1;
+      bus_dq_o[0] = ca_byte;
+    end
+    if (beat_din) begin
+      if (stp.st == ST_DIN_TX) begin
+        bus_we_o = txq_be_i;
+        bus_dq_o = txq_dq_i;
+      end else begin
+        bus_we_o[3:0] = 4'hF;
+        for (int unsigned j = 0; j < 4; j++) begin
+          bus_dq_o[j] = (stp.st == ST_DIN_FEAT) ?
+              job_q.cop.op.feat_data[8*j+:8] :
+              ctl_i.retry_tab[job_q.cop.op.retry_idx][8*j+:8];
+        end
+      end
+    end
+    if (beat_re) begin
+      if (r_issue) begin
+        bus_re_o       = re_mask;
+        bus_rx_first_o = sec_start;
+        bus_rx_last_o  = (rem_use <= BEATS_A);
+      end else begin
+        for (int unsigned j = 0; j < B; j++) begin
+          bus_re_o[j] = (8'(j) < bytes_n);
+        end
+        bus_rx_seq_o = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // State registers
+  // ---------------------------------------------------------------------------------------
+  logic accept;
+  logic bus_beat;
+  logic any_we;
+
+  assign job_ready_o = (bst_q == B_IDLE);
+  assign accept = job_valid_i && job_ready_o;
+  assign idle_o = (bst_q == B_IDLE);
+  assign any_we = beat_ca || beat_din;
+  assign bus_beat = any_we || beat_re;
+  assign jres_valid_o = (bst_q == B_DONE);
+  assign jres_o = '{ldie: job_q.ldie, jk: job_q.jk, bytes: res_q};
+  assign wk_start_o   = accept &&
+      (((job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_PROGRAM)) ||
+       ((job_i.jk == CH_JOB_XFER) && (job_i.cop.op.kind == IDN_NOP_READ)));
+  assign wk_prog_o = (job_i.jk == CH_JOB_START);
+  assign wk_cop_o = job_i.cop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bst_q   <= B_IDLE;
+      ce_en_q <= 1'b0;
+    end else begin
+      unique case (bst_q)
+        B_IDLE: begin
+          if (accept) begin
+            if (ce_en_q && (ce_die_q == job_i.ldie)) bst_q <= B_STEP;
+            else if (ce_en_q) bst_q <= B_CE_OFF;
+            else bst_q <= B_CE_ON;
+          end
+        end
+        B_CE_OFF: begin
+          if (ok_ce_off) begin
+            ce_en_q <= 1'b0;
+            bst_q   <= B_CE_ON;
+          end
+        end
+        B_CE_ON: begin
+          ce_en_q <= 1'b1;
+          bst_q   <= B_STEP;
+        end
+        B_STEP: begin
+          if (stp.st == ST_END) bst_q <= B_DONE;
+        end
+        default: bst_q <= B_IDLE;  // B_DONE: result pulse
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bst_q == B_CE_ON) begin
+      ce_die_q <= job_q.ldie;
+    end
+  end
+
+  // Step sequencing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q      <= '0;
+      plane_q     <= 1'b0;
+      cut_q       <= '0;
+      dseq_wait_q <= 1'b0;
+      din_open_q  <= 1'b0;
+      scan_pos_q  <= '0;
+      scan_col_q  <= '0;
+      rst_q       <= R_NEXT;
+      cc_q        <= '0;
+      run_open_q  <= 1'b0;
+      rem_q       <= '0;
+    end else if (accept) begin
+      step_q      <= ((job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_READ) &&
+                      !job_i.cop.op.retry && !job_i.c3f) ? CH_READ_BODY : 5'd0;
+      plane_q <= !job_i.cop.op.plane_mask[0];
+      cut_q <= job_i.cut;
+      dseq_wait_q <= 1'b0;
+      din_open_q <= 1'b0;
+      scan_pos_q <= '0;
+      scan_col_q <= '0;
+      rst_q <= R_NEXT;
+      cc_q <= '0;
+      run_open_q <= 1'b0;
+      rem_q <= '0;
+    end else begin
+      cut_q <= cut_q | abort_hit;
+      if (step_jump) begin
+        step_q  <= jump_to;
+        plane_q <= 1'b1;
+      end else if (step_done) begin
+        step_q <= step_q + 5'd1;
+      end
+      if (step_done || step_jump) begin
+        dseq_wait_q <= 1'b0;
+        din_open_q  <= 1'b0;
+        scan_pos_q  <= '0;
+        scan_col_q  <= '0;
+      end else begin
+        if (beat_re && !r_issue) dseq_wait_q <= 1'b1;
+        if (beat_din) din_open_q <= 1'b1;
+        if (scan_adv) begin
+          scan_pos_q <= scan_pos_q + POS_W'(1);
+          scan_col_q <= scan_col_q + CH_COL_W'(job_q.cop.area);
+        end
+      end
+      // Data output sub-states
+      if (r_to_chg) begin
+        rst_q <= R_CHG;
+        cc_q  <= '0;
+      end else if (r_to_data) begin
+        rst_q      <= R_DATA;
+        run_open_q <= 1'b1;
+      end else if (r_to_next) begin
+        rst_q <= R_NEXT;
+      end else if ((rst_q == R_CHG) && beat_ca) begin
+        cc_q <= cc_q + 3'd1;
+      end
+      if (r_issue) begin
+        run_open_q <= 1'b0;
+        rem_q      <= (rem_use <= BEATS_A) ? '0 : rem_use - BEATS_A;
+      end else if (r_cut) begin
+        rem_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      job_q     <= job_i;
+      pcnt_q[0] <= (IDN_SECT_W + 1)'(idn_chan_popcnt32({16'h0, job_i.cop.op.sect_mask[15:0]}));
+      pcnt_q[1] <= (IDN_SECT_W + 1)'(idn_chan_popcnt32({16'h0, job_i.cop.op.sect_mask[31:16]}));
+    end
+    if (stp.st == ST_SCAN && step_done) begin
+      col_q <= scan_col_q;
+    end
+    if (r_to_chg) begin
+      cc_enh_q   <= wd_i.plane_first && (&job_q.cop.op.plane_mask);
+      cc_plane_q <= wd_i.plane;
+      cc_col_q   <= wd_i.col;
+    end
+    if (r_issue && sec_start) begin
+      dplane_q <= wd_i.plane;
+    end
+    if (accept) begin
+      res_q <= '0;
+    end else if (dseq_wait_q && rxs_valid_i) begin
+      for (int unsigned j = 0; j < 4; j++) begin
+        res_q[8*j+:8] <= (8'(j) < bytes_n) ? rxs_dq_i[j] : 8'h00;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Timing counters (saturating)
+  // ---------------------------------------------------------------------------------------
+  function automatic logic [TW-1:0] sat_inc(logic [TW-1:0] v);
+    return (v == TSAT) ? v : v + TW'(1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_we_q    <= TSAT;
+      since_ca_q    <= TSAT;
+      since_beat_q  <= TSAT;
+      since_ce_q    <= '0;
+      since_rx_q    <= TSAT;
+      since_start_q <= '0;
+      rhw_pend_q    <= 1'b0;
+      ccs_pend_q    <= 1'b0;
+      re_q1         <= 1'b0;
+      twb_lat_q     <= '0;
+      abort_q       <= 1'b0;
+    end else begin
+      since_we_q    <= any_we ? TW'(1) : sat_inc(since_we_q);
+      since_ca_q    <= beat_ca ? TW'(1) : sat_inc(since_ca_q);
+      since_beat_q  <= bus_beat ? TW'(1) : sat_inc(since_beat_q);
+      since_ce_q    <= (bst_q == B_CE_ON) ? '0 : sat_inc(since_ce_q);
+      since_rx_q    <= rx_busy_eff ? '0 : sat_inc(since_rx_q);
+      since_start_q <= accept ? '0 : sat_inc(since_start_q);
+      if (beat_re) rhw_pend_q <= 1'b1;
+      else if (any_we) rhw_pend_q <= 1'b0;
+      if (ccs_set) ccs_pend_q <= 1'b1;
+      else if (beat_re || beat_din) ccs_pend_q <= 1'b0;
+      re_q1 <= beat_re;
+      twb_lat_q <= ({1'b0, ctl_i.tim[IDN_TIM_WB]} + (TW + 1)'(CH_RB_LAT) > (TW + 1)'(TSAT)) ?
+          TSAT : ctl_i.tim[IDN_TIM_WB] + TW'(CH_RB_LAT);
+      abort_q <= abort_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (abort_valid_i) begin
+      abort_tag_q <= abort_tag_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_beat_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({beat_ca, beat_din, beat_re}));
+  a_beat_ce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bus_beat |-> ce_en_q);
+  a_rxd_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rxd_valid_o |-> rxd_ready_i);
+  a_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cr_take_o |-> cr_avail_i);
+  a_walker_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wk_start_o |-> !wk_busy_i);
+  a_seq_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rxs_valid_i |-> (bst_q == B_STEP) && (stp.st == ST_DOUT_SEQ) && dseq_wait_q);
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+      job_i
+  ));
+`endif
+
+endmodule

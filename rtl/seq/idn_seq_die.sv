@@ -1,0 +1,462 @@
+// idn_seq_die: operation context of one die in the channel sequencer.
+// Function: holds the die's running operation, one pending operation (accepted while the
+//   die is busy, so the channel's operation port never waits behind one die) and one
+//   suspended program or erase. Requests bus jobs (start, status poll, data output), tracks
+//   the array busy time: the first check POLL_FIRST (read, program, erase; T_FEAT for
+//   features, T_RST for reset) after the confirm, then every POLL_INT; a check with the
+//   synchronized R/B# low costs no bus time, with R/B# high it issues a status read
+//   (program, erase, reset, features, suspend) or goes straight to data output (reads,
+//   get features). Times out the busy phase with the per-kind limit and raises tmo_o until
+//   the channel reset flushes it. Emits the operation's events.
+// Latency: a pending operation starts the cycle after the running one ends.
+// Handshakes: operation push only when pend_full_o is low; job requests are granted by a
+//   one-cycle pulse; job results are one-cycle pulses; events valid/ready.
+module idn_seq_die #(
+    parameter idn_pkg::idn_cfg_t CFG  = idn_pkg::IDN_CFG_DATACENTER,
+    parameter int unsigned       LDIE = 0
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  idn_pkg::idn_ctl_t            ctl_i,
+    input  logic                         flush_i,
+    // Operation intake
+    input  logic                         op_valid_i,
+    input  idn_chan_pkg::idn_chan_op_t   op_i,
+    output logic                         pend_full_o,
+    // Bus job request and grant
+    output logic                         req_valid_o,
+    output idn_chan_pkg::idn_chan_job_t  req_o,
+    input  logic                         grant_i,
+    // Bus job result for this die
+    input  logic                         jres_valid_i,
+    input  idn_chan_pkg::idn_chan_jres_t jres_i,
+    // Synchronized R/B# of this die (1: ready)
+    input  logic                         rb_i,
+    // Abort by tag
+    input  logic                         abort_valid_i,
+    input  idn_pkg::idn_tag_t            abort_tag_i,
+    // Events
+    output idn_pkg::idn_op_ev_t          ev_o,
+    output logic                         ev_valid_o,
+    input  logic                         ev_ready_i,
+    // Timeout of the running operation (held until flush_i) and its operation
+    output logic                         tmo_o,
+    output idn_pkg::idn_op_t             cur_op_o
+);
+
+  import idn_pkg::*;
+  import idn_chan_pkg::*;
+
+  initial begin
+    if (LDIE >= CFG.DIES_PER_CH) $fatal(1, "idn_seq_die: die index out of range");
+  end
+
+  localparam logic [IDN_NSTAT_W-1:0] NSTAT_READY =
+      IDN_NSTAT_W'((1 << IDN_NST_WP_N) | (1 << IDN_NST_RDY) | (1 << IDN_NST_ARDY));
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_START,
+    S_RUN,
+    S_EV_DATA,
+    S_BUSY,
+    S_POLL,
+    S_XFER,
+    S_EV_DONE,
+    S_CSTART,  // cache read: 00h-row-31h of the pending read moves this page to the cache
+    S_CEND,  // cache read end: 3Fh moves this page to the cache register
+    S_CBUSY,  // short busy of the cache move, then data output from the cache register
+    S_TMO
+  } dstate_e;
+
+  dstate_e                         st_q;
+  idn_chan_op_t                    cop_q;
+  logic                            pend_v_q;
+  idn_chan_op_t                    pend_q;
+  logic          [            1:0] pend_cut_q;
+  logic                            susp_v_q;
+  idn_chan_op_t                    susp_q;
+  logic          [  IDN_TMR_W-1:0] susp_tmo_q;
+  logic          [            1:0] cut_q;
+  logic                            busy_q;  // array busy phase: timers run
+  logic                            need_stat_q;  // a status read ends the busy phase
+  logic                            pp_q;  // plane polled next
+  logic          [IDN_NSTAT_W-1:0] nstat_q;
+  logic          [            1:0] fail_q;
+  logic          [   CH_RES_W-1:0] res_q;
+  logic          [  IDN_TIM_W-1:0] poll_q;
+  logic          [  IDN_TMR_W-1:0] tmo_q;
+  idn_chan_job_e                   rjk_q;  // job in flight
+  logic                            act_c31_q;  // running read started by 31h: needs 3Fh/31h
+  logic                            pend_st_q;  // pending read started by a 31h
+  logic                            nofast_q;  // data output from the cache register
+  logic                            runp_q;  // job in flight is the pending read's 31h
+  logic                            cend_q;  // job in flight is the 3Fh
+  logic                            cache_next;
+  logic                            promote;
+
+  idn_nop_e                        kind;
+  logic                            two_plane;
+  logic                            first_plane;
+  logic                            use78;
+  logic                            susp_ok;
+  logic                            take_pend;
+  logic                            swap_susp;
+  logic                            drop_pend;
+  logic                            busy_start;
+  logic          [  IDN_TIM_W-1:0] busy_delay;
+  idn_tmo_e                        busy_tmo;
+  logic                            busy_stat;
+  logic                            restore;
+  logic          [  IDN_TIM_W-1:0] twb_lat;
+  logic          [  IDN_TIM_W-1:0] poll_int;
+  logic          [            7:0] st_byte;
+  logic                            st_rdy;
+  logic                            poll_due;
+  logic                            tmo_exp;
+  logic          [            1:0] abort_hit;
+  logic          [            1:0] pend_abort_hit;
+
+  assign kind = cop_q.op.kind;
+  assign two_plane = &cop_q.op.plane_mask;
+  assign first_plane = !cop_q.op.plane_mask[0];
+  assign use78       = ctl_i.opt[IDN_OPT_READ_STAT_EN].en &&
+      ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE));
+  assign susp_ok = ctl_i.susp_en && ctl_i.opt[IDN_OPT_SUSPEND].en && ctl_i.opt[IDN_OPT_RESUME].en;
+  assign twb_lat = ctl_i.tim[IDN_TIM_WB] + IDN_TIM_W'(CH_RB_LAT);
+  assign poll_int = ctl_i.tim[IDN_TIM_POLL_I];
+  assign st_byte = jres_i.bytes[7:0];
+  assign st_rdy = st_byte[IDN_NST_RDY];
+  assign poll_due = (poll_q == '0);
+  // Only between bus jobs: a job in flight for this die always completes first.
+  assign tmo_exp = busy_q && (tmo_q == '0) &&
+      ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY));
+  assign pend_full_o = pend_v_q;
+  assign tmo_o = (st_q == S_TMO);
+  assign cur_op_o = cop_q.op;
+
+  // Random cache read: the running read asked for one and the next read of the die waits.
+  assign cache_next = (kind == IDN_NOP_READ) && cop_q.op.cache && pend_v_q && !pend_st_q &&
+      (pend_q.op.kind == IDN_NOP_READ) && !pend_q.op.retry &&
+      (pend_q.op.plane_mask == cop_q.op.plane_mask);
+  // The pending read, already in the array, takes over when the running one has ended.
+  assign promote = (st_q == S_EV_DONE) && ev_ready_i && pend_st_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Pending operation: start it when the die is idle; a suspend takes the die from a
+  // program or erase in its busy phase when suspend is enabled.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    take_pend = 1'b0;
+    swap_susp = 1'b0;
+    drop_pend = 1'b0;
+    if (pend_v_q && !pend_st_q && !flush_i) begin
+      if (st_q == S_IDLE) begin
+        unique case (pend_q.op.kind)
+          // A suspend or resume with nothing to act on is dropped without an event: its
+          // tags are those of the program or erase, whose own events report it.
+          IDN_NOP_SUSPEND:                drop_pend = 1'b1;  // nothing to suspend
+          IDN_NOP_RESUME: begin
+            if (susp_v_q) take_pend = 1'b1;
+            else drop_pend = 1'b1;  // nothing suspended
+          end
+          IDN_NOP_PROGRAM, IDN_NOP_ERASE: take_pend = !susp_v_q;
+          default:                        take_pend = 1'b1;
+        endcase
+      end else if ((st_q == S_BUSY) && (pend_q.op.kind == IDN_NOP_SUSPEND) && susp_ok &&
+                   !susp_v_q && ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE)) &&
+                   !tmo_exp) begin
+        swap_susp = 1'b1;
+      end
+    end
+  end
+
+  // Busy phase parameters at the end of a start job.
+  always_comb begin
+    busy_start = 1'b0;
+    busy_delay = ctl_i.tim[IDN_TIM_POLL_R];
+    busy_tmo   = IDN_TMO_OTHER;
+    busy_stat  = 1'b1;
+    if (jres_valid_i && (rjk_q == CH_JOB_START) && !runp_q && !cend_q) begin
+      busy_start = 1'b1;
+      unique case (kind)
+        IDN_NOP_READ: begin
+          busy_tmo  = IDN_TMO_READ;
+          busy_stat = 1'b0;
+        end
+        IDN_NOP_PROGRAM: begin
+          busy_delay = ctl_i.tim[IDN_TIM_POLL_P];
+          busy_tmo   = IDN_TMO_PROG;
+        end
+        IDN_NOP_ERASE: begin
+          busy_delay = ctl_i.tim[IDN_TIM_POLL_E];
+          busy_tmo   = IDN_TMO_ERASE;
+        end
+        IDN_NOP_RESET: begin
+          busy_delay = ctl_i.tim[IDN_TIM_RST];
+          busy_tmo   = IDN_TMO_RESET;
+        end
+        IDN_NOP_SET_FEAT: busy_delay = ctl_i.tim[IDN_TIM_FEAT];
+        IDN_NOP_GET_FEAT: begin
+          busy_delay = ctl_i.tim[IDN_TIM_FEAT];
+          busy_stat  = 1'b0;
+        end
+        IDN_NOP_SUSPEND: busy_delay = poll_int;
+        default: busy_start = 1'b0;  // read ID, read status, resume: no busy phase
+      endcase
+    end
+  end
+
+  assign restore = (st_q == S_EV_DONE) && ev_ready_i && (kind == IDN_NOP_RESUME);
+
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      abort_hit[p] = abort_valid_i && cop_q.op.plane_mask[p] &&
+          (cop_q.op.tag[p] == abort_tag_i) && (kind == IDN_NOP_READ);
+      pend_abort_hit[p] = abort_valid_i && pend_q.op.plane_mask[p] &&
+          (pend_q.op.tag[p] == abort_tag_i) && (pend_q.op.kind == IDN_NOP_READ);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // State machine
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_q       <= S_IDLE;
+      pend_v_q   <= 1'b0;
+      pend_cut_q <= '0;
+      susp_v_q   <= 1'b0;
+      busy_q     <= 1'b0;
+      cut_q      <= '0;
+      pend_st_q  <= 1'b0;
+      act_c31_q  <= 1'b0;
+    end else if (flush_i) begin
+      st_q      <= S_IDLE;
+      pend_v_q  <= 1'b0;
+      susp_v_q  <= 1'b0;
+      busy_q    <= 1'b0;
+      pend_st_q <= 1'b0;
+      act_c31_q <= 1'b0;
+    end else begin
+      // Cache read pipeline
+      if (promote) begin
+        pend_st_q <= 1'b0;
+        act_c31_q <= 1'b1;
+      end else begin
+        if (jres_valid_i && runp_q) pend_st_q <= 1'b1;
+        if (take_pend || swap_susp) act_c31_q <= 1'b0;
+      end
+      // Pending register
+      if (take_pend || swap_susp || drop_pend || promote) begin
+        pend_v_q <= 1'b0;
+      end else if (op_valid_i) begin
+        pend_v_q   <= 1'b1;
+        pend_cut_q <= '0;
+      end
+      if (pend_v_q) pend_cut_q <= pend_cut_q | pend_abort_hit;
+      if (take_pend || swap_susp || promote) begin
+        cut_q <= pend_cut_q | pend_abort_hit;
+      end else begin
+        cut_q <= cut_q | abort_hit;
+      end
+      if (swap_susp) susp_v_q <= 1'b1;
+      else if (restore) susp_v_q <= 1'b0;
+      // Busy phase
+      if (busy_start || restore || promote || (jres_valid_i && (runp_q || cend_q))) begin
+        busy_q <= 1'b1;
+      end else if ((st_q == S_CBUSY) && poll_due && rb_i) begin
+        busy_q <= 1'b0;
+      end
+      else if (swap_susp || (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) ||
+               ((st_q == S_BUSY) && poll_due && rb_i && !need_stat_q))
+        busy_q <= 1'b0;
+      // Operation state
+      if (tmo_exp) begin
+        st_q <= S_TMO;
+      end else begin
+        unique case (st_q)
+          S_IDLE: begin
+            if (take_pend) st_q <= S_START;
+          end
+          S_START, S_POLL, S_XFER, S_CSTART, S_CEND: begin
+            if (grant_i) st_q <= S_RUN;
+          end
+          S_RUN: begin
+            if (jres_valid_i) begin
+              unique case (rjk_q)
+                CH_JOB_START: begin
+                  if (runp_q || cend_q) st_q <= S_CBUSY;
+                  else if (kind == IDN_NOP_PROGRAM) st_q <= S_EV_DATA;
+                  else if (busy_start) st_q <= S_BUSY;
+                  else st_q <= S_EV_DONE;
+                end
+                CH_JOB_POLL: begin
+                  if (!st_rdy) st_q <= S_BUSY;
+                  else if (use78 && two_plane && (pp_q == first_plane)) st_q <= S_POLL;
+                  else st_q <= S_EV_DONE;
+                end
+                default: begin  // data output
+                  st_q <= (kind == IDN_NOP_READ) ? S_EV_DATA : S_EV_DONE;
+                end
+              endcase
+            end
+          end
+          S_EV_DATA: begin
+            if (ev_ready_i) st_q <= (kind == IDN_NOP_PROGRAM) ? S_BUSY : S_EV_DONE;
+          end
+          S_BUSY: begin
+            if (swap_susp) st_q <= S_START;
+            else if (poll_due && rb_i) begin
+              if (need_stat_q) st_q <= S_POLL;
+              else if (cache_next) st_q <= S_CSTART;
+              else if ((kind == IDN_NOP_READ) && act_c31_q) st_q <= S_CEND;
+              else st_q <= S_XFER;
+            end
+          end
+          S_CBUSY: begin
+            if (poll_due && rb_i) st_q <= S_XFER;
+          end
+          S_EV_DONE: begin
+            if (ev_ready_i) st_q <= (restore || promote) ? S_BUSY : S_IDLE;
+          end
+          default: ;  // S_TMO: until the channel reset
+        endcase
+      end
+    end
+  end
+
+  // Operation registers, timers and results
+  always_ff @(posedge clk_i) begin
+    if (take_pend || swap_susp || promote) begin
+      cop_q   <= pend_q;
+      nstat_q <= NSTAT_READY;
+      fail_q  <= '0;
+      res_q   <= '0;
+      pp_q    <= !pend_q.op.plane_mask[0];
+    end else if (restore) begin
+      cop_q   <= susp_q;
+      nstat_q <= NSTAT_READY;
+      fail_q  <= '0;
+      pp_q    <= !susp_q.op.plane_mask[0];
+    end
+    if (op_valid_i && !pend_v_q) begin
+      pend_q <= op_i;
+    end
+    if (swap_susp) begin
+      susp_q     <= cop_q;
+      susp_tmo_q <= tmo_q;
+    end
+    if (grant_i) begin
+      rjk_q  <= req_o.jk;
+      runp_q <= (st_q == S_CSTART);
+      cend_q <= (st_q == S_CEND);
+    end
+    if ((st_q == S_BUSY) && poll_due && rb_i) begin
+      nofast_q <= 1'b0;
+    end else if (st_q == S_CBUSY) begin
+      nofast_q <= 1'b1;
+    end
+    // Status and returned bytes
+    if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
+      // FAIL is ORed over the planes polled; the other bits are the last status read.
+      nstat_q <= st_byte | (nstat_q & IDN_NSTAT_W'(1 << IDN_NST_FAIL));
+      if (use78) fail_q[pp_q] <= st_byte[IDN_NST_FAIL];
+      else fail_q <= st_byte[IDN_NST_FAIL] ? cop_q.op.plane_mask : 2'b00;
+      pp_q  <= 1'b1;
+      res_q <= CH_RES_W'(st_byte);
+    end else if (jres_valid_i && (rjk_q != CH_JOB_POLL) && !runp_q && !cend_q) begin
+      res_q <= jres_i.bytes;
+      if (kind == IDN_NOP_READ_STATUS) nstat_q <= jres_i.bytes[7:0];
+    end
+    // Poll timer: first delay at least T_WB plus the R/B# latency, then POLL_INT.
+    if (busy_start) begin
+      poll_q <= (busy_delay > twb_lat) ? busy_delay : twb_lat;
+    end else if (restore || promote || (jres_valid_i && (runp_q || cend_q))) begin
+      poll_q <= (poll_int > twb_lat) ? poll_int : twb_lat;
+    end else if (((st_q == S_BUSY) || (st_q == S_CBUSY)) && poll_due) begin
+      poll_q <= poll_int;
+    end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && !st_rdy) begin
+      poll_q <= poll_int;
+    end else if (!poll_due) begin
+      poll_q <= poll_q - IDN_TIM_W'(1);
+    end
+    // Timeout counter of the busy phase
+    if (busy_start) begin
+      tmo_q       <= ctl_i.tmo[busy_tmo];
+      need_stat_q <= busy_stat;
+    end else if (restore) begin
+      tmo_q       <= susp_tmo_q;
+      need_stat_q <= 1'b1;
+    end else if (promote || (jres_valid_i && (runp_q || cend_q))) begin
+      tmo_q       <= ctl_i.tmo[IDN_TMO_READ];
+      need_stat_q <= 1'b0;
+    end else if (busy_q && (tmo_q != '0)) begin
+      tmo_q <= tmo_q - IDN_TMR_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Job request and events
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    req_o        = '0;
+    req_o.ldie   = IDN_LDIE_W'(LDIE);
+    req_o.use78  = use78;
+    req_o.pp     = pp_q;
+    req_o.cut    = cut_q;
+    req_o.cop    = (st_q == S_CSTART) ? pend_q : cop_q;
+    req_o.c31    = (st_q == S_CSTART);
+    req_o.c3f    = (st_q == S_CEND);
+    req_o.nofast = nofast_q;
+    unique case (st_q)
+      S_POLL:  req_o.jk = CH_JOB_POLL;
+      S_XFER:  req_o.jk = CH_JOB_XFER;
+      default: req_o.jk = CH_JOB_START;
+    endcase
+  end
+
+  assign req_valid_o = !flush_i && !tmo_exp &&
+      ((st_q == S_START) || (st_q == S_POLL) || (st_q == S_XFER) || (st_q == S_CSTART) ||
+       (st_q == S_CEND));
+
+  always_comb begin
+    ev_o             = '0;
+    ev_o.kind        = kind;
+    ev_o.ldie        = IDN_LDIE_W'(LDIE);
+    ev_o.plane_mask  = cop_q.op.plane_mask;
+    ev_o.tag         = cop_q.op.tag;
+    ev_o.nstat       = nstat_q;
+    ev_o.fail_planes = fail_q;
+    ev_o.result      = res_q;
+    if (st_q == S_EV_DATA) begin
+      ev_o.ev = IDN_EV_DATA_DONE;
+    end else if (kind == IDN_NOP_SUSPEND) begin
+      ev_o.ev = IDN_EV_SUSPENDED;
+    end else if (kind == IDN_NOP_RESUME) begin
+      ev_o.ev = IDN_EV_RESUMED;
+    end else begin
+      ev_o.ev = IDN_EV_OP_DONE;
+    end
+  end
+
+  assign ev_valid_o = !flush_i && ((st_q == S_EV_DATA) || (st_q == S_EV_DONE));
+
+`ifndef SYNTHESIS
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_i |-> !pend_v_q);
+  a_grant_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> req_valid_o);
+  a_jres_die :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jres_valid_i |-> (jres_i.ldie == IDN_LDIE_W'(LDIE)) && (jres_i.jk == rjk_q));
+  a_jres_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jres_valid_i |-> (st_q == S_RUN));
+  a_ev_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    ev_valid_o && !ev_ready_i |=> ev_valid_o && $stable(
+      ev_o
+  ));
+`endif
+
+endmodule
