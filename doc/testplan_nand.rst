@@ -1,0 +1,239 @@
+Test plan: NAND models and channel tests
+========================================
+
+This chapter describes the NAND-side verification models (the PHY model and the die model,
+shared by the channel bench and the top-level environment), the channel testbench, each
+channel test and the requirement it measures. The models and the tests are written from
+the specification (chapters "Interfaces" and "Registers"), not from the RTL.
+
+Models
+------
+
+The models live in ``dv/nand``: the package ``idn_nand_pkg`` (one class per included file),
+the interface ``idn_phy_if`` and the file list ``dv/nand/nand.f``. The package takes the
+configuration from the ``IDN_CFG`` define and declares the configuration-dependent types
+once, so a top-level bench instantiates one ``idn_phy_if`` and one ``idn_nand_phy`` per
+channel (the constructor takes the channel index; die ``d`` of channel ``c`` has the global
+index ``c * DIES_PER_CH + d``).
+
+PHY model (``idn_nand_phy``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Samples ``phy_req_t`` once per core cycle at the falling clock edge (the controller's
+registered outputs are stable then) and turns the beats into bus events of the selected
+die, in beat order: ``cle`` with one ``we`` beat is a command, ``ale`` with one ``we`` beat
+an address cycle, other ``we`` beats are data-in bytes, each ``re`` beat requests one
+data-out byte. A byte requested in cycle ``c`` is driven back with ``dq_valid`` in cycle
+``c + L``, in request order, in the same beat position; ``L`` is fixed per run between 2
+and 8 (chosen from the seed). Bytes whose return cycle has ``dqs_gate`` low are dropped and
+reported. ``rb_n`` of each die follows the die's RDY with a random sub-cycle skew; a busy
+edge is also delayed by a random 0 .. ``T_WB - 4`` cycles, so a controller that trusts
+R/B# before ``T_WB`` sees a stale ready and runs into the die's busy checks.
+
+Checks, each reported as an error with the cycle:
+
+- at most one ``ce_n`` low; a beat only while a chip enable is low; never ``we`` with
+  ``re``; never ``cle`` with ``ale``; a command or address cycle carries exactly one ``we``
+  beat; ``dq_oe`` with every ``we``; ``dqs_oe`` with every data-in beat; ``dqs_gate`` high
+  on every ``re`` cycle and on every return cycle;
+- ``T_CS`` chip enable low to the first beat; ``T_CH`` last beat to chip enable high;
+  ``T_CA`` between consecutive command/address beats on the bus; ``T_ADL`` last address
+  beat to the first data-in beat of that die; ``T_WHR`` last command/address beat of the
+  die to every ``re``; ``T_RHW`` return cycle of the last data-out byte to the next ``we``
+  on the bus; ``T_CCS`` change-column confirm to every following ``re`` of the die;
+  ``T_RR`` the die becoming ready to a data-out request (page data, ID or feature bytes,
+  not status); ``T_WB`` a busy-causing command to a status command or a data-out request of
+  that die; the first status command after a page read, program or erase confirm no
+  earlier than ``POLL_FIRST_R``, ``POLL_FIRST_P`` or ``POLL_FIRST_E``. Values are the ones
+  programmed in the test (``idn_ctl_t.tim``).
+
+It counts the cycles with any ``we`` or ``re`` beat (DQ busy) and those with data beats.
+``+nand_trace`` prints every command and address cycle.
+
+Die model (``idn_nand_die``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One LUN with two planes, a page register and a cache register per plane, and a sparse
+array (pages keyed by block, plane and page; a page never programmed or erased reads as
+FFh). The page with spare holds ``SPP * A(T_MAX) + 64`` bytes (18,592 datacenter, 2,196
+boot). The opcodes come from a copy of the opcode table (reset values of the
+specification; suspend, resume and the read-retry feature address set by the test); the row
+is decoded with ``ADDR_FMT.PB``. Busy times ``tR``, ``tPROG``, ``tBERS``, ``tRST``,
+``tFEAT``, cache busy times and the suspend latency are parameters in core cycles.
+
+Commands: reset (any time, abandons the operation in progress), read ID (addresses 00h and
+20h), read status (status of all planes, FAIL ORed), read status enhanced (status of the
+plane of the row), page read, two-plane read (``32h`` queues a plane), sequential and random
+cache read (``31h``) and cache read end (``3Fh``), change read column and its enhanced form
+(selects the plane), ``00h`` alone returning to data output after a status read, page
+program, two-plane program (``11h``), cache program (``15h``), block erase of one or two
+planes (``60h``-row, ``60h``-row, ``D0h``), set and get features, suspend and resume of a
+program or erase. Status byte: FAIL, FAILC (cache program only), CSP, ARDY, RDY, WP#.
+
+Checks: a command other than reset, status and suspend while RDY is low; a page read,
+erase or features command while the array is busy; address cycle counts (2 column + 3 row,
+3 row for erase and status enhanced, 1 for ID and features); a confirm without its first
+command; a command that cuts an address or data-in sequence; data output outside an output
+mode, beyond the page or while busy; a column beyond the page; two-plane commands on one
+plane or on different pages; programming a page that is already programmed; program or
+erase while suspended; resume with nothing suspended.
+
+Injection: bit errors at a byte column and bit of a stored page, applied when the page is
+sensed unless the die's read level (the parameter bytes at the read-retry feature address)
+equals the error's clear level; program or erase FAIL on a chosen plane for the next N
+operations (the failing plane's page is not written, the block not erased); a hang of the
+next read, program, erase or features operation (busy until a reset).
+
+Reference scrambler (``idn_scrambler``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From the specification's "Scrambler" section: bit ``k`` of the area, bit 7 of each byte
+first, XORed with ``s[31]``, then ``s <= {s[30:0], s[31]^s[21]^s[1]^s[0]}``, seeded with
+``idn_scr_seed(die, block, page, sector index)``.
+
+Channel testbench
+-----------------
+
+``tb_idn_chan`` instantiates ``idn_chan`` with ``CH = 0`` and ``DIES_PER_CH`` die models
+behind one PHY model. Around it (``dv/chan``): a buffer-port model (grant with random
+back-pressure, read data a fixed number of cycles after the grant, in order; writes only
+to slots handed to the channel), a next-slot lookup model answering from chains the test
+builds (past the end of a chain it answers a slot of no chain), a free-port sink and a
+decode-job sink with random back-pressure. All four check the valid/ready rule (valid and
+payload held until ready). The operation driver plays the die scheduler: operations of one
+die go in order, at most ``max_out`` outstanding per die (1 unless a test says), slots are
+taken from a pool at random and linked into a chain in sector order.
+
+Expected values, all computed from the specification and the die model's array:
+
+- read: the ``k``-th selected sector (increasing sector index, plane 0 first) uses the
+  ``k``-th slot of the chain; its slot holds the ``A(t)`` bytes of column ``i * A(t)`` of
+  the plane's page as sensed (injected bit errors included), descrambled when
+  ``CTRL.SCR_EN`` is set, then zero bytes to the word boundary. Its decode job carries that
+  slot, the tag of the sector's plane, the sector index, ``t``, the zero bits of the raw
+  area, the address tag ``idn_make_atag(die, block, page, sector index)`` and the channel.
+  Slot contents are compared when the job is accepted (the codeword must have landed).
+- program: after ``OP_DONE`` the die's page holds, at column ``i * A(t)`` of each selected
+  sector, the slot's area bytes scrambled with the sector's seed; every program slot is
+  freed once with the program flag.
+- events: read ``DATA_DONE`` once (``OP_DONE`` accepted, at most once); program
+  ``DATA_DONE`` once and ``OP_DONE`` once with the fail planes and the FAIL bit of the
+  injected failures; erase, reset, read ID, read status, set and get features ``OP_DONE``
+  once, with the ID bytes, status byte or parameter bytes in ``result`` (first byte in bits
+  [7:0]); suspend ``SUSPENDED``, resume ``RESUMED``; kind, die, planes and tags as in the
+  operation; no ``CUT`` event from a channel.
+- during reset: no strobe, every chip enable high, no valid.
+
+A test fails on any model error, on an operation not retired, or on the cycle watchdog
+(``+cycles``, 3,000,000 by default). Tests run with fast dies (tR 600, tPROG 1,500, tBERS
+2,500 cycles, first polls at half of these) unless noted, register reset values otherwise.
+
+Tests
+-----
+
+Each test runs in both configurations (``_dc``, ``_boot`` in ``dv/tests.txt``). For each:
+what it covers, then the requirement or specification item it measures.
+
+``nand_model``
+  The models alone, through a directed driver: every command, status per plane, bit errors
+  and the read level, program and erase failures, cache read, suspend and resume, the
+  scrambler sequence, and each timing checker (the nine timings and the first poll) firing
+  when its programmed value exceeds the driver's gap. Measures: the NAND die models keep
+  sparse page arrays, busy timers, injected bit flips and status failures.
+``chan_read``
+  Whole-page single-plane reads, random t, plane, block and page. Read path, page layout.
+``chan_read_2plane``
+  Two-plane reads, whole pages and random sector subsets. Two-plane read.
+``chan_prog``, ``chan_prog_2plane``
+  Whole-page programs, one and two planes, then read-back. Program and two-plane program.
+``chan_prog_mask``
+  Programs with random sector masks, then read-back. Sector masks of programs.
+``chan_erase``
+  One- and two-plane erases; the other plane untouched; a read of an erased page. Erase.
+``chan_reset``, ``chan_read_id``, ``chan_features``, ``chan_status``
+  The reset, read ID (00h, 20h), set then get features, and read status operations.
+``chan_status_fail``
+  Injected program and erase FAIL per plane. Status failures with the plane mask.
+``chan_timeout``
+  A read and then a program that never end: TIMEOUT after the limit of their kind, reset
+  of every die, RESET_DONE no earlier than T_RST after the last reset command, then reads
+  work. Per-kind timeouts; die timeout leading to a channel reset.
+``chan_sector_mask``
+  Random sector masks: the PHY model counts exactly ``A(t)`` data-out bytes per selected
+  sector. Column changes skip unselected sectors.
+``chan_scrambler``
+  Program and read-back with ``CTRL.SCR_EN`` 1 (the die holds scrambled bytes) and 0 (the
+  die holds the slot bytes). Page-seeded scrambler.
+``chan_credits``
+  Decode-job sink ready in 3% of cycles, buffer grants 15%: nothing lost. Credited FIFOs.
+``chan_read_retry``
+  A retry re-read sets the retry feature to its table entry; bit errors tied to that level
+  disappear. Read retry through feature writes.
+``chan_cache``
+  Chains of one-sector reads and programs flagged as cache operations, tR and tPROG 4,000:
+  at least half of the bytes cross the bus while the array is busy. Cache read pipelining,
+  cache program.
+``chan_suspend``
+  A program suspended, a read during the suspension, the program resumed and completed.
+  Program suspend.
+``chan_dq_busy``
+  Random 4 KiB reads, one stream per die, tR 4,000, no back-pressure: the cycles with a
+  ``we`` or ``re`` beat over 20,000 cycles. Checked against 80% in the datacenter
+  configuration, reported in the boot one. Random 4 KiB reads keep the DQ bus at least 80%
+  busy (the requirement is at the top level; this is the channel's share of it).
+``chan_random``, ``chan_random_s2``, ``chan_random_s3``
+  Random mixes on fixed seeds with random timings, latencies and back-pressure. Random
+  traffic with back-pressure.
+``chan_reset_traffic``
+  Asynchronous reset under random traffic, then clean traffic. Reset under traffic.
+``chan_raw``
+  Raw reads (random masks) and raw programs then raw read-back: area bytes move as they
+  are, no scrambler. Raw reads and writes without ECC.
+``chan_abort``
+  Abort by tag of a program past its confirm (it finishes and reports its status) and of a
+  two-plane read during its data output (it is cut: fewer data-out bytes than the whole
+  read; late jobs and end events accepted), then clean traffic on every die. Abort mid
+  data-out.
+
+Interpretations
+---------------
+
+Where the specification leaves a point open, the benches assume:
+
+- The sector index of decode jobs, address tags and scrambler seeds is dense in the
+  two-plane page: ``p * SPP + i`` (the sector mask keeps bit ``16p + i``).
+- The ``k``-th selected sector uses the ``k``-th slot of the reserved chain.
+- A read completes on ``DATA_DONE`` and its decode jobs; ``OP_DONE`` for a read is optional.
+- ``T_WB`` restricts status commands and data-out requests after a busy-causing command;
+  other commands (a suspend) are not restricted by it.
+- ``T_WHR`` applies to every data-out request, so after a change-column confirm the larger
+  of ``T_WHR`` and ``T_CCS`` applies; ``T_CA`` applies across chip enables.
+- ``dqs_gate`` is a registered output: the PHY model takes its value of the return cycle
+  before it drives the bytes of that cycle.
+- A cache program's ``OP_DONE`` (status byte valid) means the page is in the array.
+- The die model needs no busy time after ``32h`` and ``11h`` (tDBSY 0; the specification
+  has no register for it). The die's tFEAT equals ``T_FEAT`` and its tRST is below
+  ``T_RST``.
+- A program writes only its selected sectors' columns; the other columns are not checked.
+- A raw sector is the area of ``A(t)`` bytes at column ``i * A(t)``, moved as it is; a raw
+  read may or may not queue decode jobs (400 cycles after its ``DATA_DONE`` the slots that
+  got no job are checked as they are).
+- An aborted read may end with ``DATA_DONE``, ``OP_DONE`` or no event; it must be cut.
+- In the reset test the dies are powered up again with the channel (the controller reset
+  is a system reset); the scheduler's reissue after a channel reset is not modelled.
+
+Not covered here: erase suspend at the channel level, the interval between status polls
+(only the first poll is checked), abort of a queued operation before it reaches the bus.
+
+Results
+-------
+
+Run with ``bash dv/scripts/run_tests.sh`` on the lines ``nand_model_*`` and ``chan_*`` of
+``dv/tests.txt`` (Verilator, assertions on, random initial state). Every failing test is
+listed with its reason in ``dv/known_issues.txt``. The model checkers themselves are
+exercised by ``nand_model`` (each timing checker is made to fire).
+
+Measured in the DQ-busy test (20,000 cycles, PHY model count, equal to the channel's
+``dq_busy_o`` count): 0.853 to 0.868 of the cycles busy in the datacenter configuration
+(requirement 0.80), 0.440 in the boot configuration, where the buffer (16 slots) cannot
+hold two 4 KiB reads per die, so no read is marked as a cache read.

@@ -1,0 +1,2 @@
+-f dv/nand/nand.f
+dv/nand/tb_idn_nand.sv
