@@ -1,6 +1,7 @@
 // Every RTL source of the block, in compile order. Paths are relative to the repository.
 +incdir+rtl/common
 -f rtl/common/common.f
+-f rtl/codec/codec.f
 -f rtl/regs/regs.f
 -f rtl/buf/buf.f
 -f rtl/dma/dma.f

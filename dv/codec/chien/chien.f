@@ -1,0 +1,3 @@
+dv/codec/kes/idn_tb_gf.sv
+dv/codec/kes/idn_tb_bch_vec.sv
+dv/codec/chien/tb_chien.sv
