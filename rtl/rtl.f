@@ -7,6 +7,8 @@
 -f rtl/dma/dma.f
 -f rtl/phy/phy.f
 -f rtl/seq/seq.f
+-f rtl/sched/sched.f
+-f rtl/rec/rec.f
 -f rtl/axi/axi.f
 -f rtl/fe/fe.f
 

@@ -1,0 +1,38 @@
+// idn_sched_if: signals of one idn_sched instance, for the scheduler unit test.
+interface idn_sched_if #(
+    parameter int unsigned NCH = 2,
+    parameter int unsigned ND  = 4
+) (
+    input logic clk
+);
+  logic                               rst_n;
+  idn_pkg::idn_cmd_t                  cmd;
+  logic                               cmd_valid;
+  logic                     [ ND-1:0] cmd_credit;
+  idn_pkg::idn_op_t         [NCH-1:0] op;
+  logic                     [NCH-1:0] op_valid;
+  logic                     [NCH-1:0] op_ready;
+  idn_pkg::idn_op_ev_t      [NCH-1:0] op_ev;
+  logic                     [NCH-1:0] op_ev_valid;
+  idn_pkg::idn_op_ev_t                rec_ev;
+  logic                               rec_ev_valid;
+  logic                               rec_ev_ready;
+  idn_pkg::idn_retry_req_t            retry;
+  logic                               retry_valid;
+  logic                               retry_ready;
+  idn_pkg::idn_res_req_t              res_req;
+  logic                               res_req_valid;
+  logic                               res_req_ready;
+  idn_pkg::idn_res_rsp_t              res_rsp;
+  logic                               res_rsp_valid;
+  logic                               res_rsp_ready;
+  idn_pkg::idn_prog_fetch_t           prog_fetch;
+  logic                               prog_fetch_valid;
+  logic                               prog_fetch_ready;
+  idn_pkg::idn_tag_t                  prog_ready_tag;
+  logic                               prog_ready_valid;
+  logic                               prog_ready_err;
+  idn_pkg::idn_ctl_t                  ctl;
+  logic                               abort_valid;
+  idn_pkg::idn_tag_t                  abort_tag;
+endinterface

@@ -1,0 +1,32 @@
+// sched_cfg: knobs of one scheduler test, read from plusargs.
+class sched_cfg;
+  int unsigned seed      = 1;
+  int unsigned ncmd      = 2000;  // commands to send
+  int unsigned susp      = 0;  // suspend enabled (register and opcodes)
+  int unsigned susp_opc  = 1;  // suspend/resume opcodes enabled (with susp)
+  int unsigned retry_pct = 0;  // reads that get a retry sequence
+  int unsigned tmo_pct   = 0;  // per mille of operations that time out
+  int unsigned abort_pct = 0;  // per mille of cycles with an abort
+  int unsigned ferr_pct  = 0;  // per mille of program fetches that fail (AXI error or abort)
+  int unsigned rst_mid   = 0;  // reset under traffic after this many commands (0: no)
+  int unsigned pair_pct  = 30;  // commands followed by their two-plane partner
+  int unsigned prio      = 0;  // directed read priority check
+  int unsigned watchdog  = 3000000;
+  string       name      = "sched";
+
+  function void read_args();
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("ncmd=%d", ncmd));
+    void'($value$plusargs("susp=%d", susp));
+    void'($value$plusargs("susp_opc=%d", susp_opc));
+    void'($value$plusargs("retry_pct=%d", retry_pct));
+    void'($value$plusargs("tmo_pm=%d", tmo_pct));
+    void'($value$plusargs("abort_pm=%d", abort_pct));
+    void'($value$plusargs("ferr_pm=%d", ferr_pct));
+    void'($value$plusargs("rst_mid=%d", rst_mid));
+    void'($value$plusargs("pair_pct=%d", pair_pct));
+    void'($value$plusargs("prio=%d", prio));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("name=%s", name));
+  endfunction
+endclass

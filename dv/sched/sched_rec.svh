@@ -1,0 +1,97 @@
+// sched_rec: model of the recovery engine side. Takes the scheduler's events with random
+// back-pressure, completes tags on OP_DONE, TIMEOUT and CUT, and runs read-retry sequences
+// on a share of the reads: one or two attempts on a random subset of the sectors, then the
+// done request that restores the default read level.
+class sched_rec;
+  virtual idn_sched_if #(
+      .NCH(CFG.NUM_CH),
+      .ND (NUM_DIES)
+  ) vif;
+  sched_sb sb;
+  sched_cfg cfg;
+  idn_pkg::idn_retry_req_t rq[$];
+
+  function new(
+  virtual idn_sched_if #(
+      .NCH(CFG.NUM_CH),
+      .ND (NUM_DIES)
+  ) v,
+  sched_sb s,
+  sched_cfg c);
+    vif = v;
+    sb  = s;
+    cfg = c;
+    reset();
+  endfunction
+
+  function void reset();
+    rq.delete();
+  endfunction
+
+  function void send_retry(int tg, bit done);
+    idn_pkg::idn_retry_req_t r = '0;
+    r.tag  = idn_pkg::idn_tag_t'(tg);
+    r.done = done;
+    if (!done) begin
+      idn_pkg::idn_smask_t m = sb.tags[tg].cmd.sect_mask & idn_pkg::idn_smask_t'($urandom());
+      if (m == 0) m = sb.tags[tg].cmd.sect_mask;
+      r.sect_mask         = m;
+      r.retry_idx         = 4'($urandom_range(0, 15));
+      sb.tags[tg].rt_mask = m;
+      sb.tags[tg].rt_idx  = r.retry_idx;
+    end else begin
+      sb.tags[tg].rt_final = 1;
+    end
+    rq.push_back(r);
+  endfunction
+
+  function void on_event(idn_pkg::idn_op_ev_t e);
+    sb.n_ev_out++;
+    case (e.ev)
+      idn_pkg::IDN_EV_CUT: begin
+        sb.cut(e.tag[0]);
+        sb.complete(e.tag[0]);
+      end
+      idn_pkg::IDN_EV_TIMEOUT: begin
+        if (e.kind == idn_pkg::IDN_NOP_SUSPEND || e.kind == idn_pkg::IDN_NOP_RESUME) return;
+        for (int k = 0; k < ((e.tag[0] != e.tag[1]) ? 2 : 1); k++) sb.complete(e.tag[k]);
+      end
+      idn_pkg::IDN_EV_OP_DONE: begin
+        int t0 = e.tag[0];
+        if (e.kind == idn_pkg::IDN_NOP_SUSPEND || e.kind == idn_pkg::IDN_NOP_RESUME) return;
+        if (sb.tags[t0].busy && sb.tags[t0].in_retry) begin
+          if (e.kind == idn_pkg::IDN_NOP_READ) begin
+            if (sb.tags[t0].rt_left > 0) begin
+              sb.tags[t0].rt_left--;
+              send_retry(t0, 0);
+            end else begin
+              send_retry(t0, 1);
+            end
+          end else if (e.kind == idn_pkg::IDN_NOP_SET_FEAT && sb.tags[t0].rt_final) begin
+            sb.complete(t0);
+          end
+          return;
+        end
+        for (int k = 0; k < ((e.tag[0] != e.tag[1]) ? 2 : 1); k++) begin
+          int tg = e.tag[k];
+          if (e.kind == idn_pkg::IDN_NOP_READ && ($urandom_range(0, 99) < cfg.retry_pct)) begin
+            sb.tags[tg].in_retry = 1;
+            sb.tags[tg].rt_left  = $urandom_range(0, 1);
+            send_retry(tg, 0);
+          end else begin
+            sb.complete(tg);
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void step();
+    if (vif.rec_ev_valid && vif.rec_ev_ready) on_event(vif.rec_ev);
+    vif.rec_ev_ready <= ($urandom_range(0, 99) < 80);
+    if (vif.retry_valid && vif.retry_ready) void'(rq.pop_front());
+    vif.retry_valid <= (rq.size() != 0) && !(vif.retry_valid && vif.retry_ready && rq.size() == 0);
+    if (rq.size() != 0) vif.retry <= rq[0];
+  endfunction
+endclass

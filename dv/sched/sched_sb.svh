@@ -1,0 +1,261 @@
+// sched_sb: scoreboard of the scheduler test. Holds the command of every busy tag and checks
+// every operation the scheduler issues against the specification: same-block command order,
+// two-plane merge fields, reservation before dispatch, program data ready, retry exclusivity
+// and suspend permission; counts what happened for the end-of-test checks.
+class sched_sb;
+  typedef struct {
+    bit                  busy;        // accepted, final outcome not yet seen
+    idn_pkg::idn_cmd_t   cmd;
+    longint              order;
+    bit                  issued;      // on the channel now
+    bit                  op_done;     // its operation finished (orders later commands)
+    bit                  aborted;
+    bit                  expect_cut;
+    bit                  fetched;
+    idn_pkg::idn_slot_t  fetch_head;
+    bit                  prog_ready;
+    bit                  in_retry;
+    int                  rt_left;
+    bit                  rt_final;    // done request sent
+    idn_pkg::idn_smask_t rt_mask;
+    int                  rt_idx;
+    int                  reissues;
+    bit                  def_issued;  // default read level restore issued
+  } tag_t;
+
+  typedef struct {
+    bit valid;
+    int cnt;
+    bit prog;
+    int user;
+  } res_t;
+
+  string name;
+  sched_cfg cfg;
+  tag_t tags[CFG.NUM_TAGS];
+  res_t res[1 << idn_pkg::IDN_SLOT_W];
+  longint level[NUM_DIES];  // feature value of the read level, -1 default
+  longint order_cnt;
+  idn_pkg::idn_ctl_t ctl;
+  // counters
+  int n_accept, n_done, n_merged_rd, n_merged_pg, n_susp, n_resume, n_cut, n_reissue;
+  int n_retry_rd, n_cache, n_tmo, n_abort, n_ev_in, n_ev_out, n_rst_done;
+
+  function new(sched_cfg c);
+    cfg  = c;
+    name = c.name;
+    reset();
+    n_accept = 0;
+    n_done = 0;
+    n_merged_rd = 0;
+    n_merged_pg = 0;
+    n_susp = 0;
+    n_resume = 0;
+    n_cut = 0;
+    n_reissue = 0;
+    n_retry_rd = 0;
+    n_cache = 0;
+    n_tmo = 0;
+    n_abort = 0;
+    n_rst_done = 0;
+  endfunction
+
+  function void reset();
+    foreach (tags[i]) tags[i] = '{default: 0};
+    foreach (res[i]) res[i] = '{valid: 0, cnt: 0, prog: 0, user: -1};
+    foreach (level[i]) level[i] = -1;
+    order_cnt = 0;
+    n_ev_in   = 0;
+    n_ev_out  = 0;
+  endfunction
+
+  function void fail(string s);
+    $display("IDN-TEST FAIL %s %s (time %0t)", name, s, $time);
+    $fatal(1, "scheduler test failed");
+  endfunction
+
+  function int cnt1(idn_pkg::idn_smask_t m);
+    return $countones(m);
+  endfunction
+
+  function bit conflict(idn_pkg::idn_cmd_t a, idn_pkg::idn_cmd_t b);
+    if (a.die != b.die) return 0;
+    if (idn_sched_pkg::sch_is_barrier(a.kind) || idn_sched_pkg::sch_is_barrier(b.kind)) return 1;
+    return (a.block == b.block) && ((a.plane_mask & b.plane_mask) != 0);
+  endfunction
+
+  function void accept(idn_pkg::idn_cmd_t c);
+    if (tags[c.tag].busy) fail($sformatf("tag %0d reused while busy", c.tag));
+    tags[c.tag]       = '{default: 0};
+    tags[c.tag].busy  = 1;
+    tags[c.tag].cmd   = c;
+    tags[c.tag].order = order_cnt++;
+    n_accept++;
+  endfunction
+
+  function void reservation(int head, int cnt, bit prog);
+    res[head] = '{valid: 1, cnt: cnt, prog: prog, user: -1};
+  endfunction
+
+  function void fetch(idn_pkg::idn_prog_fetch_t f);
+    tag_t t = tags[f.tag];
+    if (!t.busy || (t.cmd.kind != idn_pkg::IDN_NOP_PROGRAM))
+      fail($sformatf("fetch for tag %0d", f.tag));
+    if (f.sect_mask != t.cmd.sect_mask || f.die != t.cmd.die || f.block != t.cmd.block ||
+        f.page != t.cmd.page)
+      fail($sformatf("fetch fields of tag %0d", f.tag));
+    if (!res[f.head_slot].valid || !res[f.head_slot].prog || res[f.head_slot].cnt != cnt1(
+            f.sect_mask
+        ))
+      fail($sformatf("fetch of tag %0d without a matching program reservation", f.tag));
+    res[f.head_slot].user = f.tag;
+    tags[f.tag].fetched    = 1;
+    tags[f.tag].fetch_head = f.head_slot;
+  endfunction
+
+  function void check_res(int head, int cnt, int tag);
+    if (!res[head].valid || res[head].prog || res[head].cnt != cnt)
+      fail($sformatf("read of tag %0d without a matching reservation (head %0d)", tag, head));
+    if (res[head].user != -1 && res[head].user != -2 && res[head].user != tag)
+      fail($sformatf("reservation %0d used by tags %0d and %0d", head, res[head].user, tag));
+    res[head].user = tag;
+  endfunction
+
+  // Every operation accepted by a channel.
+  function void issue(int ch, idn_pkg::idn_op_t op);
+    int die = ch * CFG.DIES_PER_CH + op.ldie;
+    int t0 = op.tag[0];
+    int t1 = op.tag[1];
+    bit merged = (t0 != t1);
+    if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) begin
+      if (!(ctl.susp_en && ctl.opt[idn_pkg::IDN_OPT_SUSPEND].en &&
+            ctl.opt[idn_pkg::IDN_OPT_RESUME].en))
+        fail("suspend or resume issued while not enabled");
+      if (op.kind == idn_pkg::IDN_NOP_SUSPEND) n_susp++;
+      else n_resume++;
+      return;
+    end
+    if (tags[t0].busy && tags[t0].in_retry && tags[t0].op_done) begin
+      // Retry sequence operation.
+      if (op.kind == idn_pkg::IDN_NOP_SET_FEAT) begin
+        if (op.feat_addr != ctl.opt[idn_pkg::IDN_OPT_RETRY_FADDR].code)
+          fail("retry set features to the wrong feature address");
+        if (op.feat_data == ctl.retry_default) begin
+          if (!tags[t0].rt_final) fail("default read level restored before done");
+          tags[t0].def_issued = 1;
+          level[die] = -1;
+        end else if (op.feat_data != ctl.retry_tab[tags[t0].rt_idx]) begin
+          fail($sformatf("retry table entry of tag %0d", t0));
+        end else begin
+          level[die] = op.feat_data;
+        end
+      end else if (op.kind == idn_pkg::IDN_NOP_READ) begin
+        if (!op.retry || op.sect_mask != tags[t0].rt_mask ||
+            level[die] != longint'(ctl.retry_tab[tags[t0].rt_idx]))
+          fail($sformatf("retry read of tag %0d at the wrong read level", t0));
+        check_res(op.head_slot, cnt1(op.sect_mask), t0);
+        n_retry_rd++;
+      end else begin
+        fail($sformatf("operation kind %0d inside a retry sequence", op.kind));
+      end
+      return;
+    end
+    // Retry sequences are exclusive: other operations see the default read level only.
+    if (level[die] != -1)
+      fail($sformatf("tag %0d issued on die %0d inside a retry sequence", t0, die));
+    for (int k = 0; k < (merged ? 2 : 1); k++) begin
+      int   tg = op.tag[k];
+      tag_t t = tags[tg];
+      if (!t.busy || t.op_done) fail($sformatf("operation for tag %0d that is not waiting", tg));
+      if (t.issued) fail($sformatf("tag %0d issued twice", tg));
+      if (t.cmd.kind != op.kind || t.cmd.die != die || t.cmd.block != op.block ||
+          t.cmd.page != op.page || t.cmd.t != op.t || t.cmd.raw != op.raw)
+        fail($sformatf("operation fields of tag %0d", tg));
+      if (merged && (t.cmd.plane_mask != (2'b01 << k)))
+        fail($sformatf("merged operation: tag %0d not on plane %0d", tg, k));
+      // Same-block order: every older conflicting command must have finished.
+      foreach (tags[u]) begin
+        if (u != tg && tags[u].busy && !tags[u].op_done && tags[u].order < t.order && conflict(
+                tags[u].cmd, t.cmd
+            ) && !(merged && u == op.tag[1-k]))
+          fail($sformatf("tag %0d issued before older tag %0d to the same block", tg, u));
+      end
+      if (op.kind == idn_pkg::IDN_NOP_PROGRAM && (!t.fetched || !t.prog_ready))
+        fail($sformatf("program of tag %0d issued before its data was ready", tg));
+      tags[tg].issued = 1;
+    end
+    if (merged) begin
+      if (op.plane_mask != 2'b11) fail("merged operation plane mask");
+      if (op.sect_mask != (tags[t0].cmd.sect_mask | tags[t1].cmd.sect_mask))
+        fail("merged operation sector mask");
+      if (op.kind == idn_pkg::IDN_NOP_READ) n_merged_rd++;
+      else if (op.kind == idn_pkg::IDN_NOP_PROGRAM) n_merged_pg++;
+      else fail("merged operation of a kind that does not merge");
+    end else begin
+      if (op.plane_mask != tags[t0].cmd.plane_mask || op.sect_mask != tags[t0].cmd.sect_mask)
+        fail($sformatf("plane or sector mask of tag %0d", t0));
+    end
+    if (op.kind == idn_pkg::IDN_NOP_READ) begin
+      check_res(op.head_slot, cnt1(op.sect_mask), t0);
+      if (merged) res[op.head_slot].user = -2;  // shared by the pair
+    end
+    if (op.kind == idn_pkg::IDN_NOP_PROGRAM) begin
+      if (op.head_slot != tags[t0].fetch_head) fail("program head slot");
+      if (merged && op.head_slot_p1 != tags[t1].fetch_head)
+        fail("merged program plane 1 head slot");
+    end
+    if (op.cache) n_cache++;
+  endfunction
+
+  // Events as the channel emits them (the scheduler sees them at the same time).
+  function void chan_event(int ch, idn_pkg::idn_op_ev_t ev, idn_pkg::idn_op_t op);
+    n_ev_in++;
+    if (ev.ev == idn_pkg::IDN_EV_OP_DONE || ev.ev == idn_pkg::IDN_EV_TIMEOUT) begin
+      for (int k = 0; k < 2; k++) begin
+        int tg = ev.tag[k];
+        if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) continue;
+        if (tags[tg].in_retry && tags[tg].op_done) continue;
+        tags[tg].op_done = 1;
+        tags[tg].issued  = 0;
+      end
+      if (ev.ev == idn_pkg::IDN_EV_TIMEOUT) n_tmo++;
+    end
+  endfunction
+
+  // A channel reset took effect: what was on the channel and not finished is interrupted.
+  function void chan_interrupt(int ch);
+    foreach (level[d]) if (d / CFG.DIES_PER_CH == ch) level[d] = -1;
+    foreach (tags[u]) begin
+      if (tags[u].busy && tags[u].issued && (tags[u].cmd.die / CFG.DIES_PER_CH) == ch) begin
+        tags[u].issued = 0;
+        if (idn_sched_pkg::sch_is_destructive(tags[u].cmd.kind)) begin
+          tags[u].expect_cut = 1;
+          tags[u].op_done    = 1;
+        end else begin
+          tags[u].reissues++;
+          n_reissue++;
+        end
+      end
+    end
+  endfunction
+
+  function void cut(int tg);
+    n_cut++;
+    if (!tags[tg].busy) fail($sformatf("CUT for idle tag %0d", tg));
+    if (!tags[tg].expect_cut && !(tags[tg].aborted && !tags[tg].issued && !tags[tg].op_done))
+      fail($sformatf("unexpected CUT for tag %0d", tg));
+    tags[tg].op_done = 1;
+  endfunction
+
+  function void complete(int tg);
+    if (!tags[tg].busy) fail($sformatf("completion of idle tag %0d", tg));
+    tags[tg].busy = 0;
+    n_done++;
+  endfunction
+
+  function int busy_count();
+    int n = 0;
+    foreach (tags[i]) n += tags[i].busy;
+    return n;
+  endfunction
+endclass

@@ -1,0 +1,186 @@
+// sched_test: builds the models around the scheduler, programs the control registers, runs
+// the directed read priority phase (optional), the random phase (with a reset under traffic
+// when asked) and the drain, and checks the end state: every command finished exactly once,
+// every credit back, every event forwarded, and the features exercised.
+class sched_test;
+  virtual idn_sched_if #(.NCH(CFG.NUM_CH), .ND(NUM_DIES)) vif;
+  sched_cfg                                               cfg;
+  sched_sb                                                sb;
+  sched_fe                                                fe;
+  sched_mem                                               mem;
+  sched_rec                                               rec;
+  sched_chan                                              chan     [CFG.NUM_CH];
+  longint                                                 cycles;
+  bit                                                     rst_done;
+
+  function new(
+  virtual idn_sched_if #(
+  .NCH(CFG.NUM_CH),
+  .ND (NUM_DIES)
+  ) v);
+    vif = v;
+    cfg = new();
+    cfg.read_args();
+    void'($urandom(cfg.seed));
+    sb  = new(cfg);
+    fe  = new(v, sb, cfg);
+    mem = new(v, sb, cfg);
+    rec = new(v, sb, cfg);
+    foreach (chan[c]) chan[c] = new(v, sb, cfg, c);
+    cycles   = 0;
+    rst_done = 0;
+  endfunction
+
+  function idn_pkg::idn_ctl_t make_ctl();
+    idn_pkg::idn_ctl_t c = '0;
+    for (int i = 0; i < idn_pkg::IDN_OPT_NUM; i++)
+    c.opt[i] = idn_pkg::idn_opt_reset_value(idn_pkg::idn_opt_e'(i));
+    c.opt[idn_pkg::IDN_OPT_SUSPEND]     = '{en: cfg.susp_opc[0], code: 8'h61};
+    c.opt[idn_pkg::IDN_OPT_RESUME]      = '{en: cfg.susp_opc[0], code: 8'hD2};
+    c.opt[idn_pkg::IDN_OPT_RETRY_FADDR] = '{en: 1'b1, code: 8'h89};
+    c.susp_en                           = cfg.susp[0];
+    c.susp_min_run                      = 100;
+    c.susp_max                          = 2;
+    c.prog_quota                        = 10'(CFG.BUF_SECTORS / 2);
+    for (int i = 0; i < 16; i++) c.retry_tab[i] = 32'h1000 + i;
+    c.retry_default = 32'h0000_0DEF;
+    return c;
+  endfunction
+
+  task idle_inputs();
+    vif.cmd_valid        <= 0;
+    vif.op_ready         <= '0;
+    vif.op_ev_valid      <= '0;
+    vif.rec_ev_ready     <= 0;
+    vif.retry_valid      <= 0;
+    vif.res_req_ready    <= 0;
+    vif.res_rsp_valid    <= 0;
+    vif.prog_fetch_ready <= 0;
+    vif.prog_ready_valid <= 0;
+    vif.prog_ready_err   <= 0;
+    vif.abort_valid      <= 0;
+  endtask
+
+  task do_reset();
+    vif.rst_n <= 0;
+    idle_inputs();
+    repeat (5) @(posedge vif.clk);
+    sb.reset();
+    fe.reset();
+    mem.reset();
+    rec.reset();
+    foreach (chan[c]) chan[c].reset();
+    vif.rst_n <= 1;
+    @(posedge vif.clk);
+  endtask
+
+  task cycle();
+    @(posedge vif.clk);
+    cycles++;
+    if (cycles > cfg.watchdog) sb.fail("watchdog: cycle limit reached");
+    fe.step();
+    foreach (chan[c]) chan[c].step();
+    mem.step();
+    rec.step();
+  endtask
+
+  function idn_pkg::idn_cmd_t dcmd(idn_pkg::idn_nop_e k, int blk);
+    idn_pkg::idn_cmd_t c = '0;
+    c.kind = k;
+    c.die = 0;
+    c.plane_mask = 2'b01;
+    c.block = 16'(blk);
+    c.t = CFG.T_MAX;
+    c.sect_mask = 32'h1;
+    return c;
+  endfunction
+
+  // Read priority: with programs queued and data ready, a read to the busy die is the next
+  // operation of that die (after a suspend when suspend is enabled).
+  task prio_phase();
+    int p1, p2, p3, r;
+    fe.rand_en = 0;
+    fe.directed.push_back(dcmd(idn_pkg::IDN_NOP_PROGRAM, 8));
+    while (fe.directed.size() != 0) cycle();
+    p1 = find_tag(8);
+    while (!sb.tags[p1].issued) cycle();
+    fe.directed.push_back(dcmd(idn_pkg::IDN_NOP_PROGRAM, 9));
+    fe.directed.push_back(dcmd(idn_pkg::IDN_NOP_PROGRAM, 10));
+    while (fe.directed.size() != 0) cycle();
+    p2 = find_tag(9);
+    p3 = find_tag(10);
+    while (!(sb.tags[p2].prog_ready && sb.tags[p3].prog_ready)) cycle();
+    if (sb.tags[p1].op_done) sb.fail("directed program finished too early for the check");
+    fe.directed.push_back(dcmd(idn_pkg::IDN_NOP_READ, 11));
+    while (fe.directed.size() != 0) cycle();
+    r = find_tag(11);
+    while (!sb.tags[r].issued && !sb.tags[r].op_done) begin
+      if (sb.tags[p2].issued || sb.tags[p2].op_done || sb.tags[p3].issued || sb.tags[p3].op_done)
+        sb.fail("a queued program ran before the read");
+      cycle();
+    end
+    if (cfg.susp && cfg.susp_opc) begin
+      if (sb.tags[p1].op_done || sb.n_susp == 0) sb.fail("the read did not suspend the program");
+    end else if (!sb.tags[p1].op_done) begin
+      sb.fail("the read ran while the program was busy and suspend was off");
+    end
+    while (sb.busy_count() != 0) cycle();
+    fe.rand_en = 1;
+  endtask
+
+  function int find_tag(int blk);
+    foreach (sb.tags[t])
+    if (sb.tags[t].busy && sb.tags[t].cmd.die == 0 && sb.tags[t].cmd.block == blk) return t;
+    sb.fail("directed command not found");
+    return 0;
+  endfunction
+
+  task run();
+    sb.ctl = make_ctl();
+    vif.ctl <= sb.ctl;
+    do_reset();
+    if (cfg.prio) prio_phase();
+    while (fe.sent < cfg.ncmd) begin
+      cycle();
+      if (cfg.rst_mid != 0 && !rst_done && fe.sent >= cfg.rst_mid) begin
+        rst_done = 1;
+        do_reset();
+        fe.sent = cfg.rst_mid;
+      end
+    end
+    fe.enable = 0;
+    while (sb.busy_count() != 0 || !fe.credits_full() || rec.rq.size() != 0) cycle();
+    repeat (50) cycle();
+    check_end();
+    $display("sched: %0d cmds, %0d merged reads, %0d merged programs, %0d cache ops,", sb.n_accept,
+             sb.n_merged_rd, sb.n_merged_pg, sb.n_cache);
+    $display("sched: %0d suspends, %0d resumes, %0d retry reads, %0d timeouts, %0d reissues,",
+             sb.n_susp, sb.n_resume, sb.n_retry_rd, sb.n_tmo, sb.n_reissue);
+    $display("sched: %0d CUTs, %0d aborts, %0d failed fetches, %0d cycles", sb.n_cut, sb.n_abort,
+             mem.n_ferr, cycles);
+    $display("IDN-TEST PASS %s", cfg.name);
+    $finish;
+  endtask
+
+  function void check_end();
+    if (sb.busy_count() != 0) sb.fail("commands left unfinished");
+    if (!fe.credits_full()) sb.fail("credits not all returned");
+    if (sb.n_ev_out != sb.n_ev_in + sb.n_cut - cut_before_reset())
+      sb.fail($sformatf(
+              "events: %0d from channels, %0d CUT, %0d forwarded", sb.n_ev_in, sb.n_cut, sb.n_ev_out
+              ));
+    if (cfg.pair_pct != 0 && sb.n_merged_rd + sb.n_merged_pg == 0)
+      sb.fail("no two-plane merge happened");
+    if (cfg.susp && cfg.susp_opc && sb.n_susp == 0) sb.fail("no suspend happened");
+    if (cfg.retry_pct != 0 && sb.n_retry_rd == 0) sb.fail("no retry read happened");
+    if (cfg.ferr_pct != 0 && mem.n_ferr == 0) sb.fail("no program fetch failed");
+    if (cfg.tmo_pct != 0 && (sb.n_tmo == 0 || sb.n_rst_done == 0)) sb.fail("no timeout happened");
+    if (sb.n_resume != sb.n_susp && cfg.tmo_pct == 0) sb.fail("suspends and resumes differ");
+    foreach (sb.level[d]) if (sb.level[d] != -1) sb.fail("a die was left at a retry read level");
+  endfunction
+
+  // CUT events are counted from the start of the test, channel events from the last reset.
+  function int cut_before_reset();
+    return 0;
+  endfunction
+endclass

@@ -1,0 +1,58 @@
+// tb_idn_sched: die scheduler unit test top. Clock, the scheduler, its signal interface and
+// the test object (see sched_test); the knobs come from plusargs.
+module tb_idn_sched;
+  import idn_sched_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  idn_sched_if #(
+      .NCH(CFG.NUM_CH),
+      .ND (NUM_DIES)
+  ) u_if (
+      .clk(clk)
+  );
+
+  idn_sched #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (u_if.rst_n),
+      .cmd_i             (u_if.cmd),
+      .cmd_valid_i       (u_if.cmd_valid),
+      .cmd_credit_o      (u_if.cmd_credit),
+      .op_o              (u_if.op),
+      .op_valid_o        (u_if.op_valid),
+      .op_ready_i        (u_if.op_ready),
+      .op_ev_i           (u_if.op_ev),
+      .op_ev_valid_i     (u_if.op_ev_valid),
+      .rec_ev_o          (u_if.rec_ev),
+      .rec_ev_valid_o    (u_if.rec_ev_valid),
+      .rec_ev_ready_i    (u_if.rec_ev_ready),
+      .retry_i           (u_if.retry),
+      .retry_valid_i     (u_if.retry_valid),
+      .retry_ready_o     (u_if.retry_ready),
+      .res_req_o         (u_if.res_req),
+      .res_req_valid_o   (u_if.res_req_valid),
+      .res_req_ready_i   (u_if.res_req_ready),
+      .res_rsp_i         (u_if.res_rsp),
+      .res_rsp_valid_i   (u_if.res_rsp_valid),
+      .res_rsp_ready_o   (u_if.res_rsp_ready),
+      .prog_fetch_o      (u_if.prog_fetch),
+      .prog_fetch_valid_o(u_if.prog_fetch_valid),
+      .prog_fetch_ready_i(u_if.prog_fetch_ready),
+      .prog_ready_tag_i  (u_if.prog_ready_tag),
+      .prog_ready_valid_i(u_if.prog_ready_valid),
+      .prog_ready_err_i  (u_if.prog_ready_err),
+      .ctl_i             (u_if.ctl),
+      .abort_valid_i     (u_if.abort_valid),
+      .abort_tag_i       (u_if.abort_tag)
+  );
+
+  initial begin
+    sched_test t;
+    u_if.rst_n = 1'b0;
+    t = new(u_if);
+    t.run();
+  end
+endmodule

@@ -1,0 +1,1 @@
+rtl/rec/idn_rec.sv

@@ -1,0 +1,408 @@
+// idn_sched: die scheduler.
+// Function: one idn_sched_die engine per die (queue, block CAM, merge, suspend, cache,
+//   retry, reset state), the command store (idn_ram_tp of NUM_TAGS commands written at
+//   acceptance, read when an operation is built, a program fetch is sent or a retry request
+//   is completed), buffer reservations (idn_sched_res), channel arbitration and operation
+//   building (idn_sched_bld) and the event path to the recovery engine (idn_sched_evq).
+//   The command store read port serves the builder, then program fetches, then retries.
+// Latency: a command is eligible the cycle after acceptance; a ready operation reaches its
+//   channel 4 to 5 cycles after its die is chosen; events reach rec_ev_o 2 cycles after the
+//   pulse. Timeout and reset-done pulses act on the die state in the next cycle.
+// Handshakes: cmd_i credited per die (cmd_credit_o one pulse per freed entry); op_o,
+//   rec_ev_o, retry_i, res_req_o, res_rsp_i and prog_fetch_o valid/ready; op_ev_i,
+//   prog_ready_* (err: the fetch failed or was aborted, the DMA freed the chain), abort_*
+//   pulses.
+module idn_sched
+  import idn_pkg::*;
+  import idn_sched_pkg::*;
+#(
+    parameter idn_cfg_t CFG = IDN_CFG_DATACENTER,
+    localparam int unsigned NUM_DIES = CFG.NUM_CH * CFG.DIES_PER_CH
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Commands from the front end, credited per die
+    input  idn_cmd_t                         cmd_i,
+    input  logic                             cmd_valid_i,
+    output logic            [  NUM_DIES-1:0] cmd_credit_o,
+    // Operations to the channel sequencers
+    output idn_op_t         [CFG.NUM_CH-1:0] op_o,
+    output logic            [CFG.NUM_CH-1:0] op_valid_o,
+    input  logic            [CFG.NUM_CH-1:0] op_ready_i,
+    // Operation events from the channel sequencers (pulses)
+    input  idn_op_ev_t      [CFG.NUM_CH-1:0] op_ev_i,
+    input  logic            [CFG.NUM_CH-1:0] op_ev_valid_i,
+    // Events to the recovery engine
+    output idn_op_ev_t                       rec_ev_o,
+    output logic                             rec_ev_valid_o,
+    input  logic                             rec_ev_ready_i,
+    // Retry requests from the recovery engine
+    input  idn_retry_req_t                   retry_i,
+    input  logic                             retry_valid_i,
+    output logic                             retry_ready_o,
+    // Buffer reservations
+    output idn_res_req_t                     res_req_o,
+    output logic                             res_req_valid_o,
+    input  logic                             res_req_ready_i,
+    input  idn_res_rsp_t                     res_rsp_i,
+    input  logic                             res_rsp_valid_i,
+    output logic                             res_rsp_ready_o,
+    // Program data fetches to the DMA, and their completion
+    output idn_prog_fetch_t                  prog_fetch_o,
+    output logic                             prog_fetch_valid_o,
+    input  logic                             prog_fetch_ready_i,
+    input  idn_tag_t                         prog_ready_tag_i,
+    input  logic                             prog_ready_valid_i,
+    input  logic                             prog_ready_err_i,
+    // Control
+    input  idn_ctl_t                         ctl_i,
+    input  logic                             abort_valid_i,
+    input  idn_tag_t                         abort_tag_i
+);
+
+  localparam int unsigned N_ENT = CFG.DIE_Q_DEPTH + SCH_INFL;
+  localparam int unsigned EW = SCH_ENT_W;
+  localparam int unsigned DPC = CFG.DIES_PER_CH;
+  localparam int unsigned DW = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
+  localparam int unsigned TW = $clog2(CFG.NUM_TAGS);
+  localparam int unsigned PF_Q = 2;
+
+  initial begin
+    if (!idn_cfg_ok(CFG)) begin
+      $fatal(1, "idn_sched: illegal configuration");
+    end
+    if (CFG.DIE_Q_DEPTH < 2) begin
+      $fatal(1, "idn_sched: DIE_Q_DEPTH must be at least 2");
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Command store
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned R_BLD = 0;
+  localparam int unsigned R_FETCH = 1;
+  localparam int unsigned R_RETRY = 2;
+
+  logic [2:0] ram_req, ram_gnt;
+  idn_tag_t [   2:0] ram_tag;
+  logic     [TW-1:0] ram_addr;
+  idn_cmd_t          ram_data;
+
+  always_comb begin
+    ram_gnt[R_BLD] = ram_req[R_BLD];
+    ram_gnt[R_FETCH] = ram_req[R_FETCH] && !ram_req[R_BLD];
+    ram_gnt[R_RETRY] = ram_req[R_RETRY] && !ram_req[R_BLD] && !ram_req[R_FETCH];
+    ram_addr = ram_req[R_BLD] ? TW'(ram_tag[R_BLD]) :
+               ram_req[R_FETCH] ? TW'(ram_tag[R_FETCH]) : TW'(ram_tag[R_RETRY]);
+  end
+
+  idn_ram_tp #(
+      .WIDTH($bits(idn_cmd_t)),
+      .DEPTH(CFG.NUM_TAGS)
+  ) u_cmd_store (
+      .clk_i    (clk_i),
+      .wr_en_i  (cmd_valid_i),
+      .wr_addr_i(TW'(cmd_i.tag)),
+      .wr_data_i(cmd_i),
+      .rd_en_i  (ram_req != '0),
+      .rd_addr_i(ram_addr),
+      .rd_data_o(ram_data)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Die engines
+  // ---------------------------------------------------------------------------------------
+  logic [NUM_DIES-1:0] ins_valid, credit, res_valid, res_take, res_done;
+  logic [NUM_DIES-1:0] prog_take, prog_done, cand_valid, cand_read;
+  logic [NUM_DIES-1:0] cand_take, issued, ev_valid, rt_valid, rt_ready;
+  logic [NUM_DIES-1:0] cut_valid, cut_take, die_idle;
+  logic     [NUM_DIES-1:0][      EW-1:0] ins_idx;
+  logic     [NUM_DIES-1:0][IDN_SECT_W:0] res_cnt;
+  idn_tag_t [NUM_DIES-1:0][   N_ENT-1:0] ent_tag;
+  logic [NUM_DIES-1:0][N_ENT-1:0] ent_prog_q, ent_prog_ok;
+  logic [NUM_DIES-1:0][N_ENT-1:0][IDN_SECT_W:0] ent_cnt;
+  sch_cand_t [NUM_DIES-1:0] cand;
+  sch_cut_t [NUM_DIES-1:0] cut;
+  logic [EW-1:0] prog_take_ent, prog_done_ent;
+  idn_slot_t res_head;
+  sch_rt_t   rt_give;
+  logic [CFG.NUM_CH-1:0] chan_tmo, chan_rst_done;
+
+  for (genvar c = 0; c < CFG.NUM_CH; c++) begin : g_chev
+    assign chan_tmo[c]      = op_ev_valid_i[c] && (op_ev_i[c].ev == IDN_EV_TIMEOUT);
+    assign chan_rst_done[c] = op_ev_valid_i[c] && (op_ev_i[c].ev == IDN_EV_RESET_DONE);
+  end
+
+  for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
+    localparam int unsigned CH = d / DPC;
+    localparam int unsigned LD = d % DPC;
+
+    assign ins_valid[d] = cmd_valid_i && (32'(cmd_i.die) == d);
+    assign ev_valid[d]  = op_ev_valid_i[CH] && (32'(op_ev_i[CH].ldie) == LD) &&
+                          (op_ev_i[CH].ev != IDN_EV_RESET_DONE);
+
+    idn_sched_die #(
+        .CFG(CFG)
+    ) u_die (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .ctl_i             (ctl_i),
+        .ins_valid_i       (ins_valid[d]),
+        .ins_cmd_i         (cmd_i),
+        .ins_idx_o         (ins_idx[d]),
+        .credit_o          (credit[d]),
+        .ent_tag_o         (ent_tag[d]),
+        .ent_cnt_o         (ent_cnt[d]),
+        .ent_prog_q_o      (ent_prog_q[d]),
+        .ent_prog_ok_o     (ent_prog_ok[d]),
+        .prog_take_i       (prog_take[d]),
+        .prog_take_ent_i   (prog_take_ent),
+        .prog_done_i       (prog_done[d]),
+        .prog_done_ent_i   (prog_done_ent),
+        .res_valid_o       (res_valid[d]),
+        .res_cnt_o         (res_cnt[d]),
+        .res_take_i        (res_take[d]),
+        .res_done_i        (res_done[d]),
+        .res_head_i        (res_head),
+        .prog_ready_valid_i(prog_ready_valid_i),
+        .prog_ready_tag_i  (prog_ready_tag_i),
+        .prog_ready_err_i  (prog_ready_err_i),
+        .cand_valid_o      (cand_valid[d]),
+        .cand_read_o       (cand_read[d]),
+        .cand_o            (cand[d]),
+        .cand_take_i       (cand_take[d]),
+        .issued_i          (issued[d]),
+        .ev_valid_i        (ev_valid[d]),
+        .ev_i              (op_ev_i[CH]),
+        .chan_tmo_i        (chan_tmo[CH]),
+        .chan_rst_done_i   (chan_rst_done[CH]),
+        .rt_valid_i        (rt_valid[d]),
+        .rt_ready_o        (rt_ready[d]),
+        .rt_i              (rt_give),
+        .abort_valid_i     (abort_valid_i),
+        .abort_tag_i       (abort_tag_i),
+        .cut_valid_o       (cut_valid[d]),
+        .cut_ready_i       (cut_take[d]),
+        .cut_o             (cut[d]),
+        .idle_o            (die_idle[d])
+    );
+  end
+
+  assign cmd_credit_o = credit;
+
+  // ---------------------------------------------------------------------------------------
+  // Reservations and program fetches
+  // ---------------------------------------------------------------------------------------
+  logic fetch_valid, fetch_ready, pf_pend_q, pf_in_ready;
+  idn_tag_t fetch_tag;
+  idn_slot_t fetch_head, pf_head_q;
+  logic            [      IDN_SECT_W:0] cmd_cnt;
+  idn_prog_fetch_t                      pf_new;
+  logic            [$clog2(PF_Q+1)-1:0] pf_count;
+
+  idn_popcount #(
+      .WIDTH(IDN_SMASK_W)
+  ) u_cmd_cnt (
+      .in_i (cmd_i.sect_mask),
+      .cnt_o(cmd_cnt)
+  );
+
+  idn_sched_res #(
+      .CFG(CFG)
+  ) u_res (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pq_push_i      (cmd_valid_i && (cmd_i.kind == IDN_NOP_PROGRAM)),
+      .pq_die_i       (DW'(cmd_i.die)),
+      .pq_ent_i       (ins_idx[DW'(cmd_i.die)]),
+      .pq_tag_i       (cmd_i.tag),
+      .pq_cnt_i       (cmd_cnt),
+      .ent_tag_i      (ent_tag),
+      .ent_cnt_i      (ent_cnt),
+      .ent_prog_q_i   (ent_prog_q),
+      .ent_prog_ok_i  (ent_prog_ok),
+      .rd_valid_i     (res_valid),
+      .rd_cnt_i       (res_cnt),
+      .rd_take_o      (res_take),
+      .rd_done_o      (res_done),
+      .prog_take_o    (prog_take),
+      .prog_take_ent_o(prog_take_ent),
+      .prog_done_o    (prog_done),
+      .prog_done_ent_o(prog_done_ent),
+      .head_o         (res_head),
+      .res_req_o      (res_req_o),
+      .res_req_valid_o(res_req_valid_o),
+      .res_req_ready_i(res_req_ready_i),
+      .res_rsp_i      (res_rsp_i),
+      .res_rsp_valid_i(res_rsp_valid_i),
+      .res_rsp_ready_o(res_rsp_ready_o),
+      .fetch_valid_o  (fetch_valid),
+      .fetch_ready_i  (fetch_ready),
+      .fetch_tag_o    (fetch_tag),
+      .fetch_head_o   (fetch_head)
+  );
+
+  // A fetch is completed from the command store only when the output queue is empty, so
+  // the store data always has room the cycle it arrives.
+  assign ram_req[R_FETCH] = fetch_valid && !pf_pend_q && (pf_count == '0);
+  assign ram_tag[R_FETCH] = fetch_tag;
+  assign fetch_ready      = ram_gnt[R_FETCH];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_pend_q <= 1'b0;
+    end else begin
+      pf_pend_q <= ram_gnt[R_FETCH];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_gnt[R_FETCH]) begin
+      pf_head_q <= fetch_head;
+    end
+  end
+
+  always_comb begin
+    pf_new           = '0;
+    pf_new.tag       = ram_data.tag;
+    pf_new.raw       = ram_data.raw;
+    pf_new.head_slot = pf_head_q;
+    pf_new.sect_mask = ram_data.sect_mask;
+    pf_new.t         = ram_data.t;
+    pf_new.die       = ram_data.die;
+    pf_new.block     = ram_data.block;
+    pf_new.page      = ram_data.page;
+  end
+
+  idn_fifo #(
+      .T    (idn_prog_fetch_t),
+      .DEPTH(PF_Q)
+  ) u_pf_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pf_pend_q),
+      .in_ready_o (pf_in_ready),
+      .in_data_i  (pf_new),
+      .out_valid_o(prog_fetch_valid_o),
+      .out_ready_i(prog_fetch_ready_i),
+      .out_data_o (prog_fetch_o),
+      .count_o    (pf_count)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Retry requests: completed from the command store, then handed to the die
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    RQ_IDLE = 2'd0,
+    RQ_LOOK = 2'd1,
+    RQ_DATA = 2'd2,
+    RQ_GIVE = 2'd3
+  } rq_e;
+
+  rq_e                     rq_q;
+  idn_retry_req_t          rq_req_q;
+  logic           [DW-1:0] rq_die_q;
+
+  assign retry_ready_o    = rq_q == RQ_IDLE;
+  assign ram_req[R_RETRY] = rq_q == RQ_LOOK;
+  assign ram_tag[R_RETRY] = rq_req_q.tag;
+  assign rt_valid         = (rq_q == RQ_GIVE) ? (NUM_DIES'(1) << rq_die_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_q <= RQ_IDLE;
+    end else begin
+      case (rq_q)
+        RQ_IDLE: if (retry_valid_i) rq_q <= RQ_LOOK;
+        RQ_LOOK: if (ram_gnt[R_RETRY]) rq_q <= RQ_DATA;
+        RQ_DATA: rq_q <= RQ_GIVE;
+        RQ_GIVE: if (rt_ready[rq_die_q]) rq_q <= RQ_IDLE;
+        default: rq_q <= RQ_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retry_valid_i && retry_ready_o) begin
+      rq_req_q <= retry_i;
+    end
+    if (rq_q == RQ_DATA) begin
+      rq_die_q           <= DW'(ram_data.die);
+      rt_give.req        <= rq_req_q;
+      rt_give.raw        <= ram_data.raw;
+      rt_give.plane_mask <= ram_data.plane_mask;
+      rt_give.block      <= ram_data.block;
+      rt_give.page       <= ram_data.page;
+      rt_give.t          <= ram_data.t;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Operation builder and event path
+  // ---------------------------------------------------------------------------------------
+  idn_sched_bld #(
+      .CFG(CFG)
+  ) u_bld (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cand_valid_i(cand_valid),
+      .cand_read_i (cand_read),
+      .cand_i      (cand),
+      .cand_take_o (cand_take),
+      .issued_o    (issued),
+      .ram_req_o   (ram_req[R_BLD]),
+      .ram_tag_o   (ram_tag[R_BLD]),
+      .ram_gnt_i   (ram_gnt[R_BLD]),
+      .ram_data_i  (ram_data),
+      .op_o        (op_o),
+      .op_valid_o  (op_valid_o),
+      .op_ready_i  (op_ready_i)
+  );
+
+  idn_sched_evq #(
+      .CFG(CFG)
+  ) u_evq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .op_ev_i       (op_ev_i),
+      .op_ev_valid_i (op_ev_valid_i),
+      .cut_valid_i   (cut_valid),
+      .cut_i         (cut),
+      .cut_take_o    (cut_take),
+      .rec_ev_o      (rec_ev_o),
+      .rec_ev_valid_o(rec_ev_valid_o),
+      .rec_ev_ready_i(rec_ev_ready_i)
+  );
+
+  logic unused;
+  assign unused = ^{die_idle, pf_in_ready};
+
+`ifndef SYNTHESIS
+  a_pf_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_pend_q |-> pf_in_ready);
+  a_cmd_die_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i |-> (32'(cmd_i.die) < NUM_DIES));
+  a_prog_fetch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prog_fetch_valid_o && !prog_fetch_ready_i |=> prog_fetch_valid_o && $stable(
+      prog_fetch_o
+  ));
+  a_retry_ready_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rq_q == RQ_GIVE) |-> (rt_valid != '0));
+  for (genvar d = 0; d < NUM_DIES; d++) begin : g_cred
+    // The front end never has more than DIE_Q_DEPTH commands of a die unanswered.
+    int unsigned outstanding_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outstanding_q <= 0;
+      end else begin
+        outstanding_q <= outstanding_q + 32'(ins_valid[d]) - 32'(credit[d]);
+      end
+    end
+    a_credit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= CFG.DIE_Q_DEPTH);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,116 @@
+// idn_sched_pkg: definitions local to the die scheduler (idn_sched and its submodules).
+// Function: sizes of the per-die entry array, the entry states, the candidate operation
+//   record a die engine offers to its channel arbiter, and the records of retry requests
+//   and CUT events passed inside the scheduler.
+// Latency, handshakes: none (definitions only).
+package idn_sched_pkg;
+
+  // In-flight tags per die beyond the queue: an operation on the die (up to two tags), its
+  // cache follower or a read run while a program is suspended (up to two more).
+  localparam int unsigned SCH_INFL = 4;
+  localparam int unsigned SCH_ENT_W = 4;  // entry index, up to 16 entries per die
+  // Cycles a data-ready program waits for its two-plane partner before it runs alone.
+  localparam int unsigned SCH_MWAIT_W = 8;
+  // Reads run per suspend before the suspended program or erase is resumed.
+  localparam int unsigned SCH_SUSP_READS = 4;
+  localparam int unsigned SCH_SRD_W = 3;
+
+  // Entry states. QUEUED: waiting (reads and programs without slots; other kinds ready once
+  // their dependencies clear). RESV: reservation requested. FETCH: program slots held, host
+  // data being fetched. READY: slots held (read) or data encoded (program). PRES: taken by
+  // the operation builder, not yet accepted by the channel. ISSUED: accepted by the channel.
+  // SUSP: program or erase suspended on the die. CUT: removed, its CUT event not yet sent.
+  typedef enum logic [3:0] {
+    ES_FREE   = 4'd0,
+    ES_QUEUED = 4'd1,
+    ES_RESV   = 4'd2,
+    ES_FETCH  = 4'd3,
+    ES_READY  = 4'd4,
+    ES_PRES   = 4'd5,
+    ES_ISSUED = 4'd6,
+    ES_SUSP   = 4'd7,
+    ES_CUT    = 4'd8
+  } sch_est_e;
+
+  typedef struct packed {
+    sch_est_e                        st;
+    idn_pkg::idn_tag_t               tag;
+    idn_pkg::idn_nop_e               kind;
+    logic                            raw;
+    logic [1:0]                      plane_mask;
+    logic [idn_pkg::IDN_BLOCK_W-1:0] block;
+    logic [idn_pkg::IDN_PAGE_W-1:0]  page;
+    idn_pkg::idn_t_t                 t;
+    logic [idn_pkg::IDN_SECT_W:0]    cnt;         // selected sectors
+    logic                            paired;      // read reserved together with entry pair
+    logic [SCH_ENT_W-1:0]            pair;
+    idn_pkg::idn_slot_t              head;        // head of the reserved chain
+    logic                            credited;    // its queue credit was returned
+    logic                            intr;        // issued when its channel timed out
+    logic                            data_done;   // DATA_DONE seen
+  } sch_ent_t;
+
+  // Kind of operation a die engine offers.
+  typedef enum logic [2:0] {
+    CK_NORMAL  = 3'd0,  // entries of the queue
+    CK_SUSPEND = 3'd1,
+    CK_RESUME  = 3'd2,
+    CK_RT_SETF = 3'd3,  // retry: set the read-retry feature
+    CK_RT_READ = 3'd4,  // retry: re-read of the failed sectors
+    CK_RT_DEF  = 3'd5   // retry: restore the default read level
+  } sch_ck_e;
+
+  // Candidate operation of one die. use_ram: sect_mask and the feature bytes come from the
+  // command store (of tag[0], and of tag[1] too when merged); otherwise from this record.
+  typedef struct packed {
+    sch_ck_e                         ck;
+    idn_pkg::idn_nop_e               kind;
+    logic                            raw;
+    logic                            cache;
+    logic                            retry;
+    logic [idn_pkg::IDN_RETRY_W-1:0] retry_idx;
+    logic [1:0]                      plane_mask;
+    logic [idn_pkg::IDN_BLOCK_W-1:0] block;
+    logic [idn_pkg::IDN_PAGE_W-1:0]  page;
+    idn_pkg::idn_t_t                 t;
+    idn_pkg::idn_tag_t [1:0]         tag;
+    idn_pkg::idn_slot_t              head;
+    idn_pkg::idn_slot_t              head1;       // merged program: plane 1 chain
+    logic                            use_ram;
+    logic                            merged;      // two entries (two tags)
+    logic [SCH_ENT_W-1:0]            ent0;
+    logic [SCH_ENT_W-1:0]            ent1;
+    idn_pkg::idn_smask_t             sect_mask;
+    logic [7:0]                      feat_addr;
+    logic [idn_pkg::IDN_FEAT_W-1:0]  feat_data;
+  } sch_cand_t;
+
+  // Retry request handed to a die engine, completed from the command store.
+  typedef struct packed {
+    idn_pkg::idn_retry_req_t         req;
+    logic                            raw;
+    logic [1:0]                      plane_mask;
+    logic [idn_pkg::IDN_BLOCK_W-1:0] block;
+    logic [idn_pkg::IDN_PAGE_W-1:0]  page;
+    idn_pkg::idn_t_t                 t;
+  } sch_rt_t;
+
+  // CUT event offered by a die engine.
+  typedef struct packed {
+    idn_pkg::idn_tag_t tag;
+    idn_pkg::idn_nop_e kind;
+    logic [1:0]        plane_mask;
+  } sch_cut_t;
+
+  // Operations that order against every other operation of their die.
+  function automatic logic sch_is_barrier(idn_pkg::idn_nop_e k);
+    return !((k == idn_pkg::IDN_NOP_READ) || (k == idn_pkg::IDN_NOP_PROGRAM) ||
+             (k == idn_pkg::IDN_NOP_ERASE));
+  endfunction
+
+  // Operations that a channel reset destroys (completed as reset-abort); others re-run.
+  function automatic logic sch_is_destructive(idn_pkg::idn_nop_e k);
+    return (k == idn_pkg::IDN_NOP_PROGRAM) || (k == idn_pkg::IDN_NOP_ERASE);
+  endfunction
+
+endpackage

@@ -1,0 +1,217 @@
+// idn_sched_res: buffer reservations of the die scheduler.
+// Function: one reservation outstanding at the buffer manager at a time. Sources: the read
+//   or retry request of each die (round-robin over dies) and the oldest program in command
+//   order (an order FIFO filled at acceptance; a stale head, whose entry was cut, is
+//   dropped). Reads and programs alternate when both wait. A program's granted chain is
+//   passed on as a fetch request (tag, head slot) for its host data.
+// Latency: a request is taken in the cycle it is chosen and registered to res_req_o; the
+//   die sees its take pulse in that cycle and its done pulse with the head in the cycle the
+//   response is accepted.
+// Handshakes: res_req_o and res_rsp_i valid/ready; fetch_o valid/ready (FIFO output);
+//   take and done pulses to the dies; pq_push_i one program per cycle at acceptance.
+module idn_sched_res
+  import idn_pkg::*;
+  import idn_sched_pkg::*;
+#(
+    parameter idn_cfg_t CFG = IDN_CFG_DATACENTER,
+    localparam int unsigned NUM_DIES = CFG.NUM_CH * CFG.DIES_PER_CH,
+    localparam int unsigned N_ENT = CFG.DIE_Q_DEPTH + SCH_INFL,
+    localparam int unsigned EW = SCH_ENT_W,
+    localparam int unsigned DW = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1
+) (
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    // Program order, pushed at command acceptance
+    input  logic                                                    pq_push_i,
+    input  logic         [      DW-1:0]                             pq_die_i,
+    input  logic         [      EW-1:0]                             pq_ent_i,
+    input  idn_tag_t                                                pq_tag_i,
+    input  logic         [IDN_SECT_W:0]                             pq_cnt_i,
+    // Die views and pulses
+    input  idn_tag_t     [NUM_DIES-1:0][   N_ENT-1:0]               ent_tag_i,
+    input  logic         [NUM_DIES-1:0][   N_ENT-1:0][IDN_SECT_W:0] ent_cnt_i,
+    input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_q_i,
+    input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_ok_i,
+    input  logic         [NUM_DIES-1:0]                             rd_valid_i,
+    input  logic         [NUM_DIES-1:0][IDN_SECT_W:0]               rd_cnt_i,
+    output logic         [NUM_DIES-1:0]                             rd_take_o,
+    output logic         [NUM_DIES-1:0]                             rd_done_o,
+    output logic         [NUM_DIES-1:0]                             prog_take_o,
+    output logic         [      EW-1:0]                             prog_take_ent_o,
+    output logic         [NUM_DIES-1:0]                             prog_done_o,
+    output logic         [      EW-1:0]                             prog_done_ent_o,
+    output idn_slot_t                                               head_o,
+    // Buffer manager
+    output idn_res_req_t                                            res_req_o,
+    output logic                                                    res_req_valid_o,
+    input  logic                                                    res_req_ready_i,
+    input  idn_res_rsp_t                                            res_rsp_i,
+    input  logic                                                    res_rsp_valid_i,
+    output logic                                                    res_rsp_ready_o,
+    // Program fetch requests (completed from the command store by the caller)
+    output logic                                                    fetch_valid_o,
+    input  logic                                                    fetch_ready_i,
+    output idn_tag_t                                                fetch_tag_o,
+    output idn_slot_t                                               fetch_head_o
+);
+
+  localparam int unsigned FETCH_Q = 4;
+
+  typedef struct packed {
+    logic [DW-1:0]       die;
+    logic [EW-1:0]       ent;
+    idn_tag_t            tag;
+    logic [IDN_SECT_W:0] cnt;
+  } pq_t;
+
+  typedef struct packed {
+    idn_tag_t  tag;
+    idn_slot_t head;
+  } fq_t;
+
+  // ---------------------------------------------------------------------------------------
+  // Program order FIFO. Every program is queued once, so NUM_TAGS entries never overflow.
+  // ---------------------------------------------------------------------------------------
+  pq_t pq_in, pq_head;
+  logic pq_in_ready, pq_valid, pq_pop;
+  logic [$clog2(CFG.NUM_TAGS+1)-1:0] pq_count;
+
+  assign pq_in = '{die: pq_die_i, ent: pq_ent_i, tag: pq_tag_i, cnt: pq_cnt_i};
+
+  idn_fifo #(
+      .T      (pq_t),
+      .DEPTH  (CFG.NUM_TAGS),
+      .USE_RAM(CFG.NUM_TAGS * $bits(pq_t) > idn_ram_pkg::IDN_RAM_FLOP_MAX_BITS)
+  ) u_prog_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pq_push_i),
+      .in_ready_o (pq_in_ready),
+      .in_data_i  (pq_in),
+      .out_valid_o(pq_valid),
+      .out_ready_i(pq_pop),
+      .out_data_o (pq_head),
+      .count_o    (pq_count)
+  );
+
+  logic pq_match, pq_ok, pq_stale;
+  assign pq_match = (ent_tag_i[pq_head.die][pq_head.ent] == pq_head.tag) &&
+                    ent_prog_q_i[pq_head.die][pq_head.ent];
+  assign pq_ok = pq_valid && pq_match && ent_prog_ok_i[pq_head.die][pq_head.ent];
+  assign pq_stale = pq_valid && !pq_match;
+
+  // ---------------------------------------------------------------------------------------
+  // Choice of the next reservation
+  // ---------------------------------------------------------------------------------------
+  logic out_q, wait_q, cur_prog_q, prog_turn_q;
+  logic     [DW-1:0] cur_die_q;
+  logic     [EW-1:0] cur_ent_q;
+  idn_tag_t          cur_tag_q;
+  logic free_slot, pick_prog, pick_rd, fq_ready, rsp_take;
+  logic [NUM_DIES-1:0] rd_gnt;
+  logic [      DW-1:0] rd_idx;
+
+  assign free_slot = !out_q && !wait_q;
+
+  idn_rr_arb #(
+      .N(NUM_DIES)
+  ) u_rd_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_valid_i & {NUM_DIES{free_slot && !(pq_ok && prog_turn_q)}}),
+      .gnt_o    (rd_gnt),
+      .gnt_idx_o(rd_idx),
+      .ack_i    (pick_rd),
+      .lock_i   (1'b0)
+  );
+
+  assign pick_rd         = rd_gnt != '0;
+  assign pick_prog       = free_slot && pq_ok && !pick_rd;
+  assign pq_pop          = pick_prog || pq_stale;
+
+  assign rd_take_o       = rd_gnt;
+  assign prog_take_o     = pick_prog ? (NUM_DIES'(1) << pq_head.die) : '0;
+  assign prog_take_ent_o = pq_head.ent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q       <= 1'b0;
+      wait_q      <= 1'b0;
+      prog_turn_q <= 1'b0;
+    end else begin
+      if (pick_rd || pick_prog) begin
+        out_q       <= 1'b1;
+        prog_turn_q <= pick_rd;
+      end else if (res_req_valid_o && res_req_ready_i) begin
+        out_q  <= 1'b0;
+        wait_q <= 1'b1;
+      end
+      if (rsp_take) begin
+        wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_rd || pick_prog) begin
+      cur_prog_q      <= pick_prog;
+      cur_die_q       <= pick_prog ? pq_head.die : rd_idx;
+      cur_ent_q       <= pq_head.ent;
+      cur_tag_q       <= pq_head.tag;
+      res_req_o.prog  <= pick_prog;
+      res_req_o.count <= pick_prog ? ent_cnt_i[pq_head.die][pq_head.ent] : rd_cnt_i[rd_idx];
+    end
+  end
+
+  assign res_req_valid_o = out_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Response: done pulse to the die; a program's chain goes on to the fetch queue
+  // ---------------------------------------------------------------------------------------
+  fq_t fq_in, fq_out;
+  logic [$clog2(FETCH_Q+1)-1:0] fq_count;
+
+  assign res_rsp_ready_o = wait_q && (!cur_prog_q || fq_ready);
+  assign rsp_take        = res_rsp_valid_i && res_rsp_ready_o;
+  assign head_o          = res_rsp_i.head_slot;
+  assign rd_done_o       = (rsp_take && !cur_prog_q) ? (NUM_DIES'(1) << cur_die_q) : '0;
+  assign prog_done_o     = (rsp_take && cur_prog_q) ? (NUM_DIES'(1) << cur_die_q) : '0;
+  assign prog_done_ent_o = cur_ent_q;
+  assign fq_in           = '{tag: cur_tag_q, head: res_rsp_i.head_slot};
+
+  idn_fifo #(
+      .T    (fq_t),
+      .DEPTH(FETCH_Q)
+  ) u_fetch_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_take && cur_prog_q),
+      .in_ready_o (fq_ready),
+      .in_data_i  (fq_in),
+      .out_valid_o(fetch_valid_o),
+      .out_ready_i(fetch_ready_i),
+      .out_data_o (fq_out),
+      .count_o    (fq_count)
+  );
+
+  assign fetch_tag_o  = fq_out.tag;
+  assign fetch_head_o = fq_out.head;
+
+  logic unused;
+  assign unused = ^{pq_count, fq_count, pq_head.cnt};
+
+`ifndef SYNTHESIS
+  a_pq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pq_push_i |-> pq_in_ready);
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_req_valid_o && !res_req_ready_i |=> res_req_valid_o && $stable(
+      res_req_o
+  ));
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pick_rd && pick_prog));
+  a_rsp_when_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_rsp_valid_i |-> wait_q);
+`endif
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/sched/idn_sched_pkg.sv
+rtl/sched/idn_sched_retry.sv
+rtl/sched/idn_sched_die.sv
+rtl/sched/idn_sched_res.sv
+rtl/sched/idn_sched_bld.sv
+rtl/sched/idn_sched_evq.sv
+rtl/sched/idn_sched.sv
