@@ -3,10 +3,14 @@ Die scheduler
 
 ``idn_sched`` takes validated commands from the front end (credited per die), keeps them per
 die, and hands NAND operations to the channel sequencers. Files: ``idn_sched`` (top, command
-store, retry lookup, program fetch), ``idn_sched_die`` (one per die), ``idn_sched_retry``
-(the retry sequence of a die), ``idn_sched_res``
-(reservations), ``idn_sched_bld`` (channel arbitration, operation builder),
-``idn_sched_evq`` (events to the recovery engine), ``idn_sched_pkg`` (local types).
+store, retry lookup, program fetch), ``idn_sched_die`` (one per die: the entries and their
+updates, credits, CUT events), inside it ``idn_sched_cam`` (block CAM, dependency, age and
+merge matrices), ``idn_sched_sel`` (entry classification, reservation choice, candidate
+selection), ``idn_sched_dst`` (die state: active program or erase, suspend, cache follower,
+channel reset) and ``idn_sched_retry`` (the retry sequence of the die), ``idn_sched_res``
+(reservations),
+``idn_sched_bld`` (channel arbitration, operation builder), ``idn_sched_evq`` (events to the
+recovery engine), ``idn_sched_pkg`` (local types).
 
 Structure
 ---------
@@ -19,9 +23,11 @@ Structure
   queue (credit already returned) but are still on the die: an operation of up to two tags
   and its cache follower, or a read run while a program is suspended. An operation is
   dispatched only if the in-flight entries stay within four, so a new command always finds a
-  free entry. Per entry: state, tag, kind, planes, block, page, t, raw, sector count, head
-  slot, pairing, credited, interrupted, data-done flags. Three matrices: dependency
-  (``dep[i][j]``: i waits for j), age and merge.
+  free entry. An entry whose credit was returned stays counted while it waits to run again
+  after a channel reset and adds nothing when it is dispatched again; a ready read that would
+  exceed the bound is passed over for one that fits. Per entry: state, tag, kind, planes,
+  block, page, t, raw, sector count, head slot, pairing, credited, interrupted, data-done
+  flags. Three matrices: dependency (``dep[i][j]``: i waits for j), age and merge.
 * **Block CAM**: in the cycle a command is accepted, its die engine compares it with all of
   its entries (queued and in flight) and records a dependency on every older entry to the same
   block with an overlapping plane mask. Reset, read ID, read status, set and get features are
@@ -61,7 +67,8 @@ Dispatch
 --------
 
 Each die offers one candidate; the builder picks round-robin over the dies whose channel
-output register is free, a read first within a channel. Per die, in order:
+output register is free and whose channel is not in reset, a read first within a channel.
+Per die, in order:
 
 1. Cache follower owed (the last operation had ``cache`` set): only an operation of that kind.
 2. Retry sequence active: its next operation once the die is quiet; a suspended operation is
@@ -88,11 +95,15 @@ Suspend, events and channel reset
 ---------------------------------
 
 Events are routed to the die by channel and ``ldie`` and are buffered per channel (8 entries,
-asserted never to overflow) on their way to ``rec_ev_o``. ``SUSPENDED`` and ``RESUMED`` apply
+asserted never to overflow) on their way to ``rec_ev_o``. ``DATA_DONE``, ``OP_DONE`` and
+``TIMEOUT`` apply to an entry only when their ``kind`` is the entry's: a ``SUSPEND`` or
+``RESUME`` that times out carries the suspended operation's tags, and that operation is then
+cut by the channel reset. ``SUSPENDED`` and ``RESUMED`` apply
 only if their tags match the active program or erase; a stale one is ignored. ``TIMEOUT``:
 every operation of the channel that is issued or suspended is marked interrupted and new
 operations of the channel are held (an operation already in the output register stays there:
-valid/ready forbids withdrawing it). ``RESET_DONE``: interrupted programs and erases become
+valid/ready forbids withdrawing it; one still being built for the channel is dropped, and its
+die offers it again after ``RESET_DONE``). ``RESET_DONE``: interrupted programs and erases become
 ``CUT`` (the recovery engine completes them with reset-abort); reads whose ``DATA_DONE`` was seen
 are complete; other reads and the die-wide operations are ready again on the same slot chain
 (re-issued). Operations accepted from the ``TIMEOUT`` cycle on are not interrupted.
@@ -106,14 +117,17 @@ reset, is expected to be dropped by the sequencer.
 Retry sequences
 ---------------
 
-The sequence of a die is ``idn_sched_retry``, instantiated in its die engine. A request is completed from the command store (die, block, page, t, raw) and handed to its
-die. The die waits until it is quiet, issues ``SET_FEAT`` (retry feature address,
+The sequence of a die is ``idn_sched_retry``, instantiated in its die engine. A request is
+completed from the command store (die, block, page, t, raw) and handed to its die. The die
+waits until it is quiet, issues ``SET_FEAT`` (retry feature address,
 ``retry_tab[retry_idx]``), reserves ``popcount(sect_mask)`` slots, issues the read with
 ``retry = 1`` and the failed sectors only, then holds the die exclusive until the next
 request. ``done`` issues ``SET_FEAT`` of ``retry_default`` and ends exclusivity. A channel
-reset during the sequence sets the level again before the re-read and re-issues a cut
-restore. Two tags retrying on one die interleave attempt by attempt; every attempt sets its
-own level and ordinary operations never run at a retry level.
+reset during the sequence sets the level again before the re-read and re-issues an operation
+of the sequence that the reset cut; one accepted in the ``TIMEOUT`` cycle itself is not cut
+(the channel runs it after the reset) and is not issued twice. Two tags retrying on one die
+interleave attempt by attempt; every attempt sets its own level and ordinary operations never
+run at a retry level.
 
 Program fetch failure
 ---------------------
@@ -161,3 +175,11 @@ Known limits
 * Same-block order is kept up to a read's ``OP_DONE``; its retry re-reads run later and are
   not ordered against operations to that block dispatched in between.
 * The slots of a read that times out before its data output are not freed by the scheduler.
+* A read interrupted by a channel reset after some of its sectors landed is re-issued on the
+  same slot chain, although the slots of sectors already delivered may have been freed by the
+  DMA in the meantime.
+* A retry re-read that is in the channel's output register when the channel times out (or is
+  accepted in the ``TIMEOUT`` cycle) is accepted and run by the channel after the reset, at
+  the default read level (the recovery engine then sees the attempt fail and may retry).
+* Retry requests are completed one at a time: a request for a die whose attempt is running
+  holds requests for other dies until that attempt ends.

@@ -31,11 +31,7 @@ lint_off -rule SYNCASYNCNET
 // Die scheduler: shared structs arrive whole at its submodules, each of which uses only
 // the fields of its part (control fields of ctl_i, command fields needed by the CAM, event
 // fields needed by the die state, the dispatch record fields needed at acceptance).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_die.sv" -match "*'ctl_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_die.sv" -match "*'ins_cmd_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_die.sv" -match "*'ev_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_die.sv" -match "*'pres_c_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_die.sv" -match "*'a'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_bld.sv" -match "*'ram_data_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_bld.sv" -match "*'c_q'*"
 

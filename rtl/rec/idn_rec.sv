@@ -8,9 +8,10 @@
 //   and completions into output FIFOs. A read completes once every selected sector is
 //   delivered or failed and its data is out; failed sectors with attempts left go back to
 //   the scheduler as a retry request (table entry first + attempt), and a done request
-//   restores the default read level at the end. A completion waits for the write responses
-//   of all delivered sectors. An AXI error stops deliveries and completes after DRAINED (a
-//   program also after the scheduler's CUT, which may come before or after the DRAINED).
+//   restores the default read level at the end (the completion waits for that restore). A
+//   completion waits for the write responses of all delivered sectors, or, once an abort or
+//   an AXI error stopped the command, for DRAINED. An AXI error stops deliveries and
+//   completes after DRAINED (a program also after the scheduler's CUT, in either order).
 // Latency: 2 cycles from an input to its outputs. Throughput one input per cycle.
 // Handshakes: cmd_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i, deliver_o, free_o,
 //   retry_o, cpl_req_o valid/ready; err_ev_o and abort_* pulses.
@@ -65,6 +66,7 @@ module idn_rec
   localparam int unsigned OQ = 4;  // output FIFO depth
   localparam int unsigned OQ_W = $clog2(OQ + 1);
   localparam int unsigned CNT_W = IDN_SECT_W + 1;
+  localparam int unsigned SPP = idn_spp(CFG);  // sectors per page and plane
 
   initial begin
     if (!idn_cfg_ok(CFG)) begin
@@ -89,6 +91,7 @@ module idn_rec
     idn_retry_pol_t         pol;
     logic                   data_out;  // data of the current attempt is out of the die
     logic                   in_rt;     // retry sequence started (a done request is owed)
+    logic                   rt_def;    // done request sent: the default level restore runs
     logic                   axi_err;
     logic                   drained;
     logic                   cut;       // CUT seen (a program whose fetch failed)
@@ -276,11 +279,29 @@ module idn_rec
   idn_cpl_req_t cpl;
   logic dlv_push, fre_push, rtr_push, cpl_push, err_push;
   st_t nx;
-  logic is_read, good, plane_fail, attempt_done, can_retry;
+  logic is_read, good, plane_fail, attempt_done, can_retry, dlv_done;
   logic [         1:0] my_planes;
   logic [IDN_CTOT_W:0] ctot_sum;
 
   assign is_read = (cur.kind == IDN_NOP_READ);
+
+  // Sector results carry the dense sector index (p * SPP + i); the masks of the command, the
+  // completion and the retry request use bit 16p + i.
+  function automatic idn_smask_t sect_bit(idn_sect_t s);
+    logic [IDN_SECT_W-1:0] pos;
+    pos = (32'(s) >= SPP) ? (s + IDN_SECT_W'(IDN_SPP_MAX - SPP)) : s;
+    return idn_smask_t'(1) << pos;
+  endfunction
+
+  // Channel events of a command: its own operation, or, for a read in a retry sequence, the
+  // set features of the sequence (its timeout ends the command; the restore's end is waited
+  // for). Any other event carrying the tag is stale and changes nothing.
+  logic ev_own, ev_setf, ev_restore;
+  idn_smask_t sec_bit;
+  assign sec_bit    = sect_bit(s1_sec_q.sect);
+  assign ev_own     = s1_ev_q.kind == cur.kind;
+  assign ev_setf    = is_read && (s1_ev_q.kind == IDN_NOP_SET_FEAT) && cur.in_rt;
+  assign ev_restore = is_read && (s1_ev_q.kind == IDN_NOP_SET_FEAT) && cur.rt_def;
 
   always_comb begin
     nx = cur;
@@ -293,6 +314,7 @@ module idn_rec
     rtr_push = 1'b0;
     cpl_push = 1'b0;
     err_push = 1'b0;
+    dlv_done = 1'b0;
     good     = (s1_sec_q.res == IDN_SR_CLEAN) || (s1_sec_q.res == IDN_SR_CORRECTED) ||
                (s1_sec_q.res == IDN_SR_ERASED);
     ctot_sum = (IDN_CTOT_W + 1)'(cur.ctot) + (IDN_CTOT_W + 1)'(s1_sec_q.cbits);
@@ -316,23 +338,23 @@ module idn_rec
       end
       OP_SEC: begin
         fre.slot = s1_sec_q.slot;
-        if (cur.valid && is_read && cur.pend[s1_sec_q.sect]) begin
-          nx.pend[s1_sec_q.sect] = 1'b0;
-          if (good && !cur.axi_err && !cur.aborted) begin
-            dlv_push                 = 1'b1;
-            dlv.slot                 = s1_sec_q.slot;
-            dlv.tag                  = s1_tag_q;
-            dlv.sect                 = s1_sec_q.sect;
-            dlv.erased               = s1_sec_q.res == IDN_SR_ERASED;
-            dlv.raw                  = cur.raw;
-            dlv.t                    = cur.t;
-            nx.nsent                 = cur.nsent + 1'b1;
-            nx.ctot                  = ctot_sum[IDN_CTOT_W] ? '1 : ctot_sum[IDN_CTOT_W-1:0];
-            nx.cmax                  = (s1_sec_q.cbits > cur.cmax) ? s1_sec_q.cbits : cur.cmax;
-            nx.erased[s1_sec_q.sect] = s1_sec_q.res == IDN_SR_ERASED;
+        if (cur.valid && is_read && ((cur.pend & sec_bit) != '0)) begin
+          nx.pend = cur.pend & ~sec_bit;
+          if (good && !cur.axi_err && !cur.aborted && !cur.fin) begin
+            dlv_push   = 1'b1;
+            dlv.slot   = s1_sec_q.slot;
+            dlv.tag    = s1_tag_q;
+            dlv.sect   = s1_sec_q.sect;
+            dlv.erased = s1_sec_q.res == IDN_SR_ERASED;
+            dlv.raw    = cur.raw;
+            dlv.t      = cur.t;
+            nx.nsent   = cur.nsent + 1'b1;
+            nx.ctot    = ctot_sum[IDN_CTOT_W] ? '1 : ctot_sum[IDN_CTOT_W-1:0];
+            nx.cmax    = (s1_sec_q.cbits > cur.cmax) ? s1_sec_q.cbits : cur.cmax;
+            nx.erased  = cur.erased | ((s1_sec_q.res == IDN_SR_ERASED) ? sec_bit : '0);
           end else begin
             fre_push = 1'b1;
-            nx.fail[s1_sec_q.sect] = !good;
+            nx.fail  = cur.fail | (good ? '0 : sec_bit);
           end
         end else begin
           // Not expected (command gone, stopped, or a repeated sector): release the slot.
@@ -353,12 +375,13 @@ module idn_rec
       OP_EV: begin
         case (s1_ev_q.ev)
           IDN_EV_DATA_DONE: begin
-            if (is_read && (s1_ev_q.kind == IDN_NOP_READ)) nx.data_out = 1'b1;
+            if (is_read && ev_own) nx.data_out = 1'b1;
           end
           IDN_EV_OP_DONE: begin
             if (is_read) begin
-              if (s1_ev_q.kind == IDN_NOP_READ) nx.data_out = 1'b1;
-            end else if (!cur.fin && !cur.axi_err) begin
+              if (ev_own) nx.data_out = 1'b1;
+              if (ev_restore) nx.rt_def = 1'b0;
+            end else if (ev_own && !cur.fin && !cur.axi_err) begin
               nx.fin = 1'b1;
               if (sch_kind_pe(cur.kind) && plane_fail) begin
                 nx.status = (cur.kind == IDN_NOP_PROGRAM) ? IDN_ST_PROG_FAIL : IDN_ST_ERASE_FAIL;
@@ -369,10 +392,16 @@ module idn_rec
             end
           end
           IDN_EV_TIMEOUT: begin
-            nx.fin    = 1'b1;
-            nx.status = IDN_ST_TIMEOUT;
-            nx.in_rt  = 1'b0;
-            err_push  = cur.valid;
+            if (ev_restore) begin
+              // The restore timed out: the channel reset restores the default level.
+              nx.rt_def = 1'b0;
+              err_push  = cur.valid;
+            end else if ((ev_own || ev_setf) && !cur.fin) begin
+              nx.fin    = 1'b1;
+              nx.status = IDN_ST_TIMEOUT;
+              nx.in_rt  = 1'b0;
+              err_push  = cur.valid;
+            end
           end
           IDN_EV_CUT: begin
             // A program whose fetch failed is cut by the scheduler after the DMA freed its
@@ -423,13 +452,21 @@ module idn_rec
       if (nx.valid && !is_read && nx.axi_err && nx.drained && nx.cut) begin
         nx.fin = 1'b1;
       end
-      // The default read level is restored once the sequence ends, whatever the outcome.
+      // The default read level is restored once the sequence ends, whatever the outcome; the
+      // completion waits for the restore (the scheduler issues it while the retry feature
+      // address is enabled), so the tag is not reused while an operation of it is on a die.
       if (nx.fin && nx.in_rt && !rtr_push) begin
-        rtr_push = 1'b1;
-        rtr      = rtr_done;
-        nx.in_rt = 1'b0;
+        rtr_push  = 1'b1;
+        rtr       = rtr_done;
+        nx.in_rt  = 1'b0;
+        nx.rt_def = ctl_i.opt[IDN_OPT_RETRY_FADDR].en;
       end
-      if (nx.valid && nx.fin && (nx.nsent == nx.nack) && !nx.in_rt) begin
+      // Deliveries are resolved when each was acknowledged, or, once the command was stopped
+      // by an abort or an AXI error, when the DMA reported that nothing of it is in flight
+      // (a stopped delivery reports no DELIVERED). An AXI error always waits for DRAINED.
+      dlv_done = (nx.nsent == nx.nack) || (nx.drained && (nx.axi_err || nx.aborted));
+      if (nx.valid && nx.fin && dlv_done && (!nx.axi_err || nx.drained) && !nx.in_rt &&
+          !nx.rt_def) begin
         cpl_push        = 1'b1;
         cpl.tag         = s1_tag_q;
         cpl.status      = nx.status;

@@ -114,7 +114,7 @@ module idn_sched
   // ---------------------------------------------------------------------------------------
   logic [NUM_DIES-1:0] ins_valid, credit, res_valid, res_take, res_done;
   logic [NUM_DIES-1:0] prog_take, prog_done, cand_valid, cand_read;
-  logic [NUM_DIES-1:0] cand_take, issued, ev_valid, rt_valid, rt_ready;
+  logic [NUM_DIES-1:0] cand_take, issued, cancel, ev_valid, rt_valid, rt_ready;
   logic [NUM_DIES-1:0] cut_valid, cut_take, die_idle;
   logic     [NUM_DIES-1:0][      EW-1:0] ins_idx;
   logic     [NUM_DIES-1:0][IDN_SECT_W:0] res_cnt;
@@ -172,6 +172,7 @@ module idn_sched
         .cand_o            (cand[d]),
         .cand_take_i       (cand_take[d]),
         .issued_i          (issued[d]),
+        .cancel_i          (cancel[d]),
         .ev_valid_i        (ev_valid[d]),
         .ev_i              (op_ev_i[CH]),
         .chan_tmo_i        (chan_tmo[CH]),
@@ -343,20 +344,23 @@ module idn_sched
   idn_sched_bld #(
       .CFG(CFG)
   ) u_bld (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cand_valid_i(cand_valid),
-      .cand_read_i (cand_read),
-      .cand_i      (cand),
-      .cand_take_o (cand_take),
-      .issued_o    (issued),
-      .ram_req_o   (ram_req[R_BLD]),
-      .ram_tag_o   (ram_tag[R_BLD]),
-      .ram_gnt_i   (ram_gnt[R_BLD]),
-      .ram_data_i  (ram_data),
-      .op_o        (op_o),
-      .op_valid_o  (op_valid_o),
-      .op_ready_i  (op_ready_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cand_valid_i   (cand_valid),
+      .cand_read_i    (cand_read),
+      .cand_i         (cand),
+      .cand_take_o    (cand_take),
+      .issued_o       (issued),
+      .cancel_o       (cancel),
+      .chan_tmo_i     (chan_tmo),
+      .chan_rst_done_i(chan_rst_done),
+      .ram_req_o      (ram_req[R_BLD]),
+      .ram_tag_o      (ram_tag[R_BLD]),
+      .ram_gnt_i      (ram_gnt[R_BLD]),
+      .ram_data_i     (ram_data),
+      .op_o           (op_o),
+      .op_valid_o     (op_valid_o),
+      .op_ready_i     (op_ready_i)
   );
 
   idn_sched_evq #(

@@ -7,7 +7,8 @@
 // Latency: take to op_valid_o 4 cycles (one store read), 5 (merged, two reads), 2 (none).
 //   One operation is built at a time.
 // Handshakes: cand_valid_i/cand_take_o (a take pulse in the grant cycle); command store
-//   read port ram_req_o/ram_gnt_i with data the cycle after the grant; op_o valid/ready.
+//   read port ram_req_o/ram_gnt_i with data the cycle after the grant; op_o valid/ready;
+//   cancel_o a pulse when a build is dropped by its channel's timeout (before op_o).
 module idn_sched_bld
   import idn_pkg::*;
   import idn_sched_pkg::*;
@@ -24,6 +25,10 @@ module idn_sched_bld
     input  sch_cand_t [  NUM_DIES-1:0] cand_i,
     output logic      [  NUM_DIES-1:0] cand_take_o,
     output logic      [  NUM_DIES-1:0] issued_o,
+    output logic      [  NUM_DIES-1:0] cancel_o,         // the build taken last was dropped
+    // Channel timeout and reset-done pulses
+    input  logic      [CFG.NUM_CH-1:0] chan_tmo_i,
+    input  logic      [CFG.NUM_CH-1:0] chan_rst_done_i,
     // Command store read port
     output logic                       ram_req_o,
     output idn_tag_t                   ram_tag_o,
@@ -38,6 +43,26 @@ module idn_sched_bld
   localparam int unsigned DPC = CFG.DIES_PER_CH;
   localparam int unsigned LDW = (DPC > 1) ? $clog2(DPC) : 1;
   localparam int unsigned CHW = (CFG.NUM_CH > 1) ? $clog2(CFG.NUM_CH) : 1;
+
+  // Channel and die within the channel of every global die (constant tables, so the die of
+  // the build selects them without a divide).
+  typedef logic [NUM_DIES-1:0][CHW-1:0] die_ch_t;
+  typedef logic [NUM_DIES-1:0][LDW-1:0] die_ld_t;
+
+  function automatic die_ch_t mk_die_ch();
+    die_ch_t r;
+    for (int d = 0; d < NUM_DIES; d++) r[d] = CHW'(d / DPC);
+    return r;
+  endfunction
+
+  function automatic die_ld_t mk_die_ld();
+    die_ld_t r;
+    for (int d = 0; d < NUM_DIES; d++) r[d] = LDW'(d % DPC);
+    return r;
+  endfunction
+
+  localparam die_ch_t DIE_CH = mk_die_ch();
+  localparam die_ld_t DIE_LD = mk_die_ld();
 
   typedef enum logic [2:0] {
     B_IDLE = 3'd0,
@@ -56,6 +81,7 @@ module idn_sched_bld
   logic       [           7:0]          faddr_q;
   logic       [IDN_FEAT_W-1:0]          fdata_q;
   logic       [CFG.NUM_CH-1:0]          out_v_q;
+  logic       [CFG.NUM_CH-1:0]          rst_q;  // channel reset from TIMEOUT to RESET_DONE
   logic       [CFG.NUM_CH-1:0][LDW-1:0] out_ldie_q;
 
   // ---------------------------------------------------------------------------------------
@@ -76,7 +102,7 @@ module idn_sched_bld
     end
     for (int d = 0; d < NUM_DIES; d++) begin
       req[d] = (st_q == B_IDLE) && cand_valid_i[d] && ch_free[d/DPC] &&
-               (cand_read_i[d] || !ch_has_rd[d/DPC]);
+               !chan_tmo_i[d/DPC] && !rst_q[d/DPC] && (cand_read_i[d] || !ch_has_rd[d/DPC]);
     end
   end
 
@@ -96,8 +122,17 @@ module idn_sched_bld
   assign cand_take_o = gnt;
 
   // ---------------------------------------------------------------------------------------
-  // Build sequence
+  // Build sequence. A channel timeout drops a build for that channel that has not reached
+  // the output register: new operations of a channel are held during its reset, and the die
+  // offers the operation again after the reset (cancel_o).
   // ---------------------------------------------------------------------------------------
+  logic [CHW-1:0] ch_of_die;
+  logic           cancel;
+
+  assign ch_of_die = DIE_CH[die_q];
+  assign cancel    = (st_q != B_IDLE) && (chan_tmo_i[ch_of_die] || rst_q[ch_of_die]);
+  assign cancel_o  = cancel ? (NUM_DIES'(1) << die_q) : '0;
+
   always_comb begin
     st_d      = st_q;
     ram_req_o = 1'b0;
@@ -129,6 +164,9 @@ module idn_sched_bld
       end
       default: st_d = B_IDLE;
     endcase
+    if (cancel) begin
+      st_d = B_IDLE;
+    end
   end
 
   // Store data of tag[0] is captured; tag[1]'s is combined in B_WAIT.
@@ -140,9 +178,11 @@ module idn_sched_bld
     if (!rst_ni) begin
       st_q    <= B_IDLE;
       ram_v_q <= 1'b0;
+      rst_q   <= '0;
     end else begin
       st_q    <= st_d;
       ram_v_q <= ram_req_o && ram_gnt_i;
+      rst_q   <= (rst_q | chan_tmo_i) & ~chan_rst_done_i;
     end
   end
 
@@ -166,10 +206,7 @@ module idn_sched_bld
   // ---------------------------------------------------------------------------------------
   // Channel output registers
   // ---------------------------------------------------------------------------------------
-  idn_op_t           op_new;
-  logic    [CHW-1:0] ch_of_die;
-
-  assign ch_of_die = CHW'(32'(die_q) / DPC);
+  idn_op_t op_new;
 
   always_comb begin
     op_new            = '0;
@@ -178,7 +215,7 @@ module idn_sched_bld
     op_new.cache      = c_q.cache;
     op_new.retry      = c_q.retry;
     op_new.retry_idx  = c_q.retry_idx;
-    op_new.ldie       = IDN_LDIE_W'(32'(die_q) % DPC);
+    op_new.ldie       = IDN_LDIE_W'(DIE_LD[die_q]);
     op_new.plane_mask = c_q.plane_mask;
     op_new.block      = c_q.block;
     op_new.page       = c_q.page;
@@ -205,16 +242,16 @@ module idn_sched_bld
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         out_v_q[c] <= 1'b0;
-      end else if ((st_q == B_WR) && (ch_of_die == CHW'(c))) begin
+      end else if ((st_q == B_WR) && !cancel && (ch_of_die == CHW'(c))) begin
         out_v_q[c] <= 1'b1;
       end else if (op_ready_i[c]) begin
         out_v_q[c] <= 1'b0;
       end
     end
     always_ff @(posedge clk_i) begin
-      if ((st_q == B_WR) && (ch_of_die == CHW'(c))) begin
+      if ((st_q == B_WR) && !cancel && (ch_of_die == CHW'(c))) begin
         op_o[c]       <= op_new;
-        out_ldie_q[c] <= LDW'(32'(die_q) % DPC);
+        out_ldie_q[c] <= DIE_LD[die_q];
       end
     end
     assign op_valid_o[c] = out_v_q[c];

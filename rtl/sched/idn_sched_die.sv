@@ -1,12 +1,11 @@
 // idn_sched_die: per-die engine of the die scheduler.
-// Function: holds the die's queue (DIE_Q_DEPTH queued plus SCH_INFL in-flight entries in one
-//   array), its block-address CAM (a new command is compared with every entry of the die in
-//   its arrival cycle and records the older entries to the same block and plane, or all of
-//   them for a die-wide command, as dependencies; an entry is eligible when they are gone),
-//   the age matrix, the two-plane merge matrix, the die state (idle, busy, suspending,
-//   suspended, resuming, retry-exclusive, channel reset); the retry sequence is in
-//   idn_sched_retry. It offers one read reservation and one candidate operation at a time to
-//   the shared logic.
+// Function: holds the die's entries (DIE_Q_DEPTH queued plus SCH_INFL in-flight entries in
+//   one array) and updates them on inserts, reservations, dispatch, channel events, fetch
+//   results and aborts; returns queue credits and offers CUT events. Its parts: the block
+//   CAM and order matrices (idn_sched_cam), the classification, reservation choice and
+//   candidate selection (idn_sched_sel), the die state: active operation, suspend, cache
+//   follower, channel reset (idn_sched_dst), and the retry sequence (idn_sched_retry). It
+//   offers one read reservation and one candidate operation at a time to the shared logic.
 // Latency: a command inserted in cycle n is visible to reservation and dispatch in n+1.
 // Handshakes: res_valid_o/cand_valid_o are requests taken by one-cycle take pulses (the
 //   taker takes them in the cycle it grants them); issued_i marks the channel accepting the
@@ -54,6 +53,7 @@ module idn_sched_die
     output sch_cand_t cand_o,
     input logic cand_take_i,
     input logic issued_i,
+    input logic cancel_i,  // the build of the candidate taken last was dropped
     // Channel events of this die, and channel-wide reset events
     input logic ev_valid_i,
     input idn_op_ev_t ev_i,
@@ -81,345 +81,95 @@ module idn_sched_die
     $error("idn_sched_die: DIE_Q_DEPTH + SCH_INFL exceeds the entry index width");
   end
 
-  typedef enum logic [1:0] {
-    SS_NONE       = 2'd0,
-    SS_SUSPENDING = 2'd1,
-    SS_SUSPENDED  = 2'd2,
-    SS_RESUMING   = 2'd3
-  } susp_e;
-
   // ---------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------
   sch_ent_t [N_ENT-1:0] ent_q, ent_d;
-  logic [N_ENT-1:0][N_ENT-1:0] dep_q, dep_d;  // dep[i][j]: i waits for j
-  logic [N_ENT-1:0][N_ENT-1:0] older_q, older_d;  // older[i][j]: i arrived before j
-  logic [N_ENT-1:0][N_ENT-1:0] mrg_q, mrg_d;  // i and j form a two-plane pair
 
-  logic in_reset_q, in_reset_d;
-  logic cache_pend_q, cache_pend_d;
-  logic cache_rd_q, cache_rd_d;  // follower kind: read (else prog)
-  susp_e susp_q, susp_d;
-  logic act_v_q, act_v_d;  // program or erase on the die
-  logic act_ok_q, act_ok_d;  // ... that may be suspended
-  idn_tag_t [1:0] act_tag_q, act_tag_d;
-  logic [IDN_SUSP_RUN_W-1:0] run_q, run_d;
-  logic [3:0] nsusp_q, nsusp_d;
-  logic [SCH_SRD_W-1:0] srd_q, srd_d;
-  logic [SCH_MWAIT_W-1:0] mw_q, mw_d;
-  logic pres_q, pres_d;
   sch_cand_t pres_c_q;
-  logic res_out_q, res_out_d;
-  logic res_rt_q, res_rt_d;
   logic [EW-1:0] res_e0_q, res_e1_q;
   logic res_pair_q;
   logic [CRED_W-1:0] owed_q, owed_d;
 
   // ---------------------------------------------------------------------------------------
-  // Entry classification
+  // Block CAM and order matrices; classification and selection
   // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0] v_vec, rd_vec, pg_vec, pe_vec, elig, credited_vec;
-  logic [N_ENT-1:0] issued_vec, susp_vec, rd_ready, pg_ready, ot_ready, rd_queued, rd_live;
-  logic [N_ENT-1:0] rd_resv_any, pg_wait_vec;
-
-  always_comb begin
-    for (int i = 0; i < N_ENT; i++) begin
-      v_vec[i] = ent_q[i].st != ES_FREE;
-      rd_vec[i] = ent_q[i].kind == IDN_NOP_READ;
-      pg_vec[i] = ent_q[i].kind == IDN_NOP_PROGRAM;
-      pe_vec[i] = sch_is_destructive(ent_q[i].kind);
-      elig[i] = v_vec[i] && (dep_q[i] == '0);
-      credited_vec[i] = v_vec[i] && ent_q[i].credited;
-      issued_vec[i] = ent_q[i].st == ES_ISSUED;
-      susp_vec[i] = ent_q[i].st == ES_SUSP;
-      rd_ready[i] = rd_vec[i] && (ent_q[i].st == ES_READY);
-      pg_ready[i] = pg_vec[i] && (ent_q[i].st == ES_READY) && elig[i];
-      ot_ready[i] = !rd_vec[i] && !pg_vec[i] && (ent_q[i].st == ES_QUEUED) && elig[i];
-      rd_queued[i] = rd_vec[i] && (ent_q[i].st == ES_QUEUED) && elig[i];
-      rd_resv_any[i] = rd_vec[i] && ((ent_q[i].st == ES_RESV) || (ent_q[i].st == ES_READY));
-      rd_live[i] = rd_queued[i] || rd_resv_any[i];
-      pg_wait_vec[i]  = pg_vec[i] && ((ent_q[i].st == ES_QUEUED) || (ent_q[i].st == ES_RESV) ||
-                                      (ent_q[i].st == ES_FETCH));
-    end
-  end
-
-  // Oldest member of a set: no other member arrived before it.
-  function automatic logic [N_ENT-1:0] oldest(logic [N_ENT-1:0] s,
-                                              logic [N_ENT-1:0][N_ENT-1:0] old);
-    logic [N_ENT-1:0] r;
-    for (int i = 0; i < N_ENT; i++) begin
-      logic earlier;
-      earlier = 1'b0;
-      for (int j = 0; j < N_ENT; j++) begin
-        earlier |= s[j] && old[j][i];
-      end
-      r[i] = s[i] && !earlier;
-    end
-    return r;
-  endfunction
-
-  function automatic logic [EW-1:0] idx_of(logic [N_ENT-1:0] onehot);
-    logic [EW-1:0] r;
-    r = '0;
-    for (int i = 0; i < N_ENT; i++) begin
-      r |= onehot[i] ? EW'(i) : '0;
-    end
-    return r;
-  endfunction
-
-  logic busy, suspv, quiet;
-  logic rt_act;  // retry sequence active: the die is exclusive
-  logic rt_cand_valid;
-  sch_cand_t rt_cand;
+  logic [N_ENT-1:0][N_ENT-1:0] dep_q, older_q, mrg_q;
+  logic [N_ENT-1:0] v_vec, rd_vec, pe_vec, freed;
+  logic [EW-1:0] ins_idx;
+  logic [IDN_SECT_W:0] ins_cnt;
+  logic suspv, quiet, mw_inc;
   logic [INFL_W-1:0] infl;
-  assign busy  = |issued_vec;
-  assign suspv = |susp_vec;
-  assign quiet = !busy && !suspv && !cache_pend_q && !pres_q;
-
-  always_comb begin
-    infl = '0;
-    for (int i = 0; i < N_ENT; i++) begin
-      infl += INFL_W'(credited_vec[i]);
-    end
-  end
-
+  logic rt_act;  // retry sequence active: the die is exclusive
+  logic rt_cand_valid, rt_res_want;
+  sch_cand_t rt_cand;
+  logic [IDN_SECT_W:0] rt_cnt;
+  logic [EW-1:0] res_r, res_p;
+  logic res_has_p, res_rt_want;
+  sch_dst_t dst;
   logic opt_susp, opt_cache_rd, opt_cache_pg;
+
   assign opt_susp = ctl_i.susp_en && ctl_i.opt[IDN_OPT_SUSPEND].en && ctl_i.opt[IDN_OPT_RESUME].en;
   assign opt_cache_rd = ctl_i.opt[IDN_OPT_CACHE_SEQ].en && ctl_i.opt[IDN_OPT_CACHE_END].en;
   assign opt_cache_pg = ctl_i.opt[IDN_OPT_CACHE_PROG].en;
 
-  // ---------------------------------------------------------------------------------------
-  // CAM lookup of the incoming command and free entry
-  // ---------------------------------------------------------------------------------------
-  logic [EW-1:0] ins_idx;
-  logic          ins_full;
-  logic [N_ENT-1:0] ins_dep, ins_mrg;
-
   assign ins_idx_o = ins_idx;
 
-  idn_lzc #(
-      .WIDTH(N_ENT)
-  ) u_free_idx (
-      .in_i   (~v_vec),
-      .cnt_o  (ins_idx),
-      .empty_o(ins_full)
+  idn_sched_cam #(
+      .CFG(CFG)
+  ) u_cam (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ins_valid_i(ins_valid_i),
+      .ins_cmd_i  (ins_cmd_i),
+      .ins_idx_o  (ins_idx),
+      .ins_cnt_o  (ins_cnt),
+      .ent_i      (ent_q),
+      .freed_i    (freed),
+      .dep_o      (dep_q),
+      .older_o    (older_q),
+      .mrg_o      (mrg_q)
   );
 
-  always_comb begin
-    for (int j = 0; j < N_ENT; j++) begin
-      logic same_blk, single;
-      same_blk = (ent_q[j].block == ins_cmd_i.block);
-      single = ($countones(ins_cmd_i.plane_mask) == 1) && ($countones(ent_q[j].plane_mask) == 1);
-      ins_dep[j] = v_vec[j] &&
-          (sch_is_barrier(ins_cmd_i.kind) || sch_is_barrier(ent_q[j].kind) ||
-           (same_blk && ((ins_cmd_i.plane_mask & ent_q[j].plane_mask) != 2'b00)));
-      ins_mrg[j] = v_vec[j] && (ent_q[j].kind == ins_cmd_i.kind) &&
-                   ((ins_cmd_i.kind == IDN_NOP_READ) || (ins_cmd_i.kind == IDN_NOP_PROGRAM)) &&
-                   same_blk && (ent_q[j].page == ins_cmd_i.page) &&
-                   (ent_q[j].t == ins_cmd_i.t) && (ent_q[j].raw == ins_cmd_i.raw) && single &&
-                   (ent_q[j].plane_mask != ins_cmd_i.plane_mask);
-    end
-  end
-
-  logic [IDN_SECT_W:0] ins_cnt;
-  idn_popcount #(
-      .WIDTH(IDN_SMASK_W)
-  ) u_ins_cnt (
-      .in_i (ins_cmd_i.sect_mask),
-      .cnt_o(ins_cnt)
+  idn_sched_sel #(
+      .CFG(CFG)
+  ) u_sel (
+      .opt_susp_i     (opt_susp),
+      .opt_cache_rd_i (opt_cache_rd),
+      .opt_cache_pg_i (opt_cache_pg),
+      .susp_max_i     (ctl_i.susp_max),
+      .susp_min_run_i (ctl_i.susp_min_run),
+      .ent_i          (ent_q),
+      .dep_i          (dep_q),
+      .older_i        (older_q),
+      .mrg_i          (mrg_q),
+      .dst_i          (dst),
+      .rt_act_i       (rt_act),
+      .rt_cand_valid_i(rt_cand_valid),
+      .rt_cand_i      (rt_cand),
+      .rt_res_want_i  (rt_res_want),
+      .rt_cnt_i       (rt_cnt),
+      .v_vec_o        (v_vec),
+      .rd_vec_o       (rd_vec),
+      .pe_vec_o       (pe_vec),
+      .suspv_o        (suspv),
+      .quiet_o        (quiet),
+      .infl_o         (infl),
+      .ent_tag_o      (ent_tag_o),
+      .ent_cnt_o      (ent_cnt_o),
+      .ent_prog_q_o   (ent_prog_q_o),
+      .ent_prog_ok_o  (ent_prog_ok_o),
+      .res_valid_o    (res_valid_o),
+      .res_cnt_o      (res_cnt_o),
+      .res_rt_want_o  (res_rt_want),
+      .res_r_o        (res_r),
+      .res_p_o        (res_p),
+      .res_has_p_o    (res_has_p),
+      .cand_valid_o   (cand_valid_o),
+      .cand_read_o    (cand_read_o),
+      .cand_o         (cand_o),
+      .mw_inc_o       (mw_inc)
   );
-
-  // ---------------------------------------------------------------------------------------
-  // Read reservation choice: the oldest eligible read (and its two-plane partner), one
-  // reserved read ahead per die, and only when the die can run it soon (not behind a
-  // program or erase that may not be suspended).
-  // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0] res_r_oh, res_q_oh;
-  logic [EW-1:0] res_r, res_p;
-  logic res_has_p, res_rd_want, res_rt_want, susp_left;
-  logic [IDN_SECT_W:0] rt_cnt;
-  logic rt_res_want;
-
-  assign susp_left = opt_susp && (nsusp_q < ctl_i.susp_max);
-
-  always_comb begin
-    res_r_oh = oldest(rd_queued, older_q);
-    res_r = idx_of(res_r_oh);
-    res_q_oh = oldest(rd_queued & mrg_q[res_r], older_q);
-    res_p = idx_of(res_q_oh);
-    res_has_p = |res_q_oh;
-    res_rt_want = rt_res_want && !res_out_q;
-    // A retry sequence waits for a quiet die, and a die that owes the follower of a cache
-    // read is not quiet until that read runs: its reservation must not wait for the sequence.
-    res_rd_want = !in_reset_q && (!rt_act || (cache_pend_q && cache_rd_q)) && !res_out_q &&
-                  (|rd_queued) && !(|rd_resv_any) &&
-                  (!act_v_q || (act_ok_q && susp_left) || suspv);
-    res_valid_o = res_rt_want || res_rd_want;
-    res_cnt_o = res_rt_want ? rt_cnt : (ent_q[res_r].cnt + (res_has_p ? ent_q[res_p].cnt : '0));
-  end
-
-  // Programs may reserve unless they wait for a read that has no slots yet (that read needs
-  // the reservation port, which a program waiting for quota would hold).
-  always_comb begin
-    for (int i = 0; i < N_ENT; i++) begin
-      logic [N_ENT-1:0] unres_rd;
-      for (int j = 0; j < N_ENT; j++) begin
-        unres_rd[j] = rd_vec[j] && (ent_q[j].st == ES_QUEUED);
-      end
-      ent_tag_o[i]     = ent_q[i].tag;
-      ent_cnt_o[i]     = ent_q[i].cnt;
-      ent_prog_q_o[i]  = pg_vec[i] && (ent_q[i].st == ES_QUEUED);
-      ent_prog_ok_o[i] = ent_prog_q_o[i] && ((dep_q[i] & unres_rd) == '0);
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Candidate operation
-  // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0] c_rd_oh, c_pg_oh, c_pgp_oh, c_ot_oh;
-  logic [EW-1:0] c_rd, c_rd_p, c_pg, c_pg_p, c_ot;
-  logic c_pg_wait, mw_expired, can_susp, rd_wait;
-  logic rd_fits, pg_fits, rd_follow, pg_follow;
-
-  always_comb begin
-    c_rd_oh = oldest(rd_ready, older_q);
-    c_rd = idx_of(c_rd_oh);
-    c_rd_p = ent_q[c_rd].pair;
-    c_pg_oh = oldest(pg_ready, older_q);
-    c_pg = idx_of(c_pg_oh);
-    c_pgp_oh = oldest(pg_ready & mrg_q[c_pg], older_q);
-    c_pg_p = idx_of(c_pgp_oh);
-    c_ot_oh = oldest(ot_ready, older_q);
-    c_ot = idx_of(c_ot_oh);
-    c_pg_wait = (c_pgp_oh == '0) && ((pg_wait_vec & mrg_q[c_pg]) != '0);
-    mw_expired = &mw_q;
-    rd_wait = res_rd_want || (res_out_q && !res_rt_q);
-    rd_fits = 32'(infl) + (ent_q[c_rd].paired ? 2 : 1) <= SCH_INFL;
-    pg_fits = 32'(infl) + ((c_pgp_oh != '0) ? 2 : 1) <= SCH_INFL;
-    // A cache operation needs another operation of its kind to follow it.
-    rd_follow = ((rd_live & ~c_rd_oh & ~(ent_q[c_rd].paired ? (N_ENT'(1) << c_rd_p) : '0)) != '0);
-    pg_follow = ((pg_ready & ~c_pg_oh & ~c_pgp_oh) != '0);
-    can_susp = opt_susp && act_v_q && act_ok_q && (susp_q == SS_NONE) &&
-               (nsusp_q < ctl_i.susp_max) && (run_q >= ctl_i.susp_min_run) &&
-               !cache_pend_q && !rt_act;
-  end
-
-  // Normal candidate from queue entries.
-  function automatic sch_cand_t mk_cand(sch_ent_t a, idn_tag_t tb, idn_slot_t hb, logic [1:0] pmb,
-                                        logic [EW-1:0] ia, logic [EW-1:0] ib, logic merged);
-    sch_cand_t c;
-    logic      a_first;
-    a_first      = !merged || a.plane_mask[0];
-    c            = '0;
-    c.ck         = CK_NORMAL;
-    c.kind       = a.kind;
-    c.raw        = a.raw;
-    c.plane_mask = merged ? (a.plane_mask | pmb) : a.plane_mask;
-    c.block      = a.block;
-    c.page       = a.page;
-    c.t          = a.t;
-    c.tag[0]     = a_first ? a.tag : tb;
-    c.tag[1]     = !merged ? a.tag : (a_first ? tb : a.tag);
-    c.head       = a_first ? a.head : hb;
-    c.head1      = a_first ? hb : a.head;
-    c.use_ram    = 1'b1;
-    c.merged     = merged;
-    c.ent0       = ia;
-    c.ent1       = merged ? ib : ia;
-    return c;
-  endfunction
-
-  function automatic sch_cand_t mk_susp_cand(sch_ck_e ck, idn_tag_t [1:0] tags);
-    sch_cand_t c;
-    c      = '0;
-    c.ck   = ck;
-    c.kind = (ck == CK_SUSPEND) ? IDN_NOP_SUSPEND : IDN_NOP_RESUME;
-    c.tag  = tags;
-    return c;
-  endfunction
-
-  logic mw_count;
-  sch_cand_t rd_cand, pg_cand;
-  assign rd_cand = mk_cand(
-      ent_q[c_rd],
-      ent_q[c_rd_p].tag,
-      ent_q[c_rd_p].head,
-      ent_q[c_rd_p].plane_mask,
-      c_rd,
-      c_rd_p,
-      ent_q[c_rd].paired
-  );
-  assign pg_cand = mk_cand(
-      ent_q[c_pg],
-      ent_q[c_pg_p].tag,
-      ent_q[c_pg_p].head,
-      ent_q[c_pg_p].plane_mask,
-      c_pg,
-      c_pg_p,
-      c_pgp_oh != '0
-  );
-
-  always_comb begin
-    cand_valid_o = 1'b0;
-    cand_o       = rd_cand;
-    mw_count     = 1'b0;
-    if (pres_q || in_reset_q) begin
-      cand_valid_o = 1'b0;
-    end else if (cache_pend_q) begin
-      // The channel waits for the follower of a cache operation: offer only that kind.
-      if (cache_rd_q && (rd_ready != '0) && rd_fits) begin
-        cand_valid_o = 1'b1;
-        cand_o       = rd_cand;
-        cand_o.cache = opt_cache_rd && rd_follow && !rt_act;
-      end else if (!cache_rd_q && (pg_ready != '0) && pg_fits) begin
-        cand_valid_o = 1'b1;
-        cand_o       = pg_cand;
-        cand_o.cache = opt_cache_pg && pg_follow && !rt_act;
-      end
-    end else if (rt_act) begin
-      if (rt_cand_valid) begin
-        cand_valid_o = 1'b1;
-        cand_o       = rt_cand;
-      end else if (!busy && suspv && (susp_q == SS_SUSPENDED)) begin
-        // Retry sequences wait for a quiet die: finish the suspended operation first.
-        cand_valid_o = 1'b1;
-        cand_o       = mk_susp_cand(CK_RESUME, act_tag_q);
-      end
-    end else if (busy) begin
-      if (can_susp && (rd_ready != '0)) begin
-        cand_valid_o = 1'b1;
-        cand_o       = mk_susp_cand(CK_SUSPEND, act_tag_q);
-      end
-    end else if (suspv) begin
-      if (susp_q == SS_SUSPENDED) begin
-        if ((rd_ready != '0) && rd_fits && (32'(srd_q) < SCH_SUSP_READS)) begin
-          cand_valid_o = 1'b1;
-          cand_o       = rd_cand;
-        end else if ((rd_resv_any == '0) || (32'(srd_q) >= SCH_SUSP_READS)) begin
-          cand_valid_o = 1'b1;
-          cand_o       = mk_susp_cand(CK_RESUME, act_tag_q);
-        end
-      end
-    end else if ((rd_ready != '0) && rd_fits) begin
-      cand_valid_o = 1'b1;
-      cand_o       = rd_cand;
-      cand_o.cache = opt_cache_rd && rd_follow;
-    end else if (rd_wait && !mw_expired) begin
-      // Reads first: hold programs and erases while the oldest read is being reserved.
-      mw_count = 1'b1;
-    end else if ((pg_ready != '0) && pg_fits && (!c_pg_wait || mw_expired)) begin
-      cand_valid_o = 1'b1;
-      cand_o       = pg_cand;
-      cand_o.cache = opt_cache_pg && pg_follow;
-    end else if ((pg_ready != '0) && c_pg_wait) begin
-      mw_count = 1'b1;
-    end else if (ot_ready != '0) begin
-      cand_valid_o = 1'b1;
-      cand_o = mk_cand(ent_q[c_ot], ent_q[c_ot].tag, ent_q[c_ot].head, ent_q[c_ot].plane_mask, c_ot,
-                       c_ot, 1'b0);
-    end
-    cand_read_o = (cand_o.kind == IDN_NOP_READ);
-  end
 
   // ---------------------------------------------------------------------------------------
   // CUT output: the first entry waiting to report its CUT
@@ -450,7 +200,7 @@ module idn_sched_die
   // ---------------------------------------------------------------------------------------
   // Entry updates, in order of precedence within a cycle
   // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0] ev_match, freed, taken_now;
+  logic [N_ENT-1:0] ev_match, taken_now;
   logic              ev_act;
   logic [CRED_W-1:0] cred_add;
 
@@ -458,7 +208,6 @@ module idn_sched_die
     for (int i = 0; i < N_ENT; i++) begin
       ev_match[i] = v_vec[i] && ((ent_q[i].tag == ev_i.tag[0]) || (ent_q[i].tag == ev_i.tag[1]));
     end
-    ev_act = act_v_q && (ev_i.tag[0] == act_tag_q[0]) && (ev_i.tag[1] == act_tag_q[1]);
   end
 
   always_comb begin
@@ -470,13 +219,19 @@ module idn_sched_die
       for (int i = 0; i < N_ENT; i++) begin
         if (ev_match[i] && ((ent_q[i].st == ES_ISSUED) || (ent_q[i].st == ES_SUSP))) begin
           case (ev_i.ev)
-            IDN_EV_OP_DONE, IDN_EV_TIMEOUT: ent_d[i].st = ES_FREE;
-            IDN_EV_DATA_DONE: ent_d[i].data_done = 1'b1;
+            // Only the entry's own operation ends it: a SUSPEND or RESUME that times out
+            // carries the tags of the suspended operation, which the channel reset then cuts.
+            IDN_EV_OP_DONE, IDN_EV_TIMEOUT: begin
+              if (ev_i.kind == ent_q[i].kind) ent_d[i].st = ES_FREE;
+            end
+            IDN_EV_DATA_DONE: begin
+              if (ev_i.kind == ent_q[i].kind) ent_d[i].data_done = 1'b1;
+            end
             IDN_EV_SUSPENDED: begin
-              if ((susp_q == SS_SUSPENDING) && ev_act) ent_d[i].st = ES_SUSP;
+              if ((dst.susp == SS_SUSPENDING) && ev_act) ent_d[i].st = ES_SUSP;
             end
             IDN_EV_RESUMED: begin
-              if ((susp_q == SS_RESUMING) && ev_act) ent_d[i].st = ES_ISSUED;
+              if ((dst.susp == SS_RESUMING) && ev_act) ent_d[i].st = ES_ISSUED;
             end
             default: ;
           endcase
@@ -539,7 +294,7 @@ module idn_sched_die
         taken_now[res_p]    = 1'b1;
       end
     end
-    if (res_done_i && !res_rt_q) begin
+    if (res_done_i && !dst.res_rt) begin
       ent_d[res_e0_q].st   = ES_READY;
       ent_d[res_e0_q].head = res_head_i;
       if (res_pair_q) begin
@@ -547,7 +302,15 @@ module idn_sched_die
         ent_d[res_e1_q].head = res_head_i;
       end
     end
-    // Candidate taken by the builder, then accepted by the channel.
+    // Candidate taken by the builder, then accepted by the channel, or dropped by the builder
+    // on a channel timeout (offered again after the reset).
+    if (cancel_i && (pres_c_q.ck == CK_NORMAL)) begin
+      for (int i = 0; i < N_ENT; i++) begin
+        if (ent_q[i].st == ES_PRES) begin
+          ent_d[i].st = (rd_vec[i] || (ent_q[i].kind == IDN_NOP_PROGRAM)) ? ES_READY : ES_QUEUED;
+        end
+      end
+    end
     if (cand_take_i && (cand_o.ck == CK_NORMAL)) begin
       ent_d[cand_o.ent0].st  = ES_PRES;
       ent_d[cand_o.ent1].st  = ES_PRES;
@@ -571,7 +334,7 @@ module idn_sched_die
     if (abort_valid_i) begin
       for (int i = 0; i < N_ENT; i++) begin
         if ((ent_q[i].st == ES_QUEUED) && (ent_q[i].tag == abort_tag_i) && !taken_now[i] &&
-            !(cache_pend_q && cache_rd_q && rd_vec[i])) begin
+            !(dst.cache_pend && dst.cache_rd && rd_vec[i])) begin
           ent_d[i].st = ES_CUT;
         end
       end
@@ -605,131 +368,35 @@ module idn_sched_die
     end
   end
 
-  // Dependency, age and merge matrices.
-  always_comb begin
-    dep_d   = dep_q;
-    older_d = older_q;
-    mrg_d   = mrg_q;
-    for (int i = 0; i < N_ENT; i++) begin
-      for (int j = 0; j < N_ENT; j++) begin
-        if (freed[j]) begin
-          dep_d[i][j] = 1'b0;
-        end
-      end
-    end
-    if (ins_valid_i) begin
-      for (int j = 0; j < N_ENT; j++) begin
-        dep_d[ins_idx][j]   = ins_dep[j] && !freed[j];
-        dep_d[j][ins_idx]   = 1'b0;
-        older_d[j][ins_idx] = v_vec[j];
-        older_d[ins_idx][j] = 1'b0;
-        mrg_d[ins_idx][j]   = ins_mrg[j];
-        mrg_d[j][ins_idx]   = ins_mrg[j];
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
-  // Die state: suspend, cache follower, reset, reservation bookkeeping
+  // Die state and queue credits
   // ---------------------------------------------------------------------------------------
-  always_comb begin
-    in_reset_d   = in_reset_q;
-    cache_pend_d = cache_pend_q;
-    cache_rd_d   = cache_rd_q;
-    susp_d       = susp_q;
-    act_v_d      = act_v_q;
-    act_ok_d     = act_ok_q;
-    act_tag_d    = act_tag_q;
-    nsusp_d      = nsusp_q;
-    srd_d        = srd_q;
-    pres_d       = pres_q;
-    if (act_v_q && (susp_q == SS_NONE) && !(&run_q)) begin
-      run_d = run_q + IDN_SUSP_RUN_W'(1);
-    end else begin
-      run_d = run_q;
-    end
-    mw_d = (mw_count && !mw_expired) ? mw_q + SCH_MWAIT_W'(1) : mw_q;
-    // Events of the active program or erase.
-    if (ev_valid_i && ev_act) begin
-      case (ev_i.ev)
-        IDN_EV_OP_DONE, IDN_EV_TIMEOUT: begin
-          act_v_d = 1'b0;
-          susp_d  = SS_NONE;
-        end
-        IDN_EV_SUSPENDED: begin
-          if (susp_q == SS_SUSPENDING) begin
-            susp_d = SS_SUSPENDED;
-            srd_d  = '0;
-          end
-        end
-        IDN_EV_RESUMED: begin
-          if (susp_q == SS_RESUMING) begin
-            susp_d = SS_NONE;
-            run_d  = '0;
-          end
-        end
-        default: ;
-      endcase
-    end
-    if (cand_take_i) begin
-      pres_d = 1'b1;
-    end
-    if (issued_i) begin
-      pres_d = 1'b0;
-      mw_d   = '0;
-      case (pres_c_q.ck)
-        CK_NORMAL: begin
-          if (susp_q == SS_SUSPENDED) begin
-            srd_d = srd_q + SCH_SRD_W'(1);
-          end
-          if (sch_is_destructive(pres_c_q.kind) && !act_v_q) begin
-            act_v_d   = 1'b1;
-            act_ok_d  = !pres_c_q.cache && !cache_pend_q;
-            act_tag_d = pres_c_q.tag;
-            nsusp_d   = '0;
-            run_d     = '0;
-          end else if (sch_is_destructive(pres_c_q.kind)) begin
-            act_ok_d = 1'b0;
-          end
-          cache_pend_d = pres_c_q.cache;
-          cache_rd_d   = (pres_c_q.kind == IDN_NOP_READ);
-        end
-        CK_SUSPEND: begin
-          if (act_v_d) begin
-            susp_d  = SS_SUSPENDING;
-            nsusp_d = nsusp_q + 4'd1;
-          end
-        end
-        CK_RESUME: begin
-          if (suspv) begin
-            susp_d = SS_RESUMING;
-          end
-        end
-        default: ;
-      endcase
-    end
-    if (chan_tmo_i) begin
-      in_reset_d   = 1'b1;
-      cache_pend_d = 1'b0;
-    end
-    if (chan_rst_done_i) begin
-      in_reset_d   = 1'b0;
-      cache_pend_d = 1'b0;
-      susp_d       = SS_NONE;
-      act_v_d      = 1'b0;
-    end
-  end
+  idn_sched_dst #(
+      .CFG(CFG)
+  ) u_dst (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ev_valid_i     (ev_valid_i),
+      .ev_i           (ev_i),
+      .chan_tmo_i     (chan_tmo_i),
+      .chan_rst_done_i(chan_rst_done_i),
+      .cand_take_i    (cand_take_i),
+      .issued_i       (issued_i),
+      .cancel_i       (cancel_i),
+      .pres_ck_i      (pres_c_q.ck),
+      .pres_kind_i    (pres_c_q.kind),
+      .pres_cache_i   (pres_c_q.cache),
+      .pres_tag_i     (pres_c_q.tag),
+      .suspv_i        (suspv),
+      .mw_inc_i       (mw_inc),
+      .res_take_i     (res_take_i),
+      .res_rt_i       (res_rt_want),
+      .res_done_i     (res_done_i),
+      .dst_o          (dst),
+      .ev_act_o       (ev_act)
+  );
 
   always_comb begin
-    res_out_d = res_out_q;
-    res_rt_d  = res_rt_q;
-    if (res_take_i) begin
-      res_out_d = 1'b1;
-      res_rt_d  = res_rt_want;
-    end
-    if (res_done_i) begin
-      res_out_d = 1'b0;
-    end
     owed_d = owed_q + cred_add - CRED_W'(credit_o);
   end
 
@@ -748,66 +415,35 @@ module idn_sched_die
       .rt_ready_o     (rt_ready_o),
       .rt_i           (rt_i),
       .quiet_i        (quiet),
-      .in_reset_i     (in_reset_q),
-      .pres_i         (pres_q),
+      .in_reset_i     (dst.in_reset),
+      .pres_i         (dst.pres),
       .ev_valid_i     (ev_valid_i),
       .ev_i           (ev_i),
+      .chan_tmo_i     (chan_tmo_i),
       .chan_rst_done_i(chan_rst_done_i),
       .issued_i       (issued_i),
       .issued_ck_i    (pres_c_q.ck),
       .res_want_o     (rt_res_want),
       .res_cnt_o      (rt_cnt),
-      .res_done_i     (res_done_i && res_rt_q),
+      .res_done_i     (res_done_i && dst.res_rt),
       .res_head_i     (res_head_i),
       .act_o          (rt_act),
       .cand_valid_o   (rt_cand_valid),
       .cand_o         (rt_cand)
   );
 
-  assign idle_o = (v_vec == '0) && !rt_act && !pres_q && !res_out_q;
+  assign idle_o = (v_vec == '0) && !rt_act && !dst.pres && !dst.res_out;
 
   // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_q        <= '0;
-      dep_q        <= '0;
-      older_q      <= '0;
-      mrg_q        <= '0;
-      in_reset_q   <= 1'b0;
-      cache_pend_q <= 1'b0;
-      cache_rd_q   <= 1'b0;
-      susp_q       <= SS_NONE;
-      act_v_q      <= 1'b0;
-      act_ok_q     <= 1'b0;
-      run_q        <= '0;
-      nsusp_q      <= '0;
-      srd_q        <= '0;
-      mw_q         <= '0;
-      pres_q       <= 1'b0;
-      res_out_q    <= 1'b0;
-      res_rt_q     <= 1'b0;
-      owed_q       <= '0;
+      ent_q  <= '0;
+      owed_q <= '0;
     end else begin
-      ent_q        <= ent_d;
-      dep_q        <= dep_d;
-      older_q      <= older_d;
-      mrg_q        <= mrg_d;
-      in_reset_q   <= in_reset_d;
-      cache_pend_q <= cache_pend_d;
-      cache_rd_q   <= cache_rd_d;
-      susp_q       <= susp_d;
-      act_v_q      <= act_v_d;
-      act_ok_q     <= act_ok_d;
-      run_q        <= run_d;
-      nsusp_q      <= nsusp_d;
-      srd_q        <= srd_d;
-      mw_q         <= mw_d;
-      pres_q       <= pres_d;
-      res_out_q    <= res_out_d;
-      res_rt_q     <= res_rt_d;
-      owed_q       <= owed_d;
+      ent_q  <= ent_d;
+      owed_q <= owed_d;
     end
   end
 
@@ -816,30 +452,20 @@ module idn_sched_die
     if (cand_take_i) begin
       pres_c_q <= cand_o;
     end
-    if (act_v_d && !act_v_q) begin
-      act_tag_q <= act_tag_d;
-    end
     if (res_take_i && !res_rt_want) begin
       res_e0_q   <= res_r;
       res_e1_q   <= res_p;
       res_pair_q <= res_has_p;
     end
   end
-
 `ifndef SYNTHESIS
-  // The credit protocol bounds the queued entries; the dispatch rule bounds the rest.
-  a_ins_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> !ins_full);
+  // The dispatch rule bounds the entries in flight.
   a_infl_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(infl) <= SCH_INFL);
   a_take_with_cand :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cand_take_i |-> cand_valid_o);
-  a_issue_after_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issued_i |-> pres_q);
   a_res_take_with_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_take_i |-> res_valid_o);
-  a_res_done_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) res_done_i |-> res_out_q);
   a_prog_take_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     prog_take_i |-> ent_prog_ok_o[prog_take_ent_i]);

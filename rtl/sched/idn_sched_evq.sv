@@ -35,6 +35,18 @@ module idn_sched_evq
   localparam int unsigned DPC = CFG.DIES_PER_CH;
   localparam int unsigned DW = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
   localparam int unsigned SW = (N_SRC > 1) ? $clog2(N_SRC) : 1;
+  localparam int unsigned LDW = (DPC > 1) ? $clog2(DPC) : 1;
+
+  // Die within the channel of every global die (a constant table: no modulo on the index).
+  typedef logic [NUM_DIES-1:0][LDW-1:0] die_ld_t;
+
+  function automatic die_ld_t mk_die_ld();
+    die_ld_t r;
+    for (int d = 0; d < NUM_DIES; d++) r[d] = LDW'(d % DPC);
+    return r;
+  endfunction
+
+  localparam die_ld_t DIE_LD = mk_die_ld();
 
   idn_op_ev_t [N_SRC-1:0] src_ev;
   logic [N_SRC-1:0] src_valid, src_pop, src_gnt;
@@ -89,7 +101,7 @@ module idn_sched_evq
     cut_ev            = '0;
     cut_ev.ev         = IDN_EV_CUT;
     cut_ev.kind       = cut_i[cut_idx].kind;
-    cut_ev.ldie       = IDN_LDIE_W'(32'(cut_idx) % DPC);
+    cut_ev.ldie       = IDN_LDIE_W'(DIE_LD[cut_idx]);
     cut_ev.plane_mask = cut_i[cut_idx].plane_mask;
     cut_ev.tag[0]     = cut_i[cut_idx].tag;
     cut_ev.tag[1]     = cut_i[cut_idx].tag;

@@ -50,6 +50,32 @@ package idn_sched_pkg;
     logic                            data_done;   // DATA_DONE seen
   } sch_ent_t;
 
+  // Suspend state of the program or erase on a die.
+  typedef enum logic [1:0] {
+    SS_NONE       = 2'd0,
+    SS_SUSPENDING = 2'd1,  // SUSPEND accepted by the channel, SUSPENDED not yet seen
+    SS_SUSPENDED  = 2'd2,
+    SS_RESUMING   = 2'd3   // RESUME accepted by the channel, RESUMED not yet seen
+  } sch_susp_e;
+
+  // Die state registers of a die engine that its selection logic reads.
+  typedef struct packed {
+    logic                               in_reset;    // channel reset in progress
+    logic                               cache_pend;  // the last operation had cache set
+    logic                               cache_rd;    // ... and was a read (else a program)
+    sch_susp_e                          susp;
+    logic                               act_v;       // program or erase on the die
+    logic                               act_ok;      // ... that may be suspended
+    idn_pkg::idn_tag_t [1:0]            act_tag;
+    logic [idn_pkg::IDN_SUSP_RUN_W-1:0] run;         // cycles run since issue or resume
+    logic [3:0]                         nsusp;       // suspends of the active operation
+    logic [SCH_SRD_W-1:0]               srd;         // reads run in this suspend
+    logic [SCH_MWAIT_W-1:0]             mw;          // cycles waited for reads or a partner
+    logic                               pres;        // a candidate is being built
+    logic                               res_out;     // a reservation is outstanding
+    logic                               res_rt;      // ... for the retry sequence
+  } sch_dst_t;
+
   // Kind of operation a die engine offers.
   typedef enum logic [2:0] {
     CK_NORMAL  = 3'd0,  // entries of the queue

@@ -4,13 +4,14 @@
 //   retry_tab[retry_idx] (when the retry feature address is enabled), reserve the failed
 //   sectors' slots, re-read them, then hold the die exclusive until the next request; a done
 //   request restores the default read level (retry_default) and ends the exclusivity. A
-//   channel reset during the sequence sets the level again before the re-read and repeats a
-//   restore that was cut. Offers the sequence's next operation as a candidate to the die
-//   engine, which gives it priority over queue entries while the sequence is active.
+//   channel reset during the sequence sets the level again before the re-read and repeats an
+//   operation of the sequence that was cut (one accepted in the timeout cycle itself is not
+//   cut: the channel runs it after the reset). Offers the sequence's next operation as a
+//   candidate to the die engine, which gives it priority while the sequence is active.
 // Latency: a request is taken in its valid cycle when the die is idle or held; the candidate
 //   is offered the cycle the die is quiet.
-// Handshakes: rt_valid_i/rt_ready_o valid/ready; issued_i with issued_ck_i, ev_*, res_done_i
-//   and chan_rst_done_i pulses from the die engine.
+// Handshakes: rt_valid_i/rt_ready_o valid/ready; issued_i with issued_ck_i, ev_*, res_done_i,
+//   chan_tmo_i and chan_rst_done_i pulses from the die engine.
 module idn_sched_retry
   import idn_pkg::*;
   import idn_sched_pkg::*;
@@ -31,6 +32,7 @@ module idn_sched_retry
     // Channel events of this die and the channel reset
     input logic ev_valid_i,
     input idn_op_ev_t ev_i,
+    input logic chan_tmo_i,
     input logic chan_rst_done_i,
     // Dispatch: the operation taken last was accepted by the channel
     input logic issued_i,
@@ -68,6 +70,7 @@ module idn_sched_retry
   rt_e rt_st_q, rt_st_d;
   sch_rt_t rt_q;
   logic rt_head_v_q, rt_head_v_d;
+  logic rt_intr_q, rt_intr_d;  // the sequence's operation on the die is cut by the reset
   idn_slot_t rt_head_q;
   logic opt_faddr;
 
@@ -95,6 +98,7 @@ module idn_sched_retry
   always_comb begin
     rt_st_d     = rt_st_q;
     rt_head_v_d = rt_head_v_q;
+    rt_intr_d   = rt_intr_q;
     case (rt_st_q)
       RT_WAIT: begin
         if (quiet && !in_reset_q) begin
@@ -148,13 +152,27 @@ module idn_sched_retry
         default: ;
       endcase
     end
+    // A timeout on the channel: an operation of the sequence accepted before this cycle is
+    // cut by the reset; one accepted in this cycle runs after the reset.
+    if (chan_tmo_i) begin
+      rt_intr_d = (rt_st_q == RT_SETF_W) || (rt_st_q == RT_READ_W) || (rt_st_q == RT_DEF_W);
+    end
     if (chan_rst_done_i) begin
-      // The reset restored the default read level: set the retry level again; a restore
-      // that was cut is issued again.
+      // The reset restored the default read level: set the retry level again before the
+      // re-read; a cut operation of the sequence is issued again.
+      rt_intr_d = 1'b0;
       case (rt_st_q)
-        RT_SETF_W, RT_RES, RT_READ, RT_READ_W: rt_st_d = opt_faddr ? RT_SETF : rt_st_d;
-        RT_DEF_W:                              rt_st_d = RT_DEF;
-        default:                               ;
+        RT_RES, RT_READ: rt_st_d = opt_faddr ? RT_SETF : rt_st_q;
+        RT_SETF_W: begin
+          if (rt_intr_q) rt_st_d = opt_faddr ? RT_SETF : (rt_head_v_q ? RT_READ : RT_RES);
+        end
+        RT_READ_W: begin
+          if (rt_intr_q) rt_st_d = opt_faddr ? RT_SETF : RT_READ;
+        end
+        RT_DEF_W: begin
+          if (rt_intr_q) rt_st_d = RT_DEF;
+        end
+        default: ;
       endcase
     end
     if (res_done_i) begin
@@ -219,9 +237,11 @@ module idn_sched_retry
     if (!rst_ni) begin
       rt_st_q     <= RT_IDLE;
       rt_head_v_q <= 1'b0;
+      rt_intr_q   <= 1'b0;
     end else begin
       rt_st_q     <= rt_st_d;
       rt_head_v_q <= rt_head_v_d;
+      rt_intr_q   <= rt_intr_d;
     end
   end
 

@@ -1,5 +1,8 @@
 rtl/sched/idn_sched_pkg.sv
 rtl/sched/idn_sched_retry.sv
+rtl/sched/idn_sched_cam.sv
+rtl/sched/idn_sched_sel.sv
+rtl/sched/idn_sched_dst.sv
 rtl/sched/idn_sched_die.sv
 rtl/sched/idn_sched_res.sv
 rtl/sched/idn_sched_bld.sv

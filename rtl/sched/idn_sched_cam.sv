@@ -1,0 +1,138 @@
+// idn_sched_cam: block CAM and order matrices of one die engine of the die scheduler.
+// Function: in the cycle a command of the die is accepted, compares it with every entry of
+//   the die (queued and in flight) and records a dependency on every older entry to the same
+//   block with an overlapping plane mask, or on all of them when either is die-wide (reset,
+//   read ID, read status, set and get features). The same compare fills the two-plane merge
+//   matrix (same kind, read or program, block, page, t and raw, both single-plane on
+//   different planes) and the age matrix. An entry that leaves clears its dependency column;
+//   rows never gain bits, so eligibility (a zero row) never goes back. Also picks the free
+//   entry a new command takes and counts its selected sectors.
+// Latency: the matrices of a command inserted in cycle n are visible in n+1.
+// Handshakes: none (ins_valid_i is the insert pulse of the die engine).
+module idn_sched_cam
+  import idn_pkg::*;
+  import idn_sched_pkg::*;
+#(
+    parameter idn_cfg_t CFG = IDN_CFG_DATACENTER,
+    localparam int unsigned N_ENT = CFG.DIE_Q_DEPTH + SCH_INFL,
+    localparam int unsigned EW = SCH_ENT_W
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // Command insert
+    input  logic                               ins_valid_i,
+    input  idn_cmd_t                           ins_cmd_i,
+    output logic     [      EW-1:0]            ins_idx_o,    // free entry the command takes
+    output logic     [IDN_SECT_W:0]            ins_cnt_o,    // its selected sectors
+    // Entries of the die, and the entries that leave this cycle
+    input  sch_ent_t [   N_ENT-1:0]            ent_i,
+    input  logic     [   N_ENT-1:0]            freed_i,
+    // Matrices: dep[i][j] i waits for j; older[i][j] i arrived before j; mrg[i][j] a pair
+    output logic     [   N_ENT-1:0][N_ENT-1:0] dep_o,
+    output logic     [   N_ENT-1:0][N_ENT-1:0] older_o,
+    output logic     [   N_ENT-1:0][N_ENT-1:0] mrg_o
+);
+
+  logic [N_ENT-1:0][N_ENT-1:0] dep_q, dep_d;
+  logic [N_ENT-1:0][N_ENT-1:0] older_q, older_d;
+  logic [N_ENT-1:0][N_ENT-1:0] mrg_q, mrg_d;
+  logic [N_ENT-1:0] v_vec, ins_dep, ins_mrg;
+  logic [EW-1:0] ins_idx;
+  logic          ins_full;
+
+  always_comb begin
+    for (int i = 0; i < N_ENT; i++) begin
+      v_vec[i] = ent_i[i].st != ES_FREE;
+    end
+  end
+
+  idn_lzc #(
+      .WIDTH(N_ENT)
+  ) u_free_idx (
+      .in_i   (~v_vec),
+      .cnt_o  (ins_idx),
+      .empty_o(ins_full)
+  );
+
+  assign ins_idx_o = ins_idx;
+
+  idn_popcount #(
+      .WIDTH(IDN_SMASK_W)
+  ) u_ins_cnt (
+      .in_i (ins_cmd_i.sect_mask),
+      .cnt_o(ins_cnt_o)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Compare of the incoming command with every entry
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int j = 0; j < N_ENT; j++) begin
+      logic same_blk, single;
+      same_blk = (ent_i[j].block == ins_cmd_i.block);
+      single = ($countones(ins_cmd_i.plane_mask) == 1) && ($countones(ent_i[j].plane_mask) == 1);
+      ins_dep[j] = v_vec[j] &&
+          (sch_is_barrier(ins_cmd_i.kind) || sch_is_barrier(ent_i[j].kind) ||
+           (same_blk && ((ins_cmd_i.plane_mask & ent_i[j].plane_mask) != 2'b00)));
+      ins_mrg[j] = v_vec[j] && (ent_i[j].kind == ins_cmd_i.kind) &&
+                   ((ins_cmd_i.kind == IDN_NOP_READ) || (ins_cmd_i.kind == IDN_NOP_PROGRAM)) &&
+                   same_blk && (ent_i[j].page == ins_cmd_i.page) &&
+                   (ent_i[j].t == ins_cmd_i.t) && (ent_i[j].raw == ins_cmd_i.raw) && single &&
+                   (ent_i[j].plane_mask != ins_cmd_i.plane_mask);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Dependency, age and merge matrices
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    dep_d   = dep_q;
+    older_d = older_q;
+    mrg_d   = mrg_q;
+    for (int i = 0; i < N_ENT; i++) begin
+      for (int j = 0; j < N_ENT; j++) begin
+        if (freed_i[j]) begin
+          dep_d[i][j] = 1'b0;
+        end
+      end
+    end
+    if (ins_valid_i) begin
+      for (int j = 0; j < N_ENT; j++) begin
+        dep_d[ins_idx][j]   = ins_dep[j] && !freed_i[j];
+        dep_d[j][ins_idx]   = 1'b0;
+        older_d[j][ins_idx] = v_vec[j];
+        older_d[ins_idx][j] = 1'b0;
+        mrg_d[ins_idx][j]   = ins_mrg[j];
+        mrg_d[j][ins_idx]   = ins_mrg[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dep_q   <= '0;
+      older_q <= '0;
+      mrg_q   <= '0;
+    end else begin
+      dep_q   <= dep_d;
+      older_q <= older_d;
+      mrg_q   <= mrg_d;
+    end
+  end
+
+  // Command fields the CAM does not compare.
+  logic unused_cmd;
+  assign unused_cmd = ^{ins_cmd_i.tag, ins_cmd_i.die, ins_cmd_i.retry, ins_cmd_i.feat_addr,
+                        ins_cmd_i.feat_data};
+
+  assign dep_o = dep_q;
+  assign older_o = older_q;
+  assign mrg_o = mrg_q;
+
+`ifndef SYNTHESIS
+  // The credit protocol bounds the queued entries; the dispatch rule bounds the rest.
+  a_ins_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> !ins_full);
+`endif
+
+endmodule

@@ -1,0 +1,359 @@
+// idn_sched_sel: entry classification, reservation choice and candidate selection of one die
+//   engine of the die scheduler.
+// Function: classifies the die's entries (eligible, ready reads and programs, other kinds),
+//   chooses the read to reserve (the oldest eligible read and its two-plane partner, only
+//   while the die could run it soon) and flags the programs allowed to reserve, and chooses
+//   the one candidate operation the die offers to its channel arbiter, in the dispatch order
+//   of the specification: cache follower owed; retry sequence; SUSPEND of a busy die for a
+//   ready read; reads of a suspended die, then RESUME; idle die: oldest ready read, else wait
+//   for a read being reserved, else the oldest ready program (merged with a ready partner,
+//   waiting a bounded time for a partner whose data is coming), else the oldest eligible
+//   erase or die-wide operation.
+// Latency: combinational on the entry array, the matrices and the die state registers.
+// Handshakes: none (the die engine registers every choice it acts on).
+module idn_sched_sel
+  import idn_pkg::*;
+  import idn_sched_pkg::*;
+#(
+    parameter idn_cfg_t CFG = IDN_CFG_DATACENTER,
+    localparam int unsigned N_ENT = CFG.DIE_Q_DEPTH + SCH_INFL,
+    localparam int unsigned EW = SCH_ENT_W
+) (
+    // Control: suspend and cache operations enabled (register and opcodes), suspend limits
+    input logic opt_susp_i,
+    input logic opt_cache_rd_i,
+    input logic opt_cache_pg_i,
+    input logic [3:0] susp_max_i,
+    input logic [IDN_SUSP_RUN_W-1:0] susp_min_run_i,
+    // Entries, matrices and die state
+    input sch_ent_t [N_ENT-1:0] ent_i,
+    input logic [N_ENT-1:0][N_ENT-1:0] dep_i,
+    input logic [N_ENT-1:0][N_ENT-1:0] older_i,
+    input logic [N_ENT-1:0][N_ENT-1:0] mrg_i,
+    input sch_dst_t dst_i,
+    // Retry sequence of the die
+    input logic rt_act_i,
+    input logic rt_cand_valid_i,
+    input sch_cand_t rt_cand_i,
+    input logic rt_res_want_i,
+    input logic [IDN_SECT_W:0] rt_cnt_i,
+    // Classification used by the entry update
+    output logic [N_ENT-1:0] v_vec_o,  // entry in use
+    output logic [N_ENT-1:0] rd_vec_o,  // read
+    output logic [N_ENT-1:0] pe_vec_o,  // program or erase
+    output logic suspv_o,  // an entry is suspended
+    output logic quiet_o,  // nothing on or owed to the die
+    output logic [$clog2(N_ENT+1)-1:0] infl_o,  // entries whose credit returned
+    // Program reservations (to the shared order FIFO logic)
+    output idn_tag_t [N_ENT-1:0] ent_tag_o,
+    output logic [N_ENT-1:0][IDN_SECT_W:0] ent_cnt_o,
+    output logic [N_ENT-1:0] ent_prog_q_o,  // queued program, no slots
+    output logic [N_ENT-1:0] ent_prog_ok_o,  // ... allowed to reserve now
+    // Read or retry reservation request
+    output logic res_valid_o,
+    output logic [IDN_SECT_W:0] res_cnt_o,
+    output logic res_rt_want_o,  // the request is the retry's
+    output logic [EW-1:0] res_r_o,  // read to reserve
+    output logic [EW-1:0] res_p_o,  // its partner
+    output logic res_has_p_o,
+    // Candidate operation
+    output logic cand_valid_o,
+    output logic cand_read_o,
+    output sch_cand_t cand_o,
+    output logic mw_inc_o  // count a cycle of waiting
+);
+
+  localparam int unsigned INFL_W = $clog2(N_ENT + 1);
+
+  // ---------------------------------------------------------------------------------------
+  // Entry classification
+  // ---------------------------------------------------------------------------------------
+  logic [N_ENT-1:0] v_vec, rd_vec, pg_vec, elig, credited_vec;
+  logic [N_ENT-1:0] issued_vec, susp_vec, rd_ready, pg_ready, ot_ready, rd_queued, rd_live;
+  logic [N_ENT-1:0] rd_resv_any, pg_wait_vec;
+
+  always_comb begin
+    for (int i = 0; i < N_ENT; i++) begin
+      v_vec[i] = ent_i[i].st != ES_FREE;
+      rd_vec[i] = ent_i[i].kind == IDN_NOP_READ;
+      pg_vec[i] = ent_i[i].kind == IDN_NOP_PROGRAM;
+      pe_vec_o[i] = sch_is_destructive(ent_i[i].kind);
+      elig[i] = v_vec[i] && (dep_i[i] == '0);
+      credited_vec[i] = v_vec[i] && ent_i[i].credited;
+      issued_vec[i] = ent_i[i].st == ES_ISSUED;
+      susp_vec[i] = ent_i[i].st == ES_SUSP;
+      rd_ready[i] = rd_vec[i] && (ent_i[i].st == ES_READY);
+      pg_ready[i] = pg_vec[i] && (ent_i[i].st == ES_READY) && elig[i];
+      ot_ready[i] = !rd_vec[i] && !pg_vec[i] && (ent_i[i].st == ES_QUEUED) && elig[i];
+      rd_queued[i] = rd_vec[i] && (ent_i[i].st == ES_QUEUED) && elig[i];
+      rd_resv_any[i] = rd_vec[i] && ((ent_i[i].st == ES_RESV) || (ent_i[i].st == ES_READY));
+      rd_live[i] = rd_queued[i] || rd_resv_any[i];
+      pg_wait_vec[i]  = pg_vec[i] && ((ent_i[i].st == ES_QUEUED) || (ent_i[i].st == ES_RESV) ||
+                                      (ent_i[i].st == ES_FETCH));
+    end
+  end
+
+  assign v_vec_o  = v_vec;
+  assign rd_vec_o = rd_vec;
+
+  // Oldest member of a set: no other member arrived before it.
+  function automatic logic [N_ENT-1:0] oldest(logic [N_ENT-1:0] s,
+                                              logic [N_ENT-1:0][N_ENT-1:0] old);
+    logic [N_ENT-1:0] r;
+    for (int fi = 0; fi < N_ENT; fi++) begin
+      logic earlier;
+      earlier = 1'b0;
+      for (int fj = 0; fj < N_ENT; fj++) begin
+        earlier |= s[fj] && old[fj][fi];
+      end
+      r[fi] = s[fi] && !earlier;
+    end
+    return r;
+  endfunction
+
+  function automatic logic [EW-1:0] idx_of(logic [N_ENT-1:0] onehot);
+    logic [EW-1:0] r;
+    r = '0;
+    for (int fi = 0; fi < N_ENT; fi++) begin
+      r |= onehot[fi] ? EW'(fi) : '0;
+    end
+    return r;
+  endfunction
+
+  logic busy, suspv;
+  logic [INFL_W-1:0] infl;
+  assign busy    = |issued_vec;
+  assign suspv   = |susp_vec;
+  assign suspv_o = suspv;
+  assign quiet_o = !busy && !suspv && !dst_i.cache_pend && !dst_i.pres;
+
+  always_comb begin
+    infl = '0;
+    for (int i = 0; i < N_ENT; i++) begin
+      infl += INFL_W'(credited_vec[i]);
+    end
+  end
+
+  assign infl_o = infl;
+
+  // In-flight bound: an entry whose credit was returned stays counted while it waits to be
+  // issued again after a channel reset, so it adds nothing when it is dispatched; a read that
+  // would exceed the bound is passed over for one that fits (a merged pair counts two).
+  logic [INFL_W-1:0] room;
+  logic [N_ENT-1:0] rd_fit_vec, rd_avail;
+  assign room = INFL_W'(SCH_INFL) - infl;
+
+  always_comb begin
+    for (int i = 0; i < N_ENT; i++) begin
+      rd_fit_vec[i] = ent_i[i].credited || (ent_i[i].paired ? (32'(room) >= 2) : (32'(room) >= 1));
+    end
+    rd_avail = rd_ready & rd_fit_vec;
+  end
+
+  logic opt_susp, opt_cache_rd, opt_cache_pg;
+  assign opt_susp     = opt_susp_i;
+  assign opt_cache_rd = opt_cache_rd_i;
+  assign opt_cache_pg = opt_cache_pg_i;
+
+  // ---------------------------------------------------------------------------------------
+  // Read reservation choice: the oldest eligible read (and its two-plane partner), one
+  // reserved read ahead per die, and only when the die can run it soon (not behind a
+  // program or erase that may not be suspended).
+  // ---------------------------------------------------------------------------------------
+  logic [N_ENT-1:0] res_r_oh, res_q_oh;
+  logic [EW-1:0] res_r, res_p;
+  logic res_has_p, res_rd_want, res_rt_want, susp_left;
+
+  assign susp_left = opt_susp && (dst_i.nsusp < susp_max_i);
+
+  always_comb begin
+    res_r_oh = oldest(rd_queued, older_i);
+    res_r = idx_of(res_r_oh);
+    res_q_oh = oldest(rd_queued & mrg_i[res_r], older_i);
+    res_p = idx_of(res_q_oh);
+    res_has_p = |res_q_oh;
+    res_rt_want = rt_res_want_i && !dst_i.res_out;
+    // A retry sequence waits for a quiet die, and a die that owes the follower of a cache
+    // read is not quiet until that read runs: its reservation must not wait for the sequence.
+    res_rd_want = !dst_i.in_reset && (!rt_act_i || (dst_i.cache_pend && dst_i.cache_rd)) &&
+                  !dst_i.res_out && (|rd_queued) && !(|rd_resv_any) &&
+                  (!dst_i.act_v || (dst_i.act_ok && susp_left) || suspv);
+    res_valid_o = res_rt_want || res_rd_want;
+    res_cnt_o = res_rt_want ? rt_cnt_i : (ent_i[res_r].cnt + (res_has_p ? ent_i[res_p].cnt : '0));
+  end
+
+  assign res_rt_want_o = res_rt_want;
+  assign res_r_o       = res_r;
+  assign res_p_o       = res_p;
+  assign res_has_p_o   = res_has_p;
+
+  // Programs may reserve unless they wait for a read that has no slots yet (that read needs
+  // the reservation port, which a program waiting for quota would hold).
+  always_comb begin
+    logic [N_ENT-1:0] unres_rd;
+    for (int j = 0; j < N_ENT; j++) begin
+      unres_rd[j] = rd_vec[j] && (ent_i[j].st == ES_QUEUED);
+    end
+    for (int i = 0; i < N_ENT; i++) begin
+      ent_tag_o[i]     = ent_i[i].tag;
+      ent_cnt_o[i]     = ent_i[i].cnt;
+      ent_prog_q_o[i]  = pg_vec[i] && (ent_i[i].st == ES_QUEUED);
+      ent_prog_ok_o[i] = ent_prog_q_o[i] && ((dep_i[i] & unres_rd) == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Candidate operation
+  // ---------------------------------------------------------------------------------------
+  logic [N_ENT-1:0] c_rd_oh, c_pg_oh, c_pgp_oh, c_ot_oh;
+  logic [EW-1:0] c_rd, c_rd_p, c_pg, c_pg_p, c_ot;
+  logic c_pg_wait, mw_expired, can_susp, rd_wait;
+  logic rd_fits, pg_fits, ot_fits, rd_follow, pg_follow;
+
+  always_comb begin
+    c_rd_oh = oldest(rd_avail, older_i);
+    c_rd = idx_of(c_rd_oh);
+    c_rd_p = ent_i[c_rd].pair;
+    c_pg_oh = oldest(pg_ready, older_i);
+    c_pg = idx_of(c_pg_oh);
+    c_pgp_oh = oldest(pg_ready & mrg_i[c_pg], older_i);
+    c_pg_p = idx_of(c_pgp_oh);
+    c_ot_oh = oldest(ot_ready, older_i);
+    c_ot = idx_of(c_ot_oh);
+    c_pg_wait = (c_pgp_oh == '0) && ((pg_wait_vec & mrg_i[c_pg]) != '0);
+    mw_expired = &dst_i.mw;
+    rd_wait = res_rd_want || (dst_i.res_out && !dst_i.res_rt);
+    rd_fits = rd_avail != '0;
+    pg_fits = 32'(infl) + 32'(!ent_i[c_pg].credited) +
+              32'((c_pgp_oh != '0) && !ent_i[c_pg_p].credited) <= SCH_INFL;
+    ot_fits = 32'(infl) + 32'(!ent_i[c_ot].credited) <= SCH_INFL;
+    // A cache operation needs another operation of its kind to follow it.
+    rd_follow = ((rd_live & ~c_rd_oh & ~(ent_i[c_rd].paired ? (N_ENT'(1) << c_rd_p) : '0)) != '0);
+    pg_follow = ((pg_ready & ~c_pg_oh & ~c_pgp_oh) != '0);
+    can_susp = opt_susp && dst_i.act_v && dst_i.act_ok && (dst_i.susp == SS_NONE) &&
+               (dst_i.nsusp < susp_max_i) && (dst_i.run >= susp_min_run_i) &&
+               !dst_i.cache_pend && !rt_act_i;
+  end
+
+  // Normal candidate from queue entries.
+  function automatic sch_cand_t mk_cand(sch_ent_t a, idn_tag_t tb, idn_slot_t hb, logic [1:0] pmb,
+                                        logic [EW-1:0] ia, logic [EW-1:0] ib, logic merged);
+    sch_cand_t c;
+    logic      a_first;
+    logic      unused_fields;  // entry fields a candidate does not carry
+    unused_fields = ^{a.st, a.cnt, a.paired, a.pair, a.credited, a.intr, a.data_done};
+    a_first       = !merged || a.plane_mask[0];
+    c             = '0;
+    c.ck          = CK_NORMAL;
+    c.kind        = a.kind;
+    c.raw         = a.raw;
+    c.plane_mask  = merged ? (a.plane_mask | pmb) : a.plane_mask;
+    c.block       = a.block;
+    c.page        = a.page;
+    c.t           = a.t;
+    c.tag[0]      = a_first ? a.tag : tb;
+    c.tag[1]      = !merged ? a.tag : (a_first ? tb : a.tag);
+    c.head        = a_first ? a.head : hb;
+    c.head1       = a_first ? hb : a.head;
+    c.use_ram     = 1'b1;
+    c.merged      = merged;
+    c.ent0        = ia;
+    c.ent1        = merged ? ib : ia;
+    return c;
+  endfunction
+
+  function automatic sch_cand_t mk_susp_cand(sch_ck_e ck, idn_tag_t [1:0] tags);
+    sch_cand_t c;
+    c      = '0;
+    c.ck   = ck;
+    c.kind = (ck == CK_SUSPEND) ? IDN_NOP_SUSPEND : IDN_NOP_RESUME;
+    c.tag  = tags;
+    return c;
+  endfunction
+
+  logic mw_count;
+  sch_cand_t rd_cand, pg_cand;
+  assign rd_cand = mk_cand(
+      ent_i[c_rd],
+      ent_i[c_rd_p].tag,
+      ent_i[c_rd_p].head,
+      ent_i[c_rd_p].plane_mask,
+      c_rd,
+      c_rd_p,
+      ent_i[c_rd].paired
+  );
+  assign pg_cand = mk_cand(
+      ent_i[c_pg],
+      ent_i[c_pg_p].tag,
+      ent_i[c_pg_p].head,
+      ent_i[c_pg_p].plane_mask,
+      c_pg,
+      c_pg_p,
+      c_pgp_oh != '0
+  );
+
+  always_comb begin
+    cand_valid_o = 1'b0;
+    cand_o       = rd_cand;
+    mw_count     = 1'b0;
+    if (dst_i.pres || dst_i.in_reset) begin
+      cand_valid_o = 1'b0;
+    end else if (dst_i.cache_pend) begin
+      // The channel waits for the follower of a cache operation: offer only that kind.
+      if (dst_i.cache_rd && rd_fits) begin
+        cand_valid_o = 1'b1;
+        cand_o       = rd_cand;
+        cand_o.cache = opt_cache_rd && rd_follow && !rt_act_i;
+      end else if (!dst_i.cache_rd && (pg_ready != '0) && pg_fits) begin
+        cand_valid_o = 1'b1;
+        cand_o       = pg_cand;
+        cand_o.cache = opt_cache_pg && pg_follow && !rt_act_i;
+      end
+    end else if (rt_act_i) begin
+      if (rt_cand_valid_i) begin
+        cand_valid_o = 1'b1;
+        cand_o       = rt_cand_i;
+      end else if (!busy && suspv && (dst_i.susp == SS_SUSPENDED)) begin
+        // Retry sequences wait for a quiet die: finish the suspended operation first.
+        cand_valid_o = 1'b1;
+        cand_o       = mk_susp_cand(CK_RESUME, dst_i.act_tag);
+      end
+    end else if (busy) begin
+      if (can_susp && rd_fits) begin
+        cand_valid_o = 1'b1;
+        cand_o       = mk_susp_cand(CK_SUSPEND, dst_i.act_tag);
+      end
+    end else if (suspv) begin
+      if (dst_i.susp == SS_SUSPENDED) begin
+        if (rd_fits && (32'(dst_i.srd) < SCH_SUSP_READS)) begin
+          cand_valid_o = 1'b1;
+          cand_o       = rd_cand;
+        end else if ((rd_resv_any == '0) || (32'(dst_i.srd) >= SCH_SUSP_READS)) begin
+          cand_valid_o = 1'b1;
+          cand_o       = mk_susp_cand(CK_RESUME, dst_i.act_tag);
+        end
+      end
+    end else if (rd_fits) begin
+      cand_valid_o = 1'b1;
+      cand_o       = rd_cand;
+      cand_o.cache = opt_cache_rd && rd_follow;
+    end else if (rd_wait && !mw_expired) begin
+      // Reads first: hold programs and erases while the oldest read is being reserved.
+      mw_count = 1'b1;
+    end else if ((pg_ready != '0) && pg_fits && (!c_pg_wait || mw_expired)) begin
+      cand_valid_o = 1'b1;
+      cand_o       = pg_cand;
+      cand_o.cache = opt_cache_pg && pg_follow;
+    end else if ((pg_ready != '0) && c_pg_wait) begin
+      mw_count = 1'b1;
+    end else if ((ot_ready != '0) && ot_fits) begin
+      cand_valid_o = 1'b1;
+      cand_o = mk_cand(ent_i[c_ot], ent_i[c_ot].tag, ent_i[c_ot].head, ent_i[c_ot].plane_mask, c_ot,
+                       c_ot, 1'b0);
+    end
+    cand_read_o = (cand_o.kind == IDN_NOP_READ);
+  end
+
+  assign mw_inc_o = mw_count && !mw_expired;
+
+endmodule
