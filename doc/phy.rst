@@ -82,7 +82,8 @@ Program sector descriptors (a fill flag, slot, seed, scramble flag, area bytes, 
 the plane) enter a four-entry queue. For an area from a slot, ``ceil(A(t) / word bytes)``
 buffer reads are issued, each only when the word staging FIFO (2 words datacenter, 4 boot)
 has room for its fixed-latency response counting the reads in flight; a fill position issues
-no read. The unpacker takes one group of ``PHY_BEATS`` bytes per cycle from the staged word,
+no read (its descriptor carries slot 0, and the sequencer holds every descriptor stable
+until taken). The unpacker takes one group of ``PHY_BEATS`` bytes per cycle from the staged word,
 the area's last group with only its remaining bytes, XORs the keystream (seeded at the area
 start) and pushes the group into the eight-entry transmit FIFO; fill bytes are FFh and not
 scrambled. The sequencer drains the FIFO with data-in cycles (``we`` = the group's byte

@@ -20,9 +20,11 @@ Module              Function
 ``idn_seq_die``     one per die: running, pending and suspended operation; job requests;
                     busy-time tracking; timeout; events of the die
 ``idn_seq_arb``     grants one die's bus job while the bus engine is idle
-``idn_seq_bus``     bus engine: runs one job (a list of steps), CE# selection, all NAND
-                    timings, data output against credits, data input from the transmit
-                    FIFO, abort cut
+``idn_seq_bus``     bus engine: runs one job (a list of steps), CE# selection, data input
+                    from the transmit FIFO, the PHY bus cycle
+``idn_seq_tim``     the bus engine's NAND timing counters and their comparisons
+``idn_seq_runs``    the bus engine's data output of a read: column changes, requests
+                    against credits, abort cut
 ``idn_seq_step``    step lists of the jobs (constant table)
 ``idn_seq_walk``    sector walker: sector positions, columns, slot chain walk, sector
                     descriptors, program slots into the free queue
@@ -143,10 +145,27 @@ with 10h; cache program: 15h instead of the last 10h)::
 
    C 80h A col0 A col1 A row0 A row1 A row2 | DI ... (T_ADL, 4 beats per cycle) | C 10h
 
-The data of a plane runs from its first to its last selected sector; an unselected
-position in between sends ``A(t)`` bytes of FFh (the erased value, unprogrammed) since the
-opcode table has no random data input command. Each plane's slots are freed (``free_o``,
+The address of 80h carries the column of the plane's first selected sector, so the
+positions before it are skipped. The data of a plane runs from its first to its last
+selected sector; an unselected position in between sends ``A(t)`` bytes of FFh (the erased
+value, which leaves those columns unprogrammed): the opcode table has no change write
+column command (85h), so a hole cannot be skipped by a column change as on the read side.
+A fill position's descriptor reads no slot. Each plane's slots are freed (``free_o``,
 ``prog = 1``) after its confirm command has been issued.
+
+Cache program (``op.cache`` on a program; the die's next program follows it)::
+
+   A: C 80h A.. DI.. C 15h | R/B# high (cache register free; A still in the array)
+   B: C 80h B.. DI.. C 15h (or 10h) at once | R/B# high, status: A finished, FAILC
+      -> A's OP_DONE | ... B as A, or (10h, or no next program) status until ARDY
+
+The die moves B into the page register only after A's array program has ended, so the
+first status read with RDY after B's confirm finds A finished; its pass/fail is FAILC of
+that read (FAIL and ARDY then belong to B). A cache program whose next program has not
+arrived when its cache register is free is polled for ARDY (first ``POLL_FIRST_P`` later,
+then every ``POLL_INT``), and ends with FAIL of that read; the next program, if it arrives
+meanwhile, starts at once. An operation of another kind waits until the cache program has
+ended.
 
 Other operations::
 
@@ -169,9 +188,10 @@ Busy tracking and polling policy
 --------------------------------
 
 After a confirm the die is checked first ``max(POLL_FIRST_x, T_WB + 4)`` cycles later
-(``T_FEAT`` for features, ``T_RST`` for reset, ``POLL_INT`` for suspend and for an
-operation resumed or taken over in a cache read), then every ``POLL_INT`` cycles. A check
-costs no bus time while the die's synchronized R/B# is low. With R/B# high:
+(``T_FEAT`` for features, ``T_RST`` for reset, ``POLL_INT`` for suspend, for an
+operation resumed or taken over in a cache read, for a cache program and for the program
+that follows one), then every ``POLL_INT`` cycles. A check costs no bus time while the
+die's synchronized R/B# is low. With R/B# high:
 
 * read, get features: the die is ready; its data output job follows (no status command,
   which would also leave the die in status mode);
@@ -180,6 +200,12 @@ costs no bus time while the die's synchronized R/B# is low. With R/B# high:
   ``fail_planes``; without RDY the next check is ``POLL_INT`` later. When entry
   ``READ_STAT_EN`` is disabled the poll is 70h and ``fail_planes`` is the plane mask on
   FAIL;
+* cache program (15h): R/B# high means only that the cache register is free. The next
+  program starts without a status read; after its confirm the status reads cover the
+  planes of both programs, and FAILC gives the previous program's ``fail_planes``. With no
+  next program, status reads continue until ARDY is set in every plane's read (a read with
+  ARDY clear does not count its FAIL); the first check after a cache program's confirm,
+  and after the confirm of the program that follows one, is ``POLL_INT`` later;
 * reset, set features, suspend: one 70h status read per check.
 
 Status polling alone (with R/B# never consulted) is not used: a status read takes the bus
@@ -256,13 +282,16 @@ Event           When
 ==============  ===============================================================
 DATA_DONE       read: last data-out request issued; program: last confirm issued
 OP_DONE         operation finished; ``nstat`` final status (FAIL ORed over planes),
-                ``fail_planes``, ``result`` (ID bytes, status byte, features)
+                ``fail_planes``, ``result`` (ID bytes, status byte, features). A program's
+                OP_DONE, cache program included, means the page is in the array and its
+                status is valid
 SUSPENDED       suspend: status RDY after the suspend command
 RESUMED         resume command issued
 TIMEOUT         busy phase limit reached
 RESET_DONE      channel reset finished
 ==============  ===============================================================
 
+The OP_DONE of a cache program comes after the DATA_DONE of the program that follows it.
 A suspend or resume carries the tags of the program or erase it acts on. A suspend with
 nothing to suspend (the operation has ended, or suspend is not enabled), or a resume with
 nothing suspended, is dropped without an event, so no event of it can be taken for the
@@ -279,9 +308,11 @@ PHY outputs.
 Assertions
 ----------
 
-Bus engine: one beat kind per cycle; beats only with CE# low; credits before data-out;
-descriptor queue room; walker idle at start; short returns only while waiting for them;
-job handshake. Die context: pending register push only when empty; grants only with a
+Bus engine: beats only with CE# low; credits before data-out; descriptor queue room;
+walker idle at start; short returns only while waiting for them; job handshake. Timing
+counters: one beat kind per cycle, column change confirm only on a command beat. Data
+output: descriptors taken only when offered, no request together with a command or
+address beat. Die context: pending register push only when empty; grants only with a
 request; results only for the running job of this die; events stable until taken.
 Sequencer: operation die in range and stable; frees stable; released slots queued; jobs
 taken when offered; reset results only during the channel reset. Walker: start when idle,
@@ -299,6 +330,9 @@ Choices where the specification leaves room
 * Two-plane read and program wait for R/B# high after the first plane's confirm (32h, 11h)
   with the bus held; two-plane erase is 60h-row-60h-row-D0h.
 * Program data spans the first to the last selected sector of a plane; holes are FFh.
+* Cache programs are pipelined one page deep: the next program's data input overlaps the
+  previous page's array time; the previous page's status is FAILC of the first status read
+  with RDY after the next confirm. A suspend is not taken during a cache program.
 * Program slots are freed per plane after that plane's confirm.
 * DATA_DONE of a read is sent after its last request, before the last bytes have landed.
 * The first check of an operation that takes over after a cache read command, a resume or

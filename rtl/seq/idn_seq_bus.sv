@@ -10,6 +10,8 @@
 //   (the area's last cycle carries its remaining bytes), with one column change per run of
 //   contiguous selected sectors; an abort of the plane's tag cuts it at the next cycle.
 //   Data input drains the PHY adapter's transmit FIFO.
+//   The timing counters and their comparisons are in idn_seq_tim, the data output of a
+//   read (step ST_RUNS) in idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
 // Handshakes: job valid/ready (ready in the idle state); results are one-cycle pulses;
 //   walker descriptors valid/ready; receive descriptors pushed with the sector's first
@@ -81,14 +83,10 @@ module idn_seq_bus #(
   localparam int unsigned SPP = idn_spp(CFG);
   localparam int unsigned POS_W = (SPP > 1) ? $clog2(SPP) : 1;
   localparam int unsigned IW = (D > 1) ? $clog2(D) : 1;
-  localparam int unsigned TW = IDN_TIM_W;
-  localparam logic [TW-1:0] TSAT = '1;
-  localparam logic [CH_AREA_W-1:0] BEATS_A = CH_AREA_W'(B);
 
   initial begin
     if (B < 4) $fatal(1, "idn_seq_bus: features and ID need four beats in one cycle");
   end
-
 
   typedef enum logic [2:0] {
     B_IDLE,
@@ -97,13 +95,6 @@ module idn_seq_bus #(
     B_STEP,
     B_DONE
   } bstate_e;
-  typedef enum logic [1:0] {
-    R_NEXT,
-    R_CHG,
-    R_DATA
-  } rstate_e;
-
-
   // ---------------------------------------------------------------------------------------
   // Job and step state
   // ---------------------------------------------------------------------------------------
@@ -121,28 +112,9 @@ module idn_seq_bus #(
   logic ce_en_q;
   logic [IDN_LDIE_W-1:0] ce_die_q;
   logic [1:0][IDN_SECT_W:0] pcnt_q;  // selected sectors per plane
-  // Data output
-  rstate_e rst_q;
-  logic [2:0] cc_q;  // column change beat
-  logic cc_enh_q;  // column change enhanced (06h, with row)
-  logic cc_plane_q;
-  logic [CH_COL_W-1:0] cc_col_q;
-  logic run_open_q;  // next sector opens a run (timing check applies)
-  logic [CH_AREA_W-1:0] rem_q;  // bytes left of the sector area being read
-  logic dplane_q;  // plane of the sector area being read
-  // Timing
-  logic [TW-1:0] since_we_q;  // any write beat
-  logic [TW-1:0] since_ca_q;  // command or address beat
-  logic [TW-1:0] since_beat_q;  // any beat
-  logic [TW-1:0] since_ce_q;  // CE# low
-  logic [TW-1:0] since_rx_q;  // every requested byte returned
-  logic [TW-1:0] since_start_q;  // job accepted
-  logic rhw_pend_q;  // data output since the last write beat
-  logic ccs_pend_q;  // column change confirm since the last data beat
-  logic re_q1;
-  logic [TW-1:0] twb_lat_q;
   logic abort_q;
   idn_tag_t abort_tag_q;
+  logic accept;
 
   idn_chan_step_t stp;
   idn_opt_e cmd_opt;
@@ -150,26 +122,15 @@ module idn_seq_bus #(
   logic last_plane;
   logic [SPP-1:0] scan_mask;
   logic [CH_ROW_W-1:0] row;
-  logic rx_busy_eff;
-  logic rhw_ok;
   logic ok_ca;
   logic ok_din;
   logic ok_dout;
   logic ok_ce_off;
+  logic ok_twb;
+  logic ok_feat;
   logic fast_first;
   logic [1:0] abort_hit;
   logic [7:0] bytes_n;
-
-  logic [TW-1:0] t_ca, t_adl, t_whr, t_rhw, t_ccs, t_rr, t_cs, t_ch, t_feat;
-  assign t_ca   = ctl_i.tim[IDN_TIM_CA];
-  assign t_adl  = ctl_i.tim[IDN_TIM_ADL];
-  assign t_whr  = ctl_i.tim[IDN_TIM_WHR];
-  assign t_rhw  = ctl_i.tim[IDN_TIM_RHW];
-  assign t_ccs  = ctl_i.tim[IDN_TIM_CCS];
-  assign t_rr   = ctl_i.tim[IDN_TIM_RR];
-  assign t_cs   = ctl_i.tim[IDN_TIM_CS];
-  assign t_ch   = ctl_i.tim[IDN_TIM_CH];
-  assign t_feat = ctl_i.tim[IDN_TIM_FEAT];
 
   // Step of the job in this cycle (step lists per job kind).
   idn_seq_step u_step (
@@ -209,17 +170,6 @@ module idn_seq_bus #(
   assign bytes_n = ((job_q.jk == CH_JOB_POLL) ||
                     (job_q.cop.op.kind == IDN_NOP_READ_STATUS)) ? 8'd1 : 8'd4;
 
-  // ---------------------------------------------------------------------------------------
-  // Timing predicates
-  // ---------------------------------------------------------------------------------------
-  assign rx_busy_eff = rx_busy_i || re_q1;
-  assign rhw_ok = !rhw_pend_q || (!rx_busy_eff && (since_rx_q >= t_rhw));
-  assign ok_ca = (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
-  assign ok_din = (since_ca_q >= t_adl) && (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
-  assign ok_dout     = (since_ca_q >= t_whr) && (!ccs_pend_q || (since_ca_q >= t_ccs)) &&
-      (since_ce_q >= t_cs) && ((job_q.jk != CH_JOB_XFER) || (since_start_q >= t_rr));
-  assign ok_ce_off = !rx_busy_eff && (since_beat_q >= t_ch);
-
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
       abort_hit[p] = abort_q && job_q.cop.op.plane_mask[p] &&
@@ -231,51 +181,61 @@ module idn_seq_bus #(
   // ---------------------------------------------------------------------------------------
   // Step execution (combinational): the beat of this cycle and whether the step ends.
   // ---------------------------------------------------------------------------------------
-  logic                 beat_ca;  // command or address beat issued
-  logic                 beat_cmd;
-  logic                 beat_din;
-  logic                 beat_re;
-  logic [          7:0] ca_byte;
-  logic                 step_done;
-  logic                 step_jump;  // plane loop back
-  logic [          4:0] jump_to;
-  logic                 scan_adv;
-  logic                 ccs_set;
-  // Data output
-  logic [CH_AREA_W-1:0] rem_use;
-  logic                 sec_start;
-  logic                 r_issue;
-  logic                 r_to_next;
-  logic                 r_to_chg;
-  logic                 r_to_data;
-  logic                 r_cut;
-  logic                 r_discard;
-  logic [        B-1:0] re_mask;
-  logic [          7:0] cc_byte;
-  logic                 cc_last;
+  logic         beat_ca;  // command or address beat issued
+  logic         beat_cmd;
+  logic         beat_din;
+  logic         beat_re;
+  logic [  7:0] ca_byte;
+  logic         step_done;
+  logic         step_jump;  // plane loop back
+  logic [  4:0] jump_to;
+  logic         scan_adv;
+  logic         ccs_set;
+  // Data output of a read (step ST_RUNS)
+  logic         r_issue;
+  logic         rn_done;
+  logic         rn_ca;
+  logic         rn_cmd;
+  logic [  7:0] rn_byte;
+  logic         rn_ccs;
+  logic [B-1:0] re_mask;
+  logic         rx_first;
+  logic         rx_last;
 
-  assign sec_start = (rem_q == '0);
-  assign rem_use   = sec_start ? job_q.cop.area : rem_q;
-
-  always_comb begin
-    for (int unsigned j = 0; j < B; j++) begin
-      re_mask[j] = (rem_use > CH_AREA_W'(j));
-    end
-  end
-
-  // Column change bytes: 06h col col row row row E0h, or 05h col col E0h.
-  always_comb begin
-    cc_last = cc_enh_q ? (cc_q == 3'd6) : (cc_q == 3'd3);
-    unique case (cc_q)
-      3'd0: cc_byte = ctl_i.opt[cc_enh_q?IDN_OPT_CHG_COL_EN : IDN_OPT_CHG_COL_1].code;
-      3'd1: cc_byte = cc_col_q[7:0];
-      3'd2: cc_byte = cc_col_q[15:8];
-      3'd3: cc_byte = cc_enh_q ? job_q.cop.row[cc_plane_q][7:0] : ctl_i.opt[IDN_OPT_CHG_COL_2].code;
-      3'd4: cc_byte = job_q.cop.row[cc_plane_q][15:8];
-      3'd5: cc_byte = job_q.cop.row[cc_plane_q][23:16];
-      default: cc_byte = ctl_i.opt[IDN_OPT_CHG_COL_2].code;
-    endcase
-  end
+  idn_seq_runs #(
+      .CFG(CFG)
+  ) u_runs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctl_i           (ctl_i),
+      .start_i         (accept),
+      .active_i        ((bst_q == B_STEP) && (stp.st == ST_RUNS)),
+      .area_i          (job_q.cop.area),
+      .row_i           (job_q.cop.row),
+      .two_plane_i     (&job_q.cop.op.plane_mask),
+      .fast_first_i    (fast_first),
+      .cut_i           (cut_q),
+      .ok_ca_i         (ok_ca),
+      .ok_dout_i       (ok_dout),
+      .cr_avail_i      (cr_avail_i),
+      .wd_valid_i      (wd_valid_i),
+      .wd_plane_i      (wd_i.plane),
+      .wd_plane_first_i(wd_i.plane_first),
+      .wd_run_first_i  (wd_i.run_first),
+      .wd_col_i        (wd_i.col),
+      .wd_ready_o      (wd_ready_o),
+      .wk_busy_i       (wk_busy_i),
+      .done_o          (rn_done),
+      .beat_ca_o       (rn_ca),
+      .beat_cmd_o      (rn_cmd),
+      .ca_byte_o       (rn_byte),
+      .ccs_set_o       (rn_ccs),
+      .issue_o         (r_issue),
+      .re_mask_o       (re_mask),
+      .rx_first_o      (rx_first),
+      .rx_last_o       (rx_last),
+      .cut_o           (cut_o)
+  );
 
   always_comb begin
     beat_ca     = 1'b0;
@@ -288,12 +248,6 @@ module idn_seq_bus #(
     jump_to     = '0;
     scan_adv    = 1'b0;
     ccs_set     = 1'b0;
-    r_issue     = 1'b0;
-    r_to_next   = 1'b0;
-    r_to_chg    = 1'b0;
-    r_to_data   = 1'b0;
-    r_cut       = 1'b0;
-    r_discard   = 1'b0;
     txq_ready_o = 1'b0;
     if (bst_q == B_STEP) begin
       unique case (stp.st)
@@ -346,8 +300,7 @@ module idn_seq_bus #(
           end
         end
         ST_WAIT_FEAT: begin
-          step_done = (since_we_q >= t_feat) && (since_we_q >= twb_lat_q) &&
-              rb_i[job_q.ldie[IW-1:0]];
+          step_done = ok_feat && rb_i[job_q.ldie[IW-1:0]];
         end
         ST_DOUT_SEQ: begin
           if (dseq_wait_q) begin
@@ -359,60 +312,27 @@ module idn_seq_bus #(
         ST_PLANE, ST_PLANE_NW: begin
           if (last_plane) begin
             step_done = 1'b1;
-          end else if ((stp.st == ST_PLANE_NW) ||
-                       ((since_we_q >= twb_lat_q) && rb_i[job_q.ldie[IW-1:0]])) begin
+          end else if ((stp.st == ST_PLANE_NW) || (ok_twb && rb_i[job_q.ldie[IW-1:0]])) begin
             step_jump = 1'b1;
             jump_to   = (job_q.cop.op.kind == IDN_NOP_READ) ? CH_READ_BODY : 5'd0;
           end
         end
         ST_RUNS: begin
-          unique case (rst_q)
-            R_NEXT: begin
-              if (wd_valid_i) begin
-                if (cut_q[wd_i.plane]) begin
-                  r_discard = 1'b1;
-                end else if (wd_i.run_first && !(wd_i.plane_first && fast_first)) begin
-                  r_to_chg = 1'b1;
-                end else begin
-                  r_to_data = 1'b1;
-                end
-              end else if (!wk_busy_i) begin
-                step_done = 1'b1;
-              end
-            end
-            R_CHG: begin
-              if (ok_ca) begin
-                beat_ca  = 1'b1;
-                beat_cmd = (cc_q == 3'd0) || cc_last;
-                ca_byte  = cc_byte;
-                ccs_set  = cc_last;
-                if (cc_last) r_to_data = 1'b1;
-              end
-            end
-            default: begin  // R_DATA
-              if (!sec_start && cut_q[dplane_q]) begin
-                r_cut     = 1'b1;
-                r_to_next = 1'b1;
-              end else if (sec_start && (!wd_valid_i || cut_q[wd_i.plane] ||
-                                         (wd_i.run_first && !run_open_q))) begin
-                r_to_next = 1'b1;
-              end else if (cr_avail_i && (!run_open_q || ok_dout)) begin
-                beat_re = 1'b1;
-                r_issue = 1'b1;
-              end
-            end
-          endcase
+          beat_ca   = rn_ca;
+          beat_cmd  = rn_cmd;
+          ca_byte   = rn_byte;
+          ccs_set   = rn_ccs;
+          beat_re   = r_issue;
+          step_done = rn_done;
         end
         default: ;
       endcase
     end
   end
 
-  assign wd_ready_o = r_discard || (r_issue && sec_start);
-  assign rxd_valid_o = r_issue && sec_start;
+  assign rxd_valid_o = r_issue && rx_first;
   assign rxd_o = wd_i.rxd;
   assign cr_take_o = r_issue;
-  assign cut_o = r_cut;
   assign release_o = beat_cmd && (stp.st == ST_CONFIRM) && (job_q.cop.op.kind == IDN_NOP_PROGRAM);
   assign release_cnt_o = pcnt_q[plane_q];
 
@@ -449,8 +369,8 @@ module idn_seq_bus #(
     if (beat_re) begin
       if (r_issue) begin
         bus_re_o       = re_mask;
-        bus_rx_first_o = sec_start;
-        bus_rx_last_o  = (rem_use <= BEATS_A);
+        bus_rx_first_o = rx_first;
+        bus_rx_last_o  = rx_last;
       end else begin
         for (int unsigned j = 0; j < B; j++) begin
           bus_re_o[j] = (8'(j) < bytes_n);
@@ -463,15 +383,12 @@ module idn_seq_bus #(
   // ---------------------------------------------------------------------------------------
   // State registers
   // ---------------------------------------------------------------------------------------
-  logic accept;
   logic bus_beat;
-  logic any_we;
 
   assign job_ready_o = (bst_q == B_IDLE);
   assign accept = job_valid_i && job_ready_o;
   assign idle_o = (bst_q == B_IDLE);
-  assign any_we = beat_ca || beat_din;
-  assign bus_beat = any_we || beat_re;
+  assign bus_beat = beat_ca || beat_din || beat_re;
   assign jres_valid_o = (bst_q == B_DONE);
   assign jres_o = '{ldie: job_q.ldie, jk: job_q.jk, bytes: res_q};
   assign wk_start_o   = accept &&
@@ -527,10 +444,6 @@ module idn_seq_bus #(
       din_open_q  <= 1'b0;
       scan_pos_q  <= '0;
       scan_col_q  <= '0;
-      rst_q       <= R_NEXT;
-      cc_q        <= '0;
-      run_open_q  <= 1'b0;
-      rem_q       <= '0;
     end else if (accept) begin
       step_q      <= ((job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_READ) &&
                       !job_i.cop.op.retry && !job_i.c3f) ? CH_READ_BODY : 5'd0;
@@ -540,10 +453,6 @@ module idn_seq_bus #(
       din_open_q <= 1'b0;
       scan_pos_q <= '0;
       scan_col_q <= '0;
-      rst_q <= R_NEXT;
-      cc_q <= '0;
-      run_open_q <= 1'b0;
-      rem_q <= '0;
     end else begin
       cut_q <= cut_q | abort_hit;
       if (step_jump) begin
@@ -565,24 +474,6 @@ module idn_seq_bus #(
           scan_col_q <= scan_col_q + CH_COL_W'(job_q.cop.area);
         end
       end
-      // Data output sub-states
-      if (r_to_chg) begin
-        rst_q <= R_CHG;
-        cc_q  <= '0;
-      end else if (r_to_data) begin
-        rst_q      <= R_DATA;
-        run_open_q <= 1'b1;
-      end else if (r_to_next) begin
-        rst_q <= R_NEXT;
-      end else if ((rst_q == R_CHG) && beat_ca) begin
-        cc_q <= cc_q + 3'd1;
-      end
-      if (r_issue) begin
-        run_open_q <= 1'b0;
-        rem_q      <= (rem_use <= BEATS_A) ? '0 : rem_use - BEATS_A;
-      end else if (r_cut) begin
-        rem_q <= '0;
-      end
     end
   end
 
@@ -595,14 +486,6 @@ module idn_seq_bus #(
     if (stp.st == ST_SCAN && step_done) begin
       col_q <= scan_col_q;
     end
-    if (r_to_chg) begin
-      cc_enh_q   <= wd_i.plane_first && (&job_q.cop.op.plane_mask);
-      cc_plane_q <= wd_i.plane;
-      cc_col_q   <= wd_i.col;
-    end
-    if (r_issue && sec_start) begin
-      dplane_q <= wd_i.plane;
-    end
     if (accept) begin
       res_q <= '0;
     end else if (dseq_wait_q && rxs_valid_i) begin
@@ -613,39 +496,32 @@ module idn_seq_bus #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Timing counters (saturating)
+  // NAND timing counters and abort register
   // ---------------------------------------------------------------------------------------
-  function automatic logic [TW-1:0] sat_inc(logic [TW-1:0] v);
-    return (v == TSAT) ? v : v + TW'(1);
-  endfunction
+  idn_seq_tim u_tim (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ctl_i      (ctl_i),
+      .accept_i   (accept),
+      .ce_on_i    (bst_q == B_CE_ON),
+      .xfer_i     (job_q.jk == CH_JOB_XFER),
+      .beat_ca_i  (beat_ca),
+      .beat_din_i (beat_din),
+      .beat_re_i  (beat_re),
+      .ccs_set_i  (ccs_set),
+      .rx_busy_i  (rx_busy_i),
+      .ok_ca_o    (ok_ca),
+      .ok_din_o   (ok_din),
+      .ok_dout_o  (ok_dout),
+      .ok_ce_off_o(ok_ce_off),
+      .ok_twb_o   (ok_twb),
+      .ok_feat_o  (ok_feat)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      since_we_q    <= TSAT;
-      since_ca_q    <= TSAT;
-      since_beat_q  <= TSAT;
-      since_ce_q    <= '0;
-      since_rx_q    <= TSAT;
-      since_start_q <= '0;
-      rhw_pend_q    <= 1'b0;
-      ccs_pend_q    <= 1'b0;
-      re_q1         <= 1'b0;
-      twb_lat_q     <= '0;
-      abort_q       <= 1'b0;
+      abort_q <= 1'b0;
     end else begin
-      since_we_q    <= any_we ? TW'(1) : sat_inc(since_we_q);
-      since_ca_q    <= beat_ca ? TW'(1) : sat_inc(since_ca_q);
-      since_beat_q  <= bus_beat ? TW'(1) : sat_inc(since_beat_q);
-      since_ce_q    <= (bst_q == B_CE_ON) ? '0 : sat_inc(since_ce_q);
-      since_rx_q    <= rx_busy_eff ? '0 : sat_inc(since_rx_q);
-      since_start_q <= accept ? '0 : sat_inc(since_start_q);
-      if (beat_re) rhw_pend_q <= 1'b1;
-      else if (any_we) rhw_pend_q <= 1'b0;
-      if (ccs_set) ccs_pend_q <= 1'b1;
-      else if (beat_re || beat_din) ccs_pend_q <= 1'b0;
-      re_q1 <= beat_re;
-      twb_lat_q <= ({1'b0, ctl_i.tim[IDN_TIM_WB]} + (TW + 1)'(CH_RB_LAT) > (TW + 1)'(TSAT)) ?
-          TSAT : ctl_i.tim[IDN_TIM_WB] + TW'(CH_RB_LAT);
       abort_q <= abort_valid_i;
     end
   end
@@ -657,8 +533,6 @@ module idn_seq_bus #(
   end
 
 `ifndef SYNTHESIS
-  a_one_beat_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({beat_ca, beat_din, beat_re}));
   a_beat_ce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_beat |-> ce_en_q);
   a_rxd_room :

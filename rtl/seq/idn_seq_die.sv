@@ -6,8 +6,12 @@
 //   features, T_RST for reset) after the confirm, then every POLL_INT; a check with the
 //   synchronized R/B# low costs no bus time, with R/B# high it issues a status read
 //   (program, erase, reset, features, suspend) or goes straight to data output (reads,
-//   get features). Times out the busy phase with the per-kind limit and raises tmo_o until
-//   the channel reset flushes it. Emits the operation's events.
+//   get features). Cache programs (15h) are pipelined: once R/B# shows the cache register
+//   free, the die's next program starts while the array still programs the page, which
+//   stays here as the previous program until a status read after the next confirm shows
+//   it finished (FAILC its result); with no next program, status reads wait for ARDY.
+//   Times out the busy phase with the per-kind limit and raises tmo_o until the channel
+//   reset flushes it. Emits the operation's events.
 // Latency: a pending operation starts the cycle after the running one ends.
 // Handshakes: operation push only when pend_full_o is low; job requests are granted by a
 //   one-cycle pulse; job results are one-cycle pulses; events valid/ready.
@@ -53,6 +57,7 @@ module idn_seq_die #(
 
   localparam logic [IDN_NSTAT_W-1:0] NSTAT_READY =
       IDN_NSTAT_W'((1 << IDN_NST_WP_N) | (1 << IDN_NST_RDY) | (1 << IDN_NST_ARDY));
+  localparam logic [IDN_NSTAT_W-1:0] FAIL_BIT = IDN_NSTAT_W'(1 << IDN_NST_FAIL);
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -66,6 +71,8 @@ module idn_seq_die #(
     S_CSTART,  // cache read: 00h-row-31h of the pending read moves this page to the cache
     S_CEND,  // cache read end: 3Fh moves this page to the cache register
     S_CBUSY,  // short busy of the cache move, then data output from the cache register
+    S_CWAIT,  // cache program: cache register free, array busy; next program or ARDY
+    S_EV_PREV,  // OP_DONE of the previous cache program
     S_TMO
   } dstate_e;
 
@@ -94,10 +101,29 @@ module idn_seq_die #(
   logic                            cend_q;  // job in flight is the 3Fh
   logic                            cache_next;
   logic                            promote;
+  // Cache program pipeline: the previous page, still in the array when the next started.
+  logic                            prev_v_q;
+  logic          [            1:0] prev_pm_q;
+  idn_tag_t      [            1:0] prev_tag_q;
+  logic          [            1:0] prev_fail_q;
+  logic                            ardy_q;  // ARDY in every status read of this round
+  logic                            cdone_q;  // last round: ARDY in all its reads
+  logic                            cprog;
+  logic          [            1:0] poll_pm;
+  logic                            poll_two;
+  logic                            poll_first;
+  logic                            round_more;
+  logic                            ardy_all;
+  logic                            poll_end;
+  logic                            take_fol;
+  logic                            cw_from_busy;
+  logic                            cw_from_poll;
+  logic                            cw_from_prev;
+  logic                            cw_enter;
+  logic                            cur_pl;
+  logic          [IDN_NSTAT_W-1:0] prev_nstat;
 
   idn_nop_e                        kind;
-  logic                            two_plane;
-  logic                            first_plane;
   logic                            use78;
   logic                            susp_ok;
   logic                            take_pend;
@@ -118,8 +144,7 @@ module idn_seq_die #(
   logic          [            1:0] pend_abort_hit;
 
   assign kind = cop_q.op.kind;
-  assign two_plane = &cop_q.op.plane_mask;
-  assign first_plane = !cop_q.op.plane_mask[0];
+  assign cprog = (kind == IDN_NOP_PROGRAM) && cop_q.op.cache;
   assign use78       = ctl_i.opt[IDN_OPT_READ_STAT_EN].en &&
       ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE));
   assign susp_ok = ctl_i.susp_en && ctl_i.opt[IDN_OPT_SUSPEND].en && ctl_i.opt[IDN_OPT_RESUME].en;
@@ -130,7 +155,7 @@ module idn_seq_die #(
   assign poll_due = (poll_q == '0);
   // Only between bus jobs: a job in flight for this die always completes first.
   assign tmo_exp = busy_q && (tmo_q == '0) &&
-      ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY));
+      ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY) || (st_q == S_CWAIT));
   assign pend_full_o = pend_v_q;
   assign tmo_o = (st_q == S_TMO);
   assign cur_op_o = cop_q.op;
@@ -141,6 +166,34 @@ module idn_seq_die #(
       (pend_q.op.plane_mask == cop_q.op.plane_mask);
   // The pending read, already in the array, takes over when the running one has ended.
   assign promote = (st_q == S_EV_DONE) && ev_ready_i && pend_st_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Cache program pipeline. After the confirm 15h, R/B# high means the cache register is
+  // free while the array may still program the page (ARDY low). The die's next program
+  // then starts at once (S_CWAIT); the page becomes the previous program, which has
+  // finished once the die is ready again after the next confirm: the die moves the next
+  // page into the page register only when the array is done. That status read reports
+  // the previous page in FAILC. A cache program with no next program waits for ARDY:
+  // one status read POLL_FIRST_P after the cache register is free, then every POLL_INT.
+  // Status rounds cover the planes of the running and of the previous program (78h).
+  // ---------------------------------------------------------------------------------------
+  assign poll_pm = cop_q.op.plane_mask | (prev_v_q ? prev_pm_q : 2'b00);
+  assign poll_two = &poll_pm;
+  assign poll_first = !poll_pm[0];
+  assign round_more = use78 && poll_two && (pp_q == poll_first);
+  assign ardy_all = ardy_q && st_byte[IDN_NST_ARDY];
+  assign cur_pl = !use78 || cop_q.op.plane_mask[pp_q];
+  // The last status read of a round with RDY set that ends the running operation.
+  assign poll_end   = jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy &&
+      (!cprog || (!round_more && ardy_all));
+
+  assign take_fol = (st_q == S_CWAIT) && pend_v_q && !pend_st_q && !susp_v_q &&
+      (pend_q.op.kind == IDN_NOP_PROGRAM) && !flush_i && !tmo_exp;
+  assign cw_from_busy = (st_q == S_BUSY) && !swap_susp && poll_due && rb_i && cprog && !prev_v_q;
+  assign cw_from_poll = (st_q == S_RUN) && jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy &&
+      !round_more && !prev_v_q && cprog && !ardy_all;
+  assign cw_from_prev = (st_q == S_EV_PREV) && ev_ready_i && cprog && !cdone_q;
+  assign cw_enter = cw_from_busy || cw_from_poll || cw_from_prev;
 
   // ---------------------------------------------------------------------------------------
   // Pending operation: start it when the die is idle; a suspend takes the die from a
@@ -165,7 +218,7 @@ module idn_seq_die #(
         endcase
       end else if ((st_q == S_BUSY) && (pend_q.op.kind == IDN_NOP_SUSPEND) && susp_ok &&
                    !susp_v_q && ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE)) &&
-                   !tmo_exp) begin
+                   !cprog && !prev_v_q && !tmo_exp) begin
         swap_susp = 1'b1;
       end
     end
@@ -185,7 +238,9 @@ module idn_seq_die #(
           busy_stat = 1'b0;
         end
         IDN_NOP_PROGRAM: begin
-          busy_delay = ctl_i.tim[IDN_TIM_POLL_P];
+          // A cache program frees its cache register after a short busy time; the program
+          // after a cache program waits for the previous page, already under way.
+          busy_delay = (cop_q.op.cache || prev_v_q) ? poll_int : ctl_i.tim[IDN_TIM_POLL_P];
           busy_tmo   = IDN_TMO_PROG;
         end
         IDN_NOP_ERASE: begin
@@ -231,6 +286,7 @@ module idn_seq_die #(
       cut_q      <= '0;
       pend_st_q  <= 1'b0;
       act_c31_q  <= 1'b0;
+      prev_v_q   <= 1'b0;
     end else if (flush_i) begin
       st_q      <= S_IDLE;
       pend_v_q  <= 1'b0;
@@ -238,6 +294,7 @@ module idn_seq_die #(
       busy_q    <= 1'b0;
       pend_st_q <= 1'b0;
       act_c31_q <= 1'b0;
+      prev_v_q  <= 1'b0;
     end else begin
       // Cache read pipeline
       if (promote) begin
@@ -245,17 +302,20 @@ module idn_seq_die #(
         act_c31_q <= 1'b1;
       end else begin
         if (jres_valid_i && runp_q) pend_st_q <= 1'b1;
-        if (take_pend || swap_susp) act_c31_q <= 1'b0;
+        if (take_pend || swap_susp || take_fol) act_c31_q <= 1'b0;
       end
+      // Previous cache program
+      if (take_fol) prev_v_q <= 1'b1;
+      else if ((st_q == S_EV_PREV) && ev_ready_i) prev_v_q <= 1'b0;
       // Pending register
-      if (take_pend || swap_susp || drop_pend || promote) begin
+      if (take_pend || swap_susp || drop_pend || promote || take_fol) begin
         pend_v_q <= 1'b0;
       end else if (op_valid_i) begin
         pend_v_q   <= 1'b1;
         pend_cut_q <= '0;
       end
       if (pend_v_q) pend_cut_q <= pend_cut_q | pend_abort_hit;
-      if (take_pend || swap_susp || promote) begin
+      if (take_pend || swap_susp || promote || take_fol) begin
         cut_q <= pend_cut_q | pend_abort_hit;
       end else begin
         cut_q <= cut_q | abort_hit;
@@ -267,9 +327,7 @@ module idn_seq_die #(
         busy_q <= 1'b1;
       end else if ((st_q == S_CBUSY) && poll_due && rb_i) begin
         busy_q <= 1'b0;
-      end
-      else if (swap_susp || (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) ||
-               ((st_q == S_BUSY) && poll_due && rb_i && !need_stat_q))
+      end else if (swap_susp || poll_end || ((st_q == S_BUSY) && poll_due && rb_i && !need_stat_q))
         busy_q <= 1'b0;
       // Operation state
       if (tmo_exp) begin
@@ -293,7 +351,9 @@ module idn_seq_die #(
                 end
                 CH_JOB_POLL: begin
                   if (!st_rdy) st_q <= S_BUSY;
-                  else if (use78 && two_plane && (pp_q == first_plane)) st_q <= S_POLL;
+                  else if (round_more) st_q <= S_POLL;
+                  else if (prev_v_q) st_q <= S_EV_PREV;
+                  else if (cw_from_poll) st_q <= S_CWAIT;
                   else st_q <= S_EV_DONE;
                 end
                 default: begin  // data output
@@ -308,7 +368,8 @@ module idn_seq_die #(
           S_BUSY: begin
             if (swap_susp) st_q <= S_START;
             else if (poll_due && rb_i) begin
-              if (need_stat_q) st_q <= S_POLL;
+              if (cw_from_busy) st_q <= S_CWAIT;
+              else if (need_stat_q) st_q <= S_POLL;
               else if (cache_next) st_q <= S_CSTART;
               else if ((kind == IDN_NOP_READ) && act_c31_q) st_q <= S_CEND;
               else st_q <= S_XFER;
@@ -316,6 +377,13 @@ module idn_seq_die #(
           end
           S_CBUSY: begin
             if (poll_due && rb_i) st_q <= S_XFER;
+          end
+          S_CWAIT: begin
+            if (take_fol) st_q <= S_START;
+            else if (poll_due) st_q <= S_POLL;
+          end
+          S_EV_PREV: begin
+            if (ev_ready_i) st_q <= cw_from_prev ? S_CWAIT : S_EV_DONE;
           end
           S_EV_DONE: begin
             if (ev_ready_i) st_q <= (restore || promote) ? S_BUSY : S_IDLE;
@@ -328,12 +396,12 @@ module idn_seq_die #(
 
   // Operation registers, timers and results
   always_ff @(posedge clk_i) begin
-    if (take_pend || swap_susp || promote) begin
+    if (take_pend || swap_susp || promote || take_fol) begin
       cop_q   <= pend_q;
       nstat_q <= NSTAT_READY;
       fail_q  <= '0;
       res_q   <= '0;
-      pp_q    <= !pend_q.op.plane_mask[0];
+      pp_q    <= !(pend_q.op.plane_mask[0] || (take_fol && cop_q.op.plane_mask[0]));
     end else if (restore) begin
       cop_q   <= susp_q;
       nstat_q <= NSTAT_READY;
@@ -342,6 +410,21 @@ module idn_seq_die #(
     end
     if (op_valid_i && !pend_v_q) begin
       pend_q <= op_i;
+    end
+    // Previous cache program: its planes, tags and FAILC per plane.
+    if (take_fol) begin
+      prev_pm_q   <= cop_q.op.plane_mask;
+      prev_tag_q  <= cop_q.op.tag;
+      prev_fail_q <= '0;
+    end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy && prev_v_q) begin
+      if (!use78) prev_fail_q <= st_byte[IDN_NST_FAILC] ? prev_pm_q : 2'b00;
+      else if (prev_pm_q[pp_q]) prev_fail_q[pp_q] <= st_byte[IDN_NST_FAILC];
+    end
+    if (take_pend || swap_susp || promote || take_fol || restore || cw_enter) begin
+      ardy_q <= 1'b1;
+    end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
+      ardy_q  <= round_more ? ardy_all : 1'b1;
+      cdone_q <= ardy_all;
     end
     if (swap_susp) begin
       susp_q     <= cop_q;
@@ -359,18 +442,27 @@ module idn_seq_die #(
     end
     // Status and returned bytes
     if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
-      // FAIL is ORed over the planes polled; the other bits are the last status read.
-      nstat_q <= st_byte | (nstat_q & IDN_NSTAT_W'(1 << IDN_NST_FAIL));
-      if (use78) fail_q[pp_q] <= st_byte[IDN_NST_FAIL];
-      else fail_q <= st_byte[IDN_NST_FAIL] ? cop_q.op.plane_mask : 2'b00;
+      // FAIL is ORed over the operation's planes polled; the other bits are the last status
+      // read.
+      nstat_q <= (st_byte & ~FAIL_BIT) | (nstat_q & FAIL_BIT) | (cur_pl ? st_byte & FAIL_BIT : '0);
+      if (!use78) fail_q <= st_byte[IDN_NST_FAIL] ? cop_q.op.plane_mask : 2'b00;
+      else if (cur_pl) fail_q[pp_q] <= st_byte[IDN_NST_FAIL];
       pp_q  <= 1'b1;
       res_q <= CH_RES_W'(st_byte);
     end else if (jres_valid_i && (rjk_q != CH_JOB_POLL) && !runp_q && !cend_q) begin
       res_q <= jres_i.bytes;
       if (kind == IDN_NOP_READ_STATUS) nstat_q <= jres_i.bytes[7:0];
     end
+    // A new round of status reads for ARDY: the earlier FAIL bits were not valid.
+    if (cw_enter) begin
+      nstat_q <= NSTAT_READY;
+      fail_q  <= '0;
+      pp_q    <= !cop_q.op.plane_mask[0];
+    end
     // Poll timer: first delay at least T_WB plus the R/B# latency, then POLL_INT.
-    if (busy_start) begin
+    if (cw_enter) begin
+      poll_q <= cw_from_poll ? poll_int : ctl_i.tim[IDN_TIM_POLL_P];
+    end else if (busy_start) begin
       poll_q <= (busy_delay > twb_lat) ? busy_delay : twb_lat;
     end else if (restore || promote || (jres_valid_i && (runp_q || cend_q))) begin
       poll_q <= (poll_int > twb_lat) ? poll_int : twb_lat;
@@ -431,6 +523,14 @@ module idn_seq_die #(
     ev_o.result      = res_q;
     if (st_q == S_EV_DATA) begin
       ev_o.ev = IDN_EV_DATA_DONE;
+    end else if (st_q == S_EV_PREV) begin
+      ev_o.ev          = IDN_EV_OP_DONE;
+      ev_o.kind        = IDN_NOP_PROGRAM;
+      ev_o.plane_mask  = prev_pm_q;
+      ev_o.tag         = prev_tag_q;
+      ev_o.nstat       = prev_nstat;
+      ev_o.fail_planes = prev_fail_q;
+      ev_o.result      = CH_RES_W'(prev_nstat);
     end else if (kind == IDN_NOP_SUSPEND) begin
       ev_o.ev = IDN_EV_SUSPENDED;
     end else if (kind == IDN_NOP_RESUME) begin
@@ -440,7 +540,9 @@ module idn_seq_die #(
     end
   end
 
-  assign ev_valid_o = !flush_i && ((st_q == S_EV_DATA) || (st_q == S_EV_DONE));
+  assign prev_nstat = NSTAT_READY | ((prev_fail_q != '0) ? FAIL_BIT : '0);
+  assign ev_valid_o = !flush_i && ((st_q == S_EV_DATA) || (st_q == S_EV_DONE) ||
+      (st_q == S_EV_PREV));
 
 `ifndef SYNTHESIS
   a_push_room :

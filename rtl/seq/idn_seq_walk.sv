@@ -133,10 +133,12 @@ module idn_seq_walk #(
 
   assign wd_valid_o = act_q && !prog_q && sel && slot_avail;
 
+  // A fill position reads no slot: its descriptor carries slot 0, not the head of the slot
+  // queue, which may still change (a lookup response arriving) while the descriptor waits.
   always_comb begin
     txd_o        = '0;
     txd_o.fill   = !sel;
-    txd_o.slot   = slot_head;
+    txd_o.slot   = sel ? slot_head : '0;
     txd_o.seed   = idn_scr_seed(gdie, cop_q.op.block, cop_q.op.page, sect);
     txd_o.scr    = scr_q && !cop_q.op.raw;
     txd_o.nbytes = cop_q.area;

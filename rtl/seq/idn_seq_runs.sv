@@ -1,0 +1,210 @@
+// idn_seq_runs: data output of a read in the channel sequencer's bus engine (step ST_RUNS).
+// Function: takes the sector walker's descriptors in order; before each run of contiguous
+//   selected sectors issues a column change (05h col col E0h, or 06h col col row row row E0h
+//   for the first run of a plane of a two-plane read; none for the first run of a single-
+//   plane read whose page is still in the page register), then requests PHY_BEATS bytes per
+//   cycle against receive credits, the last cycle of a sector area only its remaining
+//   bytes. A plane whose tag is cut stops at the next cycle boundary (cut_o pulse for the
+//   open sector) and its remaining descriptors are discarded. Done when the walker is idle
+//   and no descriptor is left.
+// Latency: combinational beats from registers; one beat per cycle.
+// Handshakes: descriptors valid/ready (taken with their sector's first request, or on
+//   discard); active_i gates every beat; start_i (job accepted) clears the state.
+module idn_seq_runs #(
+    parameter  idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
+    localparam int unsigned       B   = CFG.PHY_BEATS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input idn_pkg::idn_ctl_t ctl_i,
+    // Job context
+    input logic start_i,
+    input logic active_i,
+    input logic [idn_chan_pkg::CH_AREA_W-1:0] area_i,
+    input logic [1:0][idn_chan_pkg::CH_ROW_W-1:0] row_i,
+    input logic two_plane_i,
+    input logic fast_first_i,
+    input logic [1:0] cut_i,
+    // Timing predicates and receive credits
+    input logic ok_ca_i,
+    input logic ok_dout_i,
+    input logic cr_avail_i,
+    // Sector walker
+    input logic wd_valid_i,
+    input logic wd_plane_i,
+    input logic wd_plane_first_i,  // first selected sector of its plane
+    input logic wd_run_first_i,  // first sector of a contiguous run
+    input logic [idn_chan_pkg::CH_COL_W-1:0] wd_col_i,
+    output logic wd_ready_o,
+    input logic wk_busy_i,
+    // Beats of this cycle
+    output logic done_o,
+    output logic beat_ca_o,
+    output logic beat_cmd_o,
+    output logic [7:0] ca_byte_o,
+    output logic ccs_set_o,
+    output logic issue_o,
+    output logic [B-1:0] re_mask_o,
+    output logic rx_first_o,
+    output logic rx_last_o,
+    output logic cut_o
+);
+
+  import idn_pkg::*;
+  import idn_chan_pkg::*;
+
+  localparam logic [CH_AREA_W-1:0] BEATS_A = CH_AREA_W'(B);
+
+  typedef enum logic [1:0] {
+    R_NEXT,
+    R_CHG,
+    R_DATA
+  } rstate_e;
+
+  rstate_e                 rst_q;
+  logic    [          2:0] cc_q;  // column change beat
+  logic                    cc_enh_q;  // column change enhanced (06h, with row)
+  logic                    cc_plane_q;
+  logic    [ CH_COL_W-1:0] cc_col_q;
+  logic                    run_open_q;  // next sector opens a run (timing check applies)
+  logic    [CH_AREA_W-1:0] rem_q;  // bytes left of the sector area being read
+  logic                    dplane_q;  // plane of the sector area being read
+
+  logic    [CH_AREA_W-1:0] rem_use;
+  logic                    sec_start;
+  logic                    r_to_next;
+  logic                    r_to_chg;
+  logic                    r_to_data;
+  logic                    r_discard;
+  logic    [          7:0] cc_byte;
+  logic                    cc_last;
+
+  assign sec_start = (rem_q == '0);
+  assign rem_use   = sec_start ? area_i : rem_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < B; j++) begin
+      re_mask_o[j] = (rem_use > CH_AREA_W'(j));
+    end
+  end
+
+  assign rx_first_o = sec_start;
+  assign rx_last_o  = (rem_use <= BEATS_A);
+
+  // Column change bytes: 06h col col row row row E0h, or 05h col col E0h.
+  always_comb begin
+    cc_last = cc_enh_q ? (cc_q == 3'd6) : (cc_q == 3'd3);
+    unique case (cc_q)
+      3'd0: cc_byte = ctl_i.opt[cc_enh_q?IDN_OPT_CHG_COL_EN : IDN_OPT_CHG_COL_1].code;
+      3'd1: cc_byte = cc_col_q[7:0];
+      3'd2: cc_byte = cc_col_q[15:8];
+      3'd3: cc_byte = cc_enh_q ? row_i[cc_plane_q][7:0] : ctl_i.opt[IDN_OPT_CHG_COL_2].code;
+      3'd4: cc_byte = row_i[cc_plane_q][15:8];
+      3'd5: cc_byte = row_i[cc_plane_q][23:16];
+      default: cc_byte = ctl_i.opt[IDN_OPT_CHG_COL_2].code;
+    endcase
+  end
+
+  always_comb begin
+    done_o     = 1'b0;
+    beat_ca_o  = 1'b0;
+    beat_cmd_o = 1'b0;
+    ca_byte_o  = cc_byte;
+    ccs_set_o  = 1'b0;
+    issue_o    = 1'b0;
+    cut_o      = 1'b0;
+    r_to_next  = 1'b0;
+    r_to_chg   = 1'b0;
+    r_to_data  = 1'b0;
+    r_discard  = 1'b0;
+    if (active_i) begin
+      unique case (rst_q)
+        R_NEXT: begin
+          if (wd_valid_i) begin
+            if (cut_i[wd_plane_i]) begin
+              r_discard = 1'b1;
+            end else if (wd_run_first_i && !(wd_plane_first_i && fast_first_i)) begin
+              r_to_chg = 1'b1;
+            end else begin
+              r_to_data = 1'b1;
+            end
+          end else if (!wk_busy_i) begin
+            done_o = 1'b1;
+          end
+        end
+        R_CHG: begin
+          if (ok_ca_i) begin
+            beat_ca_o  = 1'b1;
+            beat_cmd_o = (cc_q == 3'd0) || cc_last;
+            ccs_set_o  = cc_last;
+            if (cc_last) r_to_data = 1'b1;
+          end
+        end
+        default: begin  // R_DATA
+          if (!sec_start && cut_i[dplane_q]) begin
+            cut_o     = 1'b1;
+            r_to_next = 1'b1;
+          end else if (sec_start && (!wd_valid_i || cut_i[wd_plane_i] ||
+                                     (wd_run_first_i && !run_open_q))) begin
+            r_to_next = 1'b1;
+          end else if (cr_avail_i && (!run_open_q || ok_dout_i)) begin
+            issue_o = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign wd_ready_o = r_discard || (issue_o && sec_start);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_q      <= R_NEXT;
+      cc_q       <= '0;
+      run_open_q <= 1'b0;
+      rem_q      <= '0;
+    end else if (start_i) begin
+      rst_q      <= R_NEXT;
+      cc_q       <= '0;
+      run_open_q <= 1'b0;
+      rem_q      <= '0;
+    end else begin
+      if (r_to_chg) begin
+        rst_q <= R_CHG;
+        cc_q  <= '0;
+      end else if (r_to_data) begin
+        rst_q      <= R_DATA;
+        run_open_q <= 1'b1;
+      end else if (r_to_next) begin
+        rst_q <= R_NEXT;
+      end else if ((rst_q == R_CHG) && beat_ca_o) begin
+        cc_q <= cc_q + 3'd1;
+      end
+      if (issue_o) begin
+        run_open_q <= 1'b0;
+        rem_q      <= (rem_use <= BEATS_A) ? '0 : rem_use - BEATS_A;
+      end else if (cut_o) begin
+        rem_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_to_chg) begin
+      cc_enh_q   <= wd_plane_first_i && two_plane_i;
+      cc_plane_q <= wd_plane_i;
+      cc_col_q   <= wd_col_i;
+    end
+    if (issue_o && sec_start) begin
+      dplane_q <= wd_plane_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_wd_taken_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wd_ready_o |-> wd_valid_i);
+  a_one_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(beat_ca_o && issue_o));
+`endif
+
+endmodule
