@@ -3,9 +3,35 @@ DMA
 
 The DMA (``idn_dma``) moves sector data between host memory and the buffer: program data
 from host memory into the reserved slot chains (``idn_dma_prog``), and delivered read
-sectors from their slots to host memory (``idn_dma_dlv``). The top shares the
-scatter-list lookup port of the front end between the two paths and merges their events
-to the recovery engine. Ports are those of the interface chapter (unit ports: idn_dma).
+sectors from their slots to host memory (``idn_dma_dlv``). The top shares the scatter-list
+lookup port of the front end and the slot free port between the two paths and merges their
+events to the recovery engine. Ports are those of the interface chapter (unit ports:
+idn_dma), with ``prog_ready_err_o`` beside ``prog_ready_tag_o``/``prog_ready_valid_o``.
+
+=========================  ==============================================================
+Module                     Function
+=========================  ==============================================================
+``idn_dma``                shared ports: scatter-list arbiter and response routing, event
+                           and slot-free arbiters
+``idn_dma_prog``           program entries, completion by tag, events, ``prog_ready``
+``idn_dma_prog_iss``       program issuer: scatter list, chain walk, AXI read pieces
+``idn_dma_prog_sec``       sector entries: read data into slots, encode job register
+``idn_dma_prog_free``      chain free of a failed or aborted fetch
+``idn_dma_dlv``            delivery entries, write responses, errors, slot frees, events
+``idn_dma_dlv_iss``        delivery issuer: scatter list, AXI write pieces, data jobs
+``idn_dma_dlv_wdat``       write data: buffer reads (credited) or all-ones beats
+``idn_dma_sgl``            scatter-list position lookup (both issuers)
+``idn_dma_sec_size``       words, 64-byte units and last-word strobes of a sector (ECC or
+                           raw ``A(t)``)
+=========================  ==============================================================
+
+*Sector indices.* Sector masks use bit ``16p + i`` for sector ``i`` of plane ``p``; the
+sector index of encode jobs, address tags, deliveries and events is dense, ``p * SPP + i``
+(interface chapter, buffer reservation and slot chains). The program issuer converts the
+bit index it walks to the dense index of the encode job and its address tag; the delivery
+issuer converts the delivery's dense index back to its mask bit for the ordinal. In the
+datacenter configuration (``SPP = 16``) the two coincide; in the boot configuration
+(``SPP = 4``) they differ for plane 1.
 
 Scatter-list position (``idn_dma_sgl``)
 ---------------------------------------
@@ -27,12 +53,13 @@ Program fetch
 
 *Entries.* An accepted ``idn_prog_fetch_t`` takes one of ``NPROG = 4`` program entries
 (``prog_fetch_ready_o`` is high while one is free); the entry counts sectors issued and
-done. An issuer serves entries in arrival order: scatter-list request and response, prefix
-sums, then per selected sector (lowest index first, a priority encoder over the remaining
-mask): one of ``NSEC = 8`` sector entries, the sector's slot, the ordinal and offset, and
-the pieces. The issue takes about six cycles per sector and three per further piece; reads
-stay outstanding up to the master's limit of 32, so data return never waits on a round
-trip per sector.
+done. A fetch accepted in the cycle of an abort of its tag starts in error; the flags of a
+retired entry are all rewritten when the entry is taken again. An issuer serves entries in
+arrival order: scatter-list request and response, prefix sums, then per selected sector
+(lowest index first, a priority encoder over the remaining mask): one of ``NSEC = 8``
+sector entries, the sector's slot, the ordinal and offset, and the pieces. The issue takes
+about six cycles per sector and three per further piece; reads stay outstanding up to the
+master's limit of 32, so data return never waits on a round trip per sector.
 
 *Chain walk.* The head slot comes with the fetch. When a sector takes its slot and more
 sectors remain, the lookup of the next slot is sent at once and returns (two cycles after
@@ -54,9 +81,21 @@ and counted. When every sector of the program is done, the entry retires with a
 
 *Errors and abort.* A read beat with ``err`` marks the program in error and queues one
 ``IDN_DEV_AXI_ERR`` event; an abort of the tag marks it in error without that event. A
-program in error issues no further piece or sector; its sectors still outstanding land and
-are discarded (no encode job), encode jobs already queued are counted back, and the entry
-then retires with ``IDN_DEV_DRAINED``. Program slots are not freed by the DMA.
+program in error issues no further piece or sector (the issuer checks before the address and
+before the request of each piece); its sectors still outstanding land and are discarded (no
+encode job) and encode jobs already queued are counted back. Once nothing is outstanding,
+every slot of the program's chain is freed (``idn_free_req_t`` with ``prog = 1``), one
+program at a time: from the head, the successor of a slot is read through the next-slot
+lookup port before the slot is freed, since a freed slot may be reserved again at once and
+its link rewritten; the chain length is the popcount of the fetch's sector mask, so the
+successor of the last slot is never read. The walk takes the lookup port only while the
+issuer has no lookup outstanding and holds the issuer's next sector until its own response
+is back (about four cycles per slot). Then the entry retires with ``IDN_DEV_DRAINED`` and a
+``prog_ready_tag_o`` pulse with ``prog_ready_err_o`` set, after which the scheduler cuts the
+program. A sector that has landed and waits for the encode job register when its program
+goes into error still gets its encode job (it is counted back like the jobs already queued).
+An abort that arrives before the scheduler sends the fetch is not seen by the DMA: it
+fetches the program normally.
 
 Read delivery
 -------------
@@ -65,8 +104,8 @@ Read delivery
 (``deliver_ready_o`` is high while one is free). The issuer serves them in arrival order:
 scatter-list request, prefix sums, ordinal and offset, then one write request per piece
 (``mem_req_t`` with the entry index as context), each with a write-data job (slot, first
-word, beats, erased, raw strobe information) in a four-entry FIFO; a request is presented
-only when its job has room.
+word, beats, erased, raw strobe information) in a four-entry FIFO; a request is presented,
+and counted as issued, only while its job has room.
 
 *Write data.* A generator takes the jobs in order. For each beat it reads the slot word
 through the buffer read port, credited against a six-entry data FIFO (buffer latency plus
@@ -82,29 +121,66 @@ retire waits until both are free.
 
 *Errors and abort.* The first write response with ``err`` for a tag (no busy entry of the
 tag already in error) queues ``IDN_DEV_AXI_ERR`` and marks every busy entry of the tag in
-error; a delivery accepted while a busy entry of its tag is in error inherits the error,
-and an abort marks the tag's entries likewise. An entry in error issues no further piece;
-it retires when its outstanding responses are back, frees its slot without
-``IDN_DEV_DELIVERED``, and the last busy entry of the tag reports ``IDN_DEV_DRAINED``.
+error; a delivery accepted while a busy entry of its tag is in error inherits the error, and
+an abort marks the tag's entries likewise; a delivery accepted in the cycle of an abort of
+its tag or of the first write error of its tag starts in error too. An entry in error
+presents no further piece (a piece prepared but not yet presented, for instance waiting for
+room in the job FIFO, is dropped; one already presented is held until accepted, as the
+valid/ready rule requires); it retires when its outstanding responses are back, frees its
+slot without ``IDN_DEV_DELIVERED``, and the last busy entry of the tag reports
+``IDN_DEV_DRAINED``. A delivery accepted in the cycle the last entry in error retires
+inherits the error and counts as a busy entry of the tag, so the retiring entry does not
+report ``DRAINED`` and the new one does: one ``DRAINED`` per error episode.
 
 Shared ports
 ------------
 
 The scatter-list port uses ``idn_rr_arb`` with the grant held until the front end accepts
 the request; each path has at most one lookup outstanding, so a two-entry FIFO of requester
-indices routes the in-order responses. Events from both paths are merged by a second
-``idn_rr_arb`` with the grant held until accepted.
+indices routes the in-order responses. Events from both paths, and their slot frees, are
+merged by two more ``idn_rr_arb`` with the grant held until accepted.
 
 Throughput
 ----------
 
-The requirement is at least 24 bytes per cycle from AXI for sequential two-plane programs
-and 26 bytes per cycle delivered for reads, with 100-cycle AXI latency. In the datacenter
-configuration a sector is 16 beats; with up to ``NSEC`` sectors (8 KiB) of reads and
-``NDLV`` sectors of writes in flight, the in-flight data exceeds the 2.6 KB that 26 bytes per
-cycle needs over a 100-cycle round trip, and the issue rate (about ten cycles per sector
-including the scatter-list lookup) is above one sector per 40 cycles. These figures are
-derived, not measured: the DMA has no unit bench; the top-level environment measures them.
+The requirement is that the DMA does not limit eight channels of reads, with program fetch
+overlapped: at least 26 bytes per cycle delivered for reads and 24 bytes per cycle taken
+from AXI for sequential two-plane programs, with 100-cycle AXI latency (datacenter). Eight
+channels at 4 bytes per cycle carry at most ``32 * S / A(t)`` bytes of sector data per
+cycle, 29.7 at ``t = 40`` (``A = 1102``). The argument, per path (datacenter, 64-byte beats,
+1 KiB sectors of 16 beats):
+
+* *Delivery data rate.* The generator issues one buffer read per cycle against six credits
+  (3-cycle buffer latency plus the registered counts), so it sustains one 64-byte beat per
+  cycle: 64 bytes per cycle while the buffer grants the read port.
+* *Delivery issue rate.* A sector whose host range lies in one segment takes the
+  scatter-list request and response, two cycles of prefix sums and five cycles to its write
+  request: about 10 cycles plus the front end's lookup latency, 3 more per further piece.
+  The issuer works on the next sector while the data of earlier ones streams, so its rate
+  (about 100 bytes per cycle) is above the data rate.
+* *Delivery in flight.* ``NDLV = 8`` entries each hold one sector from acceptance to its
+  last write response: about 10 cycles of issue, 16 beats and the write round trip (100
+  cycles of AXI latency plus about 10 in the master and bridge), about 140 cycles, so
+  ``8 * 1024 / 140`` = 58 bytes per cycle, above the 29.7 that eight channels can deliver.
+  The master's 16 write IDs cover the one or two pieces per sector of eight entries.
+* *Program fetch.* ``NSEC = 8`` sector entries each hold one sector from its read request
+  until it is loaded into the encode job register (the encode itself does not hold it):
+  issue, 100 cycles of latency plus the master's and bridge's, 16 beats, about 135 cycles,
+  so ``8 * 1024 / 135`` = 60 bytes per cycle against the 24 required; the 32 read IDs are
+  not the limit. The issuer moves from one program to the next without waiting for the
+  first one's data (entries in arrival order, up to ``NPROG = 4`` programs queued), so the
+  fetch of one program overlaps the encode of the previous one and the reads.
+* The two paths share only the scatter-list port (one lookup per sector per path) and the
+  event and free ports (one transfer per sector), each able to take one request per cycle.
+
+Measured in a scratch bench of the DMA alone (outside the repository and not part of the
+test suite; models of the AXI master, buffer, front end and codec; no back-pressure; a
+2-cycle scatter-list lookup; each AXI read request and each write response delayed by a
+uniform 67 to 134 cycles, a mean of about 100; 64 commands of random masks and scatter
+lists): 55.0 bytes per cycle delivered (1,359 sectors in 25,291 cycles) and 53.4 bytes per
+cycle of program data fetched (1,392 sectors in 26,671 cycles), datacenter configuration.
+With delays of 100 to 200 cycles (mean 150): 42.2 and 41.9 bytes per cycle. These are
+figures of the DMA alone; the top-level environment measures the acceptance figures.
 
 Assertions
 ----------
@@ -118,6 +194,26 @@ buffer read data only for a read issued; scatter-list responses only with a requ
 Verification status
 -------------------
 
-The DMA is checked by Verilator ``-Wall`` and slang lint and the Yosys elaboration check in
-both configurations (``lint/harness/idn_lint_dma.sv``). It has not been simulated in a unit
-bench; its function is covered by the top-level environment.
+Lint (Verilator ``-Wall``, slang) and the Yosys elaboration check pass in both
+configurations (``lint/harness/idn_lint_dma.sv``).
+
+The unit bench ``dv/dma/tb_idn_dma`` (tests ``dma_prog``, ``dma_dlv``, ``dma_sgl``,
+``dma_err``, ``dma_abort``, ``dma_random`` with two seeds and ``dma_reset`` in both
+configurations, ``dma_tput`` and ``dma_tput_prog`` in the datacenter configuration) passes
+all 18 tests. It measured 60.00 bytes per cycle delivered (262,144 bytes in 4,369 cycles;
+the eight-channel figure is 29.74, the requirement 26) and 55.45 bytes per cycle of program
+data fetched (393,216 bytes in 7,091 cycles; the requirement 24). Its first run found that a
+delivery piece prepared before its tag's write error or abort was still presented after it;
+the delivery issuer now drops such a piece (Read delivery, errors and abort).
+
+A scratch bench outside the repository (models of the AXI master, buffer, front end and
+codec; random back-pressure, out-of-order read data and write responses, random initial
+state) also passed in both configurations, three seeds each; its throughput figures are
+those of the throughput section. Reading the RTL against this chapter before either bench
+ran found and fixed: error flags of a reused entry kept from its previous use (both paths),
+a write request counted as issued while its data job had no room, plane-1 sector indices of
+the boot configuration taken as mask bits, and an abort or first error in the cycle an entry
+is taken being missed.
+
+The top-level environment did not build when this chapter was last changed (a unit it
+instantiates was missing), so the DMA has not run at the top level.

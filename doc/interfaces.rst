@@ -348,7 +348,12 @@ all, in arrival order, when the free list holds ``count`` slots and, for a progr
 program quota (register ``PROG_QUOTA``) allows them. The response names the head of a
 chain of ``count`` slots linked in the buffer manager's next table; a client walks the
 chain through the manager's next-slot lookup port (slot in, next slot out, valid/ready,
-in-order responses). Slots are freed one at a time (``idn_free_req_t``): read slots by the
+in-order responses). An operation carries one chain (``idn_op_t.head_slot``: its selected
+sectors in order, plane 0 first), except a two-plane program merged from two commands,
+which carries one chain per command: plane 0's at ``head_slot`` and plane 1's at
+``head_slot_p1``. Sector indices (``idn_sect_t``, the address tag and the scrambler seed)
+are dense: sector ``i`` of plane ``p`` is ``p * SPP + i``, while the descriptor's sector
+mask uses bit ``16p + i``. Slots are freed one at a time (``idn_free_req_t``): read slots by the
 DMA after the host write response, program slots by the channel after the data is in the
 die's page register, failed or discarded slots by the recovery engine.
 
@@ -421,7 +426,9 @@ broadcast by the register file to every unit that holds commands.
   to the recovery engine, with the global die in ``tag``-matching context); ``retry_i``
   /``retry_valid_i``/``retry_ready_o`` (``idn_retry_req_t``); ``res_req_o/valid_o/ready_i``,
   ``res_rsp_i/valid_i/ready_o``; ``prog_fetch_o/valid_o/ready_i``; ``prog_ready_tag_i``
-  /``prog_ready_valid_i`` (pulse from the DMA); ``ctl_i``, ``abort_*``.
+  /``prog_ready_valid_i``/``prog_ready_err_i`` (pulse from the DMA; ``err``: the fetch
+  failed or was aborted, the DMA has freed the chain and the operation is cut);
+  ``ctl_i``, ``abort_*``.
   ``rec_ev_o`` carries the global die index in field ``ldie`` widened by the channel: the
   recovery engine matches events by tag only.
 
@@ -454,7 +461,7 @@ broadcast by the register file to every unit that holds commands.
   AXI read client ``rd_*`` and write client ``wr_*`` (as the front end's); buffer read port
   and write port ``bufr_*``, ``bufw_*``; next-slot lookup ``nxt_*``; ``free_o/...``;
   ``prog_fetch_i/valid_i/ready_o``; ``enc_job_o/valid_o/ready_i``,
-  ``enc_done_i/valid_i/ready_o``; ``prog_ready_tag_o/valid_o`` (pulse to the scheduler);
+  ``enc_done_i/valid_i/ready_o``; ``prog_ready_tag_o/valid_o/err_o`` (pulse to the scheduler);
   ``deliver_i/valid_i/ready_o``; ``dma_ev_o/valid_o/ready_i`` (to the recovery engine);
   ``sgl_tag_o/valid_o/ready_i``, ``sgl_i/valid_i``; ``abort_*``.
 

@@ -58,6 +58,7 @@ module idn_lint_dma;
   logic                   enc_done_ready;
   idn_pkg::idn_tag_t      prog_ready_tag;
   logic                   prog_ready_valid;
+  logic                   prog_ready_err;
   logic                   deliver_ready;
   idn_pkg::idn_dma_ev_t   dma_ev;
   logic                   dma_ev_valid;
@@ -119,6 +120,7 @@ module idn_lint_dma;
       .enc_done_ready_o(enc_done_ready),
       .prog_ready_tag_o(prog_ready_tag),
       .prog_ready_valid_o(prog_ready_valid),
+      .prog_ready_err_o(prog_ready_err),
       .deliver_i(idn_pkg::idn_deliver_t'(stim_q[750+:$bits(idn_pkg::idn_deliver_t)])),
       .deliver_valid_i(stim_q[51]),
       .deliver_ready_o(deliver_ready),
@@ -142,6 +144,7 @@ module idn_lint_dma;
                   wr_dat_valid, wr_rsp_ready, bufr_req, bufr_req_valid, bufw_req,
                   bufw_req_valid, nxt_slot, nxt_valid, free, free_valid, prog_fetch_ready,
                   enc_job, enc_job_valid, enc_done_ready, prog_ready_tag, prog_ready_valid,
+                  prog_ready_err,
                   deliver_ready, dma_ev, dma_ev_valid, sgl_tag, sgl_valid};
     end
   end

@@ -1,4 +1,10 @@
 rtl/dma/idn_dma_sgl.sv
+rtl/dma/idn_dma_sec_size.sv
+rtl/dma/idn_dma_prog_iss.sv
+rtl/dma/idn_dma_prog_sec.sv
+rtl/dma/idn_dma_prog_free.sv
 rtl/dma/idn_dma_prog.sv
+rtl/dma/idn_dma_dlv_iss.sv
+rtl/dma/idn_dma_dlv_wdat.sv
 rtl/dma/idn_dma_dlv.sv
 rtl/dma/idn_dma.sv

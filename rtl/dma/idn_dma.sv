@@ -1,9 +1,10 @@
 // idn_dma: DMA between host memory and the buffer.
 // Function: idn_dma_prog fetches program data into the reserved slot chains and queues the
-//   encode jobs; idn_dma_dlv writes delivered read sectors to host memory and frees their
-//   slots. This top shares the scatter-list lookup port between them (round-robin with the
-//   grant held until accepted; responses return in request order and are routed by a
-//   two-entry FIFO of requester indices) and merges their events (round-robin).
+//   encode jobs (and frees the chain of a failed or aborted fetch); idn_dma_dlv writes
+//   delivered read sectors to host memory and frees their slots. This top shares the
+//   scatter-list lookup port between them (round-robin with the grant held until accepted;
+//   responses return in request order and are routed by a two-entry FIFO of requester
+//   indices) and merges their events and their slot frees (round-robin, grant held).
 // Latency: see the two paths; one cycle of arbitration on the shared ports, none added on
 //   the AXI, buffer, free and codec ports.
 // Handshakes: valid/ready on every port; sgl_i/sgl_valid_i, bufr_rsp_i and nxt_rsp_i have
@@ -54,7 +55,8 @@ module idn_dma #(
     input  logic                     nxt_ready_i,
     input  idn_pkg::idn_slot_t       nxt_rsp_i,
     input  logic                     nxt_rsp_valid_i,
-    // Slot frees (read slots after the host write response)
+    // Slot frees (read slots after the host write response; program slots after a failed or
+    // aborted fetch)
     output idn_pkg::idn_free_req_t   free_o,
     output logic                     free_valid_o,
     input  logic                     free_ready_i,
@@ -72,6 +74,7 @@ module idn_dma #(
     // Program ready pulse to the scheduler
     output idn_pkg::idn_tag_t        prog_ready_tag_o,
     output logic                     prog_ready_valid_o,
+    output logic                     prog_ready_err_o,
     // Deliveries from the recovery engine, events back
     input  idn_pkg::idn_deliver_t    deliver_i,
     input  logic                     deliver_valid_i,
@@ -113,13 +116,16 @@ module idn_dma #(
   // ---------------------------------------------------------------------------------------
   // Paths
   // ---------------------------------------------------------------------------------------
-  idn_tag_t    [NREQ-1:0] sub_sgl_tag;
-  logic        [NREQ-1:0] sub_sgl_valid;
-  logic        [NREQ-1:0] sub_sgl_ready;
-  logic        [NREQ-1:0] sub_sgl_rsp_valid;
-  idn_dma_ev_t [NREQ-1:0] sub_ev;
-  logic        [NREQ-1:0] sub_ev_valid;
-  logic        [NREQ-1:0] sub_ev_ready;
+  idn_tag_t      [NREQ-1:0] sub_sgl_tag;
+  logic          [NREQ-1:0] sub_sgl_valid;
+  logic          [NREQ-1:0] sub_sgl_ready;
+  logic          [NREQ-1:0] sub_sgl_rsp_valid;
+  idn_dma_ev_t   [NREQ-1:0] sub_ev;
+  logic          [NREQ-1:0] sub_ev_valid;
+  logic          [NREQ-1:0] sub_ev_ready;
+  idn_free_req_t [NREQ-1:0] sub_free;
+  logic          [NREQ-1:0] sub_free_valid;
+  logic          [NREQ-1:0] sub_free_ready;
 
   idn_dma_prog #(
       .CFG       (CFG),
@@ -159,6 +165,10 @@ module idn_dma #(
       .enc_done_ready_o  (enc_done_ready_o),
       .prog_ready_tag_o  (prog_ready_tag_o),
       .prog_ready_valid_o(prog_ready_valid_o),
+      .prog_ready_err_o  (prog_ready_err_o),
+      .free_o            (sub_free[REQ_PROG]),
+      .free_valid_o      (sub_free_valid[REQ_PROG]),
+      .free_ready_i      (sub_free_ready[REQ_PROG]),
       .ev_o              (sub_ev[REQ_PROG]),
       .ev_valid_o        (sub_ev_valid[REQ_PROG]),
       .ev_ready_i        (sub_ev_ready[REQ_PROG]),
@@ -198,9 +208,9 @@ module idn_dma #(
       .bufr_req_ready_i(bufr_req_ready_i),
       .bufr_rsp_i      (bufr_rsp_i),
       .bufr_rsp_valid_i(bufr_rsp_valid_i),
-      .free_o          (free_o),
-      .free_valid_o    (free_valid_o),
-      .free_ready_i    (free_ready_i),
+      .free_o          (sub_free[REQ_DLV]),
+      .free_valid_o    (sub_free_valid[REQ_DLV]),
+      .free_ready_i    (sub_free_ready[REQ_DLV]),
       .ev_o            (sub_ev[REQ_DLV]),
       .ev_valid_o      (sub_ev_valid[REQ_DLV]),
       .ev_ready_i      (sub_ev_ready[REQ_DLV]),
@@ -275,7 +285,35 @@ module idn_dma #(
   assign dma_ev_o       = sub_ev[ev_gnt_idx];
   assign sub_ev_ready   = ev_gnt & {NREQ{dma_ev_ready_i}};
 
+  // ---------------------------------------------------------------------------------------
+  // Slot frees
+  // ---------------------------------------------------------------------------------------
+  logic [NREQ-1:0] free_gnt;
+  logic            free_gnt_idx;
+
+  idn_rr_arb #(
+      .N(NREQ)
+  ) u_free_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (sub_free_valid),
+      .gnt_o    (free_gnt),
+      .gnt_idx_o(free_gnt_idx),
+      .ack_i    (free_valid_o && free_ready_i),
+      .lock_i   (1'b0)
+  );
+
+  assign free_valid_o   = (free_gnt != '0);
+  assign free_o         = sub_free[free_gnt_idx];
+  assign sub_free_ready = free_gnt & {NREQ{free_ready_i}};
+
 `ifndef SYNTHESIS
+  a_free_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid_o && !free_ready_i |=> free_valid_o && $stable(
+      free_o
+  ))
+  else $error("idn_dma: slot free not held");
   a_sgl_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sgl_valid_o && !sgl_ready_i |=> sgl_valid_o && $stable(

@@ -1,17 +1,17 @@
 // idn_dma_dlv: read delivery of the DMA (buffer slots to host memory, slot frees).
-// Function: each accepted idn_deliver_t takes a delivery entry (NDLV). The issuer serves
-//   entries in arrival order: it fetches the tag's scatter list, computes the sector's
-//   ordinal k in the command's mask and its host offset (k * S, raw: k * A(t) rounded up to
-//   64 bytes) and issues one AXI write per scatter segment piece, each with a write-data
-//   job. The data generator reads the slot words through the buffer read port (credited
-//   against its data FIFO) or, for an erased sector, sends all-ones beats without reading;
-//   raw sectors write A(t) bytes (strobes cut the last word). When all write responses of
-//   an entry are back, its slot is freed and IDN_DEV_DELIVERED reported. A write error
-//   reports IDN_DEV_AXI_ERR once for the tag; every entry of the tag (and any accepted
-//   later while one is busy) stops issuing, and the last one to retire reports
-//   IDN_DEV_DRAINED. An abort does the same without the AXI error event.
+// Function: each accepted idn_deliver_t takes a delivery entry (NDLV). The issuer
+//   (idn_dma_dlv_iss) serves the entries in arrival order and issues one AXI write per
+//   scatter segment piece, each with a write-data job for the generator (idn_dma_dlv_wdat:
+//   slot words through the buffer read port, or all ones for an erased sector; raw sectors
+//   write A(t) bytes). Write responses are counted per entry (context = entry index); when
+//   all are back, the slot is freed (prog = 0) and IDN_DEV_DELIVERED reported. A write error
+//   reports IDN_DEV_AXI_ERR once for the tag; every busy entry of the tag (and one accepted
+//   while an entry of the tag is in error) stops issuing, frees its slot without DELIVERED,
+//   and the last one to retire reports IDN_DEV_DRAINED. An abort does the same without the
+//   AXI error event.
 // Latency: about 8 cycles plus the scatter-list lookup to issue a sector; one data beat per
-//   cycle, buffer read latency hidden by the credits.
+//   cycle, buffer read latency hidden by the credits; free and event 1 cycle after the last
+//   write response.
 // Handshakes: valid/ready on every port; buffer read data and sgl responses without ready.
 module idn_dma_dlv #(
     parameter idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
@@ -65,32 +65,19 @@ module idn_dma_dlv #(
 
   import idn_pkg::*;
 
-  // Status outputs of FIFOs sized so that they never fill or whose count is not needed.
-  logic unused_in_ready_o_1;
-  logic [$clog2(NDLV + 1)-1:0] unused_count_o_2;
-  logic [2:0] unused_count_o_3;
-  logic unused_in_ready_o_4;
-  logic unused_in_ready_o_5;
+  // Status outputs of a FIFO sized so that it never fills, and its count.
+  logic                        unused_order_ready;
+  logic [$clog2(NDLV + 1)-1:0] unused_order_count;
 
   localparam int unsigned WB = CFG.AXI_DW / 8;
-  localparam int unsigned UW = IDN_SEG_UNIT / WB;
-  localparam int unsigned LWB = $clog2(WB);
   localparam int unsigned S = CFG.SECTOR_BYTES;
-  localparam int unsigned ECC_WORDS = S / WB;
-  localparam int unsigned ECC_UNITS = S / IDN_SEG_UNIT;
-  localparam int unsigned UNIT_W = 10;
   localparam int unsigned DW_ = $clog2(NDLV);
   localparam int unsigned WW = IDN_BWORD_W;
-  localparam int unsigned PC_W = 5;  // pieces of one sector
-  localparam int unsigned AREA_W = 12;
-  localparam int unsigned DDEPTH = 6;  // data FIFO: buffer latency + 1 for full rate
-  localparam int unsigned DCNT_W = $clog2(DDEPTH + 1);
+  localparam int unsigned PC_W = 5;  // pieces of one sector (at most IDN_SEGS)
 
-  typedef logic [UNIT_W-1:0] unit_t;
   typedef logic [WW-1:0] word_t;
   typedef logic [DW_-1:0] didx_t;
   typedef logic [PC_W-1:0] pcnt_t;
-  typedef logic [CFG.AXI_DW-1:0] data_t;
   typedef logic [WB-1:0] bmask_t;
 
   initial begin
@@ -99,21 +86,6 @@ module idn_dma_dlv #(
     end
     if (NDLV < 2) $fatal(1, "idn_dma_dlv: at least two entries");
   end
-
-  function automatic logic [AREA_W-1:0] area_bytes(idn_t_t t);
-    logic [AREA_W-1:0] par;
-    par = AREA_W'((AREA_W'(CFG.GF_M) * AREA_W'(t) + AREA_W'(7)) >> 3);
-    return AREA_W'(S + IDN_META_BYTES) + par;
-  endfunction
-
-  // Byte strobes of the last word of a raw area: the bytes below A(t) mod WB (all when zero).
-  function automatic bmask_t tail_mask(logic [LWB-1:0] a);
-    bmask_t m;
-    for (int b = 0; b < WB; b++) begin
-      m[b] = (a == '0) || (LWB'(b) < a);
-    end
-    return m;
-  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Delivery entries
@@ -130,6 +102,7 @@ module idn_dma_dlv #(
   logic                    d_alloc_none;
   logic                    dlv_fire;
   logic         [NDLV-1:0] tag_err_new;  // busy entries of the new delivery's tag in error
+  logic                    new_err;  // the delivery accepted now starts in error
 
   idn_lzc #(
       .WIDTH(NDLV)
@@ -159,334 +132,93 @@ module idn_dma_dlv #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (dlv_fire),
-      .in_ready_o (unused_in_ready_o_1),
+      .in_ready_o (unused_order_ready),
       .in_data_i  (d_alloc),
       .out_valid_o(ord_valid),
       .out_ready_i(ord_pop),
       .out_data_o (ord_idx),
-      .count_o    (unused_count_o_2)
+      .count_o    (unused_order_count)
   );
 
   // ---------------------------------------------------------------------------------------
-  // Issuer
+  // Issuer and write-data generator
   // ---------------------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    D_IDLE,
-    D_SGL_REQ,
-    D_SGL_WAIT,
-    D_PFX,
-    D_K,
-    D_OFF,
-    D_SEG,
-    D_ADDR,
-    D_REQ
-  } iss_e;
+  logic      job_valid;
+  logic      job_ready;
+  idn_slot_t job_slot;
+  word_t     job_woff;
+  word_t     job_beats;
+  word_t     job_last_w;
+  bmask_t    job_tail;
+  logic      job_erased;
+  didx_t     cur;
+  logic      piece_fire;
+  logic      issue_end;
 
-  iss_e                              iss_q;
-  iss_e                              iss_d;
-  didx_t                             cur_q;
-  idn_deliver_t                      cur;
-  logic         [               5:0] k_q;
-  unit_t                             off_q;
-  unit_t                             units_left_q;
-  word_t                             words_left_q;
-  word_t                             woff_q;
-  word_t                             sec_words_q;
-  unit_t                             sec_units_q;
-  unit_t                             stride_q;
-  bmask_t                            tail_mask_q;
-  logic         [IDN_SEG_ADDR_W-1:0] seg_addr_q;
-  unit_t                             seg_off_q;
-  unit_t                             piece_units_q;
-  word_t                             piece_beats;
-  logic                              last_piece;
-  logic                              piece_fire;
-  logic                              skip;
-
-  assign cur = d_info_q[cur_q];
-
-  logic [AREA_W-1:0] raw_area;
-  assign raw_area = area_bytes(cur.t);
-
-  logic                            sgl_load;
-  logic                            sgl_ready;
-  idn_smask_t                      cmd_mask;
-  logic                            seg_ok;
-  logic       [IDN_SEG_ADDR_W-1:0] seg_addr;
-  unit_t                           seg_off;
-  unit_t                           seg_left;
-  logic       [               5:0] k_d;
-
-  assign sgl_load = (iss_q == D_SGL_WAIT) && sgl_valid_i;
-
-  idn_dma_sgl #(
-      .UNIT_W(UNIT_W)
-  ) u_sgl (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .load_i    (sgl_load),
-      .sgl_i     (sgl_i),
-      .ready_o   (sgl_ready),
-      .cmd_mask_o(cmd_mask),
-      .off_i     (off_q),
-      .ok_o      (seg_ok),
-      .seg_addr_o(seg_addr),
-      .seg_off_o (seg_off),
-      .seg_left_o(seg_left)
+  idn_dma_dlv_iss #(
+      .CFG      (CFG),
+      .mem_req_t(mem_req_t),
+      .NDLV     (NDLV)
+  ) u_iss (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ord_valid_i   (ord_valid),
+      .ord_idx_i     (ord_idx),
+      .ord_pop_o     (ord_pop),
+      .d_info_i      (d_info_q),
+      .d_err_i       (d_err_q),
+      .sgl_tag_o     (sgl_tag_o),
+      .sgl_valid_o   (sgl_valid_o),
+      .sgl_ready_i   (sgl_ready_i),
+      .sgl_i         (sgl_i),
+      .sgl_valid_i   (sgl_valid_i),
+      .wr_req_o      (wr_req_o),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_ready_i(wr_req_ready_i),
+      .job_valid_o   (job_valid),
+      .job_ready_i   (job_ready),
+      .job_slot_o    (job_slot),
+      .job_woff_o    (job_woff),
+      .job_beats_o   (job_beats),
+      .job_last_w_o  (job_last_w),
+      .job_tail_o    (job_tail),
+      .job_erased_o  (job_erased),
+      .cur_o         (cur),
+      .piece_fire_o  (piece_fire),
+      .issue_end_o   (issue_end)
   );
 
-  idn_popcount #(
-      .WIDTH(IDN_SMASK_W)
-  ) u_ordinal (
-      .in_i (cmd_mask & ((idn_smask_t'(1) << cur.sect) - idn_smask_t'(1))),
-      .cnt_o(k_d)
+  idn_dma_dlv_wdat #(
+      .CFG       (CFG),
+      .mem_wdat_t(mem_wdat_t),
+      .buf_req_t (buf_req_t),
+      .buf_rsp_t (buf_rsp_t)
+  ) u_wdat (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_valid_i     (job_valid),
+      .job_ready_o     (job_ready),
+      .job_slot_i      (job_slot),
+      .job_woff_i      (job_woff),
+      .job_beats_i     (job_beats),
+      .job_last_w_i    (job_last_w),
+      .job_tail_i      (job_tail),
+      .job_erased_i    (job_erased),
+      .bufr_req_o      (bufr_req_o),
+      .bufr_req_valid_o(bufr_req_valid_o),
+      .bufr_req_ready_i(bufr_req_ready_i),
+      .bufr_rsp_i      (bufr_rsp_i),
+      .bufr_rsp_valid_i(bufr_rsp_valid_i),
+      .wr_dat_o        (wr_dat_o),
+      .wr_dat_valid_o  (wr_dat_valid_o),
+      .wr_dat_ready_i  (wr_dat_ready_i)
   );
-
-  assign sgl_valid_o = (iss_q == D_SGL_REQ);
-  assign sgl_tag_o   = cur.tag;
-  assign ord_pop     = (iss_q == D_IDLE) && ord_valid;
-  assign skip        = d_err_q[cur_q];
-
-  // Write-data jobs, one per write request, in request order.
-  typedef struct packed {
-    idn_slot_t slot;
-    word_t     woff;
-    word_t     beats;
-    word_t     last_w;  // last word of the area (raw strobes)
-    bmask_t    tail;
-    logic      erased;
-  } wjob_t;
-
-  wjob_t wjob_in;
-  wjob_t wjob;
-  logic  wjob_ready;
-  logic  wjob_valid;
-  logic  wjob_pop;
-
-  assign piece_fire = (iss_q == D_REQ) && wr_req_ready_i;
-
-  always_comb begin
-    piece_beats = word_t'(32'(piece_units_q) * UW);
-    if (piece_beats > words_left_q) begin
-      piece_beats = words_left_q;
-    end
-  end
-  assign last_piece = (piece_beats == words_left_q);
-
-  always_comb begin
-    iss_d = iss_q;
-    unique case (iss_q)
-      D_IDLE:     if (ord_valid) iss_d = D_SGL_REQ;
-      D_SGL_REQ:  if (sgl_ready_i) iss_d = D_SGL_WAIT;
-      D_SGL_WAIT: if (sgl_valid_i) iss_d = D_PFX;
-      // An entry of a tag in error is not transferred; it only retires.
-      D_PFX:      if (skip) iss_d = D_IDLE;
- else if (sgl_ready) iss_d = D_K;
-      D_K:        iss_d = D_OFF;
-      D_OFF:      iss_d = D_SEG;
-      D_SEG:      iss_d = skip ? D_IDLE : D_ADDR;
-      D_ADDR:     iss_d = D_REQ;
-      D_REQ:      if (wr_req_ready_i) iss_d = last_piece ? D_IDLE : D_SEG;
-      default:    iss_d = D_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iss_q <= D_IDLE;
-    end else begin
-      iss_q <= iss_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ord_pop) begin
-      cur_q <= ord_idx;
-    end
-    if (iss_q == D_PFX) begin
-      if (cur.raw) begin
-        sec_words_q <= word_t'((32'(raw_area) + WB - 1) >> LWB);
-        sec_units_q <= unit_t'((32'(raw_area) + IDN_SEG_UNIT - 1) >> 6);
-        stride_q <= unit_t'((32'(raw_area) + IDN_SEG_UNIT - 1) >> 6);
-        tail_mask_q <= tail_mask(raw_area[LWB-1:0]);
-      end else begin
-        sec_words_q <= word_t'(ECC_WORDS);
-        sec_units_q <= unit_t'(ECC_UNITS);
-        stride_q    <= unit_t'(ECC_UNITS);
-        tail_mask_q <= '1;
-      end
-    end
-    if (iss_q == D_K) begin
-      k_q <= k_d;
-    end
-    if (iss_q == D_OFF) begin
-      off_q        <= unit_t'(32'(k_q) * 32'(stride_q));
-      units_left_q <= sec_units_q;
-      words_left_q <= sec_words_q;
-      woff_q       <= '0;
-    end
-    if (iss_q == D_SEG) begin
-      seg_addr_q    <= seg_addr;
-      seg_off_q     <= seg_off;
-      piece_units_q <= (seg_left < units_left_q) ? seg_left : units_left_q;
-    end
-    if (piece_fire) begin
-      off_q        <= off_q + piece_units_q;
-      units_left_q <= units_left_q - piece_units_q;
-      words_left_q <= words_left_q - piece_beats;
-      woff_q       <= woff_q + piece_beats;
-    end
-  end
-
-  mem_req_t wr_req_q;
-  always_ff @(posedge clk_i) begin
-    if (iss_q == D_ADDR) begin
-      wr_req_q       <= '0;
-      wr_req_q.addr  <= {1'b0, seg_addr_q + IDN_SEG_ADDR_W'(seg_off_q), 6'b0};
-      wr_req_q.beats <= IDN_MBEATS_W'(piece_beats);
-      wr_req_q.ctx   <= IDN_MCTX_W'(cur_q);
-    end
-  end
-
-  // The request goes out only with room for its data job.
-  assign wr_req_o       = wr_req_q;
-  assign wr_req_valid_o = (iss_q == D_REQ) && wjob_ready;
-
-  always_comb begin
-    wjob_in.slot   = cur.slot;
-    wjob_in.woff   = woff_q;
-    wjob_in.beats  = piece_beats;
-    wjob_in.last_w = sec_words_q - word_t'(1);
-    wjob_in.tail   = tail_mask_q;
-    wjob_in.erased = cur.erased;
-  end
-
-  idn_fifo #(
-      .T    (wjob_t),
-      .DEPTH(4)
-  ) u_wjob (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (piece_fire && wjob_ready),
-      .in_ready_o (wjob_ready),
-      .in_data_i  (wjob_in),
-      .out_valid_o(wjob_valid),
-      .out_ready_i(wjob_pop),
-      .out_data_o (wjob),
-      .count_o    (unused_count_o_3)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Write data: buffer reads (credited) or all-ones beats
-  // ---------------------------------------------------------------------------------------
-  typedef struct packed {
-    bmask_t strb;
-    logic   last;
-  } side_t;
-
-  typedef struct packed {
-    data_t  data;
-    bmask_t strb;
-    logic   last;
-  } beat_t;
-
-  word_t              beat_q;
-  word_t              cur_word;
-  side_t              side_in;
-  side_t              side_out;
-  logic               side_valid;
-  logic  [DCNT_W-1:0] side_cnt;
-  logic  [DCNT_W-1:0] data_cnt;
-  logic               credit;
-  logic               rd_issue;
-  logic               ones_push;
-  logic               beat_done;
-  beat_t              data_in;
-  logic               data_push;
-  beat_t              data_out;
-  logic               data_valid;
-
-  assign cur_word  = wjob.woff + beat_q;
-  assign credit    = (32'(side_cnt) + 32'(data_cnt)) < DDEPTH;
-  assign rd_issue  = wjob_valid && !wjob.erased && credit && bufr_req_ready_i;
-  // All-ones beats wait until the reads before them have returned, to keep the order.
-  assign ones_push = wjob_valid && wjob.erased && credit && (side_cnt == '0);
-  assign beat_done = rd_issue || ones_push;
-  assign wjob_pop  = beat_done && (beat_q == wjob.beats - word_t'(1));
-
-  always_comb begin
-    side_in.last = (beat_q == wjob.beats - word_t'(1));
-    side_in.strb = (cur_word == wjob.last_w) ? wjob.tail : '1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-    end else if (wjob_pop) begin
-      beat_q <= '0;
-    end else if (beat_done) begin
-      beat_q <= beat_q + word_t'(1);
-    end
-  end
-
-  assign bufr_req_valid_o = wjob_valid && !wjob.erased && credit;
-  assign bufr_req_o.we    = 1'b0;
-  assign bufr_req_o.slot  = wjob.slot;
-  assign bufr_req_o.word  = cur_word;
-  assign bufr_req_o.wdata = '0;
-
-  idn_fifo #(
-      .T    (side_t),
-      .DEPTH(DDEPTH)
-  ) u_side (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rd_issue),
-      .in_ready_o (unused_in_ready_o_4),
-      .in_data_i  (side_in),
-      .out_valid_o(side_valid),
-      .out_ready_i(bufr_rsp_valid_i),
-      .out_data_o (side_out),
-      .count_o    (side_cnt)
-  );
-
-  always_comb begin
-    if (bufr_rsp_valid_i) begin
-      data_in.data = data_t'(bufr_rsp_i);
-      data_in.strb = side_out.strb;
-      data_in.last = side_out.last;
-    end else begin
-      data_in.data = '1;
-      data_in.strb = side_in.strb;
-      data_in.last = side_in.last;
-    end
-  end
-  assign data_push = bufr_rsp_valid_i || ones_push;
-
-  idn_fifo #(
-      .T    (beat_t),
-      .DEPTH(DDEPTH)
-  ) u_data (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (data_push),
-      .in_ready_o (unused_in_ready_o_5),
-      .in_data_i  (data_in),
-      .out_valid_o(data_valid),
-      .out_ready_i(wr_dat_ready_i),
-      .out_data_o (data_out),
-      .count_o    (data_cnt)
-  );
-
-  assign wr_dat_valid_o = data_valid;
-  assign wr_dat_o.data  = data_out.data;
-  assign wr_dat_o.strb  = data_out.strb;
-  assign wr_dat_o.last  = data_out.last;
 
   // ---------------------------------------------------------------------------------------
   // Write responses, errors, retire
   // ---------------------------------------------------------------------------------------
   didx_t                    rsp_idx;
+  idn_tag_t                 rsp_tag;
   logic          [NDLV-1:0] rsp_tag_hit;
   logic          [NDLV-1:0] abort_hit;
   logic                     rsp_err_first;
@@ -504,20 +236,28 @@ module idn_dma_dlv #(
   logic                     do_ret;
   logic          [NDLV-1:0] same_tag_busy;
   logic                     ret_last;
+  logic                     ret_inherit;
 
   assign rsp_idx        = didx_t'(wr_rsp_i.ctx);
+  assign rsp_tag        = d_info_q[rsp_idx].tag;
   assign wr_rsp_ready_o = 1'b1;
 
   always_comb begin
     for (int i = 0; i < NDLV; i++) begin
-      rsp_tag_hit[i] = d_busy_q[i] && (d_info_q[i].tag == d_info_q[rsp_idx].tag);
+      rsp_tag_hit[i] = d_busy_q[i] && (d_info_q[i].tag == rsp_tag);
       abort_hit[i] = abort_valid_i && d_busy_q[i] && (d_info_q[i].tag == abort_tag_i);
       d_retire[i]    = d_busy_q[i] && d_issue_end_q[i] && !d_axi_pend_q[i]
                        && (d_rsp_q[i] == d_pieces_q[i]);
     end
   end
+
   // The first error of a tag: no busy entry of the tag is in error yet.
   assign rsp_err_first = wr_rsp_valid_i && wr_rsp_i.err && ((rsp_tag_hit & d_err_q) == '0);
+
+  // A delivery accepted now starts in error when an entry of its tag is in error or its tag
+  // meets an abort or a first write error in this cycle.
+  assign new_err = (tag_err_new != '0) || (abort_valid_i && (abort_tag_i == dlv_i.tag))
+                   || (rsp_err_first && (rsp_tag == dlv_i.tag));
 
   idn_lzc #(
       .WIDTH(NDLV)
@@ -541,11 +281,17 @@ module idn_dma_dlv #(
                          && (d_info_q[i].tag == d_info_q[ret_idx].tag);
     end
   end
-  assign ret_last = (same_tag_busy == '0);
 
-  assign out_free = (!free_v_q || free_ready_i) && (!ev_v_q || ev_ready_i);
-  assign do_axi   = out_free && !axi_none;
-  assign do_ret   = out_free && axi_none && !ret_none;
+  // A delivery accepted in this cycle inherits the error (tag_err_new sees the retiring entry)
+  // and is then the last of the tag: it reports DRAINED, so DRAINED comes once per error.
+  assign ret_inherit = dlv_fire && d_err_q[ret_idx] && (dlv_i.tag == d_info_q[ret_idx].tag);
+  assign ret_last    = (same_tag_busy == '0) && !ret_inherit;
+
+  // Free and event are registered; a retire waits until both registers are free, and AXI
+  // error events go first.
+  assign out_free    = (!free_v_q || free_ready_i) && (!ev_v_q || ev_ready_i);
+  assign do_axi      = out_free && !axi_none;
+  assign do_ret      = out_free && axi_none && !ret_none;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -586,11 +332,8 @@ module idn_dma_dlv #(
   assign ev_o         = ev_q;
   assign ev_valid_o   = ev_v_q;
 
-  // Entry state
-  logic issue_end;
-  assign issue_end = ((iss_q == D_REQ) && piece_fire && last_piece)
-                     || ((iss_q == D_PFX) && skip) || ((iss_q == D_SEG) && skip);
-
+  // Entry flags. An entry taken in this cycle gets fresh flags; the flags of a retired entry
+  // are overwritten when it is taken again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d_busy_q      <= '0;
@@ -598,25 +341,28 @@ module idn_dma_dlv #(
       d_axi_pend_q  <= '0;
       d_issue_end_q <= '0;
     end else begin
-      if (dlv_fire) begin
-        d_busy_q[d_alloc]      <= 1'b1;
-        d_err_q[d_alloc]       <= (tag_err_new != '0);
-        d_axi_pend_q[d_alloc]  <= 1'b0;
-        d_issue_end_q[d_alloc] <= 1'b0;
-      end
-      if (issue_end) begin
-        d_issue_end_q[cur_q] <= 1'b1;
-      end
-      d_err_q <= d_err_q | abort_hit | (rsp_err_first ? rsp_tag_hit : '0)
-                 | ((dlv_fire && (tag_err_new != '0)) ? (NDLV'(1) << d_alloc) : '0);
-      if (rsp_err_first) begin
-        d_axi_pend_q[rsp_idx] <= 1'b1;
-      end
-      if (do_axi) begin
-        d_axi_pend_q[axi_idx] <= 1'b0;
-      end
-      if (do_ret) begin
-        d_busy_q[ret_idx] <= 1'b0;
+      for (int i = 0; i < NDLV; i++) begin
+        if (dlv_fire && (d_alloc == didx_t'(i))) begin
+          d_busy_q[i]      <= 1'b1;
+          d_err_q[i]       <= new_err;
+          d_axi_pend_q[i]  <= 1'b0;
+          d_issue_end_q[i] <= 1'b0;
+        end else begin
+          if (issue_end && (cur == didx_t'(i))) begin
+            d_issue_end_q[i] <= 1'b1;
+          end
+          if (abort_hit[i] || (rsp_err_first && rsp_tag_hit[i])) begin
+            d_err_q[i] <= 1'b1;
+          end
+          if (rsp_err_first && (rsp_idx == didx_t'(i))) begin
+            d_axi_pend_q[i] <= 1'b1;
+          end else if (do_axi && (axi_idx == didx_t'(i))) begin
+            d_axi_pend_q[i] <= 1'b0;
+          end
+          if (do_ret && (ret_idx == didx_t'(i))) begin
+            d_busy_q[i] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -628,7 +374,7 @@ module idn_dma_dlv #(
       d_rsp_q[d_alloc]    <= '0;
     end
     if (piece_fire) begin
-      d_pieces_q[cur_q] <= d_pieces_q[cur_q] + pcnt_t'(1);
+      d_pieces_q[cur] <= d_pieces_q[cur] + pcnt_t'(1);
     end
     if (wr_rsp_valid_i) begin
       d_rsp_q[rsp_idx] <= d_rsp_q[rsp_idx] + pcnt_t'(1);
@@ -642,18 +388,6 @@ module idn_dma_dlv #(
       dlv_i
   ))
   else $error("idn_dma_dlv: delivery dropped or changed while waiting");
-  a_wr_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
-      wr_req_o
-  ))
-  else $error("idn_dma_dlv: write request not held");
-  a_wr_dat_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
-      wr_dat_o
-  ))
-  else $error("idn_dma_dlv: write data not held");
   a_free_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     free_valid_o && !free_ready_i |=> free_valid_o && $stable(
@@ -666,19 +400,17 @@ module idn_dma_dlv #(
       ev_o
   ))
   else $error("idn_dma_dlv: event not held");
-  a_bufr_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bufr_rsp_valid_i |-> side_valid)
-  else $error("idn_dma_dlv: buffer read data without a read");
-  a_seg_in_list :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (iss_q == D_SEG) && !skip |-> seg_ok)
-  else $error("idn_dma_dlv: sector beyond the scatter list");
   a_rsp_entry_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_rsp_valid_i |-> d_busy_q[rsp_idx] && (d_rsp_q[rsp_idx] != d_pieces_q[rsp_idx]))
   else $error("idn_dma_dlv: write response for no outstanding request");
   a_pieces_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) piece_fire |-> d_pieces_q[cur_q] != '1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) piece_fire |-> d_pieces_q[cur] != '1)
   else $error("idn_dma_dlv: too many pieces for one sector");
+  a_issue_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_fire || issue_end |-> d_busy_q[cur] && !d_issue_end_q[cur])
+  else $error("idn_dma_dlv: issue for an idle or ended delivery entry");
 `endif
 
 endmodule

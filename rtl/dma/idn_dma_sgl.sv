@@ -1,12 +1,13 @@
 // idn_dma_sgl: scatter-list position lookup of the DMA.
 // Function: load_i captures a scatter list (idn_sgl_t); the next cycle the prefix sums of
 //   its segment lengths (in 64-byte units, segments after the first zero length count as
-//   empty) are registered and ready_o is high. For a unit offset off_i into the command's
-//   host buffer it then gives, combinationally, the segment j holding that unit (cum[j] <=
-//   off_i < cum[j+1], eight comparators on the registered sums), the segment's address in
-//   units, the offset of the unit inside the segment and the units left in the segment.
-//   ok_o is low when off_i lies beyond the list.
-// Latency: ready_o 1 cycle after load_i; lookup combinational (compare, select, subtract).
+//   empty) are registered, and ready_o is high from the cycle after. For a unit offset off_i
+//   into the command's host buffer it then gives, combinationally, the segment j holding
+//   that unit (cum[j] <= off_i < cum[j+1], eight comparators on the registered sums), the
+//   segment's address in units, the offset of the unit inside the segment and the units
+//   left in the segment. ok_o is low when off_i lies beyond the list.
+// Latency: ready_o 2 cycles after load_i (list register, then sums register); lookup
+//   combinational (compare, select, subtract).
 // Handshakes: none; the caller loads a new list only when it has finished with the last.
 module idn_dma_sgl #(
     // Offsets in 64-byte units: eight segments of at most 64 units.

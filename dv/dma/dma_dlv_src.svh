@@ -1,0 +1,44 @@
+// dma_dlv_src: the recovery engine's delivery output.
+// Function: presents queued idn_deliver_t records with random gaps, holding each until the
+//   DMA takes it.
+class dma_dlv_src;
+  virtual idn_dma_if vif;
+  dma_sb             sb;
+  int unsigned       gap_pct;
+  int                q       [$];
+  bit                on;
+
+  function new(virtual idn_dma_if vif, dma_sb sb);
+    this.vif = vif;
+    this.sb  = sb;
+  endfunction
+
+  function void flush();
+    q.delete();
+    on = 1'b0;
+  endfunction
+
+  function bit idle();
+    return (q.size() == 0) && !on;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        flush();
+      end else if (on && vif.deliver_ready) begin
+        sb.dlv_accept(q[0], vif.cycle);
+        void'(q.pop_front());
+        on = 1'b0;
+      end
+      @(negedge vif.clk);
+      if (vif.rst_n && !on && (q.size() != 0) && ($urandom_range(99) >= gap_pct)) begin
+        on = 1'b1;
+        sb.dlvs[q[0]].presented = 1'b1;
+      end
+      vif.deliver_valid = on;
+      vif.deliver       = on ? sb.dlvs[q[0]].d : 'x;
+    end
+  endtask
+endclass

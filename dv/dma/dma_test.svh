@@ -1,0 +1,737 @@
+// dma_test: the tests of the DMA bench.
+// Function: one test object per run, selected by +test=. It owns the slot and tag pools,
+//   builds scatter lists (one to eight segments, odd lengths, segments across 4 KiB
+//   boundaries, lists ended early by a zero length with garbage after it), reserves slot
+//   chains, feeds program fetches and deliveries, injects AXI errors and aborts, frees the
+//   chains of ready programs (the channel's role), resets under traffic, waits for every
+//   command with a cycle watchdog and runs the scoreboard's end checks.
+//   Tests: dma_prog, dma_dlv, dma_sgl, dma_err, dma_abort, dma_random, dma_reset,
+//   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput).
+class dma_test;
+  typedef enum int {
+    SGL_SIMPLE,
+    SGL_RAND,
+    SGL_ODD8,
+    SGL_TERM,
+    SGL_MAX,
+    SGL_ANY
+  } sgl_mode_e;
+
+  virtual idn_dma_if vif;
+  string             name;
+  string             test;
+  dma_sb             sb;
+  dma_env            env;
+  int                slot_pool                                   [$];
+  int                tag_pool                                    [$];
+  dma_rcmd           rcmds                                       [$];
+  longint unsigned   next_addr;
+  int                epoch;
+  int                feeders;
+  longint unsigned   limit;
+  semaphore          abort_lock;
+  // knobs
+  int unsigned       raw_pct;
+  int unsigned       erased_pct;
+  int unsigned       rerr_pct;
+  int unsigned       werr_pct;
+  int unsigned       abort_pct;
+  int unsigned       gap_max;
+  int unsigned       max_reads;
+  int unsigned       full_pct;
+  sgl_mode_e         sgl_mode;
+  int unsigned       chan_free_pct;
+  int unsigned       plane_sel;  // 0 random, else the plane mask
+
+  function new(virtual idn_dma_if vif, string name, string test);
+    this.vif   = vif;
+    this.name  = name;
+    this.test  = test;
+    sb         = new(vif, name);
+    env        = new(vif, sb);
+    abort_lock = new(1);
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+    init_pools();
+    raw_pct       = 0;
+    erased_pct    = 0;
+    rerr_pct      = 0;
+    werr_pct      = 0;
+    abort_pct     = 0;
+    gap_max       = 20;
+    max_reads     = 4;
+    full_pct      = 30;
+    sgl_mode      = SGL_ANY;
+    chan_free_pct = 20;
+    plane_sel     = 0;
+  endfunction
+
+  function void init_pools();
+    slot_pool.delete();
+    tag_pool.delete();
+    for (int s = 0; s < CFG.BUF_SECTORS; s++) slot_pool.push_back(s);
+    for (int t = 0; t < CFG.NUM_TAGS; t++) tag_pool.push_back(t);
+    slot_pool.shuffle();
+    tag_pool.shuffle();
+    rcmds.delete();
+    next_addr = 64'h10_0000 + longint'($urandom_range(1023)) * UNIT;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Scatter lists
+  // ---------------------------------------------------------------------------------------
+  function longint unsigned place(int unsigned len);
+    longint unsigned a;
+    int unsigned r;
+    r = $urandom_range(99);
+    if (r < 55) begin
+      a = next_addr + UNIT * $urandom_range(6, 1);
+    end else if (r < 85) begin
+      // The segment crosses a 4 KiB boundary.
+      longint unsigned b;
+      b = (next_addr / IDN_AXI_4K + 2) * IDN_AXI_4K;
+      a = b - UNIT * $urandom_range(len, 1);
+    end else if (r < 97) begin
+      a = next_addr + longint'($urandom_range(1 << 16, 1)) * IDN_AXI_4K + UNIT * $urandom_range(63);
+    end else begin
+      // High host addresses (bit 46).
+      a = next_addr + UNIT;
+      if (a < (64'h1 << 46)) a = (64'h1 << 46) + longint'($urandom_range(1 << 20)) * UNIT;
+    end
+    next_addr = a + len * UNIT;
+    return a;
+  endfunction
+
+  function idn_sgl_t gen_sgl(int unsigned n_units, sgl_mode_e mode);
+    idn_sgl_t s;
+    int unsigned len[IDN_SEGS];
+    int unsigned n;
+    int unsigned nmin;
+    int unsigned rem;
+    bit garbage;
+    s    = '0;
+    nmin = (n_units + SEG_MAX - 1) / SEG_MAX;
+    if (mode == SGL_ANY) mode = sgl_mode_e'($urandom_range(SGL_MAX));
+    if ((mode == SGL_ODD8) && (n_units > IDN_SEGS * (SEG_MAX - 1))) mode = SGL_RAND;
+    foreach (len[j]) len[j] = 0;
+    case (mode)
+      SGL_SIMPLE: n = $urandom_range(3, 1);
+      SGL_ODD8: n = IDN_SEGS;
+      SGL_MAX: n = nmin;
+      default: n = $urandom_range(IDN_SEGS, nmin);
+    endcase
+    if (n < nmin) n = nmin;
+    if (n > n_units) n = n_units;
+    if (mode == SGL_ODD8) begin
+      int unsigned sum;
+      sum = 0;
+      for (int j = 0; j < n; j++) begin
+        len[j] = 2 * $urandom_range(4) + 1;
+        sum += len[j];
+      end
+      while (sum < n_units) begin
+        int j;
+        j = $urandom_range(n - 1);
+        if (len[j] + 2 <= SEG_MAX - 1) begin
+          len[j] += 2;
+          sum += 2;
+        end
+      end
+    end else if (mode == SGL_MAX) begin
+      rem = n_units;
+      for (int j = 0; j < n; j++) begin
+        len[j] = (rem > SEG_MAX) ? SEG_MAX : rem;
+        rem -= len[j];
+      end
+    end else begin
+      for (int j = 0; j < n; j++) len[j] = 1;
+      rem = n_units - n;
+      while (rem > 0) begin
+        int j;
+        int unsigned add;
+        j   = $urandom_range(n - 1);
+        add = $urandom_range(24, 1);
+        if (add > rem) add = rem;
+        if (add > SEG_MAX - len[j]) add = SEG_MAX - len[j];
+        len[j] += add;
+        rem -= add;
+      end
+    end
+    // Some lists cover more than the sectors need.
+    if (($urandom_range(1) == 1) && (len[n-1] < SEG_MAX)) begin
+      len[n-1] += $urandom_range(SEG_MAX - len[n-1] > 5 ? 5 : SEG_MAX - len[n-1]);
+    end
+    for (int j = 0; j < n; j++) begin
+      longint unsigned a;
+      a             = place(len[j]);
+      s.seg[j].len  = IDN_SEG_LEN_W'(len[j]);
+      s.seg[j].addr = IDN_SEG_ADDR_W'(a >> 6);
+    end
+    // Segments from the first zero length on count as empty: put garbage after it.
+    garbage = (mode == SGL_TERM) || ((mode == SGL_RAND) && ($urandom_range(1) == 1));
+    for (int j = n; j < IDN_SEGS; j++) begin
+      if (garbage) begin
+        s.seg[j].len  = (j == n) ? '0 : IDN_SEG_LEN_W'($urandom_range(SEG_MAX, 1));
+        s.seg[j].addr = IDN_SEG_ADDR_W'({$urandom(), $urandom()});
+      end
+    end
+    return s;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------------------
+  function int unsigned rand_t();
+    int unsigned r;
+    r = $urandom_range(9);
+    if (r == 0) return CFG.T_MIN;
+    if (r == 1) return CFG.T_MAX;
+    return $urandom_range(CFG.T_MAX, CFG.T_MIN);
+  endfunction
+
+  // Sector mask in descriptor form (bit 16p + i), within the unit count one list can hold.
+  function idn_smask_t rand_mask(bit raw, int unsigned t);
+    idn_smask_t  m;
+    int unsigned per;
+    int unsigned max_sec;
+    int unsigned planes;
+    per     = stride_bytes(raw, t) / UNIT;
+    max_sec = (IDN_SEGS * SEG_MAX) / per;
+    if (raw && (max_sec > 8)) max_sec = 8;
+    if (max_sec > CFG.BUF_SECTORS / 2) max_sec = CFG.BUF_SECTORS / 2;
+    planes = (plane_sel != 0) ? plane_sel : $urandom_range(3, 1);
+    do begin
+      m = '0;
+      for (int p = 0; p < CFG.PLANES; p++) begin
+        if (planes[p]) begin
+          bit full;
+          full = ($urandom_range(99) < full_pct);
+          for (int i = 0; i < SPP; i++) begin
+            if (full || ($urandom_range(1) == 1)) m[p*IDN_SPP_MAX+i] = 1'b1;
+          end
+        end
+      end
+      while (popcount(
+          m
+      ) > max_sec) begin
+        int unsigned b;
+        b = $urandom_range(IDN_SMASK_W - 1);
+        m[b] = 1'b0;
+      end
+    end while (m == '0);
+    return m;
+  endfunction
+
+  task get_slots(int n, output int s[$]);
+    int ep;
+    ep = epoch;
+    s.delete();
+    while (slot_pool.size() < n) begin
+      @(negedge vif.clk);
+      if (ep != epoch) return;
+    end
+    for (int i = 0; i < n; i++) s.push_back(slot_pool.pop_front());
+  endtask
+
+  task get_tag(output idn_tag_t tag);
+    int ep;
+    ep = epoch;
+    while (tag_pool.size() == 0) begin
+      @(negedge vif.clk);
+      if (ep != epoch) return;
+    end
+    tag = idn_tag_t'(tag_pool.pop_front());
+  endtask
+
+  // One program: tag, slot chain, scatter list; optionally one error unit in its data.
+  task new_prog(bit raw, int unsigned t, idn_smask_t mask, sgl_mode_e mode, bit rerr,
+                output int idx);
+    idn_prog_fetch_t f;
+    idn_sgl_t s;
+    int slots[$];
+    int ep;
+    int n;
+    idx = -1;
+    ep  = epoch;
+    n   = popcount(mask);
+    get_tag(f.tag);
+    if (ep != epoch) return;
+    get_slots(n, slots);
+    if (ep != epoch) return;
+    f.raw       = raw;
+    f.head_slot = idn_slot_t'(slots[0]);
+    f.sect_mask = mask;
+    f.t         = idn_t_t'(t);
+    f.die       = IDN_DIE_W'($urandom_range(idn_num_dies(CFG) - 1));
+    f.block     = IDN_BLOCK_W'($urandom());
+    f.page      = IDN_PAGE_W'($urandom());
+    s           = gen_sgl(n * stride_bytes(raw, t) / UNIT, mode);
+    s.sect_mask = mask;
+    idx         = sb.add_prog(f, s, slots);
+    if (rerr) begin
+      dma_prog_rec r;
+      int unsigned k;
+      longint unsigned o;
+      bit ok;
+      r = sb.progs[idx];
+      k = $urandom_range(r.nsec - 1);
+      o = longint'(k) * r.stride + $urandom_range(r.mbytes - 1);
+      sb.hm.set_err(sb.sgl_addr(s, o, ok));
+      r.expect_err = 1'b1;
+    end
+    env.psrc.q.push_back(idx);
+  endtask
+
+  task new_rcmd(bit raw, int unsigned t, idn_smask_t mask, sgl_mode_e mode, bit werr,
+                output dma_rcmd rc);
+    int ep;
+    ep = epoch;
+    rc = new();
+    get_tag(rc.tag);
+    if (ep != epoch) return;
+    rc.raw           = raw;
+    rc.t             = t;
+    rc.sgl           = gen_sgl(popcount(mask) * stride_bytes(raw, t) / UNIT, mode);
+    rc.sgl.sect_mask = mask;
+    rc.abort_at      = -1;
+    for (int b = 0; b < IDN_SMASK_W; b++) if (mask[b]) rc.sects.push_back(dense_of_bit(b));
+    rc.sects.shuffle();
+    // A retried read delivers a subset of its sectors.
+    if (($urandom_range(9) == 0) && (rc.sects.size() > 1)) begin
+      rc.sects = rc.sects[0:$urandom_range(rc.sects.size()-1)];
+    end
+    if (werr) begin
+      int unsigned k;
+      longint unsigned o;
+      bit ok;
+      k = popcount_below(mask, bit_of_dense(rc.sects[$urandom_range(rc.sects.size()-1)]));
+      o = longint'(k) * stride_bytes(raw, t) + $urandom_range(move_bytes(raw, t) - 1);
+      sb.hm.set_err(sb.sgl_addr(rc.sgl, o, ok));
+      rc.err = 1'b1;
+    end
+    rcmds.push_back(rc);
+  endtask
+
+  task send_dlv(dma_rcmd rc);
+    idn_deliver_t d;
+    buf_word_t img[$];
+    int slots[$];
+    int ep;
+    int idx;
+    ep = epoch;
+    get_slots(1, slots);
+    if (ep != epoch) return;
+    for (int w = 0; w < SLOT_WORDS; w++) begin
+      buf_word_t x;
+      for (int i = 0; i < CFG.AXI_DW / 32; i++) x[i*32+:32] = $urandom();
+      img.push_back(x);
+    end
+    d.slot   = idn_slot_t'(slots[0]);
+    d.tag    = rc.tag;
+    d.sect   = idn_sect_t'(rc.sects.pop_front());
+    d.erased = !rc.raw && ($urandom_range(99) < erased_pct);
+    d.raw    = rc.raw;
+    d.t      = idn_t_t'(rc.raw ? rc.t : rand_t());
+    env.bm.fill(slots[0], img);
+    idx = sb.add_dlv(d, rc.sgl, img);
+    rc.dlv_idx.push_back(idx);
+    env.dsrc.q.push_back(idx);
+  endtask
+
+  task idle(int unsigned n);
+    repeat (n) @(negedge vif.clk);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Feeders (each returns when the epoch changes: a reset under traffic)
+  // ---------------------------------------------------------------------------------------
+  task abort_prog_later(int idx);
+    int ep;
+    dma_prog_rec r;
+    ep = epoch;
+    r  = sb.progs[idx];
+    while (!r.accepted) begin
+      @(negedge vif.clk);
+      if (ep != epoch) return;
+    end
+    idle($urandom_range(400));
+    if ((ep != epoch) || r.closed) return;
+    abort_lock.get();
+    if (ep == epoch) env.abort(r.f.tag);
+    abort_lock.put();
+  endtask
+
+  task feed_progs(int n);
+    int ep;
+    ep = epoch;
+    feeders++;
+    for (int i = 0; i < n; i++) begin
+      bit raw;
+      int unsigned t;
+      int idx;
+      raw = ($urandom_range(99) < raw_pct);
+      t   = rand_t();
+      new_prog(raw, t, rand_mask(raw, t), sgl_mode, ($urandom_range(99) < rerr_pct), idx);
+      if (ep != epoch) return;
+      if ($urandom_range(99) < abort_pct) begin
+        fork
+          abort_prog_later(idx);
+        join_none
+      end
+      idle($urandom_range(gap_max));
+      if (ep != epoch) return;
+    end
+    feeders--;
+  endtask
+
+  task abort_rcmd(dma_rcmd rc);
+    int ep;
+    ep = epoch;
+    foreach (rc.dlv_idx[i]) begin
+      while (!sb.dlvs[rc.dlv_idx[i]].accepted) begin
+        @(negedge vif.clk);
+        if (ep != epoch) return;
+      end
+    end
+    idle($urandom_range(30));
+    abort_lock.get();
+    if (ep == epoch) env.abort(rc.tag);
+    abort_lock.put();
+  endtask
+
+  task feed_reads(int n);
+    int ep;
+    int made;
+    dma_rcmd act[$];
+    ep   = epoch;
+    made = 0;
+    feeders++;
+    while ((made < n) || (act.size() != 0)) begin
+      int i;
+      dma_rcmd rc;
+      if ((made < n) && (act.size() < max_reads)) begin
+        bit raw;
+        int unsigned t;
+        raw = ($urandom_range(99) < raw_pct);
+        t   = rand_t();
+        new_rcmd(raw, t, rand_mask(raw, t), sgl_mode, ($urandom_range(99) < werr_pct), rc);
+        if (ep != epoch) return;
+        if ($urandom_range(99) < abort_pct) rc.abort_at = $urandom_range(rc.sects.size() - 1);
+        act.push_back(rc);
+        made++;
+      end
+      i  = $urandom_range(act.size() - 1);
+      rc = act[i];
+      // The recovery engine stops delivering a tag after its AXI_ERR event.
+      if (sb.dlv_axierr.exists(rc.tag)) rc.stop = 1'b1;
+      if (rc.feeding() && (rc.abort_at == rc.dlv_idx.size())) begin
+        rc.stop = 1'b1;
+        fork
+          abort_rcmd(rc);
+        join_none
+      end
+      if (rc.feeding()) send_dlv(rc);
+      if (ep != epoch) return;
+      if (!rc.feeding()) act.delete(i);
+      idle($urandom_range(gap_max));
+      if (ep != epoch) return;
+    end
+    feeders--;
+  endtask
+
+  // Frees the chains of ready programs (the channel's role) and recycles slots and tags.
+  task recycler();
+    forever begin
+      @(negedge vif.clk);
+      foreach (sb.progs[i]) begin
+        dma_prog_rec r;
+        r = sb.progs[i];
+        if (!r.closed || r.tag_rel) continue;
+        if (r.pulse_ok == 1) begin
+          if ($urandom_range(99) >= chan_free_pct) continue;
+          sb.channel_free(r.idx);
+        end
+        r.tag_rel = 1'b1;
+        tag_pool.push_back(r.f.tag);
+      end
+      while (sb.freed_slots.size() != 0) slot_pool.push_back(sb.freed_slots.pop_front());
+      foreach (rcmds[i]) begin
+        dma_rcmd rc;
+        bit done;
+        rc = rcmds[i];
+        if (rc.released || rc.feeding()) continue;
+        done = 1'b1;
+        foreach (rc.dlv_idx[j]) if (!sb.dlv_resolved(sb.dlvs[rc.dlv_idx[j]])) done = 1'b0;
+        foreach (rc.dlv_idx[j]) if (!sb.dlvs[rc.dlv_idx[j]].presented) done = 1'b0;
+        if (!done) continue;
+        sb.release_dlv_tag(rc.tag);
+        rc.released = 1'b1;
+        tag_pool.push_back(rc.tag);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------------------
+  task reset_dut(int unsigned cycles);
+    #2;
+    vif.rst_n = 1'b0;
+    repeat (cycles) @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+  endtask
+
+  task wait_all();
+    while (!((feeders == 0) && env.psrc.idle() && env.dsrc.idle() && sb.all_done())) begin
+      @(negedge vif.clk);
+      if (vif.cycle >= limit) begin
+        sb.fail($sformatf(
+                "watchdog: not finished after %0d cycles (%0d feeders running)%s",
+                limit,
+                feeders,
+                sb.pending()
+                ));
+        finish();
+      end
+    end
+  endtask
+
+  task finish();
+    idle(200);
+    sb.final_check();
+    vif.test_done = 1'b1;
+    if (sb.errors != 0) begin
+      $display("IDN-TEST FAIL %s: %0d errors, first at %s", name, sb.errors, sb.first_err);
+      $fatal(1, "test failed");
+    end
+    $display("IDN-TEST PASS %s", name);
+    $finish;
+  endtask
+
+  task batch(int n_prog, int n_read);
+    feeders = 0;
+    fork
+      feed_progs(n_prog);
+      feed_reads(n_read);
+    join_none
+    #1;
+    wait_all();
+  endtask
+
+  function void summary();
+    int np;
+    int nd;
+    np = 0;
+    nd = 0;
+    foreach (sb.progs[i]) if (sb.progs[i].presented) np++;
+    foreach (sb.dlvs[i]) if (sb.dlvs[i].presented) nd++;
+    $display("%s: %0d programs, %0d deliveries, %0d encode jobs, %0d frees, %0d sgl lookups", name,
+             np, nd, sb.n_enc, sb.n_free, env.sgl.n_req);
+  endfunction
+
+  task run();
+    env.idle_inputs();
+    vif.rst_n = 1'b1;
+    env.start();
+    fork
+      recycler();
+    join_none
+    reset_dut(5);
+    idle(5);
+    case (test)
+      "dma_prog": begin
+        env.set_bp(30, 30);
+        raw_pct = 25;
+        batch(16, 0);
+      end
+      "dma_dlv": begin
+        env.set_bp(30, 30);
+        raw_pct    = 20;
+        erased_pct = 20;
+        batch(0, 10);
+      end
+      "dma_sgl": begin
+        env.set_bp(20, 20);
+        raw_pct  = 20;
+        sgl_mode = SGL_ODD8;
+        batch(6, 6);
+        sgl_mode = SGL_TERM;
+        batch(4, 4);
+        sgl_mode = SGL_MAX;
+        batch(3, 3);
+      end
+      "dma_err": begin
+        env.set_bp(20, 20);
+        rerr_pct = 50;
+        werr_pct = 50;
+        raw_pct  = 10;
+        batch(10, 10);
+        busy_tag_error(1'b0);
+      end
+      "dma_abort": begin
+        env.set_bp(20, 20);
+        abort_pct = 60;
+        raw_pct   = 10;
+        batch(10, 10);
+        busy_tag_error(1'b1);
+      end
+      "dma_random": begin
+        env.set_bp($urandom_range(60), $urandom_range(60));
+        raw_pct    = 15;
+        erased_pct = 15;
+        rerr_pct   = 8;
+        werr_pct   = 8;
+        abort_pct  = 8;
+        gap_max    = 40;
+        batch(60, 60);
+      end
+      "dma_reset": run_reset();
+      "dma_tput": run_tput_dlv();
+      "dma_tput_prog": run_tput_prog();
+      default: begin
+        vif.test_done = 1'b1;
+        $display("IDN-TEST FAIL %s: unknown test %s", name, test);
+        $fatal(1, "unknown test");
+      end
+    endcase
+    summary();
+    finish();
+  endtask
+
+  // Directed: one tag's sectors delivered back to back while write data is throttled, so
+  // the write-data job FIFO is full and pieces wait to be presented; then an error response
+  // on the first delivered sector (use_abort = 0) or an abort of the tag just after its third
+  // scatter-list lookup. No entry of the tag may present a piece after that.
+  task busy_tag_error(bit use_abort);
+    dma_rcmd rc;
+    idn_smask_t m;
+    int unsigned saved;
+    saved = env.wr.dat_bp;
+    env.wr.dat_bp = 85;
+    m = '0;
+    for (int p = 0; p < CFG.PLANES; p++) for (int i = 0; i < SPP; i++) m[p*IDN_SPP_MAX+i] = 1'b1;
+    if (popcount(m) > IDN_SPP_MAX) m[IDN_SMASK_W-1:IDN_SPP_MAX] = '0;
+    new_rcmd(1'b0, CFG.T_MAX, m, SGL_RAND, 1'b0, rc);
+    rc.sects.delete();
+    for (int b = 0; b < IDN_SMASK_W; b++) if (m[b]) rc.sects.push_back(dense_of_bit(b));
+    if (!use_abort) begin
+      bit ok;
+      int unsigned k;
+      k = popcount_below(m, bit_of_dense(rc.sects[0]));
+      sb.hm.set_err(sb.sgl_addr(rc.sgl, longint'(k) * SB, ok));
+      rc.err = 1'b1;
+    end
+    if (use_abort) begin
+      int n0;
+      n0 = sb.sgl_count.exists(rc.tag) ? sb.sgl_count[rc.tag] : 0;
+      fork
+        begin
+          while (rc.feeding()) send_dlv(rc);
+        end
+        begin
+          while (!sb.sgl_count.exists(rc.tag) || (sb.sgl_count[rc.tag] < n0 + 3)) idle(1);
+          idle(3);
+          rc.stop = 1'b1;
+          abort_lock.get();
+          env.abort(rc.tag);
+          abort_lock.put();
+        end
+      join
+    end else begin
+      while (rc.sects.size() != 0) send_dlv(rc);
+    end
+    rc.stop = 1'b1;
+    wait_all();
+    env.wr.dat_bp = saved;
+  endtask
+
+  // Reset asserted between clock edges under program, delivery, error and abort traffic,
+  // then a clean batch that must complete with every check.
+  task run_reset();
+    env.set_bp(25, 25);
+    raw_pct    = 15;
+    erased_pct = 15;
+    rerr_pct   = 10;
+    werr_pct   = 10;
+    abort_pct  = 10;
+    feeders    = 0;
+    fork
+      feed_progs(40);
+      feed_reads(40);
+    join_none
+    idle($urandom_range(4000, 1500));
+    #3;
+    vif.rst_n = 1'b0;
+    epoch++;
+    idle(4);
+    env.flush_sources();
+    sb.clear();
+    init_pools();
+    feeders = 0;
+    @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    idle(10);
+    rerr_pct  = 0;
+    werr_pct  = 0;
+    abort_pct = 0;
+    batch(8, 8);
+  endtask
+
+  // Delivery throughput, datacenter: fixed 100-cycle write latency, no back-pressure,
+  // eight reads (two-plane 16 KiB pages) delivered interleaved as by eight channels.
+  task run_tput_dlv();
+    real bpc;
+    real target;
+    longint unsigned cyc;
+    env.set_bp(0, 0);
+    env.set_lat(100, 100);
+    max_reads = 8;
+    full_pct  = 100;
+    plane_sel = 3;
+    gap_max   = 0;
+    sgl_mode  = SGL_MAX;
+    feeders   = 0;
+    fork
+      feed_reads(8);
+    join_none
+    #1;
+    wait_all();
+    cyc    = sb.last_dlv_ev - sb.first_dlv_acc + 1;
+    bpc    = real'(sb.dlv_bytes) / real'(cyc);
+    // Eight channels at PHY_BEATS bytes per cycle of sector areas, of which S / A(40) is
+    // data: the delivery rate the DMA must not limit.
+    target = real'(CFG.NUM_CH * CFG.PHY_BEATS) * real'(SB) / real'(area_bytes(40));
+    $display("IDN-MEASURE %s delivery: %0d bytes in %0d cycles = %.2f bytes/cycle %s %.2f %s",
+             name, sb.dlv_bytes, cyc, bpc, "(target", target,
+             "= 8 channels x 4 B/cycle x S/A(40); requirement 26)");
+    if (bpc < target) begin
+      sb.fail($sformatf("delivery throughput %.2f bytes/cycle below the target %.2f", bpc, target));
+    end
+  endtask
+
+  // Program fetch throughput, datacenter: fixed 100-cycle read latency, two-plane 16 KiB
+  // programs, encode done 140 cycles after the job (one sector at 8 bytes per cycle).
+  task run_tput_prog();
+    real bpc;
+    longint unsigned cyc;
+    env.set_bp(0, 0);
+    env.set_lat(100, 100);
+    env.codec.lat_min = 140;
+    env.codec.lat_max = 140;
+    chan_free_pct     = 100;
+    full_pct          = 100;
+    plane_sel         = 3;
+    gap_max           = 0;
+    sgl_mode          = SGL_MAX;
+    feeders           = 0;
+    fork
+      feed_progs(12);
+    join_none
+    #1;
+    wait_all();
+    cyc = sb.last_prog_beat - sb.first_prog_beat + 1;
+    bpc = real'(sb.prog_beats * WB) / real'(cyc);
+    $display("IDN-MEASURE %s program fetch: %0d bytes in %0d cycles = %.2f bytes/cycle %s", name,
+             sb.prog_beats * WB, cyc, bpc, "(target 24, the requirement)");
+    if (bpc < 24.0) sb.fail($sformatf("program fetch throughput %.2f bytes/cycle below 24", bpc));
+  endtask
+endclass
