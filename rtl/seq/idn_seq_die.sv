@@ -395,96 +395,119 @@ module idn_seq_die #(
   end
 
   // Operation registers, timers and results
-  always_ff @(posedge clk_i) begin
-    if (take_pend || swap_susp || promote || take_fol) begin
-      cop_q   <= pend_q;
-      nstat_q <= NSTAT_READY;
-      fail_q  <= '0;
-      res_q   <= '0;
-      pp_q    <= !(pend_q.op.plane_mask[0] || (take_fol && cop_q.op.plane_mask[0]));
-    end else if (restore) begin
-      cop_q   <= susp_q;
-      nstat_q <= NSTAT_READY;
-      fail_q  <= '0;
-      pp_q    <= !susp_q.op.plane_mask[0];
-    end
-    if (op_valid_i && !pend_v_q) begin
-      pend_q <= op_i;
-    end
-    // Previous cache program: its planes, tags and FAILC per plane.
-    if (take_fol) begin
-      prev_pm_q   <= cop_q.op.plane_mask;
-      prev_tag_q  <= cop_q.op.tag;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cop_q       <= '0;
+      pend_q      <= '0;
+      susp_q      <= '0;
+      susp_tmo_q  <= '0;
+      nstat_q     <= NSTAT_READY;
+      fail_q      <= '0;
+      res_q       <= '0;
+      pp_q        <= 1'b0;
+      prev_pm_q   <= '0;
+      prev_tag_q  <= '0;
       prev_fail_q <= '0;
-    end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy && prev_v_q) begin
-      if (!use78) prev_fail_q <= st_byte[IDN_NST_FAILC] ? prev_pm_q : 2'b00;
-      else if (prev_pm_q[pp_q]) prev_fail_q[pp_q] <= st_byte[IDN_NST_FAILC];
-    end
-    if (take_pend || swap_susp || promote || take_fol || restore || cw_enter) begin
-      ardy_q <= 1'b1;
-    end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
-      ardy_q  <= round_more ? ardy_all : 1'b1;
-      cdone_q <= ardy_all;
-    end
-    if (swap_susp) begin
-      susp_q     <= cop_q;
-      susp_tmo_q <= tmo_q;
-    end
-    if (grant_i) begin
-      rjk_q  <= req_o.jk;
-      runp_q <= (st_q == S_CSTART);
-      cend_q <= (st_q == S_CEND);
-    end
-    if ((st_q == S_BUSY) && poll_due && rb_i) begin
-      nofast_q <= 1'b0;
-    end else if (st_q == S_CBUSY) begin
-      nofast_q <= 1'b1;
-    end
-    // Status and returned bytes
-    if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
-      // FAIL is ORed over the operation's planes polled; the other bits are the last status
-      // read.
-      nstat_q <= (st_byte & ~FAIL_BIT) | (nstat_q & FAIL_BIT) | (cur_pl ? st_byte & FAIL_BIT : '0);
-      if (!use78) fail_q <= st_byte[IDN_NST_FAIL] ? cop_q.op.plane_mask : 2'b00;
-      else if (cur_pl) fail_q[pp_q] <= st_byte[IDN_NST_FAIL];
-      pp_q  <= 1'b1;
-      res_q <= CH_RES_W'(st_byte);
-    end else if (jres_valid_i && (rjk_q != CH_JOB_POLL) && !runp_q && !cend_q) begin
-      res_q <= jres_i.bytes;
-      if (kind == IDN_NOP_READ_STATUS) nstat_q <= jres_i.bytes[7:0];
-    end
-    // A new round of status reads for ARDY: the earlier FAIL bits were not valid.
-    if (cw_enter) begin
-      nstat_q <= NSTAT_READY;
-      fail_q  <= '0;
-      pp_q    <= !cop_q.op.plane_mask[0];
-    end
-    // Poll timer: first delay at least T_WB plus the R/B# latency, then POLL_INT.
-    if (cw_enter) begin
-      poll_q <= cw_from_poll ? poll_int : ctl_i.tim[IDN_TIM_POLL_P];
-    end else if (busy_start) begin
-      poll_q <= (busy_delay > twb_lat) ? busy_delay : twb_lat;
-    end else if (restore || promote || (jres_valid_i && (runp_q || cend_q))) begin
-      poll_q <= (poll_int > twb_lat) ? poll_int : twb_lat;
-    end else if (((st_q == S_BUSY) || (st_q == S_CBUSY)) && poll_due) begin
-      poll_q <= poll_int;
-    end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && !st_rdy) begin
-      poll_q <= poll_int;
-    end else if (!poll_due) begin
-      poll_q <= poll_q - IDN_TIM_W'(1);
-    end
-    // Timeout counter of the busy phase
-    if (busy_start) begin
-      tmo_q       <= ctl_i.tmo[busy_tmo];
-      need_stat_q <= busy_stat;
-    end else if (restore) begin
-      tmo_q       <= susp_tmo_q;
-      need_stat_q <= 1'b1;
-    end else if (promote || (jres_valid_i && (runp_q || cend_q))) begin
-      tmo_q       <= ctl_i.tmo[IDN_TMO_READ];
+      ardy_q      <= 1'b1;
+      cdone_q     <= 1'b0;
+      rjk_q       <= idn_chan_job_e'(0);
+      runp_q      <= 1'b0;
+      cend_q      <= 1'b0;
+      nofast_q    <= 1'b0;
+      poll_q      <= '0;
+      tmo_q       <= '0;
       need_stat_q <= 1'b0;
-    end else if (busy_q && (tmo_q != '0)) begin
-      tmo_q <= tmo_q - IDN_TMR_W'(1);
+    end else begin
+      if (take_pend || swap_susp || promote || take_fol) begin
+        cop_q   <= pend_q;
+        nstat_q <= NSTAT_READY;
+        fail_q  <= '0;
+        res_q   <= '0;
+        pp_q    <= !(pend_q.op.plane_mask[0] || (take_fol && cop_q.op.plane_mask[0]));
+      end else if (restore) begin
+        cop_q   <= susp_q;
+        nstat_q <= NSTAT_READY;
+        fail_q  <= '0;
+        pp_q    <= !susp_q.op.plane_mask[0];
+      end
+      if (op_valid_i && !pend_v_q) begin
+        pend_q <= op_i;
+      end
+      // Previous cache program: its planes, tags and FAILC per plane.
+      if (take_fol) begin
+        prev_pm_q   <= cop_q.op.plane_mask;
+        prev_tag_q  <= cop_q.op.tag;
+        prev_fail_q <= '0;
+      end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy && prev_v_q) begin
+        if (!use78) prev_fail_q <= st_byte[IDN_NST_FAILC] ? prev_pm_q : 2'b00;
+        else if (prev_pm_q[pp_q]) prev_fail_q[pp_q] <= st_byte[IDN_NST_FAILC];
+      end
+      if (take_pend || swap_susp || promote || take_fol || restore || cw_enter) begin
+        ardy_q <= 1'b1;
+      end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
+        ardy_q  <= round_more ? ardy_all : 1'b1;
+        cdone_q <= ardy_all;
+      end
+      if (swap_susp) begin
+        susp_q     <= cop_q;
+        susp_tmo_q <= tmo_q;
+      end
+      if (grant_i) begin
+        rjk_q  <= req_o.jk;
+        runp_q <= (st_q == S_CSTART);
+        cend_q <= (st_q == S_CEND);
+      end
+      if ((st_q == S_BUSY) && poll_due && rb_i) begin
+        nofast_q <= 1'b0;
+      end else if (st_q == S_CBUSY) begin
+        nofast_q <= 1'b1;
+      end
+      // Status and returned bytes
+      if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
+        // FAIL is ORed over the operation's planes polled; the other bits are the last status
+        // read.
+        nstat_q <= (st_byte & ~FAIL_BIT) | (nstat_q & FAIL_BIT) | (cur_pl ? st_byte & FAIL_BIT : '0);
+        if (!use78) fail_q <= st_byte[IDN_NST_FAIL] ? cop_q.op.plane_mask : 2'b00;
+        else if (cur_pl) fail_q[pp_q] <= st_byte[IDN_NST_FAIL];
+        pp_q  <= 1'b1;
+        res_q <= CH_RES_W'(st_byte);
+      end else if (jres_valid_i && (rjk_q != CH_JOB_POLL) && !runp_q && !cend_q) begin
+        res_q <= jres_i.bytes;
+        if (kind == IDN_NOP_READ_STATUS) nstat_q <= jres_i.bytes[7:0];
+      end
+      // A new round of status reads for ARDY: the earlier FAIL bits were not valid.
+      if (cw_enter) begin
+        nstat_q <= NSTAT_READY;
+        fail_q  <= '0;
+        pp_q    <= !cop_q.op.plane_mask[0];
+      end
+      // Poll timer: first delay at least T_WB plus the R/B# latency, then POLL_INT.
+      if (cw_enter) begin
+        poll_q <= cw_from_poll ? poll_int : ctl_i.tim[IDN_TIM_POLL_P];
+      end else if (busy_start) begin
+        poll_q <= (busy_delay > twb_lat) ? busy_delay : twb_lat;
+      end else if (restore || promote || (jres_valid_i && (runp_q || cend_q))) begin
+        poll_q <= (poll_int > twb_lat) ? poll_int : twb_lat;
+      end else if (((st_q == S_BUSY) || (st_q == S_CBUSY)) && poll_due) begin
+        poll_q <= poll_int;
+      end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && !st_rdy) begin
+        poll_q <= poll_int;
+      end else if (!poll_due) begin
+        poll_q <= poll_q - IDN_TIM_W'(1);
+      end
+      // Timeout counter of the busy phase
+      if (busy_start) begin
+        tmo_q       <= ctl_i.tmo[busy_tmo];
+        need_stat_q <= busy_stat;
+      end else if (restore) begin
+        tmo_q       <= susp_tmo_q;
+        need_stat_q <= 1'b1;
+      end else if (promote || (jres_valid_i && (runp_q || cend_q))) begin
+        tmo_q       <= ctl_i.tmo[IDN_TMO_READ];
+        need_stat_q <= 1'b0;
+      end else if (busy_q && (tmo_q != '0)) begin
+        tmo_q <= tmo_q - IDN_TMR_W'(1);
+      end
     end
   end
 
