@@ -83,3 +83,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/codec/tables/idn_chien_tab_*.sv"
 // few bits of it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/codec/idn_codec_pkg.sv" -match "*function variable*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/codec/idn_chien.sv" -match "*function variable*"
+
+// Codec top: of ctl_i only the erased threshold is used; the other fields are for other units.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/codec/idn_codec.sv" -match "*'ctl_i'*"

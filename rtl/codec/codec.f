@@ -6,3 +6,10 @@ rtl/codec/idn_gf_mul.sv
 rtl/codec/idn_kes.sv
 rtl/codec/idn_kes_pool.sv
 rtl/codec/idn_chien.sv
+rtl/codec/idn_corr_fold.sv
+rtl/codec/idn_corr_rmw.sv
+rtl/codec/idn_corr.sv
+rtl/codec/idn_codec_slots.sv
+rtl/codec/idn_codec_disp.sv
+rtl/codec/idn_codec_res.sv
+rtl/codec/idn_codec.sv

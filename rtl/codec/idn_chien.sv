@@ -151,7 +151,8 @@ module idn_chien #(
   logic [$clog2(FIFO_D+1)-1:0] fifo_cnt;
   logic fifo_in_ready;
 
-  assign loc_ready_o = !act_q;
+  // The next locator is taken in the last search cycle of the current one: no bubble.
+  assign loc_ready_o = !act_q || (adv && last_cyc);
   assign accept      = loc_valid_i && loc_ready_o;
   assign last_cyc    = (c_q == nblk_q - 1'b1);
   // Global advance: room in the FIFO for everything in flight, and no second root count
