@@ -285,7 +285,7 @@ FIFO, output register). A sector with errors: syndrome arbitration, the solver (
 the Chien engine (``B`` search cycles plus 3), the fold stage (4 cycles after the last
 block to the end marker) and the read-modify-write of the last word (the buffer read
 latency plus about 5 cycles), then 2 cycles to the output. Measured by the codec bench
-(test ``codec_lat``, from the last buffer read response of the sector on its lane port):
+(test ``codec_latency_dc``, from the last buffer read response of the sector on its lane port):
 
 =====================================  ================  ===========  ==========
 Figure                                 datacenter        boot         target
@@ -305,14 +305,12 @@ Throughput: each lane, solver and Chien engine handles one sector at a time with
 ``t``; four solvers at ``t = 40`` give a sector per 21 cycles against the four lanes' one
 per 35; each Chien engine searches a sector in ``B`` cycles, the lane's own rate; the fold
 stages run at one block per cycle with no bubble between sectors, and the
-read-modify-write engine has the headroom computed above. The Chien engine accepts its
-next locator only after its last search cycle, which makes it ``B + 1`` cycles per sector,
-one more than the lane: the figure measured below shows it.
+read-modify-write engine has the headroom computed above. The Chien engine takes its
+next locator in the last search cycle of the current one, so it needs ``B`` cycles per
+sector, the lane's own rate.
 
-Measured by the codec bench (test ``codec_tput``, back-to-back sectors on every channel
-port, ``t = 40`` with 20 errors datacenter, ``t = 8`` with 4 boot, no back-pressure):
-every lane reads at 64.00 bits per cycle (boot 16.00), and the results follow at 63.59
-bits per cycle per lane (boot 15.94), one sector per ``B + 1`` cycles per Chien engine.
-With the Chien engine accepting its next locator in its last search cycle (a one-line
-change of its ready, run on a copy outside the tree), the bench measured 64.00
-datacenter and 16.00 boot for both figures.
+Measured by the codec bench (tests ``codec_tput_dc`` and ``codec_tput_boot``, back-to-back
+sectors on every channel port, ``t = 40`` with 20 errors datacenter, ``t = 8`` with 4
+boot, no back-pressure): every lane reads at 64.00 bits per cycle (boot 16.00) and the
+results follow at the same rate. An earlier Chien engine that took its next locator only
+after its last search cycle measured 63.59 (boot 15.94).

@@ -1,0 +1,3 @@
++incdir+dv/ref
+dv/ref/idn_ref_pkg.sv
+dv/ref/tb_ref_bch.sv
