@@ -12,26 +12,26 @@ module idn_codec_res #(
     parameter idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
     parameter int unsigned NS = 4
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Sector result sources
-    input  idn_pkg::idn_sec_res_t  [             NS-1:0] src_i,
-    input  logic                   [             NS-1:0] src_valid_i,
-    output logic                   [             NS-1:0] src_ready_o,
+    input  idn_pkg::idn_sec_res_t  [           NS-1:0] src_i,
+    input  logic                   [           NS-1:0] src_valid_i,
+    output logic                   [           NS-1:0] src_ready_o,
     // Encode done of the lanes
-    input  idn_pkg::idn_enc_done_t [  CFG.NUM_LANES-1:0] enc_i,
-    input  logic                   [  CFG.NUM_LANES-1:0] enc_valid_i,
-    output logic                   [  CFG.NUM_LANES-1:0] enc_ready_o,
+    input  idn_pkg::idn_enc_done_t [CFG.NUM_LANES-1:0] enc_i,
+    input  logic                   [CFG.NUM_LANES-1:0] enc_valid_i,
+    output logic                   [CFG.NUM_LANES-1:0] enc_ready_o,
     // Outputs
-    output idn_pkg::idn_sec_res_t                        sec_res_o,
-    output logic                                         sec_res_valid_o,
-    input  logic                                         sec_res_ready_i,
-    output idn_pkg::idn_enc_done_t                       enc_done_o,
-    output logic                                         enc_done_valid_o,
-    input  logic                                         enc_done_ready_i,
+    output idn_pkg::idn_sec_res_t                      sec_res_o,
+    output logic                                       sec_res_valid_o,
+    input  logic                                       sec_res_ready_i,
+    output idn_pkg::idn_enc_done_t                     enc_done_o,
+    output logic                                       enc_done_valid_o,
+    input  logic                                       enc_done_ready_i,
     // Slot released: 0 sector result, 1 encode done
-    output logic                   [                1:0] rel_valid_o,
-    output idn_pkg::idn_slot_t     [                1:0] rel_slot_o
+    output logic                   [              1:0] rel_valid_o,
+    output idn_pkg::idn_slot_t     [              1:0] rel_slot_o
 );
 
   localparam int unsigned NL = CFG.NUM_LANES;

@@ -107,8 +107,13 @@ module idn_ram_sp #(
   end
 
 `ifndef SYNTHESIS
+  // The requesters reset asynchronously; in simulation from a random power-up state the
+  // first clock edge can come before any reset edge, so the checks start after it.
+  logic chk_en_q;
+  initial chk_en_q = 1'b0;
+  always @(posedge clk_i) chk_en_q <= 1'b1;
   a_addr_range :
-  assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < DEPTH))
+  assert property (@(posedge clk_i) disable iff (!chk_en_q) req_i |-> (32'(addr_i) < DEPTH))
   else $error("idn_ram_sp: address %0d out of range", addr_i);
 `endif
 

@@ -112,11 +112,16 @@ module idn_ram_tp #(
   end
 
 `ifndef SYNTHESIS
+  // The requesters reset asynchronously; in simulation from a random power-up state the
+  // first clock edge can come before any reset edge, so the checks start after it.
+  logic chk_en_q;
+  initial chk_en_q = 1'b0;
+  always @(posedge clk_i) chk_en_q <= 1'b1;
   a_wr_addr_range :
-  assert property (@(posedge clk_i) wr_en_i |-> (32'(wr_addr_i) < DEPTH))
+  assert property (@(posedge clk_i) disable iff (!chk_en_q) wr_en_i |-> (32'(wr_addr_i) < DEPTH))
   else $error("idn_ram_tp: write address %0d out of range", wr_addr_i);
   a_rd_addr_range :
-  assert property (@(posedge clk_i) rd_en_i |-> (32'(rd_addr_i) < DEPTH))
+  assert property (@(posedge clk_i) disable iff (!chk_en_q) rd_en_i |-> (32'(rd_addr_i) < DEPTH))
   else $error("idn_ram_tp: read address %0d out of range", rd_addr_i);
 `endif
 
