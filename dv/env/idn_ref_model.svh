@@ -1,0 +1,483 @@
+// idn_ref_model: transaction-level reference model of the block, written from the
+// specification. predict() takes each command in submission order (the firmware keeps
+// commands that touch one block in one ring, whose fetch order is the submission order)
+// and fills in its expected completion (status, failed and erased masks, corrected bits,
+// retries, small results) and the expected host buffer (read data = the data programmed
+// earlier, all ones for an erased sector, failed sectors left as the fill pattern). It
+// owns the error injection into the die models, so it knows every injected bit error and
+// status failure. check_flash() checks a programmed page on the die: each sector area at
+// column i*A(t), descrambled, holds data | address tag | CRC-32; the BCH parity is checked
+// when the BCH reference classes are compiled in (define IDN_ENV_HAVE_REF).
+class idn_ref_model;
+  string name = "ref";
+  idn_nand_pkg::idn_nand_die die[NUM_DIES];
+  idn_reg_model regs;
+  idn_ref_page pages[longint];
+  int unsigned pend_prog_fail[NUM_DIES][2];
+  int unsigned pend_erase_fail[NUM_DIES][2];
+  logic [31:0] feat[NUM_DIES][int];
+  bit parity_notice = 0;
+  int unsigned n_flash_checked;
+  int unsigned n_parity_skipped;
+  int unsigned n_parity_checked;
+`ifdef IDN_ENV_HAVE_REF
+  idn_ref_pkg::idn_ref_sector bch;  // reference encoder and decoder (dv/ref)
+`endif
+
+  function new(idn_reg_model regs);
+    this.regs = regs;
+  endfunction
+
+  function void err(string msg);
+    idn_env_log::err(name, msg);
+  endfunction
+
+  static function longint key(int unsigned d, int unsigned p, int unsigned b, int unsigned pg);
+    return (longint'(d) << 40) | (longint'(p) << 36) | (longint'(b) << 16) | longint'(pg);
+  endfunction
+
+  function idn_ref_page pg(int unsigned d, int unsigned p, int unsigned b, int unsigned g);
+    longint k = key(d, p, b, g);
+    if (!pages.exists(k)) pages[k] = new();
+    return pages[k];
+  endfunction
+
+  function int unsigned area(int unsigned t);
+    return idn_area_bytes(CFG, t);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Injection
+  // ---------------------------------------------------------------------------------------
+  // n new bit errors in sector i of a page, at distinct positions of the sector area of
+  // strength t. where: 0 anywhere, 1 in the parity bytes, 2 in the last lane block, 3 half
+  // in the parity and half in the last lane block.
+  function void inject_errors(int unsigned d, int unsigned p, int unsigned b, int unsigned g,
+                              int unsigned i, int unsigned n, int unsigned t, int where = 0,
+                              bit has_clear = 0, logic [31:0] level = '0);
+    idn_ref_page r = pg(d, p, b, g);
+    int unsigned a = area(t);
+    int unsigned lo, hi, k;
+    idn_ref_page::flip_t f;
+    for (int unsigned j = 0; j < n; j++) begin
+      int w = (where == 3) ? ((j % 2) ? 2 : 1) : where;
+      case (w)
+        1: begin
+          lo = 8 * (S + IDN_META_BYTES);
+          hi = 8 * a;
+        end
+        2: begin
+          lo = 8 * a - CFG.LANE_W;
+          hi = 8 * a;
+        end
+        default: begin
+          lo = 0;
+          hi = 8 * a;
+        end
+      endcase
+      begin
+        int unsigned used = 0;
+        foreach (r.flips[i][q]) begin
+          if (r.flips[i][q].bitpos >= lo && r.flips[i][q].bitpos < hi) used++;
+        end
+        if (used >= hi - lo) begin
+          err($sformatf("no room for %0d bit errors in %0d positions", n, hi - lo));
+          return;
+        end
+      end
+      do k = $urandom_range(hi - 1, lo); while (r.has_pos(i, k));
+      f.bitpos = k;
+      f.has_clear = has_clear;
+      f.level = level;
+      r.flips[i].push_back(f);
+      die[d].inject_flip(b, p, g, i * a + k / 8, 7 - k % 8, has_clear, level);
+    end
+  endfunction
+
+  function void inject_prog_fail(int unsigned d, int unsigned p);
+    die[d].fail_prog[p]++;
+    pend_prog_fail[d][p]++;
+  endfunction
+
+  function void inject_erase_fail(int unsigned d, int unsigned p);
+    die[d].fail_erase[p]++;
+    pend_erase_fail[d][p]++;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Validity (interface chapter, descriptor)
+  // ---------------------------------------------------------------------------------------
+  function bit invalid(idn_cmd c);
+    bit data_op, ecc_op;
+    logic [31:0] pl_sect;
+    int unsigned need, have;
+    if (c.bad_rsvd) return 1;
+    if (!(c.opc inside {[IDN_OPC_READ : IDN_OPC_RAW_PROGRAM]})) return 1;
+    if (c.die >= NUM_DIES) return 1;
+    if (c.flags[3:1] != 0) return 1;
+    data_op = c.opc inside {IDN_OPC_READ, IDN_OPC_PROGRAM, IDN_OPC_ERASE, IDN_OPC_RAW_READ,
+                            IDN_OPC_RAW_PROGRAM};
+    ecc_op = c.opc inside {IDN_OPC_READ, IDN_OPC_PROGRAM};
+    if (data_op && (c.plane_mask[1:0] == 0 || c.plane_mask[7:2] != 0)) return 1;
+    if (data_op && CFG.PLANES < 2 && c.plane_mask[1]) return 1;
+    if (ecc_op && (c.t < CFG.T_MIN || c.t > CFG.T_MAX)) return 1;
+    if (c.is_rd() || c.is_pg()) begin
+      pl_sect = '0;
+      for (int p = 0; p < 2; p++)
+      if (c.plane_mask[p]) pl_sect |= ((32'(1) << SPP) - 1) << (IDN_SPP_MAX * p);
+      if (c.sect_mask == 0 || (c.sect_mask & ~pl_sect) != 0) return 1;
+      need = c.need_bytes();
+      have = 0;
+      foreach (c.seg[j]) have += c.seg[j].len * 64;
+      if (have < need) return 1;
+    end
+    if (c.page >= (1 << regs.get(idn_reg_model::ADDR_FMT) [3:0])) return 1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Prediction
+  // ---------------------------------------------------------------------------------------
+  function void predict(idn_cmd c);
+    c.exp_status = IDN_ST_OK;
+    c.exp_result = '0;
+    c.exp_erased = '0;
+    c.exp_tot = 0;
+    c.exp_max = 0;
+    c.exp_retries = 0;
+    c.chk_result = 1;
+    c.chk_cbits = 1;
+    c.chk_retries = 1;
+    if (invalid(c)) begin
+      c.exp_status = IDN_ST_INVALID;
+      c.chk_data   = 0;
+      c.chk_cbits  = 0;
+      return;
+    end
+    case (c.opc)
+      IDN_OPC_READ, IDN_OPC_RAW_READ: predict_read(c);
+      IDN_OPC_PROGRAM, IDN_OPC_RAW_PROGRAM: predict_prog(c);
+      IDN_OPC_ERASE: predict_erase(c);
+      IDN_OPC_READ_ID: c.exp_result = die[c.die].id_word(c.feat_addr);
+      IDN_OPC_READ_STATUS: begin
+        // The status byte of an idle die after a successful operation: WP#, RDY, ARDY.
+        c.exp_result = 32'h0000_00E0;
+      end
+      IDN_OPC_SET_FEAT: begin
+        feat[c.die][int'(c.feat_addr)] = c.sect_mask;
+        c.chk_result = 0;
+      end
+      IDN_OPC_GET_FEAT: begin
+        c.exp_result = feat[c.die].exists(int'(c.feat_addr)) ? feat[c.die][int'(c.feat_addr)] : 0;
+      end
+      default: c.chk_result = 0;  // reset: no result defined
+    endcase
+  endfunction
+
+  function void predict_prog(idn_cmd c);
+    int unsigned k = 0;
+    logic [1:0] failp = '0;
+    for (int p = 0; p < 2; p++) begin
+      if (!c.plane_mask[p]) continue;
+      if (pend_prog_fail[c.die][p] != 0) begin
+        pend_prog_fail[c.die][p]--;
+        failp[p] = 1;
+      end
+    end
+    if (failp != 0) begin
+      c.exp_status = IDN_ST_PROG_FAIL;
+      c.exp_result = 32'(failp);
+    end
+    c.chk_cbits = 0;
+    for (int b = 0; b < 32; b++) begin
+      int unsigned p = b / IDN_SPP_MAX;
+      int unsigned i = b % IDN_SPP_MAX;
+      idn_ref_page r;
+      if (!c.sect_mask[b]) continue;
+      r = pg(c.die, p, c.block, c.page);
+      if (r.st[i] != idn_ref_page::PG_ERASED)
+        err($sformatf("%s: program of a non-erased sector %0d", c.str(), b));
+      if (failp[p]) r.st[i] = idn_ref_page::PG_UNKNOWN;
+      else begin
+        r.st[i] = c.is_raw() ? idn_ref_page::PG_RAW : idn_ref_page::PG_PROG;
+        r.t = c.t;
+        r.d[i] = new[c.is_raw() ? area(c.t) : S];
+        foreach (r.d[i][j]) r.d[i][j] = c.wdata[k*c.stride()+j];
+      end
+      k++;
+    end
+  endfunction
+
+  function void predict_erase(idn_cmd c);
+    logic [1:0] failp = '0;
+    for (int p = 0; p < 2; p++) begin
+      if (!c.plane_mask[p]) continue;
+      if (pend_erase_fail[c.die][p] != 0) begin
+        pend_erase_fail[c.die][p]--;
+        failp[p] = 1;
+      end
+      foreach (pages[k]) begin
+        if ((k >> 40) != c.die || ((k >> 36) & 15) != p || ((k >> 16) & 16'hFFFF) != c.block)
+          continue;
+        if (failp[p]) pages[k].set_all(idn_ref_page::PG_UNKNOWN);
+        else pages[k].erase();
+      end
+    end
+    c.chk_cbits = 0;
+    if (failp != 0) begin
+      c.exp_status = IDN_ST_ERASE_FAIL;
+      c.exp_result = 32'(failp);
+    end
+  endfunction
+
+  // Read: per selected sector, from the page state and the injected errors. With retry
+  // enabled, attempt j (1-based) reads at level retry_tab[(first + j - 1) mod 16].
+  function void predict_read(idn_cmd c);
+    int unsigned k = 0;
+    int unsigned sr = c.stride();
+    int unsigned attempts = c.retry_ctl[7] ? c.retry_ctl[3:0] : 0;
+    int unsigned used = 0;
+    bit failed_any = 0;
+    idn_ctl_t ctl = regs.ctl();
+    c.exp_buf = new[c.need_bytes()];
+    c.exp_chk = new[c.need_bytes()];
+    foreach (c.exp_buf[j]) begin
+      c.exp_buf[j] = c.fill;
+      c.exp_chk[j] = 1;
+    end
+    for (int b = 0; b < 32; b++) begin
+      int unsigned p = b / IDN_SPP_MAX;
+      int unsigned i = b % IDN_SPP_MAX;
+      idn_ref_page r;
+      int unsigned n, fixed_at;
+      bit ok;
+      if (!c.sect_mask[b]) continue;
+      r = pg(c.die, p, c.block, c.page);
+      c.inj_err[b] = r.nerr(i, ctl.retry_default);
+      if (c.is_raw()) begin
+        // Raw: the area as stored, injected bit errors included; the pad of the stride is
+        // not defined. Only raw-programmed and erased pages have a known content here.
+        int unsigned a = area(c.t);
+        for (int j = 0; j < sr; j++) c.exp_chk[k*sr+j] = (j < a);
+        if (r.st[i] == idn_ref_page::PG_RAW && r.t == c.t) begin
+          for (int j = 0; j < a; j++) c.exp_buf[k*sr+j] = r.d[i][j];
+        end else if (r.st[i] == idn_ref_page::PG_ERASED) begin
+          for (int j = 0; j < a; j++) c.exp_buf[k*sr+j] = 8'hFF;
+        end else begin
+          for (int j = 0; j < sr; j++) c.exp_chk[k*sr+j] = 0;
+        end
+        foreach (r.flips[i][f]) begin
+          int unsigned q = r.flips[i][f].bitpos;
+          if (r.flips[i][f].has_clear && r.flips[i][f].level == ctl.retry_default) continue;
+          if (q / 8 < a) c.exp_buf[k*sr+q/8][7-q%8] = ~c.exp_buf[k*sr+q/8][7-q%8];
+        end
+        c.chk_cbits = 0;
+        k++;
+        continue;
+      end
+      case (r.st[i])
+        idn_ref_page::PG_ERASED: begin
+          if (r.nerr(i, ctl.retry_default) > ctl.erased_thresh)
+            err($sformatf("%s: test injected more errors than the erased threshold", c.str()));
+          c.exp_erased[b] = 1;
+          for (int j = 0; j < S; j++) c.exp_buf[k*S+j] = 8'hFF;
+        end
+        idn_ref_page::PG_PROG: begin
+          if (r.t != c.t)
+            err($sformatf("%s: page written at t %0d read at t %0d", c.str(), r.t, c.t));
+          n = r.nerr(i, ctl.retry_default);
+          ok = (n <= c.t);
+          fixed_at = 0;
+          for (int unsigned a = 1; !ok && a <= attempts; a++) begin
+            n = r.nerr(i, ctl.retry_tab[(c.retry_first[3:0]+a-1)%16]);
+            if (n <= c.t) begin
+              ok = 1;
+              fixed_at = a;
+            end
+          end
+          if (ok) begin
+            for (int j = 0; j < S; j++) c.exp_buf[k*S+j] = r.d[i][j];
+            c.exp_tot += n;
+            if (n > c.exp_max) c.exp_max = n;
+            if (fixed_at > used) used = fixed_at;
+          end else begin
+            failed_any = 1;
+            c.exp_result[b] = 1;
+          end
+        end
+        default: begin  // unknown content: nothing to check for this sector
+          for (int j = 0; j < S; j++) c.exp_chk[k*S+j] = 0;
+          c.any_status = 1;
+          c.alt_status = '{IDN_ST_OK, IDN_ST_UNCORR};
+          c.chk_result = 0;
+          c.chk_cbits  = 0;
+        end
+      endcase
+      k++;
+    end
+    if (failed_any) begin
+      c.exp_status = IDN_ST_UNCORR;
+      used = attempts;
+    end
+    c.exp_retries = used;
+    if (used != 0) c.chk_cbits = 0;  // corrected bits over several attempts: not defined
+    if (c.exp_tot > 16'hFFFF) c.exp_tot = 16'hFFFF;
+  endfunction
+
+  // An AXI error ends the command: contents of its buffer and masks are not defined.
+  function void expect_axi_err(idn_cmd c);
+    c.exp_status  = IDN_ST_AXI_ERR;
+    c.chk_result  = 0;
+    c.chk_cbits   = 0;
+    c.chk_retries = 0;
+    foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
+    if (c.is_pg()) begin
+      for (int b = 0; b < 32; b++) begin
+        idn_ref_page r;
+        if (!c.sect_mask[b]) continue;
+        r = pg(c.die, b / IDN_SPP_MAX, c.block, c.page);
+        r.st[b%IDN_SPP_MAX] = idn_ref_page::PG_UNKNOWN;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Flash contents after a successful program
+  // ---------------------------------------------------------------------------------------
+  function void check_flash(idn_cmd c);
+    idn_ctl_t ctl = regs.ctl();
+    int unsigned a = area(c.t);
+    int unsigned k = 0;
+    for (int b = 0; b < 32; b++) begin
+      int unsigned p = b / IDN_SPP_MAX;
+      int unsigned i = b % IDN_SPP_MAX;
+      byte unsigned x[];
+      int unsigned bad = 0;
+      int first = -1;
+      logic [31:0] at, crc, crc_got, at_got;
+      if (!c.sect_mask[b]) continue;
+      x = new[a];
+      foreach (x[j]) x[j] = die[c.die].peek(c.block, p, c.page, i * a + j);
+      n_flash_checked++;
+      if (c.is_raw()) begin
+        foreach (x[j])
+        if (x[j] != c.wdata[k*c.stride()+j]) begin
+          bad++;
+          if (first < 0) first = j;
+        end
+        if (bad != 0)
+          err($sformatf(
+              "%s: raw sector %0d: %0d of %0d bytes on the die differ (first %0d)",
+              c.str(),
+              b,
+              bad,
+              a,
+              first
+              ));
+        k++;
+        continue;
+      end
+      if (ctl.scr_en)
+        idn_nand_pkg::idn_scrambler::apply(
+            x, a, idn_scr_seed(
+            IDN_DIE_W'(c.die), IDN_BLOCK_W'(c.block), IDN_PAGE_W'(c.page), IDN_SECT_W'(dense(b))));
+      for (int j = 0; j < S; j++)
+      if (x[j] != c.wdata[k*S+j]) begin
+        bad++;
+        if (first < 0) first = j;
+      end
+      if (bad != 0) begin
+        err($sformatf(
+            "%s: sector %0d: %0d of %0d data bytes on the die differ (first %0d)",
+            c.str(),
+            b,
+            bad,
+            S,
+            first
+            ));
+        diag_index(c, b, k);
+      end
+      at = idn_make_atag(IDN_DIE_W'(c.die), IDN_BLOCK_W'(c.block), IDN_PAGE_W'(c.page),
+                         IDN_SECT_W'(dense(b)));
+      at_got = {x[S+3], x[S+2], x[S+1], x[S]};
+      if (at_got != at)
+        err($sformatf(
+            "%s: sector %0d: address tag %08h on the die, %08h expected", c.str(), b, at_got, at));
+      crc = idn_crc32::calc(x, 0, S + 4);
+      crc_got = {x[S+7], x[S+6], x[S+5], x[S+4]};
+      if (crc_got != crc)
+        err($sformatf("%s: sector %0d: CRC %08h on the die, %08h expected", c.str(), b, crc_got, crc
+            ));
+      check_parity(c, b, x);
+      k++;
+    end
+  endfunction
+
+  // Dense sector index of descriptor mask bit b = 16p + i (interface chapter, buffer
+  // reservation and slot chains): p * SPP + i, used in the address tag and the scrambler seed.
+  static function int unsigned dense(int unsigned b);
+    return (b / IDN_SPP_MAX) * SPP + b % IDN_SPP_MAX;
+  endfunction
+
+  // After a data mismatch: does the area descramble with the mask bit index 16p+i instead?
+  function void diag_index(idn_cmd c, int unsigned b, int unsigned k);
+    int unsigned p = b / IDN_SPP_MAX;
+    int unsigned i = b % IDN_SPP_MAX;
+    int unsigned a = area(c.t);
+    byte unsigned x[];
+    int unsigned bad = 0;
+    x = new[a];
+    foreach (x[j]) x[j] = die[c.die].peek(c.block, p, c.page, i * a + j);
+    idn_nand_pkg::idn_scrambler::apply(
+        x, a, idn_scr_seed(
+        IDN_DIE_W'(c.die), IDN_BLOCK_W'(c.block), IDN_PAGE_W'(c.page), IDN_SECT_W'(b)));
+    for (int j = 0; j < S; j++) if (x[j] != c.wdata[k*S+j]) bad++;
+    if (bad == 0 && b != dense(b))
+      idn_env_log::info(name, $sformatf(
+                        "%s: sector %0d is scrambled with sector index %0d %s",
+                        c.str(),
+                        b,
+                        b,
+                        "(16 * plane + i), not the dense plane * sectors per page + i"
+                        ));
+  endfunction
+
+  // BCH parity of a descrambled area against the reference encoder of dv/ref (data and
+  // address tag as expected, so a data error is not reported twice).
+  function void check_parity(idn_cmd c, int unsigned b, const ref byte unsigned x[]);
+`ifdef IDN_ENV_HAVE_REF
+    byte unsigned data[];
+    byte unsigned area[];
+    int unsigned bad = 0;
+    int first = -1;
+    if (bch == null) bch = new(CFG.GF_M, S);
+    data = new[S];
+    foreach (data[j]) data[j] = x[j];
+    bch.encode(data, idn_make_atag(
+               IDN_DIE_W'(c.die), IDN_BLOCK_W'(c.block), IDN_PAGE_W'(c.page), IDN_SECT_W'(dense(b))
+               ), c.t, area);
+    for (int j = S + IDN_META_BYTES; j < area.size(); j++)
+    if (x[j] != area[j]) begin
+      bad++;
+      if (first < 0) first = j - S - IDN_META_BYTES;
+    end
+    n_parity_checked++;
+    if (bad != 0)
+      err($sformatf(
+          "%s: sector %0d: %0d of %0d parity bytes differ from the reference (first %0d)",
+          c.str(),
+          b,
+          bad,
+          area.size() - S - IDN_META_BYTES,
+          first
+          ));
+`else
+    n_parity_skipped++;
+    if (!parity_notice) begin
+      parity_notice = 1;
+      $display("IDN-ENV NOTICE: BCH parity on the die is NOT checked: the BCH reference %s",
+               "classes are not compiled in (data, address tag and CRC are checked)");
+    end
+`endif
+  endfunction
+endclass

@@ -1,0 +1,98 @@
+// idn_top_test_pkg: the top-level tests (one class per included file) and create(), which
+// builds the test named by the +test= plusarg.
+package idn_top_test_pkg;
+  import idn_pkg::*;
+  import idn_env_pkg::*;
+
+  `include "idn_test_smoke.svh"
+  `include "idn_test_regs.svh"
+  `include "idn_test_ecc.svh"
+  `include "idn_test_status_fail.svh"
+  `include "idn_test_axi_err.svh"
+  `include "idn_test_small.svh"
+  `include "idn_test_invalid.svh"
+  `include "idn_test_abort.svh"
+  `include "idn_test_erased.svh"
+  `include "idn_test_retry.svh"
+  `include "idn_test_raw.svh"
+  `include "idn_test_random.svh"
+  `include "idn_test_reset_traffic.svh"
+  `include "idn_test_acc_read.svh"
+  `include "idn_test_acc_dq.svh"
+  `include "idn_test_acc_prog.svh"
+  `include "idn_test_acc_codec.svh"
+
+  function automatic idn_test_base create(string name, idn_env env);
+    case (name)
+      "smoke": begin
+        idn_test_smoke x = new(env);
+        return x;
+      end
+      "regs": begin
+        idn_test_regs x = new(env);
+        return x;
+      end
+      "ecc": begin
+        idn_test_ecc x = new(env);
+        return x;
+      end
+      "status_fail": begin
+        idn_test_status_fail x = new(env);
+        return x;
+      end
+      "axi_err": begin
+        idn_test_axi_err x = new(env);
+        return x;
+      end
+      "small": begin
+        idn_test_small x = new(env);
+        return x;
+      end
+      "invalid": begin
+        idn_test_invalid x = new(env);
+        return x;
+      end
+      "abort": begin
+        idn_test_abort x = new(env);
+        return x;
+      end
+      "erased": begin
+        idn_test_erased x = new(env);
+        return x;
+      end
+      "retry": begin
+        idn_test_retry x = new(env);
+        return x;
+      end
+      "raw": begin
+        idn_test_raw x = new(env);
+        return x;
+      end
+      "random": begin
+        idn_test_random x = new(env);
+        return x;
+      end
+      "reset_traffic": begin
+        idn_test_reset_traffic x = new(env);
+        return x;
+      end
+      "acc_read": begin
+        idn_test_acc_read x = new(env);
+        return x;
+      end
+      "acc_dq": begin
+        idn_test_acc_dq x = new(env);
+        return x;
+      end
+      "acc_prog": begin
+        idn_test_acc_prog x = new(env);
+        return x;
+      end
+      "acc_codec": begin
+        idn_test_acc_codec x = new(env);
+        return x;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
