@@ -18,7 +18,8 @@ Idaho-NFC NAND flash controller
    phy
    axi
    fe
-   regs
    integration
    testplan
    testplan_nand
+   testplan_codec
+   testplan_top

@@ -16,19 +16,34 @@ mapfile -t tests < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list")
 [ ${#tests[@]} -gt 0 ] || { echo "no tests in $list"; exit 1; }
 
 build_one() {  # top cfg filelist
-  local top=$1 cfg=$2 fl=$3 dir="$build/$1.$2"
+  local top=$1 cfg=$2 fl=$3 dir="$build/$1.$2" copt=()
   mkdir -p "$dir"
+  # The datacenter codec and top models are hundreds of C++ files of constant XOR
+  # matrices: compiled without C++ optimization they build in minutes instead of hours.
+  case "$top.$cfg" in tb_idn_top.DATACENTER|tb_idn_codec.DATACENTER)
+    copt=(-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0");; esac
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -Irtl/common -f rtl/rtl.f -f "$fl" \
-    +define+IDN_CFG=IDN_CFG_"$cfg" --top-module "$top" -Mdir "$dir" \
-    -O2 --build-jobs 2 >"$dir/build.log" 2>&1 && echo ok >"$dir/built" \
+    +define+IDN_CFG=IDN_CFG_"$cfg" --top-module "$top" -Mdir "$dir" "${copt[@]}" \
+    -O2 --build-jobs "${bjobs:-2}" >"$dir/build.log" 2>&1 && echo ok >"$dir/built" \
     || echo "build failed: $top ($cfg), see $dir/build.log"
 }
 export -f build_one; export build
 
-# Build each (top, config) once.
-printf '%s\n' "${tests[@]}" | awk '{print $3, $2, $4}' | sort -u |
-  xargs -P "$jobs" -L 1 bash -c 'rm -f "$build/$0.$1/built"; build_one "$0" "$1" "$2"'
+# Build each (top, config) once. The datacenter top and codec benches (the longest
+# compiles) build beside the others with half the cores each; the others JOBS at a time.
+ncpu=$(nproc)
+builds=$(printf '%s\n' "${tests[@]}" | awk '{print $3, $2, $4}' | sort -u)
+big=$(echo "$builds" | grep -E '^tb_idn_(top|codec) DATACENTER' || true)
+small=$(echo "$builds" | grep -vE '^tb_idn_(top|codec) DATACENTER' || true)
+start_builds() {  # list parallel build_jobs
+  [ -n "$1" ] || return 0
+  echo "$1" | bjobs=$3 xargs -P "$2" -L 1 bash -c \
+    'rm -f "$build/$0.$1/built"; build_one "$0" "$1" "$2"'
+}
+start_builds "$big" 2 $(( ncpu > 3 ? ncpu / 2 : 2 )) &
+start_builds "$small" "$jobs" 2
+wait
 
 run_one() {  # name cfg top filelist plusargs...
   local name=$1 cfg=$2 top=$3; shift 4
