@@ -94,7 +94,28 @@ with galois and numpy.
 
 ## Status
 
-STATUS_PLACEHOLDER
+Every unit of the block is written at final widths and wired into `idn_top`; both shipped
+tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off. What runs:
+
+* Unit benches, each written from the specification: common cells (with SymbiYosys proofs
+  of the FIFO, arbiter and credit counter), codec lane, key equation solver, Chien search,
+  the whole codec against galois vectors, buffer manager, die scheduler, channel (sequencer
+  and PHY adapter) with the NAND PHY and die models, AXI master, front end and DMA.
+* The top-level class-based environment (AXI memory model and protocol checker, APB agent,
+  firmware model, NAND models per channel, reference model with its own BCH codec,
+  scoreboard) runs end to end against `idn_top` in both configurations: program then read
+  with injected bit errors (smoke), reads at every t with 0, t and t+1 errors, program and
+  erase status fail, AXI errors, and in boot the rest of the list.
+* `make test` runs every test of `dv/tests.txt`; the datacenter top-level tests of
+  `dv/tests_long.txt` (random traffic, the four acceptance measurements and the rest of the
+  datacenter list) are not in it and have not been run to a verdict: the datacenter top
+  model simulates at roughly a hundred core cycles per second, which does not fit the CI
+  time limit (`make test-long` runs them).
+* Planted faults (`dv/faults/`, deliberate test bugs applied to a copy): FAULTS_RESULT
+
+Not done yet: the ASAP7 reference flow (no synthesis or timing run), coverage closure
+(covergroups exist in the top-level environment, no report), formal beyond the common
+cells, mutation testing.
 
 ## Measured figures
 
