@@ -290,16 +290,15 @@ latency plus about 5 cycles), then 2 cycles to the output. Measured by the codec
 =====================================  ================  ===========  ==========
 Figure                                 datacenter        boot         target
 =====================================  ================  ===========  ==========
-``t = T_MAX`` with ``T_MAX`` errors    330 (t = 72)      306 (t = 8)  400
-clean sector, worst over the ``t``     32 (28 to 32)     19           24
+``t = T_MAX`` with ``T_MAX`` errors    322 (t = 72)      302 (t = 8)  400
+clean sector, worst over the ``t``     24 (20 to 24)     15           24
 =====================================  ================  ===========  ==========
 
 Of a clean sector's cycles, 2 are the codec back half's; the rest is the lane's: its
-word FIFO reads up to four words (32 blocks datacenter) ahead, so the last read response
-of a sector comes up to about 26 cycles before its syndromes (lane chapter). The clean
-target therefore depends on the lane's read-ahead, not on the result path. At
-``t = 72`` the sum is about 26 (lane) + 146 (solver) + 148 (search) + 10 (correction of
-the last word and output).
+word FIFO reads up to two words (16 blocks datacenter) ahead, so the last read response
+of a sector comes up to about 18 cycles before its syndromes (lane chapter). With a
+four-word FIFO the clean figure was 32 cycles. At ``t = 72`` the sum is about 18 (lane) +
+146 (solver) + 148 (search) + 10 (correction of the last word and output).
 
 Throughput: each lane, solver and Chien engine handles one sector at a time with its own
 ``t``; four solvers at ``t = 40`` give a sector per 21 cycles against the four lanes' one

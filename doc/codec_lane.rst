@@ -161,7 +161,7 @@ Buffer port
 -----------
 
 Requests go through one register; spare-word writes have priority. A read is issued only
-when the four-word FIFO has room for it, counting requests in the port, in flight and
+when the three-word FIFO has room for it, counting requests in the port, in flight and
 held (``resv``), so a response never finds the FIFO full. The read side runs one job
 ahead (two-entry job queue), so sectors follow each other with no bubble. ``enc_done``
 leaves after the buffer has accepted the sector's last spare word.
@@ -173,8 +173,12 @@ Full rate, no back-pressure, back-to-back jobs of one ``t``: decode takes exactl
 ``ceil(A(t)/BB)`` cycles per sector (datacenter 130 at t = 4, 138 at t = 40, 145 at
 t = 72; boot 264 at t = 4, 267 at t = 8); encode 129 cycles per sector (130 for
 ``t >= 65``), boot 260. Last decode block into the sections to ``syn_valid_o``: 2 cycles.
-Last buffer response of the sector to ``syn_valid_o``: up to 26 cycles datacenter (the
-word FIFO runs up to four words of eight blocks ahead), 16 boot.
+The word FIFO holds three words: two words of read-ahead (16 blocks datacenter) cover the
+buffer latency and bank arbitration at full rate, and bound the time from the last
+buffer response of a sector to its syndromes (the clean-sector latency of the codec
+chapter). With four words the codec bench measured 32 cycles for a clean sector against
+the target of 24; with three, 24 (``codec_latency_dc``), while the lane rate tests still
+measure full rate.
 
 Logic depth (XOR2 levels, from the generated tables): IIR section output bit at most 51
 inputs (6 levels) plus the input select, FIR group of two sections 2 x 4 levels plus the

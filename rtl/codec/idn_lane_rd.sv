@@ -53,7 +53,7 @@ module idn_lane_rd #(
   localparam int unsigned BB = P / 8;  // bytes per unit
   localparam int unsigned UW = DW / P;  // units per word
   localparam int unsigned SL_W = (UW > 1) ? $clog2(UW) : 1;
-  localparam int unsigned WF_DEPTH = 4;  // word FIFO entries
+  localparam int unsigned WF_DEPTH = 3;  // word FIFO entries: two words of read-ahead
   localparam int unsigned RESV_W = $clog2(WF_DEPTH + 1);
   localparam logic [RESV_W-1:0] RESV_MAX = RESV_W'(WF_DEPTH);
   localparam logic [SL_W-1:0] SL_LAST = SL_W'(UW - 1);
