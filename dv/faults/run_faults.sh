@@ -14,8 +14,9 @@ mkdir -p "$work"; work=$(cd "$work" && pwd)
 list=$root/dv/faults/faults.txt
 caught=0; missed=0
 while IFS='|' read -r id file subst test; do
-  id=$(echo "$id" | xargs); file=$(echo "$file" | xargs); test=$(echo "$test" | xargs)
   case $id in ''|\#*) continue;; esac
+  trim() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$1"; }
+  id=$(trim "$id"); file=$(trim "$file"); test=$(trim "$test")
   subst=$(echo "$subst" | sed -e 's/^ *//' -e 's/ *$//')
   dir=$work/$id
   rm -rf "$dir"; mkdir -p "$dir"

@@ -11,7 +11,7 @@ watchdog; a build error or the wall-clock limit counts as not caught.
 | enc_matrix_bit | one bit of the GF(2^14) encoder matrix of M_1 flipped | lane_dc_t4 (parity against galois) |
 | crc_fold_bit | one bit of the boot CRC fold matrix flipped | codec_vectors_boot (corrected sectors) |
 | same_block_hold | the scheduler's CAM no longer holds a command behind an older one to the same block | sched_rand_boot (same-block order) |
-| dropped_completion | the recovery engine never writes the completion of tag 1 | top_smoke_boot (watchdog) |
+| dropped_completion | the recovery engine never writes the completion of a read | top_smoke_boot (watchdog) |
 
-Run: `bash dv/faults/run_faults.sh [build folder]` (not part of CI). The last run's
-result is in the README.
+Run: `bash dv/faults/run_faults.sh [build folder]` (not part of CI). The last result is
+in the top-level README.
