@@ -30,21 +30,6 @@ build_one() {  # top cfg filelist
 }
 export -f build_one; export build
 
-# Build each (top, config) once. The datacenter top and codec benches (the longest
-# compiles) build beside the others with half the cores each; the others JOBS at a time.
-ncpu=$(nproc)
-builds=$(printf '%s\n' "${tests[@]}" | awk '{print $3, $2, $4}' | sort -u)
-big=$(echo "$builds" | grep -E '^tb_idn_(top|codec) DATACENTER' || true)
-small=$(echo "$builds" | grep -vE '^tb_idn_(top|codec) DATACENTER' || true)
-start_builds() {  # list parallel build_jobs
-  [ -n "$1" ] || return 0
-  echo "$1" | bjobs=$3 xargs -P "$2" -L 1 bash -c \
-    'rm -f "$build/$0.$1/built"; build_one "$0" "$1" "$2"'
-}
-start_builds "$big" 2 $(( ncpu > 3 ? ncpu / 2 : 2 )) &
-start_builds "$small" "$jobs" 2
-wait
-
 run_one() {  # name cfg top filelist plusargs...
   local name=$1 cfg=$2 top=$3; shift 4
   local dir="$build/$top.$cfg" log="$build/logs/$name.log"
@@ -59,7 +44,28 @@ run_one() {  # name cfg top filelist plusargs...
   else echo "FAIL $name (exit $rc)" >"$log.res"; fi
 }
 export -f run_one; export limit
-printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+# Build each (top, config) once. The datacenter top and codec benches (the longest
+# compiles) build in the background with all cores; the others build JOBS at a time and
+# their tests run while the long builds go on; the long benches' tests run last.
+ncpu=$(nproc)
+big_re='^[^ ]+ +DATACENTER +tb_idn_(top|codec) '
+builds=$(printf '%s\n' "${tests[@]}" | awk '{print $3, $2, $4}' | sort -u)
+big=$(echo "$builds" | grep -E '^tb_idn_(top|codec) DATACENTER' || true)
+small=$(echo "$builds" | grep -vE '^tb_idn_(top|codec) DATACENTER' || true)
+start_builds() {  # list parallel build_jobs
+  [ -n "$1" ] || return 0
+  echo "$1" | bjobs=$3 xargs -P "$2" -L 1 bash -c \
+    'rm -f "$build/$0.$1/built"; build_one "$0" "$1" "$2"'
+}
+start_builds "$big" 2 "$ncpu" &
+big_pid=$!
+start_builds "$small" "$jobs" 2
+printf '%s\n' "${tests[@]}" | { grep -vE "$big_re" || true; } |
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+wait "$big_pid"
+printf '%s\n' "${tests[@]}" | { grep -E "$big_re" || true; } |
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
 pass=0; fail=0; kfail=0; kpass=0
 for t in "${tests[@]}"; do
