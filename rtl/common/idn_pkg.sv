@@ -407,6 +407,19 @@ package idn_pkg;
   typedef logic [IDN_SECT_W-1:0] idn_sect_t;
   typedef logic [IDN_T_W-1:0] idn_t_t;
 
+  // Sector indices are dense (sector i of plane p is p * spp + i, the index of the address
+  // tag and the scrambler seed); sector masks use bit p * IDN_SPP_MAX + i. spp: sectors per
+  // page and plane of the configuration (idn_spp).
+  function automatic idn_sect_t idn_sect_to_bit(int unsigned spp, idn_sect_t s);
+    return (32'(s) >= spp) ? s + idn_sect_t'(IDN_SPP_MAX - spp) : s;
+  endfunction
+
+  function automatic idn_sect_t idn_bit_to_sect(int unsigned spp, idn_sect_t b);
+    idn_sect_t i;
+    i = b & idn_sect_t'(IDN_SPP_MAX - 1);
+    return (32'(b) >= IDN_SPP_MAX) ? idn_sect_t'(spp) + i : i;
+  endfunction
+
   typedef struct packed {
     logic                   en;
     logic [IDN_RETRY_W-1:0] attempts;  // attempts after the first read, 0..15

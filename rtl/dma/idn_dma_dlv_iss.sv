@@ -141,14 +141,11 @@ module idn_dma_dlv_iss #(
   );
 
   // Ordinal: the delivery's dense sector index mapped to its bit of the command's mask.
-  localparam idn_sect_t SPP_S = idn_sect_t'(SPP);
-  localparam idn_sect_t PLANE1_BIT = idn_sect_t'(IDN_SPP_MAX);  // bit of sector 0 of plane 1
-
   idn_sect_t sect_bit;
   idn_smask_t below_mask;
   logic [5:0] k_d;
 
-  assign sect_bit   = (cur.sect >= SPP_S) ? PLANE1_BIT + (cur.sect - SPP_S) : cur.sect;
+  assign sect_bit   = idn_sect_to_bit(SPP, cur.sect);
   assign below_mask = cmd_mask & ((idn_smask_t'(1) << sect_bit) - idn_smask_t'(1));
 
   idn_popcount #(

@@ -69,7 +69,6 @@ module idn_dma_prog_iss #(
   localparam int unsigned UNIT_W = 10;
   localparam int unsigned WW = IDN_BWORD_W;
   localparam int unsigned SPP = idn_spp(CFG);
-  localparam int unsigned PLANE_BIT = $clog2(IDN_SPP_MAX);  // plane bit of a sector mask index
 
   typedef logic [UNIT_W-1:0] unit_t;
   typedef logic [WW-1:0] word_t;
@@ -180,9 +179,7 @@ module idn_dma_prog_iss #(
 
   // Sector indices of the address tag are dense: bit 16p + i of a mask is sector p * SPP + i.
   idn_sect_t sect_dense;
-  idn_sect_t sect_in_plane;
-  assign sect_in_plane = idn_sect_t'(first_sect[PLANE_BIT-1:0]);
-  assign sect_dense = first_sect[PLANE_BIT] ? idn_sect_t'(SPP) + sect_in_plane : sect_in_plane;
+  assign sect_dense = idn_bit_to_sect(SPP, first_sect);
 
   assign below_mask = cmd_mask & ((idn_smask_t'(1) << first_sect) - idn_smask_t'(1));
 

@@ -288,9 +288,7 @@ module idn_rec
   // Sector results carry the dense sector index (p * SPP + i); the masks of the command, the
   // completion and the retry request use bit 16p + i.
   function automatic idn_smask_t sect_bit(idn_sect_t s);
-    logic [IDN_SECT_W-1:0] pos;
-    pos = (32'(s) >= SPP) ? (s + IDN_SECT_W'(IDN_SPP_MAX - SPP)) : s;
-    return idn_smask_t'(1) << pos;
+    return idn_smask_t'(1) << idn_sect_to_bit(SPP, s);
   endfunction
 
   // Channel events of a command: its own operation, or, for a read in a retry sequence, the
