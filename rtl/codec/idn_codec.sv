@@ -6,7 +6,7 @@
 //   degree above t are reported UNC_DEG, the others go to a free Chien engine (idn_chien,
 //   one per lane), whose error blocks the correction unit (idn_corr) folds, checks and
 //   writes back. Results of all paths merge onto sec_res_o, encode done of the lanes onto
-//   enc_done_o (idn_codec_res). An abort skips the remaining correction writes of the
+//   enc_done_o (two idn_codec_res). An abort skips the remaining correction writes of the
 //   tag's jobs still in the codec (idn_codec_slots); their results are still reported.
 // Latency: clean sector 2 cycles from the lane's syndromes to sec_res_valid_o; a sector
 //   with errors: t P + 2 (solver) + B + 3 (search) + about 12 cycles (correction).
@@ -72,8 +72,11 @@ module idn_codec #(
   logic                            acc_valid;
   idn_slot_t                       acc_slot;
   idn_tag_t                        acc_tag;
-  logic      [                1:0] rel_valid;
-  idn_slot_t [                1:0] rel_slot;
+  // Slots released by the result merges: sector results, encode done.
+  localparam int unsigned REL_RES = 0;
+  localparam int unsigned REL_ENC = 1;
+  logic      [1:0] rel_valid;
+  idn_slot_t [1:0] rel_slot;
 
   idn_codec_slots #(
       .CFG  (CFG),
@@ -356,25 +359,35 @@ module idn_codec #(
   // Result merge
   // ---------------------------------------------------------------------------------------
   idn_codec_res #(
-      .CFG(CFG),
-      .NS (N_SRC)
+      .T(idn_sec_res_t),
+      .N(N_SRC)
   ) u_res (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .src_i           (src),
-      .src_valid_i     (src_valid),
-      .src_ready_o     (src_ready),
-      .enc_i           (lane_enc),
-      .enc_valid_i     (lane_enc_valid),
-      .enc_ready_o     (lane_enc_ready),
-      .sec_res_o       (sec_res_o),
-      .sec_res_valid_o (sec_res_valid_o),
-      .sec_res_ready_i (sec_res_ready_i),
-      .enc_done_o      (enc_done_o),
-      .enc_done_valid_o(enc_done_valid_o),
-      .enc_done_ready_i(enc_done_ready_i),
-      .rel_valid_o     (rel_valid),
-      .rel_slot_o      (rel_slot)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .src_i      (src),
+      .src_valid_i(src_valid),
+      .src_ready_o(src_ready),
+      .out_o      (sec_res_o),
+      .out_valid_o(sec_res_valid_o),
+      .out_ready_i(sec_res_ready_i),
+      .take_o     (rel_valid[REL_RES]),
+      .take_slot_o(rel_slot[REL_RES])
+  );
+
+  idn_codec_res #(
+      .T(idn_enc_done_t),
+      .N(NL)
+  ) u_enc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .src_i      (lane_enc),
+      .src_valid_i(lane_enc_valid),
+      .src_ready_o(lane_enc_ready),
+      .out_o      (enc_done_o),
+      .out_valid_o(enc_done_valid_o),
+      .out_ready_i(enc_done_ready_i),
+      .take_o     (rel_valid[REL_ENC]),
+      .take_slot_o(rel_slot[REL_ENC])
   );
 
 `ifndef SYNTHESIS
