@@ -13,11 +13,10 @@ work=${1:-$root/build/faults}
 mkdir -p "$work"; work=$(cd "$work" && pwd)
 list=$root/dv/faults/faults.txt
 caught=0; missed=0
+trim() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$1"; }
 while IFS='|' read -r id file subst test; do
   case $id in ''|\#*) continue;; esac
-  trim() { sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$1"; }
-  id=$(trim "$id"); file=$(trim "$file"); test=$(trim "$test")
-  subst=$(echo "$subst" | sed -e 's/^ *//' -e 's/ *$//')
+  id=$(trim "$id"); file=$(trim "$file"); subst=$(trim "$subst"); test=$(trim "$test")
   dir=$work/$id
   rm -rf "$dir"; mkdir -p "$dir"
   (cd "$root" && git ls-files -z -co --exclude-standard | xargs -0 cp --parents -t "$dir")
