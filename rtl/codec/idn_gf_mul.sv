@@ -21,32 +21,36 @@ module idn_gf_mul #(
   end
 
   // x^h mod p(x) for h = 0 .. 2M-2 (elaboration only)
-  function automatic logic [M-1:0] xpow_mod(int unsigned h);
+  function automatic logic [PROD_W-1:0][M-1:0] xpow_tab();
+    logic [PROD_W-1:0][M-1:0] tab;
     logic [M-1:0] r;
     r = M'(1);
-    for (int unsigned i = 0; i < h; i++) begin
+    for (int unsigned h = 0; h < PROD_W; h++) begin
+      tab[h] = r;
       r = {r[M-2:0], 1'b0} ^ (r[M-1] ? POLY[M-1:0] : '0);
     end
-    return r;
+    return tab;
   endfunction
+
+  localparam logic [PROD_W-1:0][M-1:0] XPOW = xpow_tab();
 
   logic [PROD_W-1:0] prod;
 
-  // Carry-less product
+  // Carry-less product: row i of the AND array is b shifted by i, gated by a[i]; each
+  // product bit is the XOR of its column. Written by rows so that a simulator evaluates
+  // M word operations instead of M*M single-bit ones; the AND/XOR array is the same.
   always_comb begin
     prod = '0;
     for (int unsigned i = 0; i < M; i++) begin
-      for (int unsigned j = 0; j < M; j++) begin
-        prod[i+j] ^= a_i[i] & b_i[j];
-      end
+      prod ^= {PROD_W{a_i[i]}} & (PROD_W'(b_i) << i);
     end
   end
 
-  // Reduction modulo p(x)
+  // Reduction modulo p(x): bit h of degree M .. 2M-2 adds the constant column x^h mod p(x)
   always_comb begin
     p_o = prod[M-1:0];
     for (int unsigned h = M; h < PROD_W; h++) begin
-      p_o ^= prod[h] ? xpow_mod(h) : '0;
+      p_o ^= {M{prod[h]}} & XPOW[h];
     end
   end
 
