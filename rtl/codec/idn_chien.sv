@@ -45,10 +45,8 @@ module idn_chien #(
   localparam int unsigned PC_W = $clog2(P + 1);
   localparam int unsigned RC_W = idn_pkg::IDN_CBITS_W;
   localparam int unsigned SD_W = TM * M;  // concatenated state
-  localparam int unsigned PIECE = 256;
   localparam bit TAB_DC = (M == 14) && (P == 64) && (CFG.SECTOR_BYTES == 1024) && (TM == 72);
   localparam bit TAB_BOOT = (M == 13) && (P == 16) && (CFG.SECTOR_BYTES == 512) && (TM == 8);
-  localparam int unsigned EV_PIECES = (SD_W + PIECE - 1) / PIECE;
 
   typedef logic [M-1:0] gf_t;
 
@@ -78,23 +76,27 @@ module idn_chien #(
     return (M * M)'(idn_chien_tab_m13_p16_s512_t8::STEP[j]);
   endfunction
 
-  function automatic logic [SD_W-1:0] tab_ev(int unsigned q, int unsigned b);
-    logic [EV_PIECES*PIECE-1:0] v;
-    for (int unsigned c = 0; c < EV_PIECES; c++) begin
-      if (TAB_DC) begin
-        v[c*PIECE+:PIECE] = idn_chien_tab_m14_p64_s1024_t72::EV[(q*M+b)*EV_PIECES+c];
-      end else begin
-        v[c*PIECE+:PIECE] = idn_chien_tab_m13_p16_s512_t8::EV[(q*M+b)*EV_PIECES+c];
+  // Columns of a GF(2) matrix with rows b of the packed form (bit b*M+k): column k holds
+  // bit b*M+k in bit b (elaboration only)
+  function automatic logic [M-1:0][M-1:0] mat_cols(logic [M*M-1:0] mat);
+    logic [M-1:0][M-1:0] c;
+    gf_t col;
+    for (int unsigned k = 0; k < M; k++) begin
+      for (int unsigned b = 0; b < M; b++) begin
+        col[b] = mat[b*M+k];
       end
+      c[k] = col;
     end
-    return v[SD_W-1:0];
+    return c;
   endfunction
 
-  // GF(2) matrix times vector, rows b of the packed matrix (bit b*M+k)
-  function automatic gf_t mat_vec(logic [M*M-1:0] mat, gf_t v);
+  // GF(2) matrix times vector, summed by columns: bit k of v adds column k. The same XOR
+  // matrix as one parity per row, written so that a simulator evaluates M word operations.
+  function automatic gf_t mat_vec(logic [M-1:0][M-1:0] cols, gf_t v);
     gf_t r;
-    for (int unsigned b = 0; b < M; b++) begin
-      r[b] = ^(mat[b*M+:M] & v);
+    r = '0;
+    for (int unsigned k = 0; k < M; k++) begin
+      r ^= {M{v[k]}} & cols[k];
     end
     return r;
   endfunction
@@ -176,8 +178,8 @@ module idn_chien #(
 
   // Initial state through the inverse basis transformers, then P sub-LFSR steps per cycle
   for (genvar j = 1; j <= TM; j++) begin : g_coef
-    localparam logic [M*M-1:0] IBT_J = tab_ibt(j - 1);
-    localparam logic [M*M-1:0] STEP_J = tab_step(j - 1);
+    localparam logic [M-1:0][M-1:0] IBT_J = mat_cols(tab_ibt(j - 1));
+    localparam logic [M-1:0][M-1:0] STEP_J = mat_cols(tab_step(j - 1));
     always_ff @(posedge clk_i) begin
       if (accept) begin
         d_q[j-1] <= mat_vec(IBT_J, loc_i.loc[j]);
@@ -206,15 +208,31 @@ module idn_chien #(
   // ---------------------------------------------------------------------------------------
   // Stage 1: grouped basis transformers, sigma~(alpha^(cP+q)) for q = 0 .. P-1
   // ---------------------------------------------------------------------------------------
-  logic [SD_W-1:0] d_flat;
-  gf_t  [   P-1:0] ev;
-
-  assign d_flat = d_q;
-
-  for (genvar q = 0; q < P; q++) begin : g_pos
-    for (genvar b = 0; b < M; b++) begin : g_bit
-      localparam logic [SD_W-1:0] MASK = tab_ev(q, b);
-      assign ev[q][b] = loc0_q[b] ^ (^(d_flat & MASK));
+  // Bit b of position q: loc0[b] plus the parity of the concatenated state under mask
+  // EV[q*M+b] of the generated table. One constant XOR matrix, evaluated in the enabled
+  // branch of the stage register; the loop over the constant table keeps a simulator's
+  // model small. One branch per generated table (their widths differ).
+  if (TAB_DC) begin : g_ev_dc
+    function automatic logic [P*M-1:0] ev_par(logic [SD_W-1:0] d);
+      for (int unsigned i = 0; i < P * M; i++) begin
+        ev_par[i] = ^(d & idn_chien_tab_m14_p64_s1024_t72::EV[i]);
+      end
+    endfunction
+    always_ff @(posedge clk_i) begin
+      if (adv && act_q) begin
+        s1_e_q <= {P{loc0_q}} ^ ev_par(d_q);
+      end
+    end
+  end else begin : g_ev_boot
+    function automatic logic [P*M-1:0] ev_par(logic [SD_W-1:0] d);
+      for (int unsigned i = 0; i < P * M; i++) begin
+        ev_par[i] = ^(d & idn_chien_tab_m13_p16_s512_t8::EV[i]);
+      end
+    endfunction
+    always_ff @(posedge clk_i) begin
+      if (adv && act_q) begin
+        s1_e_q <= {P{loc0_q}} ^ ev_par(d_q);
+      end
     end
   end
 
@@ -230,7 +248,6 @@ module idn_chien #(
 
   always_ff @(posedge clk_i) begin
     if (adv && act_q) begin
-      s1_e_q     <= ev;
       s1_last_q  <= last_cyc;
       s1_blk_q   <= nblk_q - 1'b1 - c_q;
       // the top block (searched last) holds 8 zB pad positions above n'-1

@@ -271,13 +271,50 @@ module idn_corr_fold #(
   // Stage 2: backward Horner step Q <- ZINV Q + K e (one 32 x (32 + P) matrix between
   // registers); the step of chunk 0 gives the sum to align
   // ---------------------------------------------------------------------------------------
-  logic [31:0] qn;
+  // Columns of the fold matrices (elaboration only): column k holds bit k of every row.
+  function automatic logic [63:0][31:0] crc_cols(int unsigned which);
+    logic [63:0][31:0] c;
+    logic [31:0][63:0] rows;
+    logic [31:0] col;
+    for (int unsigned r = 0; r < 32; r++) begin
+      rows[r] = (which == 0) ? tab_zinv(5'(r)) : ((which == 1) ? tab_k(5'(r)) : tab_f(5'(r)));
+    end
+    for (int unsigned k = 0; k < 64; k++) begin
+      for (int unsigned r = 0; r < 32; r++) begin
+        col[r] = rows[r][k];
+      end
+      c[k] = col;
+    end
+    return c;
+  endfunction
 
-  for (genvar r = 0; r < 32; r++) begin : g_horner
-    localparam logic [63:0] ZINV_R = tab_zinv(5'(r));
-    localparam logic [63:0] K_R = tab_k(5'(r));
-    assign qn[r] = (^(ZINV_R[31:0] & q_q)) ^ (^(K_R[P-1:0] & f2_e_q));
-  end
+  localparam logic [63:0][31:0] ZINV_COL = crc_cols(0);
+  localparam logic [63:0][31:0] K_COL = crc_cols(1);
+  localparam logic [63:0][31:0] F_COL = crc_cols(2);
+
+  // The matrices summed by columns: each register or chunk bit adds its constant column.
+  // The same XOR matrices as one parity per row, written so that a simulator evaluates
+  // word operations; each is evaluated in the enabled branch of the register it loads.
+  function automatic logic [31:0] horner_step(logic [31:0] q, logic [P-1:0] e);
+    logic [31:0] x;
+    x = '0;
+    for (int unsigned k = 0; k < 32; k++) begin
+      x ^= {32{q[k]}} & ZINV_COL[k];
+    end
+    for (int unsigned k = 0; k < P; k++) begin
+      x ^= {32{e[k]}} & K_COL[k];
+    end
+    return x;
+  endfunction
+
+  function automatic logic [31:0] align(logic [31:0] q);
+    logic [31:0] x;
+    x = '0;
+    for (int unsigned k = 0; k < 32; k++) begin
+      x ^= {32{q[k]}} & F_COL[k];
+    end
+    return x;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,7 +322,7 @@ module idn_corr_fold #(
       fin_v_q <= 1'b0;
     end else begin
       if (adv && f2_v_q) begin
-        q_q <= f2_last_q ? '0 : qn;
+        q_q <= f2_last_q ? '0 : horner_step(q_q, f2_e_q);
       end
       if (adv && f2_v_q && f2_last_q) begin
         fin_v_q <= 1'b1;
@@ -297,20 +334,13 @@ module idn_corr_fold #(
 
   always_ff @(posedge clk_i) begin
     if (adv && f2_v_q && f2_last_q) begin
-      qfin_q <= qn;
+      qfin_q <= horner_step(q_q, f2_e_q);
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Stage 3: alignment crc_lin = F Q (second matrix, between registers)
   // ---------------------------------------------------------------------------------------
-  logic [31:0] crc_lin;
-
-  for (genvar r = 0; r < 32; r++) begin : g_align
-    localparam logic [63:0] F_R = tab_f(5'(r));
-    assign crc_lin[r] = ^(F_R[31:0] & qfin_q);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_v_q <= 1'b0;
@@ -323,7 +353,7 @@ module idn_corr_fold #(
 
   always_ff @(posedge clk_i) begin
     if (fin_v_q) begin
-      crc_lin_q <= crc_lin;
+      crc_lin_q <= align(qfin_q);
     end
   end
 

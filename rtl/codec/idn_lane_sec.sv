@@ -35,45 +35,81 @@ module idn_lane_sec #(
     $error("idn_lane_sec: the block must hold a whole state (P >= M)");
   end
 
-  logic [  M-1:0] iir_state;
-  logic [  P-1:0] iir_next;
-  logic [  P-1:0] iir_q;
-  logic [  M-1:0] fir_q;
-  logic [  P-1:0] fir_x;
-  logic [P+M-1:0] fir_ext;
+  // Columns of the two matrices (elaboration only). Output bit r sums input samples up to
+  // its own, weighted by the impulse response at the lag: row r of the Toeplitz matrix is
+  // H << r, so column k holds H[k-r] in bit r for r <= k, which is the bit-reversed H
+  // shifted down by P-1-k. Row r of G is G[r*M +: M], so column l holds G[r*M+l] in bit r.
+  function automatic logic [P-1:0] h_rev();
+    logic [P-1:0] v;
+    for (int unsigned i = 0; i < P; i++) begin
+      v[P-1-i] = H[i];
+    end
+    return v;
+  endfunction
+
+  function automatic logic [M-1:0][P-1:0] g_cols();
+    logic [M-1:0][P-1:0] c;
+    logic [P-1:0] col;
+    for (int unsigned l = 0; l < M; l++) begin
+      for (int unsigned r = 0; r < P; r++) begin
+        col[r] = G[r*M+l];
+      end
+      c[l] = col;
+    end
+    return c;
+  endfunction
+
+  localparam logic [P-1:0] H_REV = h_rev();
+  localparam logic [M-1:0][P-1:0] G_COL = g_cols();
+
+  // IIR output block x = Toeplitz(H) * blk + G * st, summed by columns: each input or
+  // state bit adds its constant column. The same XOR matrix as one parity per output bit,
+  // written so that a simulator evaluates P + M word operations.
+  function automatic logic [P-1:0] iir_step(logic [P-1:0] blk, logic [M-1:0] st);
+    logic [P-1:0] x;
+    x = '0;
+    for (int unsigned k = 0; k < P; k++) begin
+      x ^= {P{blk[k]}} & (H_REV >> (P - 1 - k));
+    end
+    for (int unsigned l = 0; l < M; l++) begin
+      x ^= {P{st[l]}} & G_COL[l];
+    end
+    return x;
+  endfunction
+
+  logic [M-1:0] iir_state;
+  logic [P-1:0] iir_q;
+  logic [M-1:0] fir_q;
+  logic [P-1:0] fir_x;
 
   // State s_l = x[n-l] sits in bit l-1 of the previous output block (bit 0 = last sample).
   assign iir_state = iir_first_i ? '0 : iir_q[M-1:0];
 
-  // Output bit r is sample P-1-r. It sums input samples up to its own, weighted by the
-  // impulse response at the lag (mask H << r), and the state through row r of G.
-  always_comb begin
-    for (int r = 0; r < P; r++) begin
-      iir_next[r] = ^(iir_in_i & (H << r)) ^ ^(iir_state & G[r*M+:M]);
-    end
-  end
-
+  // The matrix is evaluated in the enabled branch of its register: the same logic in front
+  // of the register's enable, evaluated by a simulator only in cycles that load it.
   always_ff @(posedge clk_i) begin
     if (iir_en_i) begin
-      iir_q <= iir_next;
+      iir_q <= iir_step(iir_in_i, iir_state);
     end
   end
 
   assign iir_q_o = iir_q;
 
-  // FIR: extended window {state, block}: bit P+l-1 = x[n-l], bit r = sample P-1-r.
+  // FIR: extended window {state, block}: bit P+l-1 = x[n-l], bit r = sample P-1-r. Output
+  // bit r is window bit r plus tap j-1 times window bit r+j; by columns, the window shifted
+  // down by j for every set tap (the bits above the block come from the state).
   assign fir_x   = fir_zero_i ? '0 : fir_in_i;
-  assign fir_ext = {fir_q, fir_x};
 
   always_comb begin
-    for (int r = 0; r < P; r++) begin
-      fir_out_o[r] = fir_ext[r] ^ ^(fir_ext[r+1+:M] & TAP);
+    fir_out_o = fir_x;
+    for (int unsigned j = 1; j <= M; j++) begin
+      fir_out_o ^= {P{TAP[j-1]}} & ((fir_x >> j) | (P'(fir_q) << (P - j)));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (iir_en_i && fir_load_i) begin
-      fir_q <= iir_next[M-1:0];
+      fir_q <= M'(iir_step(iir_in_i, iir_state));
     end else if (fir_en_i) begin
       fir_q <= fir_x[M-1:0];
     end

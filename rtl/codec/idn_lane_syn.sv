@@ -31,12 +31,31 @@ module idn_lane_syn #(
   logic [NSEC-1:0] sec_used;
   logic [NSEC-1:0] sec_zero;
 
+  // Column k of a basis transformer with rows BT[r*M +: M] (elaboration only)
+  function automatic logic [M-1:0][M-1:0] bt_cols(logic [M*M-1:0] bt);
+    logic [M-1:0][M-1:0] c;
+    logic [M-1:0] col;
+    for (int unsigned k = 0; k < M; k++) begin
+      for (int unsigned r = 0; r < M; r++) begin
+        col[r] = bt[r*M+k];
+      end
+      c[k] = col;
+    end
+    return c;
+  endfunction
+
+  // Each syndrome is the matrix times the state, summed by columns: state bit k adds
+  // column k. The same XOR matrix as one parity per row, written so that a simulator
+  // evaluates M word operations per syndrome.
   for (genvar j = 0; j < 2 * NSEC; j++) begin : g_syn
     localparam int unsigned SEC = syn_sec(j);
-    localparam logic [M*M-1:0] BT = SYN_BT[j][M*M-1:0];
+    localparam logic [M-1:0][M-1:0] BT_COL = bt_cols(SYN_BT[j][M*M-1:0]);
     logic [M-1:0] s;
-    for (genvar r = 0; r < M; r++) begin : g_row
-      assign s[r] = ^(state_i[SEC] & BT[r*M+:M]);
+    always_comb begin
+      s = '0;
+      for (int unsigned k = 0; k < M; k++) begin
+        s ^= {M{state_i[SEC][k]}} & BT_COL[k];
+      end
     end
     assign syn_o[j] = (8'(j) < {t_i, 1'b0}) ? s : '0;
   end

@@ -10,9 +10,10 @@ name, with:
              Entry bit b*m+k = row b, column k (output bit b depends on input bit k).
   STEP[j-1]  the sub-LFSR of M_j unrolled p steps: multiplication by x^p modulo M_j in the
              power basis of alpha^j (the same row layout).
-  EV[(q*m+b)*EV_PIECES+c]  grouped basis transformer of search position q (q = 0..p-1),
-             output bit b, piece c: a mask over the concatenated state, bit (j-1)*m+k set
-             when bit b of alpha^(j(k+q)) is set; piece c holds mask bits [256c +: 256].
+  EV[q*m+b]  grouped basis transformer of search position q (q = 0..p-1), output bit b:
+             a t_max*m-bit mask over the concatenated state, bit (j-1)*m+k set when bit b
+             of alpha^(j(k+q)) is set. One entry per output bit, so that the search reads
+             the masks as a constant array without assembling them at elaboration.
   CRC_K[r]   CRC-32 register contribution (zero start, no final XOR) of one area-aligned
              p-bit chunk: row r, column 8i+k = value bit k of chunk byte i.
   CRC_ZINV[r]  inverse of the zero-chunk step Z^(p/8): one backward Horner step.
@@ -222,7 +223,6 @@ def write(folder, m, p, s, t):
     check_chien(gf, ibt, step, ev, m, p, t)
     k_rows, zinv, f_rows = crc_tables(p, s)
     name = f"idn_chien_tab_m{m}_p{p}_s{s}_t{t}"
-    pieces = (t * m + PIECE - 1) // PIECE
     out = []
     out.append(f"// {name}: GENERATED constant tables of the Chien search and the CRC fold,")
     out.append(f"//   GF(2^{m}) with primitive polynomial {POLY[m]:#x}, lane width {p} bits,")
@@ -235,7 +235,6 @@ def write(folder, m, p, s, t):
     out.append(f"  localparam int unsigned P = {p};")
     out.append(f"  localparam int unsigned S = {s};")
     out.append(f"  localparam int unsigned T = {t};")
-    out.append(f"  localparam int unsigned EV_PIECES = {pieces};")
 
     def mm_entry(rows):
         v = 0
@@ -252,12 +251,8 @@ def write(folder, m, p, s, t):
     arr(f"localparam logic [{PIECE - 1}:0] IBT[{t}]", [mm_entry(r) for r in ibt], PIECE)
     out.append("  // sub-LFSR of M_j unrolled P steps (x^P mod M_j), entry j-1: bit b*M+k")
     arr(f"localparam logic [{PIECE - 1}:0] STEP[{t}]", [mm_entry(r) for r in step], PIECE)
-    out.append("  // grouped basis transformer masks, entry (q*M+b)*EV_PIECES+c")
-    ev_vals = []
-    for mask in ev:
-        for c in range(pieces):
-            ev_vals.append((mask >> (PIECE * c)) & ((1 << PIECE) - 1))
-    arr(f"localparam logic [{PIECE - 1}:0] EV[{len(ev_vals)}]", ev_vals, PIECE)
+    out.append("  // grouped basis transformer masks over the concatenated state, entry q*M+b")
+    arr(f"localparam logic [{t * m - 1}:0] EV[{len(ev)}]", ev, t * m)
     out.append("  // CRC-32 fold: rows of K (chunk contribution), ZINV (backward step), F (align)")
     arr("localparam logic [63:0] CRC_K[32]", k_rows, 64)
     arr("localparam logic [63:0] CRC_ZINV[32]", zinv, 64)
