@@ -18,15 +18,21 @@ mapfile -t tests < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list")
 build_one() {  # top cfg filelist
   local top=$1 cfg=$2 fl=$3 dir="$build/$1.$2" copt=()
   mkdir -p "$dir"
-  # The datacenter codec and top models are hundreds of C++ files of constant XOR
-  # matrices: compiled without C++ optimization they build in minutes instead of hours.
-  case "$top.$cfg" in tb_idn_top.DATACENTER|tb_idn_codec.DATACENTER)
+  # The datacenter top model is still about 180 MB of C++ in a few large compilation units;
+  # it is compiled without C++ optimization until an optimized build is measured to fit.
+  case "$top.$cfg" in tb_idn_top.DATACENTER)
     copt=(-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0");; esac
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  local TIMEFORMAT='%R %U %S' rc
+  { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -Irtl/common -f rtl/rtl.f -f "$fl" \
     +define+IDN_CFG=IDN_CFG_"$cfg" --top-module "$top" -Mdir "$dir" "${copt[@]}" \
-    -O2 --build-jobs "${bjobs:-2}" >"$dir/build.log" 2>&1 && echo ok >"$dir/built" \
-    || echo "build failed: $top ($cfg), see $dir/build.log"
+    -O2 --build-jobs "${bjobs:-2}" >"$dir/build.log" 2>&1; } 2>"$dir/build.time"
+  rc=$?
+  # Wall-clock and CPU seconds of the build, for the CI time estimate
+  awk -v b="$top ($cfg)" '{printf "build %s: %d s, cpu %d s\n", b, $1, $2 + $3}' \
+    "$dir/build.time"
+  if [ $rc -eq 0 ]; then echo ok >"$dir/built"
+  else echo "build failed: $top ($cfg), see $dir/build.log"; fi
 }
 export -f build_one; export build
 
@@ -34,14 +40,20 @@ run_one() {  # name cfg top filelist plusargs...
   local name=$1 cfg=$2 top=$3; shift 4
   local dir="$build/$top.$cfg" log="$build/logs/$name.log"
   if [ ! -f "$dir/built" ]; then echo "FAIL $name (build)" >"$log.res"; return; fi
-  local seed; seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
-  timeout "$limit" "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+$((seed % 1000 + 1)) \
-    "$@" >"$log" 2>&1
-  local rc=$?
+  # Random initial state: a +verilator+seed+N or +verilator+rand+reset+N on the test's line
+  # is used as given; otherwise the seed is derived from the test name.
+  local seed vargs=()
+  seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
+  case " $* " in *" +verilator+rand+reset+"*) ;; *) vargs+=(+verilator+rand+reset+2);; esac
+  case " $* " in *" +verilator+seed+"*) ;; *) vargs+=(+verilator+seed+$((seed % 1000 + 1)));; esac
+  local t0; t0=$(date +%s)
+  local TIMEFORMAT='%U %S'
+  { time timeout "$limit" "$dir/V$top" "${vargs[@]}" "$@" >"$log" 2>&1; } 2>"$log.cpu"
+  local rc=$? t; t="$(($(date +%s) - t0)) s, cpu $(awk 'END {print int($1 + $2)}' "$log.cpu") s"
   if [ $rc -eq 0 ] && grep -q "^IDN-TEST PASS $name\b" "$log"; then
-    echo "PASS $name" >"$log.res"
-  elif [ $rc -eq 124 ]; then echo "FAIL $name (wall-clock limit)" >"$log.res"
-  else echo "FAIL $name (exit $rc)" >"$log.res"; fi
+    echo "PASS $name ($t)" >"$log.res"
+  elif [ $rc -eq 124 ]; then echo "FAIL $name (wall-clock limit, $t)" >"$log.res"
+  else echo "FAIL $name (exit $rc, $t)" >"$log.res"; fi
 }
 export -f run_one; export limit
 
