@@ -78,16 +78,20 @@ a decode job of a listed tag is dropped before it enters the job queue.
 Transmit path
 -------------
 
-Program sector descriptors (a fill flag, slot, seed, scramble flag, area bytes, last area of
-the plane) enter a four-entry queue. For an area from a slot, ``ceil(A(t) / word bytes)``
+Program sector descriptors (a fill flag, a change write column flag with the area's column,
+slot, seed, scramble flag, area bytes, last area of the plane) enter a four-entry queue: one
+per selected sector, or, with the change write column entry disabled, one per position from
+the first to the last selected sector of the plane (unselected positions as fills). For an area from a slot, ``ceil(A(t) / word bytes)``
 buffer reads are issued, each only when the word staging FIFO (2 words datacenter, 4 boot)
 has room for its fixed-latency response counting the reads in flight; a fill position issues
 no read (its descriptor carries slot 0, and the sequencer holds every descriptor stable
 until taken). The unpacker takes one group of ``PHY_BEATS`` bytes per cycle from the staged word,
 the area's last group with only its remaining bytes, XORs the keystream (seeded at the area
 start) and pushes the group into the eight-entry transmit FIFO; fill bytes are FFh and not
-scrambled. The sequencer drains the FIFO with data-in cycles (``we`` = the group's byte
-enables) until the plane's last group.
+scrambled. The first group of an area that follows a hole carries the change write column
+flag and the area's column, so the sequencer issues 85h col col before it. The sequencer
+drains the FIFO with data-in cycles (``we`` = the group's byte enables) until the plane's
+last group.
 
 Scrambler
 ---------
@@ -113,7 +117,9 @@ Assertions
 
 Request tag room; every return requested; returned beats contiguous; receive FIFO room on
 every push (credits); sector framing (first cycle only with no open sector); decode job
-room; handshake stability of descriptors, decode jobs and buffer requests; staging room on
-every response, no unrequested response, grants only on requests, non-empty areas;
-``we`` and ``re`` never together, CLE and ALE never together, at most one CE# low, returns
-only inside the DQS gate.
+room; handshake stability of descriptors, decode jobs, buffer requests, receive words,
+transmit reads and the transmit FIFO output; staging room on every response, no
+unrequested response, grants only on requests, non-empty areas; ``we`` and ``re`` never
+together, CLE and ALE never together, at most one CE# low, returns only inside the DQS
+gate. Configuration checks at elaboration (``$fatal`` in if-generate blocks): legal
+configuration, PHY request type width, receive FIFO depth covering the PHY latency.

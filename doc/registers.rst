@@ -103,7 +103,7 @@ i  entry        val  i  entry        val  i  entry        val
 4  READ_1       00   12 PROG_1       80   20 SUSPEND      --
 5  READ_2       30   13 PROG_2       10   21 RESUME       --
 6  CACHE_SEQ    31   14 PROG_2PLANE  11   22 RETRY_FADDR  --
-7  CACHE_END    3F   15 CACHE_PROG   15
+7  CACHE_END    3F   15 CACHE_PROG   15   23 CHG_WCOL     85
 == ============ ===  == ============ ===  == ============ ===
 
 NAND timings, [15:0] core cycles each, at ``0x0500 + 4*i``:

@@ -15,11 +15,11 @@ Structure
 ==================  =====================================================================
 Module              Function
 ==================  =====================================================================
-``idn_seq``         operation intake, die contexts, job arbitration, channel reset,
-                    program slot frees, event queue, receive credit counter
+``idn_seq``         operation intake, die contexts, job arbitration (common round-robin
+                    arbiter ``idn_rr_arb``), channel reset, program slot frees, event
+                    queue, receive credit counter
 ``idn_seq_die``     one per die: running, pending and suspended operation; job requests;
                     busy-time tracking; timeout; events of the die
-``idn_seq_arb``     grants one die's bus job while the bus engine is idle
 ``idn_seq_bus``     bus engine: runs one job (a list of steps), CE# selection, data input
                     from the transmit FIFO, the PHY bus cycle
 ``idn_seq_tim``     the bus engine's NAND timing counters and their comparisons
@@ -69,9 +69,11 @@ XFER        data output after ready (reads, get features)
 RESET       FFh to one die (channel reset)
 ==========  ==========================================================================
 
-Arbitration (``idn_seq_arb``): while the bus engine is idle, START and POLL requests go
-before XFER requests; within a class the dies take turns (round robin from the die after
-the last grant). For ``T_RHW`` cycles after a read's data output another die's XFER is
+Arbitration (``idn_rr_arb`` in ``idn_seq``): while the bus engine is idle, START and POLL
+requests go before XFER requests (the arbiter sees only the short requests when there is
+one); within a class the dies take turns (round robin from the die after the last grant).
+The arbiter sees requests only while the bus engine can take the job in the grant cycle,
+so a grant is never held. For ``T_RHW`` cycles after a read's data output another die's XFER is
 held back (the bus cannot carry a write beat sooner in any case): the die that just
 finished usually receives its next operation within that window, and its start commands
 then go first, so its tR overlaps the following data outputs.
@@ -92,9 +94,11 @@ Register      Applied
 ============  ===========================================================================
 T_CA          any write beat (command, address, data) to the next command or address
               beat; also before the first data-in beat
-T_ADL         last address beat to the first data-in beat (program data, feature bytes)
+T_ADL         last address beat to the first data-in beat (program data, feature bytes,
+              the data after a change write column)
 T_WHR         last command or address beat to the first data-out request
-T_CCS         change column confirm (E0h) to the first data-out request
+T_CCS         change column confirm (E0h) to the first data-out request; last column
+              address beat of a change write column (85h) to the next data-in beat
 T_RR          start of the data-output job (the die was seen ready) to the first request
 T_RHW         last requested byte returned (receive path idle) to the next write beat
 T_CS          CE# low to the first beat
@@ -146,12 +150,21 @@ with 10h; cache program: 15h instead of the last 10h)::
    C 80h A col0 A col1 A row0 A row1 A row2 | DI ... (T_ADL, 4 beats per cycle) | C 10h
 
 The address of 80h carries the column of the plane's first selected sector, so the
-positions before it are skipped. The data of a plane runs from its first to its last
-selected sector; an unselected position in between sends ``A(t)`` bytes of FFh (the erased
-value, which leaves those columns unprogrammed): the opcode table has no change write
-column command (85h), so a hole cannot be skipped by a column change as on the read side.
-A fill position's descriptor reads no slot. Each plane's slots are freed (``free_o``,
-``prog = 1``) after its confirm command has been issued.
+positions before it are skipped. Only selected sectors are sent: before the first sector
+after a hole (an unselected position between two selected ones) the bus engine issues a
+change write column, which moves the die's input column within the page register and
+keeps the bytes already input::
+
+   ... DI (last group before the hole) | C 85h | A col0 | A col1 | DI (T_ADL, T_CCS) ...
+
+``col`` is the column ``i * A(t)`` of the sector after the hole. The unselected columns
+stay erased (FFh): the first command of a program clears the plane's register. A hole
+costs the 85h sequence (three beats ``T_CA`` apart, then ``max(T_ADL, T_CCS)`` before the
+next data beat) instead of ``A(t) / PHY_BEATS`` data cycles. With opcode table entry
+``CHG_WCOL`` disabled, the data of a plane runs from its first to its last selected sector
+and every hole sends ``A(t)`` bytes of FFh instead (a fill position's descriptor reads no
+slot). Each plane's slots are freed (``free_o``, ``prog = 1``) after its confirm command
+has been issued.
 
 Cache program (``op.cache`` on a program; the die's next program follows it)::
 
@@ -164,8 +177,39 @@ first status read with RDY after B's confirm finds A finished; its pass/fail is 
 that read (FAIL and ARDY then belong to B). A cache program whose next program has not
 arrived when its cache register is free is polled for ARDY (first ``POLL_FIRST_P`` later,
 then every ``POLL_INT``), and ends with FAIL of that read; the next program, if it arrives
-meanwhile, starts at once. An operation of another kind waits until the cache program has
-ended.
+meanwhile, starts at once. The last program of a chain (10h) keeps R/B# low until its own
+page is programmed, so its status read has ARDY set. An operation of another kind waits
+until the cache program has ended.
+
+Status bits used (the ONFI read status definition): RDY set means the die takes a
+command (for a cache program: the cache register is free); ARDY set means the array is
+idle as well. FAILC is the pass/fail of the program issued before the last one and is
+valid with RDY set; FAIL is the pass/fail of the last program and is valid only with
+ARDY set. So a cache page's result is FAILC of the first status read with RDY after the
+next page's confirm, the result of the last page of a chain is FAIL of a read with ARDY
+set in every plane polled, and FAIL of a read with ARDY clear is never used (the die model
+reads it as 1).
+
+Read and program pipelines, measured in the channel bench with one die, chains of six
+full pages, t = 40, the timing registers at their reset values (first polls at half the
+array time), steady state over pages 1 to 5 (``DATA_DONE`` to
+``DATA_DONE``), datacenter configuration:
+
+===================  ========  ======  ======  =============  ===========================
+Chain                transfer  array   sum     time per page  test
+===================  ========  ======  ======  =============  ===========================
+program, one plane   4,417     11,020  15,437  11,045.0       ``chan_cache_prog_pipe_dc``
+program, two planes  8,834     11,020  19,854  11,064.8       ``chan_cache_prog_pipe_dc``
+read, one plane      4,416     11,020  15,436  11,023.2       ``chan_cache_read_pipe_dc``
+read, two planes     8,832     11,020  19,852  11,020.5       ``chan_cache_read_pipe_dc``
+===================  ========  ======  ======  =============  ===========================
+
+Transfer is the PHY model's count of data-in (program) or data-out (read) cycles per page;
+array is the die model's tPROG or tR (5/4 of a two-plane page's transfer). The tests
+check the time per page against 1.10 x max(transfer, array). In the boot configuration
+(``_boot``, array time twice the two-plane transfer: a 2 KiB page's data is short against
+the fixed command, column change and status time of a page) the time per page is within
+3% of the array time (see the channel test plan).
 
 Other operations::
 
@@ -308,16 +352,22 @@ PHY outputs.
 Assertions
 ----------
 
-Bus engine: beats only with CE# low; credits before data-out; descriptor queue room;
-walker idle at start; short returns only while waiting for them; job handshake. Timing
-counters: one beat kind per cycle, column change confirm only on a command beat. Data
-output: descriptors taken only when offered, no request together with a command or
-address beat. Die context: pending register push only when empty; grants only with a
-request; results only for the running job of this die; events stable until taken.
-Sequencer: operation die in range and stable; frees stable; released slots queued; jobs
-taken when offered; reset results only during the channel reset. Walker: start when idle,
-slot queue room, lookup responses expected, handshake stability. Arbiter: one-hot grants
-only to requesters. Credit counter (common cell): no take without credit, no overflow.
+Bus engine: beats only with CE# low; credits before data-out; descriptor queue room and
+receive descriptors stable; walker idle at start; short returns only while waiting for
+them; job handshake. Timing counters: one beat kind per cycle, column change (E0h, or the
+last column beat of 85h) only on a command or address beat. Data output: descriptors taken
+only when offered, no request together with a command or address beat. Die context:
+pending register push only when empty; grants only with a request; job requests stable
+until granted (only the cut planes of a read grow, a timeout withdraws a poll); results
+only for the running job of this die; events stable until taken. Sequencer: operation die
+in range and stable; frees stable; released slots queued; jobs taken when offered; reset
+results only during the channel reset. Walker: start when idle, slot queue room, lookup
+responses expected, handshake stability. Arbiter and credit counter (common cells):
+one-hot grants only to requesters, fairness; no take without credit, no overflow.
+Configuration checks (``$fatal`` in if-generate blocks at elaboration): configuration
+legal, dies per channel and channel index in range, page and sector area within the
+column and area counters, four PHY beats at least (features and ID in one cycle), die
+index of a die context in range.
 
 Choices where the specification leaves room
 --------------------------------------------
@@ -329,7 +379,9 @@ Choices where the specification leaves room
   06h-col-row-E0h for the first run of each plane.
 * Two-plane read and program wait for R/B# high after the first plane's confirm (32h, 11h)
   with the bus held; two-plane erase is 60h-row-60h-row-D0h.
-* Program data spans the first to the last selected sector of a plane; holes are FFh.
+* Holes in a program's sector mask are skipped by change write column (85h, two column
+  cycles: the column within the page register of the plane last addressed); with that
+  entry disabled they are sent as FFh.
 * Cache programs are pipelined one page deep: the next program's data input overlaps the
   previous page's array time; the previous page's status is FAILC of the first status read
   with RDY after the next confirm. A suspend is not taken during a cache program.

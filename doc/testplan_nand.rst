@@ -66,9 +66,18 @@ Commands: reset (any time, abandons the operation in progress), read ID (address
 plane of the row), page read, two-plane read (``32h`` queues a plane), sequential and random
 cache read (``31h``) and cache read end (``3Fh``), change read column and its enhanced form
 (selects the plane), ``00h`` alone returning to data output after a status read, page
-program, two-plane program (``11h``), cache program (``15h``), block erase of one or two
-planes (``60h``-row, ``60h``-row, ``D0h``), set and get features, suspend and resume of a
-program or erase. Status byte: FAIL, FAILC (cache program only), CSP, ARDY, RDY, WP#.
+program, two-plane program (``11h``), cache program (``15h``), change write column
+(``85h`` with two column cycles inside a program's data input: the next bytes go to the
+new column, the bytes already input are kept), block erase of one or two planes
+(``60h``-row, ``60h``-row, ``D0h``), set and get features, suspend and resume of a program
+or erase. Status byte: FAIL, FAILC, CSP, ARDY, RDY, WP#. Program status as the ONFI read
+status defines it: FAILC is the result of the program issued before the last one, taken
+when the last page moves into the page register (valid with RDY set after a cache program
+and after the program that ends a cache chain; 0 after a program that follows no cache
+program and after an erase); FAIL is the result of the last program, valid only with ARDY
+set, and read as 1 while the array still programs a cache page (RDY set, ARDY clear).
+Injection of a program failure per plane (the next N programs) or per page (one program
+of a given block, plane and page).
 
 Checks: a command other than reset, status and suspend while RDY is low; a page read,
 erase or features command while the array is busy; address cycle counts (2 column + 3 row,
@@ -136,7 +145,9 @@ what it covers, then the requirement or specification item it measures.
 
 ``nand_model``
   The models alone, through a directed driver: every command, status per plane, bit errors
-  and the read level, program and erase failures, cache read, suspend and resume, the
+  and the read level, program and erase failures, cache read, change write column, the
+  status after each page of a cache program chain with a failure in its middle (FAILC
+  once RDY, FAIL valid with ARDY), suspend and resume, the
   scrambler sequence, and each timing checker (the nine timings and the first poll) firing
   when its programmed value exceeds the driver's gap. Measures: the NAND die models keep
   sparse page arrays, busy timers, injected bit flips and status failures.
@@ -148,6 +159,13 @@ what it covers, then the requirement or specification item it measures.
   Whole-page programs, one and two planes, then read-back. Program and two-plane program.
 ``chan_prog_mask``
   Programs with random sector masks, then read-back. Sector masks of programs.
+``chan_prog_holes``
+  Programs whose sector masks have holes: with the change write column entry enabled the
+  dies receive exactly the selected sectors' bytes and one ``85h`` per run after a plane's
+  first, the selected sectors hold their data and every unselected position is still
+  erased; with the entry disabled, the holes go out as FFh fills (bytes from the first to
+  the last selected sector, no ``85h``); every program read back. Sector masks of
+  programs, change write column.
 ``chan_erase``
   One- and two-plane erases; the other plane untouched; a read of an erased page. Erase.
 ``chan_reset``, ``chan_read_id``, ``chan_features``, ``chan_status``
@@ -173,6 +191,17 @@ what it covers, then the requirement or specification item it measures.
   Chains of one-sector reads and programs flagged as cache operations, tR and tPROG 4,000:
   at least half of the bytes cross the bus while the array is busy. Cache read pipelining,
   cache program.
+``chan_cache_prog_pipe``, ``chan_cache_read_pipe``
+  Cache program and cache read chains of six full pages on one die, one and two planes,
+  array time 5/4 of a two-plane page's transfer (datacenter; twice it in boot): the time
+  per page in steady state is at most 1.10 x max(transfer, array time); transfer, array
+  time, their sum and the time per page are reported. Cache program and cache read
+  pipelining (the next page's transfer overlaps the array time).
+``chan_cache_fail``
+  Cache program chains of five pages on every die (plane 0, plane 1, two planes) with a
+  program failure injected into one page in the middle of each chain: that program, and
+  only it, completes with FAIL and the failed plane in ``fail_planes`` (expected from the
+  injection). FAILC of a cache chain.
 ``chan_suspend``
   A program suspended, a read during the suspension, the program resumed and completed.
   Program suspend.
@@ -214,7 +243,8 @@ Where the specification leaves a point open, the benches assume:
 - The die model needs no busy time after ``32h`` and ``11h`` (tDBSY 0; the specification
   has no register for it). The die's tFEAT equals ``T_FEAT`` and its tRST is below
   ``T_RST``.
-- A program writes only its selected sectors' columns; the other columns are not checked.
+- A program writes only its selected sectors' columns; ``chan_prog_holes`` checks that the
+  unselected columns stay erased, the other tests do not check them.
 - A raw sector is the area of ``A(t)`` bytes at column ``i * A(t)``, moved as it is; a raw
   read may or may not queue decode jobs (400 cycles after its ``DATA_DONE`` the slots that
   got no job are checked as they are).
@@ -237,3 +267,25 @@ Measured in the DQ-busy test (20,000 cycles, PHY model count, equal to the chann
 ``dq_busy_o`` count): 0.853 to 0.868 of the cycles busy in the datacenter configuration
 (requirement 0.80), 0.440 in the boot configuration, where the buffer (16 slots) cannot
 hold two 4 KiB reads per die, so no read is marked as a cache read.
+
+Measured in the cache pipeline tests (one die, six full pages per chain, t = 40 datacenter,
+t = 8 boot; steady state over pages 1 to 5; transfer = PHY model data cycles per page):
+
+=============================  ===================  ========  =====  =====  =============
+Test                           chain                transfer  array  sum    time per page
+=============================  ===================  ========  =====  =====  =============
+``chan_cache_prog_pipe_dc``    program, one plane   4417      11020  15437  11045.0
+``chan_cache_prog_pipe_dc``    program, two planes  8834      11020  19854  11064.8
+``chan_cache_read_pipe_dc``    read, one plane      4416      11020  15436  11023.2
+``chan_cache_read_pipe_dc``    read, two planes     8832      11020  19852  11020.5
+``chan_cache_prog_pipe_boot``  program, one plane   537       2132   2669   2161.0
+``chan_cache_prog_pipe_boot``  program, two planes  1074      2132   3206   2185.5
+``chan_cache_read_pipe_boot``  read, one plane      536       2132   2668   2138.2
+``chan_cache_read_pipe_boot``  read, two planes     1072      2132   3204   2125.0
+=============================  ===================  ========  =====  =====  =============
+
+Limit checked: 1.10 x max(transfer, array) (12,122 datacenter, 2,345 boot). In
+``chan_prog_holes`` the data-in byte and ``85h`` counts equal the expected ones in both
+configurations (datacenter: 95,410 data-in bytes and 30 ``85h`` for the programs with the
+entry enabled; 137,255 bytes and no ``85h`` for the programs, other random masks, with it
+disabled).

@@ -56,6 +56,7 @@
 #define IDN_OPT_SUSPEND      20u
 #define IDN_OPT_RESUME       21u
 #define IDN_OPT_RETRY_FADDR  22u
+#define IDN_OPT_CHG_WCOL     23u /* change write column, reset 85h */
 #define IDN_TIM(i)           (0x0500u + 4u * (i))
 #define IDN_TMO(i)           (0x0540u + 4u * (i))
 #define IDN_RETRY(i)         (0x0600u + 4u * (i))

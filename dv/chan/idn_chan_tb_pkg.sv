@@ -36,4 +36,8 @@ package idn_chan_tb_pkg;
   `include "idn_chan_test_random.svh"
   `include "idn_chan_test_reset_traffic.svh"
   `include "idn_chan_test_timing_max.svh"
+  `include "idn_chan_test_prog_holes.svh"
+  `include "idn_chan_test_cache_prog_pipe.svh"
+  `include "idn_chan_test_cache_read_pipe.svh"
+  `include "idn_chan_test_cache_fail.svh"
 endpackage

@@ -178,6 +178,22 @@ module tb_idn_chan;
         idn_chan_test_timing_max t = new(env);
         return t;
       end
+      "chan_prog_holes": begin
+        idn_chan_test_prog_holes t = new(env);
+        return t;
+      end
+      "chan_cache_prog_pipe": begin
+        idn_chan_test_cache_prog_pipe t = new(env);
+        return t;
+      end
+      "chan_cache_read_pipe": begin
+        idn_chan_test_cache_read_pipe t = new(env);
+        return t;
+      end
+      "chan_cache_fail": begin
+        idn_chan_test_cache_fail t = new(env);
+        return t;
+      end
       "chan_reset_traffic": begin
         idn_chan_test_reset_traffic t = new(env);
         return t;

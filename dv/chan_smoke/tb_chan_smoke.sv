@@ -1,7 +1,8 @@
 // tb_chan_smoke: smoke bench of one channel (idn_chan) against a trivial die stub.
 // Function: programs one page (three of the plane's sectors, one unselected position in
-//   between) from buffer slots, checks the bytes that reached the die against a bit-serial
-//   model of the scrambler, reads the page back into other slots and checks the decode
+//   between, sent as FFh fill: the change write column entry is disabled) from buffer
+//   slots, checks the bytes that reached the die against a bit-serial model of the
+//   scrambler, reads the page back into other slots and checks the decode
 //   jobs (slot, sector, zero count, address tag) and the descrambled slot contents, then
 //   reads the die's ID. Not a full test: the channel tests use the PHY and die models.
 // Latency, handshakes: the stub answers data-out requests LAT cycles later, drives R/B#
@@ -109,31 +110,34 @@ module tb_chan_smoke;
   always_comb begin
     ctl = '0;
     for (int i = 0; i < IDN_OPT_NUM; i++) ctl.opt[i] = idn_opt_reset_value(idn_opt_e'(i));
-    ctl.tim[IDN_TIM_CA]      = 4;
-    ctl.tim[IDN_TIM_ADL]     = 60;
-    ctl.tim[IDN_TIM_WHR]     = 48;
-    ctl.tim[IDN_TIM_RHW]     = 40;
-    ctl.tim[IDN_TIM_CCS]     = 80;
-    ctl.tim[IDN_TIM_WB]      = 40;
-    ctl.tim[IDN_TIM_RR]      = 8;
-    ctl.tim[IDN_TIM_CS]      = 8;
-    ctl.tim[IDN_TIM_CH]      = 2;
-    ctl.tim[IDN_TIM_FEAT]    = 400;
-    ctl.tim[IDN_TIM_POLL_R]  = 100;
-    ctl.tim[IDN_TIM_POLL_P]  = 100;
-    ctl.tim[IDN_TIM_POLL_E]  = 100;
-    ctl.tim[IDN_TIM_POLL_I]  = 64;
-    ctl.tim[IDN_TIM_RST]     = 4000;
-    ctl.tmo[IDN_TMO_READ]    = 400000;
-    ctl.tmo[IDN_TMO_PROG]    = 4000000;
-    ctl.tmo[IDN_TMO_ERASE]   = tmo_erase;
-    ctl.tmo[IDN_TMO_RESET]   = 400000;
-    ctl.tmo[IDN_TMO_OTHER]   = 40000;
-    ctl.page_bits            = 4'd8;
-    ctl.scr_en               = 1'b1;
-    ctl.susp_en              = 1'b1;
-    ctl.opt[IDN_OPT_SUSPEND] = '{en: 1'b1, code: 8'hA1};
-    ctl.opt[IDN_OPT_RESUME]  = '{en: 1'b1, code: 8'hA2};
+    ctl.tim[IDN_TIM_CA]          = 4;
+    ctl.tim[IDN_TIM_ADL]         = 60;
+    ctl.tim[IDN_TIM_WHR]         = 48;
+    ctl.tim[IDN_TIM_RHW]         = 40;
+    ctl.tim[IDN_TIM_CCS]         = 80;
+    ctl.tim[IDN_TIM_WB]          = 40;
+    ctl.tim[IDN_TIM_RR]          = 8;
+    ctl.tim[IDN_TIM_CS]          = 8;
+    ctl.tim[IDN_TIM_CH]          = 2;
+    ctl.tim[IDN_TIM_FEAT]        = 400;
+    ctl.tim[IDN_TIM_POLL_R]      = 100;
+    ctl.tim[IDN_TIM_POLL_P]      = 100;
+    ctl.tim[IDN_TIM_POLL_E]      = 100;
+    ctl.tim[IDN_TIM_POLL_I]      = 64;
+    ctl.tim[IDN_TIM_RST]         = 4000;
+    ctl.tmo[IDN_TMO_READ]        = 400000;
+    ctl.tmo[IDN_TMO_PROG]        = 4000000;
+    ctl.tmo[IDN_TMO_ERASE]       = tmo_erase;
+    ctl.tmo[IDN_TMO_RESET]       = 400000;
+    ctl.tmo[IDN_TMO_OTHER]       = 40000;
+    ctl.page_bits                = 4'd8;
+    ctl.scr_en                   = 1'b1;
+    ctl.susp_en                  = 1'b1;
+    ctl.opt[IDN_OPT_SUSPEND]     = '{en: 1'b1, code: 8'hA1};
+    ctl.opt[IDN_OPT_RESUME]      = '{en: 1'b1, code: 8'hA2};
+
+    // The die stub has no change write column: the program's hole goes out as FFh fill.
+    ctl.opt[IDN_OPT_CHG_WCOL].en = 1'b0;
   end
 
   // ---------------------------------------------------------------------------------------

@@ -5,13 +5,27 @@
 // is decoded with the page bits PB of ADDR_FMT: row = (block << (PB+1)) | (plane << PB) | page.
 // Commands: reset, read ID, read status and read status enhanced, page read, two-plane read,
 // sequential and random cache read, cache read end, change read column and its enhanced
-// form, page program, two-plane program, cache program, block erase (one or two planes),
-// set and get features, suspend and resume of a program or erase. Each plane has a page
-// register (array side) and a cache register (bus side). Busy times are in core cycles.
+// form, page program, two-plane program, cache program, change write column (85h with two
+// column cycles inside a program's data input: the next bytes go to the new column of the
+// plane last addressed, the bytes already input are kept), block erase (one or two
+// planes), set and get features, suspend and resume of a program or erase. Each plane has
+// a page register (array side) and a cache register (bus side). Busy times are in core
+// cycles.
+// Status of programs (ONFI read status): RDY is the die ready for a command (cache
+// register free), ARDY the array idle as well. FAIL is the result of the last program
+// (the page last moved into the page register) and is valid only with ARDY set: while the
+// array still programs a cache page (RDY set, ARDY clear) the model reads FAIL as 1, so a
+// controller that takes a page's result from such a read reports a failure. FAILC is the
+// result of the program issued before the last one, taken when the last page moves from
+// the cache register into the page register (the earlier page has then finished): it is
+// valid with RDY set after a cache program (15h) and after the program (10h) that ends a
+// cache chain; after a program that follows no cache program, and after an erase, it is 0.
+// Two-plane programs keep FAIL and FAILC per plane; 70h reports their OR, 78h the
+// addressed plane's.
 // Checks: commands only when ready (except status, reset and suspend), address cycle
 // counts (2 column + 3 row), sequence order, data output only in an output mode.
 // Injection: bit errors per page position (tied to the read level), program or erase
-// status failure per plane, and a hang (the die stays busy until a reset).
+// status failure per plane or per page, and a hang (the die stays busy until a reset).
 class idn_nand_die;
   typedef enum int {
     P_NONE,
@@ -87,6 +101,7 @@ class idn_nand_die;
 
   // Injection
   int unsigned fail_prog[2];  // next N programs of the plane report FAIL
+  bit fail_prog_at[longint];  // the program of this page (key()) reports FAIL, once
   int unsigned fail_erase[2];
   bit hang_read, hang_prog, hang_erase, hang_feat;  // next operation of the kind never ends
 
@@ -104,6 +119,8 @@ class idn_nand_die;
   logic [7:0] feat_buf[$];
   paddr_t prog_tgt;
   int unsigned din_col;
+  int unsigned wcol_n;  // column cycles of a change write column still expected
+  logic [7:0] wcol_lo;
 
   // Busy state. RDY = !io_busy; ARDY = !io_busy && !arr_busy.
   bit arr_busy;
@@ -111,7 +128,7 @@ class idn_nand_die;
   longint arr_end;  // -1: never (hang)
   paddr_t arr_planes[$];
   byte unsigned arr_data[2][];  // data of the program in progress, per plane
-  bit arr_cache;  // the program in progress is a cache program
+  bit prev_cache;  // the last program moved into the page register was a cache program
   bit io_busy, io_wait_arr, io_tied;
   longint io_end, io_extra;
   xfer_e pend_x;
@@ -133,6 +150,8 @@ class idn_nand_die;
   longint t_confirm;  // cycle of the last command that started an array operation
   int unsigned n_dout_overlap;  // data-out bytes while the array reads (cache read)
   int unsigned n_din_overlap;  // data-in bytes while the array programs (cache program)
+  int unsigned n_din_prog;  // data-in bytes of programs
+  int unsigned n_wcol;  // change write column commands
 
   function new(string name, int unsigned idx, int unsigned gdie, int unsigned page_size);
     this.name      = name;
@@ -170,6 +189,8 @@ class idn_nand_die;
     cache_mode = 0;
     fail_pl = '{0, 0};
     fail_pl_prev = '{0, 0};
+    prev_cache = 0;
+    wcol_n = 0;
     susp_pend = 0;
     suspended = 0;
     hang_read = 0;
@@ -268,6 +289,8 @@ class idn_nand_die;
       s[IDN_NST_FAIL]  = fail_pl[plane];
       s[IDN_NST_FAILC] = fail_pl_prev[plane];
     end
+    // FAIL is not valid while a cache page is still programmed.
+    if (!io_busy && arr_busy && arr_kind == A_PROG) s[IDN_NST_FAIL] = 1'b1;
     return s;
   endfunction
 
@@ -331,6 +354,10 @@ class idn_nand_die;
     end
     if (nadr != nadr_need) begin
       err($sformatf("confirm %02Xh after %0d address cycles, %0d expected", c, nadr, nadr_need));
+      return 0;
+    end
+    if (wcol_n != 0) begin
+      err($sformatf("confirm %02Xh inside the column cycles of a change write column", c));
       return 0;
     end
     return 1;
@@ -470,6 +497,17 @@ class idn_nand_die;
       if (col >= page_size) err($sformatf("change column to %0d beyond the page", col));
       out_mode = O_DATA;
       pend = P_NONE;
+    end else if (is_op(c, IDN_OPT_CHG_WCOL)) begin
+      // Change write column: only inside a program's data input; two column cycles follow.
+      if (pend != P_PROG || nadr != nadr_need || wcol_n != 0)
+        err($sformatf(
+            "change write column %02Xh outside a program's data input (%s, %0d cycles)",
+            c,
+            pend.name(),
+            nadr
+            ));
+      else wcol_n = 2;
+      n_wcol++;
     end else if (is_op(c, IDN_OPT_PROG_1)) begin
       chk_no_pend(c);
       if (suspended) err("program while a program or erase is suspended");
@@ -530,6 +568,17 @@ class idn_nand_die;
       err($sformatf("address cycle %02Xh with no command", a));
       return;
     end
+    if (wcol_n != 0) begin  // column of a change write column, low byte first
+      wcol_n--;
+      if (wcol_n == 1) begin
+        wcol_lo = a;
+      end else begin
+        din_col = {a, wcol_lo};
+        if (din_col >= page_size)
+          err($sformatf("change write column to %0d beyond the page", din_col));
+      end
+      return;
+    end
     if (nadr >= nadr_need) begin
       err($sformatf("address cycle %0d of %s, %0d expected", nadr + 1, pend.name(), nadr_need));
       return;
@@ -574,10 +623,13 @@ class idn_nand_die;
 
   function void din(logic [7:0] d, longint cyc);
     now = cyc;
-    if (pend == P_PROG && nadr == 5) begin
+    if (pend == P_PROG && nadr == 5 && wcol_n != 0) begin
+      err($sformatf("data-in byte %02Xh inside the column cycles of a change write column", d));
+    end else if (pend == P_PROG && nadr == 5) begin
       if (din_col >= page_size) err($sformatf("data-in at column %0d beyond the page", din_col));
       else cache_reg[prog_tgt.plane][din_col] = d;
       din_col++;
+      n_din_prog++;
       if (arr_busy && arr_kind == A_PROG) n_din_overlap++;
     end else if (pend == P_SETF && nadr == 1) begin
       feat_buf.push_back(d);
@@ -649,6 +701,8 @@ class idn_nand_die;
     abuf.delete();
     q_planes.delete();
     cache_mode = 0;
+    wcol_n = 0;
+    prev_cache = 0;
     susp_pend = 0;
     suspended = 0;
     hang_read = 0;
@@ -702,6 +756,7 @@ class idn_nand_die;
   function void exec_xfer();
     case (pend_x)
       X_READ: begin
+        prev_cache = 0;
         last_rd = x_planes;
         arr_start(A_READ, t_r, hang_read);
         hang_read = 0;
@@ -716,15 +771,19 @@ class idn_nand_die;
         foreach (last_rd[i]) cache_reg[last_rd[i].plane] = page_reg[last_rd[i].plane];
       end
       X_PROG: begin
+        // The array is idle: the program before this one has finished. FAILC takes its
+        // result if it was a cache program; FAIL keeps it until this page finishes.
+        fail_pl_prev = prev_cache ? fail_pl : '{0, 0};
+        prev_cache   = !io_tied;
         foreach (x_planes[i]) begin
           page_reg[x_planes[i].plane] = cache_reg[x_planes[i].plane];
           arr_data[x_planes[i].plane] = cache_reg[x_planes[i].plane];
         end
-        arr_cache = !io_tied;
         arr_start(A_PROG, t_prog, hang_prog);
         hang_prog = 0;
       end
       X_ERASE: begin
+        prev_cache = 0;
         arr_start(A_ERASE, t_bers, hang_erase);
         hang_erase = 0;
       end
@@ -753,17 +812,21 @@ class idn_nand_die;
       end
       A_PROG: begin
         n_prog++;
-        // FAILC reports the previous operation of a cache program only.
-        fail_pl_prev = arr_cache ? fail_pl : '{0, 0};
+        // FAIL: the result of this page (FAILC was taken when it entered the page register).
         fail_pl = '{0, 0};
         foreach (arr_planes[i]) begin
           int unsigned p = arr_planes[i].plane;
+          k = key(arr_planes[i].block, p, arr_planes[i].page);
+          if (fail_prog_at.exists(k)) begin
+            fail_prog_at.delete(k);
+            fail_pl[p] = 1;
+            continue;
+          end
           if (fail_prog[p] != 0) begin
             fail_prog[p]--;
             fail_pl[p] = 1;
             continue;
           end
-          k = key(arr_planes[i].block, p, arr_planes[i].page);
           if (mem.exists(k) && check_overwrite)
             err($sformatf(
                 "program of programmed page block %0d plane %0d page %0d",

@@ -9,8 +9,9 @@
 // so a controller that does not wait T_WB after the command sees a stale ready. Checks (each
 // violation is an error): one chip enable at a time, no we with re, no cle with ale, one beat
 // per command/address cycle, dq_oe with we, dqs_oe with data-in, beats only with a chip
-// enable low, the timing registers T_CS, T_CH, T_CA, T_ADL, T_WHR, T_RHW, T_CCS, T_RR and
-// T_WB against the programmed values. Counts DQ-busy cycles (any we or re beat).
+// enable low, the timing registers T_CS, T_CH, T_CA, T_ADL, T_WHR, T_RHW, T_CCS (data out
+// after a change read column, data in after a change write column), T_RR and T_WB against
+// the programmed values. Counts DQ-busy cycles (any we or re beat).
 class idn_nand_phy;
   typedef struct {
     longint due;
@@ -30,7 +31,7 @@ class idn_nand_phy;
 
   ret_t rq[$];
   bit ce_low[ND], first_pend[ND], had_beat[ND], addr_last[ND], has_ca;
-  bit has_ret, ccs_valid[ND], wb_valid[ND];
+  bit has_ret, ccs_valid[ND], wb_valid[ND], wccs_valid[ND];
   longint ce_fall[ND], last_beat[ND], last_ca, last_ca_d[ND], last_addr_d[ND];
   longint last_ret, ccs_d[ND], wb_d[ND], rdy_d[ND];
   bit prev_rdy[ND];
@@ -122,6 +123,7 @@ class idn_nand_phy;
       had_beat[d] = 0;
       addr_last[d] = 0;
       ccs_valid[d] = 0;
+      wccs_valid[d] = 0;
       wb_valid[d] = 0;
       conf_valid[d] = 0;
       last_ca_d[d] = -1000000;
@@ -310,6 +312,8 @@ class idn_nand_phy;
           ccs_valid[sel] = 1;
           ccs_d[sel] = cyc;
         end
+        if (ctl.opt[IDN_OPT_CHG_WCOL].en && b == ctl.opt[IDN_OPT_CHG_WCOL].code)
+          wccs_valid[sel] = 1;
         addr_last[sel] = 0;
       end else begin
         if (trace) idn_nand_log::info(name, $sformatf("die %0d address %02Xh", sel, b));
@@ -331,6 +335,15 @@ class idn_nand_phy;
                 IDN_TIM_ADL
             )
             ));
+      if (wccs_valid[sel] && cyc - last_addr_d[sel] < tim(IDN_TIM_CCS))
+        err($sformatf(
+            "T_CCS: data-in %0d cycles after the change write column address, %0d required",
+            cyc - last_addr_d[sel],
+            tim(
+                IDN_TIM_CCS
+            )
+            ));
+      wccs_valid[sel] = 0;
       addr_last[sel] = 0;
       was_rdy = die[sel].ready();
       for (int i = 0; i < NB; i++) if (r.we[i]) die[sel].din(r.dq[i], cyc);

@@ -2,7 +2,9 @@
 // driver (idn_nand_bfm) with the opcode table's reset values. Checks read ID, set and get
 // features, page program and read, change read column, bit errors cleared by the read
 // level, erase, program and erase status failures per plane, two-plane program and read
-// with the enhanced change column, cache read, suspend and resume of a program, and that
+// with the enhanced change column, cache read, change write column inside a program, the
+// status of a cache program chain with a failure in its middle (FAILC the previous page once
+// RDY, FAIL valid with ARDY), suspend and resume of a program, and that
 // each timing checker fires when its gap is cut short (T_WHR, T_CA) and that bytes returned
 // with dqs_gate low are reported. Plusargs: +name=<test> +seed=<n>.
 `include "idn_typedefs.svh"
@@ -146,7 +148,7 @@ module tb_idn_nand;
   endtask
 
   task automatic run_checks();
-    byte unsigned w[], r[], e[];
+    byte unsigned w[], r[], e[], wa[], wb[];
     logic [7:0] s;
     int unsigned e0;
     int unsigned pb = ctl.page_bits;
@@ -304,6 +306,47 @@ module tb_idn_nand;
     bfm.dout(40, 0, r);
     bfm.desel();
     cmp("cache read last page", r, e);
+    // Change write column: 16 bytes at column 0, 16 at column 200, the bytes between erased.
+    rand_bytes(16, wa);
+    rand_bytes(16, wb);
+    bfm.sel(0);
+    bfm.cmd(bfm.op(IDN_OPT_PROG_1));
+    bfm.addr5(0, row(12, 0, 3));
+    bfm.din(wa);
+    bfm.cmd(bfm.op(IDN_OPT_CHG_WCOL));
+    bfm.ca(1'b0, 8'(200));
+    bfm.ca(1'b0, 8'(200 >> 8));
+    bfm.idle(bfm.tim(IDN_TIM_CCS));
+    bfm.din(wb);
+    bfm.cmd(bfm.op(IDN_OPT_PROG_2));
+    bfm.wait_ready(0);
+    bfm.desel();
+    page_read(0, row(12, 0, 3), 0, 216, r);
+    for (int i = 0; i < 216; i++) begin
+      byte unsigned x = (i < 16) ? wa[i] : ((i >= 200) ? wb[i-200] : 8'hFF);
+      if (r[i] != x) begin
+        fail($sformatf("change write column: byte %0d %02X, %02X expected", i, r[i], x));
+        break;
+      end
+    end
+    // Cache program chain of four pages, page 1 failing: status after each confirm once RDY.
+    phy.die[0].fail_prog_at[idn_nand_die::key(13, 0, 1)] = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      logic [7:0] exp_s[4] = '{8'hC1, 8'hC1, 8'hC3, 8'hE0};
+      rand_bytes(24, wa);
+      bfm.sel(0);
+      bfm.cmd(bfm.op(IDN_OPT_PROG_1));
+      bfm.addr5(0, row(13, 0, n));
+      bfm.din(wa);
+      bfm.cmd(bfm.op(n == 3 ? IDN_OPT_PROG_2 : IDN_OPT_CACHE_PROG));
+      bfm.wait_ready(0);
+      bfm.desel();
+      bfm.status(0, s);
+      if (s != exp_s[n])
+        fail($sformatf("cache program page %0d: status %02X, %02X expected", n, s, exp_s[n]));
+    end
+    if (!phy.die[0].page_erased(13, 0, 1)) fail("failed cache program stored data");
+    if (phy.die[0].page_erased(13, 0, 2)) fail("cache program after the failed one not stored");
     // Suspend and resume of a program (opcodes set by the test).
     phy.die[0].t_prog = 3000;
     rand_bytes(32, w);

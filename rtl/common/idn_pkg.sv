@@ -299,9 +299,10 @@ package idn_pkg;
     IDN_OPT_GET_FEAT     = 5'd19,  // EEh
     IDN_OPT_SUSPEND      = 5'd20,  // no default: disabled until written
     IDN_OPT_RESUME       = 5'd21,  // no default: disabled until written
-    IDN_OPT_RETRY_FADDR  = 5'd22   // read-retry feature address, no default
+    IDN_OPT_RETRY_FADDR  = 5'd22,  // read-retry feature address, no default
+    IDN_OPT_CHG_WCOL     = 5'd23   // 85h change write column (program data input)
   } idn_opt_e;
-  localparam int unsigned IDN_OPT_NUM = 23;
+  localparam int unsigned IDN_OPT_NUM = 24;
 
   typedef struct packed {
     logic       en;
@@ -332,6 +333,7 @@ package idn_pkg;
       IDN_OPT_ERASE_2:      e.code = 8'hD0;
       IDN_OPT_SET_FEAT:     e.code = 8'hEF;
       IDN_OPT_GET_FEAT:     e.code = 8'hEE;
+      IDN_OPT_CHG_WCOL:     e.code = 8'h85;
       default: begin
         e.en   = 1'b0;
         e.code = 8'h00;

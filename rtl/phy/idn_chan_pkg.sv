@@ -9,6 +9,7 @@ package idn_chan_pkg;
 
   localparam int unsigned CH_AREA_W = 12;  // bytes of one sector area (up to 4095)
   localparam int unsigned CH_COL_W = 16;  // column address, two address cycles
+  typedef logic [CH_COL_W-1:0] idn_chan_col_t;
   localparam int unsigned CH_ROW_W = 24;  // row address, three address cycles
   localparam int unsigned CH_RES_W = 32;  // bytes returned to the sequencer (ID, features)
   // Cycles from an R/B# edge at the PHY to the synchronized level seen by the sequencer:
@@ -73,10 +74,13 @@ package idn_chan_pkg;
     logic [CH_COL_W-1:0] col;          // column of the sector area
   } idn_chan_wd_t;
 
-  // Program sector descriptor (sequencer -> PHY adapter transmit path), one per sector
-  // position from the first to the last selected sector of each plane.
+  // Program sector descriptor (sequencer -> PHY adapter transmit path), one per selected
+  // sector of each plane (with the change write column entry disabled: one per position
+  // from the first to the last selected sector, unselected positions as fills).
   typedef struct packed {
     logic                 fill;    // unselected position: FFh bytes, no buffer reads
+    logic                 jump;    // first sector after a hole: change write column first
+    logic [CH_COL_W-1:0]  col;     // column of the sector area (used with jump)
     idn_slot_t            slot;
     logic [31:0]          seed;
     logic                 scr;     // scramble (scrambler enabled, not raw)

@@ -53,6 +53,8 @@ module idn_phy #(
     output logic                        [                  B-1:0][7:0] txq_dq_o,
     output logic                        [                  B-1:0]      txq_be_o,
     output logic                                                       txq_last_o,
+    output logic                                                       txq_jump_o,
+    output idn_chan_pkg::idn_chan_col_t                                txq_col_o,
     // Synchronized R/B# (1: ready)
     output logic                        [                  D-1:0]      rb_o,
     // NAND PHY interface
@@ -91,11 +93,14 @@ module idn_phy #(
     idn_dec_job_t           job;
   } wrd_t;
 
-  initial begin
-    if (!idn_cfg_ok(CFG)) $fatal(1, "idn_phy: illegal configuration");
-    if ($bits(phy_req_t) != D + 3 + 2 * B + 8 * B + 1 + 1)
-      $fatal(1, "idn_phy: phy_req_t does not match the configuration");
-    if (RX_DEPTH < IDN_PHY_LAT_MAX + 4) $fatal(1, "idn_phy: RX_DEPTH must cover the PHY latency");
+  if (!idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_phy: illegal configuration");
+  end
+  if ($bits(phy_req_t) != D + 3 + 2 * B + 8 * B + 1 + 1) begin : g_check_phy_req
+    $fatal(1, "idn_phy: phy_req_t does not match the configuration");
+  end
+  if (RX_DEPTH < IDN_PHY_LAT_MAX + 4) begin : g_check_rx_depth
+    $fatal(1, "idn_phy: RX_DEPTH must cover the PHY latency");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -288,7 +293,9 @@ module idn_phy #(
       .txq_ready_i(txq_ready_i),
       .txq_dq_o   (txq_dq_o),
       .txq_be_o   (txq_be_o),
-      .txq_last_o (txq_last_o)
+      .txq_last_o (txq_last_o),
+      .txq_jump_o (txq_jump_o),
+      .txq_col_o  (txq_col_o)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -365,6 +365,11 @@ module idn_phy_rx #(
     dec_job_valid_o && !dec_job_ready_i |=> dec_job_valid_o && $stable(
       dec_job_o
   ));
+  a_wrd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wrd_valid_o && !wrd_ready_i |=> wrd_valid_o && $stable(
+      wrd_o
+  ));
   a_rxd_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rxd_valid_i && !rxd_ready_o |=> rxd_valid_i && $stable(

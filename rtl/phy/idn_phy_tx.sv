@@ -3,7 +3,8 @@
 //   slot (fill positions read nothing and send FFh), unpacks each word into groups of
 //   BEATS bytes (the area's last group carries the remaining bytes only), scrambles them
 //   (LFSR loaded with the sector seed at the area start) and queues them in the transmit
-//   FIFO that the sequencer drains with data-in cycles.
+//   FIFO that the sequencer drains with data-in cycles. The first group of an area that
+//   follows a hole carries the change write column flag and the area's column.
 // Latency: descriptor to first FIFO entry: one buffer read latency plus 2 cycles.
 // Handshakes: descriptors valid/ready; buffer reads are issued only with room in the word
 //   staging FIFO for their response (fixed-latency responses, no back-pressure); the
@@ -31,7 +32,9 @@ module idn_phy_tx #(
     input  logic                                                        txq_ready_i,
     output logic                        [                   B-1:0][7:0] txq_dq_o,
     output logic                        [                   B-1:0]      txq_be_o,
-    output logic                                                        txq_last_o
+    output logic                                                        txq_last_o,
+    output logic                                                        txq_jump_o,
+    output idn_chan_pkg::idn_chan_col_t                                 txq_col_o
 );
 
   import idn_pkg::*;
@@ -161,9 +164,11 @@ module idn_phy_tx #(
   );
 
   typedef struct packed {
-    logic [B-1:0][7:0] dq;
-    logic [B-1:0]      be;
-    logic              last;
+    logic [B-1:0][7:0]   dq;
+    logic [B-1:0]        be;
+    logic                last;
+    logic                jump;  // change write column to col before this group
+    logic [CH_COL_W-1:0] col;
   } tent_t;
 
   logic                                     started_q;
@@ -213,6 +218,8 @@ module idn_phy_tx #(
       end
     end
     tq_in.last = ud.last && sec_end;
+    tq_in.jump = ud.jump && !started_q;
+    tq_in.col  = ud.col;
   end
 
   assign stg_pop = go && !ud.fill && ((grp_use == GRP_W'(GPW - 1)) || sec_end);
@@ -253,6 +260,8 @@ module idn_phy_tx #(
   assign txq_dq_o   = tq_out.dq;
   assign txq_be_o   = tq_out.be;
   assign txq_last_o = tq_out.last;
+  assign txq_jump_o = tq_out.jump;
+  assign txq_col_o  = tq_out.col;
 
 `ifndef SYNTHESIS
   // Reads are issued only with room for their responses.
@@ -264,6 +273,16 @@ module idn_phy_tx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_grant_i |-> rd_valid_o);
   a_area_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hd_valid |-> (hd.nbytes != '0));
+  a_txq_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    txq_valid_o && !txq_ready_i |=> txq_valid_o && $stable(
+      tq_out
+  ));
+  a_rd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_o && !rd_grant_i |=> rd_valid_o && $stable(
+      {rd_slot_o, rd_word_o}
+  ));
   a_txd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     txd_valid_i && !txd_ready_o |=> txd_valid_i && $stable(

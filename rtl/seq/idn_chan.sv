@@ -87,6 +87,8 @@ module idn_chan #(
   logic          [         B-1:0][7:0] txq_dq;
   logic          [         B-1:0]      txq_be;
   logic                                txq_last;
+  logic                                txq_jump;
+  logic          [  CH_COL_W-1:0]      txq_col;
   logic          [         D-1:0]      rb;
   logic                                op_new_valid;
   idn_tag_t      [           1:0]      op_new_tag;
@@ -141,6 +143,8 @@ module idn_chan #(
       .txq_dq_i       (txq_dq),
       .txq_be_i       (txq_be),
       .txq_last_i     (txq_last),
+      .txq_jump_i     (txq_jump),
+      .txq_col_i      (txq_col),
       .rb_i           (rb),
       .op_new_valid_o (op_new_valid),
       .op_new_tag_o   (op_new_tag)
@@ -184,6 +188,8 @@ module idn_chan #(
       .txq_dq_o       (txq_dq),
       .txq_be_o       (txq_be),
       .txq_last_o     (txq_last),
+      .txq_jump_o     (txq_jump),
+      .txq_col_o      (txq_col),
       .rb_o           (rb),
       .phy_req_o      (phy_req_o),
       .phy_rsp_i      (phy_rsp_i),

@@ -68,6 +68,8 @@ module idn_seq #(
     input  logic                        [                  B-1:0][7:0] txq_dq_i,
     input  logic                        [                  B-1:0]      txq_be_i,
     input  logic                                                       txq_last_i,
+    input  logic                                                       txq_jump_i,
+    input  idn_chan_pkg::idn_chan_col_t                                txq_col_i,
     // Synchronized R/B# (1: ready)
     input  logic                        [                  D-1:0]      rb_i,
     // Operation accepted (tags that start on this channel)
@@ -83,14 +85,20 @@ module idn_seq #(
   localparam int unsigned IW = (D > 1) ? $clog2(D) : 1;
   localparam int unsigned EVQ_DEPTH = 4;
 
-  initial begin
-    if (!idn_cfg_ok(CFG)) $fatal(1, "idn_seq: illegal configuration");
-    if (D > (1 << IDN_LDIE_W)) $fatal(1, "idn_seq: too many dies per channel");
-    if (CH >= CFG.NUM_CH) $fatal(1, "idn_seq: channel index out of range");
-    if (SPP * idn_area_bytes(CFG, CFG.T_MAX) >= (1 << CH_COL_W))
-      $fatal(1, "idn_seq: page with spare area exceeds the column address");
-    if (idn_area_bytes(CFG, CFG.T_MAX) >= (1 << CH_AREA_W))
-      $fatal(1, "idn_seq: sector area exceeds its counter");
+  if (!idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_seq: illegal configuration");
+  end
+  if (D > (1 << IDN_LDIE_W)) begin : g_check_dies
+    $fatal(1, "idn_seq: too many dies per channel");
+  end
+  if (CH >= CFG.NUM_CH) begin : g_check_ch
+    $fatal(1, "idn_seq: channel index out of range");
+  end
+  if (SPP * idn_area_bytes(CFG, CFG.T_MAX) >= (1 << CH_COL_W)) begin : g_check_col
+    $fatal(1, "idn_seq: page with spare area exceeds the column address");
+  end
+  if (idn_area_bytes(CFG, CFG.T_MAX) >= (1 << CH_AREA_W)) begin : g_check_area
+    $fatal(1, "idn_seq: sector area exceeds its counter");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -183,9 +191,20 @@ module idn_seq #(
   logic [IDN_TIM_W-1:0] hold_q;
   logic                 hold;
   logic [        D-1:0] arb_req;
+  logic [        D-1:0] arb_short;
+  logic [        D-1:0] arb_in;
+  logic                 arb_en;
 
   assign hold    = (hold_q != '0);
   assign arb_req = req_valid & ~(req_long & {D{hold}});
+
+  // Job arbitration while the bus engine is idle: start and poll jobs go before data output
+  // (dies start their array operations early and fill the bus with data later); within a
+  // class the dies take turns. The arbiter sees requests only while a grant can be taken
+  // at once (the bus engine accepts in the grant cycle), so no grant is ever held.
+  assign arb_en    = bus_idle && !rc_busy;
+  assign arb_short = arb_req & ~req_long;
+  assign arb_in    = !arb_en ? '0 : ((arb_short != '0) ? arb_short : arb_req);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,16 +216,16 @@ module idn_seq #(
     end
   end
 
-  idn_seq_arb #(
-      .D(D)
+  idn_rr_arb #(
+      .N(D)
   ) u_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (bus_idle && !rc_busy),
-      .req_i  (arb_req),
-      .long_i (req_long),
-      .grant_o(grant),
-      .sel_o  (sel)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (arb_in),
+      .gnt_o    (grant),
+      .gnt_idx_o(sel),
+      .ack_i    (|grant),
+      .lock_i   (1'b0)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -379,6 +398,8 @@ module idn_seq #(
       .txq_dq_i      (txq_dq_i),
       .txq_be_i      (txq_be_i),
       .txq_last_i    (txq_last_i),
+      .txq_jump_i    (txq_jump_i),
+      .txq_col_i     (txq_col_i),
       .rb_i          (rb_i),
       .abort_valid_i (abort_valid_i),
       .abort_tag_i   (abort_tag_i)
@@ -394,6 +415,7 @@ module idn_seq #(
       .prog_i         (wk_prog),
       .cop_i          (wk_cop),
       .scr_en_i       (ctl_i.scr_en),
+      .wcol_en_i      (ctl_i.opt[IDN_OPT_CHG_WCOL].en),
       .busy_o         (wk_busy),
       .wd_o           (wd),
       .wd_valid_o     (wd_valid),

@@ -9,7 +9,9 @@
 //   PHY_BEATS bytes per cycle against receive credits, one sector area after the other
 //   (the area's last cycle carries its remaining bytes), with one column change per run of
 //   contiguous selected sectors; an abort of the plane's tag cuts it at the next cycle.
-//   Data input drains the PHY adapter's transmit FIFO.
+//   Data input drains the PHY adapter's transmit FIFO; before the first group of a sector
+//   that follows a hole it issues a change write column (85h col col, then T_ADL and T_CCS
+//   before the next data beat).
 //   The timing counters and their comparisons are in idn_seq_tim, the data output of a
 //   read (step ST_RUNS) in idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
@@ -70,6 +72,8 @@ module idn_seq_bus #(
     input  logic                         [                  B-1:0][7:0] txq_dq_i,
     input  logic                         [                  B-1:0]      txq_be_i,
     input  logic                                                        txq_last_i,
+    input  logic                                                        txq_jump_i,
+    input  idn_chan_pkg::idn_chan_col_t                                 txq_col_i,
     // Synchronized R/B# (1: ready)
     input  logic                         [                  D-1:0]      rb_i,
     // Abort by tag
@@ -84,9 +88,11 @@ module idn_seq_bus #(
   localparam int unsigned POS_W = (SPP > 1) ? $clog2(SPP) : 1;
   localparam int unsigned IW = (D > 1) ? $clog2(D) : 1;
 
-  initial begin
-    if (B < 4) $fatal(1, "idn_seq_bus: features and ID need four beats in one cycle");
+  if (B < 4) begin : g_check_beats
+    $fatal(1, "idn_seq_bus: features and ID need four beats in one cycle");
   end
+
+  localparam logic [1:0] WC_DONE = 2'd3;  // 85h and both column bytes issued
 
   typedef enum logic [2:0] {
     B_IDLE,
@@ -106,6 +112,7 @@ module idn_seq_bus #(
   logic [CH_RES_W-1:0] res_q;
   logic dseq_wait_q;  // data-out cycle of a short read issued
   logic din_open_q;  // data-in burst started
+  logic [1:0] wc_q;  // change write column beats issued before the head group
   logic [POS_W-1:0] scan_pos_q;
   logic [CH_COL_W-1:0] scan_col_q;
   logic [CH_COL_W-1:0] col_q;
@@ -287,7 +294,20 @@ module idn_seq_bus #(
         ST_DIN_TX: begin
           if (pcnt_q[plane_q] == '0) begin
             step_done = 1'b1;  // a plane without selected sectors sends no data
-          end else if (txq_valid_i && (din_open_q || ok_din)) begin
+          end else if (txq_valid_i && txq_jump_i && (wc_q != WC_DONE)) begin
+            // Change write column: the die keeps the data already in its register and takes
+            // the next bytes from the new column.
+            if (ok_ca) begin
+              beat_ca  = 1'b1;
+              beat_cmd = (wc_q == 2'd0);
+              ccs_set  = (wc_q == 2'd2);
+              unique case (wc_q)
+                2'd0:    ca_byte = ctl_i.opt[IDN_OPT_CHG_WCOL].code;
+                2'd1:    ca_byte = txq_col_i[7:0];
+                default: ca_byte = txq_col_i[15:8];
+              endcase
+            end
+          end else if (txq_valid_i && ((din_open_q && (wc_q == 2'd0)) || ok_din)) begin
             beat_din    = 1'b1;
             txq_ready_o = 1'b1;
             step_done   = txq_last_i;
@@ -442,6 +462,7 @@ module idn_seq_bus #(
       cut_q       <= '0;
       dseq_wait_q <= 1'b0;
       din_open_q  <= 1'b0;
+      wc_q        <= '0;
       scan_pos_q  <= '0;
       scan_col_q  <= '0;
     end else if (accept) begin
@@ -451,6 +472,7 @@ module idn_seq_bus #(
       cut_q <= job_i.cut;
       dseq_wait_q <= 1'b0;
       din_open_q <= 1'b0;
+      wc_q <= '0;
       scan_pos_q <= '0;
       scan_col_q <= '0;
     end else begin
@@ -464,11 +486,14 @@ module idn_seq_bus #(
       if (step_done || step_jump) begin
         dseq_wait_q <= 1'b0;
         din_open_q  <= 1'b0;
+        wc_q        <= '0;
         scan_pos_q  <= '0;
         scan_col_q  <= '0;
       end else begin
         if (beat_re && !r_issue) dseq_wait_q <= 1'b1;
         if (beat_din) din_open_q <= 1'b1;
+        if (beat_din) wc_q <= '0;
+        else if (beat_ca && (stp.st == ST_DIN_TX)) wc_q <= wc_q + 2'd1;
         if (scan_adv) begin
           scan_pos_q <= scan_pos_q + POS_W'(1);
           scan_col_q <= scan_col_q + CH_COL_W'(job_q.cop.area);
@@ -537,6 +562,11 @@ module idn_seq_bus #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_beat |-> ce_en_q);
   a_rxd_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rxd_valid_o |-> rxd_ready_i);
+  a_rxd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rxd_valid_o && !rxd_ready_i |=> rxd_valid_o && $stable(
+      rxd_o
+  ));
   a_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cr_take_o |-> cr_avail_i);
   a_walker_idle :

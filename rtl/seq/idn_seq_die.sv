@@ -51,8 +51,8 @@ module idn_seq_die #(
   import idn_pkg::*;
   import idn_chan_pkg::*;
 
-  initial begin
-    if (LDIE >= CFG.DIES_PER_CH) $fatal(1, "idn_seq_die: die index out of range");
+  if (LDIE >= CFG.DIES_PER_CH) begin : g_check_ldie
+    $fatal(1, "idn_seq_die: die index out of range");
   end
 
   localparam logic [IDN_NSTAT_W-1:0] NSTAT_READY =
@@ -577,6 +577,17 @@ module idn_seq_die #(
     jres_valid_i |-> (jres_i.ldie == IDN_LDIE_W'(LDIE)) && (jres_i.jk == rjk_q));
   a_jres_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jres_valid_i |-> (st_q == S_RUN));
+  // A job request waits for its grant with its job unchanged; only the cut planes of a read
+  // may grow (abort), and a timeout withdraws a waiting poll.
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    req_valid_o && !grant_i |=> tmo_o || (req_valid_o && $stable(
+      {req_o.jk, req_o.ldie, req_o.use78, req_o.pp, req_o.c31, req_o.c3f, req_o.nofast, req_o.cop}
+  ) && ((req_o.cut & $past(
+      req_o.cut
+  )) == $past(
+      req_o.cut
+  ))));
   a_ev_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     ev_valid_o && !ev_ready_i |=> ev_valid_o && $stable(

@@ -2,7 +2,8 @@
 // Function: counts the cycles since the last write beat, command or address beat, any beat,
 //   CE# low, the receive path going idle and the job start (16-bit saturating counters)
 //   and compares them with the timing registers: T_CA before a command or address beat,
-//   T_ADL and T_CA before the first data-in beat, T_WHR, T_CCS (after a column change) and
+//   T_ADL and T_CA before the first data-in beat (and T_CCS after a change write column),
+//   T_WHR, T_CCS (after a column change) and
 //   T_RR (data output job) before a data-out request, T_CS after CE# low, T_RHW after a
 //   data output before the next write beat, T_CH before CE# high, T_WB plus the R/B#
 //   synchronizer latency before R/B# is trusted, T_FEAT after set features.
@@ -20,7 +21,7 @@ module idn_seq_tim (
     input  logic              beat_ca_i,    // command or address beat
     input  logic              beat_din_i,
     input  logic              beat_re_i,
-    input  logic              ccs_set_i,    // column change confirm beat
+    input  logic              ccs_set_i,    // column change confirm, change write column end
     // Receive path busy (PHY adapter): requested bytes not yet returned
     input  logic              rx_busy_i,
     // Timing predicates
@@ -45,7 +46,7 @@ module idn_seq_tim (
   logic [TW-1:0] since_rx_q;  // every requested byte returned
   logic [TW-1:0] since_start_q;  // job accepted
   logic          rhw_pend_q;  // data output since the last write beat
-  logic          ccs_pend_q;  // column change confirm since the last data beat
+  logic          ccs_pend_q;  // column change since the last data beat
   logic          re_q1;
   logic [TW-1:0] twb_lat_q;
 
@@ -72,7 +73,8 @@ module idn_seq_tim (
   assign rx_busy_eff = rx_busy_i || re_q1;
   assign rhw_ok = !rhw_pend_q || (!rx_busy_eff && (since_rx_q >= t_rhw));
   assign ok_ca_o = (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
-  assign ok_din_o = (since_ca_q >= t_adl) && (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
+  assign ok_din_o = (since_ca_q >= t_adl) && (!ccs_pend_q || (since_ca_q >= t_ccs)) &&
+      (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
   assign ok_dout_o = (since_ca_q >= t_whr) && (!ccs_pend_q || (since_ca_q >= t_ccs)) &&
       (since_ce_q >= t_cs) && (!xfer_i || (since_start_q >= t_rr));
   assign ok_ce_off_o = !rx_busy_eff && (since_beat_q >= t_ch);

@@ -4,10 +4,12 @@
 //   the column (position * A(t), by repeated addition), and walks the operation's slot
 //   chain through the next-slot lookup port (head slot first, one lookup in flight, two
 //   slots prefetched). Reads: one descriptor per selected sector to the bus engine (with
-//   run and plane starts). Programs: one descriptor per position from the first to the
-//   last selected sector of a plane (unselected positions are fills) to the PHY adapter's
-//   transmit path, and each selected slot into the channel's free queue (released after
-//   the plane's confirm command).
+//   run and plane starts). Programs: one descriptor per selected sector to the PHY
+//   adapter's transmit path, the first sector after a hole marked for a change write
+//   column to its column (with that opcode entry disabled: one descriptor per position
+//   from the first to the last selected sector, unselected positions as FFh fills), and
+//   each selected slot into the channel's free queue (released after the plane's confirm
+//   command).
 // Latency: first descriptor 1 + (first selected position) cycles after start_i.
 // Handshakes: start_i only while busy_o is low; descriptors, lookups and free pushes
 //   valid/ready; lookup responses in order, no back-pressure (room is reserved).
@@ -22,6 +24,7 @@ module idn_seq_walk #(
     input  logic                        prog_i,
     input  idn_chan_pkg::idn_chan_op_t  cop_i,
     input  logic                        scr_en_i,
+    input  logic                        wcol_en_i,        // change write column entry enabled
     output logic                        busy_o,
     // Read sector descriptors (to the bus engine)
     output idn_chan_pkg::idn_chan_wd_t  wd_o,
@@ -61,6 +64,8 @@ module idn_seq_walk #(
   logic                         prog_q;
   idn_chan_op_t                 cop_q;
   logic                         scr_q;
+  logic                         wcol_q;  // holes skipped by change write column
+  logic                         hole_before;  // the position follows an unselected one
   logic                         plane_q;
   logic         [    POS_W-1:0] pos_q;
   logic         [ CH_COL_W-1:0] col_q;
@@ -94,11 +99,12 @@ module idn_seq_walk #(
     end
   end
 
-  assign sel        = pmask[pos_q];
-  assign emit       = prog_q ? (pos_q >= pfirst) : sel;
-  assign last_pos   = (pos_q == plast) || (pmask == '0);
-  assign last_plane = plane_q || !cop_q.op.plane_mask[1];
-  assign sect       = plane_q ? idn_sect_t'(SPP) + idn_sect_t'(pos_q) : idn_sect_t'(pos_q);
+  assign sel         = pmask[pos_q];
+  assign emit        = (prog_q && !wcol_q) ? (pos_q >= pfirst) : sel;
+  assign hole_before = (pos_q != '0) && !pmask[pos_q-POS_W'(1)];
+  assign last_pos    = (pos_q == plast) || (pmask == '0);
+  assign last_plane  = plane_q || !cop_q.op.plane_mask[1];
+  assign sect        = plane_q ? idn_sect_t'(SPP) + idn_sect_t'(pos_q) : idn_sect_t'(pos_q);
 
   // A position advances when its descriptor (if any) is taken.
   always_comb begin
@@ -127,7 +133,7 @@ module idn_seq_walk #(
     wd_o.rxd.raw     = cop_q.op.raw;
     wd_o.plane       = plane_q;
     wd_o.plane_first = pl_first_q;
-    wd_o.run_first   = pl_first_q || (pos_q == '0) || !pmask[pos_q-POS_W'(1)];
+    wd_o.run_first   = pl_first_q || hole_before;
     wd_o.col         = col_q;
   end
 
@@ -138,6 +144,8 @@ module idn_seq_walk #(
   always_comb begin
     txd_o        = '0;
     txd_o.fill   = !sel;
+    txd_o.jump   = wcol_q && !pl_first_q && hole_before;
+    txd_o.col    = col_q;
     txd_o.slot   = sel ? slot_head : '0;
     txd_o.seed   = idn_scr_seed(gdie, cop_q.op.block, cop_q.op.page, sect);
     txd_o.scr    = scr_q && !cop_q.op.raw;
@@ -165,6 +173,7 @@ module idn_seq_walk #(
       prog_q     <= prog_i;
       cop_q      <= cop_i;
       scr_q      <= scr_en_i;
+      wcol_q     <= wcol_en_i;
       plane_q    <= !cop_i.op.plane_mask[0];
       pos_q      <= '0;
       col_q      <= '0;

@@ -1,4 +1,3 @@
-rtl/seq/idn_seq_arb.sv
 rtl/seq/idn_seq_walk.sv
 rtl/seq/idn_seq_die.sv
 rtl/seq/idn_seq_step.sv
