@@ -70,7 +70,7 @@ module idn_phy_rx #(
   localparam int unsigned POP_W = $clog2(8 * B + 1);
 
   if (WB % B != 0) begin : g_check_word
-    $error("idn_phy_rx: the buffer word must hold a whole number of PHY cycles");
+    $fatal(1, "idn_phy_rx: the buffer word must hold a whole number of PHY cycles");
   end
 
   // ---------------------------------------------------------------------------------------

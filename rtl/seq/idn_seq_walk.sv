@@ -54,7 +54,7 @@ module idn_seq_walk #(
   localparam int unsigned SLOTQ_DEPTH = 2;
 
   if (SPP > IDN_SPP_MAX) begin : g_check_spp
-    $error("idn_seq_walk: sectors per plane exceed the sector mask");
+    $fatal(1, "idn_seq_walk: sectors per plane exceed the sector mask");
   end
 
   // ---------------------------------------------------------------------------------------
