@@ -70,7 +70,7 @@ module idn_phy_rx #(
   localparam int unsigned POP_W = $clog2(8 * B + 1);
 
   if (WB % B != 0) begin : g_check_word
-    $error("idn_phy_rx: the buffer word must hold a whole number of PHY cycles");
+    $fatal(1, "idn_phy_rx: the buffer word must hold a whole number of PHY cycles");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -364,6 +364,11 @@ module idn_phy_rx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dec_job_valid_o && !dec_job_ready_i |=> dec_job_valid_o && $stable(
       dec_job_o
+  ));
+  a_wrd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wrd_valid_o && !wrd_ready_i |=> wrd_valid_o && $stable(
+      wrd_o
   ));
   a_rxd_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
