@@ -50,14 +50,14 @@ Corner cases
 ================================================  ======================================
 Case                                              Where
 ================================================  ======================================
-t and t+1 errors, errors in parity and in the     codec bench, top-level read tests
+t and t+1 errors, errors in parity and in the     codec bench, top_ecc_*, top_tplus1_*
 last partial block; t+1 never delivered as clean
-t changing between back-to-back sectors while     codec bench
+t changing between back-to-back sectors while     codec bench, top_tswitch_*
 earlier sectors are in the solvers
-a read that suspends a program, with a die        scheduler test, top level
+a read that suspends a program, with a die        scheduler test, top_timeout_susp_*
 timeout landing at the same moment
-SLVERR during a retry                             top level
-an abort mid data-out                             channel test, top level
+SLVERR during a retry                             top_retry_slverr_*
+an abort mid data-out                             channel test, top_abort_mid_*
 erased page                                       codec bench, top level
 program and erase status fail                     channel test, top level
 completion ring full                              front-end test

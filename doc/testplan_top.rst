@@ -50,10 +50,31 @@ Environment
   a completion's AW only after the write responses of all its data, and no data write
   after it; the completion interrupt never rises more often than flagged completions were
   answered; every reaped completion and every byte of the read buffer.
+* Reference decode of sectors above t: for every sector read with more than t active bit
+  errors the reference model rebuilds the received area (reference encoding of the sector's
+  data and address tag with the injected errors of the read level) and decodes it with the
+  reference decoder of ``dv/ref``. It predicts the codec's verdict honestly: locator degree
+  above t, root count, or a miscorrection to another codeword that the CRC or the address
+  tag catches (all uncorrectable at the completion); a miscorrection that passed both
+  checks would be predicted as delivered with the decoder's data (never seen).
+* Unit probe (``idn_unit_probe``, fed by ``tb_idn_top`` from handshakes of the interface
+  chapter): commands accepted by the scheduler, operations offered to and taken by each
+  channel (kind, die, tags, cache flag), channel events, decode jobs and sector results,
+  and the buffer's free-slot count (``env_if.buf_free``; no register shows it). The
+  scoreboard checks every read's sector results: a sector above t never has a clean or
+  corrected first result (nor any result when it ends uncorrectable), and its first result
+  equals the reference decoder's verdict.
+* NAND model hooks: each die keeps a command log (opcode, core cycle, busy) and a feature
+  log (every set features that took effect), read by the tests for cache chains, suspend
+  and resume commands, status polling times and the read-retry levels.
 * Coverage: operation kinds, t, errors per sector (0, 1, t/2, t, t+1), planes, rings,
   status codes, retry depth, abort points, AXI responses per direction, completion ring
-  wraps. The buffer quota cover point is not visible at the top and stays with the buffer
-  bench.
+  wraps, and scenario events sampled by the tests (merged reads and programs, cache read and
+  program chains, a failure inside a cache program chain, program and erase suspend, the
+  suspend limit, timeout and suspend in one cycle or suspend first, channel reset, a
+  miscorrection caught, SLVERR in a retry, interrupt by count and by timeout, tag reuse,
+  every die busy). The buffer quota cover point is not visible at the top and stays with
+  the buffer bench.
 
 Same-block order is checked through the data (a read after a program returns the
 programmed data; a program after an erase finds an erased page, which the die model
@@ -91,6 +112,50 @@ top_acc_codec_dc            acceptance 3: codec latency at t = 72 (72 errors and
                             measured at the codec's decode-job and sector-result boundary
                             minus the lane streaming time
 top_acc_prog_dc             acceptance 4: program throughput in bytes read from AXI per cycle
+top_tplus1_t{4,17,40,72}    t and t+1 errors anywhere, in the parity, in the last partial lane
+_dc, top_tplus1_t{4,8}      beat (rest in the parity), in parity and last lane block, on both
+_boot                       planes of two dies read at once; at t = 4 also t+1 patterns that
+                            the BCH decoder miscorrects (found with the reference decoder): a
+                            t+1 sector completes uncorrectable and unwritten, its codec result
+                            is never clean or corrected and equals the reference verdict (CRC
+                            or address tag for a miscorrection)
+top_tswitch_{dc,boot}       pages at four t values on one die and on dies of every channel,
+                            all with errors; whole-page and single-sector reads in batches so
+                            that t changes from one command (and sector) to the next in the
+                            codec
+top_timeout_{dc,boot}       read and program die timeouts: TIMEOUT, CH_RESET interrupt,
+                            ERR_LOG0/1, a queued read of the other die issued again, a program
+                            in flight OK or RESET_ABORT; no slot leak (free count)
+top_timeout_susp_{dc,boot}  a read that suspends a hung program with the program's timeout
+                            swept cycle by cycle around the suspend decision: program TIMEOUT,
+                            read delivered, no suspend command after a same-cycle timeout
+                            (the timeout wins), no slot leak, die usable after
+top_retry_tab_{dc,boot}     retry success at attempt k = 1..4 with the table walk wrapping,
+                            exhaustion, two dies retrying at once; feature log holds the
+                            walked levels then RETRY_DEFAULT before the completion
+top_retry_slverr_{dc,boot}  SLVERR on the host write of a retry attempt's data: AXI_ERR, level
+                            restored (feature log), slots freed, die serves the next command
+top_abort_mid_{dc,boot}     abort while the page streams out, while the codec holds the
+                            sectors, while the DMA writes: one ABORTED completion, no write
+                            after it, slots freed, the page reads back after
+top_suspend_{dc,boot}       read priority over queued programs; program and erase suspend
+                            with the opcodes, the minimum run time and the suspend limit
+top_multi_{dc,boot}         every die programming at once, two-plane merge of programs and
+                            reads, no merge across blocks or ahead of a same-block program,
+                            cache program and cache read chains (command log), a status
+                            failure inside a cache program chain, same-block order of
+                            program, read, erase
+top_host_{dc,boot}          scatter lists of 1..8 odd-length segments across 4 KiB, sector
+                            mask subsets, scrambler seed per page, AXI_MAX_RD reads and
+                            AXI_MAX_WR writes outstanding at once
+top_fe_{dc,boot}            prefetch burst size, tag reuse, dispatch order of pre-filled rings
+                            against the weights, busy tag with mask, status, logs and clear,
+                            completion interrupt by count and by timeout, small rings that
+                            wrap
+top_timing_{dc,boot}        every timing register at two non-reset sets checked by the PHY
+                            model; first status poll and poll interval from the command log
+top_codec_tput_dc           codec throughput inside the top at t = 40 with 20 errors, all
+                            channels busy: bits per cycle per lane (target 64)
 ==========================  ===============================================================
 
 Tests that fail today are listed in ``dv/known_issues.txt`` with their reason or measured

@@ -61,10 +61,17 @@ class idn_cmd;
   byte unsigned cpl[16];
   // Error counts injected per sector (index 16p+i), for coverage
   int unsigned inj_err[32];
+  // Reference decode of sectors with more than t errors (index 16p+i): the codec result the
+  // reference decoder predicts for the first attempt (-1: not decoded), and whether the
+  // sector must never get a clean or corrected result
+  int exp_sres[32];
+  bit never_good[32];
 
   function new();
     id = next_id++;
     foreach (inj_err[i]) inj_err[i] = 0;
+    foreach (exp_sres[i]) exp_sres[i] = -1;
+    foreach (never_good[i]) never_good[i] = 0;
     data_b_last   = -1;
     data_aw_after = -1;
   endfunction

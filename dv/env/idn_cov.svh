@@ -4,6 +4,32 @@
 // cover point is not visible at the block's ports and is left to the buffer bench.
 // With Verilator the results are read from the coverage data file, not get_coverage().
 class idn_cov;
+  // Scenario events that the top-level tests reach on purpose (sampled by the tests).
+  typedef enum int {
+    EV_MERGE_READ,       // two single-plane reads merged into one two-plane operation
+    EV_MERGE_PROG,       // two single-plane programs merged
+    EV_CACHE_READ,       // cache read chain on a die
+    EV_CACHE_PROG,       // cache program chain on a die
+    EV_CACHE_PROG_FAIL,  // status failure in the middle of a cache program chain
+    EV_SUSP_PROG,        // program suspended for a read
+    EV_SUSP_ERASE,       // erase suspended for a read
+    EV_SUSP_LIMIT,       // suspend limit reached
+    EV_TMO_SUSP_SAME,    // die timeout and suspend in the same cycle
+    EV_TMO_SUSP_BEFORE,  // suspend before the timeout
+    EV_TMO_CH_RESET,     // die timeout and channel reset
+    EV_MISCORR_CAUGHT,   // t+1 miscorrection caught by the CRC or the address tag
+    EV_SLVERR_RETRY,     // SLVERR on a retry attempt's delivery
+    EV_COAL_COUNT,       // completion interrupt by count
+    EV_COAL_TIMEOUT,     // completion interrupt by timeout
+    EV_TAG_REUSE,        // tag resubmitted right after its completion
+    EV_ALL_DIES_BUSY     // every die busy at once
+  } ev_e;
+  ev_e ev;
+
+  covergroup cg_event;
+    cp_ev: coverpoint ev;
+  endgroup
+
   idn_opc_e    opc;
   int unsigned t;
   int unsigned nerr;
@@ -86,6 +112,12 @@ class idn_cov;
     cg_abort = new();
     cg_axi   = new();
     cg_wrap  = new();
+    cg_event = new();
+  endfunction
+
+  function void sample_event(ev_e e);
+    ev = e;
+    cg_event.sample();
   endfunction
 
   function void sample_cpl(idn_cmd c, int unsigned st, int unsigned retries);

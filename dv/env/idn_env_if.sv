@@ -5,10 +5,11 @@ interface idn_env_if (
     input logic clk_host,
     input logic clk_core
 );
-  logic   rst_host_n;
-  logic   rst_core_n;
-  logic   irq_cpl;
-  logic   irq_err;
+  logic rst_host_n;
+  logic rst_core_n;
+  logic irq_cpl;
+  logic irq_err;
+  logic [15:0] buf_free;  // probe: free slots of the sector buffer (driven by the top)
   longint hcyc;
   longint ccyc;
 

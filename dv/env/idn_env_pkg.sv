@@ -23,6 +23,7 @@ package idn_env_pkg;
 
   `include "idn_env_log.svh"
   `include "idn_codec_probe.svh"
+  `include "idn_unit_probe.svh"
   `include "idn_env_cfg.svh"
   `include "idn_crc32.svh"
   `include "idn_cmd.svh"

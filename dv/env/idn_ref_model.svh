@@ -70,6 +70,10 @@ class idn_ref_model;
           lo = 8 * a - CFG.LANE_W;
           hi = 8 * a;
         end
+        4: begin  // the last, partial lane beat (the whole last beat when a*8 fills it)
+          lo = 8 * a - ((8 * a) % CFG.LANE_W == 0 ? CFG.LANE_W : (8 * a) % CFG.LANE_W);
+          hi = 8 * a;
+        end
         default: begin
           lo = 0;
           hi = 8 * a;
@@ -92,6 +96,130 @@ class idn_ref_model;
       r.flips[i].push_back(f);
       die[d].inject_flip(b, p, g, i * a + k / 8, 7 - k % 8, has_clear, level);
     end
+  endfunction
+
+  // Bit errors at given area bit positions of sector i (bit k: byte k/8, bit 7 - k%8).
+  function void inject_at(int unsigned d, int unsigned p, int unsigned b, int unsigned g,
+                          int unsigned i, const ref int unsigned pos[$], input int unsigned t);
+    idn_ref_page r = pg(d, p, b, g);
+    int unsigned a = area(t);
+    idn_ref_page::flip_t f;
+    foreach (pos[j]) begin
+      if (r.has_pos(i, pos[j])) begin
+        err($sformatf("bit %0d of sector %0d injected twice", pos[j], i));
+        continue;
+      end
+      f.bitpos = pos[j];
+      f.has_clear = 0;
+      f.level = '0;
+      r.flips[i].push_back(f);
+      die[d].inject_flip(b, p, g, i * a + pos[j] / 8, 7 - pos[j] % 8, 1'b0, '0);
+    end
+  endfunction
+
+  // Bits of the last, partial lane beat of an area of strength t (LANE_W when full).
+  static function int unsigned last_beat_bits(int unsigned t);
+    int unsigned nb = 8 * idn_area_bytes(CFG, t);
+    return (nb % CFG.LANE_W == 0) ? CFG.LANE_W : nb % CFG.LANE_W;
+  endfunction
+
+`ifdef IDN_ENV_HAVE_REF
+  // The received area of a programmed sector as the codec sees it at a read level: the
+  // reference encoding of its data and address tag with the injected bit errors that the
+  // level does not clear (scrambling is undone before the codec, so the flips stay put).
+  function void rx_area(int unsigned d, int unsigned p, int unsigned b, int unsigned g,
+                        int unsigned i, logic [31:0] level, output byte unsigned rx[]);
+    idn_ref_page r = pg(d, p, b, g);
+    byte unsigned data[];
+    if (bch == null) bch = new(CFG.GF_M, S);
+    data = new[S];
+    foreach (data[j]) data[j] = r.d[i][j];
+    bch.encode(data, idn_make_atag(
+               IDN_DIE_W'(d), IDN_BLOCK_W'(b), IDN_PAGE_W'(g), IDN_SECT_W'(p * SPP + i)), r.t, rx);
+    foreach (r.flips[i][q]) begin
+      int unsigned k = r.flips[i][q].bitpos;
+      if (r.flips[i][q].has_clear && r.flips[i][q].level == level) continue;
+      rx[k/8][7-k%8] = ~rx[k/8][7-k%8];
+    end
+  endfunction
+
+  // Search for n bit errors in [lo, hi) of sector i (programmed, no errors yet) that the BCH
+  // decoder takes for at most t errors elsewhere (a miscorrection to another codeword), so
+  // that only the CRC or the address tag can catch it. Returns the tries used (0: none
+  // found within max_tries).
+  function int unsigned find_miscorrection(int unsigned d, int unsigned p, int unsigned b,
+                                           int unsigned g, int unsigned i, int unsigned n,
+                                           int unsigned lo, int unsigned hi, int unsigned max_tries,
+                                           output int unsigned pos[$]);
+    idn_ref_page r = pg(d, p, b, g);
+    byte unsigned rx0[], rx[], corr[];
+    int unsigned cbits;
+    idn_sres_e res;
+    logic [31:0] at = idn_make_atag(
+        IDN_DIE_W'(d), IDN_BLOCK_W'(b), IDN_PAGE_W'(g), IDN_SECT_W'(p * SPP + i)
+    );
+    rx_area(d, p, b, g, i, regs.ctl().retry_default, rx0);
+    for (int unsigned tr = 1; tr <= max_tries; tr++) begin
+      pos.delete();
+      while (pos.size() < n) begin
+        int unsigned k = $urandom_range(hi - 1, lo);
+        bit dup = 0;
+        foreach (pos[j]) if (pos[j] == k) dup = 1;
+        if (!dup) pos.push_back(k);
+      end
+      rx = rx0;
+      foreach (pos[j]) rx[pos[j]/8][7-pos[j]%8] = ~rx[pos[j]/8][7-pos[j]%8];
+      res = bch.decode(rx, r.t, at, corr, cbits);
+      if (res == IDN_SR_UNC_CRC || res == IDN_SR_UNC_ATAG) return tr;
+    end
+    pos.delete();
+    return 0;
+  endfunction
+`endif
+
+  // Codec outcome of a programmed sector read at a level with n active bit errors: 1 when
+  // it is delivered (data in ddata), 0 when uncorrectable. Up to t errors are corrected.
+  // Above t the reference decoder decides (when compiled in): the locator may fail, or
+  // point at other bits (a miscorrection, caught by the CRC or the address tag); a
+  // miscorrection that passed both checks would be delivered with the decoder's data. The
+  // first-attempt verdict goes to c.exp_sres.
+  function bit sector_outcome(idn_cmd c, int unsigned bm, int unsigned p, int unsigned i,
+                              logic [31:0] level, int unsigned n, bit first,
+                              output byte unsigned ddata[]);
+    idn_ref_page r = pg(c.die, p, c.block, c.page);
+    ddata = r.d[i];
+    if (n <= c.t) return 1;
+`ifdef IDN_ENV_HAVE_REF
+    begin
+      byte unsigned rx[], corr[];
+      int unsigned cbits;
+      idn_sres_e   res;
+      rx_area(c.die, p, c.block, c.page, i, level, rx);
+      res = bch.decode(
+          rx,
+          c.t,
+          idn_make_atag(
+              IDN_DIE_W'(c.die),
+              IDN_BLOCK_W'(c.block),
+              IDN_PAGE_W'(c.page),
+              IDN_SECT_W'(p * SPP + i)
+          ),
+          corr,
+          cbits
+      );
+      if (first) c.exp_sres[bm] = int'(res);
+      if (res == IDN_SR_CLEAN || res == IDN_SR_CORRECTED) begin
+        // Undetected miscorrection (both checks passed): delivered with the decoder's data.
+        idn_env_log::info(
+            name, $sformatf(
+            "%s: sector %0d: %0d errors decode to a codeword that passes the CRC", c.str(), bm, n));
+        ddata = new[S];
+        foreach (ddata[j]) ddata[j] = corr[j];
+        return 1;
+      end
+    end
+`endif
+    return 0;
   endfunction
 
   function void inject_prog_fail(int unsigned d, int unsigned p);
@@ -251,6 +379,7 @@ class idn_ref_model;
       idn_ref_page r;
       int unsigned n, fixed_at;
       bit ok;
+      byte unsigned dd[];
       if (!c.sect_mask[b]) continue;
       r = pg(c.die, p, c.block, c.page);
       c.inj_err[b] = r.nerr(i, ctl.retry_default);
@@ -285,18 +414,23 @@ class idn_ref_model;
         idn_ref_page::PG_PROG: begin
           if (r.t != c.t)
             err($sformatf("%s: page written at t %0d read at t %0d", c.str(), r.t, c.t));
-          n = r.nerr(i, ctl.retry_default);
-          ok = (n <= c.t);
+          n  = r.nerr(i, ctl.retry_default);
+          ok = sector_outcome(c, b, p, i, ctl.retry_default, n, 1, dd);
+          if (!ok) c.never_good[b] = 1;
           fixed_at = 0;
           for (int unsigned a = 1; !ok && a <= attempts; a++) begin
-            n = r.nerr(i, ctl.retry_tab[(c.retry_first[3:0]+a-1)%16]);
-            if (n <= c.t) begin
+            logic [31:0] lv = ctl.retry_tab[(c.retry_first[3:0]+a-1)%16];
+            n = r.nerr(i, lv);
+            if (sector_outcome(c, b, p, i, lv, n, 0, dd)) begin
               ok = 1;
               fixed_at = a;
             end
           end
+          if (ok && n > c.t) begin
+            c.chk_cbits = 0;  // delivered after a miscorrection: its bit count is the decoder's
+          end
           if (ok) begin
-            for (int j = 0; j < S; j++) c.exp_buf[k*S+j] = r.d[i][j];
+            for (int j = 0; j < S; j++) c.exp_buf[k*S+j] = dd[j];
             c.exp_tot += n;
             if (n > c.exp_max) c.exp_max = n;
             if (fixed_at > used) used = fixed_at;

@@ -29,6 +29,11 @@ class idn_scoreboard extends idn_mem_listener;
   int unsigned irq_b_count;
   int unsigned irq_rises;
   int unsigned n_cpl, n_checked_bytes;
+  int unsigned fetch_desc[4];  // descriptors fetched per submission ring
+  int unsigned n_fetch[4];  // descriptor fetch bursts per ring
+  int unsigned max_fetch_desc;  // largest descriptor fetch burst
+  int unsigned n_tplus_checked;  // codec results of sectors above t checked (unit probe)
+  int unsigned n_miscorr_caught;  // of them: miscorrections caught by the CRC or the tag
   int unsigned expect_err_irq;  // error interrupts the test provokes on purpose
   bit allow_stray = 0;  // reset under traffic: writes of discarded commands may land
 
@@ -85,8 +90,12 @@ class idn_scoreboard extends idn_mem_listener;
   virtual function void on_ar(longint addr, int unsigned bytes, logic [1:0] resp, longint cyc);
     cov.sample_axi(0, resp);
     if (in_rng(sq_rng, addr) >= 0) begin
-      if (in_rng(sq_rng, addr + bytes - 1) != in_rng(sq_rng, addr))
+      int r = in_rng(sq_rng, addr);
+      if (in_rng(sq_rng, addr + bytes - 1) != r)
         err($sformatf("descriptor fetch at %h, %0d bytes, leaves its ring", addr, bytes));
+      fetch_desc[r] += bytes / 64;
+      n_fetch[r]++;
+      if (bytes / 64 > max_fetch_desc) max_fetch_desc = bytes / 64;
       return;
     end
     for (longint ln = addr >> 6; ln <= (addr + bytes - 1) >> 6; ln++)
@@ -228,8 +237,58 @@ class idn_scoreboard extends idn_mem_listener;
             ));
     end
     if (c.is_rd() && c.chk_data) check_buf(c);
+    if (c.opc == IDN_OPC_READ && !c.any_status) check_sres(c);
     if (c.is_pg() && st == IDN_ST_OK && c.exp_status == IDN_ST_OK) refm.check_flash(c);
     drop_cmd(c);
+  endfunction
+
+  // Sector results of a read at the codec boundary (unit probe): a sector with more than t
+  // errors at the first attempt never has a clean or corrected first result, and its result
+  // is the one the reference decoder predicts; a sector that ends uncorrectable never has a
+  // clean or corrected result in any attempt.
+  function void check_sres(idn_cmd c);
+    idn_unit_probe::sres_t q[$];
+    idn_unit_probe::results(c.tag, c.submit_cyc, evif.ccyc, q);
+    for (int b = 0; b < 32; b++) begin
+      int unsigned ds = idn_ref_model::dense(b);
+      int nres = 0;
+      if (!c.sect_mask[b] || !c.never_good[b]) continue;
+      foreach (q[j]) begin
+        bit good;
+        if (q[j].sect != ds) continue;
+        good = q[j].res inside {IDN_SR_CLEAN, IDN_SR_CORRECTED};
+        nres++;
+        n_tplus_checked++;
+        if (good && (nres == 1 || c.exp_result[b]))
+          err($sformatf(
+              "%s: sector %0d with %0d errors (t %0d) has codec result %s (attempt %0d)",
+              c.str(),
+              b,
+              c.inj_err[b],
+              c.t,
+              q[j].res.name(),
+              nres
+              ));
+        if (nres == 1 && c.exp_sres[b] >= 0 && int'(q[j].res) != c.exp_sres[b]) begin
+          idn_sres_e er = idn_sres_e'(c.exp_sres[b]);
+          err($sformatf(
+              "%s: sector %0d with %0d errors: codec result %s, the reference decoder gives %s",
+              c.str(),
+              b,
+              c.inj_err[b],
+              q[j].res.name(),
+              er.name()
+              ));
+        end
+        if (nres == 1 && q[j].res inside {IDN_SR_UNC_CRC, IDN_SR_UNC_ATAG}) begin
+          n_miscorr_caught++;
+          cov.sample_event(idn_cov::EV_MISCORR_CAUGHT);
+        end
+      end
+      if (nres == 0 && (c.exp_status == IDN_ST_OK || c.exp_status == IDN_ST_UNCORR))
+        err($sformatf(
+            "%s: no codec result seen for sector %0d with %0d errors", c.str(), b, c.inj_err[b]));
+    end
   endfunction
 
   function void check_buf(idn_cmd c);

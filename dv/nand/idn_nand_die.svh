@@ -134,6 +134,24 @@ class idn_nand_die;
   int unsigned n_dout_overlap;  // data-out bytes while the array reads (cache read)
   int unsigned n_din_overlap;  // data-in bytes while the array programs (cache program)
 
+  // Test hooks: the command log (every command cycle in bus order with its core cycle and
+  // whether the die was busy) and the feature log (every set features that took effect:
+  // address and the four parameter bytes). Kept up to log_max entries (the oldest dropped);
+  // tests read and clear them.
+  typedef struct {
+    longint     cyc;
+    logic [7:0] op;
+    bit         busy;  // the die was not ready (RDY low) when the command came
+  } cmd_log_t;
+  typedef struct {
+    longint      cyc;
+    logic [7:0]  addr;
+    logic [31:0] val;
+  } feat_log_t;
+  cmd_log_t cmd_log[$];
+  feat_log_t feat_log[$];
+  int unsigned log_max = 4096;
+
   function new(string name, int unsigned idx, int unsigned gdie, int unsigned page_size);
     this.name      = name;
     this.idx       = idx;
@@ -372,6 +390,14 @@ class idn_nand_die;
     paddr_t a;
     now = cyc;
     n_cmd++;
+    begin
+      cmd_log_t e;
+      e.cyc  = cyc;
+      e.op   = c;
+      e.busy = io_busy;
+      cmd_log.push_back(e);
+      if (cmd_log.size() > log_max) void'(cmd_log.pop_front());
+    end
     if (is_op(c, IDN_OPT_RESET)) begin
       do_reset();
       return;
@@ -729,8 +755,15 @@ class idn_nand_die;
         hang_erase = 0;
       end
       X_FEAT_SET, X_FEAT_GET: begin
-        if (pend_x == X_FEAT_SET)
+        if (pend_x == X_FEAT_SET) begin
+          feat_log_t e;
           feat[int'(feat_addr_q)] = {feat_buf[3], feat_buf[2], feat_buf[1], feat_buf[0]};
+          e.cyc = now;
+          e.addr = 8'(feat_addr_q);
+          e.val = feat[int'(feat_addr_q)];
+          feat_log.push_back(e);
+          if (feat_log.size() > log_max) void'(feat_log.pop_front());
+        end
         arr_start(A_FEAT, t_feat, hang_feat);
         hang_feat = 0;
       end

@@ -21,6 +21,17 @@ package idn_top_test_pkg;
   `include "idn_test_acc_dq.svh"
   `include "idn_test_acc_prog.svh"
   `include "idn_test_acc_codec.svh"
+  `include "idn_test_tplus1.svh"
+  `include "idn_test_tswitch.svh"
+  `include "idn_test_timeout.svh"
+  `include "idn_test_retry_tab.svh"
+  `include "idn_test_abort_mid.svh"
+  `include "idn_test_suspend.svh"
+  `include "idn_test_multi.svh"
+  `include "idn_test_host.svh"
+  `include "idn_test_fe.svh"
+  `include "idn_test_timing.svh"
+  `include "idn_test_codec_tput.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -90,6 +101,50 @@ package idn_top_test_pkg;
       end
       "acc_codec": begin
         idn_test_acc_codec x = new(env);
+        return x;
+      end
+      "tplus1": begin
+        idn_test_tplus1 x = new(env);
+        return x;
+      end
+      "tswitch": begin
+        idn_test_tswitch x = new(env);
+        return x;
+      end
+      "timeout": begin
+        idn_test_timeout x = new(env);
+        return x;
+      end
+      "retry_tab": begin
+        idn_test_retry_tab x = new(env);
+        return x;
+      end
+      "abort_mid": begin
+        idn_test_abort_mid x = new(env);
+        return x;
+      end
+      "suspend": begin
+        idn_test_suspend x = new(env);
+        return x;
+      end
+      "multi": begin
+        idn_test_multi x = new(env);
+        return x;
+      end
+      "host": begin
+        idn_test_host x = new(env);
+        return x;
+      end
+      "fe": begin
+        idn_test_fe x = new(env);
+        return x;
+      end
+      "timing": begin
+        idn_test_timing x = new(env);
+        return x;
+      end
+      "codec_tput": begin
+        idn_test_codec_tput x = new(env);
         return x;
       end
       default: return null;

@@ -120,6 +120,46 @@ module tb_idn_top;
       idn_codec_probe::res(int'(dut.sec_res.slot), env_if.ccyc);
   end
 
+  // Commands accepted by the scheduler, decode jobs, sector results, operations offered to
+  // and taken by the channels and the channel events, for the checks of the tests
+  // (idn_unit_probe). An operation is offered in the first cycle of its valid (what 3).
+  logic [TB_CFG.NUM_CH-1:0] op_held;
+  always @(posedge clk_core) begin
+    if (!env_if.rst_core_n) op_held <= '0;
+    else for (int c = 0; c < TB_CFG.NUM_CH; c++) op_held[c] <= dut.op_valid[c] && !dut.op_ready[c];
+  end
+  always @(posedge clk_core) begin
+    if (env_if.rst_core_n) begin
+      for (int c = 0; c < TB_CFG.NUM_CH; c++)
+      if (dut.op_valid[c] && !op_held[c])
+        idn_unit_probe::put_chev(c, 3, int'(dut.op[c].kind), int'(dut.op[c].ldie),
+                                 int'(dut.op[c].tag[0]), int'(dut.op[c].tag[1]), env_if.ccyc,
+                                 dut.op[c].cache);
+      if (dut.sec_res_valid && dut.sec_res_ready)
+        idn_unit_probe::put_sres(int'(dut.sec_res.tag), int'(dut.sec_res.sect), dut.sec_res.res,
+                                 int'(dut.sec_res.cbits), env_if.ccyc);
+      if (dut.cmd_valid)
+        idn_unit_probe::put_chev(0, 2, int'(dut.cmd.kind), int'(dut.cmd.die), int'(dut.cmd.tag), 0,
+                                 env_if.ccyc);
+      for (int c = 0; c < TB_CFG.NUM_CH; c++) begin
+        if (dut.dec_job_valid[c] && dut.dec_job_ready[c])
+          idn_unit_probe::put_djob(int'(dut.dec_job[c].tag), int'(dut.dec_job[c].sect),
+                                   env_if.ccyc);
+        if (dut.op_valid[c] && dut.op_ready[c])
+          idn_unit_probe::put_chev(c, 0, int'(dut.op[c].kind), int'(dut.op[c].ldie),
+                                   int'(dut.op[c].tag[0]), int'(dut.op[c].tag[1]), env_if.ccyc,
+                                   dut.op[c].cache);
+        if (dut.op_ev_valid[c])
+          idn_unit_probe::put_chev(c, 1, int'(dut.op_ev[c].ev), int'(dut.op_ev[c].ldie),
+                                   int'(dut.op_ev[c].tag[0]), int'(dut.op_ev[c].tag[1]),
+                                   env_if.ccyc);
+      end
+    end
+  end
+
+  // Free slots of the sector buffer (no register shows them).
+  assign env_if.buf_free = 16'(dut.buf_free_count);
+
   // +trace_top: every handshake on the command, operation, result and completion
   // boundaries inside the top (unit boundaries of the interface chapter), for diagnosis.
   bit trace_top;

@@ -1,0 +1,84 @@
+// idn_unit_probe: records events on unit boundaries inside the top that the end-to-end
+// checks cannot see at the block's ports: every decode job the codec accepts and every
+// sector result (tag, dense sector index, result, corrected bits, core cycle), every
+// operation the scheduler hands to a channel and every channel event (kind, channel, die,
+// tags, cycle). The testbench top feeds it from the handshakes of the interface chapter;
+// tests read it (a t+1 sector never has a clean or corrected result; a suspend and a die
+// timeout in the same cycle; abort points) and clear it.
+class idn_unit_probe;
+  typedef struct {
+    int unsigned tag;
+    int unsigned sect;
+    idn_sres_e   res;
+    int unsigned cbits;
+    longint      cyc;
+  } sres_t;
+  typedef struct {
+    int unsigned ch;
+    int unsigned what;   // 0 op taken by the channel, 1 channel event, 2 command accepted by
+                         // the scheduler, 3 op offered to the channel (first cycle of valid)
+    bit          cache;  // op: cache read or cache program
+    int unsigned kind;   // idn_nop_e of an op, idn_ev_e of an event
+    int unsigned ldie;
+    int unsigned tag0;
+    int unsigned tag1;
+    longint      cyc;
+  } chev_t;
+
+  static sres_t sres[$];
+  static sres_t djob[$];  // decode jobs accepted by the codec (res unused)
+  static chev_t chev[$];
+  static int unsigned max_keep = 20000;
+
+  static function void put_sres(int unsigned tag, int unsigned sect, idn_sres_e res,
+                                int unsigned cbits, longint cyc);
+    sres_t s;
+    s.tag   = tag;
+    s.sect  = sect;
+    s.res   = res;
+    s.cbits = cbits;
+    s.cyc   = cyc;
+    sres.push_back(s);
+    if (sres.size() > max_keep) void'(sres.pop_front());
+  endfunction
+
+  static function void put_djob(int unsigned tag, int unsigned sect, longint cyc);
+    sres_t s;
+    s.tag   = tag;
+    s.sect  = sect;
+    s.res   = IDN_SR_CLEAN;
+    s.cbits = 0;
+    s.cyc   = cyc;
+    djob.push_back(s);
+    if (djob.size() > max_keep) void'(djob.pop_front());
+  endfunction
+
+  static function int unsigned n_djob(int unsigned tag, longint from);
+    int unsigned n = 0;
+    foreach (djob[i]) if (djob[i].tag == tag && djob[i].cyc >= from) n++;
+    return n;
+  endfunction
+
+  static function void put_chev(int unsigned ch, int unsigned what, int unsigned kind,
+                                int unsigned ldie, int unsigned tag0, int unsigned tag1,
+                                longint cyc, bit cache = 0);
+    chev_t e;
+    e.cache = cache;
+    e.ch = ch;
+    e.what = what;
+    e.kind = kind;
+    e.ldie = ldie;
+    e.tag0 = tag0;
+    e.tag1 = tag1;
+    e.cyc = cyc;
+    chev.push_back(e);
+    if (chev.size() > max_keep) void'(chev.pop_front());
+  endfunction
+
+  // Sector results of a tag between two core cycles.
+  static function void results(int unsigned tag, longint from, longint to, ref sres_t q[$]);
+    q.delete();
+    foreach (sres[i])
+    if (sres[i].tag == tag && sres[i].cyc >= from && sres[i].cyc <= to) q.push_back(sres[i]);
+  endfunction
+endclass
