@@ -70,17 +70,17 @@ class idn_test_fe extends idn_test_base;
     if (n_per > w[0]) n_per = w[0];
     for (int r = 0; r < 4; r++) env.regs.write(env.regs.sq(r, idn_reg_model::SQ_WEIGHT), w[r]);
     env.fw.wait_idle();
-    env.regs.write(idn_reg_model::CTRL, env.regs.get(idn_reg_model::CTRL) &
-                   ~32'(1 << idn_reg_model::CTRL_EN));
+    env.regs.write(idn_reg_model::CTRL, env.regs.get(idn_reg_model::CTRL
+                   ) & ~32'(1 << idn_reg_model::CTRL_EN));
     idn_unit_probe::chev.delete();
     for (int j = 0; j < int'(n_per); j++)
-    for (int r = 0; r < 4; r++) begin
-      idn_cmd c = small_cmd((4 * j + r) % NUM_DIES);
-      env.fw.submit(c, r);
-      ring_of[c.tag] = r;
-    end
-    env.regs.write(idn_reg_model::CTRL, env.regs.get(idn_reg_model::CTRL) |
-                   32'(1 << idn_reg_model::CTRL_EN));
+      for (int r = 0; r < 4; r++) begin
+        idn_cmd c = small_cmd((4 * j + r) % NUM_DIES);
+        env.fw.submit(c, r);
+        ring_of[c.tag] = r;
+      end
+    env.regs.write(idn_reg_model::CTRL, env.regs.get(idn_reg_model::CTRL
+                   ) | 32'(1 << idn_reg_model::CTRL_EN));
     env.fw.wait_idle();
     foreach (got[r]) got[r] = 0;
     foreach (idn_unit_probe::chev[j]) begin
@@ -91,13 +91,19 @@ class idn_test_fe extends idn_test_base;
     end
     for (int r = 0; r < 4; r++) begin
       int unsigned exp = (w[r] < n_per) ? w[r] : n_per;
-      idn_env_log::info("test", $sformatf(
-                        "WRR ring %0d weight %0d: %0d of the first %0d commands dispatched",
-                        r, w[r], got[r], wsum));
+      idn_env_log::info(
+          "test", $sformatf(
+          "WRR ring %0d weight %0d: %0d of the first %0d commands dispatched", r, w[r], got[r], wsum
+          ));
       if (got[r] + 1 < exp || got[r] > exp + 1)
         idn_env_log::err("test", $sformatf(
-                         "ring %0d (weight %0d): %0d of the first %0d commands, %0d expected", r,
-                         w[r], got[r], wsum, exp));
+                         "ring %0d (weight %0d): %0d of the first %0d commands, %0d expected",
+                         r,
+                         w[r],
+                         got[r],
+                         wsum,
+                         exp
+                         ));
     end
     for (int r = 0; r < 4; r++) env.regs.write(env.regs.sq(r, idn_reg_model::SQ_WEIGHT), 1);
   endtask

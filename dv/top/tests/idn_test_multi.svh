@@ -181,7 +181,16 @@ class idn_test_multi extends idn_test_base;
     wait_done(e);
     idn_env_log::info("test", $sformatf(
                       "chains: %0d cache programs (15h), %0d cache reads (31h), %0d ends (3Fh)",
-                      n_op(dm, 8'h15), n_op(dm, 8'h31), n_op(dm, 8'h3F)));
+                      n_op(
+                          dm, 8'h15
+                      ),
+                      n_op(
+                          dm, 8'h31
+                      ),
+                      n_op(
+                          dm, 8'h3F
+                      )
+                      ));
     if (n_op(dm, 8'h15) != 0) env.cov.sample_event(idn_cov::EV_CACHE_PROG);
     if (n_op(dm, 8'h31) != 0) env.cov.sample_event(idn_cov::EV_CACHE_READ);
     if (n_op(dm, 8'h15) == 0) idn_env_log::err("test", "no cache program in a program chain");
@@ -207,7 +216,8 @@ class idn_test_multi extends idn_test_base;
     foreach (p[j]) wait_done(p[j]);
     wait_done(e);
     if (n_op(dm, 8'h15) >= 2) env.cov.sample_event(idn_cov::EV_CACHE_PROG_FAIL);
-    if (n_op(dm, 8'h15) < 2) idn_env_log::err("test", "the failing chain ran without cache programs");
+    if (n_op(dm, 8'h15) < 2)
+      idn_env_log::err("test", "the failing chain ran without cache programs");
     for (int j = 0; j < 4; j++) begin
       if (j == 1) continue;
       r[j] = mk(IDN_OPC_READ, d, 2'b01, 124 + j, 0, '0, t);
