@@ -141,8 +141,11 @@ output generated.
 Correction and check (``idn_corr``)
 -----------------------------------
 
-Files: ``idn_corr.sv`` (one fold stage per Chien engine and the read-modify-write
-engine), ``idn_corr_fold.sv``, ``idn_corr_rmw.sv``.
+Files: ``idn_corr.sv`` (one fold stage and one error-word queue per Chien engine, and the
+read-modify-write engine), ``idn_corr_fold.sv``, ``idn_corr_q.sv``, ``idn_corr_rmw.sv``.
+The fold stage turns the engine's blocks into buffer-word error masks and the sector's
+result; the queue holds a sector's masks until that result is known and passes them on
+only for a ``CORRECTED`` sector; the engine applies them to the buffer.
 
 Fold stage (``idn_corr_fold``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -164,7 +167,8 @@ chunk ``B-1`` past the area are zero, and the front pad of block 0 falls out of 
 stream runs backwards, a word is complete when its chunk 0 arrives; the word's mask is
 queued (slot, word, mask) only when any chunk of it is nonzero. Every error position
 ``0 .. n'-1`` lies in the area, so the masks cover the data, the address tag, the CRC, the
-parity and its pad bits alike, and the slot holds the whole corrected area afterwards.
+parity and its pad bits alike, and the slot holds the whole corrected area after a
+``CORRECTED`` result.
 
 *CRC fold.* Let ``e`` be the error pattern, ``e_c`` chunk ``c`` of it restricted to bytes
 ``0 .. S+3`` (the chunk holding byte ``S+3`` is cut after it; chunks above contribute
@@ -193,13 +197,62 @@ goes to a two-entry end FIFO and an end marker enters the word FIFO (four entrie
 the sector's last word. The marker takes the word FIFO input only in a cycle without a
 word push (a word is pushed at most every ``CPW`` chunks), so the chunk pipeline never
 waits for it. The end stage holds one sector; the next sector's last chunk would wait in
-stage 1 while it is busy (it never does: sectors are at least 130 blocks long).
+stage 1 while it is busy (it never does: sectors are at least 130 blocks long). The
+marker waits for the root count while the next sector's first blocks go on, so the first
+words of the next sector may enter the word FIFO before it; its last word cannot (its last
+chunk waits for the end stage).
+
+Error-word queue (``idn_corr_q``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One per fold stage, between its word FIFO and the read-modify-write engine. The root
+count, and with it every check, is known only after a sector's last block, while its words
+leave the fold stage during the search. The queue therefore holds each sector's words and
+writes none of them back before the sector's result: the words of a ``CORRECTED`` sector
+go on to the engine followed by the end marker, those of any other result (``UNC_ROOTS``,
+``UNC_CRC``, ``UNC_ATAG``) are discarded and only the marker goes on. An uncorrectable
+sector leaves its slot as it was read, so a retry or a raw read-back of the slot sees the
+flash data. The codec bench checks the slot bit for bit after every uncorrectable result;
+test ``codec_unc_roots`` (both configurations) drives ``t + 1`` errors that fail only at
+the root count, with roots found, at every vector ``t``.
+
+*What is queued.* The fold stage's word masks (word index and ``AXI_DW``-bit mask), not the
+Chien engine's blocks: a word is one read-modify-write on the port, while the blocks of a
+word, up to ``CPW`` of them, would each cost one if applied separately, and the fold stage
+(whose re-alignment and CRC fold need the whole block stream, zero blocks included) already
+merges them. A sector has at most ``MAXW = min(T_MAX, W)`` nonzero words, ``W`` the words of
+the largest area (19 datacenter, 67 boot): every nonzero word holds at least one root, and
+a locator that is searched has a degree of at most ``t``, hence at most ``t`` roots. So
+``MAXW`` is 19 datacenter and 8 boot.
+
+*Storage.* Words: an ``idn_fifo`` with ``USE_RAM`` (two-port RAM wrapper, read-ahead output
+stage) of ``QD = 2 MAXW`` entries of ``IDN_BWORD_W + AXI_DW`` bits: 38 x 519 bits per queue
+datacenter (19,722 bits, 78,888 for the four queues), 16 x 71 boot. Sector records: a
+two-entry flop FIFO of (result, word count). Two sectors' words are needed for two
+reasons. Liveness: when a marker waits for the root count, the words of the sector ahead of
+it (up to ``MAXW``) and the first words of the next sector (up to ``MAXW - 1``) may both be
+in the queue with no record to drain; with less room the fold stage would stall for good
+(checked at elaboration). Rate: the Chien engine starts the next search in the last cycle of
+the current one, so the next sector's words arrive while the previous sector drains.
+
+*Counting.* Words are counted in runs of one slot (at most two runs open: the sector of the
+next marker and the one after it; a slot holds one job at a time, so consecutive sectors
+of a fold stage have different slots). A marker takes the count of the oldest run when that
+run is its slot, else zero (a sector without a nonzero word, for example a root failure
+with no root found), and pushes (result, count) into the record FIFO.
+
+*Output.* The head record releases (``CORRECTED``) or discards (every other result) its
+count of words from the word queue, one per cycle, then offers the end marker with its
+result; the engine pops the record with the marker. Assertions: at most ``MAXW`` words per
+run, at most two runs, the words and the marker of a sector name the same slot, only the
+words of a ``CORRECTED`` record leave, the counts never exceed the queue contents, and the
+output valid/ready rule.
 
 Read-modify-write engine (``idn_corr_rmw``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One engine on the correction unit's buffer port serves every fold stage. A round-robin
-arbiter takes one word FIFO head per cycle; a request counts only when it can be taken
+One engine on the correction unit's buffer port serves every error-word queue. A round-robin
+arbiter takes one queue head per cycle; a request counts only when it can be taken
 (so every grant is a transfer): a word needs a free table entry and no table entry with
 the same slot and word, a marker room in the pending-result FIFO.
 
@@ -212,8 +265,8 @@ the entry is freed when the buffer accepts it. A read is issued only for an allo
 entry, so its response always has room; reads go back to back while earlier words are
 written. The same-slot-and-word check keeps a read from passing a pending write of that
 word (possible only when a slot is decoded again while an earlier job's write is still in
-the table). Only words with a nonzero mask reach the engine; words of a killed slot (see
-aborts) are dropped.
+the table). Only the released words of a ``CORRECTED`` sector reach the engine; words of a
+killed slot (see aborts) are dropped.
 
 *Results.* A marker records the number of words taken before it; the pending-result FIFO
 (four entries) releases its head once as many writes were accepted (16-bit counters,
@@ -224,9 +277,12 @@ after the buffer latency, write on the port 2 cycles after the response.
 *Rate.* Each word costs two port cycles (read and write). At ``t = 40`` with 20 errors per
 sector about 12 distinct words of a sector are touched (about 18 words in the area), four
 lanes deliver a sector each per 138 cycles: about 0.7 port requests per cycle against one.
-At ``t = 72`` with every word in error the four engines could ask for one word per 2
-cycles together, exactly the port rate; the fold stages then wait on their word FIFOs and
-the Chien engines on their output FIFOs, without loss.
+The words of a sector now arrive in one burst after its result, one per cycle, so a sector
+drains in about two cycles per word (about 24 cycles at ``t = 40``, 38 at ``t = 72`` with
+every word in error) while its queue takes the next sector's words. At ``t = 72`` with
+every word in error the four queues could ask for one word per 2 cycles together, about
+the port rate; the queues and fold stages then wait, and the Chien engines on their
+output FIFOs, without loss.
 
 Codec top (``idn_codec``)
 -------------------------
@@ -283,27 +339,36 @@ Latency and throughput
 A clean sector: the lane's syndromes to ``sec_res_valid_o`` 2 cycles (check register or
 FIFO, output register). A sector with errors: syndrome arbitration, the solver (``tP + 2``),
 the Chien engine (``B`` search cycles plus 3), the fold stage (4 cycles after the last
-block to the end marker) and the read-modify-write of the last word (the buffer read
-latency plus about 5 cycles), then 2 cycles to the output. Measured by the codec bench
-(test ``codec_latency_dc``, from the last buffer read response of the sector on its lane port):
+block to the end marker), the error-word queue (1 cycle from the marker to the first
+released word), the read-modify-write of all the sector's words (two port cycles per word,
+the last one the buffer read latency plus about 5 cycles), then 2 cycles to the output.
+Because no word is written before the root count, the whole read-modify-write now follows
+the search instead of overlapping it. Measured by the codec bench (tests
+``codec_latency_dc`` and ``codec_latency_boot``, from the last buffer read response of the
+sector on its lane port):
 
 =====================================  ================  ===========  ==========
 Figure                                 datacenter        boot         target
 =====================================  ================  ===========  ==========
-``t = T_MAX`` with ``T_MAX`` errors    322 (t = 72)      302 (t = 8)  400
+``t = T_MAX`` with ``T_MAX`` errors    360 (t = 72)      317 (t = 8)  400
 clean sector, worst over the ``t``     24 (20 to 24)     15           24
 =====================================  ================  ===========  ==========
 
 Of a clean sector's cycles, 2 are the codec back half's; the rest is the lane's: its
 word FIFO reads up to two words (16 blocks datacenter) ahead, so the last read response
 of a sector comes up to about 18 cycles before its syndromes (lane chapter). With a
-four-word FIFO the clean figure was 32 cycles. At ``t = 72`` the sum is about 18 (lane) +
-146 (solver) + 148 (search) + 10 (correction of the last word and output).
+four-word FIFO the clean figure was 32 cycles. At ``t = 72`` with 72 errors nearly every
+one of the 19 words of the area holds an error, and the sum is about 18 (lane) + 146
+(solver) + 148 (search) + 48 (queue, read-modify-write of 19 words and output). When the
+correction unit wrote each word back during the search, before the root count was known,
+the same test measured 322 (boot 302); the difference, 38 cycles (boot 15), is the
+read-modify-write of the words now held until the result.
 
 Throughput: each lane, solver and Chien engine handles one sector at a time with its own
 ``t``; four solvers at ``t = 40`` give a sector per 21 cycles against the four lanes' one
 per 35; each Chien engine searches a sector in ``B`` cycles, the lane's own rate; the fold
-stages run at one block per cycle with no bubble between sectors, and the
+stages run at one block per cycle with no bubble between sectors, each error-word queue
+holds the next sector's words while the previous sector drains, and the
 read-modify-write engine has the headroom computed above. The Chien engine takes its
 next locator in the last search cycle of the current one, so it needs ``B`` cycles per
 sector, the lane's own rate.
@@ -311,5 +376,6 @@ sector, the lane's own rate.
 Measured by the codec bench (tests ``codec_tput_dc`` and ``codec_tput_boot``, back-to-back
 sectors on every channel port, ``t = 40`` with 20 errors datacenter, ``t = 8`` with 4
 boot, no back-pressure): every lane reads at 64.00 bits per cycle (boot 16.00) and the
-results follow at the same rate. An earlier Chien engine that took its next locator only
-after its last search cycle measured 63.59 (boot 15.94).
+results follow at the same rate, with the error-word queues in place. An earlier Chien
+engine that took its next locator only after its last search cycle measured 63.59 (boot
+15.94).

@@ -64,7 +64,10 @@ The scoreboard checks, per job:
   galois failed, a stored CRC field that does not match its data): exactly the verdict of
   the reference decoder of ``dv/ref`` on the received area (``UNC_ATAG``, ``UNC_DEG``,
   ``UNC_ROOTS``, or ``UNC_CRC`` when the BCH decode succeeds and the CRC rejects it), so
-  never ``CLEAN`` or ``CORRECTED``; ``cbits`` and the slot are not checked then;
+  never ``CLEAN`` or ``CORRECTED``; ``cbits`` is not checked then;
+* every uncorrectable result (any ``UNC_*`` code): the slot holds the received area as it
+  was loaded, bit for bit, with zero bytes to the end of its last word (nothing of a
+  failed correction is written back);
 * zero count at or below ``ERASED_THRESH`` (including equal to it): ``ERASED``, and no lane
   reads the slot and nothing writes it; a zero count of ``ERASED_THRESH + 1`` is decoded;
 * raw decode job: ``CLEAN`` with no corrected bit, slot unchanged;
@@ -103,6 +106,22 @@ Test (``_dc``/``_boot``)  What it does
                          completes afterwards
 ``codec_latency``        latency figures (below)
 ``codec_tput``           lane throughput figure (below)
+``codec_unc_roots``      ``t + 1`` errors that fail only at the root count: random
+                         patterns drawn until the reference decoder gives a locator
+                         of degree at most ``t`` with at least one root among the
+                         ``n'`` positions and a root count that differs from the
+                         degree (``UNC_ROOTS``); three per vector ``t`` one at a time
+                         (the third with at least two roots), the slot checked bit
+                         for bit at the result and again once the codec is idle; then
+                         four per vector ``t`` back-to-back, each between two sectors
+                         of the same ``t`` with ``t`` errors, with back-pressure
+``codec_ooo``            bursts of one ``T_MAX`` sector with ``T_MAX`` errors followed
+                         at once by ``2 NUM_LANES + 2`` ``T_MIN`` sectors (``T_MIN``,
+                         1, ``T_MIN/2`` and no errors, a root-failure pattern) and one
+                         at a random ``t``, each with its own tag and sector index;
+                         six bursts without and six with back-pressure. With more
+                         than one solver, sectors with errors must overtake an earlier
+                         ``T_MAX`` sector (result first) at least once per burst
 =======================  =========================================================
 
 Measurements, in cycles, printed as ``IDN-MEAS`` lines. Cycle ``c`` is the clock period

@@ -7,6 +7,7 @@ rtl/codec/idn_kes.sv
 rtl/codec/idn_kes_pool.sv
 rtl/codec/idn_chien.sv
 rtl/codec/idn_corr_fold.sv
+rtl/codec/idn_corr_q.sv
 rtl/codec/idn_corr_rmw.sv
 rtl/codec/idn_corr.sv
 rtl/codec/idn_codec_slots.sv

@@ -5,11 +5,13 @@
 //   (CRC, then address tag); the others go to the solver pool (idn_kes_pool). Locators of
 //   degree above t are reported UNC_DEG, the others go to a free Chien engine (idn_chien,
 //   one per lane), whose error blocks the correction unit (idn_corr) folds, checks and
-//   writes back. Results of all paths merge onto sec_res_o, encode done of the lanes onto
-//   enc_done_o (two idn_codec_res). An abort skips the remaining correction writes of the
-//   tag's jobs still in the codec (idn_codec_slots); their results are still reported.
+//   writes back for a CORRECTED sector only. Results of all paths merge onto sec_res_o,
+//   encode done of the lanes onto enc_done_o (two idn_codec_res). An abort skips the
+//   remaining correction writes of the tag's jobs still in the codec (idn_codec_slots);
+//   their results are still reported.
 // Latency: clean sector 2 cycles from the lane's syndromes to sec_res_valid_o; a sector
-//   with errors: t P + 2 (solver) + B + 3 (search) + about 12 cycles (correction).
+//   with errors: t P + 2 (solver) + B + 3 (search) + about 10 cycles plus two per
+//   error word (correction: the words are written only after the root count).
 // Handshakes: every job and result port valid/ready; buffer ports valid/ready with
 //   in-order responses; abort_valid_i a pulse.
 module idn_codec #(

@@ -3,11 +3,15 @@
 //   backward error-block stream to buffer words, folds the CRC-32 of the error pattern and
 //   extracts the errors of the stored address tag and CRC; with the root count it checks
 //   roots == deg, crc_calc ^ crc_lin == crc_stored ^ e_crc and atag_stored ^ e_atag ==
-//   atag. One read-modify-write engine (idn_corr_rmw) on the correction buffer port serves
-//   every fold stage and flips the bits of each word with a nonzero mask (data, tag, CRC,
-//   parity and pad bits alike); a sector's result leaves after its last write was accepted.
-// Latency: last block of a sector accepted to its result about 8 cycles plus the
-//   read-modify-write of its last word (read latency of the buffer plus 3 cycles).
+//   atag. Behind each fold stage a queue (idn_corr_q) holds the sector's error words until
+//   its result is known: the words of a CORRECTED sector go on, those of an uncorrectable
+//   one are discarded, so its slot stays as read. One read-modify-write engine
+//   (idn_corr_rmw) on the correction buffer port serves every queue and flips the bits of
+//   each released word (data, tag, CRC, parity and pad bits alike); a sector's result
+//   leaves after its last write was accepted.
+// Latency: last block of a sector accepted to its result about 6 cycles plus the
+//   read-modify-write of all its words, two port cycles per word (the last one the read
+//   latency of the buffer plus 4 cycles).
 // Handshakes: blk, done, result valid/ready; buffer request valid/ready, responses in
 //   order with no back-pressure.
 module idn_corr #(
@@ -55,6 +59,15 @@ module idn_corr #(
   idn_pkg::idn_sec_res_t [NE-1:0]                           end_res;
   logic                  [NE-1:0]                           end_valid;
   logic                  [NE-1:0]                           end_ready;
+  // Queue outputs: released words and end markers
+  logic                  [NE-1:0]                           rel_end;
+  idn_pkg::idn_slot_t    [NE-1:0]                           rel_slot;
+  logic                  [NE-1:0][idn_pkg::IDN_BWORD_W-1:0] rel_idx;
+  logic                  [NE-1:0][                  DW-1:0] rel_mask;
+  logic                  [NE-1:0]                           rel_valid;
+  logic                  [NE-1:0]                           rel_ready;
+  idn_pkg::idn_sec_res_t [NE-1:0]                           rel_res;
+  logic                  [NE-1:0]                           rel_res_ready;
 
   for (genvar e = 0; e < NE; e++) begin : g_fold
     idn_corr_fold #(
@@ -81,6 +94,30 @@ module idn_corr #(
         .end_valid_o (end_valid[e]),
         .end_ready_i (end_ready[e])
     );
+
+    idn_corr_q #(
+        .CFG(CFG)
+    ) u_q (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .in_end_i       (wrd_end[e]),
+        .in_slot_i      (wrd_slot[e]),
+        .in_idx_i       (wrd_idx[e]),
+        .in_mask_i      (wrd_mask[e]),
+        .in_valid_i     (wrd_valid[e]),
+        .in_ready_o     (wrd_ready[e]),
+        .in_res_i       (end_res[e]),
+        .in_res_valid_i (end_valid[e]),
+        .in_res_ready_o (end_ready[e]),
+        .out_end_o      (rel_end[e]),
+        .out_slot_o     (rel_slot[e]),
+        .out_idx_o      (rel_idx[e]),
+        .out_mask_o     (rel_mask[e]),
+        .out_valid_o    (rel_valid[e]),
+        .out_ready_i    (rel_ready[e]),
+        .out_res_o      (rel_res[e]),
+        .out_res_ready_i(rel_res_ready[e])
+    );
   end
 
   idn_corr_rmw #(
@@ -91,14 +128,14 @@ module idn_corr #(
   ) u_rmw (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .wrd_end_i      (wrd_end),
-      .wrd_slot_i     (wrd_slot),
-      .wrd_idx_i      (wrd_idx),
-      .wrd_mask_i     (wrd_mask),
-      .wrd_valid_i    (wrd_valid),
-      .wrd_ready_o    (wrd_ready),
-      .end_i          (end_res),
-      .end_ready_o    (end_ready),
+      .wrd_end_i      (rel_end),
+      .wrd_slot_i     (rel_slot),
+      .wrd_idx_i      (rel_idx),
+      .wrd_mask_i     (rel_mask),
+      .wrd_valid_i    (rel_valid),
+      .wrd_ready_o    (rel_ready),
+      .end_i          (rel_res),
+      .end_ready_o    (rel_res_ready),
       .kill_i         (kill_i),
       .buf_req_o      (buf_req_o),
       .buf_req_valid_o(buf_req_valid_o),

@@ -1,13 +1,14 @@
 // idn_corr_rmw: read-modify-write engine of the correction unit on its buffer port.
-// Function: takes error-mask words and end markers from NE fold stages (round-robin, one a
-//   cycle). A word is allocated an entry of an in-order table of NT entries (slot, word,
-//   mask); its read is issued, the response is XORed into the entry and the entry is
-//   written back, then freed when the write is accepted. Writes have priority on the port,
-//   so reads go back to back while earlier words are written. A word is not taken while
-//   the table holds the same slot and word (no read of a word whose write is pending); a
-//   word of a killed (aborted) slot is dropped. An end marker records how many words were
-//   taken before it; its result leaves once as many writes were accepted, so a sector's
-//   result follows its last write.
+// Function: takes error-mask words and end markers from NE error-word queues (idn_corr_q,
+//   round-robin, one a cycle; only words of CORRECTED sectors arrive). A word is allocated
+//   an entry of an in-order table of NT entries (slot, word, mask); its read is issued,
+//   the response is XORed into the entry and the entry is written back, then freed when
+//   the write is accepted. Writes have priority on the port, so reads go back to back
+//   while earlier words are written. A word is not taken while the table holds the same
+//   slot and word (no read of a word whose write is pending); a word of a killed
+//   (aborted) slot is dropped. An end marker records how many words were taken before it;
+//   its result leaves once as many writes were accepted, so a sector's result follows its
+//   last write.
 // Latency: word taken to its read on the port 2 cycles, response to write 2 cycles; end
 //   marker to result 1 cycle after the sector's last write was accepted.
 // Handshakes: word streams valid/ready; buffer request valid/ready from a register,
@@ -22,14 +23,14 @@ module idn_corr_rmw #(
 ) (
     input  logic                                                                  clk_i,
     input  logic                                                                  rst_ni,
-    // Word streams of the fold stages
+    // Word streams of the error-word queues
     input  logic                  [             NE-1:0]                           wrd_end_i,
     input  idn_pkg::idn_slot_t    [             NE-1:0]                           wrd_slot_i,
     input  logic                  [             NE-1:0][idn_pkg::IDN_BWORD_W-1:0] wrd_idx_i,
     input  logic                  [             NE-1:0][                  DW-1:0] wrd_mask_i,
     input  logic                  [             NE-1:0]                           wrd_valid_i,
     output logic                  [             NE-1:0]                           wrd_ready_o,
-    // Sector results of the fold stages, popped with their end markers
+    // Sector results of the queues, popped with their end markers
     input  idn_pkg::idn_sec_res_t [             NE-1:0]                           end_i,
     output logic                  [             NE-1:0]                           end_ready_o,
     // Slots of aborted jobs: no more writes

@@ -209,6 +209,62 @@ class idn_codec_env;
     submit(j);
   endtask
 
+  // Decode job with t + 1 errors that fails only at the root count: the reference decoder
+  // finds a locator of degree at most t whose roots among the n' positions differ from its
+  // degree, and at least min_roots of them (so the Chien engine reports error words that
+  // must not be written back). Random patterns are drawn until one qualifies (at most
+  // max_tries, then the job fails the test). UNC_ROOTS expected; the scoreboard checks the
+  // slot is left as it was read. deg and roots: the reference locator's degree and roots.
+  task dec_unc_roots(int unsigned t, int unsigned min_roots, int unsigned tag, int unsigned sect,
+                     output int unsigned deg, output int unsigned roots, output int unsigned tries);
+    localparam int unsigned MAX_TRIES = 400;
+    idn_codec_job j;
+    byte unsigned data[];
+    byte unsigned corr[];
+    int unsigned pos[$];
+    idn_ref_pkg::idn_ref_bch code;
+    idn_ref_pkg::idn_ref_dec_e v;
+    code = sec.code(t);
+    j = new();
+    get_slot(j.slot);
+    j.tag = tag;
+    j.sect = sect;
+    j.t = t;
+    j.atag = $urandom();
+    data = new[CFG.SECTOR_BYTES];
+    tries = 0;
+    do begin
+      bit used[int unsigned];
+      foreach (data[q]) data[q] = 8'($urandom());
+      sec.encode(data, j.atag, t, j.area);
+      j.init = j.area;
+      while (used.size() < t + 1) begin
+        int unsigned p;
+        p = $urandom_range(code.n_st - 1);
+        if (!used.exists(p)) begin
+          used[p] = 1'b1;
+          idn_ref_pkg::idn_ref_bch::flip_bit(j.init, code.pos_to_bit(p));
+        end
+      end
+      v = code.decode(j.init, corr, deg, pos);
+      tries++;
+    end while (!(v == idn_ref_pkg::IDN_REF_DEC_ROOTS && pos.size() >= min_roots) &&
+               tries < MAX_TRIES);
+    roots = pos.size();
+    if (v != idn_ref_pkg::IDN_REF_DEC_ROOTS || roots < min_roots)
+      sb.error(
+          $sformatf(
+          "reference: no t+1 pattern at t = %0d with a root failure and %0d roots", t, min_roots));
+    j.nerr   = t + 1;
+    j.exp_ok = 1'b0;
+    expect_ref(j);
+    if (j.exp_res != idn_pkg::IDN_SR_UNC_ROOTS)
+      sb.error($sformatf("reference: root-failure pattern gives %s", j.exp_res.name()));
+    j.zero_cnt = live_zero_count(j.init);
+    j.what = $sformatf("unc-roots deg %0d roots %0d", deg, roots);
+    submit(j);
+  endtask
+
   // Decode job whose stored CRC field does not match its data and tag, BCH-encoded as it
   // is, with nerr <= t errors: the BCH decoder finds a codeword and only the CRC check can
   // reject it, as for a miscorrection of more than t errors. UNC_CRC expected (from the

@@ -9,6 +9,8 @@
 //   every other decode job (a wrong expected tag, more than t errors, a failed galois
 //     case): exactly the result of the reference decoder (UNC_ATAG, UNC_DEG, UNC_ROOTS,
 //     or UNC_CRC for a miscorrection), so never CLEAN or CORRECTED;
+//   every uncorrectable result: the slot holds the received area as it was loaded, bit
+//     for bit (nothing of a failed correction is written back);
 //   encode: data words unchanged, the spare bytes equal the reference area, zero bytes to
 //     the end of the last word;
 //   every job: the slot words after the area's last word unchanged.
@@ -129,6 +131,27 @@ class idn_codec_sb;
     return nd;
   endfunction
 
+  // Compares the slot with the area as it was loaded (bytes up to the end of its last word)
+  // and returns the number of differing bytes.
+  function int unsigned init_diff(idn_codec_job j, output string msg);
+    int unsigned nw;
+    int unsigned nd;
+    nw  = (j.init.size() + WB - 1) / WB;
+    nd  = 0;
+    msg = "";
+    for (int unsigned q = 0; q < nw * WB; q++) begin
+      byte unsigned want;
+      byte unsigned got;
+      want = (q < j.init.size()) ? j.init[q] : 8'h00;
+      got  = bufm.get_byte(j.slot, q);
+      if (got != want) begin
+        if (nd == 0) msg = $sformatf("first at byte %0d: %h, loaded %h", q, got, want);
+        nd++;
+      end
+    end
+    return nd;
+  endfunction
+
   // The slot words after the area's last word must hold what was preloaded.
   function void check_tail(idn_codec_job j);
     int unsigned nw;
@@ -192,6 +215,12 @@ class idn_codec_sb;
     delivered = (r.res == idn_pkg::IDN_SR_CLEAN) || (r.res == idn_pkg::IDN_SR_CORRECTED);
     if (!j.exp_ok && !j.raw && !j.erased && delivered)
       error($sformatf("%s: %0d errors delivered as %s", j.str(), j.nerr, r.res.name()));
+    if (!delivered && r.res != idn_pkg::IDN_SR_ERASED) begin
+      nd = init_diff(j, msg);
+      if (nd != 0)
+        error($sformatf(
+              "%s: %s, but the slot changed in %0d bytes, %s", j.str(), r.res.name(), nd, msg));
+    end
     check_tail(j);
     n_res[r.res]++;
     j.t_res = rise;

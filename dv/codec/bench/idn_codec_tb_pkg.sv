@@ -22,4 +22,6 @@ package idn_codec_tb_pkg;
   `include "idn_codec_test_reset.svh"
   `include "idn_codec_test_latency.svh"
   `include "idn_codec_test_tput.svh"
+  `include "idn_codec_test_unc_roots.svh"
+  `include "idn_codec_test_ooo.svh"
 endpackage

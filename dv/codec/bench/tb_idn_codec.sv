@@ -1,6 +1,7 @@
 // tb_idn_codec: whole-codec bench around idn_codec. Clock, reset, the bench interface, the
 // design, the cycle counter and watchdog, handshake assertions on every codec output, and
-// the test chosen by +test=<vectors|random|tswitch|abort|reset|latency|tput>.
+// the test chosen by +test=<vectors|random|tswitch|abort|reset|latency|tput|
+// unc_roots|ooo>.
 // Plusargs: +name=<test name> +seed=<n> +max_cycles=<n> (watchdog) and the tests' own.
 // Prints IDN-TEST PASS <name>, or IDN-TEST FAIL <name>: <reason> and stops with $fatal.
 module tb_idn_codec;
@@ -151,6 +152,16 @@ module tb_idn_codec;
       end
       "tput": begin
         idn_codec_test_tput t;
+        t = new(env, name);
+        test = t;
+      end
+      "unc_roots": begin
+        idn_codec_test_unc_roots t;
+        t = new(env, name);
+        test = t;
+      end
+      "ooo": begin
+        idn_codec_test_ooo t;
         t = new(env, name);
         test = t;
       end
