@@ -23,6 +23,12 @@ class dma_sb;
   bit dlv_abort_first[int];
   int dlv_axierr[int];
   int dlv_drained[int];
+  // Stop state of a tag (DMA chapter, Stop state and release): cycle of the abort or first
+  // write error that stopped it; releases accepted and not yet answered; tags released.
+  longint unsigned tag_stop[int];
+  longint unsigned rel_pend[int];
+  bit need_rel[int];
+  int released_q[$];
   int chain_busy;
   // presented, not yet accepted memory requests (set by the AXI models every cycle)
   bit rd_pres_on;
@@ -66,6 +72,10 @@ class dma_sb;
     dlv_abort_first.delete();
     dlv_axierr.delete();
     dlv_drained.delete();
+    tag_stop.delete();
+    rel_pend.delete();
+    need_rel.delete();
+    released_q.delete();
     sgl_count.delete();
     chain_busy      = -1;
     rd_pres_on      = 1'b0;
@@ -162,6 +172,48 @@ class dma_sb;
     log($sformatf("fetch accepted: %s, %0d sectors", progs[idx].name(), progs[idx].nsec));
     progs[idx].accepted  = 1'b1;
     progs[idx].acc_cycle = cyc;
+    // A fetch of a stopped tag (aborted while the program waited for its slots) must fetch
+    // nothing and end in error; within SLACK of the stop either way.
+    if (tag_stop.exists(progs[idx].f.tag) && !progs[idx].aborted) begin
+      progs[idx].aborted = 1'b1;
+      progs[idx].abort_cycle = (tag_stop[progs[idx].f.tag] + SLACK < cyc) ? cyc - SLACK - 1 : cyc;
+    end
+  endfunction
+
+  // A release of a tag: the tag's stop state ends (an abort in the same cycle keeps it).
+  function void rel_accept(idn_tag_t tag, longint unsigned cyc);
+    log($sformatf("release accepted: tag %0d", tag));
+    if (rel_pend.exists(tag)) fail($sformatf("bench: second release of tag %0d", tag));
+    rel_pend[tag] = cyc;
+    if (tag_stop.exists(tag) && (tag_stop[tag] < cyc)) tag_stop.delete(tag);
+  endfunction
+
+  // RELEASED: after a release, once every delivery of the tag accepted before it has all
+  // its responses and its outcome (DMA chapter, Stop state and release).
+  function void rel_done(idn_tag_t tag, longint unsigned cyc);
+    if (!rel_pend.exists(tag)) begin
+      fail($sformatf("RELEASED for tag %0d without a release", tag));
+      return;
+    end
+    foreach (dlvs[i]) begin
+      dma_dlv_rec c;
+      c = dlvs[i];
+      if ((c.d.tag != tag) || !c.accepted || (c.acc_cycle > rel_pend[tag])) continue;
+      if ((c.wr_out != 0) || !(c.delivered || c.marked || c.err_resp)) begin
+        fail($sformatf(
+             "RELEASED for tag %0d while %s has %0d responses outstanding %s",
+             tag,
+             c.name(),
+             c.wr_out,
+             "(DMA chapter, Stop state and release)"
+             ));
+      end
+    end
+    if (act_prog.exists(tag) && progs[act_prog[tag]].accepted && !progs[act_prog[tag]].closed) begin
+      fail($sformatf("RELEASED for tag %0d while %s is open", tag, progs[act_prog[tag]].name()));
+    end
+    rel_pend.delete(tag);
+    released_q.push_back(tag);
   endfunction
 
   function void dlv_accept(int idx, longint unsigned cyc);
@@ -171,6 +223,13 @@ class dma_sb;
     r.accepted  = 1'b1;
     r.acc_cycle = cyc;
     if (first_dlv_acc == 0) first_dlv_acc = cyc;
+    // DMA chapter, Stop state and release: a delivery accepted while its tag is stopped
+    // starts in error (within SLACK of the stop, either way).
+    if (tag_stop.exists(r.d.tag)) begin
+      r.marked     = 1'b1;
+      r.mark_cycle = cyc;
+      if (tag_stop[r.d.tag] + SLACK < cyc) r.must_fail = 1'b1;
+    end
     // DMA chapter, Read delivery, Errors and abort: a delivery accepted while a busy entry
     // of its tag is in error inherits the error. An entry with responses outstanding is
     // certainly busy; one without may already have retired, its free still in the output
@@ -791,7 +850,9 @@ class dma_sb;
 
   function void dma_ev(idn_dma_ev_t e, longint unsigned cyc);
     log($sformatf("event %s tag %0d sect %0d", ev_name(e.ev), e.tag, e.sect));
-    if (act_prog.exists(e.tag) && progs[act_prog[e.tag]].accepted) begin
+    if (e.ev == IDN_DEV_RELEASED) begin
+      rel_done(e.tag, cyc);
+    end else if (act_prog.exists(e.tag) && progs[act_prog[e.tag]].accepted) begin
       prog_ev(progs[act_prog[e.tag]], e, cyc);
     end else if (dlv_tag(e.tag)) begin
       dlv_ev(e, cyc);
@@ -1011,6 +1072,8 @@ class dma_sb;
       d.err_resp  = 1'b1;
       d.must_fail = 1'b1;
       if (!dlv_errseen.exists(d.d.tag)) dlv_errseen[d.d.tag] = 1'b1;
+      if (!tag_stop.exists(d.d.tag)) tag_stop[d.d.tag] = cyc;
+      need_rel[d.d.tag] = 1'b1;
       mark_tag(d.d.tag, cyc);
     end
   endfunction
@@ -1030,6 +1093,8 @@ class dma_sb;
 
   function void abort(idn_tag_t tag, longint unsigned cyc);
     log($sformatf("abort tag %0d", tag));
+    if (!tag_stop.exists(tag)) tag_stop[tag] = cyc;
+    need_rel[tag] = 1'b1;
     if (act_prog.exists(tag)) begin
       dma_prog_rec r;
       r = progs[act_prog[tag]];
@@ -1057,6 +1122,7 @@ class dma_sb;
   function bit all_done();
     foreach (progs[i]) if (progs[i].presented && !progs[i].closed) return 1'b0;
     foreach (dlvs[i]) if (!dlv_resolved(dlvs[i])) return 1'b0;
+    if (rel_pend.size() != 0) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1065,6 +1131,7 @@ class dma_sb;
     int n;
     s = "";
     n = 0;
+    foreach (rel_pend[tag]) s = {s, $sformatf("; release of tag %0d without RELEASED", tag)};
     foreach (progs[i]) begin
       dma_prog_rec r;
       r = progs[i];

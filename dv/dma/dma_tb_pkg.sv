@@ -88,6 +88,7 @@ package dma_tb_pkg;
       IDN_DEV_DELIVERED: return "DELIVERED";
       IDN_DEV_PROG_READY: return "PROG_READY";
       IDN_DEV_AXI_ERR: return "AXI_ERR";
+      IDN_DEV_RELEASED: return "RELEASED";
       default: return "DRAINED";
     endcase
   endfunction

@@ -5,8 +5,11 @@
 //   chains, feeds program fetches and deliveries, injects AXI errors and aborts, frees the
 //   chains of ready programs (the channel's role), resets under traffic, waits for every
 //   command with a cycle watchdog and runs the scoreboard's end checks.
+//   A tag that was aborted or had a write error is released (stop_end) before it is used
+//   again, as the recovery engine does, and goes back to the pool on RELEASED.
 //   Tests: dma_prog, dma_dlv, dma_sgl, dma_err, dma_abort, dma_random, dma_reset,
-//   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput).
+//   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput), dma_stop
+//   (an abort before a program's fetch; a delivery queued after its tag's error drained).
 class dma_test;
   typedef enum int {
     SGL_SIMPLE,
@@ -451,7 +454,7 @@ class dma_test;
           sb.channel_free(r.idx);
         end
         r.tag_rel = 1'b1;
-        tag_pool.push_back(r.f.tag);
+        give_tag(r.f.tag);
       end
       while (sb.freed_slots.size() != 0) slot_pool.push_back(sb.freed_slots.pop_front());
       foreach (rcmds[i]) begin
@@ -465,10 +468,21 @@ class dma_test;
         if (!done) continue;
         sb.release_dlv_tag(rc.tag);
         rc.released = 1'b1;
-        tag_pool.push_back(rc.tag);
+        give_tag(rc.tag);
       end
+      while (sb.released_q.size() != 0) tag_pool.push_back(sb.released_q.pop_front());
     end
   endtask
+
+  // A command's tag goes back to the pool, through a release if it was stopped.
+  function void give_tag(idn_tag_t tag);
+    if (sb.need_rel.exists(tag)) begin
+      sb.need_rel.delete(tag);
+      env.dsrc.q.push_back(-1 - int'(tag));
+    end else begin
+      tag_pool.push_back(tag);
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Sequencing
@@ -585,6 +599,10 @@ class dma_test;
         batch(60, 60);
       end
       "dma_reset": run_reset();
+      "dma_stop": begin
+        env.set_bp(20, 20);
+        run_stop();
+      end
       "dma_tput": run_tput_dlv();
       "dma_tput_prog": run_tput_prog();
       default: begin
@@ -642,6 +660,81 @@ class dma_test;
     rc.stop = 1'b1;
     wait_all();
     env.wr.dat_bp = saved;
+  endtask
+
+  // Directed (DMA chapter, Stop state and release): a program whose tag is aborted while it
+  // waits for its slots (before the fetch) fetches nothing, frees its chain and ends with
+  // prog_ready_err and DRAINED; after the release a new program of that tag is fetched. A
+  // delivery of a tag whose write error has already drained is not written.
+  task run_stop();
+    int idx;
+    int idx2;
+    idn_tag_t tag;
+    dma_rcmd rc;
+    idn_smask_t m;
+    bit ok;
+    env.psrc.gap_pct = 100;  // hold the fetch back
+    new_prog(1'b0, rand_t(), rand_mask(1'b0, CFG.T_MAX), SGL_RAND, 1'b0, idx);
+    tag = sb.progs[idx].f.tag;
+    idle(5);
+    abort_lock.get();
+    env.abort(tag);
+    abort_lock.put();
+    idle(20);
+    env.psrc.gap_pct = 0;
+    wait_all();
+    if ((sb.progs[idx].pulse_err != 1) || (sb.progs[idx].ev_drained != 1) ||
+        (sb.progs[idx].frees != sb.progs[idx].nsec)) begin
+      sb.fail($sformatf(
+              "%s aborted before its fetch: pulse_err %0d, DRAINED %0d, %0d frees",
+              sb.progs[idx].name(),
+              sb.progs[idx].pulse_err,
+              sb.progs[idx].ev_drained,
+              sb.progs[idx].frees
+              ));
+    end
+    // Reuse the tag at once after its release.
+    while (!(tag inside {tag_pool})) idle(1);
+    foreach (tag_pool[i])
+      if (tag_pool[i] == int'(tag)) begin
+        tag_pool.delete(i);
+        break;
+      end
+    tag_pool.push_front(tag);
+    new_prog(1'b0, rand_t(), rand_mask(1'b0, CFG.T_MAX), SGL_RAND, 1'b0, idx2);
+    wait_all();
+    if (sb.progs[idx2].f.tag != tag) sb.fail("bench: the tag was not reused");
+    if (sb.progs[idx2].pulse_ok != 1) begin
+      sb.fail($sformatf("%s after the release did not complete normally", sb.progs[idx2].name()));
+    end
+    // A write error on the first sector; once it has drained, a second sector of the tag.
+    m = '0;
+    for (int i = 0; i < SPP; i++) m[i] = 1'b1;
+    new_rcmd(1'b0, CFG.T_MAX, m, SGL_SIMPLE, 1'b0, rc);
+    rc.sects.delete();
+    for (int b = 0; b < IDN_SMASK_W; b++) if (m[b]) rc.sects.push_back(dense_of_bit(b));
+    sb.hm.set_err(sb.sgl_addr(
+                  rc.sgl, longint'(popcount_below(m, bit_of_dense(rc.sects[0]))) * SB, ok));
+    rc.err = 1'b1;
+    send_dlv(rc);
+    while (!sb.dlv_drained.exists(rc.tag)) idle(1);
+    idle(10);
+    send_dlv(rc);
+    rc.stop = 1'b1;
+    wait_all();
+    begin
+      dma_dlv_rec d;
+      d = sb.dlvs[rc.dlv_idx[1]];
+      if (d.delivered || (d.wr_reqs != 0) || !d.must_fail) begin
+        sb.fail($sformatf(
+                "%s accepted after its tag's error drained: delivered %0d, %0d %s",
+                d.name(),
+                d.delivered,
+                d.wr_reqs,
+                "write requests"
+                ));
+      end
+    end
   endtask
 
   // Reset asserted between clock edges under program, delivery, error and abort traffic,

@@ -513,6 +513,11 @@ package idn_pkg;
     logic [IDN_NSTAT_W-1:0] nstat;        // final status byte (ORed over planes for FAIL)
     logic [1:0]             fail_planes;  // planes reporting FAIL (enhanced status)
     logic [IDN_FEAT_W-1:0]  result;       // read ID / get features bytes, status byte
+    // Echo of the operation's retry and retry_idx: together they name the read-retry
+    // attempt (first read: retry 0; attempt k: retry 1, entry first + k - 1), so an event
+    // of an earlier attempt is told from the current one.
+    logic                   retry;
+    logic [IDN_RETRY_W-1:0] retry_idx;
   } idn_op_ev_t;
 
   // Recovery engine -> die scheduler: re-read the failed sectors of a read after setting the
@@ -523,6 +528,9 @@ package idn_pkg;
     idn_smask_t             sect_mask;  // sectors to re-read
     logic [IDN_RETRY_W-1:0] retry_idx;  // retry table entry for this attempt
     logic                   done;       // no re-read: only restore the default read level
+    // With done: the level was changed by the sequence (or the retry feature address is
+    // enabled), so the restore runs even if the address is disabled meanwhile.
+    logic                   restore;
   } idn_retry_req_t;
 
   // Die scheduler -> DMA: fetch the host data of a program into its reserved slot chain.
@@ -614,17 +622,22 @@ package idn_pkg;
     idn_slot_t slot;
     idn_tag_t  tag;
     idn_sect_t sect;
-    logic      erased;  // write all ones instead of the slot contents
-    logic      raw;     // raw sector: the whole area, not only the data
-    idn_t_t    t;       // raw: area size
+    logic      erased;    // write all ones instead of the slot contents
+    logic      raw;       // raw sector: the whole area, not only the data
+    idn_t_t    t;         // raw: area size
+    // No sector: the tag's command was stopped (abort or AXI error) and sends nothing more;
+    // the DMA ends the tag's stop state and reports IDN_DEV_RELEASED once nothing of the tag
+    // is in flight. Slot, sector and the other fields are unused.
+    logic      stop_end;
   } idn_deliver_t;
 
   // DMA -> recovery engine
-  typedef enum logic [1:0] {
-    IDN_DEV_DELIVERED = 2'd0,  // a sector's write response came back OK; slot freed
-    IDN_DEV_PROG_READY = 2'd1,  // all sectors of a program are in the buffer and encoded
-    IDN_DEV_AXI_ERR = 2'd2,  // SLVERR or DECERR on a data transfer of the tag
-    IDN_DEV_DRAINED = 2'd3  // after an AXI error or abort: nothing of the tag in flight
+  typedef enum logic [2:0] {
+    IDN_DEV_DELIVERED = 3'd0,  // a sector's write response came back OK; slot freed
+    IDN_DEV_PROG_READY = 3'd1,  // all sectors of a program are in the buffer and encoded
+    IDN_DEV_AXI_ERR = 3'd2,  // SLVERR or DECERR on a data transfer of the tag
+    IDN_DEV_DRAINED = 3'd3,  // after an AXI error or abort: nothing of the tag in flight
+    IDN_DEV_RELEASED = 3'd4  // answer to a release: every delivery of the tag retired
   } idn_dma_ev_e;
 
   typedef struct packed {

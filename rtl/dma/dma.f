@@ -1,3 +1,4 @@
+rtl/dma/idn_dma_stop.sv
 rtl/dma/idn_dma_sgl.sv
 rtl/dma/idn_dma_sec_size.sv
 rtl/dma/idn_dma_prog_iss.sv

@@ -5,6 +5,8 @@
 //   scatter-list lookup port between them (round-robin with the grant held until accepted;
 //   responses return in request order and are routed by a two-entry FIFO of requester
 //   indices) and merges their events and their slot frees (round-robin, grant held).
+//   idn_dma_stop keeps the per-tag stop state (abort or first write error until the tag's
+//   release), read by both paths when they accept a fetch or a delivery.
 // Latency: see the two paths; one cycle of arbitration on the shared ports, none added on
 //   the AXI, buffer, free and codec ports.
 // Handshakes: valid/ready on every port; sgl_i/sgl_valid_i, bufr_rsp_i and nxt_rsp_i have
@@ -103,8 +105,8 @@ module idn_dma #(
   localparam int unsigned REQ_DLV = 1;
   localparam int unsigned NREQ = 2;
 
-  initial begin
-    if (!idn_cfg_ok(CFG)) $fatal(1, "idn_dma: illegal configuration");
+  if (!idn_cfg_ok(CFG)) begin : g_cfg_check
+    $fatal(1, "idn_dma: illegal configuration");
   end
 
   // The write port's read responses carry nothing.
@@ -127,6 +129,32 @@ module idn_dma #(
   logic          [NREQ-1:0] sub_free_valid;
   logic          [NREQ-1:0] sub_free_ready;
 
+  // Stop state per tag: from an abort or a delivery's first write error until the release.
+  logic                     fetch_stop;
+  logic                     dlv_stop;
+  logic                     wr_err_valid;
+  idn_tag_t                 wr_err_tag;
+  logic                     rel_valid;
+  idn_tag_t                 rel_tag;
+  logic                     rel_hold;
+
+  idn_dma_stop #(
+      .CFG(CFG)
+  ) u_stop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .abort_valid_i(abort_valid_i),
+      .abort_tag_i  (abort_tag_i),
+      .err_valid_i  (wr_err_valid),
+      .err_tag_i    (wr_err_tag),
+      .rel_valid_i  (rel_valid),
+      .rel_tag_i    (rel_tag),
+      .fetch_tag_i  (prog_fetch_i.tag),
+      .fetch_stop_o (fetch_stop),
+      .dlv_tag_i    (deliver_i.tag),
+      .dlv_stop_o   (dlv_stop)
+  );
+
   idn_dma_prog #(
       .CFG       (CFG),
       .mem_req_t (mem_req_t),
@@ -138,6 +166,9 @@ module idn_dma #(
       .fetch_i           (prog_fetch_i),
       .fetch_valid_i     (prog_fetch_valid_i),
       .fetch_ready_o     (prog_fetch_ready_o),
+      .fetch_stop_i      (fetch_stop),
+      .rel_tag_i         (rel_tag),
+      .rel_hold_o        (rel_hold),
       .sgl_tag_o         (sub_sgl_tag[REQ_PROG]),
       .sgl_valid_o       (sub_sgl_valid[REQ_PROG]),
       .sgl_ready_i       (sub_sgl_ready[REQ_PROG]),
@@ -189,6 +220,12 @@ module idn_dma #(
       .dlv_i           (deliver_i),
       .dlv_valid_i     (deliver_valid_i),
       .dlv_ready_o     (deliver_ready_o),
+      .dlv_stop_i      (dlv_stop),
+      .err_valid_o     (wr_err_valid),
+      .err_tag_o       (wr_err_tag),
+      .rel_valid_o     (rel_valid),
+      .rel_tag_o       (rel_tag),
+      .rel_hold_i      (rel_hold),
       .sgl_tag_o       (sub_sgl_tag[REQ_DLV]),
       .sgl_valid_o     (sub_sgl_valid[REQ_DLV]),
       .sgl_ready_i     (sub_sgl_ready[REQ_DLV]),

@@ -8,7 +8,10 @@
 //   reports IDN_DEV_AXI_ERR once for the tag; every busy entry of the tag (and one accepted
 //   while an entry of the tag is in error) stops issuing, frees its slot without DELIVERED,
 //   and the last one to retire reports IDN_DEV_DRAINED. An abort does the same without the
-//   AXI error event.
+//   AXI error event. A delivery accepted while its tag is stopped (idn_dma_stop: from the
+//   abort or first error until the tag's release) starts in error. A release takes no entry:
+//   it ends the tag's stop state and is answered by IDN_DEV_RELEASED once no entry of the tag
+//   is busy and the program path holds nothing of it (one release at a time).
 // Latency: about 8 cycles plus the scatter-list lookup to issue a sector; one data beat per
 //   cycle, buffer read latency hidden by the credits; free and event 1 cycle after the last
 //   write response.
@@ -28,6 +31,14 @@ module idn_dma_dlv #(
     input  idn_pkg::idn_deliver_t  dlv_i,
     input  logic                   dlv_valid_i,
     output logic                   dlv_ready_o,
+    // Stop state of the tag: dlv_stop_i for dlv_i.tag; first write errors and releases
+    input  logic                   dlv_stop_i,
+    output logic                   err_valid_o,
+    output idn_pkg::idn_tag_t      err_tag_o,
+    output logic                   rel_valid_o,
+    output idn_pkg::idn_tag_t      rel_tag_o,
+    // The program path holds a program or an event of rel_tag_o: RELEASED waits
+    input  logic                   rel_hold_i,
     // Scatter-list lookup
     output idn_pkg::idn_tag_t      sgl_tag_o,
     output logic                   sgl_valid_o,
@@ -80,11 +91,11 @@ module idn_dma_dlv #(
   typedef logic [PC_W-1:0] pcnt_t;
   typedef logic [WB-1:0] bmask_t;
 
-  initial begin
-    if ((WB > IDN_SEG_UNIT) || (S % IDN_SEG_UNIT != 0)) begin
-      $fatal(1, "idn_dma_dlv: words wider than 64 bytes or sectors not in 64-byte units");
-    end
-    if (NDLV < 2) $fatal(1, "idn_dma_dlv: at least two entries");
+  if ((WB > IDN_SEG_UNIT) || (S % IDN_SEG_UNIT != 0)) begin : g_unit_check
+    $fatal(1, "idn_dma_dlv: words wider than 64 bytes or sectors not in 64-byte units");
+  end
+  if (NDLV < 2) begin : g_ndlv_check
+    $fatal(1, "idn_dma_dlv: at least two entries");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -112,8 +123,16 @@ module idn_dma_dlv #(
       .empty_o(d_alloc_none)
   );
 
-  assign dlv_ready_o = !d_alloc_none;
-  assign dlv_fire    = dlv_valid_i && dlv_ready_o;
+  // Releases, one at a time, take no entry.
+  logic     rel_v_q;
+  idn_tag_t rel_tag_q;
+  logic     rel_fire;
+
+  assign dlv_ready_o = !rel_v_q && (dlv_i.stop_end || !d_alloc_none);
+  assign dlv_fire    = dlv_valid_i && dlv_ready_o && !dlv_i.stop_end;
+  assign rel_fire    = dlv_valid_i && dlv_ready_o && dlv_i.stop_end;
+  assign rel_valid_o = rel_fire;
+  assign rel_tag_o   = rel_v_q ? rel_tag_q : dlv_i.tag;
 
   always_comb begin
     for (int i = 0; i < NDLV; i++) begin
@@ -257,7 +276,9 @@ module idn_dma_dlv #(
   // A delivery accepted now starts in error when an entry of its tag is in error or its tag
   // meets an abort or a first write error in this cycle.
   assign new_err = (tag_err_new != '0) || (abort_valid_i && (abort_tag_i == dlv_i.tag))
-                   || (rsp_err_first && (rsp_tag == dlv_i.tag));
+                   || (rsp_err_first && (rsp_tag == dlv_i.tag)) || dlv_stop_i;
+  assign err_valid_o = rsp_err_first;
+  assign err_tag_o = rsp_tag;
 
   idn_lzc #(
       .WIDTH(NDLV)
@@ -289,9 +310,37 @@ module idn_dma_dlv #(
 
   // Free and event are registered; a retire waits until both registers are free, and AXI
   // error events go first.
-  assign out_free    = (!free_v_q || free_ready_i) && (!ev_v_q || ev_ready_i);
-  assign do_axi      = out_free && !axi_none;
-  assign do_ret      = out_free && axi_none && !ret_none;
+  // RELEASED comes last: after the events of every entry of the tag (an entry's event is in
+  // the event register before the entry stops being busy).
+  logic [NDLV-1:0] rel_busy;
+  logic            do_rel;
+
+  always_comb begin
+    for (int i = 0; i < NDLV; i++) begin
+      rel_busy[i] = d_busy_q[i] && (d_info_q[i].tag == rel_tag_q);
+    end
+  end
+
+  assign out_free = (!free_v_q || free_ready_i) && (!ev_v_q || ev_ready_i);
+  assign do_axi   = out_free && !axi_none;
+  assign do_ret   = out_free && axi_none && !ret_none;
+  assign do_rel   = out_free && axi_none && ret_none && rel_v_q && (rel_busy == '0) && !rel_hold_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_v_q <= 1'b0;
+    end else if (rel_fire) begin
+      rel_v_q <= 1'b1;
+    end else if (do_rel) begin
+      rel_v_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rel_fire) begin
+      rel_tag_q <= dlv_i.tag;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,7 +352,7 @@ module idn_dma_dlv #(
       end else if (free_ready_i) begin
         free_v_q <= 1'b0;
       end
-      if (do_axi || (do_ret && (!d_err_q[ret_idx] || ret_last))) begin
+      if (do_axi || (do_ret && (!d_err_q[ret_idx] || ret_last)) || do_rel) begin
         ev_v_q <= 1'b1;
       end else if (ev_ready_i) begin
         ev_v_q <= 1'b0;
@@ -324,6 +373,10 @@ module idn_dma_dlv #(
       ev_q.ev   <= d_err_q[ret_idx] ? IDN_DEV_DRAINED : IDN_DEV_DELIVERED;
       ev_q.tag  <= d_info_q[ret_idx].tag;
       ev_q.sect <= d_info_q[ret_idx].sect;
+    end else if (do_rel) begin
+      ev_q.ev   <= IDN_DEV_RELEASED;
+      ev_q.tag  <= rel_tag_q;
+      ev_q.sect <= '0;
     end
   end
 
@@ -400,6 +453,15 @@ module idn_dma_dlv #(
       ev_o
   ))
   else $error("idn_dma_dlv: event not held");
+  a_release_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_fire |-> !rel_v_q)
+  else $error("idn_dma_dlv: second release while one is pending");
+  a_sgl_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sgl_valid_o && !sgl_ready_i |=> sgl_valid_o && $stable(
+      sgl_tag_o
+  ))
+  else $error("idn_dma_dlv: scatter-list request not held");
   a_rsp_entry_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_rsp_valid_i |-> d_busy_q[rsp_idx] && (d_rsp_q[rsp_idx] != d_pieces_q[rsp_idx]))

@@ -275,7 +275,17 @@ module idn_dma_dlv_iss #(
   assign issue_end_o    = (piece_fire && last_piece) || drop
                           || (((iss_q == D_PFX) || (iss_q == D_SEG) || (iss_q == D_ADDR)) && skip);
 
+  // Entries hold deliveries only (a release takes no entry).
+  logic unused_stop_end;
+  assign unused_stop_end = cur.stop_end;
+
 `ifndef SYNTHESIS
+  a_sgl_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sgl_valid_o && !sgl_ready_i |=> sgl_valid_o && $stable(
+      sgl_tag_o
+  ))
+  else $error("idn_dma_dlv_iss: scatter-list request not held");
   a_wr_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(

@@ -27,6 +27,11 @@ module idn_dma_prog #(
     input  idn_pkg::idn_prog_fetch_t fetch_i,
     input  logic                     fetch_valid_i,
     output logic                     fetch_ready_o,
+    // Stop state of fetch_i.tag (an abort came before the fetch), and the program path's
+    // hold of a tag being released (a busy entry or a pending event of rel_tag_i)
+    input  logic                     fetch_stop_i,
+    input  idn_pkg::idn_tag_t        rel_tag_i,
+    output logic                     rel_hold_o,
     // Scatter-list lookup
     output idn_pkg::idn_tag_t        sgl_tag_o,
     output logic                     sgl_valid_o,
@@ -96,11 +101,11 @@ module idn_dma_prog #(
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [WB-1:0] bmask_t;
 
-  initial begin
-    if ((WB > IDN_SEG_UNIT) || (S % IDN_SEG_UNIT != 0)) begin
-      $fatal(1, "idn_dma_prog: words wider than 64 bytes or sectors not in 64-byte units");
-    end
-    if ((NPROG < 2) || (NSEC < 2)) $fatal(1, "idn_dma_prog: at least two entries each");
+  if ((WB > IDN_SEG_UNIT) || (S % IDN_SEG_UNIT != 0)) begin : g_unit_check
+    $fatal(1, "idn_dma_prog: words wider than 64 bytes or sectors not in 64-byte units");
+  end
+  if ((NPROG < 2) || (NSEC < 2)) begin : g_entries_check
+    $fatal(1, "idn_dma_prog: at least two entries each");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -139,7 +144,9 @@ module idn_dma_prog #(
 
   assign fetch_ready_o = !p_alloc_none;
   assign fetch_fire    = fetch_valid_i && fetch_ready_o;
-  assign fetch_abort   = abort_valid_i && (abort_tag_i == fetch_i.tag);
+  // A fetch of a stopped tag (aborted while its program waited for slots) fetches nothing:
+  // it frees its chain and ends with DRAINED and prog_ready_err.
+  assign fetch_abort   = (abort_valid_i && (abort_tag_i == fetch_i.tag)) || fetch_stop_i;
 
   always_comb begin
     for (int p = 0; p < NPROG; p++) begin
@@ -397,6 +404,15 @@ module idn_dma_prog #(
 
   assign ev_o       = ev_q;
   assign ev_valid_o = ev_v_q;
+
+  // A release of a tag is answered only after this path's last event of it.
+  logic [NPROG-1:0] rel_busy;
+  always_comb begin
+    for (int p = 0; p < NPROG; p++) begin
+      rel_busy[p] = p_busy_q[p] && (p_fetch_q[p].tag == rel_tag_i);
+    end
+  end
+  assign rel_hold_o = (rel_busy != '0) || (ev_v_q && (ev_q.tag == rel_tag_i));
 
   // The scheduler pulse goes with the PROG_READY or DRAINED event.
   logic     pr_v_q;

@@ -348,6 +348,12 @@ module idn_dma_prog_iss #(
   assign seg_stop_o    = ((iss_q == I_SEG) || (iss_q == I_ADDR)) && p_err_i[cur_q];
 
 `ifndef SYNTHESIS
+  a_sgl_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sgl_valid_o && !sgl_ready_i |=> sgl_valid_o && $stable(
+      sgl_tag_o
+  ))
+  else $error("idn_dma_prog_iss: scatter-list request not held");
   a_rd_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(

@@ -30,8 +30,14 @@ module idn_dma_sgl #(
 
   localparam int unsigned SEGS = idn_pkg::IDN_SEGS;
   localparam int unsigned JW = $clog2(SEGS + 1);
+  localparam int unsigned LEN_MAX = 64;  // longest segment in units (interface chapter)
 
   typedef logic [UNIT_W-1:0] unit_t;
+
+  // The sums reach SEGS * 64 units.
+  if ((1 << UNIT_W) <= SEGS * LEN_MAX) begin : g_width_check
+    $fatal(1, "idn_dma_sgl: UNIT_W too narrow for the scatter-list length");
+  end
 
   idn_pkg::idn_sgl_t            sgl_q;
   logic                         loaded_q;
@@ -104,5 +110,36 @@ module idn_dma_sgl #(
   assign seg_addr_o = sgl_q.seg[seg_sel].addr;
   assign seg_off_o  = off_i - cum_q[seg_sel];
   assign seg_left_o = cum_q[JW'(seg_sel)+JW'(1)] - off_i;
+
+`ifndef SYNTHESIS
+  // The sums never decrease, so the segment ends below the offset form a thermometer code.
+  logic [SEGS-1:0] cum_up;
+  logic [SEGS-1:0] therm_ok;
+  always_comb begin
+    for (int j = 0; j < SEGS; j++) begin
+      cum_up[j]   = cum_q[j+1] >= cum_q[j];
+      therm_ok[j] = (j == 0) || !past_end[j] || past_end[j-1];
+    end
+  end
+
+  a_sums_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> (&cum_up))
+  else $error("idn_dma_sgl: prefix sums decrease");
+  a_thermometer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> (&therm_ok))
+  else $error("idn_dma_sgl: segment ends not a thermometer code");
+  a_lookup_in_segment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ready_q && ok_o |-> (seg_left_o != '0) && (off_i >= cum_q[seg_sel]))
+  else $error("idn_dma_sgl: lookup outside its segment");
+  a_ready_after_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_i ##1 !load_i |-> !ready_q ##1 ready_q)
+  else $error("idn_dma_sgl: ready not two cycles after load");
+  a_total_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ready_q |-> (32'(cum_q[SEGS]) <= SEGS * LEN_MAX))
+  else $error("idn_dma_sgl: total length beyond eight full segments");
+`endif
 
 endmodule

@@ -1,22 +1,21 @@
 // idn_rec: recovery engine. Owns command outcomes.
-// Function: per-tag state (kind, selected, pending, failed and erased sector masks, deliveries
-//   sent and acknowledged, corrected bits, retries, policy, flags and status) in an
-//   idn_ram_tp of NUM_TAGS words. One read-modify-write per cycle: stage 0 picks an input
-//   (command snoop, abort, scheduler event, DMA event, sector result) and reads the tag's
-//   word; stage 1 updates it (forwarding the word written in the previous cycle, which the
-//   RAM does not return), writes it back and pushes deliveries, slot frees, retry requests
-//   and completions into output FIFOs. A read completes once every selected sector is
-//   delivered or failed and its data is out; failed sectors with attempts left go back to
-//   the scheduler as a retry request (table entry first + attempt), and a done request
-//   restores the default read level at the end (the completion waits for that restore). A
-//   completion waits for the write responses of all delivered sectors, or, once an abort or
-//   an AXI error stopped the command, for DRAINED. An AXI error stops deliveries and
-//   completes after DRAINED (a program also after the scheduler's CUT, in either order).
+// Function: per-tag state (idn_rec_pkg::rec_st_t) in an idn_ram_tp of NUM_TAGS words. One
+//   read-modify-write per cycle: stage 0 picks an input (command snoop, abort, scheduler
+//   event, DMA event, sector result) and reads the tag's word; stage 1 (idn_rec_upd) updates
+//   it, forwarding the word written in the previous cycle (which the RAM does not return),
+//   writes it back and pushes deliveries and releases, slot frees, retry requests and
+//   completions into output FIFOs. A read completes once every selected sector is delivered
+//   or failed and its data is out; failed sectors with attempts left go back to the
+//   scheduler as a retry request, and a done request restores the default read level at the
+//   end (the completion waits for that restore). A completion waits for the write responses
+//   of all delivered sectors; a command stopped by an abort or an AXI error sends a release
+//   behind its last delivery and completes after the DMA's RELEASED.
 // Latency: 2 cycles from an input to its outputs. Throughput one input per cycle.
 // Handshakes: cmd_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i, deliver_o, free_o,
 //   retry_o, cpl_req_o valid/ready; err_ev_o and abort_* pulses.
 module idn_rec
   import idn_pkg::*;
+  import idn_rec_pkg::*;
 #(
     parameter idn_cfg_t CFG = IDN_CFG_DATACENTER
 ) (
@@ -65,50 +64,9 @@ module idn_rec
   localparam int unsigned TW = $clog2(CFG.NUM_TAGS);
   localparam int unsigned OQ = 4;  // output FIFO depth
   localparam int unsigned OQ_W = $clog2(OQ + 1);
-  localparam int unsigned CNT_W = IDN_SECT_W + 1;
-  localparam int unsigned SPP = idn_spp(CFG);  // sectors per page and plane
-
-  initial begin
-    if (!idn_cfg_ok(CFG)) begin
-      $fatal(1, "idn_rec: illegal configuration");
-    end
+  if (!idn_cfg_ok(CFG)) begin : g_cfg_check
+    $fatal(1, "idn_rec: illegal configuration");
   end
-
-  typedef struct packed {
-    logic                   valid;
-    idn_nop_e               kind;
-    logic                   raw;
-    idn_t_t                 t;
-    logic [IDN_DIE_W-1:0]   die;
-    idn_smask_t             pend;      // sectors of the current attempt not yet resolved
-    idn_smask_t             fail;      // failed in the current attempt
-    idn_smask_t             erased;
-    logic [CNT_W:0]         nsent;     // deliveries sent
-    logic [CNT_W:0]         nack;      // deliveries acknowledged
-    logic [IDN_CTOT_W-1:0]  ctot;
-    logic [IDN_CBITS_W-1:0] cmax;
-    logic [IDN_RETRY_W-1:0] retries;
-    idn_retry_pol_t         pol;
-    logic                   data_out;  // data of the current attempt is out of the die
-    logic                   in_rt;     // retry sequence started (a done request is owed)
-    logic                   rt_def;    // done request sent: the default level restore runs
-    logic                   axi_err;
-    logic                   drained;
-    logic                   cut;       // CUT seen (a program whose fetch failed)
-    logic                   aborted;
-    logic                   fin;       // outcome decided, waiting for acknowledgements
-    idn_status_e            status;
-    idn_smask_t             result;
-  } st_t;
-
-  typedef enum logic [2:0] {
-    OP_NONE  = 3'd0,
-    OP_CMD   = 3'd1,
-    OP_ABORT = 3'd2,
-    OP_EV    = 3'd3,
-    OP_DMA   = 3'd4,
-    OP_SEC   = 3'd5
-  } op_e;
 
   // ---------------------------------------------------------------------------------------
   // Input queues for the pulse inputs
@@ -154,13 +112,18 @@ module idn_rec
   // Stage 0: input choice and state read
   // ---------------------------------------------------------------------------------------
   logic [OQ_W-1:0] dq_cnt, fq_cnt, rq_cnt, pq_cnt;
-  logic room, ev_half_q, ev_two, ev_skip;
-  op_e      s0_op;
+  logic room, room_sec, ev_half_q, ev_two, ev_skip;
+  logic rel_hold;
+  rec_op_e s0_op;
   idn_tag_t s0_tag;
 
-  // Every output FIFO has room for the word in stage 1 and this one.
-  assign room    = (32'(dq_cnt) + 2 <= OQ) && (32'(fq_cnt) + 2 <= OQ) &&
-                   (32'(rq_cnt) + 2 <= OQ) && (32'(pq_cnt) + 2 <= OQ);
+  // The FIFOs a pass may push into have room for the word in stage 1 and this one. Only a
+  // sector result pushes a delivery or a free, so the other inputs never wait for the DMA to
+  // take deliveries: the DMA's events must flow for its entries to retire and take more.
+  // Sector results also wait while a release is requested or presented, so the deliveries
+  // ahead of it drain and none is pushed behind it.
+  assign room = (32'(rq_cnt) + 2 <= OQ) && (32'(pq_cnt) + 2 <= OQ);
+  assign room_sec = room && (32'(dq_cnt) + 2 <= OQ) && (32'(fq_cnt) + 2 <= OQ) && !rel_hold;
   assign ev_two = ev_i.tag[0] != ev_i.tag[1];
   // Events that change no command: consumed without a state access.
   assign ev_skip = (ev_i.ev == IDN_EV_RESET_DONE) || (ev_i.ev == IDN_EV_SUSPENDED) ||
@@ -168,45 +131,45 @@ module idn_rec
                    (ev_i.kind == IDN_NOP_RESUME);
 
   always_comb begin
-    s0_op  = OP_NONE;
+    s0_op  = REC_OP_NONE;
     s0_tag = cq_data.tag;
     if (cq_valid) begin
-      s0_op  = OP_CMD;
+      s0_op  = REC_OP_CMD;
       s0_tag = cq_data.tag;
     end else if (!room) begin
-      s0_op = OP_NONE;
+      s0_op = REC_OP_NONE;
     end else if (aq_valid) begin
-      s0_op  = OP_ABORT;
+      s0_op  = REC_OP_ABORT;
       s0_tag = aq_data;
     end else if (ev_valid_i && !ev_skip) begin
-      s0_op  = OP_EV;
+      s0_op  = REC_OP_EV;
       s0_tag = ev_half_q ? ev_i.tag[1] : ev_i.tag[0];
     end else if (dma_ev_valid_i) begin
-      s0_op  = OP_DMA;
+      s0_op  = REC_OP_DMA;
       s0_tag = dma_ev_i.tag;
-    end else if (sec_res_valid_i) begin
-      s0_op  = OP_SEC;
+    end else if (sec_res_valid_i && room_sec) begin
+      s0_op  = REC_OP_SEC;
       s0_tag = sec_res_i.tag;
     end
   end
 
-  assign cq_pop = s0_op == OP_CMD;
-  assign aq_pop = s0_op == OP_ABORT;
+  assign cq_pop = s0_op == REC_OP_CMD;
+  assign aq_pop = s0_op == REC_OP_ABORT;
   assign ev_ready_o      = (ev_valid_i && ev_skip && !cq_valid) ||
-                           ((s0_op == OP_EV) && (ev_half_q || !ev_two));
-  assign dma_ev_ready_o = s0_op == OP_DMA;
-  assign sec_res_ready_o = s0_op == OP_SEC;
+                           ((s0_op == REC_OP_EV) && (ev_half_q || !ev_two));
+  assign dma_ev_ready_o = s0_op == REC_OP_DMA;
+  assign sec_res_ready_o = s0_op == REC_OP_SEC;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ev_half_q <= 1'b0;
-    end else if (s0_op == OP_EV) begin
+    end else if (s0_op == REC_OP_EV) begin
       ev_half_q <= ev_two && !ev_half_q;
     end
   end
 
   // Stage 1 registers.
-  op_e          s1_op_q;
+  rec_op_e      s1_op_q;
   idn_tag_t     s1_tag_q;
   idn_cmd_t     s1_cmd_q;
   idn_op_ev_t   s1_ev_q;
@@ -216,14 +179,14 @@ module idn_rec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_op_q <= OP_NONE;
+      s1_op_q <= REC_OP_NONE;
     end else begin
       s1_op_q <= s0_op;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s0_op != OP_NONE) begin
+    if (s0_op != REC_OP_NONE) begin
       s1_tag_q  <= s0_tag;
       s1_cmd_q  <= cq_data;
       s1_ev_q   <= ev_i;
@@ -236,19 +199,19 @@ module idn_rec
   // ---------------------------------------------------------------------------------------
   // Tag state RAM with forwarding of the last write
   // ---------------------------------------------------------------------------------------
-  st_t rd_word, wr_word, wr_word_q, cur;
+  rec_st_t rd_word, wr_word, wr_word_q, cur;
   logic wr_en, wr_v_q;
   idn_tag_t wr_tag_q;
 
   idn_ram_tp #(
-      .WIDTH($bits(st_t)),
+      .WIDTH($bits(rec_st_t)),
       .DEPTH(CFG.NUM_TAGS)
   ) u_state (
       .clk_i    (clk_i),
       .wr_en_i  (wr_en),
       .wr_addr_i(TW'(s1_tag_q)),
       .wr_data_i(wr_word),
-      .rd_en_i  (s0_op != OP_NONE),
+      .rd_en_i  (s0_op != REC_OP_NONE),
       .rd_addr_i(TW'(s0_tag)),
       .rd_data_o(rd_word)
   );
@@ -268,227 +231,130 @@ module idn_rec
     end
   end
 
-  assign cur = (wr_v_q && (wr_tag_q == s1_tag_q)) ? wr_word_q : rd_word;
+  // The valid bit of each tag is kept in flops (reset), not taken from the RAM, which is not
+  // initialized: an input for a tag never used since reset must find it idle (an abort of
+  // an idle tag, for instance, releases the tag in the DMA).
+  logic [CFG.NUM_TAGS-1:0] vld_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vld_q <= '0;
+    end else if (wr_en) begin
+      vld_q[TW'(s1_tag_q)] <= wr_word.valid;
+    end
+  end
+
+  always_comb begin
+    cur       = (wr_v_q && (wr_tag_q == s1_tag_q)) ? wr_word_q : rd_word;
+    cur.valid = vld_q[TW'(s1_tag_q)];
+  end
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: update
   // ---------------------------------------------------------------------------------------
-  idn_deliver_t  dlv;
-  idn_free_req_t fre;
-  idn_retry_req_t rtr, rtr_done;
-  idn_cpl_req_t cpl;
+  idn_deliver_t   dlv;
+  idn_free_req_t  fre;
+  idn_retry_req_t rtr;
+  idn_cpl_req_t   cpl;
   logic dlv_push, fre_push, rtr_push, cpl_push, err_push;
-  st_t nx;
-  logic is_read, good, plane_fail, attempt_done, can_retry, dlv_done;
-  logic [         1:0] my_planes;
-  logic [IDN_CTOT_W:0] ctot_sum;
+  logic rel_set, rel_pend;
+  rec_st_t nx;
 
-  assign is_read = (cur.kind == IDN_NOP_READ);
+  idn_rec_upd #(
+      .CFG(CFG)
+  ) u_upd (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .op_i      (s1_op_q),
+      .tag_i     (s1_tag_q),
+      .cur_i     (cur),
+      .cmd_i     (s1_cmd_q),
+      .ev_i      (s1_ev_q),
+      .half_i    (s1_half_q),
+      .dma_i     (s1_dma_q),
+      .sec_i     (s1_sec_q),
+      .faddr_en_i(ctl_i.opt[IDN_OPT_RETRY_FADDR].en),
+      .rel_pend_i(rel_pend),
+      .nx_o      (nx),
+      .dlv_o     (dlv),
+      .dlv_push_o(dlv_push),
+      .rel_set_o (rel_set),
+      .fre_o     (fre),
+      .fre_push_o(fre_push),
+      .rtr_o     (rtr),
+      .rtr_push_o(rtr_push),
+      .cpl_o     (cpl),
+      .cpl_push_o(cpl_push),
+      .err_push_o(err_push)
+  );
 
-  // Sector results carry the dense sector index (p * SPP + i); the masks of the command, the
-  // completion and the retry request use bit 16p + i.
-  function automatic idn_smask_t sect_bit(idn_sect_t s);
-    return idn_smask_t'(1) << idn_sect_to_bit(SPP, s);
-  endfunction
-
-  // Channel events of a command: its own operation, or, for a read in a retry sequence, the
-  // set features of the sequence (its timeout ends the command; the restore's end is waited
-  // for). Any other event carrying the tag is stale and changes nothing.
-  logic ev_own, ev_setf, ev_restore;
-  idn_smask_t sec_bit;
-  assign sec_bit    = sect_bit(s1_sec_q.sect);
-  assign ev_own     = s1_ev_q.kind == cur.kind;
-  assign ev_setf    = is_read && (s1_ev_q.kind == IDN_NOP_SET_FEAT) && cur.in_rt;
-  assign ev_restore = is_read && (s1_ev_q.kind == IDN_NOP_SET_FEAT) && cur.rt_def;
-
-  always_comb begin
-    nx = cur;
-    dlv = '0;
-    fre = '0;
-    rtr = '0;
-    cpl = '0;
-    dlv_push = 1'b0;
-    fre_push = 1'b0;
-    rtr_push = 1'b0;
-    cpl_push = 1'b0;
-    err_push = 1'b0;
-    dlv_done = 1'b0;
-    good     = (s1_sec_q.res == IDN_SR_CLEAN) || (s1_sec_q.res == IDN_SR_CORRECTED) ||
-               (s1_sec_q.res == IDN_SR_ERASED);
-    ctot_sum = (IDN_CTOT_W + 1)'(cur.ctot) + (IDN_CTOT_W + 1)'(s1_sec_q.cbits);
-    // Planes of this tag in a merged event: tag[p] owns plane p.
-    my_planes = !(s1_ev_q.tag[0] != s1_ev_q.tag[1]) ? 2'b11 : (s1_half_q ? 2'b10 : 2'b01);
-    plane_fail = (s1_ev_q.fail_planes & my_planes) != 2'b00;
-    case (s1_op_q)
-      OP_CMD: begin
-        nx        = '0;
-        nx.valid  = 1'b1;
-        nx.kind   = s1_cmd_q.kind;
-        nx.raw    = s1_cmd_q.raw;
-        nx.t      = s1_cmd_q.t;
-        nx.die    = s1_cmd_q.die;
-        nx.pol    = s1_cmd_q.retry;
-        nx.pend   = (s1_cmd_q.kind == IDN_NOP_READ) ? s1_cmd_q.sect_mask : '0;
-        nx.status = IDN_ST_OK;
-      end
-      OP_ABORT: begin
-        nx.aborted = cur.valid;
-      end
-      OP_SEC: begin
-        fre.slot = s1_sec_q.slot;
-        if (cur.valid && is_read && ((cur.pend & sec_bit) != '0)) begin
-          nx.pend = cur.pend & ~sec_bit;
-          if (good && !cur.axi_err && !cur.aborted && !cur.fin) begin
-            dlv_push   = 1'b1;
-            dlv.slot   = s1_sec_q.slot;
-            dlv.tag    = s1_tag_q;
-            dlv.sect   = s1_sec_q.sect;
-            dlv.erased = s1_sec_q.res == IDN_SR_ERASED;
-            dlv.raw    = cur.raw;
-            dlv.t      = cur.t;
-            nx.nsent   = cur.nsent + 1'b1;
-            nx.ctot    = ctot_sum[IDN_CTOT_W] ? '1 : ctot_sum[IDN_CTOT_W-1:0];
-            nx.cmax    = (s1_sec_q.cbits > cur.cmax) ? s1_sec_q.cbits : cur.cmax;
-            nx.erased  = cur.erased | ((s1_sec_q.res == IDN_SR_ERASED) ? sec_bit : '0);
-          end else begin
-            fre_push = 1'b1;
-            nx.fail  = cur.fail | (good ? '0 : sec_bit);
-          end
-        end else begin
-          // Not expected (command gone, stopped, or a repeated sector): release the slot.
-          fre_push = 1'b1;
-        end
-      end
-      OP_DMA: begin
-        case (s1_dma_q.ev)
-          IDN_DEV_DELIVERED: nx.nack = cur.nack + 1'b1;
-          IDN_DEV_AXI_ERR: begin
-            nx.axi_err = cur.valid;
-            nx.status  = IDN_ST_AXI_ERR;
-          end
-          IDN_DEV_DRAINED: nx.drained = cur.valid;
-          default: ;
-        endcase
-      end
-      OP_EV: begin
-        case (s1_ev_q.ev)
-          IDN_EV_DATA_DONE: begin
-            if (is_read && ev_own) nx.data_out = 1'b1;
-          end
-          IDN_EV_OP_DONE: begin
-            if (is_read) begin
-              if (ev_own) nx.data_out = 1'b1;
-              if (ev_restore) nx.rt_def = 1'b0;
-            end else if (ev_own && !cur.fin && !cur.axi_err) begin
-              nx.fin = 1'b1;
-              if (sch_kind_pe(cur.kind) && plane_fail) begin
-                nx.status = (cur.kind == IDN_NOP_PROGRAM) ? IDN_ST_PROG_FAIL : IDN_ST_ERASE_FAIL;
-                nx.result = IDN_SMASK_W'(s1_ev_q.fail_planes & my_planes);
-              end else if (!sch_kind_pe(cur.kind)) begin
-                nx.result = IDN_SMASK_W'(s1_ev_q.result);
-              end
-            end
-          end
-          IDN_EV_TIMEOUT: begin
-            if (ev_restore) begin
-              // The restore timed out: the channel reset restores the default level.
-              nx.rt_def = 1'b0;
-              err_push  = cur.valid;
-            end else if ((ev_own || ev_setf) && !cur.fin) begin
-              nx.fin    = 1'b1;
-              nx.status = IDN_ST_TIMEOUT;
-              nx.in_rt  = 1'b0;
-              err_push  = cur.valid;
-            end
-          end
-          IDN_EV_CUT: begin
-            // A program whose fetch failed is cut by the scheduler after the DMA freed its
-            // slots; the DMA's AXI_ERR and DRAINED events may come before or after the CUT.
-            // An AXI error keeps its status and completes once both have arrived.
-            nx.cut = 1'b1;
-            if (!cur.axi_err) begin
-              nx.fin    = 1'b1;
-              nx.status = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
-            end
-          end
-          default: ;
-        endcase
-      end
-      default: ;
-    endcase
-    // Read attempt outcome.
-    attempt_done = nx.valid && is_read && !nx.fin && nx.data_out && (nx.pend == '0);
-    can_retry = (nx.fail != '0) && nx.pol.en && (nx.retries < nx.pol.attempts) &&
-                ctl_i.opt[IDN_OPT_RETRY_FADDR].en && !nx.axi_err && !nx.aborted;
-    rtr_done = '0;
-    rtr_done.tag = s1_tag_q;
-    rtr_done.done = 1'b1;
-    if ((s1_op_q != OP_NONE) && (s1_op_q != OP_CMD)) begin
-      if (nx.valid && is_read && !nx.fin && nx.aborted && nx.data_out) begin
-        // Aborted reads stop at the next safe point; the codec drops their sectors.
-        nx.fin    = 1'b1;
-        nx.status = IDN_ST_ABORTED;
-      end else if (attempt_done && can_retry) begin
-        rtr_push      = 1'b1;
-        rtr.tag       = s1_tag_q;
-        rtr.sect_mask = nx.fail;
-        rtr.retry_idx = nx.pol.first + nx.retries;
-        nx.retries    = nx.retries + 1'b1;
-        nx.pend       = nx.fail;
-        nx.fail       = '0;
-        nx.data_out   = 1'b0;
-        nx.in_rt      = 1'b1;
-      end else if (attempt_done && (!nx.axi_err || nx.drained)) begin
-        nx.fin = 1'b1;
-        if (!nx.axi_err) begin
-          nx.status = (nx.fail != '0) ? IDN_ST_UNCORR : IDN_ST_OK;
-          nx.result = nx.fail;
-        end
-      end
-      // A program stopped by an AXI error completes once nothing is in flight (DRAINED) and
-      // the scheduler has dropped it (CUT).
-      if (nx.valid && !is_read && nx.axi_err && nx.drained && nx.cut) begin
-        nx.fin = 1'b1;
-      end
-      // The default read level is restored once the sequence ends, whatever the outcome; the
-      // completion waits for the restore (the scheduler issues it while the retry feature
-      // address is enabled), so the tag is not reused while an operation of it is on a die.
-      if (nx.fin && nx.in_rt && !rtr_push) begin
-        rtr_push  = 1'b1;
-        rtr       = rtr_done;
-        nx.in_rt  = 1'b0;
-        nx.rt_def = ctl_i.opt[IDN_OPT_RETRY_FADDR].en;
-      end
-      // Deliveries are resolved when each was acknowledged, or, once the command was stopped
-      // by an abort or an AXI error, when the DMA reported that nothing of it is in flight
-      // (a stopped delivery reports no DELIVERED). An AXI error always waits for DRAINED.
-      dlv_done = (nx.nsent == nx.nack) || (nx.drained && (nx.axi_err || nx.aborted));
-      if (nx.valid && nx.fin && dlv_done && (!nx.axi_err || nx.drained) && !nx.in_rt &&
-          !nx.rt_def) begin
-        cpl_push        = 1'b1;
-        cpl.tag         = s1_tag_q;
-        cpl.status      = nx.status;
-        cpl.result      = nx.result;
-        cpl.erased_mask = nx.erased;
-        cpl.tot_cbits   = nx.ctot;
-        cpl.max_cbits   = nx.cmax;
-        cpl.retries     = 8'(nx.retries);
-        nx.valid        = 1'b0;
-      end
-    end
-  end
-
-  function automatic logic sch_kind_pe(idn_nop_e k);
-    return (k == IDN_NOP_PROGRAM) || (k == IDN_NOP_ERASE);
-  endfunction
-
-  assign wr_en   = s1_op_q != OP_NONE;
+  assign wr_en   = s1_op_q != REC_OP_NONE;
   assign wr_word = nx;
 
   // ---------------------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------------------
   logic dq_ready, fq_ready, rq_ready, pq_ready;
+  idn_deliver_t dq_data;
+  logic dq_valid, dq_pop;
+
+  // Releases: one bit per tag requested, sent one at a time on the delivery port once the
+  // delivery FIFO is empty and no delivery is being pushed (every delivery pushed before the
+  // request has then been taken by the DMA). A release is held until taken; the FIFO's
+  // output is presented only while no release is.
+  logic [CFG.NUM_TAGS-1:0] rel_vec_q;
+  logic [CFG.NUM_TAGS-1:0] rel_set_vec;
+  logic [CFG.NUM_TAGS-1:0] rel_start_vec;
+  logic [TW-1:0] rel_pick;
+  logic rel_none, rel_start, rel_v_q;
+  idn_tag_t rel_tag_q;
+
+  idn_lzc #(
+      .WIDTH(CFG.NUM_TAGS)
+  ) u_rel_pick (
+      .in_i   (rel_vec_q),
+      .cnt_o  (rel_pick),
+      .empty_o(rel_none)
+  );
+
+  assign rel_start     = !rel_none && !rel_v_q && (dq_cnt == '0) && !dlv_push;
+  assign rel_set_vec   = rel_set ? (CFG.NUM_TAGS'(1) << TW'(s1_tag_q)) : '0;
+  assign rel_start_vec = rel_start ? (CFG.NUM_TAGS'(1) << rel_pick) : '0;
+  assign rel_hold      = !rel_none || rel_v_q;
+  // A request that finds its tag's bit set and not being sent merges with it.
+  assign rel_pend      = rel_vec_q[TW'(s1_tag_q)] && !(rel_start && (rel_pick == TW'(s1_tag_q)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_vec_q <= '0;
+      rel_v_q   <= 1'b0;
+    end else begin
+      rel_vec_q <= (rel_vec_q & ~rel_start_vec) | rel_set_vec;
+      if (rel_start) begin
+        rel_v_q <= 1'b1;
+      end else if (deliver_ready_i) begin
+        rel_v_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rel_start) begin
+      rel_tag_q <= idn_tag_t'(rel_pick);
+    end
+  end
+
+  always_comb begin
+    deliver_o       = dq_data;
+    deliver_valid_o = dq_valid;
+    if (rel_v_q) begin
+      deliver_o          = '0;
+      deliver_o.tag      = rel_tag_q;
+      deliver_o.stop_end = 1'b1;
+      deliver_valid_o    = 1'b1;
+    end
+  end
+  assign dq_pop = deliver_ready_i && !rel_v_q;
 
   idn_fifo #(
       .T    (idn_deliver_t),
@@ -499,9 +365,9 @@ module idn_rec
       .in_valid_i (dlv_push),
       .in_ready_o (dq_ready),
       .in_data_i  (dlv),
-      .out_valid_o(deliver_valid_o),
-      .out_ready_i(deliver_ready_i),
-      .out_data_o (deliver_o),
+      .out_valid_o(dq_valid),
+      .out_ready_i(dq_pop),
+      .out_data_o (dq_data),
       .count_o    (dq_cnt)
   );
 
@@ -554,7 +420,7 @@ module idn_rec
     if (!rst_ni) begin
       err_ev_valid_o <= 1'b0;
     end else begin
-      err_ev_valid_o <= err_push && (s1_op_q == OP_EV);
+      err_ev_valid_o <= err_push && (s1_op_q == REC_OP_EV);
     end
   end
 
@@ -589,6 +455,14 @@ module idn_rec
     cpl_req_valid_o && !cpl_req_ready_i |=> cpl_req_valid_o && $stable(
       cpl_req_o
   ));
+  a_free_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid_o && !free_ready_i |=> free_valid_o && $stable(
+      free_o
+  ));
+  a_release_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_v_q |-> !dq_valid)
+  else $error("idn_rec: a release presented beside a queued delivery");
   a_retry_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_valid_o && !retry_ready_i |=> retry_valid_o && $stable(

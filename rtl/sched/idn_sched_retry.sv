@@ -103,7 +103,7 @@ module idn_sched_retry
       RT_WAIT: begin
         if (quiet && !in_reset_q) begin
           if (rt_q.req.done) begin
-            rt_st_d = opt_faddr ? RT_DEF : RT_IDLE;
+            rt_st_d = (opt_faddr || rt_q.req.restore) ? RT_DEF : RT_IDLE;
           end else if (opt_faddr) begin
             rt_st_d = RT_SETF;
           end else begin

@@ -254,6 +254,9 @@ module idn_seq #(
     rc_ev.ldie       = IDN_LDIE_W'(rc_die_q);
     rc_ev.plane_mask = rc_pmask_q;
     rc_ev.tag        = rc_tag_q;
+    // The timed-out die holds its operation until the flush that follows this event.
+    rc_ev.retry      = cur_op[rc_die_q].retry;
+    rc_ev.retry_idx  = cur_op[rc_die_q].retry_idx;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -544,6 +544,8 @@ module idn_seq_die #(
     ev_o.nstat       = nstat_q;
     ev_o.fail_planes = fail_q;
     ev_o.result      = res_q;
+    ev_o.retry       = cop_q.op.retry;
+    ev_o.retry_idx   = cop_q.op.retry_idx;
     if (st_q == S_EV_DATA) begin
       ev_o.ev = IDN_EV_DATA_DONE;
     end else if (st_q == S_EV_PREV) begin

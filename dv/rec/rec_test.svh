@@ -1,0 +1,487 @@
+// rec_test: directed tests of the recovery engine (recovery engine chapter; interface
+//   chapter, unit ports and inter-unit interfaces).
+// Function: each test drives a command and the scheduler, codec and DMA events that the
+//   specification defines for one case, and checks deliveries, releases, frees, retry
+//   requests and the completion (fields, and the order against the events it must wait for).
+//   Expected values come from the specification of each case, written out per test.
+//   Tests: rec_drained (a stopped read whose deliveries are still queued in the engine when
+//   the DMA reports DRAINED), rec_faddr_clear (the retry feature address disabled during a
+//   retry, with and without a level set), rec_stale (a late OP_DONE and DATA_DONE of the
+//   previous attempt), rec_axi_retry (SLVERR on a retry attempt's delivery, then the next
+//   command of the die), rec_abort_prog (a program aborted while waiting for slots; an abort
+//   of an idle tag).
+class rec_test;
+  virtual idn_rec_if vif;
+  string name;
+  string test;
+  rec_env env;
+  int errors;
+  string first_err;
+  localparam int unsigned WAIT_MAX = 3000;
+
+  function new(virtual idn_rec_if vif, string name, string test);
+    this.vif  = vif;
+    this.name = name;
+    this.test = test;
+    env       = new(vif);
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    if (errors == 1) first_err = $sformatf("cycle %0d: %s", vif.cycle, msg);
+    $display("IDN-ERR %s cycle %0d: %s", name, vif.cycle, msg);
+  endfunction
+
+  function void check(bit ok, string msg);
+    if (!ok) fail(msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------------------
+  function idn_cmd_t mk_cmd(idn_nop_e kind, idn_tag_t tag, int die, idn_smask_t mask, bit en,
+                            int attempts, int first);
+    idn_cmd_t c;
+    c                = '0;
+    c.tag            = tag;
+    c.kind           = kind;
+    c.die            = IDN_DIE_W'(die);
+    c.plane_mask     = 2'b01;
+    c.sect_mask      = mask;
+    c.t              = idn_t_t'(CFG.T_MIN);
+    c.retry.en       = en;
+    c.retry.attempts = IDN_RETRY_W'(attempts);
+    c.retry.first    = IDN_RETRY_W'(first);
+    return c;
+  endfunction
+
+  function void sec(idn_tag_t tag, int sect, int slot, idn_sres_e res, int cbits);
+    idn_sec_res_t r;
+    r       = '0;
+    r.tag   = tag;
+    r.sect  = idn_sect_t'(sect);
+    r.slot  = idn_slot_t'(slot);
+    r.res   = res;
+    r.cbits = IDN_CBITS_W'(cbits);
+    env.sec_q.push_back(r);
+  endfunction
+
+  // A channel event of one tag; retry and idx name the attempt (interface chapter).
+  function void ev(idn_ev_e e, idn_nop_e kind, idn_tag_t tag, bit retry, int idx);
+    idn_op_ev_t x;
+    x            = '0;
+    x.ev         = e;
+    x.kind       = kind;
+    x.plane_mask = 2'b01;
+    x.tag[0]     = tag;
+    x.tag[1]     = tag;
+    x.retry      = retry;
+    x.retry_idx  = IDN_RETRY_W'(idx);
+    env.ev_q.push_back(x);
+  endfunction
+
+  function void dev(idn_dma_ev_e e, idn_tag_t tag, int sect);
+    idn_dma_ev_t x;
+    x      = '0;
+    x.ev   = e;
+    x.tag  = tag;
+    x.sect = idn_sect_t'(sect);
+    env.dev_q.push_back(x);
+  endfunction
+
+  function void set_faddr(bit en);
+    idn_ctl_t c;
+    c = vif.ctl;
+    c.opt[IDN_OPT_RETRY_FADDR].en = en;
+    vif.ctl = c;
+  endfunction
+
+  task idle(int n);
+    repeat (n) @(negedge vif.clk);
+  endtask
+
+  // Inputs taken and the pipeline settled.
+  task settle();
+    int n;
+    n = 0;
+    while (!env.inputs_idle() && (n < WAIT_MAX)) begin
+      idle(1);
+      n++;
+    end
+    if (n == WAIT_MAX) begin
+      fail($sformatf(
+           "inputs not taken: %0d results, %0d events, %0d DMA events queued",
+           env.sec_q.size(),
+           env.ev_q.size(),
+           env.dev_q.size()
+           ));
+    end
+    idle(20);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Output queries
+  // ---------------------------------------------------------------------------------------
+  function int n_cpl(idn_tag_t tag);
+    int n = 0;
+    foreach (env.cpl_log[i]) if (env.cpl_log[i].d.tag == tag) n++;
+    return n;
+  endfunction
+
+  function int n_rtr(idn_tag_t tag);
+    int n = 0;
+    foreach (env.rtr_log[i]) if (env.rtr_log[i].d.tag == tag) n++;
+    return n;
+  endfunction
+
+  function int n_dlv(idn_tag_t tag, bit rel);
+    int n = 0;
+    foreach (env.dlv_log[i]) begin
+      if ((env.dlv_log[i].d.tag == tag) && (env.dlv_log[i].d.stop_end == rel)) n++;
+    end
+    return n;
+  endfunction
+
+  function bit freed(int slot);
+    foreach (env.free_log[i]) if (env.free_log[i].d.slot == idn_slot_t'(slot)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task wait_cpl(idn_tag_t tag, output rec_xfer#(idn_cpl_req_t) x);
+    int n;
+    n = 0;
+    x = null;
+    while ((n_cpl(
+        tag
+    ) == 0) && (n < WAIT_MAX)) begin
+      idle(1);
+      n++;
+    end
+    if (n_cpl(tag) == 0) begin
+      fail($sformatf("no completion of tag %0d", tag));
+      return;
+    end
+    foreach (env.cpl_log[i]) if (env.cpl_log[i].d.tag == tag) x = env.cpl_log[i];
+  endtask
+
+  task wait_rtr(idn_tag_t tag, int cnt, output idn_retry_req_t r);
+    int n;
+    n = 0;
+    r = '0;
+    while ((n_rtr(
+        tag
+    ) < cnt) && (n < WAIT_MAX)) begin
+      idle(1);
+      n++;
+    end
+    if (n_rtr(tag) < cnt) begin
+      fail($sformatf("retry request %0d of tag %0d missing", cnt, tag));
+      return;
+    end
+    n = 0;
+    foreach (env.rtr_log[i]) begin
+      if (env.rtr_log[i].d.tag == tag) begin
+        n++;
+        if (n == cnt) r = env.rtr_log[i].d;
+      end
+    end
+  endtask
+
+  task wait_rel(idn_tag_t tag, int cnt);
+    int n;
+    n = 0;
+    while ((n_dlv(
+        tag, 1'b1
+    ) < cnt) && (n < WAIT_MAX)) begin
+      idle(1);
+      n++;
+    end
+    if (n_dlv(tag, 1'b1) < cnt) fail($sformatf("release %0d of tag %0d missing", cnt, tag));
+  endtask
+
+  task no_cpl(idn_tag_t tag, int cycles, string why);
+    idle(cycles);
+    if (n_cpl(tag) != 0) fail($sformatf("tag %0d completed %s", tag, why));
+  endtask
+
+  function void check_cpl(rec_xfer#(idn_cpl_req_t) x, idn_status_e st, idn_smask_t result,
+                          int retries);
+    if (x == null) return;
+    check(x.d.status == st, $sformatf(
+          "tag %0d: status %s, expected %s", x.d.tag, x.d.status.name(), st.name()));
+    if (st != IDN_ST_AXI_ERR) begin
+      check(x.d.result == result, $sformatf(
+            "tag %0d: result %08h, expected %08h", x.d.tag, x.d.result, result));
+    end
+    check(x.d.retries == 8'(retries), $sformatf(
+          "tag %0d: %0d retries, expected %0d", x.d.tag, x.d.retries, retries));
+  endfunction
+
+  // No delivery or release of the tag after its completion (recovery engine chapter,
+  // Rules: a completion is pushed only when every delivery is resolved).
+  function void check_after_cpl(idn_tag_t tag);
+    longint unsigned c;
+    c = 0;
+    foreach (env.cpl_log[i]) if (env.cpl_log[i].d.tag == tag) c = env.cpl_log[i].cyc;
+    foreach (env.dlv_log[i]) begin
+      if ((env.dlv_log[i].d.tag == tag) && (c != 0) && (env.dlv_log[i].cyc >= c)) begin
+        fail($sformatf(
+             "tag %0d: delivery (release %0d, slot %0d) at cycle %0d after %s %0d",
+             tag,
+             env.dlv_log[i].d.stop_end,
+             env.dlv_log[i].d.slot,
+             env.dlv_log[i].cyc,
+             "its completion at cycle",
+             c
+             ));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------
+
+  // A read's first delivery fails on AXI; the DMA reports AXI_ERR and DRAINED while two
+  // deliveries are still queued in the engine (the DMA takes nothing). They reach the DMA
+  // after DRAINED, followed by the release; the completion (AXI_ERR) waits for RELEASED.
+  task t_drained();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_tag_t tag;
+    int i_last;
+    int i_rel;
+    tag = 3;
+    env.dlv_allow = 1;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 1, 'h7, 1'b0, 0, 0));
+    sec(tag, 0, 10, IDN_SR_CLEAN, 0);
+    sec(tag, 1, 11, IDN_SR_CORRECTED, 5);
+    sec(tag, 2, 12, IDN_SR_CLEAN, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    ev(IDN_EV_OP_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    check(n_dlv(tag, 1'b0) == 1, $sformatf("%0d deliveries taken, expected 1", n_dlv(tag, 0)));
+    dev(IDN_DEV_AXI_ERR, tag, 0);
+    dev(IDN_DEV_DRAINED, tag, 0);
+    settle();
+    no_cpl(tag, 40, "while two of its deliveries are queued in the engine");
+    env.dlv_allow = -1;
+    wait_rel(tag, 1);
+    idle(10);
+    check(n_dlv(tag, 1'b0) == 3, $sformatf("%0d deliveries, expected 3", n_dlv(tag, 1'b0)));
+    i_last = -1;
+    i_rel  = -1;
+    foreach (env.dlv_log[i]) begin
+      if (env.dlv_log[i].d.tag != tag) continue;
+      if (env.dlv_log[i].d.stop_end) i_rel = i;
+      else i_last = i;
+    end
+    check(i_rel > i_last, "release before the last delivery of the tag");
+    no_cpl(tag, 40, "before RELEASED");
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_AXI_ERR, '0, 0);
+    idle(20);
+    check_after_cpl(tag);
+    check(n_dlv(tag, 1'b1) == 1, "more than one release");
+  endtask
+
+  // Retry feature address disabled in the middle of a retry. Case 1: the attempt's set
+  // features completed (level changed): the attempt fails again, no further retry, a done
+  // request asking for the restore, completion UNCORR with the failed mask after the
+  // restore's end. Case 2: disabled before any set features: done request without restore
+  // and completion at once.
+  task t_faddr_clear();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_retry_req_t r;
+    idn_tag_t tag;
+    tag = 5;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 2, 'h3, 1'b1, 3, 4));
+    sec(tag, 0, 20, IDN_SR_CLEAN, 0);
+    sec(tag, 1, 21, IDN_SR_UNC_CRC, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    wait_rtr(tag, 1, r);
+    check(!r.done && (r.sect_mask == 'h2) && (r.retry_idx == 4), $sformatf(
+          "retry request done %0d mask %08h entry %0d, expected 0, 2, 4",
+          r.done,
+          r.sect_mask,
+          r.retry_idx
+          ));
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    ev(IDN_EV_OP_DONE, IDN_NOP_SET_FEAT, tag, 1'b0, 4);
+    settle();
+    check(freed(21), "slot of the uncorrectable sector not freed");
+    set_faddr(1'b0);
+    sec(tag, 1, 22, IDN_SR_UNC_DEG, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b1, 4);
+    ev(IDN_EV_OP_DONE, IDN_NOP_READ, tag, 1'b1, 4);
+    wait_rtr(tag, 2, r);
+    check(r.done && r.restore, $sformatf(
+          "second request done %0d restore %0d, expected 1, 1", r.done, r.restore));
+    no_cpl(tag, 40, "before the restore ended");
+    ev(IDN_EV_OP_DONE, IDN_NOP_SET_FEAT, tag, 1'b0, int'(r.retry_idx));
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_UNCORR, 'h2, 1);
+    check(freed(22), "slot of the failed re-read sector not freed");
+    check(n_rtr(tag) == 2, "more than two retry requests");
+    // Case 2.
+    set_faddr(1'b1);
+    tag = 6;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 2, 'h1, 1'b1, 3, 0));
+    sec(tag, 0, 23, IDN_SR_UNC_CRC, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    wait_rtr(tag, 1, r);
+    set_faddr(1'b0);
+    sec(tag, 0, 24, IDN_SR_UNC_CRC, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b1, 0);
+    wait_rtr(tag, 2, r);
+    check(r.done && !r.restore, $sformatf("done request restore %0d, expected 0", r.restore));
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_UNCORR, 'h1, 1);
+    set_faddr(1'b1);
+  endtask
+
+  // A late OP_DONE and DATA_DONE of the first read, after the retry request: the retry
+  // attempt's data is not out until its own DATA_DONE, so its good sector does not end it.
+  task t_stale();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_retry_req_t r;
+    idn_tag_t tag;
+    tag = 7;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 3, 'h3, 1'b1, 2, 8));
+    sec(tag, 0, 30, IDN_SR_CLEAN, 0);
+    sec(tag, 1, 31, IDN_SR_UNC_ROOTS, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    wait_rtr(tag, 1, r);
+    check(!r.done && (r.sect_mask == 'h2) && (r.retry_idx == 8), "first retry request");
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    ev(IDN_EV_OP_DONE, IDN_NOP_READ, tag, 1'b0, 0);  // late, of the first read
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);  // repeated, of the first read
+    ev(IDN_EV_OP_DONE, IDN_NOP_SET_FEAT, tag, 1'b0, 8);
+    sec(tag, 1, 32, IDN_SR_CORRECTED, 7);
+    settle();
+    dev(IDN_DEV_DELIVERED, tag, 1);
+    settle();
+    check(n_rtr(tag) == 1, "a request before the attempt's data was out");
+    no_cpl(tag, 40, "before the retry attempt's DATA_DONE");
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b1, 8);
+    wait_rtr(tag, 2, r);
+    check(r.done && r.restore, "done request with restore");
+    no_cpl(tag, 30, "before the restore ended");
+    ev(IDN_EV_OP_DONE, IDN_NOP_SET_FEAT, tag, 1'b0, int'(r.retry_idx));
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_OK, '0, 1);
+    if (x != null) begin
+      check((x.d.tot_cbits == 7) && (x.d.max_cbits == 7), "corrected bits");
+    end
+  endtask
+
+  // SLVERR on the delivery of a retry attempt's sector: the other sector of the attempt is
+  // freed, not delivered; no further retry; the done request restores the level; a release
+  // follows the last delivery; completion AXI_ERR after RELEASED and the restore's end. The
+  // die then serves the next command.
+  task t_axi_retry();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_retry_req_t r;
+    idn_tag_t tag;
+    tag = 9;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 4, 'h7, 1'b1, 3, 2));
+    sec(tag, 0, 40, IDN_SR_CLEAN, 0);
+    sec(tag, 1, 41, IDN_SR_UNC_CRC, 0);
+    sec(tag, 2, 42, IDN_SR_UNC_DEG, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    wait_rtr(tag, 1, r);
+    check(!r.done && (r.sect_mask == 'h6) && (r.retry_idx == 2), "first retry request");
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    ev(IDN_EV_OP_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    ev(IDN_EV_OP_DONE, IDN_NOP_SET_FEAT, tag, 1'b0, 2);
+    sec(tag, 1, 43, IDN_SR_CLEAN, 0);
+    settle();
+    check(n_dlv(tag, 1'b0) == 2, "retry attempt's first sector not delivered");
+    dev(IDN_DEV_AXI_ERR, tag, 1);
+    settle();
+    sec(tag, 2, 44, IDN_SR_CORRECTED, 3);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b1, 2);
+    ev(IDN_EV_OP_DONE, IDN_NOP_READ, tag, 1'b1, 2);
+    wait_rtr(tag, 2, r);
+    check(r.done && r.restore, "done request with restore after the AXI error");
+    wait_rel(tag, 1);
+    settle();
+    check(freed(44), "sector of the stopped attempt not freed");
+    check(n_dlv(tag, 1'b0) == 2, "a delivery after the AXI error");
+    dev(IDN_DEV_DRAINED, tag, 0);
+    dev(IDN_DEV_RELEASED, tag, 0);
+    no_cpl(tag, 40, "before the restore ended");
+    ev(IDN_EV_OP_DONE, IDN_NOP_SET_FEAT, tag, 1'b0, int'(r.retry_idx));
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_AXI_ERR, '0, 1);
+    check(n_rtr(tag) == 2, "more than two retry requests");
+    idle(10);
+    check_after_cpl(tag);
+    // The next command of the die.
+    tag = 10;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 4, 'h1, 1'b1, 3, 2));
+    sec(tag, 0, 45, IDN_SR_CLEAN, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_OK, '0, 0);
+    check(n_rtr(tag) == 0, "retry request for a clean read");
+  endtask
+
+  // A program aborted while it waits for its slots: the DMA fetches nothing and reports
+  // DRAINED, the scheduler cuts it; the engine releases the tag and completes ABORTED after
+  // RELEASED. An abort of a tag with no command releases it at once.
+  task t_abort_prog();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_tag_t tag;
+    tag = 11;
+    env.cmd(mk_cmd(IDN_NOP_PROGRAM, tag, 5, 'h3, 1'b0, 0, 0));
+    idle(5);
+    env.abort(tag);
+    settle();
+    dev(IDN_DEV_DRAINED, tag, 0);
+    ev(IDN_EV_CUT, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    wait_rel(tag, 1);
+    no_cpl(tag, 40, "before RELEASED");
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    check(n_dlv(tag, 1'b0) == 0, "a delivery of a program");
+    tag = 12;
+    env.abort(tag);
+    wait_rel(tag, 1);
+    no_cpl(tag, 40, "without a command");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  task run();
+    idn_ctl_t c;
+    env.idle_inputs();
+    c = '0;
+    c.opt[IDN_OPT_RETRY_FADDR].en = 1'b1;
+    c.opt[IDN_OPT_RETRY_FADDR].code = 8'h89;
+    vif.ctl = c;
+    vif.rst_n = 1'b0;
+    env.start();
+    idle(5);
+    vif.rst_n = 1'b1;
+    idle(5);
+    case (test)
+      "rec_drained": t_drained();
+      "rec_faddr_clear": t_faddr_clear();
+      "rec_stale": t_stale();
+      "rec_axi_retry": t_axi_retry();
+      "rec_abort_prog": t_abort_prog();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    idle(50);
+    vif.test_done = 1'b1;
+    if (errors != 0) begin
+      $display("IDN-TEST FAIL %s: %0d errors, first at %s", name, errors, first_err);
+      $fatal(1, "test failed");
+    end
+    $display("IDN-TEST PASS %s", name);
+    $finish;
+  endtask
+endclass

@@ -1,0 +1,50 @@
+// idn_rec_pkg: local types of the recovery engine.
+// Function: the per-tag state word kept in the engine's RAM and the input kinds of its
+//   two-stage pipeline (idn_rec chooses the input, idn_rec_upd computes the new word).
+// Latency, handshakes: none (types only).
+package idn_rec_pkg;
+  import idn_pkg::*;
+
+  localparam int unsigned REC_CNT_W = IDN_SECT_W + 2;  // deliveries sent or acknowledged
+  localparam int unsigned REC_REL_W = 3;  // releases sent and not yet answered
+
+  typedef struct packed {
+    logic                   valid;
+    idn_nop_e               kind;
+    logic                   raw;
+    idn_t_t                 t;
+    logic [IDN_DIE_W-1:0]   die;
+    idn_smask_t             pend;      // sectors of the current attempt not yet resolved
+    idn_smask_t             fail;      // failed in the current attempt
+    idn_smask_t             erased;
+    logic [REC_CNT_W-1:0]   nsent;     // deliveries sent
+    logic [REC_CNT_W-1:0]   nack;      // deliveries acknowledged (DELIVERED)
+    logic [IDN_CTOT_W-1:0]  ctot;
+    logic [IDN_CBITS_W-1:0] cmax;
+    logic [IDN_RETRY_W-1:0] retries;   // retry requests sent: the current attempt number
+    idn_retry_pol_t         pol;
+    logic                   data_out;  // data of the current attempt is out of the die
+    logic                   in_rt;     // retry sequence started (a done request is owed)
+    logic                   rt_def;    // done request sent: waiting for the restore's end
+    logic                   lvl_set;   // a set features of the sequence completed
+    logic                   axi_err;
+    logic                   drained;   // DRAINED of a program's failed fetch
+    logic                   cut;       // CUT seen (a program whose fetch failed)
+    logic                   aborted;
+    logic                   rel_need;  // stopped: a release must still be sent to the DMA
+    logic [REC_REL_W-1:0]   rel_out;   // releases sent, RELEASED not yet seen
+    logic                   fin;       // outcome decided, waiting for acknowledgements
+    idn_status_e            status;
+    idn_smask_t             result;
+  } rec_st_t;
+
+  typedef enum logic [2:0] {
+    REC_OP_NONE  = 3'd0,
+    REC_OP_CMD   = 3'd1,
+    REC_OP_ABORT = 3'd2,
+    REC_OP_EV    = 3'd3,
+    REC_OP_DMA   = 3'd4,
+    REC_OP_SEC   = 3'd5
+  } rec_op_e;
+
+endpackage

@@ -1,0 +1,339 @@
+// idn_rec_upd: state update of the recovery engine (stage 1 of idn_rec).
+// Function: from one input (command snoop, abort, scheduler event, DMA event or sector
+//   result) and the tag's current state word, computes the new word and the outputs of the
+//   pass: a delivery or a release, a slot free, a retry or done request, a completion and an
+//   error log pulse. A read attempt ends when its sectors are resolved and its data is out;
+//   channel events count only for the attempt they name. A command stopped by an abort or an
+//   AXI error requests a release (sent by idn_rec behind its last delivery) and completes
+//   after RELEASED, so no delivery of it can reach the DMA after the completion.
+// Latency: combinational (idn_rec registers the input and the outputs).
+// Handshakes: none; each push is taken by an output FIFO with room (checked by idn_rec).
+module idn_rec_upd
+  import idn_pkg::*;
+  import idn_rec_pkg::*;
+#(
+    parameter idn_cfg_t CFG = IDN_CFG_DATACENTER
+) (
+    input  logic           clk_i,       // assertions only
+    input  logic           rst_ni,      // assertions only
+    input  rec_op_e        op_i,
+    input  idn_tag_t       tag_i,
+    input  rec_st_t        cur_i,
+    input  idn_cmd_t       cmd_i,
+    input  idn_op_ev_t     ev_i,
+    input  logic           half_i,      // second pass of a merged event: tag[1]
+    input  idn_dma_ev_t    dma_i,
+    input  idn_sec_res_t   sec_i,
+    input  logic           faddr_en_i,  // retry feature address enabled
+    input  logic           rel_pend_i,  // a release of tag_i is requested and not yet sent
+    output rec_st_t        nx_o,
+    output idn_deliver_t   dlv_o,
+    output logic           dlv_push_o,
+    output logic           rel_set_o,   // request a release of tag_i
+    output idn_free_req_t  fre_o,
+    output logic           fre_push_o,
+    output idn_retry_req_t rtr_o,
+    output logic           rtr_push_o,
+    output idn_cpl_req_t   cpl_o,
+    output logic           cpl_push_o,
+    output logic           err_push_o
+);
+
+  localparam int unsigned SPP = idn_spp(CFG);
+
+  if (!idn_cfg_ok(CFG)) begin : g_cfg_check
+    $fatal(1, "idn_rec_upd: illegal configuration");
+  end
+
+  function automatic logic kind_pe(idn_nop_e k);
+    return (k == IDN_NOP_PROGRAM) || (k == IDN_NOP_ERASE);
+  endfunction
+
+  rec_st_t cur;
+  rec_st_t nx;
+  assign cur = cur_i;
+
+  // Fields of the inputs that no rule reads (addresses, feature bytes, status byte).
+  logic unused_in;
+  assign unused_in = ^{cmd_i, ev_i, dma_i, sec_i};
+
+  // Sector results carry the dense sector index (p * SPP + i); the masks of the command, the
+  // completion and the retry request use bit 16p + i.
+  idn_smask_t sec_bit;
+  assign sec_bit = idn_smask_t'(1) << idn_sect_to_bit(SPP, sec_i.sect);
+
+  // Attempt of a channel event. The first read runs with retry = 0; retry attempt k (k >= 1,
+  // k = retries once its request is sent) runs its set features and its re-read with entry
+  // first + k - 1; the restore of the done request uses entry first + retries, which no
+  // attempt of the command uses (at most 15 attempts). An event naming another attempt is
+  // late (for instance the OP_DONE of an attempt that ended on DATA_DONE) and changes nothing.
+  logic [IDN_RETRY_W-1:0] att_idx;
+  logic [IDN_RETRY_W-1:0] def_idx;
+  logic is_read, ev_att, ev_own, ev_setf, ev_restore;
+
+  assign is_read = cur.kind == IDN_NOP_READ;
+  assign att_idx = cur.pol.first + cur.retries - IDN_RETRY_W'(1);
+  assign def_idx = cur.pol.first + cur.retries;
+  assign ev_att     = (ev_i.retry == (cur.retries != '0)) &&
+                      (!ev_i.retry || (ev_i.retry_idx == att_idx));
+  assign ev_own = (ev_i.kind == cur.kind) && (!is_read || ev_att);
+  assign ev_setf    = is_read && (ev_i.kind == IDN_NOP_SET_FEAT) && cur.in_rt && !ev_i.retry &&
+                      (ev_i.retry_idx == att_idx);
+  assign ev_restore = is_read && (ev_i.kind == IDN_NOP_SET_FEAT) && cur.rt_def && !ev_i.retry &&
+                      (ev_i.retry_idx == def_idx);
+
+  logic                good;
+  logic                plane_fail;
+  logic                attempt_done;
+  logic                can_retry;
+  logic                stopped;
+  logic                dlv_done;
+  logic                restore;
+  logic [         1:0] my_planes;
+  logic [IDN_CTOT_W:0] ctot_sum;
+
+  assign good     = (sec_i.res == IDN_SR_CLEAN) || (sec_i.res == IDN_SR_CORRECTED) ||
+                    (sec_i.res == IDN_SR_ERASED);
+  assign ctot_sum = (IDN_CTOT_W + 1)'(cur.ctot) + (IDN_CTOT_W + 1)'(sec_i.cbits);
+  // Planes of this tag in a merged event: tag[p] owns plane p.
+  assign my_planes = (ev_i.tag[0] == ev_i.tag[1]) ? 2'b11 : (half_i ? 2'b10 : 2'b01);
+  assign plane_fail = (ev_i.fail_planes & my_planes) != 2'b00;
+
+  always_comb begin
+    nx           = cur;
+    dlv_o        = '0;
+    fre_o        = '0;
+    rtr_o        = '0;
+    cpl_o        = '0;
+    dlv_push_o   = 1'b0;
+    rel_set_o    = 1'b0;
+    fre_push_o   = 1'b0;
+    rtr_push_o   = 1'b0;
+    cpl_push_o   = 1'b0;
+    err_push_o   = 1'b0;
+    attempt_done = 1'b0;
+    can_retry    = 1'b0;
+    stopped      = 1'b0;
+    dlv_done     = 1'b0;
+    restore      = 1'b0;
+    case (op_i)
+      REC_OP_CMD: begin
+        nx        = '0;
+        nx.valid  = 1'b1;
+        nx.kind   = cmd_i.kind;
+        nx.raw    = cmd_i.raw;
+        nx.t      = cmd_i.t;
+        nx.die    = cmd_i.die;
+        nx.pol    = cmd_i.retry;
+        nx.pend   = (cmd_i.kind == IDN_NOP_READ) ? cmd_i.sect_mask : '0;
+        nx.status = IDN_ST_OK;
+      end
+      REC_OP_ABORT: begin
+        if (cur.valid) begin
+          // The DMA holds the tag stopped from the abort pulse on; the release sent before
+          // the completion ends that (again, if an earlier release may have passed it).
+          nx.aborted  = 1'b1;
+          nx.rel_need = 1'b1;
+        end else begin
+          // No command: end the DMA's stop state of the tag at once.
+          rel_set_o = 1'b1;
+        end
+      end
+      REC_OP_SEC: begin
+        fre_o.slot = sec_i.slot;
+        if (cur.valid && is_read && ((cur.pend & sec_bit) != '0)) begin
+          nx.pend = cur.pend & ~sec_bit;
+          if (good && !cur.axi_err && !cur.aborted && !cur.fin) begin
+            dlv_push_o   = 1'b1;
+            dlv_o.slot   = sec_i.slot;
+            dlv_o.tag    = tag_i;
+            dlv_o.sect   = sec_i.sect;
+            dlv_o.erased = sec_i.res == IDN_SR_ERASED;
+            dlv_o.raw    = cur.raw;
+            dlv_o.t      = cur.t;
+            nx.nsent     = cur.nsent + 1'b1;
+            nx.ctot      = ctot_sum[IDN_CTOT_W] ? '1 : ctot_sum[IDN_CTOT_W-1:0];
+            nx.cmax      = (sec_i.cbits > cur.cmax) ? sec_i.cbits : cur.cmax;
+            nx.erased    = cur.erased | ((sec_i.res == IDN_SR_ERASED) ? sec_bit : '0);
+          end else begin
+            fre_push_o = 1'b1;
+            nx.fail    = cur.fail | (good ? '0 : sec_bit);
+          end
+        end else begin
+          // Not expected (command gone, stopped, or a repeated sector): release the slot.
+          fre_push_o = 1'b1;
+        end
+      end
+      REC_OP_DMA: begin
+        case (dma_i.ev)
+          IDN_DEV_DELIVERED: nx.nack = cur.nack + 1'b1;
+          IDN_DEV_AXI_ERR: begin
+            if (cur.valid) begin
+              nx.axi_err  = 1'b1;
+              nx.rel_need = 1'b1;
+              nx.status   = IDN_ST_AXI_ERR;
+            end
+          end
+          IDN_DEV_DRAINED: nx.drained = cur.valid;
+          IDN_DEV_RELEASED: begin
+            if (cur.valid && (cur.rel_out != '0)) nx.rel_out = cur.rel_out - 1'b1;
+          end
+          default: ;
+        endcase
+      end
+      REC_OP_EV: begin
+        case (ev_i.ev)
+          IDN_EV_DATA_DONE: begin
+            if (is_read && ev_own) nx.data_out = 1'b1;
+          end
+          IDN_EV_OP_DONE: begin
+            if (is_read) begin
+              if (ev_own) nx.data_out = 1'b1;
+              if (ev_setf) nx.lvl_set = 1'b1;
+              if (ev_restore) begin
+                nx.rt_def  = 1'b0;
+                nx.lvl_set = 1'b0;
+              end
+            end else if (ev_own && !cur.fin && !cur.axi_err) begin
+              nx.fin = 1'b1;
+              if (kind_pe(cur.kind) && plane_fail) begin
+                nx.status = (cur.kind == IDN_NOP_PROGRAM) ? IDN_ST_PROG_FAIL : IDN_ST_ERASE_FAIL;
+                nx.result = IDN_SMASK_W'(ev_i.fail_planes & my_planes);
+              end else if (!kind_pe(cur.kind)) begin
+                nx.result = IDN_SMASK_W'(ev_i.result);
+              end
+            end
+          end
+          IDN_EV_TIMEOUT: begin
+            if (ev_restore) begin
+              // The restore timed out: the channel reset restores the default level.
+              nx.rt_def  = 1'b0;
+              nx.lvl_set = 1'b0;
+              err_push_o = cur.valid;
+            end else if ((ev_own || ev_setf) && !cur.fin) begin
+              // The channel reset restores the default level; the sequence ends here.
+              nx.fin     = 1'b1;
+              nx.status  = IDN_ST_TIMEOUT;
+              nx.in_rt   = 1'b0;
+              nx.lvl_set = 1'b0;
+              err_push_o = cur.valid;
+            end
+          end
+          IDN_EV_CUT: begin
+            // A program whose fetch failed is cut by the scheduler after the DMA freed its
+            // slots; the DMA's AXI_ERR and DRAINED events may come before or after the CUT.
+            // An AXI error keeps its status and completes once both have arrived.
+            nx.cut = 1'b1;
+            if (!cur.axi_err) begin
+              nx.fin    = 1'b1;
+              nx.status = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
+            end
+          end
+          default: ;
+        endcase
+      end
+      default: ;
+    endcase
+
+    if ((op_i != REC_OP_NONE) && (op_i != REC_OP_CMD) && nx.valid) begin
+      // Read attempt outcome.
+      attempt_done = is_read && !nx.fin && nx.data_out && (nx.pend == '0);
+      can_retry = (nx.fail != '0) && nx.pol.en && (nx.retries < nx.pol.attempts) &&
+                  faddr_en_i && !nx.axi_err && !nx.aborted;
+      if (is_read && !nx.fin && nx.aborted && nx.data_out) begin
+        // Aborted reads stop at the next safe point; the codec drops their sectors.
+        nx.fin    = 1'b1;
+        nx.status = IDN_ST_ABORTED;
+      end else if (attempt_done && can_retry) begin
+        rtr_push_o      = 1'b1;
+        rtr_o.tag       = tag_i;
+        rtr_o.sect_mask = nx.fail;
+        rtr_o.retry_idx = nx.pol.first + nx.retries;
+        nx.retries      = nx.retries + 1'b1;
+        nx.pend         = nx.fail;
+        nx.fail         = '0;
+        nx.data_out     = 1'b0;
+        nx.in_rt        = 1'b1;
+      end else if (attempt_done) begin
+        // Also when the retry feature address was disabled during the sequence: the
+        // outcome the command has now.
+        nx.fin = 1'b1;
+        if (!nx.axi_err) begin
+          nx.status = (nx.fail != '0) ? IDN_ST_UNCORR : IDN_ST_OK;
+          nx.result = nx.fail;
+        end
+      end
+      // A program stopped by an AXI error completes once nothing is in flight (DRAINED) and
+      // the scheduler has dropped it (CUT).
+      if (!is_read && nx.axi_err && nx.drained && nx.cut) begin
+        nx.fin = 1'b1;
+      end
+      // The default read level is restored once the sequence ends, whatever the outcome. The
+      // done request asks for the restore when the level was changed or the address is
+      // enabled; the scheduler then runs it even if the address is disabled meanwhile, and
+      // the completion waits for its end, so the tag is not reused while an operation of it
+      // is on a die.
+      restore = nx.lvl_set || faddr_en_i;
+      if (nx.fin && nx.in_rt && !rtr_push_o) begin
+        rtr_push_o      = 1'b1;
+        rtr_o.tag       = tag_i;
+        rtr_o.retry_idx = nx.pol.first + nx.retries;
+        rtr_o.done      = 1'b1;
+        rtr_o.restore   = restore;
+        nx.in_rt        = 1'b0;
+        nx.rt_def       = restore;
+      end
+      // A stopped command sends its release behind its last delivery (none is pushed once
+      // it is stopped); RELEASED then says every delivery of it has retired in the DMA.
+      stopped = nx.axi_err || nx.aborted;
+      // A request that finds a release of the tag not yet sent is merged with it (one
+      // release after both stops suffices, and one RELEASED answers it); it is counted
+      // unless it is this command's own earlier request (a pending release of an abort of
+      // the idle tag becomes this command's).
+      if (nx.fin && stopped && nx.rel_need) begin
+        rel_set_o   = 1'b1;
+        nx.rel_need = 1'b0;
+        if (!rel_pend_i || (nx.rel_out == '0)) nx.rel_out = nx.rel_out + 1'b1;
+      end
+      // Deliveries are resolved when each was acknowledged, or, for a stopped command, when
+      // every release was answered (a stopped delivery reports no DELIVERED).
+      dlv_done = stopped ? (!nx.rel_need && (nx.rel_out == '0)) : (nx.nsent == nx.nack);
+      if (nx.fin && dlv_done && !nx.in_rt && !nx.rt_def) begin
+        cpl_push_o = 1'b1;
+        cpl_o.tag = tag_i;
+        // An abort that came after the outcome was decided may have cut deliveries in the
+        // DMA: a command with a delivery not acknowledged completes ABORTED.
+        cpl_o.status      = (nx.aborted && (nx.nsent != nx.nack) && (nx.status != IDN_ST_AXI_ERR))
+                            ? IDN_ST_ABORTED : nx.status;
+        cpl_o.result = nx.result;
+        cpl_o.erased_mask = nx.erased;
+        cpl_o.tot_cbits = nx.ctot;
+        cpl_o.max_cbits = nx.cmax;
+        cpl_o.retries = 8'(nx.retries);
+        nx.valid = 1'b0;
+      end
+    end
+  end
+
+  assign nx_o = nx;
+
+`ifndef SYNTHESIS
+  a_rel_out_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (op_i != REC_OP_NONE) && cur_i.valid |-> cur_i.rel_out != '1)
+  else $error("idn_rec_upd: too many releases outstanding");
+  a_one_retry_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rtr_push_o && rtr_o.done |-> (rtr_o.sect_mask == '0))
+  else $error("idn_rec_upd: a done request with sectors");
+  a_dlv_only_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dlv_push_o |-> cur_i.valid && !cur_i.aborted && !cur_i.axi_err && !dlv_o.stop_end)
+  else $error("idn_rec_upd: a delivery of a stopped command");
+  a_dlv_only_sec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dlv_push_o || fre_push_o) |-> (op_i == REC_OP_SEC))
+  else $error("idn_rec_upd: a delivery or free outside a sector result");
+`endif
+
+endmodule
