@@ -104,11 +104,11 @@ Read delivery
 -------------
 
 *Entries.* An accepted ``idn_deliver_t`` takes one of ``NDLV = 8`` delivery entries
-(``deliver_ready_o`` is high while one is free). The issuer serves them in arrival order:
-scatter-list request, prefix sums, ordinal and offset, then one write request per piece
-(``mem_req_t`` with the entry index as context), each with a write-data job (slot, first
-word, beats, erased, raw strobe information) in a four-entry FIFO; a request is presented,
-and counted as issued, only while its job has room.
+(``deliver_ready_o`` is high while one is free and no release is pending). The issuer serves
+them in arrival order: scatter-list request, prefix sums, ordinal and offset, then one write
+request per piece (``mem_req_t`` with the entry index as context), each with a write-data
+job (slot, first word, beats, erased, raw strobe information) in a four-entry FIFO; a
+request is presented, and counted as issued, only while its job has room.
 
 *Write data.* A generator takes the jobs in order. For each beat it reads the slot word
 through the buffer read port, credited against a six-entry data FIFO (buffer latency plus
@@ -231,12 +231,14 @@ configurations (``lint/harness/idn_lint_dma.sv``).
 The unit bench ``dv/dma/tb_idn_dma`` (tests ``dma_prog``, ``dma_dlv``, ``dma_sgl``,
 ``dma_err``, ``dma_abort``, ``dma_random`` with two seeds and ``dma_reset`` in both
 configurations, ``dma_tput`` and ``dma_tput_prog`` in the datacenter configuration) passes
-all 18 tests; with the stop state and releases the same tests and ``dma_stop`` in both
-configurations are listed (20 tests, results below). It measured 60.00 bytes per cycle delivered (262,144 bytes in 4,369 cycles;
-the eight-channel figure is 29.74, the requirement 26) and 55.45 bytes per cycle of program
-data fetched (393,216 bytes in 7,091 cycles; the requirement 24). Its first run found that a
-delivery piece prepared before its tag's write error or abort was still presented after it;
-the delivery issuer now drops such a piece (Read delivery, errors and abort).
+all 18 tests; with the stop state and releases it passes these and ``dma_stop`` in both
+configurations (20 tests, ``bash dv/scripts/run_tests.sh`` on their lines of
+``dv/tests.txt``), with the same throughput figures. It measured 60.00 bytes per cycle
+delivered (262,144 bytes in 4,369 cycles; the eight-channel figure is 29.74, the requirement
+26) and 55.45 bytes per cycle of program data fetched (393,216 bytes in 7,091 cycles; the
+requirement 24). Its first run found that a delivery piece prepared before its tag's write
+error or abort was still presented after it; the delivery issuer now drops such a piece
+(Read delivery, errors and abort).
 
 A scratch bench outside the repository (models of the AXI master, buffer, front end and
 codec; random back-pressure, out-of-order read data and write responses, random initial

@@ -57,7 +57,9 @@ module idn_sched_dst
 
   // Event fields the die state does not use.
   logic unused_ev;
-  assign unused_ev = ^{ev_i.ldie, ev_i.plane_mask, ev_i.nstat, ev_i.fail_planes, ev_i.result};
+  assign unused_ev = ^{
+      ev_i.ldie, ev_i.plane_mask, ev_i.nstat, ev_i.fail_planes, ev_i.result, ev_i.retry, ev_i.retry_idx
+  };
 
   // ---------------------------------------------------------------------------------------
   // Active operation, suspend, cache follower, channel reset, reservation outstanding
