@@ -5,7 +5,7 @@ JOBS       ?= $(shell nproc)
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab formal \
-        vectors clean
+        vectors clean synth
 
 all: lint test elab
 
@@ -47,6 +47,11 @@ formal:
 # Fixed-seed BCH vectors from the galois reference (committed in dv/tests/cases).
 vectors:
 	python3 dv/codec/gen_vectors.py dv/tests/cases
+
+# Synthesis and slow-corner timing with the OpenROAD flow in FLOW_HOME: the boot top whole
+# and each distinct unit of the datacenter configuration (syn/runs.txt, or RUNS="...").
+synth:
+	@bash syn/synth.sh $(BUILD) $(RUNS)
 
 clean:
 	rm -rf $(BUILD)

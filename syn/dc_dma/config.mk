@@ -1,0 +1,5 @@
+# Datacenter configuration: DMA (idn_dma).
+export DESIGN_NICKNAME = idn_dc_dma
+export DESIGN_NAME = idn_syn_dma
+IDN_TOP_FILES = syn/tops/idn_syn_pkg.sv syn/tops/idn_syn_dma.sv
+include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk

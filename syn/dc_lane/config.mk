@@ -1,0 +1,10 @@
+# Datacenter configuration: one codec lane, encoder and syndromes (idn_lane).
+export DESIGN_NICKNAME = idn_dc_lane
+export DESIGN_NAME = idn_syn_lane
+IDN_TOP_FILES = syn/tops/idn_syn_pkg.sv syn/tops/idn_syn_lane.sv
+# Yosys turns the constant geometry table of the lane (a localparam array indexed by t,
+# 128 x 52 bits) into a read-only memory, which it then maps to logic; the limit of the
+# flow's memory check is raised above it. No RAM of the unit is left as flops above 4,096
+# bits (the RAM wrappers map those to macros).
+export SYNTH_MEMORY_MAX_BITS = 8192
+include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk

@@ -1,0 +1,98 @@
+#!/usr/bin/env bash
+# synth.sh BUILD_DIR [RUN...]: synthesis and timing at the slow corner (make synth).
+# A run is a folder of syn/ with a config.mk; without RUN arguments every run of
+# syn/runs.txt, one after the other. Per run: the stock OpenROAD flow's synthesis
+# ($FLOW_HOME, Yosys with the slang frontend), then OpenSTA (syn/sta.tcl) on the netlist
+# with the slow-corner Liberty files and syn/idn.sdc. Logs and reports go to
+# BUILD_DIR/syn/RUN; the table to BUILD_DIR/syn/results.md and stdout. A run whose flow,
+# timing or report fails is a FAIL row; any FAIL row or negative setup slack makes the
+# script exit non-zero.
+set -u
+build=${1:?usage: synth.sh BUILD_DIR [RUN...]}
+shift
+root=$(pwd)
+runs=("$@")
+if [ ${#runs[@]} -eq 0 ]; then
+  mapfile -t runs < <(sed -e 's/#.*//' -e '/^\s*$/d' syn/runs.txt)
+fi
+for tool in make yosys sta; do
+  command -v "$tool" >/dev/null || { echo "synth: $tool not found"; exit 1; }
+done
+[ -f "${FLOW_HOME:-}/Makefile" ] || { echo "synth: FLOW_HOME is not the OpenROAD flow"; exit 1; }
+out=$build/syn
+mkdir -p "$out"
+table=$out/results.md
+header() {
+  echo "Written by make synth (syn/synth.sh): synthesis (stock OpenROAD flow, Yosys with"
+  echo "the slang frontend) and OpenSTA setup timing at the slow corner (WC) of the"
+  echo "netlist with syn/idn.sdc. Area in square micrometers, macros included; WNS in ps."
+  echo
+  echo "| run | top | cells | macros | area | WNS | worst path start -> end | depth | time |"
+  echo "|-----|-----|------:|-------:|-----:|----:|-------------------------|------:|-----:|"
+}
+failed=0
+violated=0
+
+for run in "${runs[@]}"; do
+  cfg=$root/syn/$run/config.mk
+  dir=$out/$run
+  mkdir -p "$dir"
+  rm -f "$dir/row.md"
+  if [ ! -f "$cfg" ]; then
+    echo "| $run | - | FAIL: no syn/$run/config.mk | | | | | | |" >"$dir/row.md"
+    failed=1
+    continue
+  fi
+  flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$cfg" WORK_HOME="$root/$dir"
+    NUM_CORES="${NUM_CORES:-3}")
+  top=$("${flow[@]}" -s print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
+  nick=$("${flow[@]}" -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p')
+  libs=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+  res=$dir/results/asap7/$nick/base
+  rep=$dir/reports/asap7/$nick/base
+  echo "synth: $run ($top) started $(date -u +%H:%M:%S) UTC, log $dir/synth.log"
+  start=$(date +%s)
+  TMPDIR=${TMPDIR:-/tmp} /usr/bin/time -f "%e s, %M kB peak" -o "$dir/synth.time" \
+    "${flow[@]}" synth >"$dir/synth.log" 2>&1
+  rc=$?
+  mins=$(( ($(date +%s) - start + 59) / 60 ))
+  if [ $rc -ne 0 ] || [ ! -s "$res/1_2_yosys.v" ] || [ ! -s "$rep/synth_stat.txt" ]; then
+    echo "| $run | $top | FAIL: synthesis, exit $rc | | | | | | ${mins} min |" >"$dir/row.md"
+    tail -20 "$dir/synth.log"
+    failed=1
+    continue
+  fi
+  IDN_LIBS=$libs IDN_NETLIST=$res/1_2_yosys.v IDN_TOP=$top IDN_SDC=$root/syn/idn.sdc \
+    IDN_OUT=$dir/$run sta -no_init -no_splash -exit syn/sta.tcl >"$dir/sta.log" 2>&1
+  rc=$?
+  mins=$(( ($(date +%s) - start + 59) / 60 ))
+  sum=$dir/$run.summary
+  field() { sed -n "s/^$1 //p" "$sum" 2>/dev/null; }
+  cells=$(sed -nE 's/^ *([0-9]+) +[0-9.E+-]+ +cells$/\1/p' "$rep/synth_stat.txt" | head -1)
+  macros=$(awk '$NF ~ /^fake(ram|regfile)/ {n += $1} END {print n + 0}' "$rep/synth_stat.txt")
+  area=$(sed -nE 's/^ *Chip area for (top )?module .*: *([0-9.]+)$/\2/p' \
+    "$rep/synth_stat.txt" | tail -1)
+  wns=$(field wns)
+  if [ $rc -ne 0 ] || [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ] ||
+    [ "$(field checks)" != 0 ]; then
+    echo "| $run | $top | FAIL: timing or report (sta exit $rc, setup check findings" \
+      "$(field checks)) | | | | | | ${mins} min |" >"$dir/row.md"
+    tail -20 "$dir/sta.log"
+    failed=1
+    continue
+  fi
+  awk -v w="$wns" 'BEGIN {exit !(w < 0)}' && violated=1
+  echo "| $run | $top | $cells | $macros | $area | $wns | $(field start) -> $(field end)" \
+    "| $(field depth) | ${mins} min |" >"$dir/row.md"
+done
+
+{
+  header
+  for run in "${runs[@]}"; do
+    cat "$out/$run/row.md"
+  done
+} >"$table"
+cat "$table"
+[ $failed -eq 0 ] || { echo "synth: a run failed (FAIL rows above)"; exit 1; }
+[ $violated -eq 0 ] || { echo "synth: negative setup slack (WNS column)"; exit 1; }
+echo "synth: all runs meet setup timing"
