@@ -40,3 +40,63 @@ File lists
 root, include directory ``rtl/common``); ``rtl/top/top.f`` adds the tops. Each unit folder
 has its own list. The define ``SYNTHESIS`` removes the assertions; ``IDN_ASAP7_MACROS``
 maps RAM arrays over 4,096 bits to the ASAP7 platform macros.
+
+Reference flow
+--------------
+
+``make synth`` (``syn/synth.sh``) synthesizes and times the design with the stock OpenROAD
+flow in ``$FLOW_HOME`` on the ASAP7 platform, at the slow corner (WC: SS libraries,
+0.63 V, 100 C), at the stated clocks: ``clk_core`` 400 MHz (2,500 ps) and ``clk_host``
+500 MHz (2,000 ps). The runs are listed in ``syn/runs.txt``: the boot configuration whole
+(``idn_top_boot``) and each distinct unit of the datacenter configuration once (a repeated
+unit, such as a lane, a solver or a channel, once). ``make synth RUNS="boot dc_kes"``
+runs a subset. Each run:
+
+1. The flow's synthesis (``make synth`` of the flow with the run's ``syn/RUN/config.mk``):
+   Yosys with ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc`` (the flow's own ABC
+   mapping to the slow-corner cells still runs), the define ``IDN_ASAP7_MACROS`` and the
+   slow-corner Liberty files.
+2. OpenSTA (``syn/sta.tcl``) on the flow's netlist (``1_2_yosys.v``) with the same Liberty
+   files and ``syn/idn.sdc``: ideal clocks and no wire load. Before placement the reset
+   nets are not buffered, so only data pins are timed: the recovery and removal checks
+   of the asynchronous reset pins are off.
+
+The table (``BUILD/syn/results.md``, printed at the end) gives per run the cells, the
+macros, the area (macros included), the worst setup slack, the worst path's start and end
+point and its logic depth. A run whose synthesis, timing or report fails is a FAIL row; a
+FAIL row or a negative slack makes the target fail.
+
+Settings shared by every run are in ``syn/flow.mk``: sources from ``rtl/rtl.f``, the
+macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, ``CORNER = WC`` (``CORNERS = WC
+BC`` with ``WC_LIB_FILES`` and ``BC_LIB_FILES`` for a layout), ``MACRO_PLACE_HALO = 2 2``
+and an empty ``ADDER_MAP_FILE``. The unit tops of ``syn/tops`` instantiate one unit with
+the configuration's struct types (``idn_syn_pkg``) and its ports unchanged; units
+without type parameters (register file, scheduler, recovery engine, APB bridge) are their
+own top.
+
+Macros. With ``IDN_ASAP7_MACROS`` the RAM wrappers tile every array over 4,096 bits from
+the macro of smallest total area. In both configurations the buffer banks
+(``idn_ram_sp``) map to ``fakeram7_128x64``: boot two banks of five macros (one column,
+five rows; 10 macros), datacenter four banks of 120 macros (eight columns of the 512-bit
+word, fifteen rows; 480 macros). The two-port tables (``idn_ram_tp``) map to
+``fakeregfile_128x64`` and ``fakeregfile_32x46``: boot the front end's descriptor store
+(one 128x64) and scatter-list table (ten 32x46); datacenter the front end's completion
+entries (4), scatter-list table (14) and descriptor store (twelve 32x46), the scheduler's
+command store and program order (8) and the recovery engine's state (8). These counts
+come from elaborating the shipped tops with Yosys (``read_slang`` with
+``IDN_ASAP7_MACROS``).
+
+Constraints (``syn/idn.sdc``, one file for every run). Each run has the clocks whose
+ports it has. Every other port has an input or output delay of 30% of its clock's period:
+the AXI4, APB4 and interrupt ports and the host reset on ``clk_host`` (in runs with the
+host clock), every other port on ``clk_core``. The crossings between the clocks, all
+inside ``idn_fifo_async``, ``idn_handshake_sync`` and ``idn_sync``, have a maximum delay of
+one destination period and no hold check (see ``idn_fifo_async`` in the common cells
+chapter). R/B# is asynchronous: no requirement from the port to the first flop of its
+synchronizer. The raw reset ports of a shipped top feed the reset synchronizers only and
+carry no requirement.
+
+Results are in ``syn/results.md`` (rows written by ``make synth``, per run).
+Every run that finished meets setup timing at the slow corner. A run that did not finish
+within the session is marked so there, with the time it ran; its timing is unknown.
+Layout (floorplan and placement of the boot top) has not been run.

@@ -25,10 +25,11 @@ table=$out/results.md
 header() {
   echo "Written by make synth (syn/synth.sh): synthesis (stock OpenROAD flow, Yosys with"
   echo "the slang frontend) and OpenSTA setup timing at the slow corner (WC) of the"
-  echo "netlist with syn/idn.sdc. Area in square micrometers, macros included; WNS in ps."
+  echo "netlist with syn/idn.sdc. Area in square micrometers, macros included; WNS in ps;"
+  echo "depth: cells on the worst path; synthesis: flow run time and peak memory."
   echo
-  echo "| run | top | cells | macros | area | WNS | worst path start -> end | depth | time |"
-  echo "|-----|-----|------:|-------:|-----:|----:|-------------------------|------:|-----:|"
+  echo "| run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |"
+  echo "|-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|"
 }
 failed=0
 violated=0
@@ -66,6 +67,12 @@ for run in "${runs[@]}"; do
     IDN_OUT=$dir/$run sta -no_init -no_splash -exit syn/sta.tcl >"$dir/sta.log" 2>&1
   rc=$?
   mins=$(( ($(date +%s) - start + 59) / 60 ))
+  # Flow run time and peak memory from the flow's own step logs (also when make found the
+  # netlist up to date and only the timing ran again).
+  flowrun=$(sed -n 's/^Elapsed time: \([0-9:.]*\)\[h:\]min:sec.*Peak memory: \([0-9]*\)KB.*/\1 \2/p' \
+    "$dir"/logs/asap7/"$nick"/base/1_*.log | awk '{n = split($1, t, ":"); s = 0
+      for (i = 1; i <= n; i++) s = s * 60 + t[i]; tot += s; if ($2 > m) m = $2}
+      END {printf "%d min, %.1f GB", (tot + 59) / 60, m / 1e6}')
   sum=$dir/$run.summary
   field() { sed -n "s/^$1 //p" "$sum" 2>/dev/null; }
   cells=$(sed -nE 's/^ *([0-9]+) +[0-9.E+-]+ +cells$/\1/p' "$rep/synth_stat.txt" | head -1)
@@ -76,14 +83,14 @@ for run in "${runs[@]}"; do
   if [ $rc -ne 0 ] || [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ] ||
     [ "$(field checks)" != 0 ]; then
     echo "| $run | $top | FAIL: timing or report (sta exit $rc, setup check findings" \
-      "$(field checks)) | | | | | | ${mins} min |" >"$dir/row.md"
+      "$(field checks)) | | | | | | $flowrun |" >"$dir/row.md"
     tail -20 "$dir/sta.log"
     failed=1
     continue
   fi
   awk -v w="$wns" 'BEGIN {exit !(w < 0)}' && violated=1
   echo "| $run | $top | $cells | $macros | $area | $wns | $(field start) -> $(field end)" \
-    "| $(field depth) | ${mins} min |" >"$dir/row.md"
+    "| $(field depth) | $flowrun |" >"$dir/row.md"
 done
 
 {
