@@ -345,7 +345,9 @@ Buffer reservation and slot chains
 
 A reservation (``idn_res_req_t``: count of slots, program flag) is granted whole or not at
 all, in arrival order, when the free list holds ``count`` slots and, for a program, the
-program quota (register ``PROG_QUOTA``) allows them. The response names the head of a
+program quota in force (register ``PROG_QUOTA``, limited to ``BUF_SECTORS`` minus the
+largest read reservation) allows them; the scheduler presents only a request that fits the
+free count and program room the manager reports. The response names the head of a
 chain of ``count`` slots linked in the buffer manager's next table; a client walks the
 chain through the manager's next-slot lookup port (slot in, next slot out, valid/ready,
 in-order responses). An operation carries one chain (``idn_op_t.head_slot``: its selected
@@ -355,7 +357,9 @@ which carries one chain per command: plane 0's at ``head_slot`` and plane 1's at
 are dense: sector ``i`` of plane ``p`` is ``p * SPP + i``, while the descriptor's sector
 mask uses bit ``16p + i``. Slots are freed one at a time (``idn_free_req_t``): read slots by the
 DMA after the host write response, program slots by the channel after the data is in the
-die's page register, failed or discarded slots by the recovery engine.
+die's page register, failed or discarded slots by the recovery engine. A chain that no
+client frees (a read that timed out before its data came out) is released whole by the
+scheduler (``idn_res_rel_t``: head and count).
 
 Buffer, codec and delivery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -425,7 +429,9 @@ broadcast by the register file to every unit that holds commands.
   ``rec_ev_o/valid_o/ready_i`` (``idn_op_ev_t``: every channel event, plus ``CUT`` events,
   to the recovery engine, with the global die in ``tag``-matching context); ``retry_i``
   /``retry_valid_i``/``retry_ready_o`` (``idn_retry_req_t``); ``res_req_o/valid_o/ready_i``,
-  ``res_rsp_i/valid_i/ready_o``; ``prog_fetch_o/valid_o/ready_i``; ``prog_ready_tag_i``
+  ``res_rsp_i/valid_i/ready_o``; ``buf_free_i``, ``buf_prog_room_i`` (levels from the
+  buffer manager); ``res_rel_o/valid_o/ready_i`` (``idn_res_rel_t``: chain releases);
+  ``prog_fetch_o/valid_o/ready_i``; ``prog_ready_tag_i``
   /``prog_ready_valid_i``/``prog_ready_err_i`` (pulse from the DMA; ``err``: the fetch
   failed or was aborted, the DMA has freed the chain and the operation is cut);
   ``ctl_i``, ``abort_*``.
@@ -448,7 +454,8 @@ broadcast by the register file to every unit that holds commands.
   and the DMA write port. ``res_req_i/valid_i/ready_o``, ``res_rsp_o/valid_o/ready_i``;
   next-slot lookups ``nxt_slot_i[NUM_CH+1]/valid_i/ready_o``, ``nxt_rsp_o/valid_o``
   (channels, then the DMA); frees ``free_i[NUM_CH+2]/valid_i/ready_o`` (channels, DMA,
-  recovery engine); ``ctl_i``; ``free_count_o``.
+  recovery engine); chain releases ``rel_i/valid_i/ready_o`` (``idn_res_rel_t``, from the
+  scheduler); ``ctl_i``; ``free_count_o``, ``prog_room_o``.
 
 ``idn_codec`` (``buf_req_t``, ``buf_rsp_t``, ``syn_job_t``, ``loc_job_t``,
 ``err_blk_t``)

@@ -12,6 +12,55 @@ channel reset) and ``idn_sched_retry`` (the retry sequence of the die), ``idn_sc
 ``idn_sched_bld`` (channel arbitration, operation builder), ``idn_sched_evq`` (events to the
 recovery engine), ``idn_sched_pkg`` (local types).
 
+Liveness
+--------
+
+Resources an operation can wait for, in the order every wait respects (an operation holding
+a resource waits only for resources further down the list, never for one above it):
+
+1. **The reservation port** (one request at the buffer manager at a time).
+2. **Buffer slots** (the free count) and **the program quota** (slots programs may hold).
+3. **The die**: its active operation (program or erase, possibly suspended), the cache
+   follower it owes, and the retry sequence that holds it exclusive.
+4. **The channel bus**: the channel's output register and the sequencer.
+
+The rules that keep each wait pointing down the list:
+
+* The port holds only a request the buffer manager grants now. Reads and programs are two
+  classes, each all-or-nothing and in order within itself: the read head (one die's read or
+  retry reservation, chosen round-robin) is presented only when its count fits the free
+  count, the program head (the oldest program, in command order) only when it fits the free
+  count and the program room (``buf_free_i``, ``buf_prog_room_i`` from the buffer manager).
+  Between two grants the free count only grows (the scheduler is the only client that
+  reserves, and it reads the count after its previous grant took effect), so a request that
+  fit when chosen is granted at once. A class that waits never holds the other.
+* The program quota in force is at most ``BUF_SECTORS`` minus the largest read reservation
+  (two planes of a full page; checked at elaboration, and the buffer manager limits the
+  register value). Reads therefore find room as soon as the read slots in use drain.
+* Slots are released without the port: a read's slots free after its data reaches host
+  memory (or at once, by a chain release, when the read timed out before its data came
+  out); a program's after its data reached the die, or when its fetch failed.
+* A read gets ``cache`` only when its follower already holds its slots; a die is never
+  pinned to a follower that still waits for a reservation. To keep cache chains, up to two
+  reads per die are reserved ahead, and a ready read waits up to 255 cycles for the next
+  read of the die being reserved.
+* A program reserves (and takes quota) only when nothing it waits for, directly, by the
+  block CAM or through a die-wide operation (the reach matrix, the closure of the dependency
+  matrix), is a read without slots. A program holding quota therefore waits only for the
+  die and the channel.
+* A retry sequence takes its die only once no read of the die holds slots unissued (those
+  reads run first); during the sequence the die reserves no read. The sequence's own
+  reservation never waits for slots held by a read that waits for the sequence.
+* Every other wait of a die is bounded: reads first (255 cycles), a program for its partner
+  (255 cycles), reads per suspend (four), suspends per operation (``susp_max``).
+
+So slots and quota always drain, the port always moves, and every queue entry is issued.
+``idn_sched_die`` checks it: every entry in use is issued, cut or freed within
+``LIVE_BOUND`` cycles (a parameter of ``idn_sched``) while its channel is not in reset (one
+counter per entry and a plain assertion). Changing ``prog_quota`` to a lower value while
+programs hold slots may hold a program at the port until program slots free; it does not
+stop the block, since program slots drain without the port.
+
 Structure
 ---------
 
@@ -34,7 +83,9 @@ Structure
   die-wide and depend on, and are depended on by, everything of the die. A freed entry clears
   its column. An entry is eligible when its row is zero; rows never gain bits, so eligibility
   never goes back. The same compare fills the merge matrix: same kind (read or program),
-  block, page, t and raw, both single-plane on different planes.
+  block, page, t and raw, both single-plane on different planes, and the reach matrix: the
+  new row is its dependencies ORed with their reach rows (rows already held are closed, so
+  one level of OR is the whole closure).
 
 Entry states
 ------------
@@ -51,17 +102,18 @@ from ``QUEUED`` straight to ``PRES`` once eligible. ``SUSP``: program or erase s
 Reservations
 ------------
 
-One reservation is outstanding at the buffer manager at a time. A die asks for one read at a
-time: its oldest eligible read, merged with its two-plane partner if one is queued (one chain
-for both tags, plane 0 sectors first), only while the die could run it soon (idle, suspended,
-busy with a read, or busy with a program or erase that may still be suspended). Programs
-reserve in command order from an order FIFO (``NUM_TAGS`` entries; a head whose entry was
-cut is dropped). A program does not ask while it depends on a read without slots: that read
-needs the reservation port, which a program waiting for quota would hold (deadlock). Reads
-and programs alternate when both wait. A granted program chain becomes one
-``idn_prog_fetch_t`` per tag. During a retry sequence a die asks for no read, except for the
-read owed as the follower of a cache read: the sequence waits for the die to be quiet, which
-it is not until that follower has run.
+One reservation is outstanding at the buffer manager at a time, and only one the buffer
+manager grants at once (see Liveness). A die asks for one read at a time: its oldest
+eligible read, merged with its two-plane partner if one is queued (one chain for both tags,
+plane 0 sectors first), while fewer than two of its reads (a merged pair counts once) hold
+slots unissued, and only while the die could run it soon (idle, suspended, busy with a read,
+or busy with a program or erase that may still be suspended). The read head is one die,
+chosen round-robin; it waits until its count fits the free count and is dropped if the die
+stops asking. Programs reserve in command order from an order FIFO (``NUM_TAGS`` entries; a
+head whose entry was cut is dropped); the head waits until it fits the free count and the
+program room. A program does not ask while it reaches (reach matrix) a read without slots.
+Reads and programs alternate when both fit. A granted program chain becomes one
+``idn_prog_fetch_t`` per tag. During a retry sequence a die asks for no read.
 
 Dispatch
 --------
@@ -70,21 +122,25 @@ Each die offers one candidate; the builder picks round-robin over the dies whose
 output register is free and whose channel is not in reset, a read first within a channel.
 Per die, in order:
 
-1. Cache follower owed (the last operation had ``cache`` set): only an operation of that kind.
-2. Retry sequence active: its next operation once the die is quiet; a suspended operation is
-   resumed first.
+1. Cache follower owed (the last operation had ``cache`` set): only an operation of that kind
+   (a read waits up to 255 cycles for the next read being reserved, to carry cache itself).
+2. Retry sequence active: its next operation once the die is quiet (no operation on it, none
+   suspended, no follower owed, no read holding slots unissued); before that, reads that hold
+   slots run (no cache) and a suspended operation is resumed.
 3. Die busy: a ``SUSPEND`` when a read is ready and suspend is allowed (``susp_en``, the
    suspend and resume opcodes enabled, the operation ran ``susp_min_run`` cycles since issue
    or resume, fewer than ``susp_max`` suspends, not part of a cache chain).
 4. Die suspended: ready reads one at a time (no cache), at most four per suspend; then
    ``RESUME`` when no read is reserved or being reserved.
-5. Idle: the oldest ready read; else, while the oldest eligible read is being reserved,
-   nothing (reads first; bounded to 255 cycles); else the oldest ready program (merged with a
-   ready partner; a program waits up to 255 cycles for a partner whose data is coming); else
-   the oldest eligible erase or die-wide operation.
+5. Idle: the oldest ready read (when no other read of the die holds slots and one is being
+   reserved, it waits up to 255 cycles so that it can carry cache); else, while the oldest
+   eligible read is being reserved, nothing (reads first; bounded to 255 cycles); else the
+   oldest ready program (merged with a ready partner; a program waits up to 255 cycles for a
+   partner whose data is coming); else the oldest eligible erase or die-wide operation.
 
-Cache policy: a read (program) gets ``cache`` when another eligible read (ready program) of
-the die exists and no retry is pending; the next operation of the die is then of the same kind.
+Cache policy: a read (program) gets ``cache`` only when another read of the die holds its
+slots (another program of the die is ready, data encoded) and no retry sequence holds the
+die; the next operation of the die is then of the same kind, and it can always be issued.
 A merged two-plane program carries two chains, one per tag: ``head_slot`` is plane 0's
 chain (``tag[0]``), ``head_slot_p1`` plane 1's (``tag[1]``); the channel switches to
 ``head_slot_p1`` at the plane boundary. A merged read has one chain for both tags (plane 0
@@ -106,7 +162,12 @@ valid/ready forbids withdrawing it; one still being built for the channel is dro
 die offers it again after ``RESET_DONE``). ``RESET_DONE``: interrupted programs and erases become
 ``CUT`` (the recovery engine completes them with reset-abort); reads whose ``DATA_DONE`` was seen
 are complete; other reads and the die-wide operations are ready again on the same slot chain
-(re-issued). Operations accepted from the ``TIMEOUT`` cycle on are not interrupted.
+(re-issued). Operations accepted from the ``TIMEOUT`` cycle on are not interrupted. A read
+(or retry re-read) whose own ``TIMEOUT`` arrives before its ``DATA_DONE`` timed out in its
+busy phase, so none of its sectors landed and no client frees its chain: the die sends a
+chain release (``res_rel_o``: head and count; a merged read's one chain once) to the buffer
+manager, which walks and frees it. One register per die (one timeout per die and channel
+reset); the dies' releases share one output register, round-robin.
 
 Race order (documented): a die timeout in the same cycle as a suspend of that die's program:
 the timeout wins. The program is the timed-out operation (or is cut by the reset), the suspend
@@ -118,7 +179,10 @@ Retry sequences
 ---------------
 
 The sequence of a die is ``idn_sched_retry``, instantiated in its die engine. A request is
-completed from the command store (die, block, page, t, raw) and handed to its die. The die
+completed from the command store (die, block, page, t, raw) and handed to its die, into a
+one-entry request register that is free while an attempt runs, so requests of other dies go
+on while one die's attempt runs (a third request for a die whose register is full still
+waits at the port, and requests behind it with it). The die
 waits until it is quiet, issues ``SET_FEAT`` (retry feature address,
 ``retry_tab[retry_idx]``), reserves ``popcount(sect_mask)`` slots, issues the read with
 ``retry = 1`` and the failed sectors only, then holds the die exclusive until the next
@@ -142,8 +206,8 @@ Abort
 -----
 
 An entry in ``QUEUED`` (no slots held or requested) is removed: ``CUT`` to the recovery engine
-and its credit returned. Entries holding or waiting for slots, and reads owed as a cache
-follower, run on (the channel, codec and DMA see the abort too).
+and its credit returned. Entries holding or waiting for slots run on (the channel, codec and
+DMA see the abort too); a read owed as a cache follower always holds its slots.
 
 Assertions
 ----------
@@ -151,7 +215,14 @@ Assertions
 Free entry on every insert; in-flight bound; takes only of offered requests; reservation
 response only when outstanding; program take only of an allowed head; credit bound per die
 (top); per-channel event queue never overflows; valid/ready stability of ``op_o``,
-``rec_ev_o``, ``res_req_o``, ``prog_fetch_o``; one-hot builder take.
+``rec_ev_o``, ``res_req_o``, ``res_rel_o``, ``prog_fetch_o``, the fetch queue and the retry
+hand-over; one-hot builder take; the request at the port fits the free count; the reach
+matrix holds the dependency matrix; in the selection (``idn_sched_sel``): one-hot oldest
+choices, nothing offered while a build is pending or in reset, an offered entry is ready,
+cache only with a follower that holds slots, a die owing a follower offers only that kind,
+the in-flight bound of what is offered, a read reservation names an eligible queued read
+with at most two reads reserved ahead, a program allowed to reserve reaches no read without
+slots; the liveness bound per entry (see Liveness).
 
 Test
 ----
@@ -168,18 +239,43 @@ never issued, and its credit returned), suspend only when enabled, no second ope
 busy die except a cache follower or a read of a suspended die, credits, one outcome per
 command and the forwarding of every event. A directed phase checks read priority with and
 without suspend; one test resets the block under traffic; every test has a cycle watchdog.
+The scheduler's liveness assertion runs in every test with ``LIVE_BOUND`` of 100,000
+cycles. The channel model fails a cache operation whose follower does not reach it within
+20,000 cycles; the recovery model fails a retry request held at the port for more than 64
+cycles unless a die already has two accepted requests that have not started.
+
+With ``+pool=1`` the reservation model is the slot pool of the buffer manager chapter:
+``BUF_SECTORS`` slots, the program quota in force (register value limited to
+``BUF_SECTORS - MAX_RD``), ``buf_free_i`` and ``buf_prog_room_i`` driven from it. It fails a
+request presented that does not fit (the port must never hold one), frees a read's chain at
+its ``DATA_DONE`` and a program's at its end, cut or failed fetch, accepts a release only for
+the whole chain of a read that timed out, and at the end of the test requires every slot
+back (no leak). Tests ``sched_pool_*`` run it with random traffic (``quota``: the quota at one
+two-plane page; ``all``: suspend, retry, timeouts, aborts and failed fetches; ``tmo``:
+timeouts, so releases; ``retry``: many retry sequences). ``sched_dl1`` and ``sched_dl2`` are
+the two deadlock scenarios of the random top-level runs, directed on dies 0 and 1 with the
+quota at one two-plane page and suspend off: (1) a program of die 0 holds the quota behind an
+erase, a two-plane program of die 1 waits for quota, two reads of die 0 follow; (2) a read,
+a read status and a program of die 0 behind an erase, then a two-plane program of die 1: the
+program of die 0 must not reserve while the erase runs (it reaches the read through the read
+status). Both must complete within 40,000 cycles.
 
 Known limits
 ------------
 
 * Same-block order is kept up to a read's ``OP_DONE``; its retry re-reads run later and are
   not ordered against operations to that block dispatched in between.
-* The slots of a read that times out before its data output are not freed by the scheduler.
 * A read interrupted by a channel reset after some of its sectors landed is re-issued on the
   same slot chain, although the slots of sectors already delivered may have been freed by the
-  DMA in the meantime.
+  DMA in the meantime. The scheduler cannot tell how far the data output got: it sees no
+  event between the end of the busy phase and ``DATA_DONE``, and the landed sectors are a
+  prefix of the chain whose freed slots may already be in other chains. A fix needs the
+  sequencer to report the sectors it landed, or the DMA to hold the chain until the command
+  completes.
+* The chain release assumes a read times out only in its busy phase (the sequencer's
+  timeout covers the busy phase only), so none of its sectors landed.
 * A retry re-read that is in the channel's output register when the channel times out (or is
   accepted in the ``TIMEOUT`` cycle) is accepted and run by the channel after the reset, at
   the default read level (the recovery engine then sees the attempt fail and may retry).
-* Retry requests are completed one at a time: a request for a die whose attempt is running
-  holds requests for other dies until that attempt ends.
+* Retry requests are completed from the command store one at a time (a few cycles each); a
+  third request for one die waits at the port while that die's request register is full.

@@ -39,6 +39,8 @@ class buf_res_agent;
     vif.nxt_slot      = '0;
     vif.free_valid    = '0;
     vif.free          = '0;
+    vif.rel_valid     = 1'b0;
+    vif.rel           = '0;
   endfunction
 
   // Queue a reservation and wait for its response.
@@ -128,6 +130,29 @@ class buf_res_agent;
         s = n;
       end
     end
+  endtask
+
+  // Release a whole chain (walked before by owner who, slots in chain order) through the
+  // release port. Only while no other free traffic runs: the free count must grow by the
+  // chain length within 8 cycles per slot, and then the slots are back in the model.
+  task release_chain(int who, ref int slots[$]);
+    int cnt0;
+    longint unsigned t0;
+    @(negedge vif.clk);
+    cnt0              = int'(vif.free_count);
+    vif.rel.head_slot = idn_pkg::idn_slot_t'(slots[0]);
+    vif.rel.count     = (idn_pkg::IDN_SECT_W + 1)'(slots.size());
+    vif.rel_valid     = 1'b1;
+    do @(posedge vif.clk); while (!vif.rel_ready);
+    @(negedge vif.clk);
+    vif.rel_valid = 1'b0;
+    t0 = vif.cycle;
+    while (int'(vif.free_count) != cnt0 + slots.size()) begin
+      @(posedge vif.clk);
+      if (int'(vif.free_count) > cnt0 + slots.size()) sb.fail("release freed too many slots");
+      if (vif.cycle - t0 > 8 * slots.size() + 8) sb.fail("release too slow");
+    end
+    foreach (slots[i]) sb.give_back(slots[i], who);
   endtask
 
   task free(int port, int slot, int who);

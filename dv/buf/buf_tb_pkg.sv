@@ -17,6 +17,9 @@ package buf_tb_pkg;
   localparam int unsigned RD_LAT = 3;  // client read latency after the grant
   localparam int unsigned NXT_LAT = 2;  // lookup latency after the grant
   localparam int unsigned MAX_RES = 32;  // largest reservation (two-plane page)
+  // Largest read reservation of the configuration: the program quota in force never takes
+  // more than N_SLOTS - MAX_RD slots (specification: slot allocator, reservations).
+  localparam int unsigned MAX_RD = CFG.PLANES * (CFG.PAGE_BYTES / CFG.SECTOR_BYTES);
   localparam int unsigned LIVE_CYCLES = 12;
 
   `include "buf_sb.svh"

@@ -12,6 +12,10 @@
 //              cycles and streaming, checking data, latency and order.
 //   buf_reset  reset asserted under reservation and client traffic, then initialization,
 //              random traffic and the integrity check.
+//   buf_release the quota in force: a register quota of every slot is limited to
+//              N_SLOTS - MAX_RD (prog_room_o), a read of MAX_RD is granted at once beside a
+//              full quota, a further program waits; then chains of 1..MAX_RD slots are
+//              released through the release port and every slot is back exactly once.
 // Every test ends with the integrity check: all slots free, then reserved again as chains
 // that together hold every slot exactly once.
 class buf_test;
@@ -63,8 +67,9 @@ class buf_test;
     if (vif.cycle - t0 > N_SLOTS + 4) sb.fail("free-list initialization too slow");
   endtask
 
+  // The model's quota is the one in force: the register value limited to N_SLOTS - MAX_RD.
   task set_quota(int q);
-    sb.quota           = q;
+    sb.quota           = (q > N_SLOTS - MAX_RD) ? N_SLOTS - MAX_RD : q;
     vif.ctl.prog_quota = idn_pkg::IDN_SLOT_W'(q);
   endtask
 
@@ -320,6 +325,63 @@ class buf_test;
     t_random(10, 50);
   endtask
 
+  task t_release();
+    int head;
+    int who;
+    int pslots[$];
+    int rslots[$];
+    int one[$];
+    bit prog_done;
+    set_quota(N_SLOTS);
+    repeat (2) @(posedge vif.clk);
+    if (int'(vif.prog_room) != N_SLOTS - MAX_RD) begin
+      sb.fail(
+          $sformatf(
+          "program room %0d with quota %0d, expected %0d", vif.prog_room, N_SLOTS, N_SLOTS - MAX_RD
+          ));
+    end
+    // Fill the quota in force with program chains.
+    who = next_owner++;
+    for (int left = N_SLOTS - MAX_RD; left > 0;) begin
+      int c = (left > MAX_RD) ? MAX_RD : left;
+      int s[$];
+      res.reserve(c, 1'b1, head);
+      res.walk(0, head, c, 1'b1, who, s);
+      foreach (s[i]) pslots.push_back(s[i]);
+      left -= c;
+    end
+    repeat (2) @(posedge vif.clk);
+    if (vif.prog_room != 0) sb.fail("program room not zero with the quota full");
+    // The largest read still fits (the agent fails a request that fits and waits); a program
+    // then waits until a program slot is freed.
+    res.reserve(MAX_RD, 1'b0, head);
+    res.walk(0, head, MAX_RD, 1'b0, who, rslots);
+    prog_done = 1'b0;
+    fork
+      begin
+        res.reserve(1, 1'b1, head);
+        prog_done = 1'b1;
+        res.walk(1 % N_NXT, head, 1, 1'b1, who, one);
+      end
+      begin
+        repeat (50) @(posedge vif.clk);
+        if (prog_done) sb.fail("program granted beyond the quota in force");
+        res.free(0, pslots.pop_front(), who);
+      end
+    join
+    res.release_chain(who, rslots);
+    foreach (pslots[i]) res.free(i % N_FREE, pslots[i], who);
+    res.free(0, one[0], who);
+    // Releases of chains of every length.
+    for (int c = 1; c <= MAX_RD; c++) begin
+      int s[$];
+      res.reserve(c, 1'b0, head);
+      res.walk(c % N_NXT, head, c, 1'b0, who, s);
+      repeat ($urandom_range(5)) @(posedge vif.clk);
+      res.release_chain(who, s);
+    end
+  endtask
+
   task run();
     string scenario;
     if (!$value$plusargs("test=%s", scenario)) scenario = name;
@@ -333,12 +395,13 @@ class buf_test;
     reset_dut();
     set_quota(N_SLOTS);
     case (scenario)
-      "buf_fair":   t_fair();
-      "buf_quota":  t_quota();
-      "buf_random": t_random(60, 50);
-      "buf_banks":  t_banks();
-      "buf_reset":  t_reset();
-      default:      sb.fail($sformatf("unknown test %s", scenario));
+      "buf_fair":    t_fair();
+      "buf_quota":   t_quota();
+      "buf_random":  t_random(60, 50);
+      "buf_banks":   t_banks();
+      "buf_reset":   t_reset();
+      "buf_release": t_release();
+      default:       sb.fail($sformatf("unknown test %s", scenario));
     endcase
     check_integrity();
     $display("%s: %0d cycles, %0d reservations granted", name, vif.cycle, res.order.size());

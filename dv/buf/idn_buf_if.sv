@@ -28,6 +28,10 @@ interface idn_buf_if (
   logic                   [           N_FREE-1:0] free_ready;
   idn_pkg::idn_ctl_t                              ctl;
   logic                   [idn_pkg::IDN_SLOT_W:0] free_count;
+  logic                   [idn_pkg::IDN_SLOT_W:0] prog_room;
+  idn_pkg::idn_res_rel_t                          rel;
+  logic                                           rel_valid;
+  logic                                           rel_ready;
   longint unsigned                                cycle;
 
 endinterface

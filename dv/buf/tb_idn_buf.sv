@@ -49,8 +49,12 @@ module tb_idn_buf;
       .free_i         (bif.free),
       .free_valid_i   (bif.free_valid),
       .free_ready_o   (bif.free_ready),
+      .rel_i          (bif.rel),
+      .rel_valid_i    (bif.rel_valid),
+      .rel_ready_o    (bif.rel_ready),
       .ctl_i          (bif.ctl),
-      .free_count_o   (bif.free_count)
+      .free_count_o   (bif.free_count),
+      .prog_room_o    (bif.prog_room)
   );
 
   // Watchdog: a test that does not finish within the cycle limit fails.

@@ -11,6 +11,9 @@ class sched_cfg;
   int unsigned rst_mid   = 0;  // reset under traffic after this many commands (0: no)
   int unsigned pair_pct  = 30;  // commands followed by their two-plane partner
   int unsigned prio      = 0;  // directed read priority check
+  int unsigned pool      = 0;  // slot pool model of the buffer manager (free count, quota)
+  int unsigned quota     = CFG.BUF_SECTORS / 2;  // program quota register value
+  int unsigned dl        = 0;  // directed liveness scenario (1: cache and quota, 2: die-wide)
   int unsigned watchdog  = 3000000;
   string       name      = "sched";
 
@@ -26,6 +29,9 @@ class sched_cfg;
     void'($value$plusargs("rst_mid=%d", rst_mid));
     void'($value$plusargs("pair_pct=%d", pair_pct));
     void'($value$plusargs("prio=%d", prio));
+    void'($value$plusargs("pool=%d", pool));
+    void'($value$plusargs("quota=%d", quota));
+    void'($value$plusargs("dl=%d", dl));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("name=%s", name));
   endfunction

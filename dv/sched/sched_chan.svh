@@ -27,6 +27,7 @@ class sched_chan;
   run_t                                                   susp      [CFG.DIES_PER_CH];
   bit                                                     susp_v    [CFG.DIES_PER_CH];
   bit                                                     last_cache[CFG.DIES_PER_CH];
+  int                                                     cache_at  [CFG.DIES_PER_CH];
   idn_pkg::idn_nop_e                                      last_kind [CFG.DIES_PER_CH];
   evq_t                                                   evq       [              $];
   run_t                                                   held      [              $];
@@ -136,12 +137,28 @@ class sched_chan;
       sb.fail("non-read operation sent to a die with a suspended operation");
     last_cache[d] = r.op.cache;
     last_kind[d]  = r.op.kind;
+    cache_at[d]   = now;
     pend[d].push_back(r);
   endfunction
 
   // One cycle: sample the handshake, run the dies, emit at most one event, drive ready.
+  // A cache operation's follower already holds its slots (read) or its data (program): it
+  // reaches the channel within a bound: up to four operations of the die in flight that run
+  // one after the other in this model (4,500 cycles at most each), then the scheduler's
+  // bounded wait for a further follower, the builder and the channel back-pressure.
+  localparam int FOLLOW_BOUND = 20000;
+
   function void step();
     now++;
+    for (int d = 0; d < CFG.DIES_PER_CH; d++)
+    if (last_cache[d] && !in_reset && now - cache_at[d] > FOLLOW_BOUND)
+      sb.fail($sformatf(
+              "cache follower of die %0d of channel %0d not sent (kind %0d, %0d cycles)",
+              d,
+              ch,
+              last_kind[d],
+              now - cache_at[d]
+              ));
     if (vif.op_valid[ch] && vif.op_ready[ch]) accept(vif.op[ch]);
     for (int d = 0; d < CFG.DIES_PER_CH; d++) begin
       if (!cur_v[d] && pend[d].size() != 0) begin

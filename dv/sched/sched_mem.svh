@@ -1,8 +1,14 @@
-// sched_mem: models of the buffer manager's reservation port and of the DMA's program
-// fetch. Reservations are accepted with random back-pressure and answered after a random
-// delay with a fresh head slot; a fetch is accepted with random back-pressure and its data
-// reported ready (prog_ready pulse) after a random delay, or, for a share of the fetches,
-// reported failed (prog_ready with err: the scheduler must drop the program with a CUT).
+// sched_mem: models of the buffer manager's reservation and release ports and of the DMA's
+// program fetch. Reservations are accepted with random back-pressure and answered after a
+// random delay with a fresh head slot; a fetch is accepted with random back-pressure and its
+// data reported ready (prog_ready pulse) after a random delay, or, for a share of the
+// fetches, reported failed (prog_ready with err: the scheduler must drop the program with a
+// CUT). With +pool=1 the model keeps the slot pool of the specification (BUF_SECTORS slots,
+// the program quota limited to BUF_SECTORS - MAX_RD): it reports the free count and the
+// program room, fails a reservation presented that does not fit them (the port must never
+// hold one), frees a read's chain at its OP_DONE and a program's at its OP_DONE, TIMEOUT,
+// CUT or failed fetch, expects the release of the chain of a read that timed out, and at
+// the end finds every slot free.
 class sched_mem;
   virtual idn_sched_if #(.NCH(CFG.NUM_CH), .ND(NUM_DIES)) vif;
   sched_sb                                                sb;
@@ -11,10 +17,19 @@ class sched_mem;
   bit                                                     rsp_pend;
   int                                                     rsp_due;
   int                                                     next_head;
-  int                                                     ready_tag [$];
-  int                                                     ready_due [$];
-  bit                                                     ready_err [$];
+  int                                                     ready_tag [                       $];
+  int                                                     ready_due [                       $];
+  bit                                                     ready_err [                       $];
   int                                                     n_ferr;
+  int                                                     n_rel;
+  int                                                     pool_free;
+  int                                                     prog_held;
+  int                                                     r_cnt     [1 << idn_pkg::IDN_SLOT_W];
+  bit                                                     r_prog    [1 << idn_pkg::IDN_SLOT_W];
+  bit                                                     r_live    [1 << idn_pkg::IDN_SLOT_W];
+  bit                                                     r_rel     [1 << idn_pkg::IDN_SLOT_W];
+  int                                                     free_head [                       $];
+  int                                                     free_due  [                       $];
 
   function new(
   virtual idn_sched_if #(
@@ -27,6 +42,7 @@ class sched_mem;
     sb = s;
     cfg = c;
     n_ferr = 0;
+    n_rel = 0;
     reset();
   endfunction
 
@@ -37,16 +53,121 @@ class sched_mem;
     ready_tag.delete();
     ready_due.delete();
     ready_err.delete();
+    pool_free = CFG.BUF_SECTORS;
+    prog_held = 0;
+    foreach (r_live[i]) begin
+      r_live[i] = 0;
+      r_rel[i]  = 0;
+    end
+    free_head.delete();
+    free_due.delete();
+  endfunction
+
+  function int quota_eff();
+    int q = sb.ctl.prog_quota;
+    return (q > CFG.BUF_SECTORS - MAX_RD) ? CFG.BUF_SECTORS - MAX_RD : q;
+  endfunction
+
+  function bit fits(int cnt, bit prog);
+    return (cnt <= pool_free) && (!prog || (prog_held + cnt <= quota_eff()));
+  endfunction
+
+  // A chain is given back after a short random delay (DMA write response or program confirm).
+  function void free_later(int h);
+    if (!cfg.pool || !r_live[h]) return;
+    r_live[h] = 0;
+    free_head.push_back(h);
+    free_due.push_back(now + $urandom_range(1, 20));
+  endfunction
+
+  // Channel events: reads free their chain when their data is out (DATA_DONE), programs when
+  // they end; a read that timed out (before its data output) is released by the scheduler.
+  function void snoop_events();
+    for (int c = 0; c < CFG.NUM_CH; c++) begin
+      if (vif.op_ev_valid[c]) begin
+        idn_pkg::idn_op_ev_t e = vif.op_ev[c];
+        for (int k = 0; k < 2; k++) begin
+          int tg = e.tag[k];
+          if (e.kind == idn_pkg::IDN_NOP_READ && sb.tags[tg].rd_head_v) begin
+            int h = sb.tags[tg].rd_head;
+            if (e.ev == idn_pkg::IDN_EV_DATA_DONE) free_later(h);
+            else if (e.ev == idn_pkg::IDN_EV_TIMEOUT && r_live[h]) r_rel[h] = 1;
+          end
+          if (e.kind == idn_pkg::IDN_NOP_PROGRAM && sb.tags[tg].fetched &&
+              (e.ev == idn_pkg::IDN_EV_OP_DONE || e.ev == idn_pkg::IDN_EV_TIMEOUT))
+            free_later(sb.tags[tg].fetch_head);
+        end
+      end
+    end
+  endfunction
+
+  // Programs cut by a channel reset give their slots back (recovery-side CUT).
+  function void on_cut(int tg);
+    if (sb.tags[tg].cmd.kind == idn_pkg::IDN_NOP_PROGRAM && sb.tags[tg].fetched)
+      free_later(sb.tags[tg].fetch_head);
+  endfunction
+
+  function void check_end();
+    if (!cfg.pool) return;
+    if (pool_free != CFG.BUF_SECTORS || prog_held != 0)
+      sb.fail($sformatf("slots not all back: %0d free, %0d program slots held", pool_free, prog_held
+              ));
   endfunction
 
   function void step();
     now++;
+    snoop_events();
+    while (free_head.size() != 0 && free_due[0] <= now) begin
+      int h = free_head.pop_front();
+      void'(free_due.pop_front());
+      pool_free += r_cnt[h];
+      if (r_prog[h]) prog_held -= r_cnt[h];
+    end
+    // The port never holds a request that the pool cannot grant now.
+    if (cfg.pool && vif.res_req_valid && !fits(vif.res_req.count, vif.res_req.prog))
+      sb.fail($sformatf(
+              "reservation of %0d (prog %0d) presented with %0d free, %0d program slots held",
+              vif.res_req.count,
+              vif.res_req.prog,
+              pool_free,
+              prog_held
+              ));
     // Reservation port.
     if (vif.res_req_valid && vif.res_req_ready) begin
       if (rsp_pend) sb.fail("second reservation before the response");
       rsp_pend = 1;
       rsp_due  = now + $urandom_range(1, 8);
       sb.reservation(next_head, vif.res_req.count, vif.res_req.prog);
+      r_cnt[next_head]  = vif.res_req.count;
+      r_prog[next_head] = vif.res_req.prog;
+      r_live[next_head] = 1;
+      r_rel[next_head]  = 0;
+      if (cfg.pool) begin
+        pool_free -= vif.res_req.count;
+        if (vif.res_req.prog) prog_held += vif.res_req.count;
+      end
+    end
+    // Release port: only the chain of a read that timed out, whole.
+    if (vif.res_rel_valid && vif.res_rel_ready) begin
+      int h = vif.res_rel.head_slot;
+      n_rel++;
+      if (!sb.res[h].valid || sb.res[h].prog || sb.res[h].cnt != vif.res_rel.count)
+        sb.fail($sformatf("release of %0d slots at %0d: no such read chain", vif.res_rel.count, h));
+      if (cfg.pool) begin
+        if (!r_live[h] || !r_rel[h])
+          sb.fail($sformatf("release of chain %0d that did not time out or is already free", h));
+        r_rel[h] = 0;
+        free_later(h);
+      end
+    end
+    vif.res_rel_ready <= ($urandom_range(0, 99) < 70);
+    if (cfg.pool) begin
+      vif.buf_free <= (idn_pkg::IDN_SLOT_W + 1)'(pool_free);
+      vif.buf_prog_room <= (idn_pkg::IDN_SLOT_W + 1)'((quota_eff() > prog_held) ?
+                                                       quota_eff() - prog_held : 0);
+    end else begin
+      vif.buf_free      <= '1;
+      vif.buf_prog_room <= '1;
     end
     if (vif.res_rsp_valid && vif.res_rsp_ready) begin
       rsp_pend  = 0;
@@ -79,6 +200,8 @@ class sched_mem;
       if (e) begin
         sb.tags[t].expect_cut = 1;
         n_ferr++;
+        // The DMA frees the chain of a failed fetch.
+        free_later(sb.tags[t].fetch_head);
       end else begin
         sb.tags[t].prog_ready = 1;
       end

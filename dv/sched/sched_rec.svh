@@ -1,7 +1,10 @@
 // sched_rec: model of the recovery engine side. Takes the scheduler's events with random
 // back-pressure, completes tags on OP_DONE, TIMEOUT and CUT, and runs read-retry sequences
 // on a share of the reads: one or two attempts on a random subset of the sectors, then the
-// done request that restores the default read level.
+// done request that restores the default read level. Requests of different dies go forward
+// together: a request waits at the port at most RT_WAIT_MAX cycles unless a die already
+// holds two accepted requests whose sequence has not started (the scheduler keeps one
+// running and one waiting per die).
 class sched_rec;
   virtual idn_sched_if #(
       .NCH(CFG.NUM_CH),
@@ -9,7 +12,10 @@ class sched_rec;
   ) vif;
   sched_sb sb;
   sched_cfg cfg;
+  sched_mem mem;
   idn_pkg::idn_retry_req_t rq[$];
+  int rq_wait;
+  localparam int RT_WAIT_MAX = 64;
 
   function new(
   virtual idn_sched_if #(
@@ -26,6 +32,15 @@ class sched_rec;
 
   function void reset();
     rq.delete();
+    rq_wait = 0;
+  endfunction
+
+  function bit die_has_two_queued();
+    int n[NUM_DIES];
+    foreach (n[d]) n[d] = 0;
+    foreach (sb.tags[t]) if (sb.tags[t].busy && sb.tags[t].rt_queued) n[sb.tags[t].cmd.die]++;
+    foreach (n[d]) if (n[d] >= 2) return 1;
+    return 0;
   endfunction
 
   function void send_retry(int tg, bit done);
@@ -50,6 +65,7 @@ class sched_rec;
     case (e.ev)
       idn_pkg::IDN_EV_CUT: begin
         sb.cut(e.tag[0]);
+        if (mem != null) mem.on_cut(e.tag[0]);
         sb.complete(e.tag[0]);
       end
       idn_pkg::IDN_EV_TIMEOUT: begin
@@ -90,7 +106,16 @@ class sched_rec;
   function void step();
     if (vif.rec_ev_valid && vif.rec_ev_ready) on_event(vif.rec_ev);
     vif.rec_ev_ready <= ($urandom_range(0, 99) < 80);
-    if (vif.retry_valid && vif.retry_ready) void'(rq.pop_front());
+    if (vif.retry_valid && vif.retry_ready) begin
+      sb.tags[rq[0].tag].rt_queued = 1;
+      void'(rq.pop_front());
+      rq_wait = 0;
+    end else if (vif.retry_valid) begin
+      rq_wait++;
+      if (rq_wait > RT_WAIT_MAX && !die_has_two_queued())
+        sb.fail($sformatf("retry request of tag %0d held %0d cycles at the port", rq[0].tag, rq_wait
+                ));
+    end
     vif.retry_valid <= (rq.size() != 0) && !(vif.retry_valid && vif.retry_ready && rq.size() == 0);
     if (rq.size() != 0) vif.retry <= rq[0];
   endfunction

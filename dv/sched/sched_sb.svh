@@ -21,6 +21,9 @@ class sched_sb;
     int                  rt_idx;
     int                  reissues;
     bit                  def_issued;  // default read level restore issued
+    bit                  rt_queued;   // retry request accepted, none of its operations issued
+    bit                  rd_head_v;   // a read (or retry re-read) of the tag was issued
+    int                  rd_head;     // ... on this chain
   } tag_t;
 
   typedef struct {
@@ -137,6 +140,7 @@ class sched_sb;
     end
     if (tags[t0].busy && tags[t0].in_retry && tags[t0].op_done) begin
       // Retry sequence operation.
+      tags[t0].rt_queued = 0;
       if (op.kind == idn_pkg::IDN_NOP_SET_FEAT) begin
         if (op.feat_addr != ctl.opt[idn_pkg::IDN_OPT_RETRY_FADDR].code)
           fail("retry set features to the wrong feature address");
@@ -154,6 +158,8 @@ class sched_sb;
             level[die] != longint'(ctl.retry_tab[tags[t0].rt_idx]))
           fail($sformatf("retry read of tag %0d at the wrong read level", t0));
         check_res(op.head_slot, cnt1(op.sect_mask), t0);
+        tags[t0].rd_head_v = 1;
+        tags[t0].rd_head   = op.head_slot;
         n_retry_rd++;
       end else begin
         fail($sformatf("operation kind %0d inside a retry sequence", op.kind));
@@ -198,6 +204,10 @@ class sched_sb;
     if (op.kind == idn_pkg::IDN_NOP_READ) begin
       check_res(op.head_slot, cnt1(op.sect_mask), t0);
       if (merged) res[op.head_slot].user = -2;  // shared by the pair
+      for (int k = 0; k < (merged ? 2 : 1); k++) begin
+        tags[op.tag[k]].rd_head_v = 1;
+        tags[op.tag[k]].rd_head   = op.head_slot;
+      end
     end
     if (op.kind == idn_pkg::IDN_NOP_PROGRAM) begin
       if (op.head_slot != tags[t0].fetch_head) fail("program head slot");

@@ -22,10 +22,11 @@ class sched_test;
     cfg = new();
     cfg.read_args();
     void'($urandom(cfg.seed));
-    sb  = new(cfg);
-    fe  = new(v, sb, cfg);
+    sb = new(cfg);
+    fe = new(v, sb, cfg);
     mem = new(v, sb, cfg);
     rec = new(v, sb, cfg);
+    rec.mem = mem;
     foreach (chan[c]) chan[c] = new(v, sb, cfg, c);
     cycles   = 0;
     rst_done = 0;
@@ -41,7 +42,7 @@ class sched_test;
     c.susp_en                           = cfg.susp[0];
     c.susp_min_run                      = 100;
     c.susp_max                          = 2;
-    c.prog_quota                        = 10'(CFG.BUF_SECTORS / 2);
+    c.prog_quota                        = 10'(cfg.quota);
     for (int i = 0; i < 16; i++) c.retry_tab[i] = 32'h1000 + i;
     c.retry_default = 32'h0000_0DEF;
     return c;
@@ -128,6 +129,75 @@ class sched_test;
     fe.rand_en = 1;
   endtask
 
+  function idn_pkg::idn_cmd_t dcmd_at(idn_pkg::idn_nop_e k, int die, int blk, logic [1:0] pm);
+    idn_pkg::idn_cmd_t c = dcmd(k, blk);
+    int spp = CFG.PAGE_BYTES / CFG.SECTOR_BYTES;
+    c.die        = idn_pkg::IDN_DIE_W'(die);
+    c.plane_mask = pm;
+    c.sect_mask  = '0;
+    if (k == idn_pkg::IDN_NOP_READ_STATUS) c.plane_mask = 2'b00;
+    if (k == idn_pkg::IDN_NOP_PROGRAM)
+      for (int p = 0; p < 2; p++) if (pm[p]) c.sect_mask[p*16+:16] = 16'((1 << spp) - 1);
+    if (k == idn_pkg::IDN_NOP_READ) c.sect_mask = 32'h1;
+    return c;
+  endfunction
+
+  // Directed liveness scenarios (suspend off, slot pool on, program quota of one two-plane
+  // page), each of which stopped every die before the reservation and cache rules of the
+  // specification's liveness argument:
+  //   dl=1: a program of die 0 holds the quota while die 0 is busy with an erase; a two-plane
+  //         program of die 1 waits for quota; two reads of die 0 follow. The first read may
+  //         carry cache only once the second holds its slots, and the program of die 1 must
+  //         not hold the reservation port: everything completes.
+  //   dl=2: die 0 busy with an erase; a read, a read status (die-wide) and a program of die 0
+  //         follow, then a two-plane program of die 1. The program of die 0 reaches the read
+  //         through the read status: it must not reserve before the read can (after the
+  //         erase), and everything completes.
+  task dl_phase();
+    int e0, p1;
+    longint t0;
+    fe.rand_en = 0;
+    fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_ERASE, 0, 20, 2'b11));
+    while (fe.directed.size() != 0) cycle();
+    e0 = find_tag_at(0, 20);
+    while (!sb.tags[e0].issued && !sb.tags[e0].op_done) cycle();
+    if (cfg.dl == 1) begin
+      fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_PROGRAM, 0, 21, 2'b11));
+      while (fe.directed.size() != 0) cycle();
+      p1 = find_tag_at(0, 21);
+      while (!sb.tags[p1].prog_ready) cycle();
+      fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_PROGRAM, 1, 21, 2'b11));
+      fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_READ, 0, 22, 2'b01));
+      fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_READ, 0, 23, 2'b01));
+      while (fe.directed.size() != 0) cycle();
+    end else begin
+      fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_READ, 0, 22, 2'b01));
+      fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_READ_STATUS, 0, 0, 2'b00));
+      fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_PROGRAM, 0, 23, 2'b01));
+      fe.directed.push_back(dcmd_at(idn_pkg::IDN_NOP_PROGRAM, 1, 23, 2'b11));
+      while (fe.directed.size() != 0) cycle();
+      p1 = find_tag_at(0, 23);
+      while (!sb.tags[e0].op_done) begin
+        if (sb.tags[p1].fetched)
+          sb.fail("a program reserved while it reached a read without slots (die-wide)");
+        cycle();
+      end
+    end
+    t0 = cycles;
+    while (sb.busy_count() != 0) begin
+      if (cycles - t0 > 40000) sb.fail("directed liveness scenario did not complete");
+      cycle();
+    end
+    fe.rand_en = 1;
+  endtask
+
+  function int find_tag_at(int die, int blk);
+    foreach (sb.tags[t])
+    if (sb.tags[t].busy && sb.tags[t].cmd.die == die && sb.tags[t].cmd.block == blk) return t;
+    sb.fail("directed command not found");
+    return 0;
+  endfunction
+
   function int find_tag(int blk);
     foreach (sb.tags[t])
     if (sb.tags[t].busy && sb.tags[t].cmd.die == 0 && sb.tags[t].cmd.block == blk) return t;
@@ -140,6 +210,7 @@ class sched_test;
     vif.ctl <= sb.ctl;
     do_reset();
     if (cfg.prio) prio_phase();
+    if (cfg.dl != 0) dl_phase();
     while (fe.sent < cfg.ncmd) begin
       cycle();
       if (cfg.rst_mid != 0 && !rst_done && fe.sent >= cfg.rst_mid) begin
@@ -152,12 +223,13 @@ class sched_test;
     while (sb.busy_count() != 0 || !fe.credits_full() || rec.rq.size() != 0) cycle();
     repeat (50) cycle();
     check_end();
+    mem.check_end();
     $display("sched: %0d cmds, %0d merged reads, %0d merged programs, %0d cache ops,", sb.n_accept,
              sb.n_merged_rd, sb.n_merged_pg, sb.n_cache);
     $display("sched: %0d suspends, %0d resumes, %0d retry reads, %0d timeouts, %0d reissues,",
              sb.n_susp, sb.n_resume, sb.n_retry_rd, sb.n_tmo, sb.n_reissue);
-    $display("sched: %0d CUTs, %0d aborts, %0d failed fetches, %0d cycles", sb.n_cut, sb.n_abort,
-             mem.n_ferr, cycles);
+    $display("sched: %0d CUTs, %0d aborts, %0d failed fetches, %0d releases, %0d cycles", sb.n_cut,
+             sb.n_abort, mem.n_ferr, mem.n_rel, cycles);
     $display("IDN-TEST PASS %s", cfg.name);
     $finish;
   endtask

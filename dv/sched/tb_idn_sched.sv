@@ -14,7 +14,8 @@ module tb_idn_sched;
   );
 
   idn_sched #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .LIVE_BOUND(LIVE_BOUND)
   ) u_dut (
       .clk_i             (clk),
       .rst_ni            (u_if.rst_n),
@@ -38,6 +39,11 @@ module tb_idn_sched;
       .res_rsp_i         (u_if.res_rsp),
       .res_rsp_valid_i   (u_if.res_rsp_valid),
       .res_rsp_ready_o   (u_if.res_rsp_ready),
+      .buf_free_i        (u_if.buf_free),
+      .buf_prog_room_i   (u_if.buf_prog_room),
+      .res_rel_o         (u_if.res_rel),
+      .res_rel_valid_o   (u_if.res_rel_valid),
+      .res_rel_ready_i   (u_if.res_rel_ready),
       .prog_fetch_o      (u_if.prog_fetch),
       .prog_fetch_valid_o(u_if.prog_fetch_valid),
       .prog_fetch_ready_i(u_if.prog_fetch_ready),

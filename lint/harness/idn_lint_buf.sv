@@ -69,6 +69,12 @@ module idn_lint_buf;
     assign free[i].slot = idn_pkg::idn_slot_t'(stim_q[i+7+:SIW]);
   end
 
+  idn_pkg::idn_res_rel_t rel;
+  logic rel_ready;
+  logic [idn_pkg::IDN_SLOT_W:0] prog_room;
+  assign rel.head_slot = idn_pkg::idn_slot_t'(stim_q[SIW-1:0]);
+  assign rel.count     = {1'b0, stim_q[53:49]};
+
   assign res_req.prog  = stim_q[40];
   assign res_req.count = {1'b0, stim_q[45:41]};
 
@@ -103,8 +109,12 @@ module idn_lint_buf;
       .free_i         (free),
       .free_valid_i   (stim_q[N_FREE+30:31]),
       .free_ready_o   (free_ready),
+      .rel_i          (rel),
+      .rel_valid_i    (stim_q[48]),
+      .rel_ready_o    (rel_ready),
       .ctl_i          (ctl),
-      .free_count_o   (free_count)
+      .free_count_o   (free_count),
+      .prog_room_o    (prog_room)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -112,7 +122,8 @@ module idn_lint_buf;
       fold_q <= 1'b0;
     end else begin
       fold_q <= ^{req_ready, rsp, rsp_valid, res_req_ready, res_rsp, res_rsp_valid,
-                  nxt_slot_ready, nxt_rsp, nxt_rsp_valid, free_ready, free_count};
+                  nxt_slot_ready, nxt_rsp, nxt_rsp_valid, free_ready, free_count, rel_ready,
+                  prog_room};
     end
   end
 

@@ -25,6 +25,9 @@ module idn_lint_sched (
     logic                                 res_req_ready;
     idn_pkg::idn_res_rsp_t                res_rsp;
     logic                                 res_rsp_valid;
+    logic [idn_pkg::IDN_SLOT_W:0]         buf_free;
+    logic [idn_pkg::IDN_SLOT_W:0]         buf_prog_room;
+    logic                                 res_rel_ready;
     logic                                 prog_fetch_ready;
     idn_pkg::idn_tag_t                    prog_ready_tag;
     logic                                 prog_ready_valid;
@@ -61,6 +64,8 @@ module idn_lint_sched (
   idn_pkg::idn_res_req_t                     res_req;
   logic                                      res_req_valid;
   logic                                      res_rsp_ready;
+  idn_pkg::idn_res_rel_t                     res_rel;
+  logic                                      res_rel_valid;
   idn_pkg::idn_prog_fetch_t                  prog_fetch;
   logic                                      prog_fetch_valid;
 
@@ -89,6 +94,11 @@ module idn_lint_sched (
       .res_rsp_i         (s.res_rsp),
       .res_rsp_valid_i   (s.res_rsp_valid),
       .res_rsp_ready_o   (res_rsp_ready),
+      .buf_free_i        (s.buf_free),
+      .buf_prog_room_i   (s.buf_prog_room),
+      .res_rel_o         (res_rel),
+      .res_rel_valid_o   (res_rel_valid),
+      .res_rel_ready_i   (s.res_rel_ready),
       .prog_fetch_o      (prog_fetch),
       .prog_fetch_valid_o(prog_fetch_valid),
       .prog_fetch_ready_i(s.prog_fetch_ready),
@@ -105,7 +115,8 @@ module idn_lint_sched (
       out_o <= 1'b0;
     end else begin
       out_o <= ^{cmd_credit, op, op_valid, rec_ev, rec_ev_valid, retry_ready, res_req,
-                 res_req_valid, res_rsp_ready, prog_fetch, prog_fetch_valid};
+                 res_req_valid, res_rsp_ready, prog_fetch, prog_fetch_valid, res_rel,
+                 res_rel_valid};
     end
   end
 

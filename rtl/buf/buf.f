@@ -1,4 +1,3 @@
-rtl/buf/idn_buf_rr_arb.sv
 rtl/buf/idn_buf_banks.sv
 rtl/buf/idn_buf_alloc.sv
 rtl/buf/idn_buf.sv

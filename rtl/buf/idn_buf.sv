@@ -6,7 +6,9 @@
 //   idn_slot_words(CFG) words of AXI_DW bits. Lookup ports: channels, then the DMA. Free
 //   ports: channels, the DMA, the recovery engine. After reset the free list fills for
 //   BUF_SECTORS cycles; res_req_ready_o and free_ready_o stay low until then and
-//   free_count_o reaches BUF_SECTORS when it is done.
+//   free_count_o reaches BUF_SECTORS when it is done. prog_room_o: slots programs may still
+//   reserve (the quota in force, limited to leave room for the largest read, less the slots
+//   programs hold). Chain releases free whole chains that no client frees.
 // Latency: client read data RD_LAT = 3 cycles after the grant (idn_buf_banks); lookups 2
 //   cycles after the grant; reservation response count + 1 cycles after the grant.
 // Handshakes: see the specification's interface chapter (buffer client port, buffer
@@ -44,18 +46,21 @@ module idn_buf #(
     input  idn_pkg::idn_free_req_t [           N_FREE-1:0] free_i,
     input  logic                   [           N_FREE-1:0] free_valid_i,
     output logic                   [           N_FREE-1:0] free_ready_o,
+    // Chain releases from the die scheduler
+    input  idn_pkg::idn_res_rel_t                          rel_i,
+    input  logic                                           rel_valid_i,
+    output logic                                           rel_ready_o,
     // Control and status
     input  idn_pkg::idn_ctl_t                              ctl_i,
-    output logic                   [idn_pkg::IDN_SLOT_W:0] free_count_o
+    output logic                   [idn_pkg::IDN_SLOT_W:0] free_count_o,
+    output logic                   [idn_pkg::IDN_SLOT_W:0] prog_room_o
 );
 
-  initial begin
-    if (!idn_pkg::idn_cfg_ok(CFG)) begin
-      $fatal(1, "idn_buf: illegal configuration");
-    end
-    if (idn_pkg::idn_slot_words(CFG) > (1 << idn_pkg::IDN_BWORD_W)) begin
-      $fatal(1, "idn_buf: slot words exceed the word index field");
-    end
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_buf: illegal configuration");
+  end
+  if (idn_pkg::idn_slot_words(CFG) > (1 << idn_pkg::IDN_BWORD_W)) begin : g_check_words
+    $fatal(1, "idn_buf: slot words exceed the word index field");
   end
 
   // Only the program quota of the control struct is used here.
@@ -100,8 +105,12 @@ module idn_buf #(
       .free_i         (free_i),
       .free_valid_i   (free_valid_i),
       .free_ready_o   (free_ready_o),
+      .rel_i          (rel_i),
+      .rel_valid_i    (rel_valid_i),
+      .rel_ready_o    (rel_ready_o),
       .prog_quota_i   (ctl_i.prog_quota),
       .free_count_o   (free_count_o),
+      .prog_room_o    (prog_room_o),
       .init_done_o    (init_done)
   );
 

@@ -1,19 +1,20 @@
 // idn_buf_alloc: slot allocation of the buffer manager: free list, reservations, slot
-//   chains and frees.
-// Function: the free list is a FIFO of slot indices in a two-port RAM. After reset a counter
-//   pushes slots 0..BUF_SECTORS-1 (BUF_SECTORS cycles; no reservation or free is accepted
-//   before). A reservation is granted whole, in arrival order: the request at the port waits
-//   (ready low) until the free count holds count slots and, for a program, the slots held by
-//   programs plus count stay within ctl_i.prog_quota, so no later request passes it. A grant
-//   pops count slots, one per cycle, and links each to the previous one in the next-slot
-//   table; the response names the first. Frees from N_FREE ports are arbitrated round-robin,
-//   one per cycle, and pushed back. Next-slot lookups from N_NXT ports are arbitrated
-//   round-robin, one per cycle.
-// Latency: reservation response count + 1 cycles after the grant (the chain is complete in
-//   the table when the response is valid). Lookup response 2 cycles after the grant. A free
-//   is counted in free_count_o 2 cycles after its grant.
-// Handshakes: res_req, res_rsp, nxt_slot, free: valid/ready; nxt_rsp: per-port valid, no
-//   ready (one response per accepted lookup, in order).
+//   chains, frees and chain releases.
+// Function: the free list is a FIFO of slot indices in a two-port RAM, filled with every
+//   slot after reset (BUF_SECTORS cycles; nothing is accepted before). A reservation is
+//   granted whole: the request at the port waits until the free count holds count slots
+//   and, for a program, the program-held count plus count stays within the program quota
+//   (ctl quota, limited so that the largest read always fits beside a full quota). A grant
+//   pops count slots, one per cycle, linking each behind the previous one in the next-slot
+//   table; the response names the first. Frees (N_FREE ports and the release walker) and
+//   next-slot lookups (N_NXT ports and the walker) are arbitrated round-robin, one per cycle.
+//   A chain release walks a chain, reading each link before its slot is freed.
+// Latency: reservation response count + 1 cycles after the grant. Lookup response 2 cycles
+//   after the grant. A free is counted in free_count_o 2 cycles after its grant. A release
+//   frees a slot about every 4 cycles.
+// Handshakes: res_req, res_rsp, nxt_slot, free, rel: valid/ready; nxt_rsp: per-port valid,
+//   no ready (one response per accepted lookup, in order); free_count_o and prog_room_o are
+//   levels.
 module idn_buf_alloc #(
     parameter idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
     parameter int unsigned N_NXT = 2,
@@ -38,9 +39,14 @@ module idn_buf_alloc #(
     input  idn_pkg::idn_free_req_t [             N_FREE-1:0] free_i,
     input  logic                   [             N_FREE-1:0] free_valid_i,
     output logic                   [             N_FREE-1:0] free_ready_o,
+    // Chain releases
+    input  idn_pkg::idn_res_rel_t                            rel_i,
+    input  logic                                             rel_valid_i,
+    output logic                                             rel_ready_o,
     // Control and status
     input  logic                   [idn_pkg::IDN_SLOT_W-1:0] prog_quota_i,
     output logic                   [  idn_pkg::IDN_SLOT_W:0] free_count_o,
+    output logic                   [  idn_pkg::IDN_SLOT_W:0] prog_room_o,
     output logic                                             init_done_o
 );
 
@@ -48,12 +54,22 @@ module idn_buf_alloc #(
   localparam int unsigned SIW = $clog2(N);
   localparam int unsigned CNT_W = idn_pkg::IDN_SLOT_W + 1;
   localparam int unsigned REQ_CNT_W = idn_pkg::IDN_SECT_W + 1;
+  // The largest read reservation: two planes of a full page.
+  localparam int unsigned MAX_RD = CFG.PLANES * idn_pkg::idn_spp(CFG);
+  // Internal requester index of the release walker on the free and lookup arbiters.
+  localparam int unsigned WF = N_FREE;
+  localparam int unsigned WN = N_NXT;
 
   typedef logic [SIW-1:0] sidx_t;
   typedef logic [CNT_W-1:0] cnt_t;
 
   if (N < 2) begin : g_check_n
     $fatal(1, "idn_buf_alloc: at least two slots are required");
+  end
+  // A full program quota must leave room for the largest read reservation, and the quota
+  // room must hold a full program page.
+  if (N < 2 * MAX_RD) begin : g_check_quota_room
+    $fatal(1, "idn_buf_alloc: BUF_SECTORS below two full two-plane pages");
   end
 
   function automatic sidx_t ptr_inc(sidx_t p);
@@ -83,26 +99,35 @@ module idn_buf_alloc #(
   // ---------------------------------------------------------------------------------------
   // Frees: round-robin, one per cycle, registered before the push
   // ---------------------------------------------------------------------------------------
-  logic                   [N_FREE-1:0] free_gnt;
-  logic                                push_v_q;
-  logic                                push_prog_q;
-  sidx_t                               push_slot_q;
-  idn_pkg::idn_free_req_t              free_sel;
+  logic                   [            N_FREE:0] free_gnt;
+  logic                   [            N_FREE:0] free_req;
+  logic                                          push_v_q;
+  logic                                          push_prog_q;
+  sidx_t                                         push_slot_q;
+  idn_pkg::idn_free_req_t                        free_sel;
+  logic                                          w_free_req;
+  idn_pkg::idn_free_req_t                        w_free;
+  logic                   [$clog2(N_FREE+1)-1:0] free_idx;
 
-  idn_buf_rr_arb #(
-      .N(N_FREE)
+  // Every grant is used (the grant is the port's ready), so it is acknowledged at once.
+  assign free_req = {w_free_req, free_valid_i} & {(N_FREE + 1) {!init_q}};
+
+  idn_rr_arb #(
+      .N(N_FREE + 1)
   ) u_free_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (free_valid_i & {N_FREE{!init_q}}),
-      .adv_i (1'b1),
-      .gnt_o (free_gnt)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (free_req),
+      .gnt_o    (free_gnt),
+      .gnt_idx_o(free_idx),
+      .ack_i    (1'b1),
+      .lock_i   (1'b0)
   );
 
-  assign free_ready_o = free_gnt;
+  assign free_ready_o = free_gnt[N_FREE-1:0];
 
   always_comb begin
-    free_sel = '0;
+    free_sel = free_gnt[WF] ? w_free : '0;
     for (int i = 0; i < N_FREE; i++) begin
       if (free_gnt[i]) begin
         free_sel |= free_i[i];
@@ -176,10 +201,17 @@ module idn_buf_alloc #(
   logic                 fits_quota;
   logic                 res_grant;
 
+  // Program quota in force: the register value, limited to BUF_SECTORS - MAX_RD so that the
+  // largest read reservation always finds room beside the slots programs may hold.
+  cnt_t                 quota_eff;
+  assign quota_eff = (cnt_t'(prog_quota_i) > cnt_t'(N - MAX_RD)) ? cnt_t'(N - MAX_RD) :
+                                                                   cnt_t'(prog_quota_i);
+  assign prog_room_o = (init_q || (quota_eff <= prog_held_q)) ? '0 : (quota_eff - prog_held_q);
+
   assign fits_free = free_cnt_q >= cnt_t'(res_req_i.count);
   assign fits_quota = !res_req_i.prog
                       || ((CNT_W + 1)'(prog_held_q) + (CNT_W + 1)'(res_req_i.count)
-                          <= (CNT_W + 1)'(prog_quota_i));
+                          <= (CNT_W + 1)'(quota_eff));
   assign res_req_ready_o = !init_q && !busy_q && fits_free && fits_quota;
   assign res_grant = res_req_valid_i && res_req_ready_o;
 
@@ -215,7 +247,9 @@ module idn_buf_alloc #(
     end
   end
 
-  assign free_count_o = free_cnt_q;
+  // Zero until the free list is complete: a reservation that fits the count reported is
+  // granted at once.
+  assign free_count_o = init_q ? '0 : free_cnt_q;
 
   // ---------------------------------------------------------------------------------------
   // Chain build: link each popped slot behind the previous one
@@ -286,29 +320,34 @@ module idn_buf_alloc #(
   // ---------------------------------------------------------------------------------------
   // Next-slot table and lookups
   // ---------------------------------------------------------------------------------------
-  logic               [N_NXT-1:0] nxt_gnt;
-  idn_pkg::idn_slot_t             nxt_sel;
-  logic                           nt_rd_en;
-  sidx_t                          nt_rd_data;
-  logic               [N_NXT-1:0] nxt_port_q;
-  logic               [N_NXT-1:0] nxt_v_q;
-  sidx_t                          nxt_data_q;
+  logic               [            N_NXT:0] nxt_gnt;
+  idn_pkg::idn_slot_t                       nxt_sel;
+  logic                                     nt_rd_en;
+  sidx_t                                    nt_rd_data;
+  logic               [            N_NXT:0] nxt_port_q;
+  logic               [            N_NXT:0] nxt_v_q;
+  sidx_t                                    nxt_data_q;
+  logic                                     w_look_req;
+  sidx_t                                    w_cur_q;
+  logic               [$clog2(N_NXT+1)-1:0] nxt_idx;
 
-  idn_buf_rr_arb #(
-      .N(N_NXT)
+  idn_rr_arb #(
+      .N(N_NXT + 1)
   ) u_nxt_arb (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (nxt_valid_i),
-      .adv_i (1'b1),
-      .gnt_o (nxt_gnt)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    ({w_look_req, nxt_valid_i}),
+      .gnt_o    (nxt_gnt),
+      .gnt_idx_o(nxt_idx),
+      .ack_i    (1'b1),
+      .lock_i   (1'b0)
   );
 
-  assign nxt_ready_o = nxt_gnt;
+  assign nxt_ready_o = nxt_gnt[N_NXT-1:0];
   assign nt_rd_en    = (nxt_gnt != '0);
 
   always_comb begin
-    nxt_sel = '0;
+    nxt_sel = nxt_gnt[WN] ? idn_pkg::idn_slot_t'(w_cur_q) : '0;
     for (int i = 0; i < N_NXT; i++) begin
       if (nxt_gnt[i]) begin
         nxt_sel |= nxt_slot_i[i];
@@ -345,9 +384,64 @@ module idn_buf_alloc #(
     end
   end
 
-  assign nxt_rsp_valid_o = nxt_v_q;
+  assign nxt_rsp_valid_o = nxt_v_q[N_NXT-1:0];
   for (genvar i = 0; i < N_NXT; i++) begin : g_nxt_rsp
     assign nxt_rsp_o[i] = idn_pkg::idn_slot_t'(nxt_data_q);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Chain release walker: for each slot, read its link (while the slot is still held, so
+  // the link cannot have been rewritten), then free the slot; the last slot has no link.
+  // ---------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    W_IDLE = 2'd0,
+    W_LOOK = 2'd1,  // lookup of the current slot's link requested
+    W_WAIT = 2'd2,  // link read, result two cycles after the grant
+    W_FREE = 2'd3   // free of the current slot requested
+  } walk_e;
+
+  walk_e                 w_st_q;
+  logic  [REQ_CNT_W-1:0] w_left_q;
+  sidx_t                 w_nxt_q;
+
+  assign rel_ready_o = (w_st_q == W_IDLE) && !init_q;
+  assign w_look_req  = w_st_q == W_LOOK;
+  assign w_free_req  = w_st_q == W_FREE;
+  assign w_free      = '{prog: 1'b0, slot: idn_pkg::idn_slot_t'(w_cur_q)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_st_q   <= W_IDLE;
+      w_left_q <= '0;
+      w_cur_q  <= '0;
+    end else begin
+      unique case (w_st_q)
+        W_IDLE: begin
+          if (rel_valid_i && rel_ready_o) begin
+            w_cur_q  <= sidx_t'(rel_i.head_slot);
+            w_left_q <= rel_i.count;
+            w_st_q   <= (rel_i.count > REQ_CNT_W'(1)) ? W_LOOK : W_FREE;
+          end
+        end
+        W_LOOK:  if (nxt_gnt[WN]) w_st_q <= W_WAIT;
+        W_WAIT:  if (nxt_v_q[WN]) w_st_q <= W_FREE;
+        W_FREE: begin
+          if (free_gnt[WF]) begin
+            w_left_q <= w_left_q - REQ_CNT_W'(1);
+            w_cur_q <= w_nxt_q;
+            w_st_q   <= (w_left_q > REQ_CNT_W'(2)) ? W_LOOK :
+                        (w_left_q == REQ_CNT_W'(2)) ? W_FREE : W_IDLE;
+          end
+        end
+        default: w_st_q <= W_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((w_st_q == W_WAIT) && nxt_v_q[WN]) begin
+      w_nxt_q <= nxt_data_q;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -372,6 +466,20 @@ module idn_buf_alloc #(
       res_req_i
   ))
   else $error("idn_buf_alloc: reservation request dropped or changed while waiting");
+  a_rel_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_valid_i && !rel_ready_o |=> rel_valid_i && $stable(
+      rel_i
+  ))
+  else $error("idn_buf_alloc: release request dropped or changed while waiting");
+  a_rel_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_valid_i |-> (rel_i.count != '0) && (32'(rel_i.count) <= MAX_RD) &&
+                    (32'(rel_i.head_slot) < N))
+  else $error("idn_buf_alloc: release out of range");
+  a_quota_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(prog_held_q) <= N - MAX_RD)
+  else $error("idn_buf_alloc: programs hold more than the quota limit");
   a_res_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_req_valid_i |-> (res_req_i.count != '0) && (32'(res_req_i.count) <= N))

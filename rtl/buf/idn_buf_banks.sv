@@ -82,15 +82,21 @@ module idn_buf_banks #(
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_arb
-    idn_buf_rr_arb #(
+    logic [$clog2(N_CLI)-1:0] gnt_idx;
+    // Every grant is used (the grant is the client's ready), so it is acknowledged at once.
+    idn_rr_arb #(
         .N(N_CLI)
     ) u_arb (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .req_i (bank_req[b]),
-        .adv_i (1'b1),
-        .gnt_o (bank_gnt[b])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (bank_req[b]),
+        .gnt_o    (bank_gnt[b]),
+        .gnt_idx_o(gnt_idx),
+        .ack_i    (1'b1),
+        .lock_i   (1'b0)
     );
+    logic unused_gnt_idx;
+    assign unused_gnt_idx = ^gnt_idx;
   end
 
   // A client addresses one bank, so at most one bank grants it.

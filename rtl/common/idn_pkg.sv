@@ -552,6 +552,13 @@ package idn_pkg;
     idn_slot_t slot;
   } idn_free_req_t;
 
+  // Chain release (scheduler -> buffer manager): free a whole chain of count slots that no
+  // client will free, e.g. the slots of a read that timed out before its data came out.
+  typedef struct packed {
+    idn_slot_t           head_slot;
+    logic [IDN_SECT_W:0] count;      // slots, 1..32
+  } idn_res_rel_t;
+
   // Codec jobs. A decode job is queued when a whole codeword has landed in its slot; an
   // encode job when a program sector's data has landed.
   typedef struct packed {

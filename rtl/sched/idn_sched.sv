@@ -9,14 +9,16 @@
 //   channel 4 to 5 cycles after its die is chosen; events reach rec_ev_o 2 cycles after the
 //   pulse. Timeout and reset-done pulses act on the die state in the next cycle.
 // Handshakes: cmd_i credited per die (cmd_credit_o one pulse per freed entry); op_o,
-//   rec_ev_o, retry_i, res_req_o, res_rsp_i and prog_fetch_o valid/ready; op_ev_i,
-//   prog_ready_* (err: the fetch failed or was aborted, the DMA freed the chain), abort_*
-//   pulses.
+//   rec_ev_o, retry_i, res_req_o, res_rsp_i, res_rel_o and prog_fetch_o valid/ready;
+//   op_ev_i, prog_ready_* (err: the fetch failed or was aborted, the DMA freed the chain),
+//   abort_* pulses; buf_free_i and buf_prog_room_i levels from the buffer manager.
 module idn_sched
   import idn_pkg::*;
   import idn_sched_pkg::*;
 #(
     parameter idn_cfg_t CFG = IDN_CFG_DATACENTER,
+    // Liveness check (simulation): cycles a queue entry may wait while its channel is healthy
+    parameter int unsigned LIVE_BOUND = 1000000,
     localparam int unsigned NUM_DIES = CFG.NUM_CH * CFG.DIES_PER_CH
 ) (
     input  logic                             clk_i,
@@ -47,6 +49,12 @@ module idn_sched
     input  idn_res_rsp_t                     res_rsp_i,
     input  logic                             res_rsp_valid_i,
     output logic                             res_rsp_ready_o,
+    input  logic            [  IDN_SLOT_W:0] buf_free_i,          // free slots
+    input  logic            [  IDN_SLOT_W:0] buf_prog_room_i,     // slots programs may still take
+    // Chain releases (reads that timed out before their data came out)
+    output idn_res_rel_t                     res_rel_o,
+    output logic                             res_rel_valid_o,
+    input  logic                             res_rel_ready_i,
     // Program data fetches to the DMA, and their completion
     output idn_prog_fetch_t                  prog_fetch_o,
     output logic                             prog_fetch_valid_o,
@@ -67,13 +75,16 @@ module idn_sched
   localparam int unsigned TW = $clog2(CFG.NUM_TAGS);
   localparam int unsigned PF_Q = 2;
 
-  initial begin
-    if (!idn_cfg_ok(CFG)) begin
-      $fatal(1, "idn_sched: illegal configuration");
-    end
-    if (CFG.DIE_Q_DEPTH < 2) begin
-      $fatal(1, "idn_sched: DIE_Q_DEPTH must be at least 2");
-    end
+  if (!idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_sched: illegal configuration");
+  end
+  if (CFG.DIE_Q_DEPTH < 2) begin : g_check_depth
+    $fatal(1, "idn_sched: DIE_Q_DEPTH must be at least 2");
+  end
+  // The program quota must leave room for the largest read reservation (two planes of a
+  // full page); the buffer manager limits the quota to BUF_SECTORS minus that.
+  if (CFG.BUF_SECTORS < 2 * CFG.PLANES * idn_spp(CFG)) begin : g_check_quota_room
+    $fatal(1, "idn_sched: the buffer cannot hold a program page and the largest read");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -115,11 +126,12 @@ module idn_sched
   logic [NUM_DIES-1:0] ins_valid, credit, res_valid, res_take, res_done;
   logic [NUM_DIES-1:0] prog_take, prog_done, cand_valid, cand_read;
   logic [NUM_DIES-1:0] cand_take, issued, cancel, ev_valid, rt_valid, rt_ready;
-  logic [NUM_DIES-1:0] cut_valid, cut_take, die_idle;
-  logic     [NUM_DIES-1:0][      EW-1:0] ins_idx;
-  logic     [NUM_DIES-1:0][IDN_SECT_W:0] res_cnt;
-  idn_tag_t [NUM_DIES-1:0][   N_ENT-1:0] ent_tag;
-  logic [NUM_DIES-1:0][N_ENT-1:0] ent_prog_q, ent_prog_ok;
+  logic [NUM_DIES-1:0] cut_valid, cut_take, die_idle, rel_valid, rel_take;
+  idn_res_rel_t [NUM_DIES-1:0]               rel;
+  logic         [NUM_DIES-1:0][      EW-1:0] ins_idx;
+  logic         [NUM_DIES-1:0][IDN_SECT_W:0] res_cnt;
+  idn_tag_t     [NUM_DIES-1:0][   N_ENT-1:0] ent_tag;
+  logic [NUM_DIES-1:0][N_ENT-1:0] ent_prog_q, ent_prog_ok, ent_prog_ab;
   logic [NUM_DIES-1:0][N_ENT-1:0][IDN_SECT_W:0] ent_cnt;
   sch_cand_t [NUM_DIES-1:0] cand;
   sch_cut_t [NUM_DIES-1:0] cut;
@@ -142,7 +154,8 @@ module idn_sched
                           (op_ev_i[CH].ev != IDN_EV_RESET_DONE);
 
     idn_sched_die #(
-        .CFG(CFG)
+        .CFG       (CFG),
+        .LIVE_BOUND(LIVE_BOUND)
     ) u_die (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -155,6 +168,7 @@ module idn_sched
         .ent_cnt_o         (ent_cnt[d]),
         .ent_prog_q_o      (ent_prog_q[d]),
         .ent_prog_ok_o     (ent_prog_ok[d]),
+        .ent_prog_ab_o     (ent_prog_ab[d]),
         .prog_take_i       (prog_take[d]),
         .prog_take_ent_i   (prog_take_ent),
         .prog_done_i       (prog_done[d]),
@@ -185,6 +199,9 @@ module idn_sched
         .cut_valid_o       (cut_valid[d]),
         .cut_ready_i       (cut_take[d]),
         .cut_o             (cut[d]),
+        .rel_valid_o       (rel_valid[d]),
+        .rel_ready_i       (rel_take[d]),
+        .rel_o             (rel[d]),
         .idle_o            (die_idle[d])
     );
   end
@@ -222,6 +239,7 @@ module idn_sched
       .ent_cnt_i      (ent_cnt),
       .ent_prog_q_i   (ent_prog_q),
       .ent_prog_ok_i  (ent_prog_ok),
+      .ent_prog_ab_i  (ent_prog_ab),
       .rd_valid_i     (res_valid),
       .rd_cnt_i       (res_cnt),
       .rd_take_o      (res_take),
@@ -237,6 +255,8 @@ module idn_sched
       .res_rsp_i      (res_rsp_i),
       .res_rsp_valid_i(res_rsp_valid_i),
       .res_rsp_ready_o(res_rsp_ready_o),
+      .buf_free_i     (buf_free_i),
+      .buf_prog_room_i(buf_prog_room_i),
       .fetch_valid_o  (fetch_valid),
       .fetch_ready_i  (fetch_ready),
       .fetch_tag_o    (fetch_tag),
@@ -291,6 +311,49 @@ module idn_sched
   );
 
   // ---------------------------------------------------------------------------------------
+  // Chain releases: round-robin over the dies into one output register
+  // ---------------------------------------------------------------------------------------
+  logic         [NUM_DIES-1:0] rel_gnt;
+  logic         [      DW-1:0] rel_idx;
+  logic                        rel_out_q;
+  idn_res_rel_t                rel_out_d;
+  logic                        rel_load;
+
+  idn_rr_arb #(
+      .N(NUM_DIES)
+  ) u_rel_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rel_valid & {NUM_DIES{!rel_out_q}}),
+      .gnt_o    (rel_gnt),
+      .gnt_idx_o(rel_idx),
+      .ack_i    (rel_load),
+      .lock_i   (1'b0)
+  );
+
+  assign rel_load  = rel_gnt != '0;
+  assign rel_take  = rel_gnt;
+  assign rel_out_d = rel[rel_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_out_q <= 1'b0;
+    end else if (rel_load) begin
+      rel_out_q <= 1'b1;
+    end else if (res_rel_ready_i) begin
+      rel_out_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rel_load) begin
+      res_rel_o <= rel_out_d;
+    end
+  end
+
+  assign res_rel_valid_o = rel_out_q;
+
+  // ---------------------------------------------------------------------------------------
   // Retry requests: completed from the command store, then handed to the die
   // ---------------------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -308,6 +371,15 @@ module idn_sched
   assign ram_req[R_RETRY] = rq_q == RQ_LOOK;
   assign ram_tag[R_RETRY] = rq_req_q.tag;
   assign rt_valid         = (rq_q == RQ_GIVE) ? (NUM_DIES'(1) << rq_die_q) : '0;
+
+  // The die index selects a ready and a valid: reset, although only used in RQ_GIVE.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_die_q <= '0;
+    end else if (rq_q == RQ_DATA) begin
+      rq_die_q <= DW'(ram_data.die);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,7 +400,6 @@ module idn_sched
       rq_req_q <= retry_i;
     end
     if (rq_q == RQ_DATA) begin
-      rq_die_q           <= DW'(ram_data.die);
       rt_give.req        <= rq_req_q;
       rt_give.raw        <= ram_data.raw;
       rt_give.plane_mask <= ram_data.plane_mask;
@@ -387,6 +458,16 @@ module idn_sched
   a_cmd_die_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i |-> (32'(cmd_i.die) < NUM_DIES));
+  a_res_rel_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_rel_valid_o && !res_rel_ready_i |=> res_rel_valid_o && $stable(
+      res_rel_o
+  ));
+  a_retry_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rq_q == RQ_GIVE) && !rt_ready[rq_die_q] |=> (rq_q == RQ_GIVE) && $stable(
+      rt_give
+  ));
   a_prog_fetch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     prog_fetch_valid_o && !prog_fetch_ready_i |=> prog_fetch_valid_o && $stable(

@@ -179,7 +179,12 @@ module idn_sched_bld
       st_q    <= B_IDLE;
       ram_v_q <= 1'b0;
       rst_q   <= '0;
+      die_q   <= '0;
     end else begin
+      // The die of the build selects the cancel and the output register: reset.
+      if (take) begin
+        die_q <= gnt_idx;
+      end
       st_q    <= st_d;
       ram_v_q <= ram_req_o && ram_gnt_i;
       rst_q   <= (rst_q | chan_tmo_i) & ~chan_rst_done_i;
@@ -188,8 +193,7 @@ module idn_sched_bld
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      c_q   <= cand_i[gnt_idx];
-      die_q <= gnt_idx;
+      c_q <= cand_i[gnt_idx];
     end
     if (ram_req_o && ram_gnt_i) begin
       rd_first_q <= (st_q == B_RD0);
@@ -241,17 +245,18 @@ module idn_sched_bld
   for (genvar c = 0; c < CFG.NUM_CH; c++) begin : g_out
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        out_v_q[c] <= 1'b0;
+        out_v_q[c]    <= 1'b0;
+        out_ldie_q[c] <= '0;
       end else if ((st_q == B_WR) && !cancel && (ch_of_die == CHW'(c))) begin
-        out_v_q[c] <= 1'b1;
+        out_v_q[c]    <= 1'b1;
+        out_ldie_q[c] <= DIE_LD[die_q];
       end else if (op_ready_i[c]) begin
         out_v_q[c] <= 1'b0;
       end
     end
     always_ff @(posedge clk_i) begin
       if ((st_q == B_WR) && !cancel && (ch_of_die == CHW'(c))) begin
-        op_o[c]       <= op_new;
-        out_ldie_q[c] <= DIE_LD[die_q];
+        op_o[c] <= op_new;
       end
     end
     assign op_valid_o[c] = out_v_q[c];

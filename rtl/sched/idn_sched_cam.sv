@@ -4,9 +4,11 @@
 //   block with an overlapping plane mask, or on all of them when either is die-wide (reset,
 //   read ID, read status, set and get features). The same compare fills the two-plane merge
 //   matrix (same kind, read or program, block, page, t and raw, both single-plane on
-//   different planes) and the age matrix. An entry that leaves clears its dependency column;
-//   rows never gain bits, so eligibility (a zero row) never goes back. Also picks the free
-//   entry a new command takes and counts its selected sectors.
+//   different planes) and the age matrix, and the reach matrix: the dependency closure (every
+//   entry a command waits for directly or through the entries it waits for). An entry that
+//   leaves clears its dependency and reach columns; rows never gain bits, so eligibility (a
+//   zero row) never goes back. Also picks the free entry a new command takes and counts its
+//   selected sectors.
 // Latency: the matrices of a command inserted in cycle n are visible in n+1.
 // Handshakes: none (ins_valid_i is the insert pulse of the die engine).
 module idn_sched_cam
@@ -27,16 +29,19 @@ module idn_sched_cam
     // Entries of the die, and the entries that leave this cycle
     input  sch_ent_t [   N_ENT-1:0]            ent_i,
     input  logic     [   N_ENT-1:0]            freed_i,
-    // Matrices: dep[i][j] i waits for j; older[i][j] i arrived before j; mrg[i][j] a pair
+    // Matrices: dep[i][j] i waits for j; reach[i][j] i waits for j directly or through other
+    // entries; older[i][j] i arrived before j; mrg[i][j] a pair
     output logic     [   N_ENT-1:0][N_ENT-1:0] dep_o,
+    output logic     [   N_ENT-1:0][N_ENT-1:0] reach_o,
     output logic     [   N_ENT-1:0][N_ENT-1:0] older_o,
     output logic     [   N_ENT-1:0][N_ENT-1:0] mrg_o
 );
 
   logic [N_ENT-1:0][N_ENT-1:0] dep_q, dep_d;
+  logic [N_ENT-1:0][N_ENT-1:0] reach_q, reach_d;
   logic [N_ENT-1:0][N_ENT-1:0] older_q, older_d;
   logic [N_ENT-1:0][N_ENT-1:0] mrg_q, mrg_d;
-  logic [N_ENT-1:0] v_vec, ins_dep, ins_mrg;
+  logic [N_ENT-1:0] v_vec, ins_dep, ins_mrg, ins_reach;
   logic [EW-1:0] ins_idx;
   logic          ins_full;
 
@@ -82,17 +87,30 @@ module idn_sched_cam
     end
   end
 
+  // Closure of the new row: the entries it depends on and everything they reach. Rows of
+  // entries already held are closed, so one level of OR over them is the whole closure.
+  always_comb begin
+    ins_reach = ins_dep;
+    for (int k = 0; k < N_ENT; k++) begin
+      if (ins_dep[k]) begin
+        ins_reach |= reach_q[k];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
-  // Dependency, age and merge matrices
+  // Dependency, reach, age and merge matrices
   // ---------------------------------------------------------------------------------------
   always_comb begin
     dep_d   = dep_q;
+    reach_d = reach_q;
     older_d = older_q;
     mrg_d   = mrg_q;
     for (int i = 0; i < N_ENT; i++) begin
       for (int j = 0; j < N_ENT; j++) begin
         if (freed_i[j]) begin
-          dep_d[i][j] = 1'b0;
+          dep_d[i][j]   = 1'b0;
+          reach_d[i][j] = 1'b0;
         end
       end
     end
@@ -100,6 +118,8 @@ module idn_sched_cam
       for (int j = 0; j < N_ENT; j++) begin
         dep_d[ins_idx][j]   = ins_dep[j] && !freed_i[j];
         dep_d[j][ins_idx]   = 1'b0;
+        reach_d[ins_idx][j] = ins_reach[j] && v_vec[j] && !freed_i[j];
+        reach_d[j][ins_idx] = 1'b0;
         older_d[j][ins_idx] = v_vec[j];
         older_d[ins_idx][j] = 1'b0;
         mrg_d[ins_idx][j]   = ins_mrg[j];
@@ -111,10 +131,12 @@ module idn_sched_cam
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dep_q   <= '0;
+      reach_q <= '0;
       older_q <= '0;
       mrg_q   <= '0;
     end else begin
       dep_q   <= dep_d;
+      reach_q <= reach_d;
       older_q <= older_d;
       mrg_q   <= mrg_d;
     end
@@ -126,6 +148,7 @@ module idn_sched_cam
                         ins_cmd_i.feat_data};
 
   assign dep_o = dep_q;
+  assign reach_o = reach_q;
   assign older_o = older_q;
   assign mrg_o = mrg_q;
 
@@ -133,6 +156,11 @@ module idn_sched_cam
   // The credit protocol bounds the queued entries; the dispatch rule bounds the rest.
   a_ins_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> !ins_full);
+  // The closure holds every direct dependency.
+  for (genvar i = 0; i < N_ENT; i++) begin : g_sva_reach
+    a_reach_dep :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (dep_q[i] & ~reach_q[i]) == '0);
+  end
 `endif
 
 endmodule

@@ -11,12 +11,14 @@
 //   taker takes them in the cycle it grants them); issued_i marks the channel accepting the
 //   operation taken last; cut_valid_o/cut_ready_i a request taken in the cycle it is
 //   granted (it may change while not taken); credit_o one pulse per freed queue entry;
-//   rt_valid_i/rt_ready_o valid/ready.
+//   rt_valid_i/rt_ready_o valid/ready; rel_valid_o/rel_ready_i like cut_valid_o.
 module idn_sched_die
   import idn_pkg::*;
   import idn_sched_pkg::*;
 #(
     parameter idn_cfg_t CFG = IDN_CFG_DATACENTER,
+    // Liveness check: cycles an entry may wait to be issued while its channel is not in reset
+    parameter int unsigned LIVE_BOUND = 1000000,
     localparam int unsigned N_ENT = CFG.DIE_Q_DEPTH + SCH_INFL,
     localparam int unsigned EW = SCH_ENT_W
 ) (
@@ -33,6 +35,7 @@ module idn_sched_die
     output logic [N_ENT-1:0][IDN_SECT_W:0] ent_cnt_o,  // selected sectors
     output logic [N_ENT-1:0] ent_prog_q_o,  // queued program without slots
     output logic [N_ENT-1:0] ent_prog_ok_o,  // ... allowed to reserve now
+    output logic [N_ENT-1:0] ent_prog_ab_o,  // ... aborted: cut when taken
     input logic prog_take_i,
     input logic [EW-1:0] prog_take_ent_i,
     input logic prog_done_i,
@@ -70,6 +73,10 @@ module idn_sched_die
     output logic cut_valid_o,
     input logic cut_ready_i,
     output sch_cut_t cut_o,
+    // Chain release: the slots of a read that timed out before its data came out
+    output logic rel_valid_o,
+    input logic rel_ready_i,
+    output idn_res_rel_t rel_o,
     // Status
     output logic idle_o
 );
@@ -78,7 +85,7 @@ module idn_sched_die
   localparam int unsigned INFL_W = $clog2(N_ENT + 1);
 
   if (N_ENT > (1 << EW)) begin : g_check_ent
-    $error("idn_sched_die: DIE_Q_DEPTH + SCH_INFL exceeds the entry index width");
+    $fatal(1, "idn_sched_die: DIE_Q_DEPTH + SCH_INFL exceeds the entry index width");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -94,14 +101,16 @@ module idn_sched_die
   // ---------------------------------------------------------------------------------------
   // Block CAM and order matrices; classification and selection
   // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0][N_ENT-1:0] dep_q, older_q, mrg_q;
+  logic [N_ENT-1:0][N_ENT-1:0] dep_q, reach_q, older_q, mrg_q;
   logic [N_ENT-1:0] v_vec, rd_vec, pe_vec, freed;
   logic [EW-1:0] ins_idx;
   logic [IDN_SECT_W:0] ins_cnt;
   logic suspv, quiet, mw_inc;
   logic [INFL_W-1:0] infl;
   logic rt_act;  // retry sequence active: the die is exclusive
-  logic rt_cand_valid, rt_res_want;
+  logic rt_wait;  // ... its request taken, waiting for the die
+  logic rt_cand_valid, rt_res_want, rt_rel_valid;
+  idn_res_rel_t rt_rel;
   sch_cand_t rt_cand;
   logic [IDN_SECT_W:0] rt_cnt;
   logic [EW-1:0] res_r, res_p;
@@ -127,6 +136,7 @@ module idn_sched_die
       .ent_i      (ent_q),
       .freed_i    (freed),
       .dep_o      (dep_q),
+      .reach_o    (reach_q),
       .older_o    (older_q),
       .mrg_o      (mrg_q)
   );
@@ -134,6 +144,8 @@ module idn_sched_die
   idn_sched_sel #(
       .CFG(CFG)
   ) u_sel (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
       .opt_susp_i     (opt_susp),
       .opt_cache_rd_i (opt_cache_rd),
       .opt_cache_pg_i (opt_cache_pg),
@@ -141,10 +153,12 @@ module idn_sched_die
       .susp_min_run_i (ctl_i.susp_min_run),
       .ent_i          (ent_q),
       .dep_i          (dep_q),
+      .reach_i        (reach_q),
       .older_i        (older_q),
       .mrg_i          (mrg_q),
       .dst_i          (dst),
       .rt_act_i       (rt_act),
+      .rt_wait_i      (rt_wait),
       .rt_cand_valid_i(rt_cand_valid),
       .rt_cand_i      (rt_cand),
       .rt_res_want_i  (rt_res_want),
@@ -159,6 +173,7 @@ module idn_sched_die
       .ent_cnt_o      (ent_cnt_o),
       .ent_prog_q_o   (ent_prog_q_o),
       .ent_prog_ok_o  (ent_prog_ok_o),
+      .ent_prog_ab_o  (ent_prog_ab_o),
       .res_valid_o    (res_valid_o),
       .res_cnt_o      (res_cnt_o),
       .res_rt_want_o  (res_rt_want),
@@ -274,8 +289,9 @@ module idn_sched_die
       end
     end
     // Reservations.
+    // A program taken at its turn in program order: reserved, or cut when it was aborted.
     if (prog_take_i) begin
-      ent_d[prog_take_ent_i].st  = ES_RESV;
+      ent_d[prog_take_ent_i].st  = ent_q[prog_take_ent_i].abrt ? ES_CUT : ES_RESV;
       taken_now[prog_take_ent_i] = 1'b1;
     end
     if (prog_done_i) begin
@@ -329,13 +345,18 @@ module idn_sched_die
         cred_add += CRED_W'(1);
       end
     end
-    // Abort: an entry that holds no slots and is not needed to follow a cache read is
-    // removed; any other is left running to the channel and codec.
+    // Abort: an entry that holds no slots is removed (a cache follower always holds its
+    // slots); any other is left running to the channel and codec. A queued program is cut
+    // when its turn in program order comes, so the order FIFO never holds a stale element
+    // and its NUM_TAGS entries always suffice.
     if (abort_valid_i) begin
       for (int i = 0; i < N_ENT; i++) begin
-        if ((ent_q[i].st == ES_QUEUED) && (ent_q[i].tag == abort_tag_i) && !taken_now[i] &&
-            !(dst.cache_pend && dst.cache_rd && rd_vec[i])) begin
-          ent_d[i].st = ES_CUT;
+        if ((ent_q[i].st == ES_QUEUED) && (ent_q[i].tag == abort_tag_i) && !taken_now[i]) begin
+          if (ent_q[i].kind == IDN_NOP_PROGRAM) begin
+            ent_d[i].abrt = 1'b1;
+          end else begin
+            ent_d[i].st = ES_CUT;
+          end
         end
       end
     end
@@ -428,11 +449,62 @@ module idn_sched_die
       .res_done_i     (res_done_i && dst.res_rt),
       .res_head_i     (res_head_i),
       .act_o          (rt_act),
+      .wait_o         (rt_wait),
       .cand_valid_o   (rt_cand_valid),
-      .cand_o         (rt_cand)
+      .cand_o         (rt_cand),
+      .rel_valid_o    (rt_rel_valid),
+      .rel_o          (rt_rel)
   );
 
-  assign idle_o = (v_vec == '0) && !rt_act && !dst.pres && !dst.res_out;
+  // ---------------------------------------------------------------------------------------
+  // Chain release. A read times out in its busy phase, before its data output (DATA_DONE
+  // not seen): no sector landed, so no client frees a slot of its chain. A merged read's
+  // two entries share one chain. One timeout per die per channel reset, so one register is
+  // enough (asserted).
+  // ---------------------------------------------------------------------------------------
+  logic         rel_set;
+  idn_res_rel_t rel_new;
+  logic         rel_v_q;
+  idn_res_rel_t rel_q;
+
+  always_comb begin
+    rel_set = 1'b0;
+    rel_new = '0;
+    if (ev_valid_i && (ev_i.ev == IDN_EV_TIMEOUT) && (ev_i.kind == IDN_NOP_READ)) begin
+      for (int i = 0; i < N_ENT; i++) begin
+        if (ev_match[i] && rd_vec[i] && (ent_q[i].st == ES_ISSUED) && !ent_q[i].data_done) begin
+          rel_set           = 1'b1;
+          rel_new.head_slot = ent_q[i].head;
+          rel_new.count     = rel_new.count + ent_q[i].cnt;
+        end
+      end
+    end
+    if (rt_rel_valid) begin
+      rel_set = 1'b1;
+      rel_new = rt_rel;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_v_q <= 1'b0;
+    end else if (rel_set) begin
+      rel_v_q <= 1'b1;
+    end else if (rel_ready_i) begin
+      rel_v_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rel_set) begin
+      rel_q <= rel_new;
+    end
+  end
+
+  assign rel_valid_o = rel_v_q;
+  assign rel_o       = rel_q;
+
+  assign idle_o      = (v_vec == '0) && !rt_act && !dst.pres && !dst.res_out;
 
   // ---------------------------------------------------------------------------------------
   // Registers
@@ -452,7 +524,16 @@ module idn_sched_die
     if (cand_take_i) begin
       pres_c_q <= cand_o;
     end
-    if (res_take_i && !res_rt_want) begin
+  end
+
+  // Entries of the outstanding read reservation: they index the entry array, so they are
+  // reset although only used with res_done_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_e0_q   <= '0;
+      res_e1_q   <= '0;
+      res_pair_q <= 1'b0;
+    end else if (res_take_i && !res_rt_want) begin
       res_e0_q   <= res_r;
       res_e1_q   <= res_p;
       res_pair_q <= res_has_p;
@@ -469,11 +550,55 @@ module idn_sched_die
   a_prog_take_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     prog_take_i |-> ent_prog_ok_o[prog_take_ent_i]);
+  a_prog_take_dest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prog_take_i |-> (ent_q[prog_take_ent_i].st == ES_QUEUED) &&
+                    (ent_q[prog_take_ent_i].kind == IDN_NOP_PROGRAM));
   a_prog_done_resv :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     prog_done_i |-> (ent_q[prog_done_ent_i].st == ES_RESV));
   a_owed_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q) <= N_ENT);
+  a_rel_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_set |-> !rel_v_q || rel_ready_i);
+  a_rel_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_ready_i |-> rel_v_q);
+  a_rel_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(
+      rel_o
+  ));
+  a_cut_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_ready_i |-> cut_valid_o);
+  a_credit_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_o |-> (owed_q != '0));
+  // Liveness: every entry in use is issued, cut or freed within LIVE_BOUND cycles while its
+  // channel is not in reset (an entry waits for reservations, fetches, its dependencies,
+  // its die and its channel; a suspended operation waits to be resumed). Verilator does
+  // not check [->N] or within: one counter per entry and a plain assertion.
+  for (genvar i = 0; i < N_ENT; i++) begin : g_live
+    int unsigned wait_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= 0;
+      end else if ((ent_q[i].st == ES_FREE) || (ent_q[i].st == ES_ISSUED) ||
+                   (ent_q[i].st == ES_CUT) || dst.in_reset) begin
+        wait_q <= 0;
+      end else begin
+        wait_q <= wait_q + 1;
+      end
+    end
+    a_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < LIVE_BOUND)
+    else
+      $error(
+          "idn_sched_die: entry %0d (tag %0d, state %0d) waited %0d cycles",
+          i,
+          ent_q[i].tag,
+          ent_q[i].st,
+          wait_q
+      );
+  end
 `endif
 
 endmodule

@@ -42,10 +42,8 @@ module idn_sched_dst
     output logic             ev_act_o          // the event's tags are those of the active operation
 );
 
-  initial begin
-    if (!idn_cfg_ok(CFG)) begin
-      $fatal(1, "idn_sched_dst: illegal configuration");
-    end
+  if (!idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_sched_dst: illegal configuration");
   end
 
   sch_dst_t q, d;

@@ -48,6 +48,7 @@ package idn_sched_pkg;
     logic                            credited;    // its queue credit was returned
     logic                            intr;        // issued when its channel timed out
     logic                            data_done;   // DATA_DONE seen
+    logic                            abrt;        // queued program aborted: cut at its turn
   } sch_ent_t;
 
   // Suspend state of the program or erase on a die.

@@ -1,12 +1,15 @@
 // idn_sched_res: buffer reservations of the die scheduler.
-// Function: one reservation outstanding at the buffer manager at a time. Sources: the read
-//   or retry request of each die (round-robin over dies) and the oldest program in command
+// Function: one reservation outstanding at the buffer manager at a time, and only one that
+//   the buffer grants at once: two classes, each all-or-nothing and in order within itself.
+//   Reads: the read or retry request of one die, chosen round-robin into the read head,
+//   which waits until its count fits the free slots. Programs: the oldest program in command
 //   order (an order FIFO filled at acceptance; a stale head, whose entry was cut, is
-//   dropped). Reads and programs alternate when both wait. A program's granted chain is
-//   passed on as a fetch request (tag, head slot) for its host data.
-// Latency: a request is taken in the cycle it is chosen and registered to res_req_o; the
-//   die sees its take pulse in that cycle and its done pulse with the head in the cycle the
-//   response is accepted.
+//   dropped), which waits until its count fits the free slots and the program room. A class
+//   that waits does not hold the other; they alternate when both fit. A program's granted
+//   chain is passed on as a fetch request (tag, head slot) for its host data.
+// Latency: a read is chosen into the head one cycle before it can be taken; a request is
+//   taken in the cycle it is chosen and registered to res_req_o; the die sees its take pulse
+//   in that cycle and its done pulse with the head in the cycle the response is accepted.
 // Handshakes: res_req_o and res_rsp_i valid/ready; fetch_o valid/ready (FIFO output);
 //   take and done pulses to the dies; pq_push_i one program per cycle at acceptance.
 module idn_sched_res
@@ -32,6 +35,7 @@ module idn_sched_res
     input  logic         [NUM_DIES-1:0][   N_ENT-1:0][IDN_SECT_W:0] ent_cnt_i,
     input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_q_i,
     input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_ok_i,
+    input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_ab_i,
     input  logic         [NUM_DIES-1:0]                             rd_valid_i,
     input  logic         [NUM_DIES-1:0][IDN_SECT_W:0]               rd_cnt_i,
     output logic         [NUM_DIES-1:0]                             rd_take_o,
@@ -48,6 +52,8 @@ module idn_sched_res
     input  idn_res_rsp_t                                            res_rsp_i,
     input  logic                                                    res_rsp_valid_i,
     output logic                                                    res_rsp_ready_o,
+    input  logic         [IDN_SLOT_W:0]                             buf_free_i,
+    input  logic         [IDN_SLOT_W:0]                             buf_prog_room_i,
     // Program fetch requests (completed from the command store by the caller)
     output logic                                                    fetch_valid_o,
     input  logic                                                    fetch_ready_i,
@@ -94,11 +100,13 @@ module idn_sched_res
       .count_o    (pq_count)
   );
 
-  logic pq_match, pq_ok, pq_stale;
+  logic pq_match, pq_ok, pq_stale, pq_drop;
   assign pq_match = (ent_tag_i[pq_head.die][pq_head.ent] == pq_head.tag) &&
                     ent_prog_q_i[pq_head.die][pq_head.ent];
   assign pq_ok = pq_valid && pq_match && ent_prog_ok_i[pq_head.die][pq_head.ent];
   assign pq_stale = pq_valid && !pq_match;
+  // An aborted program at the head is taken without a reservation: its die cuts it.
+  assign pq_drop = pq_ok && ent_prog_ab_i[pq_head.die][pq_head.ent];
 
   // ---------------------------------------------------------------------------------------
   // Choice of the next reservation
@@ -110,28 +118,54 @@ module idn_sched_res
   logic free_slot, pick_prog, pick_rd, fq_ready, rsp_take;
   logic [NUM_DIES-1:0] rd_gnt;
   logic [      DW-1:0] rd_idx;
+  logic rdh_v_q, rdh_live, rd_fit, pq_fit, rdh_load;
+  logic [DW-1:0] rdh_die_q;
+  logic [IDN_SECT_W:0] pq_cnt;
 
   assign free_slot = !out_q && !wait_q;
 
+  // Read head: the die whose read (or retry) reservation goes next. The head waits while it
+  // does not fit; it is dropped when its die no longer asks (its read was aborted or the
+  // channel is in reset). The free count only grows between two grants: this unit is the
+  // only one that reserves, and it reads the count after the previous grant took effect.
   idn_rr_arb #(
       .N(NUM_DIES)
   ) u_rd_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (rd_valid_i & {NUM_DIES{free_slot && !(pq_ok && prog_turn_q)}}),
+      .req_i    (rd_valid_i & {NUM_DIES{!rdh_v_q}}),
       .gnt_o    (rd_gnt),
       .gnt_idx_o(rd_idx),
-      .ack_i    (pick_rd),
+      .ack_i    (rdh_load),
       .lock_i   (1'b0)
   );
 
-  assign pick_rd         = rd_gnt != '0;
-  assign pick_prog       = free_slot && pq_ok && !pick_rd;
-  assign pq_pop          = pick_prog || pq_stale;
+  assign rdh_load = rd_gnt != '0;
+  assign rdh_live = rdh_v_q && rd_valid_i[rdh_die_q];
+  assign rd_fit = rdh_live && ((IDN_SLOT_W + 1)'(rd_cnt_i[rdh_die_q]) <= buf_free_i);
+  assign pq_cnt = ent_cnt_i[pq_head.die][pq_head.ent];
+  assign pq_fit   = pq_ok && !pq_drop && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_free_i) &&
+                    ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_prog_room_i);
 
-  assign rd_take_o       = rd_gnt;
-  assign prog_take_o     = pick_prog ? (NUM_DIES'(1) << pq_head.die) : '0;
+  assign pick_prog = free_slot && pq_fit && (!rd_fit || prog_turn_q);
+  assign pick_rd = free_slot && rd_fit && !pick_prog;
+  assign pq_pop = pick_prog || pq_stale || pq_drop;
+
+  assign rd_take_o = pick_rd ? (NUM_DIES'(1) << rdh_die_q) : '0;
+  assign prog_take_o = (pick_prog || pq_drop) ? (NUM_DIES'(1) << pq_head.die) : '0;
   assign prog_take_ent_o = pq_head.ent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdh_v_q   <= 1'b0;
+      rdh_die_q <= '0;
+    end else if (rdh_load) begin
+      rdh_v_q   <= 1'b1;
+      rdh_die_q <= rd_idx;
+    end else if (pick_rd || (rdh_v_q && !rd_valid_i[rdh_die_q])) begin
+      rdh_v_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,14 +186,24 @@ module idn_sched_res
     end
   end
 
+  // Source of the outstanding request: it steers the response, so it is reset although only
+  // used while wait_q is set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_prog_q <= 1'b0;
+      cur_die_q  <= '0;
+    end else if (pick_rd || pick_prog) begin
+      cur_prog_q <= pick_prog;
+      cur_die_q  <= pick_prog ? pq_head.die : rdh_die_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (pick_rd || pick_prog) begin
-      cur_prog_q      <= pick_prog;
-      cur_die_q       <= pick_prog ? pq_head.die : rd_idx;
       cur_ent_q       <= pq_head.ent;
       cur_tag_q       <= pq_head.tag;
       res_req_o.prog  <= pick_prog;
-      res_req_o.count <= pick_prog ? ent_cnt_i[pq_head.die][pq_head.ent] : rd_cnt_i[rd_idx];
+      res_req_o.count <= pick_prog ? pq_cnt : rd_cnt_i[rdh_die_q];
     end
   end
 
@@ -212,6 +256,22 @@ module idn_sched_res
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pick_rd && pick_prog));
   a_rsp_when_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_rsp_valid_i |-> wait_q);
+  // The request at the port fits what the buffer manager reported when it was chosen, and
+  // the free count has not shrunk since: it is granted at once.
+  a_req_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_req_valid_o |-> ((IDN_SLOT_W + 1)'(res_req_o.count) <= buf_free_i));
+  a_fetch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_valid_o && !fetch_ready_i |=> fetch_valid_o && $stable(
+      {fetch_tag_o, fetch_head_o}
+  ));
+  a_take_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      rd_take_o
+  ) && $onehot0(
+      prog_take_o
+  ) && !(pick_prog && pq_drop));
 `endif
 
 endmodule

@@ -8,8 +8,11 @@
 //   operation of the sequence that was cut (one accepted in the timeout cycle itself is not
 //   cut: the channel runs it after the reset). Offers the sequence's next operation as a
 //   candidate to the die engine, which gives it priority while the sequence is active.
-// Latency: a request is taken in its valid cycle when the die is idle or held; the candidate
-//   is offered the cycle the die is quiet.
+//   A one-entry request register takes the next request while an attempt runs, so requests
+//   of other dies never wait behind this die's attempt.
+// Latency: a request is taken in its valid cycle when the register is free, and starts the
+//   next cycle when the die is idle or held; the candidate is offered the cycle the die is
+//   quiet.
 // Handshakes: rt_valid_i/rt_ready_o valid/ready; issued_i with issued_ck_i, ev_*, res_done_i,
 //   chan_tmo_i and chan_rst_done_i pulses from the die engine.
 module idn_sched_retry
@@ -44,8 +47,12 @@ module idn_sched_retry
     input idn_slot_t res_head_i,
     // State and candidate
     output logic act_o,  // a sequence is active (the die is exclusive)
+    output logic wait_o,  // ... its request taken, waiting for the die to be quiet
     output logic cand_valid_o,
-    output sch_cand_t cand_o
+    output sch_cand_t cand_o,
+    // The re-read timed out before its data came out: its chain is to be released (pulse)
+    output logic rel_valid_o,
+    output idn_res_rel_t rel_o
 );
 
   typedef enum logic [3:0] {
@@ -61,14 +68,14 @@ module idn_sched_retry
     RT_DEF_W  = 4'd9
   } rt_e;
 
-  initial begin
-    if (!idn_cfg_ok(CFG)) begin
-      $fatal(1, "idn_sched_retry: illegal configuration");
-    end
+  if (!idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_sched_retry: illegal configuration");
   end
 
   rt_e rt_st_q, rt_st_d;
   sch_rt_t rt_q;
+  sch_rt_t rt_nx_q;  // next request, taken while an attempt runs
+  logic rt_nx_v_q;
   logic rt_head_v_q, rt_head_v_d;
   logic rt_intr_q, rt_intr_d;  // the sequence's operation on the die is cut by the reset
   idn_slot_t rt_head_q;
@@ -76,6 +83,7 @@ module idn_sched_retry
 
   assign opt_faddr  = ctl_i.opt[IDN_OPT_RETRY_FADDR].en;
   assign act_o      = rt_st_q != RT_IDLE;
+  assign wait_o     = rt_st_q == RT_WAIT;
   assign res_want_o = rt_st_q == RT_RES;
 
   idn_popcount #(
@@ -88,12 +96,14 @@ module idn_sched_retry
   // ---------------------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------------------
-  logic ev_rt, rt_take, quiet, in_reset_q;
+  logic ev_rt, rt_in, rt_take, quiet, in_reset_q;
   assign quiet      = quiet_i;
   assign in_reset_q = in_reset_i;
   assign ev_rt      = ev_valid_i && (ev_i.tag[0] == rt_q.req.tag);
-  assign rt_ready_o = ((rt_st_q == RT_IDLE) || (rt_st_q == RT_HOLD)) && !pres_i;
-  assign rt_take    = rt_valid_i && rt_ready_o;
+  assign rt_ready_o = !rt_nx_v_q;
+  assign rt_in      = rt_valid_i && rt_ready_o;
+  // The next request starts when the die is idle or held between attempts.
+  assign rt_take    = rt_nx_v_q && ((rt_st_q == RT_IDLE) || (rt_st_q == RT_HOLD)) && !pres_i;
 
   always_comb begin
     rt_st_d     = rt_st_q;
@@ -218,8 +228,13 @@ module idn_sched_retry
   logic [           7:0] rt_faddr;
   logic [IDN_FEAT_W-1:0] rt_setf_data;
 
-  assign rt_faddr     = ctl_i.opt[IDN_OPT_RETRY_FADDR].code;
+  assign rt_faddr = ctl_i.opt[IDN_OPT_RETRY_FADDR].code;
   assign rt_setf_data = ctl_i.retry_tab[rt_q.req.retry_idx];
+
+  // A read times out in its busy phase, before any sector lands.
+  assign rel_valid_o = (rt_st_q == RT_READ_W) && ev_rt && (ev_i.kind == IDN_NOP_READ) &&
+                       (ev_i.ev == IDN_EV_TIMEOUT);
+  assign rel_o = '{head_slot: rt_head_q, count: res_cnt_o};
 
   always_comb begin
     cand_valid_o = quiet && ((rt_st_q == RT_SETF) || (rt_st_q == RT_READ) || (rt_st_q == RT_DEF));
@@ -238,16 +253,27 @@ module idn_sched_retry
       rt_st_q     <= RT_IDLE;
       rt_head_v_q <= 1'b0;
       rt_intr_q   <= 1'b0;
+      rt_nx_v_q   <= 1'b0;
     end else begin
       rt_st_q     <= rt_st_d;
       rt_head_v_q <= rt_head_v_d;
       rt_intr_q   <= rt_intr_d;
+      if (rt_in) begin
+        rt_nx_v_q <= 1'b1;
+      end else if (rt_take) begin
+        rt_nx_v_q <= 1'b0;
+      end
     end
   end
 
+  // The request registers feed the sequence only through rt_st_q, which leaves RT_IDLE only
+  // when a request was taken.
   always_ff @(posedge clk_i) begin
+    if (rt_in) begin
+      rt_nx_q <= rt_i;
+    end
     if (rt_take) begin
-      rt_q <= rt_i;
+      rt_q <= rt_nx_q;
     end
     if (res_done_i) begin
       rt_head_q <= res_head_i;
@@ -257,6 +283,14 @@ module idn_sched_retry
 `ifndef SYNTHESIS
   a_take_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rt_valid_i && !rt_ready_o |=> rt_valid_i);
+  a_take_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rt_valid_i && !rt_ready_o |=> $stable(
+      rt_i
+  ));
+  a_cand_in_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> act_o && quiet_i);
+  a_res_in_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_done_i |-> act_o);
 `endif
 
 endmodule

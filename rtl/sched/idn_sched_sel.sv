@@ -1,16 +1,17 @@
 // idn_sched_sel: entry classification, reservation choice and candidate selection of one die
 //   engine of the die scheduler.
-// Function: classifies the die's entries (eligible, ready reads and programs, other kinds),
-//   chooses the read to reserve (the oldest eligible read and its two-plane partner, only
-//   while the die could run it soon) and flags the programs allowed to reserve, and chooses
-//   the one candidate operation the die offers to its channel arbiter, in the dispatch order
-//   of the specification: cache follower owed; retry sequence; SUSPEND of a busy die for a
-//   ready read; reads of a suspended die, then RESUME; idle die: oldest ready read, else wait
-//   for a read being reserved, else the oldest ready program (merged with a ready partner,
-//   waiting a bounded time for a partner whose data is coming), else the oldest eligible
-//   erase or die-wide operation.
+// Function: classifies the die's entries, chooses the read to reserve (the oldest eligible
+//   read and its two-plane partner, at most two reserved reads ahead, only while the die
+//   could run it soon) and flags the programs allowed to reserve (nothing they reach waits
+//   for slots), and chooses the one candidate the die offers to its channel arbiter in the
+//   dispatch order of the specification: cache follower owed; retry sequence (reads that
+//   hold slots run first); SUSPEND of a busy die for a ready read; reads of a suspended die,
+//   then RESUME; idle die: oldest ready read, else wait for a read being reserved, else the
+//   oldest ready program (merged, waiting a bounded time for a partner), else the oldest
+//   eligible erase or die-wide operation. Cache is set only when the follower holds slots.
 // Latency: combinational on the entry array, the matrices and the die state registers.
-// Handshakes: none (the die engine registers every choice it acts on).
+// Handshakes: none (the die engine registers every choice it acts on); clk_i and rst_ni
+//   only clock the assertions.
 module idn_sched_sel
   import idn_pkg::*;
   import idn_sched_pkg::*;
@@ -19,6 +20,8 @@ module idn_sched_sel
     localparam int unsigned N_ENT = CFG.DIE_Q_DEPTH + SCH_INFL,
     localparam int unsigned EW = SCH_ENT_W
 ) (
+    input logic clk_i,
+    input logic rst_ni,
     // Control: suspend and cache operations enabled (register and opcodes), suspend limits
     input logic opt_susp_i,
     input logic opt_cache_rd_i,
@@ -28,11 +31,13 @@ module idn_sched_sel
     // Entries, matrices and die state
     input sch_ent_t [N_ENT-1:0] ent_i,
     input logic [N_ENT-1:0][N_ENT-1:0] dep_i,
+    input logic [N_ENT-1:0][N_ENT-1:0] reach_i,
     input logic [N_ENT-1:0][N_ENT-1:0] older_i,
     input logic [N_ENT-1:0][N_ENT-1:0] mrg_i,
     input sch_dst_t dst_i,
     // Retry sequence of the die
     input logic rt_act_i,
+    input logic rt_wait_i,  // request taken, the sequence has not started
     input logic rt_cand_valid_i,
     input sch_cand_t rt_cand_i,
     input logic rt_res_want_i,
@@ -42,13 +47,14 @@ module idn_sched_sel
     output logic [N_ENT-1:0] rd_vec_o,  // read
     output logic [N_ENT-1:0] pe_vec_o,  // program or erase
     output logic suspv_o,  // an entry is suspended
-    output logic quiet_o,  // nothing on or owed to the die
+    output logic quiet_o,  // nothing on or owed to the die, no reserved read
     output logic [$clog2(N_ENT+1)-1:0] infl_o,  // entries whose credit returned
     // Program reservations (to the shared order FIFO logic)
     output idn_tag_t [N_ENT-1:0] ent_tag_o,
     output logic [N_ENT-1:0][IDN_SECT_W:0] ent_cnt_o,
     output logic [N_ENT-1:0] ent_prog_q_o,  // queued program, no slots
     output logic [N_ENT-1:0] ent_prog_ok_o,  // ... allowed to reserve now
+    output logic [N_ENT-1:0] ent_prog_ab_o,  // ... aborted: to be cut at its turn
     // Read or retry reservation request
     output logic res_valid_o,
     output logic [IDN_SECT_W:0] res_cnt_o,
@@ -69,7 +75,7 @@ module idn_sched_sel
   // Entry classification
   // ---------------------------------------------------------------------------------------
   logic [N_ENT-1:0] v_vec, rd_vec, pg_vec, elig, credited_vec;
-  logic [N_ENT-1:0] issued_vec, susp_vec, rd_ready, pg_ready, ot_ready, rd_queued, rd_live;
+  logic [N_ENT-1:0] issued_vec, susp_vec, rd_ready, pg_ready, ot_ready, rd_queued;
   logic [N_ENT-1:0] rd_resv_any, pg_wait_vec;
 
   always_comb begin
@@ -87,7 +93,6 @@ module idn_sched_sel
       ot_ready[i] = !rd_vec[i] && !pg_vec[i] && (ent_i[i].st == ES_QUEUED) && elig[i];
       rd_queued[i] = rd_vec[i] && (ent_i[i].st == ES_QUEUED) && elig[i];
       rd_resv_any[i] = rd_vec[i] && ((ent_i[i].st == ES_RESV) || (ent_i[i].st == ES_READY));
-      rd_live[i] = rd_queued[i] || rd_resv_any[i];
       pg_wait_vec[i]  = pg_vec[i] && ((ent_i[i].st == ES_QUEUED) || (ent_i[i].st == ES_RESV) ||
                                       (ent_i[i].st == ES_FETCH));
     end
@@ -125,7 +130,9 @@ module idn_sched_sel
   assign busy    = |issued_vec;
   assign suspv   = |susp_vec;
   assign suspv_o = suspv;
-  assign quiet_o = !busy && !suspv && !dst_i.cache_pend && !dst_i.pres;
+  // A retry sequence takes the die only once no read of it holds slots: such a read waits for
+  // the die, and the sequence's own reservation must never wait for slots held by it.
+  assign quiet_o = !busy && !suspv && !dst_i.cache_pend && !dst_i.pres && !(|rd_resv_any);
 
   always_comb begin
     infl = '0;
@@ -162,9 +169,18 @@ module idn_sched_sel
   // ---------------------------------------------------------------------------------------
   logic [N_ENT-1:0] res_r_oh, res_q_oh;
   logic [EW-1:0] res_r, res_p;
-  logic res_has_p, res_rd_want, res_rt_want, susp_left;
+  logic res_has_p, res_rd_want, res_rt_want, susp_left, resv_two;
+  logic [N_ENT-1:0] rd_resv_lead;
 
   assign susp_left = opt_susp && (dst_i.nsusp < susp_max_i);
+
+  // Reserved reads counted per operation: a merged pair counts once (its lower entry).
+  always_comb begin
+    for (int i = 0; i < N_ENT; i++) begin
+      rd_resv_lead[i] = rd_resv_any[i] && (!ent_i[i].paired || (32'(ent_i[i].pair) > i));
+    end
+  end
+  assign resv_two = (rd_resv_lead & (rd_resv_lead - N_ENT'(1))) != '0;
 
   always_comb begin
     res_r_oh = oldest(rd_queued, older_i);
@@ -173,10 +189,9 @@ module idn_sched_sel
     res_p = idx_of(res_q_oh);
     res_has_p = |res_q_oh;
     res_rt_want = rt_res_want_i && !dst_i.res_out;
-    // A retry sequence waits for a quiet die, and a die that owes the follower of a cache
-    // read is not quiet until that read runs: its reservation must not wait for the sequence.
-    res_rd_want = !dst_i.in_reset && (!rt_act_i || (dst_i.cache_pend && dst_i.cache_rd)) &&
-                  !dst_i.res_out && (|rd_queued) && !(|rd_resv_any) &&
+    // Up to two reads are reserved ahead, so a read can carry cache with a follower that
+    // already holds its slots. None while a retry sequence has the die.
+    res_rd_want = !dst_i.in_reset && !rt_act_i && !dst_i.res_out && (|rd_queued) && !resv_two &&
                   (!dst_i.act_v || (dst_i.act_ok && susp_left) || suspv);
     res_valid_o = res_rt_want || res_rd_want;
     res_cnt_o = res_rt_want ? rt_cnt_i : (ent_i[res_r].cnt + (res_has_p ? ent_i[res_p].cnt : '0));
@@ -187,10 +202,11 @@ module idn_sched_sel
   assign res_p_o       = res_p;
   assign res_has_p_o   = res_has_p;
 
-  // Programs may reserve unless they wait for a read that has no slots yet (that read needs
-  // the reservation port, which a program waiting for quota would hold).
+  // Programs may reserve only when nothing they wait for, directly, through the block CAM
+  // or through a die-wide operation, is a read without slots: quota is then never held by a
+  // program that waits for a reservation.
+  logic [N_ENT-1:0] unres_rd;
   always_comb begin
-    logic [N_ENT-1:0] unres_rd;
     for (int j = 0; j < N_ENT; j++) begin
       unres_rd[j] = rd_vec[j] && (ent_i[j].st == ES_QUEUED);
     end
@@ -198,7 +214,8 @@ module idn_sched_sel
       ent_tag_o[i]     = ent_i[i].tag;
       ent_cnt_o[i]     = ent_i[i].cnt;
       ent_prog_q_o[i]  = pg_vec[i] && (ent_i[i].st == ES_QUEUED);
-      ent_prog_ok_o[i] = ent_prog_q_o[i] && ((dep_i[i] & unres_rd) == '0);
+      ent_prog_ok_o[i] = ent_prog_q_o[i] && (ent_i[i].abrt || ((reach_i[i] & unres_rd) == '0));
+      ent_prog_ab_o[i] = ent_prog_q_o[i] && ent_i[i].abrt;
     end
   end
 
@@ -208,7 +225,7 @@ module idn_sched_sel
   logic [N_ENT-1:0] c_rd_oh, c_pg_oh, c_pgp_oh, c_ot_oh;
   logic [EW-1:0] c_rd, c_rd_p, c_pg, c_pg_p, c_ot;
   logic c_pg_wait, mw_expired, can_susp, rd_wait;
-  logic rd_fits, pg_fits, ot_fits, rd_follow, pg_follow;
+  logic rd_fits, pg_fits, ot_fits, rd_follow, pg_follow, fw_wait;
 
   always_comb begin
     c_rd_oh = oldest(rd_avail, older_i);
@@ -227,9 +244,14 @@ module idn_sched_sel
     pg_fits = 32'(infl) + 32'(!ent_i[c_pg].credited) +
               32'((c_pgp_oh != '0) && !ent_i[c_pg_p].credited) <= SCH_INFL;
     ot_fits = 32'(infl) + 32'(!ent_i[c_ot].credited) <= SCH_INFL;
-    // A cache operation needs another operation of its kind to follow it.
-    rd_follow = ((rd_live & ~c_rd_oh & ~(ent_i[c_rd].paired ? (N_ENT'(1) << c_rd_p) : '0)) != '0);
+    // A cache operation needs another operation of its kind to follow it, one that already
+    // holds its slots (read) or its data (program): the die is then never pinned to a
+    // follower that waits for a reservation.
+    rd_follow = ((rd_ready & ~c_rd_oh & ~(ent_i[c_rd].paired ? (N_ENT'(1) << c_rd_p) : '0)) != '0);
     pg_follow = ((pg_ready & ~c_pg_oh & ~c_pgp_oh) != '0);
+    // A ready read with no follower yet waits a bounded time while the next read of the die
+    // is being reserved, so that it can carry cache.
+    fw_wait = opt_cache_rd && !rd_follow && rd_wait && !mw_expired;
     can_susp = opt_susp && dst_i.act_v && dst_i.act_ok && (dst_i.susp == SS_NONE) &&
                (dst_i.nsusp < susp_max_i) && (dst_i.run >= susp_min_run_i) &&
                !dst_i.cache_pend && !rt_act_i;
@@ -241,7 +263,7 @@ module idn_sched_sel
     sch_cand_t c;
     logic      a_first;
     logic      unused_fields;  // entry fields a candidate does not carry
-    unused_fields = ^{a.st, a.cnt, a.paired, a.pair, a.credited, a.intr, a.data_done};
+    unused_fields = ^{a.st, a.cnt, a.paired, a.pair, a.credited, a.intr, a.data_done, a.abrt};
     a_first       = !merged || a.plane_mask[0];
     c             = '0;
     c.ck          = CK_NORMAL;
@@ -300,7 +322,9 @@ module idn_sched_sel
       cand_valid_o = 1'b0;
     end else if (dst_i.cache_pend) begin
       // The channel waits for the follower of a cache operation: offer only that kind.
-      if (dst_i.cache_rd && rd_fits) begin
+      if (dst_i.cache_rd && rd_fits && fw_wait && !rt_act_i) begin
+        mw_count = 1'b1;
+      end else if (dst_i.cache_rd && rd_fits) begin
         cand_valid_o = 1'b1;
         cand_o       = rd_cand;
         cand_o.cache = opt_cache_rd && rd_follow && !rt_act_i;
@@ -313,6 +337,10 @@ module idn_sched_sel
       if (rt_cand_valid_i) begin
         cand_valid_o = 1'b1;
         cand_o       = rt_cand_i;
+      end else if (rt_wait_i && rd_fits && !busy && !suspv) begin
+        // Reads that hold slots run before the sequence takes the die (no cache).
+        cand_valid_o = 1'b1;
+        cand_o       = rd_cand;
       end else if (!busy && suspv && (dst_i.susp == SS_SUSPENDED)) begin
         // Retry sequences wait for a quiet die: finish the suspended operation first.
         cand_valid_o = 1'b1;
@@ -333,6 +361,8 @@ module idn_sched_sel
           cand_o       = mk_susp_cand(CK_RESUME, dst_i.act_tag);
         end
       end
+    end else if (rd_fits && fw_wait) begin
+      mw_count = 1'b1;
     end else if (rd_fits) begin
       cand_valid_o = 1'b1;
       cand_o       = rd_cand;
@@ -355,5 +385,60 @@ module idn_sched_sel
   end
 
   assign mw_inc_o = mw_count && !mw_expired;
+
+`ifndef SYNTHESIS
+  // Selections of the oldest member of a set are one-hot.
+  a_rd_oldest_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(c_rd_oh) && $onehot0(res_r_oh));
+  a_pg_oldest_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      c_pg_oh
+  ) && $onehot0(
+      c_pgp_oh
+  ) && $onehot0(
+      c_ot_oh
+  ) && $onehot0(
+      res_q_oh
+  ));
+  // Nothing is offered while a build is pending or the channel is in reset.
+  a_no_cand_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o |-> !dst_i.pres && !dst_i.in_reset);
+  // A queue entry offered is ready: a read or program holds its slots (and its data), any
+  // other kind is queued and eligible; a merged candidate's partner too.
+  a_cand_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && (cand_o.ck == CK_NORMAL) |->
+      ((rd_vec[cand_o.ent0] || pg_vec[cand_o.ent0]) ? (ent_i[cand_o.ent0].st == ES_READY) :
+                                                      (ent_i[cand_o.ent0].st == ES_QUEUED)) &&
+      elig[cand_o.ent0] && (!cand_o.merged || (ent_i[cand_o.ent1].st == ES_READY)));
+  // Cache only with a follower that holds its slots (read) or its data (program).
+  a_cache_follower :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && cand_o.cache |-> (cand_read_o ? rd_follow : pg_follow));
+  // A die that owes a cache follower offers only an operation of that kind.
+  a_follower_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && dst_i.cache_pend |->
+      (cand_o.ck == CK_NORMAL) && (cand_read_o == dst_i.cache_rd));
+  // The in-flight bound holds for what is offered.
+  a_cand_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && (cand_o.ck == CK_NORMAL) |->
+      32'(infl) + 32'(!ent_i[cand_o.ent0].credited) +
+      32'(cand_o.merged && !ent_i[cand_o.ent1].credited) <= SCH_INFL);
+  // A read reservation names the oldest eligible queued read, and at most two reads are
+  // reserved ahead.
+  a_res_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_valid_o && !res_rt_want |->
+      rd_queued[res_r] && (!res_has_p || rd_queued[res_p]) && !resv_two);
+  // A program allowed to reserve reaches no read without slots.
+  for (genvar i = 0; i < N_ENT; i++) begin : g_sva_prog
+    a_prog_ok :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ent_prog_ok_o[i] |-> ent_prog_q_o[i] && (ent_i[i].abrt || ((reach_i[i] & unres_rd) == '0)));
+  end
+`endif
 
 endmodule

@@ -181,6 +181,10 @@ module idn_top #(
   logic            [   N_FREE-1:0] free_valid;
   logic            [   N_FREE-1:0] free_ready;
   logic            [ IDN_SLOT_W:0] buf_free_count;
+  logic            [ IDN_SLOT_W:0] buf_prog_room;
+  idn_res_rel_t                    res_rel;
+  logic                            res_rel_valid;
+  logic                            res_rel_ready;
 
   // Channels -> codec, DMA <-> codec
   idn_dec_job_t    [   NUM_CH-1:0] dec_job;
@@ -394,6 +398,11 @@ module idn_top #(
       .res_rsp_i         (res_rsp),
       .res_rsp_valid_i   (res_rsp_valid),
       .res_rsp_ready_o   (res_rsp_ready),
+      .buf_free_i        (buf_free_count),
+      .buf_prog_room_i   (buf_prog_room),
+      .res_rel_o         (res_rel),
+      .res_rel_valid_o   (res_rel_valid),
+      .res_rel_ready_i   (res_rel_ready),
       .prog_fetch_o      (prog_fetch),
       .prog_fetch_valid_o(prog_fetch_valid),
       .prog_fetch_ready_i(prog_fetch_ready),
@@ -513,8 +522,12 @@ module idn_top #(
       .free_i         (free_req),
       .free_valid_i   (free_valid),
       .free_ready_o   (free_ready),
+      .rel_i          (res_rel),
+      .rel_valid_i    (res_rel_valid),
+      .rel_ready_o    (res_rel_ready),
       .ctl_i          (ctl),
-      .free_count_o   (buf_free_count)
+      .free_count_o   (buf_free_count),
+      .prog_room_o    (buf_prog_room)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -625,9 +638,5 @@ module idn_top #(
       .abort_valid_i     (abort_valid),
       .abort_tag_i       (abort_tag)
   );
-
-  // The free-slot count is observed by the testbench; nothing in the block reads it.
-  logic unused_free_count;
-  assign unused_free_count = ^buf_free_count;
 
 endmodule
