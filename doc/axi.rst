@@ -9,9 +9,14 @@ half holds only FIFO write and read sides.
 Clock-domain bridge
 -------------------
 
-One asynchronous FIFO (``idn_fifo_async``, flop storage, Gray pointers through two-flop
-synchronizers) per channel: AW, W and AR from the core to the host clock, B and R back. The
-bridge adds no ordering, splitting or ID change; each channel's payload crosses as one vector.
+One asynchronous FIFO (``idn_fifo_async``, Gray pointers through two-flop synchronizers)
+per channel: AW, W and AR from the core to the host clock, B and R back. The bridge adds no
+ordering, splitting or ID change; each channel's payload crosses as one vector. W and R
+(577 and 520 bits per entry at 512 bits, 16 entries) keep their entries in the two-clock RAM
+wrapper (``idn_ram_2clk``, the FIFO's ``USE_RAM`` option), AW, AR and B in flops; the RAM
+option has the same latency and the same full and empty behaviour as the flop storage
+(common cells chapter). An integrator maps the wrapper to a dual-clock macro; the ASAP7
+platform has none, so there the wrapper stays a flop array.
 
 ======  =====  ==============================================================================
 FIFO    Depth  Reason
@@ -100,7 +105,9 @@ both configurations. Through the bridge (``tb_idn_axi_bridge +test=tput``, host 
 Assertions
 ~~~~~~~~~~
 
-Handshake stability of every client port, of AR, AW and W (outputs) and R and B (inputs);
+Handshake stability of every client port (requests and write data in, read data and write
+responses out), of AR, AW and W (outputs) and R and B (inputs), and in the bridge of the
+host port and of B and R on the core port;
 no ID issued while outstanding and none freed while free; outstanding reads and writes within
 the pools; every burst within 4 KiB and at most 256 beats; R and B only for outstanding IDs;
 records busy when used; WLAST where the client's last beat ends its last burst; request

@@ -11,11 +11,12 @@ Architecture With Arbitrary Error Correcting Capability" (IEEE Trans. VLSI Syste
 encoder and syndrome calculator with basis transformers). This chapter derives every
 identity the RTL relies on.
 
-Files: ``idn_lane.sv`` (job queue, streams, CRC, control), ``idn_lane_rd.sv`` (buffer port,
-word FIFO, units), ``idn_lane_cascade.sv`` (sections, token chain, parity groups),
-``idn_lane_sec.sv`` (one section), ``idn_lane_syn.sv`` (syndromes, clean flag),
-``idn_lane_wr.sv`` (spare words), ``idn_lane_tab_pkg.sv`` with the generated tables
-``rtl/codec/tables/idn_lane_tables_m14_p64.svh`` and ``idn_lane_tables_m13_p16.svh``
+Files: ``idn_lane.sv`` (job queue, streams, CRC, decode side, control), ``idn_lane_enc.sv``
+(encode side: metadata insertion, message funnel, parity launch, with the spare writer),
+``idn_lane_rd.sv`` (buffer port, word FIFO, units), ``idn_lane_cascade.sv`` (sections, token
+chain, parity groups), ``idn_lane_sec.sv`` (one section), ``idn_lane_syn.sv`` (syndromes,
+clean flag), ``idn_lane_wr.sv`` (spare words), ``idn_lane_tab_pkg.sv`` with the generated
+tables ``rtl/codec/tables/idn_lane_tables_m14_p64.svh`` and ``idn_lane_tables_m13_p16.svh``
 (generator ``rtl/codec/gen/gen_lane_tables.py``, which checks every table against direct
 polynomial evaluation and against zlib before writing).
 

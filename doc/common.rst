@@ -8,12 +8,12 @@ arbiters, a credit counter and small combinational helpers. They take a data typ
 house conventions: clock ``clk_i``, active-low asynchronous reset ``rst_ni``, valid/ready
 handshakes in which valid stays high and the payload stable until ready, and concurrent
 assertions at the end of the module inside ```ifndef SYNTHESIS``. Illegal parameters stop
-elaboration with ``$error``.
+elaboration with ``$error`` or ``$fatal`` inside an if-generate.
 
 Every clock or reset crossing in the design goes through ``idn_sync``,
 ``idn_rst_sync``, ``idn_pulse_sync``, ``idn_handshake_sync`` or ``idn_fifo_async``;
-every RAM through ``idn_ram_sp`` or ``idn_ram_tp``; every clock gate through
-``idn_clk_gate``.
+every RAM through ``idn_ram_sp``, ``idn_ram_tp`` or (two clocks) ``idn_ram_2clk``; every
+clock gate through ``idn_clk_gate``.
 
 .. contents::
    :local:
@@ -62,10 +62,11 @@ Assertions
 idn_fifo_async
 --------------
 
-Dual-clock FIFO, flop storage (the platform has no dual-clock RAM).
+Dual-clock FIFO.
 
 Parameters
-  ``T``, ``DEPTH`` (power of two, 2 or more), ``STAGES`` (synchronizer flops, 2).
+  ``T``, ``DEPTH`` (power of two, 2 or more), ``STAGES`` (synchronizer flops, 2),
+  ``USE_RAM`` (0: flop storage; 1: an ``idn_ram_2clk``).
 
 Ports
   Write domain ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``/``wr_ready_o``/``wr_data_i``;
@@ -77,11 +78,26 @@ Operation
   Gray pointer with its two top bits inverted) and empty (read pointer equal to the
   synchronized write pointer) are computed from the next local pointer and registered.
   Both flags are pessimistic: a slot freed or an entry written becomes visible on the far
-  side ``STAGES + 1`` cycles later. ``rd_data_o`` is a multiplexer over write-domain
-  flops; an entry is stable from the time its write-pointer update is seen by the read
-  side until it is popped. The path from the storage flops to ``rd_data_o`` and the Gray
-  pointer paths are the crossing paths for timing constraints (maximum delay of one
-  destination period, no hold requirement across the domains).
+  side ``STAGES + 1`` cycles later. An entry is stable from the time its write-pointer
+  update is seen by the read side until it is popped.
+
+Storage
+  ``USE_RAM = 0``: ``rd_data_o`` is a multiplexer over write-domain flops. ``USE_RAM = 1``:
+  the entries are in an ``idn_ram_2clk``, read in every read cycle in which the next
+  state is not empty (next read Gray pointer different from the synchronized write
+  pointer), at the next read pointer; the read register then holds the head entry in the
+  cycle ``rd_valid_o`` is high, and without a pop the same word is read again, so the
+  output holds while stalled. Latency, full and empty are the same as with flops (checked
+  cycle by cycle by ``cells_ram_2clk``). The read address depends on ``rd_ready_i`` of the
+  same cycle (pointer increment and compare): the read side's critical path. A word is
+  read at least ``STAGES`` read cycles after it was written, so the RAM's overlap rule is
+  kept.
+
+Timing
+  The Gray pointer paths and the path from the storage to the read side (to
+  ``rd_data_o`` with flops, to the RAM's read register with ``USE_RAM = 1``) are the
+  crossing paths for timing constraints (maximum delay of one destination period, no hold
+  requirement across the domains).
 
 Latency
   Push to ``rd_valid_o``: ``STAGES + 2`` read cycles plus up to one cycle of sampling.
@@ -188,6 +204,31 @@ Mapping policy
 Assertions
   Address within ``DEPTH`` on every access.
 
+idn_ram_2clk
+------------
+
+Two-clock two-port RAM wrapper: one write port in the write clock domain (``wr_clk_i``,
+``wr_en_i``, ``wr_addr_i``, ``wr_data_i``) and one read port in the read clock domain
+(``rd_clk_i``, ``rd_en_i``, ``rd_addr_i``, ``rd_data_o``). Parameters ``WIDTH`` (1 or
+more) and ``DEPTH`` (2 or more). No reset, no write mask.
+
+Timing
+  Read latency 1 read cycle. The read data is undefined after a read cycle without a read
+  and when the word read was written after the previous read clock edge (write and read
+  overlap in a real macro); the simulation model drives X in both cases (it keeps the time
+  of each word's last write). The client keeps a word unwritten for at least one read
+  cycle before it is read.
+
+Mapping
+  The body is the technology-independent array: one register per word with its own write
+  enable (a packed array, so synthesis keeps flops and infers no memory) and a read
+  register in the read domain. An integrator maps it to a dual-clock two-port macro of the
+  target library. The ASAP7 platform has no dual-clock RAM, so every build of this flow
+  keeps it in flops, also with ``IDN_ASAP7_MACROS``.
+
+Assertions
+  Write and read address within ``DEPTH``.
+
 idn_rr_arb
 ----------
 
@@ -261,6 +302,8 @@ Combinational helpers
 
 ``idn_onehot_to_bin``
   Index of the set bit of a one-hot vector (an OR of the indices of all set bits).
+  ``clk_i`` and ``rst_ni`` clock only its assertions: ``a_onehot_in`` (at most one bit
+  set) and ``a_bin_set`` (the index names the set bit).
 
 Verification
 ------------
@@ -273,15 +316,21 @@ models or plain reference loops:
   3, a struct type, RAM-backed depths 2, 7 and 37) under random backpressure on both
   sides, resets in mid-traffic; data order, count, ready and valid checked every cycle;
   one pop per cycle measured in a streaming phase.
-* ``cells_fifo_async``: depths 4 and 16 between 2.0 ns and 2.5 ns clocks in both
-  directions, full and empty phases, resets in mid-traffic through ``idn_rst_sync``;
-  more than 5,000 words per FIFO checked.
+* ``cells_fifo_async``: depths 4 and 16 in flops and 16 in a two-clock RAM between 2.0 ns
+  and 2.5 ns clocks in both directions, full and empty phases, resets in mid-traffic
+  through ``idn_rst_sync``; more than 5,000 words per FIFO checked.
 * ``cells_sync``, ``cells_rst_sync``, ``cells_pulse_sync``, ``cells_handshake_sync``:
   exact latency, asynchronous assertion and synchronous release, every pulse or word
   exactly once at two clock ratios.
 * ``cells_ram_sp``, ``cells_ram_tp``, ``cells_ram_macro``: random accesses against a
   reference array, the last in the macro build (tiling in rows and columns, and a
   RAM-backed FIFO on macros).
+* ``cells_ram_2clk``: ``idn_ram_2clk`` between 2.0 ns and 2.5 ns clocks in both
+  directions, random writes and reads against a reference array with the time of each
+  word's last write (more than 25,000 reads checked per direction); a flop and a RAM-backed
+  ``idn_fifo_async`` of depth 16 driven with the same inputs, equal ``wr_ready_o``,
+  ``rd_valid_o`` and data in every cycle, words in order, through full and empty phases
+  and resets in mid-traffic (more than 16,000 words per direction).
 * ``cells_rr_arb``, ``cells_wrr_arb``: grant against an index-based reference model every
   cycle, with multi-beat locked transfers, pauses between beats, back-to-back requests,
   acknowledges without a grant, weight changes, and a fairness count.

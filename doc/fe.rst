@@ -4,9 +4,9 @@ Front end
 ``idn_fe`` takes descriptors from the four submission rings, validates them, sends valid
 commands to the die scheduler, keeps the tag table and writes completions to the four
 completion rings. Submodules: ``idn_fe_fetch`` (ring fetch and prefetch buffer),
-``idn_fe_disp`` with ``idn_fe_check`` (dispatch and validation), ``idn_fe_tags`` (tag
-table) and ``idn_fe_cpl`` (completion writer). Besides the ports of the interface chapter it
-takes ``ctl_i`` for the page bits of ``ADDR_FMT``.
+``idn_fe_disp`` with ``idn_fe_check`` (dispatch and validation), ``idn_fe_tags`` (tag table)
+and ``idn_fe_cpl`` with ``idn_fe_cpl_store`` (completion writer and its store). Besides the
+ports of the interface chapter it takes ``ctl_i`` for the page bits of ``ADDR_FMT``.
 
 Ring fetch and prefetch
 -----------------------
@@ -87,9 +87,11 @@ its tag until its completion from the recovery engine has been written.
 Completion writer
 -----------------
 
-A completion request is accepted into a register while the meta RAM is read; then its
-fields are written by tag into an entry RAM and the tag is linked into its ring's list
-(head, tail, next-tag RAM). Storage is bounded by the tag count and a full ring holds only
+The completion store (``idn_fe_cpl_store``) accepts a completion request into a register
+while the meta RAM is read; then its fields are written by tag into an entry RAM and the
+tag is linked into its ring's list (head, tail, next-tag RAM). The writer
+(``idn_fe_cpl``) pops a ring's head from the store, or reads an entry by tag for a
+rewrite after a write error. Storage is bounded by the tag count and a full ring holds only
 its own entries. Each ring also has one slot for an ``INVALID`` completion from dispatch
 (dispatch of a ring waits while its slot is full).
 
@@ -116,12 +118,13 @@ Assertions
 ----------
 
 Handshake stability on the client ports, the completion request and the error event
-sources; no read data for a ring without a fetch in flight; a fetch within 4 KiB and the ring;
-buffer counts within ``PREFETCH``; pops only of landed descriptors; credits only taken when
-available and never above ``DIE_Q_DEPTH``; a tag taken only when free, freed only when busy,
-scatter list and meta reads only for busy tags; invalid completions only into free slots;
-no completion written to a full ring; write responses only for busy in-flight slots; one-hot
-grants.
+sources (every payload field, ring index included); no read data for a ring without a fetch
+in flight; a fetch within 4 KiB and the ring; buffer counts within ``PREFETCH``; pops only
+of landed descriptors; credits only taken when available and never above ``DIE_Q_DEPTH``;
+a tag taken only when free, freed only when busy, scatter list and meta reads only for busy
+tags; invalid completions only into free slots; a store pop only of an available head and
+never together with a read by tag; no completion written to a full ring; write responses
+only for busy in-flight slots; one-hot grants.
 
 Tests
 -----

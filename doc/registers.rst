@@ -7,7 +7,10 @@ The APB bridge carries one transfer at a time to the register file in the core d
 ``PSLVERR`` answers an unmapped address or a write to a read-only register; ``PSTRB``
 byte enables apply to writes. Access types: RW read/write, RO read-only, W1C write one to
 clear, WO write-only (reads return zero), RWS doorbell (write sets, read returns the
-value). Reset values are in hexadecimal unless noted.
+value). Reset values are in hexadecimal unless noted. The register file is ``idn_regs``
+(decode, read multiplexer, control, ring, table and abort registers) with
+``idn_regs_irq`` (interrupt status and mask, coalescing, error log, command and DQ-busy
+counters).
 
 Global registers
 ----------------
@@ -29,7 +32,11 @@ Offset    Name               Acc   Reset         Fields
                                                  [11:8] SQ stopped; [15:12] CQ stopped
 0x0028    ERASED_THRESH      RW    00000040      [13:0] zero bits at or below which a sector
                                                  is erased
-0x002C    PROG_QUOTA         RW    BUF/2         [9:0] slots that programs may hold
+0x002C    PROG_QUOTA         RW    BUF/2         [9:0] slots that programs may hold, at
+                                                 most BUF - PLANES x SPP (a full-page read
+                                                 always fits: 352 datacenter, 8 boot); a
+                                                 larger value is refused (the register
+                                                 keeps its value) and sets QUOTA_ERR
 0x0030    ADDR_FMT           RW    00000008      [3:0] PB: page bits of the row address
 0x0034    SUSP_CTRL          RW    000403E8      [23:0] minimum run time of a program or
                                                  erase before a suspend (cycles, 1000);
@@ -37,10 +44,11 @@ Offset    Name               Acc   Reset         Fields
 0x0040    IRQ_STATUS         W1C   0             [0] CPL: coalesced completion interrupt;
                                                  [8] SQ_FETCH_ERR; [9] CQ_WRITE_ERR;
                                                  [10] TAG_BUSY; [11] CH_RESET: a channel was
-                                                 reset after a die timeout
+                                                 reset after a die timeout; [12] QUOTA_ERR:
+                                                 a PROG_QUOTA write was refused
 0x0044    IRQ_MASK           RW    0             same bits; 1 enables the bit onto its line
                                                  (bit 0 onto the completion interrupt, bits
-                                                 [11:8] onto the error interrupt)
+                                                 [12:8] onto the error interrupt)
 0x0048    IRQ_COAL_COUNT     RW    00000001      [15:0] completions (with the interrupt
                                                  flag) that raise CPL
 0x004C    IRQ_COAL_TIMEOUT   RW    0             [31:0] cycles after the first uncounted

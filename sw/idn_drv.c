@@ -62,6 +62,6 @@ void idn_enable(uint32_t coal_count, uint32_t coal_timeout)
   idn_reg_write(IDN_IRQ_COAL_COUNT, coal_count);
   idn_reg_write(IDN_IRQ_COAL_TIMEOUT, coal_timeout);
   idn_reg_write(IDN_IRQ_MASK, IDN_IRQ_CPL | IDN_IRQ_SQ_FETCH_ERR | IDN_IRQ_CQ_WRITE_ERR |
-                IDN_IRQ_TAG_BUSY | IDN_IRQ_CH_RESET);
+                IDN_IRQ_TAG_BUSY | IDN_IRQ_CH_RESET | IDN_IRQ_QUOTA_ERR);
   idn_reg_write(IDN_CTRL, IDN_CTRL_EN | IDN_CTRL_SCR_EN);
 }

@@ -29,6 +29,7 @@
 #define IDN_IRQ_CQ_WRITE_ERR (1u << 9)
 #define IDN_IRQ_TAG_BUSY     (1u << 10)
 #define IDN_IRQ_CH_RESET     (1u << 11)
+#define IDN_IRQ_QUOTA_ERR    (1u << 12) /* PROG_QUOTA write refused */
 #define IDN_IRQ_COAL_COUNT   0x0048u
 #define IDN_IRQ_COAL_TIMEOUT 0x004Cu
 #define IDN_ERR_LOG0         0x0050u

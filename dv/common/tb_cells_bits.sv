@@ -60,6 +60,8 @@ module tb_cells_bits;
     idn_onehot_to_bin #(
         .N(W)
     ) u_oh (
+        .clk_i(clk),
+        .rst_ni(1'b1),
         .onehot_i(in & (~in + W'(1))),
         .bin_o(bin)
     );

@@ -1,13 +1,14 @@
 // tb_cells_fifo_async: unit test of idn_fifo_async (and idn_rst_sync in its reset path).
-// Function: four asynchronous FIFOs between a 2.0 ns and a 2.5 ns clock (non-integer
-//   ratio), depth 4 and 16, in the fast-to-slow and the slow-to-fast direction. Phases of
+// Function: six asynchronous FIFOs between a 2.0 ns and a 2.5 ns clock (non-integer
+//   ratio), depth 4 and 16 in flops and depth 16 in a two-clock RAM, in the fast-to-slow
+//   and the slow-to-fast direction. Phases of
 //   random backpressure, including a full FIFO (slow reader) and an empty one (slow
 //   writer), and resets in mid-traffic. Each FIFO must carry at least MIN_WORDS words in
 //   order and without loss.
 module tb_cells_fifo_async;
   import cells_tb_pkg::*;
 
-  localparam int unsigned NUM_ENV = 4;
+  localparam int unsigned NUM_ENV = 6;
   localparam int unsigned PHASES = 16;
   localparam int unsigned PHASE_NS = 8000;
   localparam int unsigned MIN_WORDS = 5000;
@@ -74,6 +75,30 @@ module tb_cells_fifo_async;
       .wr_busy_pct(wr_busy),
       .rd_busy_pct(rd_busy),
       .words_o(words[3])
+  );
+  tb_cells_fifo_async_env #(
+      .DEPTH  (16),
+      .USE_RAM(1'b1),
+      .TAG    ("fast_to_slow_d16_ram")
+  ) u_e4 (
+      .wr_clk_i(clk_fast),
+      .rd_clk_i(clk_slow),
+      .rst_ni(rst_n),
+      .wr_busy_pct(wr_busy),
+      .rd_busy_pct(rd_busy),
+      .words_o(words[4])
+  );
+  tb_cells_fifo_async_env #(
+      .DEPTH  (16),
+      .USE_RAM(1'b1),
+      .TAG    ("slow_to_fast_d16_ram")
+  ) u_e5 (
+      .wr_clk_i(clk_slow),
+      .rd_clk_i(clk_fast),
+      .rst_ni(rst_n),
+      .wr_busy_pct(wr_busy),
+      .rd_busy_pct(rd_busy),
+      .words_o(words[5])
   );
 
   initial begin

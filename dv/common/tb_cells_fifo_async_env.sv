@@ -1,12 +1,14 @@
-// tb_cells_fifo_async_env: drives and checks one idn_fifo_async between two clocks.
+// tb_cells_fifo_async_env: drives and checks one idn_fifo_async between two clocks
+//   (flop or two-clock RAM storage, USE_RAM).
 // Function: a write-side source holding valid and data until accepted, a read-side sink
 //   with random ready, busy probabilities set by the top, and a scoreboard queue shared by
 //   the two domains. The raw reset from the top goes through one idn_rst_sync per domain
 //   (asynchronous assertion on both sides at once, synchronous release per side); the
 //   model is cleared while it is asserted. Counts words and detects a stalled output.
 module tb_cells_fifo_async_env #(
-    parameter int unsigned DEPTH = 8,
-    parameter string       TAG   = "afifo"
+    parameter int unsigned DEPTH   = 8,
+    parameter bit          USE_RAM = 1'b0,
+    parameter string       TAG     = "afifo"
 ) (
     input  logic        wr_clk_i,
     input  logic        rd_clk_i,
@@ -45,8 +47,9 @@ module tb_cells_fifo_async_env #(
   );
 
   idn_fifo_async #(
-      .T    (word_t),
-      .DEPTH(DEPTH)
+      .T      (word_t),
+      .DEPTH  (DEPTH),
+      .USE_RAM(USE_RAM)
   ) u_dut (
       .wr_clk_i  (wr_clk_i),
       .wr_rst_ni (wr_rst_n),

@@ -151,6 +151,9 @@ module idn_lint_common;
   logic   afifo_wr_ready;
   logic   afifo_rd_valid;
   axi_w_t afifo_rd_data;
+  logic   afifo_ram_wr_ready;
+  logic   afifo_ram_rd_valid;
+  axi_w_t afifo_ram_rd_data;
 
   idn_fifo_async #(
       .T    (axi_w_t),
@@ -166,6 +169,23 @@ module idn_lint_common;
       .rd_valid_o(afifo_rd_valid),
       .rd_ready_i(lfsr_core_q[6]),
       .rd_data_o (afifo_rd_data)
+  );
+
+  idn_fifo_async #(
+      .T      (axi_w_t),
+      .DEPTH  (16),
+      .USE_RAM(1'b1)
+  ) u_fifo_async_ram (
+      .wr_clk_i  (clk_host),
+      .wr_rst_ni (rst_host_n),
+      .wr_valid_i(lfsr_host_q[1]),
+      .wr_ready_o(afifo_ram_wr_ready),
+      .wr_data_i (axi_w_stim),
+      .rd_clk_i  (clk_core),
+      .rd_rst_ni (rst_core_n),
+      .rd_valid_o(afifo_ram_rd_valid),
+      .rd_ready_i(lfsr_core_q[7]),
+      .rd_data_o (afifo_ram_rd_data)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -265,6 +285,22 @@ module idn_lint_common;
       .rd_en_i  (lfsr_core_q[16]),
       .rd_addr_i(lfsr_core_q[2+:$clog2(CFG.BUF_SECTORS*16)]),
       .rd_data_o(ram_tp_rdata)
+  );
+
+  logic [31:0] ram_2clk_rdata;
+
+  idn_ram_2clk #(
+      .WIDTH(32),
+      .DEPTH(SMALL_RAM_DEPTH)
+  ) u_ram_2clk (
+      .wr_clk_i (clk_host),
+      .wr_en_i  (lfsr_host_q[14]),
+      .wr_addr_i(lfsr_host_q[15+:$clog2(SMALL_RAM_DEPTH)]),
+      .wr_data_i(lfsr_host_q),
+      .rd_clk_i (clk_core),
+      .rd_en_i  (lfsr_core_q[17]),
+      .rd_addr_i(lfsr_core_q[18+:$clog2(SMALL_RAM_DEPTH)]),
+      .rd_data_o(ram_2clk_rdata)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -377,7 +413,9 @@ module idn_lint_common;
   idn_onehot_to_bin #(
       .N(4)
   ) u_onehot_to_bin (
-      .onehot_i(lfsr_core_q[3:0]),
+      .clk_i   (clk_core),
+      .rst_ni  (rst_core_n),
+      .onehot_i(lfsr_core_q[3:0] & (~lfsr_core_q[3:0] + 4'd1)),
       .bin_o   (oh_bin)
   );
 
@@ -394,7 +432,8 @@ module idn_lint_common;
       fold_core_q <= ^{fifo_in_ready, fifo_out_valid, fifo_out_data, fifo_count,
                        fifo_ft_in_ready, fifo_ft_out_valid, fifo_ft_out_data, fifo_ft_count,
                        fifo_ram_in_ready, fifo_ram_out_valid, fifo_ram_out_data,
-                       fifo_ram_count, afifo_rd_valid, afifo_rd_data, sync_q, rst_sync_n,
+                       fifo_ram_count, afifo_rd_valid, afifo_rd_data, afifo_ram_rd_valid,
+                       afifo_ram_rd_data, ram_2clk_rdata, sync_q, rst_sync_n,
                        pulse_dst, hs_dst_valid, hs_dst_data, ram_big_rdata,
                        ram_small_rdata, ram_tp_rdata, rr_gnt, rr_gnt_idx, wrr_gnt,
                        wrr_gnt_idx, credit_avail, gated_q, pop_cnt, tz_cnt, tz_empty,
@@ -406,7 +445,7 @@ module idn_lint_common;
     if (!rst_host_n) begin
       fold_host_q <= 1'b0;
     end else begin
-      fold_host_q <= ^{afifo_wr_ready, pulse_busy, hs_src_ready};
+      fold_host_q <= ^{afifo_wr_ready, afifo_ram_wr_ready, pulse_busy, hs_src_ready};
     end
   end
 

@@ -1,6 +1,7 @@
 // idn_axi_bridge: AXI4 clock-domain bridge between the host clock and the core clock.
-// Function: one asynchronous FIFO (idn_fifo_async, flop storage) per AXI channel: AW, W and
-//   AR from the core side to the host side, B and R back. The host half holds only the
+// Function: one asynchronous FIFO (idn_fifo_async) per AXI channel: AW, W and AR from the
+//   core side to the host side, B and R back; W and R keep their entries in a two-clock
+//   RAM (idn_ram_2clk), AW, AR and B in flops. The host half holds only the
 //   FIFO write or read sides and their pointer synchronizers. Depths: W and R 16 entries,
 //   more than the pointer round trip (about 4 host plus 4 core cycles, under 10 host
 //   cycles), so a burst streams at one beat per cycle of the slower clock; AW, AR and B
@@ -34,8 +35,8 @@ module idn_axi_bridge #(
   localparam int unsigned B_W = $bits(m_axi_rsp_i.b);
   localparam int unsigned R_W = $bits(m_axi_rsp_i.r);
 
-  initial begin
-    if (!idn_pkg::idn_cfg_ok(CFG)) $fatal(1, "idn_axi_bridge: illegal configuration");
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_axi_bridge: illegal configuration");
   end
 
   typedef logic [AX_W-1:0] ax_vec_t;
@@ -78,8 +79,9 @@ module idn_axi_bridge #(
 
   // Core to host: W
   idn_fifo_async #(
-      .T    (w_vec_t),
-      .DEPTH(DATA_DEPTH)
+      .T      (w_vec_t),
+      .DEPTH  (DATA_DEPTH),
+      .USE_RAM(1'b1)
   ) u_w (
       .wr_clk_i  (clk_core_i),
       .wr_rst_ni (rst_core_ni),
@@ -129,8 +131,9 @@ module idn_axi_bridge #(
 
   // Host to core: R
   idn_fifo_async #(
-      .T    (r_vec_t),
-      .DEPTH(DATA_DEPTH)
+      .T      (r_vec_t),
+      .DEPTH  (DATA_DEPTH),
+      .USE_RAM(1'b1)
   ) u_r (
       .wr_clk_i  (clk_host_i),
       .wr_rst_ni (rst_host_ni),
@@ -168,7 +171,19 @@ module idn_axi_bridge #(
   end
 
 `ifndef SYNTHESIS
-  // AXI handshake stability on the host port (the FIFOs check their own sides).
+  // AXI handshake stability on the core port's outputs (B and R) and on the host port.
+  a_core_b_stable :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+    s_axi_rsp_o.b_valid && !s_axi_req_i.b_ready |=>
+      s_axi_rsp_o.b_valid && $stable(
+      s_axi_rsp_o.b
+  ));
+  a_core_r_stable :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+    s_axi_rsp_o.r_valid && !s_axi_req_i.r_ready |=>
+      s_axi_rsp_o.r_valid && $stable(
+      s_axi_rsp_o.r
+  ));
   a_host_aw_stable :
   assert property (@(posedge clk_host_i) disable iff (!rst_host_ni)
     m_axi_req_o.aw_valid && !m_axi_rsp_i.aw_ready |=>

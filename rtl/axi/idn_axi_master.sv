@@ -62,9 +62,11 @@ module idn_axi_master #(
   localparam logic [3:0] AX_CACHE = 4'b0011;
   localparam logic [2:0] AX_PROT = 3'b000;
 
-  initial begin
-    if (!idn_pkg::idn_cfg_ok(CFG)) $fatal(1, "idn_axi_master: illegal configuration");
-    if ((N_RD < 1) || (N_WR < 1)) $fatal(1, "idn_axi_master: need at least one client each");
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_axi_master: illegal configuration");
+  end
+  if ((N_RD < 1) || (N_WR < 1)) begin : g_check_clients
+    $fatal(1, "idn_axi_master: need at least one client each");
   end
 
   // ---------------------------------------------------------------------------------------

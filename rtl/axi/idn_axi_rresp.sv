@@ -227,6 +227,14 @@ module idn_axi_rresp #(
   // The request's final beat is the last beat of one of its bursts.
   a_done_on_rlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adv && rq_done |-> rq_last_q);
+  // Client outputs hold valid and data until taken.
+  for (genvar c = 0; c < N; c++) begin : g_dat_chk
+    a_dat_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dat_valid_o[c] && !dat_ready_i[c] |=> dat_valid_o[c] && $stable(
+        dat_o[c]
+    ));
+  end
   a_r_cli_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rq_valid_q |-> 32'(rq_cli) < N);
 `endif

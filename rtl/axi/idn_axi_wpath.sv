@@ -300,6 +300,12 @@ module idn_axi_wpath #(
       dat_valid_i[c] && !dat_ready_o[c] |=> dat_valid_i[c] && $stable(
         dat_i[c]
     ));
+    // Write responses hold valid and payload until taken.
+    a_rsp_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o[c] && !rsp_ready_i[c] |=> rsp_valid_o[c] && $stable(
+        rsp_o[c]
+    ));
   end
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,7 +6,8 @@
 //   bytes 0..S+3 and the stored address tag and CRC leave as one syn_job_t, in job order.
 //   Encode: data, then the address tag and the CRC-32 of data and tag, run through the
 //   section cascade (message phase); the parity phase fills the parity field, and the
-//   spare words (tag, CRC, parity, zero pad) are written back before enc_done.
+//   spare words (tag, CRC, parity, zero pad) are written back before enc_done. The
+//   encode side (E1 stage, message funnel, parity launch, spare writer) is idn_lane_enc.
 // Latency: decode last block into the sections to syn_valid_o 2 cycles (measured by the
 //   lane test); encode last message block to the first spare word about t + t/2 + 8.
 // Handshakes: job, syn, enc_done valid/ready; buffer request valid/ready, response valid
@@ -49,7 +50,6 @@ module idn_lane #(
   localparam int unsigned WB = CFG.AXI_DW / 8;
   localparam int unsigned UNIT_W = 11;
   localparam int unsigned MU = 8 / BB;  // metadata units (tag and CRC)
-  localparam int unsigned MU_W = (MU > 1) ? $clog2(MU) : 1;
   localparam int unsigned DATA_UNITS = CFG.SECTOR_BYTES / BB;
   localparam int unsigned DATA_WORDS = CFG.SECTOR_BYTES / WB;
   localparam lt_geom_tab_t GEOM = lt_geom(CFG);
@@ -192,7 +192,7 @@ module idn_lane #(
   logic enc_take;
   logic b_ready;
   logic e1_data_ready;
-  logic meta_due_q;
+  logic meta_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,7 +203,7 @@ module idn_lane #(
   end
 
   // While the metadata units are inserted the CRC register must hold: nothing advances.
-  assign unit_ready = !meta_due_q && (ujob_q.enc ? e1_data_ready : b_ready);
+  assign unit_ready = !meta_due && (ujob_q.enc ? e1_data_ready : b_ready);
   assign unit_take  = unit_valid && unit_ready;
   assign dec_take   = unit_take && !ujob_q.enc;
   assign enc_take   = unit_take && ujob_q.enc;
@@ -311,148 +311,68 @@ module idn_lane #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Encode: E1 stage (data units, then metadata units), message funnel (msg stage)
+  // Encode side: E1 stage, message funnel, parity launch and spare writer
   // ---------------------------------------------------------------------------------------
-  typedef struct packed {
-    idn_pkg::idn_enc_job_t job;
-    logic [63:0]           meta;  // area bytes S .. S+7: tag and CRC, little-endian
-  } enc_ctx_t;
+  idn_pkg::idn_atag_t enc_atag;
+  logic [31:0] enc_crc;
+  logic enc_first_ok;
+  logic m_go;
+  logic m_first;
+  logic m_last;
+  logic [P-1:0] m_blk;
+  logic [NSEC-1:0] tok_last;
+  logic [NSEC-1:0] fir_tsel;
+  logic fir_go;
+  logic par_valid;
+  logic [P-1:0] par_blk;
 
-  idn_pkg::idn_enc_job_t            e1_job_q;
-  logic                             e1_v_q;
-  logic                             e1_first_q;
-  logic                             e1_last_q;
-  logic                  [   P-1:0] e1_blk_q;
-  logic                  [MU_W-1:0] meta_cnt_q;
-  logic                             e1_free;
-  logic                             e1_take;
-  logic                             meta_load;
-  logic                  [    63:0] meta_word;
-  logic                  [   P-1:0] meta_unit;
-  logic                  [    63:0] meta_shift;
-  enc_ctx_t                         iir_ctx_q;
-  logic                             iir_v_q;
-  logic                  [NSEC-1:0] iir_tsel_q;
-
-  assign meta_word  = {crc4(crc_q, e1_job_q.atag), e1_job_q.atag};
-  assign meta_shift = meta_word >> (P * meta_cnt_q);
-  always_comb begin
-    for (int q = 0; q < BB; q++) begin
-      meta_unit[P-1-8*q-:8] = meta_shift[8*q+:8];
-    end
-  end
-
-  // The first metadata unit hands the sector to the parity side (one sector at a time).
-  assign e1_free       = !e1_v_q || e1_take;
-  assign e1_data_ready = e1_free;
-  assign meta_load     = meta_due_q && e1_free && ((meta_cnt_q != '0) || !iir_v_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e1_v_q     <= 1'b0;
-      meta_due_q <= 1'b0;
-      meta_cnt_q <= '0;
-    end else begin
-      if (e1_free) e1_v_q <= enc_take || meta_load;
-      if (enc_take && unit_last) begin
-        meta_due_q <= 1'b1;
-      end else if (meta_load && (meta_cnt_q == MU_W'(MU - 1))) begin
-        meta_due_q <= 1'b0;
-      end
-      if (meta_load) begin
-        meta_cnt_q <= (meta_cnt_q == MU_W'(MU - 1)) ? '0 : meta_cnt_q + MU_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (enc_take && unit_first) begin
-      e1_job_q <= ujob_q.encj;
-    end
-    if (enc_take) begin
-      e1_blk_q   <= unit;
-      e1_first_q <= unit_first;
-      e1_last_q  <= 1'b0;
-    end else if (meta_load) begin
-      e1_blk_q   <= meta_unit;
-      e1_first_q <= 1'b0;
-      e1_last_q  <= (meta_cnt_q == MU_W'(MU - 1));
-    end
-  end
-
-  // Message funnel: with a degree deficit D the message is u(x) x^D, fed behind P-D
-  // leading zero bits so that the parity phase starts on a block boundary.
-  logic         m_v_q;
-  logic         m_first_q;
-  logic         m_last_q;
-  logic [P-1:0] m_blk_q;
-  logic [P-1:0] m_prev_q;
-  logic [  6:0] m_sh_q;
-  logic         m_flush_en_q;
-  logic         m_flush_q;
-  logic         m_free;
-  logic         m_go;
-  logic         m_load;
-  logic         m_flush_load;
-  logic [  6:0] m_sh;
-  logic         m_flush_en;
-  logic [P-1:0] m_prev;
-  logic [P-1:0] m_funnel;
-  logic         enc_first_ok;
-  logic         par_busy;
-  logic         wr_busy;
-
-  assign m_sh = e1_first_q ? GEOM[e1_job_q.t].enc_sh : m_sh_q;
-  assign m_flush_en = e1_first_q ? GEOM[e1_job_q.t].enc_flush : m_flush_en_q;
-  assign m_prev = e1_first_q ? '0 : m_prev_q;
-  assign m_funnel   = m_flush_q ? P'({m_prev_q, {P{1'b0}}} >> m_sh_q) :
-                                  P'({m_prev, e1_blk_q} >> m_sh);
-
+  // One CRC register serves both modes: the final step over the encode job's address tag
+  // is taken here with the same function as the decode side's.
+  assign enc_crc = crc4(crc_q, enc_atag);
   // The first message block waits for the decode path to be empty and the syndromes
-  // captured; the last waits for the previous parity wave to be over (FIR state reload).
+  // captured.
   assign enc_first_ok = !b_v_q && !dec_busy && (!syn_pend_q || syn_cap);
-  assign m_go = m_v_q && (!m_first_q || enc_first_ok) && (!m_last_q || !par_busy);
-  assign m_free = !m_v_q || m_go;
-  assign m_flush_load = m_free && m_flush_q;
-  assign e1_take = m_free && e1_v_q && !m_flush_q;
-  assign m_load = e1_take || m_flush_load;
-  assign enc_active = e1_v_q || m_v_q || tok_busy || meta_due_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m_v_q     <= 1'b0;
-      m_flush_q <= 1'b0;
-    end else begin
-      if (m_free) m_v_q <= m_load;
-      if (e1_take && e1_last_q && m_flush_en) begin
-        m_flush_q <= 1'b1;
-      end else if (m_flush_load) begin
-        m_flush_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m_load) begin
-      m_blk_q   <= m_funnel;
-      m_first_q <= e1_take && e1_first_q;
-      m_last_q  <= m_flush_load || (e1_last_q && !m_flush_en);
-    end
-    if (e1_take) begin
-      m_prev_q     <= e1_blk_q;
-      m_sh_q       <= m_sh;
-      m_flush_en_q <= m_flush_en;
-    end
-  end
+  idn_lane_enc #(
+      .CFG      (CFG),
+      .buf_req_t(buf_req_t)
+  ) u_enc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enc_take_i      (enc_take),
+      .enc_job_i       (ujob_q.encj),
+      .unit_i          (unit),
+      .unit_first_i    (unit_first),
+      .unit_last_i     (unit_last),
+      .data_ready_o    (e1_data_ready),
+      .meta_due_o      (meta_due),
+      .atag_o          (enc_atag),
+      .meta_crc_i      (enc_crc),
+      .first_ok_i      (enc_first_ok),
+      .active_o        (enc_active),
+      .msg_valid_o     (m_go),
+      .msg_first_o     (m_first),
+      .msg_last_o      (m_last),
+      .msg_blk_o       (m_blk),
+      .tok_busy_i      (tok_busy),
+      .tok_last_i      (tok_last),
+      .fir_go_o        (fir_go),
+      .fir_tsel_o      (fir_tsel),
+      .par_valid_i     (par_valid),
+      .par_blk_i       (par_blk),
+      .wr_valid_o      (wr_valid),
+      .wr_ready_i      (wr_ready),
+      .wr_req_o        (wr_req),
+      .wr_last_o       (wr_last),
+      .wr_done_i       (wr_done),
+      .enc_done_o      (enc_done_o),
+      .enc_done_valid_o(enc_done_valid_o),
+      .enc_done_ready_i(enc_done_ready_i)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Section cascade and syndromes
   // ---------------------------------------------------------------------------------------
-  logic [NSEC-1:0]        tok_last;
-  logic [NSEC-1:0]        fir_tsel_q;
-  logic                   fir_go;
-  logic                   par_valid;
-  logic [   P-1:0]        par_blk;
   logic [NSEC-1:0][M-1:0] state;
 
   idn_lane_cascade #(
@@ -465,13 +385,13 @@ module idn_lane #(
       .dec_blk_i  (b_blk_q),
       .dec_busy_o (dec_busy),
       .msg_valid_i(m_go),
-      .msg_first_i(m_first_q),
-      .msg_last_i (m_last_q),
-      .msg_blk_i  (m_blk_q),
+      .msg_first_i(m_first),
+      .msg_last_i (m_last),
+      .msg_blk_i  (m_blk),
       .tok_busy_o (tok_busy),
       .tok_last_o (tok_last),
       .fir_go_i   (fir_go),
-      .fir_tsel_i (fir_tsel_q),
+      .fir_tsel_i (fir_tsel),
       .par_valid_o(par_valid),
       .par_blk_o  (par_blk),
       .state_o    (state)
@@ -514,106 +434,24 @@ module idn_lane #(
   assign syn_o       = syn_q;
   assign syn_valid_o = syn_valid_q;
 
-  // ---------------------------------------------------------------------------------------
-  // Parity side: hand-off, launch at the t-selected section, writer
-  // ---------------------------------------------------------------------------------------
-  logic                         launch_pend_q;
-  logic                         launch;
-  logic                   [6:0] go_cnt_q;
-  idn_pkg::idn_enc_done_t       iir_done;
-  logic                   [6:0] par_sh;
-  logic                   [6:0] par_units;
-
-  assign iir_done.slot = iir_ctx_q.job.slot;
-  assign iir_done.tag  = iir_ctx_q.job.tag;
-  assign iir_done.sect = iir_ctx_q.job.sect;
-  assign par_sh    = GEOM[iir_ctx_q.job.t].par_sh;
-  assign par_units = GEOM[iir_ctx_q.job.t].par_units;
-  // Launch one cycle after the last message block has loaded the top section's FIR state.
-  assign launch   = launch_pend_q && !wr_busy;
-  assign fir_go   = (go_cnt_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iir_v_q       <= 1'b0;
-      launch_pend_q <= 1'b0;
-      go_cnt_q      <= '0;
-      iir_tsel_q    <= '0;
-      fir_tsel_q    <= '0;
-    end else begin
-      if (meta_load && (meta_cnt_q == '0)) begin
-        iir_tsel_q <= NSEC'(1) << (e1_job_q.t - idn_pkg::idn_t_t'(1));
-      end
-      if (launch) begin
-        fir_tsel_q <= iir_tsel_q;
-      end
-      if (meta_load && (meta_cnt_q == '0)) begin
-        iir_v_q <= 1'b1;
-      end else if (launch) begin
-        iir_v_q <= 1'b0;
-      end
-      if (|(tok_last & iir_tsel_q) && iir_v_q) begin
-        launch_pend_q <= 1'b1;
-      end else if (launch) begin
-        launch_pend_q <= 1'b0;
-      end
-      if (launch) begin
-        go_cnt_q <= par_units;
-      end else if (fir_go) begin
-        go_cnt_q <= go_cnt_q - 7'd1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (meta_load && (meta_cnt_q == '0)) begin
-      iir_ctx_q.job  <= e1_job_q;
-      iir_ctx_q.meta <= meta_word;
-    end
-  end
-
-  idn_lane_wr #(
-      .CFG      (CFG),
-      .buf_req_t(buf_req_t)
-  ) u_wr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (launch),
-      .done_i          (iir_done),
-      .meta_i          (iir_ctx_q.meta),
-      .par_sh_i        (par_sh),
-      .par_units_i     (par_units),
-      .busy_o          (wr_busy),
-      .par_busy_o      (par_busy),
-      .par_valid_i     (par_valid),
-      .par_blk_i       (par_blk),
-      .wr_valid_o      (wr_valid),
-      .wr_ready_i      (wr_ready),
-      .wr_req_o        (wr_req),
-      .wr_last_o       (wr_last),
-      .wr_done_i       (wr_done),
-      .enc_done_o      (enc_done_o),
-      .enc_done_valid_o(enc_done_valid_o),
-      .enc_done_ready_i(enc_done_ready_i)
-  );
-
 `ifndef SYNTHESIS
   // Valid/ready outputs hold their payload until taken.
+  a_syn_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    syn_valid_o && !syn_ready_i |=> syn_valid_o && $stable(
       syn_o
   ));
-  // The t-select of a sector is one-hot; a job carries T_MIN <= t <= T_MAX.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) iir_v_q |-> $onehot(iir_tsel_q));
+  // A job carries T_MIN <= t <= T_MAX.
+  a_job_t_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jq_push |-> (job_t(
       job_i
   ) >= idn_pkg::idn_t_t'(CFG.T_MIN)) && (job_t(
       job_i
   ) <= idn_pkg::idn_t_t'(CFG.T_MAX)));
   // Decode blocks and message tokens never meet in the cascade.
+  a_mode_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(b_go && enc_active));
-  // The parity wave starts only after the previous sector's words are all out.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) launch |-> !par_busy && !fir_go);
+  a_syn_cap_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) syn_cap |-> !copy_last_q);
 `endif
 

@@ -5,4 +5,5 @@ rtl/codec/idn_lane_cascade.sv
 rtl/codec/idn_lane_syn.sv
 rtl/codec/idn_lane_rd.sv
 rtl/codec/idn_lane_wr.sv
+rtl/codec/idn_lane_enc.sv
 rtl/codec/idn_lane.sv

@@ -8,6 +8,7 @@ rtl/common/idn_ram_sp_macro.sv
 rtl/common/idn_ram_tp_macro.sv
 rtl/common/idn_ram_sp.sv
 rtl/common/idn_ram_tp.sv
+rtl/common/idn_ram_2clk.sv
 rtl/common/idn_fifo.sv
 rtl/common/idn_fifo_async.sv
 rtl/common/idn_onehot_to_bin.sv

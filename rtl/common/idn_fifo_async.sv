@@ -1,19 +1,23 @@
-// idn_fifo_async: asynchronous (dual-clock) first-in first-out buffer, flop storage.
+// idn_fifo_async: asynchronous (dual-clock) first-in first-out buffer.
 // Function: DEPTH entries of type T (DEPTH a power of two, >= 2). Each side keeps a binary
 //   and a Gray-coded pointer one bit wider than the address; the Gray pointers are
 //   registered and cross through idn_sync (STAGES flops). Full and empty are computed from
 //   the local next pointer and the synchronized far pointer and registered, so they are
 //   pessimistic: full clears and empty clears STAGES + 1 cycles after the far side moves.
-//   The read data is a multiplexer over the write-domain flops: an entry is stable from
-//   the time its write pointer update becomes visible to the read side until it is popped.
-// Latency: push to rd_valid_o STAGES + 2 rd_clk_i cycles (plus up to one of sampling).
+//   Storage: USE_RAM = 0, write-domain flops with a read multiplexer; USE_RAM = 1, an
+//   idn_ram_2clk read every cycle at the next read pointer while the next state is not
+//   empty, so its read register presents the head entry exactly when rd_valid_o rises.
+//   An entry is stable from the time its write pointer update is seen by the read side.
+// Latency: push to rd_valid_o STAGES + 2 rd_clk_i cycles (plus up to one of sampling),
+//   with either storage; full and empty behave the same.
 // Handshakes: valid/ready on both sides; wr_ready_o and rd_valid_o are registered.
 //   Both resets must be asserted together (a one-sided reset loses or duplicates entries);
 //   each is asynchronous, active low, and released synchronously in its own domain.
 module idn_fifo_async #(
-    parameter type         T      = logic,
-    parameter int unsigned DEPTH  = 4,
-    parameter int unsigned STAGES = 2
+    parameter type         T       = logic,
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned STAGES  = 2,
+    parameter bit          USE_RAM = 1'b0
 ) (
     // Write domain
     input  logic wr_clk_i,
@@ -43,7 +47,6 @@ module idn_fifo_async #(
     return b ^ (b >> 1);
   endfunction
 
-  T              mem_q                                              [DEPTH];
 
   // Write domain state
   logic [PW-1:0] wr_bin_q;
@@ -83,11 +86,6 @@ module idn_fifo_async #(
     end
   end
 
-  always_ff @(posedge wr_clk_i) begin
-    if (wr_push) begin
-      mem_q[wr_bin_q[AW-1:0]] <= wr_data_i;
-    end
-  end
 
   idn_sync #(
       .WIDTH (PW),
@@ -106,7 +104,6 @@ module idn_fifo_async #(
   assign rd_pop       = rd_valid_o && rd_ready_i;
   assign rd_bin_next  = rd_bin_q + PW'(rd_pop);
   assign rd_gray_next = bin2gray(rd_bin_next);
-  assign rd_data_o    = mem_q[rd_bin_q[AW-1:0]];
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
@@ -129,6 +126,43 @@ module idn_fifo_async #(
       .d_i   (wr_gray_q),
       .q_o   (wr_gray_rsync)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------------------
+  if (USE_RAM) begin : g_ram
+    logic rd_en;
+
+    // The next cycle is not empty: read its head entry now. Without a pop the same word is
+    // read again, so the output holds while stalled. The read address depends on
+    // rd_ready_i in the same cycle (pointer increment and compare): that is the read
+    // side's critical path.
+    assign rd_en = (rd_gray_next != wr_gray_rsync);
+
+    idn_ram_2clk #(
+        .WIDTH($bits(T)),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .wr_clk_i (wr_clk_i),
+        .wr_en_i  (wr_push),
+        .wr_addr_i(wr_bin_q[AW-1:0]),
+        .wr_data_i(wr_data_i),
+        .rd_clk_i (rd_clk_i),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_bin_next[AW-1:0]),
+        .rd_data_o(rd_data_o)
+    );
+  end else begin : g_flop
+    T mem_q[DEPTH];
+
+    always_ff @(posedge wr_clk_i) begin
+      if (wr_push) begin
+        mem_q[wr_bin_q[AW-1:0]] <= wr_data_i;
+      end
+    end
+
+    assign rd_data_o = mem_q[rd_bin_q[AW-1:0]];
+  end
 
 `ifndef SYNTHESIS
   function automatic logic [PW-1:0] gray2bin(logic [PW-1:0] g);

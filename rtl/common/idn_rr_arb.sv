@@ -57,6 +57,8 @@ module idn_rr_arb #(
   idn_onehot_to_bin #(
       .N(N)
   ) u_gnt_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .onehot_i(gnt_o),
       .bin_o   (gnt_idx_o)
   );

@@ -2,5 +2,6 @@ rtl/fe/idn_fe_check.sv
 rtl/fe/idn_fe_fetch.sv
 rtl/fe/idn_fe_disp.sv
 rtl/fe/idn_fe_tags.sv
+rtl/fe/idn_fe_cpl_store.sv
 rtl/fe/idn_fe_cpl.sv
 rtl/fe/idn_fe.sv

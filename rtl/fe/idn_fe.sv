@@ -75,9 +75,11 @@ module idn_fe #(
   localparam int unsigned WORD_W = (BPD > 1) ? $clog2(BPD) : 1;
   localparam int unsigned META_W = 5;
 
-  initial begin
-    if (!idn_cfg_ok(CFG)) $fatal(1, "idn_fe: illegal configuration");
-    if (CFG.NUM_SQ != CFG.NUM_CQ) $fatal(1, "idn_fe: one completion ring per submission ring");
+  if (!idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_fe: illegal configuration");
+  end
+  if (CFG.NUM_SQ != CFG.NUM_CQ) begin : g_check_rings
+    $fatal(1, "idn_fe: one completion ring per submission ring");
   end
 
   // Fetch <-> dispatch

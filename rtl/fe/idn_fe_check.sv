@@ -45,9 +45,11 @@ module idn_fe_check #(
   localparam logic [1:0] CLS_ERASE = 2'd2;
   localparam logic [1:0] CLS_OTHER = 2'd3;
 
-  initial begin
-    if (CFG.SECTOR_BYTES % UNIT != 0) $fatal(1, "idn_fe_check: sector not a multiple of 64 B");
-    if (SPP > IDN_SPP_MAX) $fatal(1, "idn_fe_check: too many sectors per page");
+  if (CFG.SECTOR_BYTES % UNIT != 0) begin : g_check_sector
+    $fatal(1, "idn_fe_check: sector not a multiple of 64 B");
+  end
+  if (SPP > IDN_SPP_MAX) begin : g_check_spp
+    $fatal(1, "idn_fe_check: too many sectors per page");
   end
 
   idn_desc_hdr_t hdr;

@@ -1,17 +1,15 @@
 // idn_fe_cpl: completion writer for the four completion rings.
-// Function: a completion request (idn_cpl_req_t) is stored by tag in a RAM and linked into
-//   a per-ring list of tags (head, tail, next-tag RAM), so a full ring holds only its own
-//   completions and the storage is bounded by the tag count. Each ring also has one slot
-//   for an INVALID completion from the dispatch unit. A ring is served when it has a
-//   completion, is enabled, not stopped and not full (tail + 1 == head doorbell); its
-//   entry (idn_cpl_t, phase bit 1 on the first pass, flipping on every wrap) is written
-//   through the AXI write client at base + 16 * tail: one beat with 16 byte strobes at
-//   512 bits, 16 / (AXI_DW / 8) beats otherwise. Up to NIF writes are in flight; cplw_o
-//   marks the tag when its write is issued; after the write response the tag is freed and
-//   cpl_ev_o pulses. A write error stops the ring (CQ write error event with tag and
-//   index) until cq_restart; the entry keeps its in-flight slot, index and phase and is
-//   written again first after the restart, so the ring has no hole. Entries after it that
-//   were already in flight complete normally.
+// Function: completion requests (idn_cpl_req_t) are stored by tag and linked into a list per
+//   ring (idn_fe_cpl_store), so a full ring holds only its own completions. Each ring also
+//   has one slot for an INVALID completion from the dispatch unit. A ring is served when
+//   it has a completion, is enabled, not stopped and not full (tail + 1 == head doorbell);
+//   its entry (idn_cpl_t, phase bit 1 on the first pass, flipping on every wrap) is
+//   written through the AXI write client at base + 16 * tail: one beat with 16 byte
+//   strobes at 512 bits, 16 / (AXI_DW / 8) beats otherwise. Up to NIF writes are in
+//   flight; cplw_o marks the tag when its write is issued; after the write response the
+//   tag is freed and cpl_ev_o pulses. A write error stops the ring (CQ write error event)
+//   until cq_restart; the entry keeps its in-flight slot, index and phase and is written
+//   again first after the restart, so the ring has no hole.
 // Latency: request accepted to AXI write request about 5 cycles; one completion per
 //   4 + beats cycles; response to cpl_ev_o 1 cycle.
 // Handshakes: cpl_req and the AXI client valid/ready; the error event valid/ready (write
@@ -85,9 +83,11 @@ module idn_fe_cpl #(
   localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam int unsigned CPL_LSB = $clog2(CPL_B);  // 4
 
-  initial begin
-    if ((NCQ != 4) || (CFG.AXI_DW > 1024)) $fatal(1, "idn_fe_cpl: needs four rings");
-    if (IDN_MCTX_W < IF_W) $fatal(1, "idn_fe_cpl: context too narrow");
+  if ((NCQ != 4) || (CFG.AXI_DW > 1024)) begin : g_check_rings
+    $fatal(1, "idn_fe_cpl: needs four rings and AXI_DW of at most 1024");
+  end
+  if (IDN_MCTX_W < IF_W) begin : g_check_ctx
+    $fatal(1, "idn_fe_cpl: context too narrow");
   end
 
   // Stored completion: everything but the tag, plus the meta data.
@@ -102,72 +102,39 @@ module idn_fe_cpl #(
     logic                   irq;
   } entry_t;
 
-  typedef struct packed {
-    logic [1:0] ring;
-    logic [1:0] cls;
-    logic       irq;
-  } meta_t;
-
   // ---------------------------------------------------------------------------------------
-  // Acceptance: stage A1 holds the request while its meta data is read; it then writes the
-  // entry RAM and links the tag into its ring's list.
+  // Completion store: acceptance, entry RAM by tag, ring lists
   // ---------------------------------------------------------------------------------------
-  logic                           a1_valid_q;
-  logic                           a1_fresh_q;  // meta RAM data valid in this cycle
-  idn_cpl_req_t                   a1_req_q;
-  meta_t                          a1_meta_q;
-  meta_t                          a1_meta;
-  logic                           a1_push;
-  entry_t                         a1_entry;
+  logic   [NCQ-1:0]         lst_avail;  // the ring's list has a head to serve
+  logic   [NCQ-1:0][TW-1:0] lst_head;
+  logic                     pop;
+  logic   [    1:0]         pop_ring;
+  logic                     ram_rd;
+  logic                     issue_rt;
+  logic   [ TW-1:0]         rt_tag;
+  entry_t                   ram_entry;
 
-  // Per-ring lists
-  logic         [NCQ-1:0]         lst_ne_q;  // list not empty
-  logic         [NCQ-1:0][TW-1:0] lst_head_q;
-  logic         [NCQ-1:0][TW-1:0] lst_tail_q;
-  logic         [NCQ-1:0]         lst_hnext_q;  // head takes the next-RAM data in this cycle
-  logic                           pop;
-  logic         [    1:0]         pop_ring;
-  logic         [ TW-1:0]         nxt_rdata;
-
-  assign a1_meta = a1_fresh_q ? meta_t'(meta_rd_data_i) : a1_meta_q;
-  // A push waits while its ring is popped or its head is being reloaded.
-  assign a1_push = a1_valid_q && !(pop && (pop_ring == a1_meta.ring)) && !lst_hnext_q[a1_meta.ring];
-  assign cpl_req_ready_o = !a1_valid_q || a1_push;
-  assign meta_rd_en_o = cpl_req_valid_i && cpl_req_ready_o;
-  assign meta_rd_tag_o = cpl_req_i.tag;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a1_valid_q <= 1'b0;
-      a1_fresh_q <= 1'b0;
-    end else begin
-      if (cpl_req_ready_o) begin
-        a1_valid_q <= cpl_req_valid_i;
-      end
-      a1_fresh_q <= meta_rd_en_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (meta_rd_en_o) begin
-      a1_req_q <= cpl_req_i;
-    end
-    if (a1_fresh_q) begin
-      a1_meta_q <= meta_t'(meta_rd_data_i);
-    end
-  end
-
-  always_comb begin
-    a1_entry             = '0;
-    a1_entry.status      = a1_req_q.status;
-    a1_entry.result      = a1_req_q.result;
-    a1_entry.erased_mask = a1_req_q.erased_mask;
-    a1_entry.tot_cbits   = a1_req_q.tot_cbits;
-    a1_entry.max_cbits   = a1_req_q.max_cbits;
-    a1_entry.retries     = a1_req_q.retries;
-    a1_entry.cls         = a1_meta.cls;
-    a1_entry.irq         = a1_meta.irq;
-  end
+  idn_fe_cpl_store #(
+      .CFG    (CFG),
+      .entry_t(entry_t)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cpl_req_i      (cpl_req_i),
+      .cpl_req_valid_i(cpl_req_valid_i),
+      .cpl_req_ready_o(cpl_req_ready_o),
+      .meta_rd_en_o   (meta_rd_en_o),
+      .meta_rd_tag_o  (meta_rd_tag_o),
+      .meta_rd_data_i (meta_rd_data_i),
+      .avail_o        (lst_avail),
+      .head_o         (lst_head),
+      .pop_i          (pop),
+      .pop_ring_i     (pop_ring),
+      .rd_en_i        (ram_rd),
+      .rd_by_tag_i    (issue_rt),
+      .rd_tag_i       (rt_tag),
+      .entry_o        (ram_entry)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Issue state machine
@@ -227,10 +194,6 @@ module idn_fe_cpl #(
   logic   [   NIF-1:0]         rt_cand;
   logic   [  IF_W-1:0]         rt_idx;
   logic                        rt_none;
-  logic                        issue_rt;
-
-  entry_t                      ram_entry;
-  logic                        ram_rd;
 
   function automatic logic [RW:0] ring_mask(logic [4:0] size);
     return ((RW + 1)'(1) << size) - (RW + 1)'(1);
@@ -242,7 +205,7 @@ module idn_fe_cpl #(
       mask = ring_mask(ring_regs_i[r].cq_size);
       full[r]    = ((((RW + 1)'(tail_q[r]) + (RW + 1)'(1)) & mask) ==
                     ((RW + 1)'(ring_regs_i[r].cq_head) & mask));
-      has_cpl[r] = inv_v_q[r] || (lst_ne_q[r] && !lst_hnext_q[r]);
+      has_cpl[r] = inv_v_q[r] || lst_avail[r];
       cand[r]    = (state_q == S_IDLE) && has_cpl[r] && !stop_q[r] && !full[r] && !if_none &&
           (ring_regs_i[r].cq_size != '0) && (ring_regs_i[r].cq_size <= 5'(RW));
     end
@@ -281,6 +244,7 @@ module idn_fe_cpl #(
   assign pop      = issue && !inv_v_q[gnt_idx];
   assign pop_ring = gnt_idx;
   assign ram_rd   = pop || (issue_rt && !if_inv_q[rt_idx]);
+  assign rt_tag   = if_tag_q[rt_idx][TW-1:0];
 
   idn_lzc #(
       .WIDTH       (NIF),
@@ -290,74 +254,6 @@ module idn_fe_cpl #(
       .cnt_o  (if_idx),
       .empty_o(if_none)
   );
-
-  // Entry RAM (by tag) and next-tag RAM of the lists
-  logic [$bits(entry_t)-1:0] ram_rdata;
-
-  idn_ram_tp #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(NT)
-  ) u_entry (
-      .clk_i    (clk_i),
-      .wr_en_i  (a1_push),
-      .wr_addr_i(a1_req_q.tag[TW-1:0]),
-      .wr_data_i(a1_entry),
-      .rd_en_i  (ram_rd),
-      .rd_addr_i(issue_rt ? if_tag_q[rt_idx][TW-1:0] : lst_head_q[gnt_idx]),
-      .rd_data_o(ram_rdata)
-  );
-  assign ram_entry = entry_t'(ram_rdata);
-
-  idn_ram_tp #(
-      .WIDTH(TW),
-      .DEPTH(NT)
-  ) u_next (
-      .clk_i    (clk_i),
-      .wr_en_i  (a1_push && lst_ne_q[a1_meta.ring]),
-      .wr_addr_i(lst_tail_q[a1_meta.ring]),
-      .wr_data_i(a1_req_q.tag[TW-1:0]),
-      .rd_en_i  (pop),
-      .rd_addr_i(lst_head_q[gnt_idx]),
-      .rd_data_o(nxt_rdata)
-  );
-
-  logic [NCQ-1:0] lst_pop;  // the ring's head entry is taken
-  logic [NCQ-1:0] lst_push;  // a tag joins the ring's list
-
-  always_comb begin
-    for (int unsigned r = 0; r < NCQ; r++) begin
-      lst_pop[r]  = pop && (pop_ring == 2'(r));
-      lst_push[r] = a1_push && (a1_meta.ring == 2'(r));
-    end
-  end
-
-  // List updates. A pop of a one-entry list empties it; otherwise the head is reloaded
-  // from the next-tag RAM in the following cycle (that ring is not served meanwhile).
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lst_ne_q    <= '0;
-      lst_head_q  <= '0;
-      lst_tail_q  <= '0;
-      lst_hnext_q <= '0;
-    end else begin
-      for (int unsigned r = 0; r < NCQ; r++) begin
-        lst_hnext_q[r] <= lst_pop[r] && (lst_head_q[r] != lst_tail_q[r]);
-        if (lst_hnext_q[r]) begin
-          lst_head_q[r] <= nxt_rdata;
-        end
-        if (lst_pop[r] && (lst_head_q[r] == lst_tail_q[r])) begin
-          lst_ne_q[r] <= 1'b0;
-        end
-        if (lst_push[r]) begin
-          lst_tail_q[r] <= a1_req_q.tag[TW-1:0];
-          if (!lst_ne_q[r]) begin
-            lst_ne_q[r]   <= 1'b1;
-            lst_head_q[r] <= a1_req_q.tag[TW-1:0];
-          end
-        end
-      end
-    end
-  end
 
   // Invalid slots: filled by the dispatch unit, emptied when served.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -489,7 +385,7 @@ module idn_fe_cpl #(
     end else if (issue) begin
       ring_q       <= gnt_idx;
       src_inv_q    <= inv_v_q[gnt_idx];
-      tagf_q       <= inv_v_q[gnt_idx] ? inv_tag_full_q[gnt_idx] : 8'(lst_head_q[gnt_idx]);
+      tagf_q       <= inv_v_q[gnt_idx] ? inv_tag_full_q[gnt_idx] : 8'(lst_head[gnt_idx]);
       tag_ok_q     <= inv_v_q[gnt_idx] ? inv_ok_q[gnt_idx] : 1'b1;
       ridx_q       <= tail_q[gnt_idx];
       phase_q      <= phase_r_q[gnt_idx];
@@ -620,17 +516,14 @@ module idn_fe_cpl #(
     wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
       wr_dat_o
   ));
-  a_cpl_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cpl_req_valid_i && !cpl_req_ready_o |=> cpl_req_valid_i && $stable(
-      cpl_req_i
-  ));
   a_err_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_valid_o && !err_ready_i |=> err_valid_o && $stable(
       err_tag_o
   ) && $stable(
       err_ring_o
+  ) && $stable(
+      err_ridx_o
   ));
   a_inv_push_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_push_i |-> !inv_v_q[inv_ring_i]);

@@ -348,6 +348,8 @@ module idn_fe_disp #(
       err_tag_o
   ) && $stable(
       err_ring_o
+  ) && $stable(
+      err_ridx_o
   ));
   a_select_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));

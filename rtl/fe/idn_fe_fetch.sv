@@ -64,13 +64,17 @@ module idn_fe_fetch #(
   localparam int unsigned RAM_AW = $clog2(RAM_D);
   localparam logic [CNT_W-1:0] PF_CNT = CNT_W'(PF);
 
-  initial begin
-    if (!idn_pkg::idn_cfg_ok(CFG)) $fatal(1, "idn_fe_fetch: illegal configuration");
-    if ((PF < 1) || ((PF & (PF - 1)) != 0) || (PF > DPP)) begin
-      $fatal(1, "idn_fe_fetch: PREFETCH must be a power of two up to 64");
-    end
-    if ((CFG.AXI_DW > 512) || (NSQ != 4)) $fatal(1, "idn_fe_fetch: needs AXI_DW <= 512, 4 rings");
-    if (idn_pkg::IDN_MCTX_W < 2 + SLOT_W) $fatal(1, "idn_fe_fetch: context too narrow");
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_fe_fetch: illegal configuration");
+  end
+  if ((PF < 1) || ((PF & (PF - 1)) != 0) || (PF > DPP)) begin : g_check_pf
+    $fatal(1, "idn_fe_fetch: PREFETCH must be a power of two up to 64");
+  end
+  if ((CFG.AXI_DW > 512) || (NSQ != 4)) begin : g_check_dw
+    $fatal(1, "idn_fe_fetch: needs AXI_DW <= 512, 4 rings");
+  end
+  if (idn_pkg::IDN_MCTX_W < 2 + SLOT_W) begin : g_check_ctx
+    $fatal(1, "idn_fe_fetch: context too narrow");
   end
 
   // ---------------------------------------------------------------------------------------

@@ -173,6 +173,12 @@ module idn_apb_bridge #(
   a_rsp_single :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
     reg_rsp_valid_i |-> !rsp_pend_q);
+  // The register request holds valid and payload until taken.
+  a_reg_req_stable :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+    reg_req_valid_o && !reg_req_ready_i |=> reg_req_valid_o && $stable(
+      reg_req_o
+  ));
   // APB4: the master holds the transfer until PREADY.
   a_apb_hold :
   assert property (@(posedge clk_host_i) disable iff (!rst_host_ni)

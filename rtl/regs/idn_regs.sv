@@ -3,7 +3,9 @@
 //   configuration readback, global control, per-ring registers and doorbells, opcode
 //   table, NAND timings, timeouts, retry table, coalesced completion interrupt, error
 //   interrupt, error log, abort by tag, per-class command counters and per-channel DQ-busy
-//   counters. Static controls leave on ctl_o and ring_regs_o.
+//   counters (the interrupt, error-log and counter registers are idn_regs_irq). Static
+//   controls leave on ctl_o and ring_regs_o. A PROG_QUOTA write that would leave less than
+//   a full-page read (PLANES x sectors per page) of the buffer is refused and flagged.
 // Latency: a request is answered on reg_rsp_o one cycle after it is accepted.
 // Handshakes: reg_req valid/ready (always ready); reg_rsp_valid_o is a one-cycle pulse;
 //   event inputs and abort_valid_o are pulses; irq outputs are registered levels.
@@ -87,17 +89,9 @@ module idn_regs #(
 
   localparam logic [31:0] ID_VALUE = 32'h494E_4401;
   localparam int unsigned NUM_CLS = 5;  // command counter classes
-  localparam int unsigned CLS_ERR = 4;
   localparam int unsigned CTRL_EN = 0;
   localparam int unsigned CTRL_SCR_EN = 1;
   localparam int unsigned CTRL_SUSP_EN = 2;
-  localparam int unsigned IRQ_CPL = 0;
-  localparam int unsigned IRQ_SQ_FETCH = 8;
-  localparam int unsigned IRQ_CQ_WRITE = 9;
-  localparam int unsigned IRQ_TAG_BUSY = 10;
-  localparam int unsigned IRQ_CH_RESET = 11;
-  localparam logic [31:0] IRQ_ERR_BITS = 32'h0000_0F00;
-  localparam logic [31:0] IRQ_BITS = IRQ_ERR_BITS | 32'h1;
   localparam int unsigned NUM_RINGS = CFG.NUM_SQ;
   localparam int unsigned NUM_RETRY = CFG.RETRY_ENTRIES;
 
@@ -126,6 +120,14 @@ module idn_regs #(
     32'd400000  // read
   };
   localparam logic [IDN_SLOT_W-1:0] QUOTA_RESET = IDN_SLOT_W'(CFG.BUF_SECTORS / 2);
+  // The largest read reservation: every plane of a full page. Programs may hold at most
+  // the rest of the buffer, so a read can always reserve its slots.
+  localparam int unsigned READ_RSV_MAX = CFG.PLANES * idn_spp(CFG);
+  localparam logic [IDN_SLOT_W-1:0] QUOTA_MAX = IDN_SLOT_W'(CFG.BUF_SECTORS - READ_RSV_MAX);
+
+  if (32'(QUOTA_RESET) > CFG.BUF_SECTORS - READ_RSV_MAX) begin : g_check_quota
+    $fatal(1, "idn_regs: program quota reset value leaves no room for a full-page read");
+  end
 
   // ---------------------------------------------------------------------------------------
   // Storage
@@ -136,19 +138,19 @@ module idn_regs #(
   logic           [               3:0]                 page_bits_q;
   logic           [IDN_SUSP_RUN_W-1:0]                 susp_run_q;
   logic           [               3:0]                 susp_max_q;
-  logic           [              31:0]                 irq_status_q;
-  logic           [              31:0]                 irq_mask_q;
-  logic           [              15:0]                 coal_count_q;
-  logic           [              31:0]                 coal_tmo_q;
-  logic           [              31:0]                 err_log0_q;
-  logic           [              31:0]                 err_log1_q;
+  logic           [              31:0]                 irq_status;
+  logic           [              31:0]                 irq_mask;
+  logic           [              15:0]                 coal_count;
+  logic           [              31:0]                 coal_tmo;
+  logic           [              31:0]                 err_log0;
+  logic           [              31:0]                 err_log1;
   idn_opt_entry_t [   IDN_OPT_NUM-1:0]                 opt_q;
   logic           [   IDN_TIM_NUM-1:0][ IDN_TIM_W-1:0] tim_q;
   logic           [   IDN_TMO_NUM-1:0][ IDN_TMR_W-1:0] tmo_q;
   logic           [     NUM_RETRY-1:0][IDN_FEAT_W-1:0] retry_q;
   logic           [    IDN_FEAT_W-1:0]                 retry_def_q;
-  logic           [       NUM_CLS-1:0][          31:0] cmd_cnt_q;
-  logic           [    CFG.NUM_CH-1:0][          31:0] dq_busy_q;
+  logic           [       NUM_CLS-1:0][          31:0] cmd_cnt;
+  logic           [    CFG.NUM_CH-1:0][          31:0] dq_busy;
 
   logic           [     NUM_RINGS-1:0][IDN_ADDR_W-1:0] sq_base_q;
   logic           [     NUM_RINGS-1:0][           4:0] sq_size_q;
@@ -159,11 +161,6 @@ module idn_regs #(
   logic           [     NUM_RINGS-1:0][IDN_RIDX_W-1:0] cq_head_q;
   logic           [     NUM_RINGS-1:0]                 sq_restart_q;
   logic           [     NUM_RINGS-1:0]                 cq_restart_q;
-
-  // Coalescing
-  logic           [              15:0]                 coal_pend_q;  // counted completions pending
-  logic           [              31:0]                 coal_timer_q;
-  logic                                                coal_fire;
 
   // Access decode
   logic                                                wr;
@@ -280,10 +277,10 @@ module idn_regs #(
     end else if (in_retry) begin
       cur = retry_q[idx_retry];
     end else if (in_cmd_cnt) begin
-      cur    = cmd_cnt_q[idx_cnt];
+      cur    = cmd_cnt[idx_cnt];
       ro_hit = 1'b1;
     end else if (in_dq_busy) begin
-      cur    = dq_busy_q[idx_dq];
+      cur    = dq_busy[idx_dq];
       ro_hit = (idx_dq != 3'd0);   // a write to the first word clears all counters
     end else begin
       case (addr)
@@ -321,16 +318,16 @@ module idn_regs #(
         A_QUOTA:      cur = {22'h0, quota_q};
         A_ADDR_FMT:   cur = {28'h0, page_bits_q};
         A_SUSP_CTRL:  cur = {4'h0, susp_max_q, susp_run_q};
-        A_IRQ_STATUS: cur = irq_status_q;
-        A_IRQ_MASK:   cur = irq_mask_q;
-        A_COAL_COUNT: cur = {16'h0, coal_count_q};
-        A_COAL_TMO:   cur = coal_tmo_q;
+        A_IRQ_STATUS: cur = irq_status;
+        A_IRQ_MASK:   cur = irq_mask;
+        A_COAL_COUNT: cur = {16'h0, coal_count};
+        A_COAL_TMO:   cur = coal_tmo;
         A_ERR_LOG0: begin
-          cur    = err_log0_q;
+          cur    = err_log0;
           ro_hit = 1'b1;
         end
         A_ERR_LOG1: begin
-          cur    = err_log1_q;
+          cur    = err_log1;
           ro_hit = 1'b1;
         end
         A_ABORT:      cur = '0;
@@ -360,37 +357,38 @@ module idn_regs #(
   // ---------------------------------------------------------------------------------------
   logic        wr_ok;
   logic [31:0] wval;  // byte-merged write value
+  logic        quota_ok;  // the value written to PROG_QUOTA leaves room for a full read
+  logic        quota_err;  // a PROG_QUOTA write refused
 
-  assign wr_ok = wr && hit && !ro_hit;
-  assign wval  = merge(cur, reg_req_i.wdata, wmask);
+  assign wr_ok     = wr && hit && !ro_hit;
+  assign wval      = merge(cur, reg_req_i.wdata, wmask);
+  assign quota_ok  = (wval[IDN_SLOT_W-1:0] <= QUOTA_MAX);
+  assign quota_err = wr_ok && (addr == A_QUOTA) && !quota_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q       <= 3'b010;
-      erased_q     <= IDN_ZCNT_W'(64);
-      quota_q      <= QUOTA_RESET;
-      page_bits_q  <= 4'd8;
-      susp_run_q   <= IDN_SUSP_RUN_W'(1000);
-      susp_max_q   <= 4'd4;
-      irq_mask_q   <= '0;
-      coal_count_q <= 16'd1;
-      coal_tmo_q   <= '0;
-      retry_def_q  <= '0;
+      ctrl_q      <= 3'b010;
+      erased_q    <= IDN_ZCNT_W'(64);
+      quota_q     <= QUOTA_RESET;
+      page_bits_q <= 4'd8;
+      susp_run_q  <= IDN_SUSP_RUN_W'(1000);
+      susp_max_q  <= 4'd4;
+      retry_def_q <= '0;
     end else if (wr_ok) begin
       case (addr)
-        A_CTRL:       ctrl_q <= wval[2:0];
-        A_ERASED:     erased_q <= wval[IDN_ZCNT_W-1:0];
-        A_QUOTA:      quota_q <= wval[IDN_SLOT_W-1:0];
-        A_ADDR_FMT:   page_bits_q <= wval[3:0];
+        A_CTRL:      ctrl_q <= wval[2:0];
+        A_ERASED:    erased_q <= wval[IDN_ZCNT_W-1:0];
+        A_QUOTA: begin
+          // An illegal quota is refused: the register keeps its value, IRQ_STATUS flags it.
+          if (quota_ok) quota_q <= wval[IDN_SLOT_W-1:0];
+        end
+        A_ADDR_FMT:  page_bits_q <= wval[3:0];
         A_SUSP_CTRL: begin
           susp_run_q <= wval[IDN_SUSP_RUN_W-1:0];
           susp_max_q <= wval[27:24];
         end
-        A_IRQ_MASK:   irq_mask_q <= wval & IRQ_BITS;
-        A_COAL_COUNT: coal_count_q <= wval[15:0];
-        A_COAL_TMO:   coal_tmo_q <= wval;
-        A_RETRY_DEF:  retry_def_q <= wval;
-        default:      ;
+        A_RETRY_DEF: retry_def_q <= wval;
+        default:     ;
       endcase
     end
   end
@@ -490,119 +488,40 @@ module idn_regs #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Counters
+  // Interrupts, error log and counters
   // ---------------------------------------------------------------------------------------
   logic dq_clear;
   assign dq_clear = wr_ok && in_dq_busy && (idx_dq == 3'd0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_cnt_q <= '0;
-    end else if (cpl_ev_valid_i) begin
-      for (int c = 0; c < CLS_ERR; c++) begin
-        if (cpl_ev_i.cls == 3'(c)) begin
-          cmd_cnt_q[c] <= cmd_cnt_q[c] + 32'd1;
-        end
-      end
-      if (cpl_ev_i.err) begin
-        cmd_cnt_q[CLS_ERR] <= cmd_cnt_q[CLS_ERR] + 32'd1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dq_busy_q <= '0;
-    end else if (dq_clear) begin
-      dq_busy_q <= '0;
-    end else begin
-      for (int c = 0; c < CFG.NUM_CH; c++) begin
-        if (dq_busy_i[c]) begin
-          dq_busy_q[c] <= dq_busy_q[c] + 32'd1;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Interrupt coalescing: CPL rises when coal_count flagged completions are pending, or when
-  // the oldest pending one has waited coal_tmo cycles (0 disables the timeout).
-  // ---------------------------------------------------------------------------------------
-  logic [15:0] coal_pend_inc;
-  assign coal_pend_inc = coal_pend_q + 16'(cpl_ev_valid_i && cpl_ev_i.irq);
-  assign coal_fire     = (coal_pend_inc != 16'd0) &&
-                         ((coal_pend_inc >= coal_count_q) ||
-                          ((coal_tmo_q != '0) && (coal_timer_q >= coal_tmo_q)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coal_pend_q  <= '0;
-      coal_timer_q <= '0;
-    end else if (coal_fire) begin
-      coal_pend_q  <= '0;
-      coal_timer_q <= '0;
-    end else begin
-      coal_pend_q <= coal_pend_inc;
-      if (coal_pend_q != 16'd0) begin
-        coal_timer_q <= coal_timer_q + 32'd1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Interrupt status (write one to clear) and error log (source 0 wins a tie; both set
-  // their status bits).
-  // ---------------------------------------------------------------------------------------
-  logic        [31:0] irq_set;
-  logic               log_take;
-  idn_err_ev_t        log_ev;
-
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_CPL] = coal_fire;
-    for (int s = 0; s < 2; s++) begin
-      if (err_ev_valid_i[s]) begin
-        case (err_ev_i[s].code)
-          IDN_ERR_TAG_BUSY: irq_set[IRQ_TAG_BUSY] = 1'b1;
-          IDN_ERR_SQ_FETCH: irq_set[IRQ_SQ_FETCH] = 1'b1;
-          IDN_ERR_CQ_WRITE: irq_set[IRQ_CQ_WRITE] = 1'b1;
-          IDN_ERR_DIE_TMO: irq_set[IRQ_CH_RESET] = 1'b1;
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  assign log_take = |err_ev_valid_i;
-  assign log_ev   = err_ev_valid_i[0] ? err_ev_i[0] : err_ev_i[1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-      err_log0_q   <= '0;
-      err_log1_q   <= '0;
-    end else begin
-      if (wr_ok && (addr == A_IRQ_STATUS)) begin
-        irq_status_q <= (irq_status_q & ~(reg_req_i.wdata & wmask)) | irq_set;
-      end else begin
-        irq_status_q <= irq_status_q | irq_set;
-      end
-      if (log_take) begin
-        err_log0_q <= {log_ev.ridx, 6'h0, log_ev.ring, log_ev.tag};
-        err_log1_q <= {16'h0, 3'h0, log_ev.die, log_ev.code};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_cpl_o <= 1'b0;
-      irq_err_o <= 1'b0;
-    end else begin
-      irq_cpl_o <= irq_status_q[IRQ_CPL] && irq_mask_q[IRQ_CPL];
-      irq_err_o <= |(irq_status_q & irq_mask_q & IRQ_ERR_BITS);
-    end
-  end
+  idn_regs_irq #(
+      .CFG(CFG)
+  ) u_irq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .status_wr_i    (wr_ok && (addr == A_IRQ_STATUS)),
+      .status_clr_i   (reg_req_i.wdata & wmask),
+      .mask_wr_i      (wr_ok && (addr == A_IRQ_MASK)),
+      .coal_count_wr_i(wr_ok && (addr == A_COAL_COUNT)),
+      .coal_tmo_wr_i  (wr_ok && (addr == A_COAL_TMO)),
+      .wval_i         (wval),
+      .dq_clear_i     (dq_clear),
+      .err_ev_i       (err_ev_i),
+      .err_ev_valid_i (err_ev_valid_i),
+      .cpl_ev_i       (cpl_ev_i),
+      .cpl_ev_valid_i (cpl_ev_valid_i),
+      .dq_busy_i      (dq_busy_i),
+      .quota_err_i    (quota_err),
+      .irq_status_o   (irq_status),
+      .irq_mask_o     (irq_mask),
+      .coal_count_o   (coal_count),
+      .coal_tmo_o     (coal_tmo),
+      .err_log0_o     (err_log0),
+      .err_log1_o     (err_log1),
+      .cmd_cnt_o      (cmd_cnt),
+      .dq_busy_o      (dq_busy),
+      .irq_cpl_o      (irq_cpl_o),
+      .irq_err_o      (irq_err_o)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Static control out
@@ -629,9 +548,12 @@ module idn_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_valid_o |-> $past(
       reg_req_valid_i
   ));
-  // Only defined bits in the interrupt status.
-  a_irq_bits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (irq_status_q & ~IRQ_BITS) == '0);
+  // The program quota never leaves less than a full-page read of the buffer.
+  a_quota_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quota_q <= QUOTA_MAX);
+  // A refused quota write leaves the register unchanged.
+  a_quota_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quota_err |=> $stable(quota_q));
   // The abort pulse carries the tag written in the same access.
   a_abort_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_valid_o |-> abort_tag_o == $past(

@@ -52,8 +52,8 @@ module tb_idn_lane;
       $display({"%0t job %b/%b req %b/%b we %b w %0d rsp %b unit %b/%b b %b e1 %b m %b tok %b",
                 " syn %b/%b enc %b"}, $time, vif.job_valid, vif.job_ready, vif.buf_req_valid,
                  vif.buf_req_ready, vif.buf_req.we, vif.buf_req.word, vif.buf_rsp_valid,
-                 dut.unit_valid, dut.unit_ready, dut.b_v_q, dut.e1_v_q, dut.m_v_q, dut.tok_busy,
-                 vif.syn_valid, vif.syn_ready, vif.enc_done_valid);
+                 dut.unit_valid, dut.unit_ready, dut.b_v_q, dut.u_enc.e1_v_q, dut.u_enc.m_v_q,
+                 dut.tok_busy, vif.syn_valid, vif.syn_ready, vif.enc_done_valid);
       $display("   resv %0d wf %0d usev %b ucnt %0d units %0d rdv %b wp %0d rp %0d up %0d",
                dut.u_rd.resv_q, dut.u_rd.wf_count, dut.use_job_valid, dut.u_rd.ucnt_q,
                dut.use_job_units, dut.rd_job_valid, dut.jq_wp_q, dut.jq_rp_q, dut.jq_up_q);

@@ -201,11 +201,13 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   uncorrectable; abort coverage reaches only the queued point; the firmware model does not
   restart a stopped ring.
 * Style: payload registers (about 100 always_ff blocks outside rtl/common) have no reset by
-  design, control state is reset; the AXI bridge's W and R asynchronous FIFOs hold 9,232 and
-  8,320 bits in flops (datacenter) for lack of a two-clock RAM wrapper; idn_sched_sel,
-  idn_dma_sgl and idn_onehot_to_bin have no assertions, and a few valid outputs have no
-  stability assertion; six files are above 600 lines (idn_pkg, idn_fe_cpl, idn_regs,
-  idn_top, idn_lane, idn_rec); the buffer manager and the sequencer have their own round-robin
-  arbiters instead of the common one.
+  design, control state is reset; the AXI bridge's W and R asynchronous FIFOs keep their
+  9,232 and 8,320 bits (datacenter) in the two-clock RAM wrapper, which this flow keeps in
+  flops (the ASAP7 platform has no dual-clock RAM; an integrator maps the wrapper to a
+  dual-clock macro of their library); idn_sched_sel and idn_dma_sgl have no assertions, and
+  valid outputs outside the front end, register and AXI units were not reviewed for
+  stability assertions; three files are above 600 lines (idn_pkg, idn_top, idn_rec); the
+  buffer manager and the sequencer have their own round-robin arbiters instead of the
+  common one.
 * Elaboration: the Yosys check let a temporary double driver pass during development
   (Verilator and slang caught it); it is not a complete multiple-driver check on its own.
