@@ -136,6 +136,7 @@ module idn_seq_die #(
   logic                            restore;
   logic          [  IDN_TIM_W-1:0] twb_lat;
   logic          [  IDN_TIM_W-1:0] poll_int;
+  logic          [  IDN_TIM_W-1:0] poll_int_m1;
   logic          [            7:0] st_byte;
   logic                            st_rdy;
   logic                            poll_due;
@@ -153,6 +154,7 @@ module idn_seq_die #(
   assign st_byte = jres_i.bytes[7:0];
   assign st_rdy = st_byte[IDN_NST_RDY];
   assign poll_due = (poll_q == '0);
+  assign poll_int_m1 = (poll_int == '0) ? '0 : poll_int - IDN_TIM_W'(1);
   // Only between bus jobs: a job in flight for this die always completes first.
   assign tmo_exp = busy_q && (tmo_q == '0) &&
       ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY) || (st_q == S_CWAIT));
@@ -489,7 +491,8 @@ module idn_seq_die #(
       end else if (restore || promote || (jres_valid_i && (runp_q || cend_q))) begin
         poll_q <= (poll_int > twb_lat) ? poll_int : twb_lat;
       end else if (((st_q == S_BUSY) || (st_q == S_CBUSY)) && poll_due) begin
-        poll_q <= poll_int;
+        // The check cycle itself counts: the next check is POLL_INT cycles after this one.
+        poll_q <= poll_int_m1;
       end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && !st_rdy) begin
         poll_q <= poll_int;
       end else if (!poll_due) begin
