@@ -18,10 +18,12 @@ mapfile -t tests < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list")
 build_one() {  # top cfg filelist
   local top=$1 cfg=$2 fl=$3 dir="$build/$1.$2" copt=()
   mkdir -p "$dir"
-  # The datacenter top model is still about 180 MB of C++ in a few large compilation units;
-  # it is compiled without C++ optimization until an optimized build is measured to fit.
+  # The datacenter top model is about 180 MB of C++: it is left in many small files
+  # (--output-groups 0, instead of one file per build job) so that the C++ build spreads over
+  # the cores, with -O1 for the evaluation code and -O0 for the constructors (OPT_SLOW).
+  # Measured on 8 cores: -O1 builds in about 6 minutes and runs faster than -O2 (10 minutes).
   case "$top.$cfg" in tb_idn_top.DATACENTER)
-    copt=(-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0");; esac
+    copt=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");; esac
   local TIMEFORMAT='%R %U %S' rc
   { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -Irtl/common -f rtl/rtl.f -f "$fl" \
