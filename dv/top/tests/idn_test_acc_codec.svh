@@ -31,12 +31,14 @@ class idn_test_acc_codec extends idn_test_base;
     c = mk(IDN_OPC_READ, 0, 2'b01, 70, 0, 32'h2, t);
     do_cmd(c, 0);
     l_clean = idn_codec_probe::lat.size() != 0 ? idn_codec_probe::lat[$] : -1;
-    $display({"IDN-MEASURE acc_codec_lat: t=%0d, %0d errors: job to result %0d cycles, ",
-              "minus %0d streaming = %0d (target <= %0d)"}, t, t, l_err, stream, l_err - stream,
-               TARGET_ERR);
-    $display({"IDN-MEASURE acc_codec_lat: clean: job to result %0d cycles, ",
-              "minus %0d streaming = %0d (target <= %0d)"}, l_clean, stream, l_clean - stream,
-               TARGET_CLEAN);
+    $display("%s", $sformatf("IDN-MEASURE acc_codec_lat: t=%0d, %0d errors: %s", t, t,
+                             $sformatf("job to result %0d cycles, minus %0d streaming = %0d %s",
+                                       l_err, stream, l_err - stream, $sformatf("(target <= %0d)",
+                                                                                TARGET_ERR))));
+    $display("%s", $sformatf("IDN-MEASURE acc_codec_lat: clean: %s",
+                             $sformatf("job to result %0d cycles, minus %0d streaming = %0d %s",
+                                       l_clean, stream, l_clean - stream,
+                                       $sformatf("(target <= %0d)", TARGET_CLEAN))));
     if (l_err < 0 || l_clean < 0) idn_env_log::err("acc", "no decode job or result observed");
     if (l_err - stream > TARGET_ERR)
       idn_env_log::err("acc", $sformatf(

@@ -33,9 +33,10 @@ class idn_test_acc_prog extends idn_test_base;
     env.fw.wait_idle(3_000_000);
     t1  = env.evif.ccyc;
     fig = real'(env.mem.n_rd_bytes - b0) / real'(t1 - t0);
-    $display({"IDN-MEASURE acc_prog_bw: %0d bytes read from AXI in %0d core cycles = ",
-              "%0.2f bytes/cycle (target >= %0.1f)"}, env.mem.n_rd_bytes - b0, t1 - t0, fig,
-               TARGET);
+    $display("%s", $sformatf("IDN-MEASURE acc_prog_bw: %0d bytes read from AXI in %0d %s",
+                             env.mem.n_rd_bytes - b0, t1 - t0,
+                             $sformatf("core cycles = %0.2f bytes/cycle (target >= %0.1f)", fig,
+                                       TARGET)));
     if (fig < TARGET)
       idn_env_log::err("acc", $sformatf(
                        "program throughput %0.2f bytes/cycle below %0.1f", fig, TARGET));
