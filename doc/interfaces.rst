@@ -375,6 +375,12 @@ per sector (the lane writes address tag, CRC and parity into the spare words) an
 ``IDN_DEV_PROG_READY`` after the last ``idn_enc_done_t`` of the tag; the scheduler then
 issues the program to the channel.
 
+A command stopped by an abort or an AXI error ends with a release: after its last delivery
+the recovery engine sends an ``idn_deliver_t`` with ``stop_end`` set, and the DMA answers
+``IDN_DEV_RELEASED`` once nothing of that tag is in flight. The completion waits for that
+answer, so no host write of the command follows its completion. While a tag is stopped, the
+DMA starts every fetch or delivery of it in error and frees its slots.
+
 Unit ports
 ----------
 
@@ -436,7 +442,11 @@ broadcast by the register file to every unit that holds commands.
   failed or was aborted, the DMA has freed the chain and the operation is cut);
   ``ctl_i``, ``abort_*``.
   ``rec_ev_o`` carries the global die index in field ``ldie`` widened by the channel: the
-  recovery engine matches events by tag only.
+  recovery engine matches events by tag, and within a read by the attempt that the channel
+  echoes from the operation (``retry`` and ``retry_idx`` of ``idn_op_ev_t``), so that a late
+  event of one retry attempt is never taken for the next. A done request
+  (``idn_retry_req_t.done``) with ``restore`` set makes the scheduler restore the default read
+  level even when the retry feature address was disabled in the meantime.
 
 ``idn_chan`` (one channel: ``idn_seq`` and ``idn_phy``; ``buf_req_t``, ``buf_rsp_t``,
 ``phy_req_t``, ``phy_rsp_t``; parameter ``CH``, the channel index)
