@@ -86,3 +86,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/codec/idn_chien.sv" -match "*function va
 
 // Codec top: of ctl_i only the erased threshold is used; the other fields are for other units.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/codec/idn_codec.sv" -match "*'ctl_i'*"
+
+// The buffer manager's free and next-table arbiters select by their one-hot grant; the
+// binary grant index of the common arbiter is not needed there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/buf/idn_buf_alloc.sv" -match "*free_idx*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/buf/idn_buf_alloc.sv" -match "*nxt_idx*"
