@@ -14,11 +14,12 @@ esac
 command -v "$tool" >/dev/null || { echo "$tool not found"; exit 1; }
 out=$build/$kind
 mkdir -p "$out"
-items=()
+# The shipped tops first: the datacenter top is the longest run, so it starts at once and the
+# harnesses run beside it.
+items=("idn_top_datacenter SHIP" "idn_top_boot SHIP")
 for cfg in DATACENTER BOOT; do
   for top in $(sed -e 's/#.*//' lint/tops.txt); do items+=("$top $cfg"); done
 done
-items+=("idn_top_datacenter SHIP" "idn_top_boot SHIP")
 
 one() {  # top cfg
   local top=$1 cfg=$2 log="$out/$1.$2.log" src

@@ -59,27 +59,42 @@ run_one() {  # name cfg top filelist plusargs...
 }
 export -f run_one; export limit
 
-# Build each (top, config) once. The datacenter top and codec benches (the longest
-# compiles) build in the background with all cores; the others build JOBS at a time and
-# their tests run while the long builds go on; the long benches' tests run last.
+# Build each (top, config) once; the tests of a build start as soon as it is built. A build
+# appends its tests to a FIFO, one line per write (so lines of two builds never mix), and
+# one pool of JOBS test slots reads it. The datacenter top and codec benches (the longest
+# compiles) build two at a time with all cores each; the others JOBS at a time.
 ncpu=$(nproc)
-big_re='^[^ ]+ +DATACENTER +tb_idn_(top|codec) '
+queue="$build/queue"
+printf '%s\n' "${tests[@]}" >"$build/tests.lst"
+rm -f "$queue"
+mkfifo "$queue"
+queue_tests() {  # top cfg
+  local line
+  while IFS= read -r line; do printf '%s\n' "$line" >"$queue"; done \
+    < <(awk -v t="$1" -v c="$2" '$3 == t && $2 == c' "$build/tests.lst")
+}
+export -f queue_tests; export queue
 builds=$(printf '%s\n' "${tests[@]}" | awk '{print $3, $2, $4}' | sort -u)
 big=$(echo "$builds" | grep -E '^tb_idn_(top|codec) DATACENTER' || true)
 small=$(echo "$builds" | grep -vE '^tb_idn_(top|codec) DATACENTER' || true)
 start_builds() {  # list parallel build_jobs
   [ -n "$1" ] || return 0
   echo "$1" | bjobs=$3 xargs -P "$2" -L 1 bash -c \
-    'rm -f "$build/$0.$1/built"; build_one "$0" "$1" "$2"'
+    'rm -f "$build/$0.$1/built"; build_one "$0" "$1" "$2"; queue_tests "$0" "$1"'
 }
-start_builds "$big" 2 "$ncpu" &
+# The FIFO is held open here until every build has queued its tests, so the pool sees its
+# end only then.
+exec 3<>"$queue"
+# (the children do not inherit that descriptor: each open of the FIFO is its own)
+xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$queue" 3>&- &
+pool_pid=$!
+start_builds "$big" 2 "$ncpu" 3>&- &
 big_pid=$!
-start_builds "$small" "$jobs" 2
-printf '%s\n' "${tests[@]}" | { grep -vE "$big_re" || true; } |
-  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+start_builds "$small" "$jobs" 2 3>&-
 wait "$big_pid"
-printf '%s\n' "${tests[@]}" | { grep -E "$big_re" || true; } |
-  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+exec 3>&-
+wait "$pool_pid"
+rm -f "$queue"
 
 pass=0; fail=0; kfail=0; kpass=0
 for t in "${tests[@]}"; do
