@@ -75,7 +75,7 @@ sw/         register header and driver
 The test command (what `.ci/run` runs after installing the Python packages it uses):
 
 ```
-make lint elab test
+make -j4 lint elab test
 ```
 
 * `make lint`: Verilator `-Wall` and slang on every lint harness in `lint/tops.txt` in both
@@ -84,6 +84,10 @@ make lint elab test
   undriven or multiply driven net.
 * `make test`: every test of `dv/tests.txt` under Verilator with assertions on; tests in
   `dv/known_issues.txt` run and are reported without failing the target.
+* `make test-long`: the datacenter top-level tests of `dv/tests_long.txt` (the acceptance
+  measurements, the long datacenter list), same runner.
+* `make synth`: synthesis and slow-corner timing per run of `syn/runs.txt` with the stock
+  OpenROAD flow (`$FLOW_HOME`, platform asap7); not run by CI.
 * `make formal`: SymbiYosys proofs of the synchronous FIFO, the round-robin arbiter and the
   credit counter (not run by CI).
 * `make vectors`: regenerates the fixed-seed BCH vectors in `dv/tests/cases` with the
@@ -98,116 +102,154 @@ Every unit of the block is written at final widths and wired into `idn_top`; bot
 tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off. What runs:
 
 * Unit benches, each written from the specification: common cells (with SymbiYosys proofs
-  of the FIFO, arbiter and credit counter), codec lane, key equation solver, Chien search,
-  the whole codec against galois vectors, buffer manager, die scheduler, channel (sequencer
-  and PHY adapter) with the NAND PHY and die models, AXI master, front end and DMA.
+  of the FIFO, arbiter and credit counter, and a two-clock RAM FIFO against the flop FIFO),
+  codec lane, key equation solver, Chien search, the whole codec against galois vectors
+  (including root-count failures that must leave the slot as read, and t switching with
+  out-of-order solvers), buffer manager, die scheduler (with a liveness assertion on every
+  die-queue entry and a model of the real slot pool), channel (sequencer and PHY adapter)
+  with the NAND PHY and die models (cache read and cache program pipelines, change write
+  column, a failure inside a cache program chain), recovery engine, AXI master, front end
+  and DMA.
 * The top-level class-based environment (AXI memory model and protocol checker, APB agent,
   firmware model, NAND models per channel, reference model with its own BCH codec,
-  scoreboard) runs end to end against `idn_top` in both configurations: program then read
-  with injected bit errors (smoke), reads at every t with 0, t and t+1 errors, program and
-  erase status fail, AXI errors, and in boot the rest of the list.
-* `make test` runs every test of `dv/tests.txt`; the datacenter top-level tests of
-  `dv/tests_long.txt` (random traffic, the four acceptance measurements and the rest of the
-  datacenter list) are not in it and have not been run to a verdict: the datacenter top
-  model simulates at roughly a hundred core cycles per second, which does not fit the CI
-  time limit (`make test-long` runs them).
+  scoreboard, unit probe) runs end to end against `idn_top` in both configurations. Boot
+  runs every top-level test in `make test`; datacenter runs smoke, ecc at t = 4, 17, 40 and
+  72, status failures, AXI write error, abort, retry, reset under traffic and one random
+  seed from two initial states in `make test`, and the rest in `make test-long`.
+* The random top-level tests run from two random initial states (`+verilator+seed+` on the
+  test's line); boot has six random seeds, with back-pressure, bit errors, status failures,
+  timeouts and aborts.
 * Planted faults (`dv/faults/`, deliberate test bugs applied to a copy, never to the
   product; `bash dv/faults/run_faults.sh`, not part of CI): a flipped bit of the encoder
   matrix (caught by `lane_dc_t4`), a flipped bit of the CRC fold matrix
   (`codec_vectors_boot`), the scheduler's same-block hold removed (`sched_rand_boot`) and
   the completions of reads dropped (`top_smoke_boot`, by its watchdog): each was caught
-  when last run, before the lane's read-ahead change of this version.
+  when last run, before the changes of this version; not run on this version.
+* `make synth` (stock OpenROAD flow on ASAP7, slang front end, OpenSTA at the slow corner
+  on the synthesized netlist, ideal clocks, no wire load): the table below. It has not run
+  to completion: five of its fifteen runs did not finish in the time they were given.
 
-Not done yet: the ASAP7 reference flow (no synthesis or timing run), coverage closure
-(covergroups exist in the top-level environment, no report), formal beyond the common
-cells, mutation testing.
+Not done yet: placement and routing (make pnr), coverage closure (covergroups are sampled
+in the top-level tests, no report), formal beyond the common cells, mutation testing.
 
 ## Measured figures
 
-Each figure names the test that measured it; all run under `make test` (cycles are core
-cycles at 400 MHz). Targets are the requirements'.
+Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
+are the requirements'. `make test` runs the unit-level tests; the top-level acceptance
+tests run in `make test-long`.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
-| Codec: last codeword beat into the lane to sector result, t = 72 with 72 errors | <= 400 cycles | 322 | `codec_latency_dc` |
-| Codec: same, clean sector | <= 24 cycles | 24 | `codec_latency_dc` |
-| Codec: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 | `codec_tput_dc` |
-| Codec boot: t = 8 with 8 errors / clean sector | (none) | 302 / 15 cycles | `codec_latency_boot` |
-| Codec boot: one lane, t = 8 with 4 errors | 16 bits per cycle | 16.00 | `codec_tput_boot` |
+| Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: whole run / steady window | >= 26 B per cycle | 16.99 / 19.06 B per cycle | `top_acc_read_dc` |
+| Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 70.0% (worst channel; every channel 70.0%) | `top_acc_dq_dc` |
+| Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 351 / 12 | `top_acc_codec_dc` |
+| Top: sequential two-plane programs, tPROG 12,000, three pages per die, bytes taken from AXI | >= 24 B per cycle | 12.29 B per cycle | `top_acc_prog_dc` |
+| Top: codec rate inside the block, t = 40 with 20 errors, all channels reading | 64 bits per cycle per lane | 37.3 | `top_codec_tput_dc` |
+| Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors | <= 400 cycles | 360 | `codec_latency_dc` |
+| Codec bench: same, clean sector | <= 24 cycles | 24 | `codec_latency_dc` |
+| Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 | `codec_tput_dc` |
+| Codec bench boot: t = 8 with 8 errors / clean sector | (none) | 317 / 15 cycles | `codec_latency_boot` |
+| Codec bench boot: one lane, t = 8 with 4 errors | 16 bits per cycle | 16.00 | `codec_tput_boot` |
 | Key equation solver, one sector at t = 72 / t = 40 | at most 2 cycles per iteration | 145 / 81 cycles | `kes_dc` |
-| Channel: DQ busy, 20,000-cycle window, channel bench (one channel, four dies) | 80% | 85.3% | `chan_dq_busy_dc` |
-| DMA: delivery to host memory, fixed 100-cycle memory latency (unit bench) | 26 B per cycle (whole block) | 60.00 B per cycle | `dma_tput_dc` |
-| DMA: program fetch from host memory, same conditions (unit bench) | 24 B per cycle (whole block) | 55.45 B per cycle | `dma_tput_prog_dc` |
+| Channel bench: DQ busy, 20,000-cycle window (one channel, four dies) | 80% | 85.3% | `chan_dq_busy_dc` |
+| Channel bench: two-plane cache program chain, per page (data input 8,834, tPROG 11,020) | close to max of the two | 11,064.8 cycles | `chan_cache_prog_pipe_dc` |
+| Channel bench: two-plane cache read chain, per page (data output 8,832, tR 11,020) | close to max of the two | 11,020.5 cycles | `chan_cache_read_pipe_dc` |
+| DMA bench: delivery to host memory, fixed 100-cycle memory latency | 26 B per cycle (whole block) | 60.00 B per cycle | `dma_tput_dc` |
+| DMA bench: program fetch from host memory, same conditions | 24 B per cycle (whole block) | 55.45 B per cycle | `dma_tput_prog_dc` |
 
-The four acceptance measurements of the requirements at the top level (26 B per cycle of
-two-plane cache reads across 32 dies, 80% DQ busy on every channel with random 4 KiB
-reads, the codec latency inside the block, 24 B per cycle of sequential two-plane
-programs) are the tests `top_acc_read_dc`, `top_acc_dq_dc`, `top_acc_codec_dc` and
-`top_acc_prog_dc` of `dv/tests_long.txt`: they have not been run to a verdict, so no
-top-level figure is claimed. The DQ-busy and DMA figures above are unit-level.
+The top-level rows were measured with `make test-long`'s runner on the datacenter top
+(`bash dv/scripts/run_tests.sh` on those lines of `dv/tests_long.txt`). The top-level codec
+latency counts from the decode job (the last codeword beat has landed) to the sector
+result, less the lane's streaming time of the codeword.
+
+Simulation speed of the datacenter top bench (`dv/scripts/run_tests.sh`, Verilator 5.052,
+C++ at -O1), from the runner's own build and CPU times in a `.ci/run` on this 8-core
+machine: the bench builds in 654 s beside the other builds (328 s alone; target 15
+minutes); `top_random_s1_dc`, random commands over all 32 dies, simulates 152,253 core
+cycles in 140 CPU seconds, 1,088 core cycles per second, and `top_smoke_dc` 63,698 in 48 s,
+1,327 per second (target 1,000). -O2 builds in 605 s alone and runs slower.
+
+Synthesis (`make synth`, slow corner WC, clk_core 2,500 ps, clk_host 2,000 ps; run on the
+RTL at the start of this version's work, before the code-quality splits and the fixes of
+the scheduler, recovery engine, DMA and correction unit; a busy shared machine):
+
+| Run | Cells | Area (um^2) | WNS (ps) | Worst path |
+|-----|------:|-----:|----:|------------|
+| boot | did not finish | | | stopped after 131 min, 107 of them in the flow's ABC mapping |
+| dc_regs | 14,780 | 1,974 | +886.6 | `cpl_ev_i[1] -> cmd_cnt_q[125]$_DFFE_PN0P_` |
+| dc_apb_bridge | 1,048 | 181 | +1198.6 | `state_q[3]$_DFF_PN0_ -> apb_rsp_o[13]` |
+| dc_axi_master | 32,172 | 4,584 | +473.6 | `axi_rsp_i[531] -> axi_req_o[75]` |
+| dc_axi_bridge | 104,025 | 14,148 | +982.0 | `u_unit.u_w.rd_bin_q[0]$_DFF_PN0_ -> m_axi_req_o[110]` |
+| dc_fe | 43,796 | 11,827 | +125.7 | `ring_regs_i[18] -> cpl_req_ready_o` |
+| dc_dma | 49,151 | 6,840 | +825.5 | `prog_fetch_i[61] -> u_unit.u_prog.p_total_q[16]$_DFFE_PP_` |
+| dc_sched | did not finish | | | stopped after 67 min, still in Yosys coarse synthesis |
+| dc_rec | 9,780 | 3,559 | +687.3 | `ev_i[66] -> ev_ready_o` |
+| dc_chan | 51,722 | 7,311 | +575.0 | `ctl_i[794] -> u_unit.u_seq.u_walk.col_q[15]$_SDFFE_PP0P_` |
+| dc_buf | did not finish | | | stopped after 12 min, in the flow's ABC mapping |
+| dc_kes | 117,872 | 14,713 | +1313.7 | `u_unit.hp_q$_DFFE_PN0P_ -> u_unit.acc_b_q[6]$_SDFFE_PP0P_` |
+| dc_chien | did not finish | | | stopped after 15 min, in the flow's ABC mapping |
+| dc_corr | 105,956 | 14,959 | +674.2 | `done_valid_i[1] -> done_ready_o[1]` |
+| dc_lane | did not finish | | | stopped after 68 min, in the flow's ABC mapping |
 
 ## Known issues
 
-Failing tests (they run in `make test`, are listed in `dv/known_issues.txt` and do not
-fail the target):
+Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and do not fail
+the target):
 
-* `top_random_s1_boot`, `top_random_s2_boot`: the die scheduler deadlocks under random
-  traffic. A read issued with the cache flag because a later read of its die is queued
-  without slots lets the die offer only that follower; a two-plane program then waits at
-  the head of the in-order reservation port for quota held by a ready program of the same
-  die, so no read can reserve and nothing is issued again. A second deadlock of the same
-  shape: a program reserves quota while it depends, through a die-wide operation, on a
-  read without slots. A first fix of the cache rule cleared one seed and was withdrawn
-  because it broke a suspend test.
+* `top_abort_mid_boot`: an abort during data out leaves the read's reserved slots unfreed (the recovery engine frees a slot only when a sector result arrives), so a later full-page read can never reserve and the block stops.
+* `top_timeout_boot`: a read that times out before its data comes out is expected to free its slots; this test saw 4 of them leaked.
+* `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
+* `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
+* `sched_all_dc`: fails since the scheduler's change that cuts an aborted queued program at its turn in program order: the scoreboard sees tag 58 issued to a block before an older tag 143 of that block had finished; whether tag 143 was such an aborted program (removed from the queue, its cut deferred, which the scoreboard does not model) or a real order violation is not yet determined.
+* `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26; the bottleneck is not yet found.
+* `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy, below the specification's 80%: with tR of 4,000 cycles and no read queued behind each one, the round trip from data out to the next read's first command costs about 1,500 cycles; the bottleneck is not yet found.
+* `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
+* `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
 
-Not run or not measured:
+Targets missed besides the failing acceptance tests above:
 
-* The datacenter top-level tests of `dv/tests_long.txt` (random traffic, reset under
-  traffic, abort, retry, erased, raw, register, small-transfer and invalid-descriptor
-  tests, and the four acceptance measurements): the datacenter top model is too slow in
-  Verilator for CI (about a hundred core cycles per second). They have not been run to a
-  verdict. Their boot counterparts run in `make test`.
-* No synthesis, timing or layout run: the 400 MHz and 500 MHz clocks are design targets
-  only.
+* `make synth` does not complete: the boot top, the datacenter scheduler, buffer manager,
+  Chien engine and lane did not finish (stopped after 12 to 131 minutes on a machine shared
+  with other builds). The runs that finished meet 400 MHz and 500 MHz at the slow corner
+  after synthesis, on the RTL from before this version's fixes.
+* The four acceptance figures miss three targets (read, DQ busy, program) and the codec
+  rate inside the block misses its target; no RTL attempt at those bottlenecks has been
+  made yet.
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
-* Channel: the NAND die model's FAILC for cache programs differs from ONFI (it reports the
-  previous page in FAIL and clears FAILC after 10h); no test injects a failure into a cache
-  chain.
-* Channel: holes in a program's sector mask are sent as FFh bytes (the opcode table has no
-  change-write-column entry), A(t) bytes of bus time per hole; a cache program with no next
-  program polls status until ARDY; two-plane cache chains showed no overlap in one
-  datacenter bench run.
 * Scheduler: a read cut by a channel reset after some of its sectors landed is issued again
-  on the same slot chain, whose slots the DMA may already have freed (possible wrong data);
-  the slots of a read that times out before its data comes out are never freed; retry
-  requests are taken one at a time.
-* Scheduler: the random top-level hangs depend on the random initial state of unreset
-  registers, so a passing random run alone does not prove a fix. The scheduler bench does
-  not model a retry re-read that sits in the scheduler's output register at a timeout (seen
-  only at high timeout and retry rates, outside the list).
-* Recovery engine: a delivery still in its output FIFO when DRAINED arrives can reach the
-  DMA after the completion; clearing the retry feature address in the middle of a retry
-  leaves the completion waiting; a read's late OP_DONE can mark the next retry attempt's
-  data out too early. It has no unit bench of its own (it runs inside the top-level tests).
-* DMA: an abort that arrives while a program still waits for its slots is not seen by the
-  DMA, which fetches the program normally.
-* Codec: a sector found uncorrectable after some of its words were written back (root count)
-  leaves its slot partly corrected; it is not delivered. The lane's two words of read-ahead
-  keep full rate in the codec bench; its rate under full top-level buffer contention is not
-  measured.
-* Top-level environment: the reference model predicts a sector with t+1 errors only as
-  uncorrectable; abort coverage reaches only the queued point; the firmware model does not
-  restart a stopped ring.
+  on the same slot chain, whose slots the DMA may already have freed (possible wrong data).
+  A fix needs the sequencer to report the sectors it landed, or the chain held until the
+  command completes.
+* Scheduler: a third retry request for a die waits at the port while that die's register is
+  full, and requests behind it wait too. The chain release of a timed-out read assumes a
+  read times out only in its busy phase, as the sequencer does today.
+* Recovery engine and DMA: the release of an aborted idle tag is not ordered against a new
+  program fetch of a reused tag; the DMA takes one release at a time, which holds the
+  delivery port while one is pending; if the retry feature address is enabled again before
+  the scheduler takes a done request without restore, the completion does not wait for the
+  restore; an aborted read whose codec jobs are dropped completes without waiting for them.
+  The per-tag state added for releases (256-entry flop vectors) has not been timed.
+* Register file: a program quota below one two-plane program is accepted and would stall
+  programs; a quota above the buffer less one two-plane read is refused and flagged.
+* Channel: after a change write column (85h) the data waits for both T_ADL and T_CCS; no
+  channel test covers a cache chain whose transfer is longer than the array time.
+* Codec: every corrected sector now pays about two cycles per error word after the root
+  count (the write-back waits for it): 360 cycles at t = 72 with 72 errors in the codec
+  bench.
+* Top-level environment: the firmware model does not restart a stopped ring; decode jobs of
+  different t are not checked to overlap in the codec (the probe does not record t); the
+  t+1 test finds miscorrecting patterns only at t = 4; weighted round-robin is checked on
+  the dispatch order of pre-filled rings in boot, not on shares over a long window.
 * Style: payload registers (about 100 always_ff blocks outside rtl/common) have no reset by
-  design, control state is reset; the AXI bridge's W and R asynchronous FIFOs keep their
-  9,232 and 8,320 bits (datacenter) in the two-clock RAM wrapper, which this flow keeps in
-  flops (the ASAP7 platform has no dual-clock RAM; an integrator maps the wrapper to a
-  dual-clock macro of their library); idn_sched_sel and idn_dma_sgl have no assertions, and
-  valid outputs outside the front end, register and AXI units were not reviewed for
-  stability assertions; three files are above 600 lines (idn_pkg, idn_top, idn_rec); the
-  buffer manager and the sequencer have their own round-robin arbiters instead of the
-  common one.
+  design, control state is reset; the two-clock RAM wrapper's body is a flop array (no
+  dual-clock macro exists in the platform), so the AXI bridge FIFOs stay in flops in the
+  flow; idn_pkg and idn_top are above 600 lines (definitions and wiring); valid outputs
+  outside rtl/fe, rtl/regs, rtl/axi, rtl/rec, rtl/dma, rtl/sched, rtl/buf, rtl/seq and
+  rtl/phy were not reviewed for stability assertions.
+* Synthesis: the memory limit of the flow is raised to 8,192 bits for the boot top and the
+  lane (Yosys turns the lane's constant geometry table into a ROM) and to 16,384 for the AXI
+  bridge (its asynchronous FIFOs in flops).
 * Elaboration: the Yosys check let a temporary double driver pass during development
   (Verilator and slang caught it); it is not a complete multiple-driver check on its own.
