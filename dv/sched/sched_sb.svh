@@ -179,12 +179,19 @@ class sched_sb;
         fail($sformatf("operation fields of tag %0d", tg));
       if (merged && (t.cmd.plane_mask != (2'b01 << k)))
         fail($sformatf("merged operation: tag %0d not on plane %0d", tg, k));
-      // Same-block order: every older conflicting command must have finished.
+      // Same-block order: every older conflicting command must have finished. An older
+      // command aborted while queued is removed from the order (its CUT may come later); if
+      // it is issued after all, no younger conflicting command may have gone before it.
       foreach (tags[u]) begin
         if (u != tg && tags[u].busy && !tags[u].op_done && tags[u].order < t.order && conflict(
                 tags[u].cmd, t.cmd
-            ) && !(merged && u == op.tag[1-k]))
+            ) && !(merged && u == op.tag[1-k]) && !(tags[u].aborted && !tags[u].issued))
           fail($sformatf("tag %0d issued before older tag %0d to the same block", tg, u));
+        if (t.aborted && u != tg && tags[u].busy && tags[u].issued && tags[u].order > t.order &&
+            conflict(
+                tags[u].cmd, t.cmd
+            ))
+          fail($sformatf("aborted tag %0d issued after younger tag %0d to the same block", tg, u));
       end
       if (op.kind == idn_pkg::IDN_NOP_PROGRAM && (!t.fetched || !t.prog_ready))
         fail($sformatf("program of tag %0d issued before its data was ready", tg));

@@ -200,7 +200,6 @@ the target):
 * `top_timeout_boot`: a read that times out before its data comes out is expected to free its slots; this test saw 4 of them leaked.
 * `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
 * `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
-* `sched_all_dc`: fails since the scheduler's change that cuts an aborted queued program at its turn in program order: the scoreboard sees tag 58 issued to a block before an older tag 143 of that block had finished; whether tag 143 was such an aborted program (removed from the queue, its cut deferred, which the scoreboard does not model) or a real order violation is not yet determined.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26; the bottleneck is not yet found.
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy, below the specification's 80%: with tR of 4,000 cycles and no read queued behind each one, the round trip from data out to the next read's first command costs about 1,500 cycles; the bottleneck is not yet found.
 * `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
