@@ -93,6 +93,12 @@ make -j4 lint elab test
 * `make vectors`: regenerates the fixed-seed BCH vectors in `dv/tests/cases` with the
   galois package.
 
+CI time (`.ci/run` on a clean clone with an empty HOME, this 8-core machine): 25.8 minutes
+with other builds running beside it (30.4 minutes for the earlier, sequential form of the
+test command); the runner's CPU times add up to about 88 minutes of builds and 36 minutes of
+tests, so a two-core machine needs roughly an hour and a half. The aim is 20 minutes on
+eight cores: not met.
+
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Python 3
 with galois and numpy.
 
@@ -197,7 +203,6 @@ Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and d
 the target):
 
 * `top_abort_mid_boot`: an abort during data out leaves the read's reserved slots unfreed (the recovery engine frees a slot only when a sector result arrives), so a later full-page read can never reserve and the block stops.
-* `top_timeout_boot`: a read that times out before its data comes out is expected to free its slots; this test saw 4 of them leaked.
 * `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
 * `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26; the bottleneck is not yet found.
@@ -211,6 +216,9 @@ Targets missed besides the failing acceptance tests above:
   Chien engine and lane did not finish (stopped after 12 to 131 minutes on a machine shared
   with other builds). The runs that finished meet 400 MHz and 500 MHz at the slow corner
   after synthesis, on the RTL from before this version's fixes.
+* CI takes 25.8 minutes on eight cores, above the 20 minutes aimed at; the longest builds
+  are the datacenter top (1,640 CPU seconds), the datacenter scheduler bench (667) and the
+  datacenter codec bench (409), and the Yosys elaboration of the datacenter top.
 * The four acceptance figures miss three targets (read, DQ busy, program) and the codec
   rate inside the block misses its target; no RTL attempt at those bottlenecks has been
   made yet.
