@@ -125,7 +125,7 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
 * `make test-long` was run on this version: of its 28 datacenter tests, 20 passed, 7 failed
   (the four acceptance tests, `top_abort_mid_dc`, `top_fe_dc`, `top_host_dc`; all listed
   below), and `top_raw_dc` had printed nothing after 15 minutes when the run was left; it has
-  no verdict.
+  no verdict (listed in `dv/known_issues.txt`).
 * The random top-level tests run from two random initial states (`+verilator+seed+` on the
   test's line); boot has six random seeds, with back-pressure, bit errors, status failures,
   timeouts and aborts.
