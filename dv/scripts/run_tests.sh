@@ -21,7 +21,7 @@ build_one() {  # top cfg filelist
   # The datacenter top model is about 180 MB of C++: it is left in many small files
   # (--output-groups 0, instead of one file per build job) so that the C++ build spreads over
   # the cores, with -O1 for the evaluation code and -O0 for the constructors (OPT_SLOW).
-  # Measured on 8 cores: -O1 builds in about 6 minutes and runs faster than -O2 (10 minutes).
+  # Measured on 8 cores: -O1 builds in about 6 minutes; -O2 takes 10 and runs slower.
   case "$top.$cfg" in tb_idn_top.DATACENTER)
     copt=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");; esac
   local TIMEFORMAT='%R %U %S' rc
