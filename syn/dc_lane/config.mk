@@ -7,4 +7,8 @@ IDN_TOP_FILES = syn/tops/idn_syn_pkg.sv syn/tops/idn_syn_lane.sv
 # flow's memory check is raised above it. No RAM of the unit is left as flops above 4,096
 # bits (the RAM wrappers map those to macros).
 export SYNTH_MEMORY_MAX_BITS = 8192
+# The flow's speed script for ABC (five rounds of structural choice and delay mapping)
+# ran over 100 minutes on the flattened XOR matrices of the codec lane without finishing;
+# the area script maps them in one round, still against the clock period.
+export ABC_AREA = 1
 include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
