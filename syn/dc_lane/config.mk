@@ -11,4 +11,8 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 # ran over 100 minutes on the flattened XOR matrices of the codec lane without finishing;
 # the area script maps them in one round, still against the clock period.
 export ABC_AREA = 1
+# Flattened, the lane went to ABC as one netlist that grew past 8 GB; each section of the
+# cascade and each syndrome transformer is its own module, so the lane is mapped module by
+# module (the flow's hierarchical synthesis) and timed as one hierarchical netlist.
+export SYNTH_HIERARCHICAL = 1
 include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
