@@ -12,4 +12,8 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 # ran over 100 minutes on the flattened XOR matrices of the codec lane without finishing;
 # the area script maps them in one round, still against the clock period.
 export ABC_AREA = 1
+# Flattened, the whole top went to ABC as one netlist (about 6 GB after 45 minutes); it is
+# mapped module by module (the flow's hierarchical synthesis) and timed as one hierarchical
+# netlist, still whole.
+export SYNTH_HIERARCHICAL = 1
 include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
