@@ -75,8 +75,13 @@ for run in "${runs[@]}"; do
       END {printf "%d min, %.1f GB", (tot + 59) / 60, m / 1e6}')
   sum=$dir/$run.summary
   field() { sed -n "s/^$1 //p" "$sum" 2>/dev/null; }
-  cells=$(sed -nE 's/^ *([0-9]+) +[0-9.E+-]+ +cells$/\1/p' "$rep/synth_stat.txt" | head -1)
-  macros=$(awk '$NF ~ /^fake(ram|regfile)/ {n += $1} END {print n + 0}' "$rep/synth_stat.txt")
+  # A hierarchical netlist's statistics end with the whole design's counts ("including
+  # submodules"); a flat one has one section. Cells and macros come from that last section.
+  stat=$dir/stat_total.txt
+  awk '/Count including submodules/ {n = 0; delete l} {l[n++] = $0}
+    END {for (i = 0; i < n; i++) print l[i]}' "$rep/synth_stat.txt" >"$stat"
+  cells=$(sed -nE 's/^ *([0-9]+) +[0-9.E+-]+ +cells$/\1/p' "$stat" | head -1)
+  macros=$(awk '$NF ~ /^fake(ram|regfile)/ {n += $1} END {print n + 0}' "$stat")
   area=$(sed -nE 's/^ *Chip area for (top )?module .*: *([0-9.]+)$/\2/p' \
     "$rep/synth_stat.txt" | tail -1)
   wns=$(field wns)
