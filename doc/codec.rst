@@ -295,11 +295,12 @@ Pipeline
 ~~~~~~~~
 
 *Dispatch.* A round-robin arbiter over the ``NUM_CH`` decode ports and the encode port
-takes one job per cycle. A raw decode job is reported ``CLEAN`` with ``cbits = 0``, a
-decode job with ``zero_cnt <= ERASED_THRESH`` (``ctl_i.erased_thresh``) ``ERASED``, both
-through a two-entry result FIFO without a lane: the erased decision is made before
-decoding, so an erased sector is never read by a lane and never reaches the solvers. Raw
-is tested first. Every other job goes to a lane: an idle one first (no job given and not
+takes one job per cycle. A dropped decode job (``drop``: a sector of an aborted read, see
+the PHY adapter chapter) is reported ``DROPPED``, a raw decode job ``CLEAN`` with
+``cbits = 0``, a decode job with ``zero_cnt <= ERASED_THRESH`` (``ctl_i.erased_thresh``)
+``ERASED``, all through a two-entry result FIFO without a lane: the erased decision is made
+before decoding, so an erased sector is never read by a lane and never reaches the
+solvers. Drop is tested first, then raw. Every other job goes to a lane: an idle one first (no job given and not
 returned), else the lowest lane whose two-entry job queue has room. A requester counts
 only when its destination can take it and its slot holds no job of the codec, so every
 grant is a transfer and a free lane never waits behind a blocked job; no job is taken

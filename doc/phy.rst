@@ -69,11 +69,23 @@ index; the area's last word carries the decode job (``zero_cnt``, ``atag``, ``ch
 It is loaded into the buffer request register only with room in the four-entry decode job
 queue, and the job is queued when the buffer accepts that word: the codeword has landed.
 
-Abort: the sequencer's cut pulse marks the open sector; once every requested byte has
-drained and the FIFO is empty, the sector is closed without a decode job (words already
-written stay in the slot, which the recovery engine frees). Abort list: the last four
-aborted tags are remembered until an operation with that tag is accepted by the channel;
-a decode job of a listed tag is dropped before it enters the job queue.
+Abort: every selected sector of a read gets exactly one decode job, so that the codec
+returns one result per sector and the recovery engine frees every slot of an aborted read
+(``idn_dec_job_t.drop``: the codec reports the job ``DROPPED`` without decoding it). The
+sequencer's cut pulse counts a cut sector (a two-bit count, one per plane at most); the
+sector still open when the next sector's first cycle reaches the head of the FIFO, or,
+with a cut counted, when nothing is in flight or queued, is the cut one: it is closed by one
+more word (its partial word, at the next word index) carrying a dropped job, which is
+queued when the buffer accepts that word, after every earlier word of the sector. A sector
+whose data output the sequencer discarded (its plane cut) arrives as a drop descriptor
+(``idn_chan_rxd_t.drop``) in a two-entry queue of its own, beside the receive descriptors:
+it gets a dropped job on a write of word 0 of its slot (the slot is reserved by the aborted
+read and holds nothing else), taken when the receive FIFO and the closing word have no
+word. A word presented and not taken is presented again, so the word output keeps the
+valid/ready rule. Abort list: the last four aborted tags are remembered until an operation
+with that tag is accepted by the channel; a decode job of a listed tag is marked dropped as
+it enters the job queue (if a fifth abort pushed the tag out, the job is decoded as usual
+and its result frees the slot all the same).
 
 Transmit path
 -------------

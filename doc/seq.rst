@@ -292,11 +292,15 @@ Abort by tag
 
 An abort whose tag is ``op.tag[p]`` of a running read cuts plane ``p``: a data output in
 progress stops at the next cycle boundary (the cycle after the abort pulse issues no
-request), the sector being read is closed by the PHY adapter without a decode job after
-its requested bytes have drained against their credits, and the plane's remaining
-sectors are skipped. An abort that arrives while the read waits (pending or in tR) cuts it
-before its data output. The read still ends with DATA_DONE and OP_DONE. The PHY adapter
-drops decode jobs of a tag aborted since the tag's last operation started on the channel.
+request), the sector being read is closed by the PHY adapter with a dropped decode job
+after its requested bytes have drained against their credits, and the plane's remaining
+sectors are discarded: each of their descriptors goes to the PHY adapter as a drop
+descriptor (taken only with room in its queue), so that its slot gets a dropped decode
+job. An abort that arrives while the read waits (pending or in tR) cuts it before its
+data output (every sector discarded). The read still ends with DATA_DONE and OP_DONE. The
+PHY adapter marks dropped the decode jobs of a tag aborted since the tag's last operation
+started on the channel. So every selected sector of the read has exactly one decode job
+and one sector result, and the recovery engine frees every slot.
 Programs, erases and other operations are not cut: a program finishes and reports its
 real status.
 

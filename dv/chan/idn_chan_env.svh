@@ -420,6 +420,18 @@ class idn_chan_env;
           r.sects[k],
           at
           ));
+    if (j.drop) begin
+      // A sector cut or discarded by an abort: no data to check, the slot goes back.
+      r.n_drop++;
+      if (!r.aborted_tag[r.planes[k]])
+        err($sformatf(
+            "%s: dropped decode job for sector %0d of a tag not aborted", r.str(), r.sects[k]));
+      bufm.allowed.delete(int'(r.slots[k]));
+      read_owner.delete(int'(r.slots[k]));
+      pool.push_back(r.slots[k]);
+      try_retire(r);
+      return;
+    end
     if (j.zero_cnt != r.exp_zero[k])
       err($sformatf(
           "%s: sector %0d zero count %0d, %0d expected",
@@ -456,6 +468,9 @@ class idn_chan_env;
   function void abort(idn_pkg::idn_tag_t tag);
     abort_req = 1;
     abort_req_tag = tag;
+    foreach (outq[d])
+    foreach (outq[d][i])
+    for (int p = 0; p < 2; p++) if (outq[d][i].op.tag[p] == tag) outq[d][i].aborted_tag[p] = 1;
   endfunction
 
   // Give up an aborted read: it leaves the die's queue; its late events are accepted and its

@@ -19,6 +19,8 @@ class idn_chan_op_rec;
   bit chk_result;
   bit expect_timeout;
   int unsigned n_dd, n_od, n_to, n_jobs, n_susp, n_res;
+  int unsigned n_drop;  // dropped decode jobs (sectors cut or discarded by an abort)
+  bit aborted_tag[2];  // the plane's tag was aborted
   bit presented, accepted, done;
   longint t_pres, t_acc, t_done, t_dd;
 

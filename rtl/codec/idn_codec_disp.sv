@@ -1,8 +1,9 @@
 // idn_codec_disp: job dispatch of the codec.
 // Function: a round-robin arbiter over the NUM_CH decode ports and the encode port takes
-//   one job per cycle. A raw decode job is reported CLEAN with no corrected bit, a decode
-//   job whose zero count is at or below the erased threshold ERASED, both at once through
-//   a small result FIFO and without a lane, so an erased sector never reaches the solvers.
+//   one job per cycle. A raw decode job is reported CLEAN with no corrected bit, a dropped
+//   one (sector of an aborted read) DROPPED, a decode job whose zero count is at or below
+//   the erased threshold ERASED, all at once through a small result FIFO and without a
+//   lane, so an erased sector never reaches the solvers.
 //   Every other job goes to a free lane: an idle one (no job given and not returned) first,
 //   else the lowest lane whose job queue has room. A requester is considered only when its
 //   destination can take the job and its slot holds no job of the codec (busy), so every
@@ -97,7 +98,8 @@ module idn_codec_disp #(
   end
 
   for (genvar c = 0; c < NCH; c++) begin : g_req
-    assign shortcut[c] = dec_job_i[c].raw || (dec_job_i[c].zero_cnt <= erased_thresh_i);
+    assign shortcut[c] = dec_job_i[c].raw || dec_job_i[c].drop ||
+                         (dec_job_i[c].zero_cnt <= erased_thresh_i);
     assign req[c] = run_q && dec_job_valid_i[c] && !busy_i[dec_job_i[c].slot[SI_W-1:0]] &&
                     (shortcut[c] ? sc_in_ready : lane_avail);
   end
@@ -142,7 +144,7 @@ module idn_codec_disp #(
     sc_res.slot  = dec_sel.slot;
     sc_res.tag   = dec_sel.tag;
     sc_res.sect  = dec_sel.sect;
-    sc_res.res   = dec_sel.raw ? IDN_SR_CLEAN : IDN_SR_ERASED;
+    sc_res.res   = dec_sel.drop ? IDN_SR_DROPPED : (dec_sel.raw ? IDN_SR_CLEAN : IDN_SR_ERASED);
     sc_res.cbits = '0;
   end
 

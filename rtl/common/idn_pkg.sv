@@ -580,6 +580,11 @@ package idn_pkg;
     idn_atag_t             atag;      // expected physical address tag
     logic [IDN_CH_W-1:0]   ch;
     logic                  raw;       // raw read: no decode; the codec reports it CLEAN
+    // Sector of an aborted read that is not decoded (its tag was aborted, or the channel cut
+    // its data output before or during it): the codec reports it DROPPED at once, so every
+    // selected sector of a read attempt has exactly one sector result and its slot is freed
+    // by the recovery engine.
+    logic                  drop;
   } idn_dec_job_t;
 
   // Context of one decoded sector inside the codec: travels with the syndromes, the locator
@@ -607,7 +612,8 @@ package idn_pkg;
     IDN_SR_UNC_DEG   = 3'd3,  // locator degree above t
     IDN_SR_UNC_ROOTS = 3'd4,  // root count differs from the locator degree
     IDN_SR_UNC_CRC   = 3'd5,  // CRC-32 mismatch after correction
-    IDN_SR_UNC_ATAG  = 3'd6   // physical address tag mismatch
+    IDN_SR_UNC_ATAG  = 3'd6,  // physical address tag mismatch
+    IDN_SR_DROPPED   = 3'd7   // not decoded: sector of an aborted read (slot to be freed)
   } idn_sres_e;
 
   // Codec -> recovery engine: result of one decoded sector. Its slot holds the corrected

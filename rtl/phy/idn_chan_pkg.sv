@@ -63,6 +63,9 @@ package idn_chan_pkg;
     logic [31:0] seed;  // scrambler seed of the sector area
     logic        scr;   // descramble (scrambler enabled, not raw)
     logic        raw;   // raw read: the decode job asks for no decoding
+    // Drop descriptor: the sector's data output was discarded (plane cut by an abort); the
+    // receive path gives its slot a dropped decode job (set by the bus engine).
+    logic        drop;
   } idn_chan_rxd_t;
 
   // Sector walker output to the bus engine (reads): one per selected sector, in order.

@@ -9,7 +9,9 @@
 //   the DQ-busy level (a cycle with any command, address or data beat on the bus).
 // Latency: bus cycle to PHY pins 1 cycle; PHY return to the receive FIFO 2 cycles.
 // Handshakes: buffer port valid/ready with a registered request (held until ready); read
-//   responses at a fixed latency; see idn_phy_rx and idn_phy_tx for the queues.
+//   responses at a fixed latency; receive descriptors valid/ready (a drop descriptor, whose
+//   sector the sequencer discarded, goes to its own queue); see idn_phy_rx and idn_phy_tx
+//   for the queues.
 module idn_phy #(
     parameter  idn_pkg::idn_cfg_t CFG       = idn_pkg::IDN_CFG_DATACENTER,
     parameter  int unsigned       CH        = 0,
@@ -221,14 +223,44 @@ module idn_phy #(
   logic                                    rxq_ready;
   logic          [$clog2(RXD_DEPTH+1)-1:0] rxq_cnt;
 
+  // Drop descriptors (sectors discarded after a cut) never wait behind or in front of the
+  // descriptors of sectors whose data comes: their own queue, taken by the receive path
+  // when it has no word of its own. The ready seen by the sequencer is that of the queue
+  // the descriptor goes to (the drop flag does not depend on ready).
+  localparam int unsigned DRQ_DEPTH = 2;
+
+  idn_chan_rxd_t                           drq;
+  logic                                    drq_valid;
+  logic                                    drq_ready;
+  logic                                    drq_in_ready;
+  logic                                    rxq_in_ready;
+  logic          [$clog2(DRQ_DEPTH+1)-1:0] drq_cnt;
+
+  assign rxd_ready_o = rxd_i.drop ? drq_in_ready : rxq_in_ready;
+
+  idn_fifo #(
+      .T    (idn_chan_rxd_t),
+      .DEPTH(DRQ_DEPTH)
+  ) u_drq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rxd_valid_i && rxd_i.drop),
+      .in_ready_o (drq_in_ready),
+      .in_data_i  (rxd_i),
+      .out_valid_o(drq_valid),
+      .out_ready_i(drq_ready),
+      .out_data_o (drq),
+      .count_o    (drq_cnt)
+  );
+
   idn_fifo #(
       .T    (idn_chan_rxd_t),
       .DEPTH(RXD_DEPTH)
   ) u_rxd (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rxd_valid_i),
-      .in_ready_o (rxd_ready_o),
+      .in_valid_i (rxd_valid_i && !rxd_i.drop),
+      .in_ready_o (rxq_in_ready),
       .in_data_i  (rxd_i),
       .out_valid_o(rxq_valid),
       .out_ready_i(rxq_ready),
@@ -259,6 +291,9 @@ module idn_phy #(
       .rxd_i          (rxq),
       .rxd_valid_i    (rxq_valid),
       .rxd_ready_o    (rxq_ready),
+      .drop_i         (drq),
+      .drop_valid_i   (drq_valid),
+      .drop_ready_o   (drq_ready),
       .wrd_o          (wrd),
       .wrd_valid_o    (wrd_valid),
       .wrd_ready_i    (wrd_ready),

@@ -5,9 +5,14 @@
 //   bits of the raw bytes, descrambles (LFSR reloaded with the sector seed on the sector's
 //   first cycle), packs the groups of BEATS bytes into buffer words (last word zero
 //   padded) and queues the words for the buffer. When the last word of a sector has been
-//   accepted by the buffer, a decode job is queued. An abort cut closes the open sector
-//   without a decode job once every requested byte has drained; decode jobs of a tag
-//   aborted since its last operation started on this channel are dropped.
+//   accepted by the buffer, a decode job is queued. Every selected sector of a read gets
+//   exactly one decode job, so the recovery engine sees one result per sector and frees
+//   every slot: a sector cut by an abort is closed, once the bytes requested for it have
+//   drained, by one more word (its partial word) carrying a dropped job; a sector whose
+//   data output the sequencer discarded (its plane cut) comes as a drop descriptor and
+//   gets a dropped job on a word 0 write of its slot (the slot is the aborted read's
+//   own); the job of a tag aborted since its last operation started on this channel is
+//   marked dropped. The cut count keeps the busy output up until each cut sector closed.
 // Latency: return to receive FIFO 1 cycle; FIFO to word queue 1 cycle.
 // Handshakes: request tags push only (never full: at most IDN_PHY_LAT_MAX + 2 cycles in
 //   flight); receive FIFO credited (one credit pulse per entry popped); descriptors,
@@ -39,6 +44,10 @@ module idn_phy_rx #(
     input  idn_chan_pkg::idn_chan_rxd_t              rxd_i,
     input  logic                                     rxd_valid_i,
     output logic                                     rxd_ready_o,
+    // Sectors whose data output was discarded (plane cut by an abort)
+    input  idn_chan_pkg::idn_chan_rxd_t              drop_i,
+    input  logic                                     drop_valid_i,
+    output logic                                     drop_ready_o,
     // Buffer words (to the PHY adapter's buffer port)
     output wrd_t                                     wrd_o,
     output logic                                     wrd_valid_o,
@@ -159,7 +168,7 @@ module idn_phy_rx #(
   logic          [IDN_BWORD_W-1:0]          widx_q;
   logic          [      GRP_W-1:0]          grp_q;
   logic          [        GPW-1:0][B*8-1:0] wbuf_q;
-  logic                                     cut_q;
+  logic          [            1:0]          cut_n_q;  // cut sectors not yet closed
 
   idn_chan_rxd_t                            sec;  // descriptor in use this cycle
   logic          [           31:0]          lfsr_use;
@@ -171,7 +180,13 @@ module idn_phy_rx #(
   logic          [ IDN_ZCNT_W-1:0]          zcnt_sum;
   logic          [        GPW-1:0][B*8-1:0] wnext;
   logic                                     word_end;
-  logic                                     cut_close;
+  logic                                     flush;  // close the open (cut) sector now
+  logic                                     flush_take;
+  logic                                     flush_hold_q;
+  logic                                     drop_hold_q;
+  logic                                     rf_blk;
+  logic                                     rf_wrd_valid;
+  logic                                     drop_sel;
 
   assign sec      = rf_out.first ? rxd_i : cur_q;
   assign lfsr_use = rf_out.first ? rxd_i.seed : lfsr_q;
@@ -217,13 +232,43 @@ module idn_phy_rx #(
 
   assign word_end = rf_out.last || ((rf_out.first ? '0 : grp_q) == GRP_W'(GPW - 1));
 
-  // Pop an entry when its descriptor is known and its word (if it completes one) fits.
-  assign rf_pop = rf_out_valid && (!rf_out.first || rxd_valid_i) && (!word_end || wrd_ready_i);
-  assign rxd_ready_o = rf_out_valid && rf_out.first && (!word_end || wrd_ready_i);
+  // A sector still open when the next sector's first cycle reaches the head was cut (a
+  // sector not cut pops its last cycle before the next one starts); with a cut pending, a
+  // sector still open once nothing is in flight or queued is the cut one. Either way its
+  // bytes requested before the cut have all been popped, so the closing word is the
+  // sector's last write.
+  // A word presented and not taken is presented again the next cycle (flush_hold_q,
+  // drop_hold_q), so the word output keeps the valid/ready rule.
+  assign flush = open_q && !drop_hold_q &&
+                 (flush_hold_q || (rf_out_valid ? rf_out.first
+                                                : ((cut_n_q != '0) && (rtag_cnt == '0))));
+  assign flush_take = flush && wrd_ready_i;
+  assign rf_blk = flush || drop_hold_q;
 
-  // Buffer word out, with the decode job of the sector on its last word.
+  // Pop an entry when its descriptor is known and its word (if it completes one) fits.
+  assign rf_pop = rf_out_valid && !rf_blk && (!rf_out.first || rxd_valid_i) &&
+                  (!word_end || wrd_ready_i);
+  assign rxd_ready_o = rf_out_valid && !rf_blk && rf_out.first && (!word_end || wrd_ready_i);
+  assign rf_wrd_valid = rf_out_valid && !rf_blk && word_end && (!rf_out.first || rxd_valid_i);
+  // A discarded sector's word goes when neither the FIFO nor a closing word has one.
+  assign drop_sel = drop_valid_i && (drop_hold_q || (!flush && !rf_wrd_valid));
+  assign drop_ready_o = drop_sel && wrd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_hold_q <= 1'b0;
+      drop_hold_q  <= 1'b0;
+    end else begin
+      flush_hold_q <= flush && !wrd_ready_i;
+      drop_hold_q  <= drop_sel && !wrd_ready_i;
+    end
+  end
+
+  // Buffer word out, with the decode job of the sector on its last word; or the closing
+  // word of a cut sector; or the word 0 write of a discarded sector. The last two carry a
+  // dropped job.
   always_comb begin
-    wrd_valid_o        = rf_out_valid && word_end && (!rf_out.first || rxd_valid_i);
+    wrd_valid_o        = rf_wrd_valid || flush || drop_sel;
     wrd_o              = '0;
     wrd_o.data         = wnext;
     wrd_o.slot         = sec.slot;
@@ -237,18 +282,43 @@ module idn_phy_rx #(
     wrd_o.job.atag     = sec.atag;
     wrd_o.job.ch       = IDN_CH_W'(CH);
     wrd_o.job.raw      = sec.raw;
+    if (flush) begin
+      wrd_o.data         = (grp_q == '0) ? '0 : wbuf_q;
+      wrd_o.slot         = cur_q.slot;
+      wrd_o.word         = widx_q;
+      wrd_o.job_v        = 1'b1;
+      wrd_o.job.slot     = cur_q.slot;
+      wrd_o.job.tag      = cur_q.tag;
+      wrd_o.job.sect     = cur_q.sect;
+      wrd_o.job.t        = cur_q.t;
+      wrd_o.job.zero_cnt = zcnt_q;
+      wrd_o.job.atag     = cur_q.atag;
+      wrd_o.job.raw      = cur_q.raw;
+      wrd_o.job.drop     = 1'b1;
+    end else if (drop_sel) begin
+      wrd_o.data         = '0;
+      wrd_o.slot         = drop_i.slot;
+      wrd_o.word         = '0;
+      wrd_o.job_v        = 1'b1;
+      wrd_o.job.slot     = drop_i.slot;
+      wrd_o.job.tag      = drop_i.tag;
+      wrd_o.job.sect     = drop_i.sect;
+      wrd_o.job.t        = drop_i.t;
+      wrd_o.job.zero_cnt = '0;
+      wrd_o.job.atag     = drop_i.atag;
+      wrd_o.job.raw      = drop_i.raw;
+      wrd_o.job.drop     = 1'b1;
+    end
   end
 
-  // A cut closes the open sector once nothing of it is left in flight or queued.
-  assign cut_close = cut_q && (rtag_cnt == '0) && !rf_out_valid;
-  assign busy_o    = (rtag_cnt != '0) || cut_q;
+  assign busy_o = (rtag_cnt != '0) || (cut_n_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= 1'b0;
-      grp_q  <= '0;
-      widx_q <= '0;
-      cut_q  <= 1'b0;
+      open_q  <= 1'b0;
+      grp_q   <= '0;
+      widx_q  <= '0;
+      cut_n_q <= '0;
     end else begin
       if (rf_pop) begin
         open_q <= !rf_out.last;
@@ -258,14 +328,16 @@ module idn_phy_rx #(
         end else if (rf_out.first) begin
           widx_q <= '0;
         end
-      end else if (cut_close) begin
+      end else if (flush_take) begin
         open_q <= 1'b0;
         grp_q  <= '0;
       end
-      if (cut_i) begin
-        cut_q <= 1'b1;
-      end else if (cut_close) begin
-        cut_q <= 1'b0;
+      // A cut sector may also close at the next sector's first cycle (no cut pending then
+      // if its pulse is still to come: the count does not go below zero).
+      if (cut_i && !(flush_take && (cut_n_q != '0))) begin
+        cut_n_q <= cut_n_q + 2'd1;
+      end else if (!cut_i && flush_take && (cut_n_q != '0)) begin
+        cut_n_q <= cut_n_q - 2'd1;
       end
     end
   end
@@ -284,18 +356,21 @@ module idn_phy_rx #(
   // ---------------------------------------------------------------------------------------
   // Abort list and decode job queue
   // ---------------------------------------------------------------------------------------
-  idn_tag_t [            ABORT_N-1:0] ab_tag_q;
-  logic     [            ABORT_N-1:0] ab_v_q;
-  logic     [    $clog2(ABORT_N)-1:0] ab_ptr_q;
-  logic                               job_drop;
-  logic                               dec_in_ready;
-  logic     [$clog2(DEC_DEPTH+1)-1:0] dec_cnt;
+  idn_tag_t     [            ABORT_N-1:0] ab_tag_q;
+  logic         [            ABORT_N-1:0] ab_v_q;
+  logic         [    $clog2(ABORT_N)-1:0] ab_ptr_q;
+  logic                                   job_drop;
+  idn_dec_job_t                           job_mk;  // job_i with the drop of an aborted tag
+  logic                                   dec_in_ready;
+  logic         [$clog2(DEC_DEPTH+1)-1:0] dec_cnt;
 
   always_comb begin
     job_drop = 1'b0;
     for (int unsigned i = 0; i < ABORT_N; i++) begin
       job_drop |= ab_v_q[i] && (ab_tag_q[i] == job_i.tag);
     end
+    job_mk      = job_i;
+    job_mk.drop = job_i.drop || job_drop;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,9 +403,9 @@ module idn_phy_rx #(
   ) u_dec (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (job_push_i && !job_drop),
+      .in_valid_i (job_push_i),
       .in_ready_o (dec_in_ready),
-      .in_data_i  (job_i),
+      .in_data_i  (job_mk),
       .out_valid_o(dec_job_valid_o),
       .out_ready_i(dec_job_ready_i),
       .out_data_o (dec_job_o),
@@ -359,7 +434,15 @@ module idn_phy_rx #(
     rf_pop |-> (rf_out.first ? !open_q : open_q));
   // Decode jobs are pushed only with room (the word is held until there is).
   a_dec_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push_i && !job_drop |-> dec_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push_i |-> dec_in_ready);
+  // A cut pulse comes once per sector cut: at most two are open (one per plane).
+  a_cut_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_i |-> (cut_n_q != 2'd3));
+  a_drop_handshake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop_valid_i && !drop_ready_o |=> drop_valid_i && $stable(
+      drop_i
+  ));
   a_dec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dec_job_valid_o && !dec_job_ready_i |=> dec_job_valid_o && $stable(

@@ -208,6 +208,7 @@ module idn_seq_bus #(
   logic [B-1:0] re_mask;
   logic         rx_first;
   logic         rx_last;
+  logic         rn_disc;  // discarded descriptor of a cut plane: a drop descriptor
 
   idn_seq_runs #(
       .CFG(CFG)
@@ -241,7 +242,9 @@ module idn_seq_bus #(
       .re_mask_o       (re_mask),
       .rx_first_o      (rx_first),
       .rx_last_o       (rx_last),
-      .cut_o           (cut_o)
+      .cut_o           (cut_o),
+      .disc_o          (rn_disc),
+      .drop_ready_i    (rxd_ready_i)
   );
 
   always_comb begin
@@ -350,8 +353,11 @@ module idn_seq_bus #(
     end
   end
 
-  assign rxd_valid_o = r_issue && rx_first;
-  assign rxd_o = wd_i.rxd;
+  assign rxd_valid_o = (r_issue && rx_first) || rn_disc;
+  always_comb begin
+    rxd_o      = wd_i.rxd;
+    rxd_o.drop = rn_disc;
+  end
   assign cr_take_o = r_issue;
   assign release_o = beat_cmd && (stp.st == ST_CONFIRM) && (job_q.cop.op.kind == IDN_NOP_PROGRAM);
   assign release_cnt_o = pcnt_q[plane_q];
@@ -561,7 +567,8 @@ module idn_seq_bus #(
   a_beat_ce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_beat |-> ce_en_q);
   a_rxd_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rxd_valid_o |-> rxd_ready_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rxd_valid_o && !rxd_o.drop |-> rxd_ready_i);
   a_rxd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rxd_valid_o && !rxd_ready_i |=> rxd_valid_o && $stable(

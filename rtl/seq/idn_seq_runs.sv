@@ -5,11 +5,13 @@
 //   plane read whose page is still in the page register), then requests PHY_BEATS bytes per
 //   cycle against receive credits, the last cycle of a sector area only its remaining
 //   bytes. A plane whose tag is cut stops at the next cycle boundary (cut_o pulse for the
-//   open sector) and its remaining descriptors are discarded. Done when the walker is idle
-//   and no descriptor is left.
+//   open sector) and its remaining descriptors are discarded, each passed on to the PHY
+//   adapter as a drop descriptor (disc_o, taken with drop_ready_i) so that its slot gets a
+//   dropped decode job. Done when the walker is idle and no descriptor is left.
 // Latency: combinational beats from registers; one beat per cycle.
 // Handshakes: descriptors valid/ready (taken with their sector's first request, or on
-//   discard); active_i gates every beat; start_i (job accepted) clears the state.
+//   discard); disc_o valid (not depending on drop_ready_i) until drop_ready_i; active_i
+//   gates every beat; start_i (job accepted) clears the state.
 module idn_seq_runs #(
     parameter  idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
     localparam int unsigned       B   = CFG.PHY_BEATS
@@ -47,7 +49,10 @@ module idn_seq_runs #(
     output logic [B-1:0] re_mask_o,
     output logic rx_first_o,
     output logic rx_last_o,
-    output logic cut_o
+    output logic cut_o,
+    // Discarded descriptor (cut plane) to the PHY adapter's drop queue
+    output logic disc_o,
+    input logic drop_ready_i
 );
 
   import idn_pkg::*;
@@ -122,7 +127,7 @@ module idn_seq_runs #(
         R_NEXT: begin
           if (wd_valid_i) begin
             if (cut_i[wd_plane_i]) begin
-              r_discard = 1'b1;
+              r_discard = drop_ready_i;
             end else if (wd_run_first_i && !(wd_plane_first_i && fast_first_i)) begin
               r_to_chg = 1'b1;
             end else begin
@@ -156,6 +161,7 @@ module idn_seq_runs #(
   end
 
   assign wd_ready_o = r_discard || (issue_o && sec_start);
+  assign disc_o = active_i && (rst_q == R_NEXT) && wd_valid_i && cut_i[wd_plane_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,6 +211,8 @@ module idn_seq_runs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) wd_ready_o |-> wd_valid_i);
   a_one_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(beat_ca_o && issue_o));
+  a_disc_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disc_o && !drop_ready_i |=> disc_o);
 `endif
 
 endmodule

@@ -1,8 +1,10 @@
 // chan_abort: abort by tag. A program aborted after its confirm command finishes and reports
 // its real status (OP_DONE, page written). A two-plane read aborted (both tags) after two
 // sectors of its data output is cut: fewer data-out bytes than the whole read, no byte lost
-// outside dqs_gate, every decode job that still comes is right, the read's own end events
-// are accepted in any form; afterwards reads and programs on every die run clean.
+// outside dqs_gate, every decode job that still comes is right, every selected sector gets
+// exactly one decode job (the cut and discarded ones dropped, so that their slots are freed),
+// the read's own end events are accepted in any form; afterwards reads and programs on
+// every die run clean.
 class idn_chan_test_abort extends idn_chan_test;
   function new(idn_chan_env env);
     super.new(env);
@@ -47,6 +49,13 @@ class idn_chan_test_abort extends idn_chan_test;
               ));
     if (!r.done) env.give_up(r);
     env.wait_idle();
+    // Every selected sector of the aborted read gets exactly one decode job (a second one
+    // fails in the environment): decoded, or dropped for the sectors cut or discarded.
+    if (r.n_jobs != r.nsect || r.n_drop == 0)
+      env.err(
+          $sformatf(
+          "aborted read: %0d decode jobs (%0d dropped) for %0d sectors", r.n_jobs, r.n_drop, r.nsect
+          ));
     if (!p.done || p.n_od != 1) env.err("aborted program did not report its status");
     for (int d = 0; d < ND; d++) begin
       fill_page(d, 97, 0, 2);
