@@ -141,8 +141,10 @@ Stop state and release
 ----------------------
 
 ``idn_dma_stop`` keeps one bit per tag (``NUM_TAGS`` flops), set by an abort of the tag and by
-the first write error of one of its deliveries, and cleared by the tag's release; a set
-and a clear of one tag in the same cycle leave it set. The paths read the bit of the fetch
+the first write error of one of its deliveries, and cleared by the tag's release or by the
+recovery engine's unstop pulse (``unstop_valid_i``, ``unstop_tag_i``: the abort found no
+command of the tag, so nothing of it is in the DMA and no answer is due); a set and a clear
+of one tag in the same cycle leave it set. The paths read the bit of the fetch
 and of the delivery being presented (plus the same-cycle abort and error terms): a fetch or
 delivery of a stopped tag starts in error. This covers what the entry flags cannot: a
 program fetched after its abort, and a delivery that was still queued in the recovery
@@ -150,11 +152,15 @@ engine when its tag's error episode had already drained.
 
 A release is an ``idn_deliver_t`` with ``stop_end`` set (no sector). The recovery engine
 sends it for a stopped command (aborted or with an AXI error) once it sends nothing more of
-it, behind the command's last delivery, and for an abort of a tag with no command. The
-delivery path takes it without an entry, one at a time (``deliver_ready_o`` is low while a
-release is pending): it clears the tag's stop bit and reports ``IDN_DEV_RELEASED`` once no
-delivery entry of the tag is busy and the program path holds neither a program entry nor a
-pending event of the tag. The events of the tag's entries are in the event register before
+it, behind the command's last delivery. The delivery path takes it without an entry into a
+four-entry release queue (``deliver_ready_o`` for a release is the queue's room, whatever
+the delivery entries hold, so a release waiting for its tag never holds the deliveries of
+other tags): taking it clears the tag's stop bit, and the queue's head is answered with
+``IDN_DEV_RELEASED`` once no delivery entry of its tag is busy and the program path holds
+neither a program entry nor a pending event of the tag; releases are answered in arrival
+order. No delivery of a released tag follows its release before ``RELEASED`` (the recovery
+engine completes the command only after it), so the head's busy entries are those accepted
+before it. The events of the tag's entries are in the event register before
 those entries stop being busy, so ``RELEASED`` is the tag's last event: every delivery of it
 has its write response back (or was stopped) and its slot freed or in the free register.
 The recovery engine completes a stopped command only after ``RELEASED``.
@@ -214,8 +220,8 @@ Assertions
 
 Valid/ready stability of the fetch, delivery, read and write requests, write data, encode
 jobs, buffer reads and writes, lookups, frees, events and scatter-list requests (at each
-issuer and at the shared port); one release pending at a time; tags of the stop state in
-range; in ``idn_dma_sgl``: prefix sums non-decreasing, segment ends a thermometer code, a
+issuer and at the shared port); releases taken only with room in the release queue; tags
+of the stop state in range; in ``idn_dma_sgl``: prefix sums non-decreasing, segment ends a thermometer code, a
 lookup inside its segment, ready two cycles after a load, total length within eight
 segments; every sector inside the scatter
 list; read beats and write responses only for busy entries with transfers outstanding;
@@ -258,4 +264,10 @@ before it has its responses and outcome, with no program of the tag open. ``dma_
 (directed): a program whose tag is aborted before its fetch is presented fetches nothing
 (any read request fails the test), frees its chain and ends with ``prog_ready_err`` and
 ``DRAINED``; after the release a new program of the same tag completes normally; a delivery
-accepted after its tag's write error has drained is not written.
+accepted after its tag's write error has drained is not written; an abort of an idle tag
+followed two cycles later by the unstop pulse leaves a program of that tag presented right
+after it to complete normally. ``dma_relq`` (directed): a read of three sectors is aborted
+while its writes are throttled and its release is sent at once, before its entries have
+drained; a second command's delivery queued behind the release must be taken while the
+release still waits for its ``RELEASED`` (before the release queue, the DMA took nothing
+while a release was pending).

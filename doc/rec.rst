@@ -37,7 +37,19 @@ delivery FIFO is empty and no delivery is being pushed, and is held until the DM
 the FIFO's output is presented only while no release is. Sector results wait while a release
 is requested or presented, so the deliveries ahead of it drain and none is pushed behind it:
 a release always reaches the DMA after every delivery of its tag. A request for a tag whose
-bit is still set merges with it (one release, one ``RELEASED``).
+bit is still set merges with it (one release, one ``RELEASED``). The DMA queues releases
+(four) and takes them whatever its delivery entries hold, so a release is taken one cycle
+after it is presented and the sector results wait only for the delivery FIFO to drain.
+
+*Unstop.* An abort of a tag with no command needs no release (nothing of the tag is in the
+DMA): stage 1 of the abort pass pushes an unstop pulse (``unstop_valid_o``,
+``unstop_tag_o``, registered), which ends the DMA's stop state of the tag without an
+answer. It is ordered against a new command of the tag: a command snooped before the abort
+is taken first (the snoop has priority), so the abort applies to it; a command snooped
+later left the front end no earlier than the abort's stage 0 cycle, and the scheduler needs
+more than three cycles (die queue, reservation request and response, fetch FIFO) before the
+DMA accepts its program fetch, while the DMA sees the stop cleared three cycles after stage
+0. So a program of a reused tag is never fetched as stopped.
 
 Attempts
 --------
@@ -57,7 +69,10 @@ Rules
 -----
 
 * Sector result: clean, corrected, erased -> ``idn_deliver_t`` (erased: all ones, flagged);
-  uncorrectable -> slot freed, sector marked failed. A result for a sector not pending
+  uncorrectable or ``DROPPED`` -> slot freed, sector marked failed. Every selected sector of
+  a read attempt has exactly one result: the channel gives the sectors of an aborted read
+  that it cut or discarded, or whose decode job came after the abort, a dropped decode job,
+  which the codec reports ``DROPPED`` at once. A result for a sector not pending
   (command gone or a repeat), or of a command stopped by an abort or AXI error or whose
   outcome is already decided (a timeout), frees its slot.
 * Channel events act on a command only when their ``kind`` is the command's (for a read:
@@ -89,9 +104,14 @@ Rules
   resolved (their slots are freed) and the attempt's data output awaited; a retry sequence
   gets its done request and its restore; then the release; the command completes
   ``AXI_ERR`` after ``RELEASED``.
-* Abort: an aborted read completes ``ABORTED`` once its data output ended; an aborted program
-  reports its real status (or ``ABORTED`` after a ``CUT``). An abort of a tag with no
-  command requests a release at once (the DMA stopped the tag on the abort pulse).
+* Abort: an aborted read completes ``ABORTED`` once its data output ended and every
+  sector of the attempt has its result (decoded, or ``DROPPED``); each result's slot is
+  freed by the engine (a delivery sent before the abort frees its own slot in the DMA),
+  so every slot of the read is freed exactly once, after nothing can write it (a dropped
+  job is queued after the last write of its slot), and no result of the command can reach
+  a later command of the tag. An aborted program reports its real status (or ``ABORTED``
+  after a ``CUT``). An abort of a tag with no command pushes an unstop pulse (see
+  Releases).
 * Stopped commands: an abort or an AXI error marks a release owed. Once the outcome is
   decided, the release is requested; every later abort or AXI error of the command owes
   another (the DMA may have stopped the tag again after an earlier release). The command
@@ -140,21 +160,26 @@ chapter:
   the next command of the die then completes ``OK``.
 * ``rec_abort_prog``: a program aborted while it waits for its slots (the DMA model reports
   ``DRAINED``, the scheduler model ``CUT``): release, completion ``ABORTED`` after
-  ``RELEASED``; an abort of a tag with no command: a release and no completion.
+  ``RELEASED``; an abort of a tag with no command: one unstop pulse of that tag, no release
+  and no completion.
+* ``rec_abort_read``: a read aborted at the three points of the abort rule. While the
+  channel streams the page out (one sector delivered, the abort, ``DATA_DONE``, three
+  ``DROPPED`` results): no release and no completion before the last result, completion
+  ``ABORTED`` after ``RELEASED``. While the codec holds the sectors (data out before the
+  abort, results after it): no delivery, the completion waits for the last result although
+  the data output had ended. While the DMA writes (every sector delivered, one
+  acknowledged): release, completion ``ABORTED`` after ``RELEASED``. In each case every
+  slot is freed exactly once by the engine except the delivered ones (none of those by the
+  engine), one completion, no delivery after it, and a new read of the same tag then
+  completes ``OK`` with its own results.
 
-All ten pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh``). Known limits:
+All twelve pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh``). Known limits:
 
-* An aborted read whose codec jobs are dropped completes without waiting for them; a late
-  result of it is freed as unexpected, but could be taken for a new command of the same tag
-  if the tag is reused at once.
-* The release of an abort of a tag with no command is not ordered against a new program
-  fetch of that tag: if the tag is reused for a program whose fetch reaches the DMA before
-  that release (the release waiting behind deliveries the DMA cannot take), the program is
-  fetched as stopped and cut. A new command of the tag needs its completion written and a
-  new descriptor fetched first.
-* While a release waits (for the delivery FIFO to drain and for the DMA to take it, which
-  it does one release at a time after the previous tag's deliveries retired), sector
-  results of every tag wait too.
 * A done request without ``restore`` (level not changed, address disabled) while the
   address is enabled again before the scheduler takes it: the scheduler restores and the
-  completion does not wait for that restore.
+  completion does not wait for that restore. The fix belongs to the scheduler (run the
+  restore exactly when ``restore`` is set); it is not made, since its scheduler bench
+  model always asks for no restore with the address enabled and would need a case with
+  the address disabled during a sequence.
+* A read that times out after part of its data came out completes without waiting for its
+  sector results (a late result is freed as not pending).

@@ -76,6 +76,8 @@ class dma_env;
   function void idle_inputs();
     vif.abort_valid      = 1'b0;
     vif.abort_tag        = '0;
+    vif.unstop_valid     = 1'b0;
+    vif.unstop_tag       = '0;
     vif.prog_fetch_valid = 1'b0;
     vif.deliver_valid    = 1'b0;
     vif.rd_dat_valid     = 1'b0;
@@ -119,6 +121,15 @@ class dma_env;
     vif.abort_tag   = tag;
     @(negedge vif.clk);
     vif.abort_valid = 1'b0;
+  endtask
+
+  // The recovery engine's unstop pulse (an abort that found no command of the tag).
+  task unstop(idn_tag_t tag);
+    @(negedge vif.clk);
+    vif.unstop_valid = 1'b1;
+    vif.unstop_tag   = tag;
+    @(negedge vif.clk);
+    vif.unstop_valid = 1'b0;
   endtask
 
   function void flush_sources();

@@ -17,7 +17,8 @@ class dma_ev_sink;
     forever begin
       bit rst, ev, er, pv, pe, av;
       idn_dma_ev_t e;
-      idn_tag_t pt, at;
+      idn_tag_t pt, at, ut;
+      bit uv;
       @(posedge vif.clk);
       rst = vif.rst_n;
       ev  = vif.dma_ev_valid;
@@ -28,6 +29,8 @@ class dma_ev_sink;
       pe  = vif.prog_ready_err;
       av  = vif.abort_valid;
       at  = vif.abort_tag;
+      uv  = vif.unstop_valid;
+      ut  = vif.unstop_tag;
       // Phase 2: after every free, response and encode done of the same edge.
       #2;
       if (!rst) begin
@@ -37,6 +40,7 @@ class dma_ev_sink;
         if (pv) sb.prog_ready(pt, pe, vif.cycle);
         if (ev && er) sb.dma_ev(e, vif.cycle);
         if (av) sb.abort(at, vif.cycle);
+        if (uv) sb.unstop(ut, vif.cycle);
       end
       @(negedge vif.clk);
       vif.dma_ev_ready = vif.rst_n && ($urandom_range(99) >= bp);

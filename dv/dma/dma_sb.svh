@@ -180,6 +180,13 @@ class dma_sb;
     end
   endfunction
 
+  // An unstop of a tag (its abort found no command): the stop state ends with no answer.
+  function void unstop(idn_tag_t tag, longint unsigned cyc);
+    log($sformatf("unstop: tag %0d", tag));
+    if (tag_stop.exists(tag) && (tag_stop[tag] < cyc)) tag_stop.delete(tag);
+    need_rel.delete(tag);
+  endfunction
+
   // A release of a tag: the tag's stop state ends (an abort in the same cycle keeps it).
   function void rel_accept(idn_tag_t tag, longint unsigned cyc);
     log($sformatf("release accepted: tag %0d", tag));

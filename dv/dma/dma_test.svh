@@ -9,7 +9,8 @@
 //   again, as the recovery engine does, and goes back to the pool on RELEASED.
 //   Tests: dma_prog, dma_dlv, dma_sgl, dma_err, dma_abort, dma_random, dma_reset,
 //   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput), dma_stop
-//   (an abort before a program's fetch; a delivery queued after its tag's error drained).
+//   (an abort before a program's fetch; a delivery queued after its tag's error drained),
+//   dma_relq (a release waiting for its tag's entries does not hold other deliveries).
 class dma_test;
   typedef enum int {
     SGL_SIMPLE,
@@ -603,6 +604,10 @@ class dma_test;
         env.set_bp(20, 20);
         run_stop();
       end
+      "dma_relq": begin
+        env.set_bp(0, 0);
+        run_relq();
+      end
       "dma_tput": run_tput_dlv();
       "dma_tput_prog": run_tput_prog();
       default: begin
@@ -665,7 +670,8 @@ class dma_test;
   // Directed (DMA chapter, Stop state and release): a program whose tag is aborted while it
   // waits for its slots (before the fetch) fetches nothing, frees its chain and ends with
   // prog_ready_err and DRAINED; after the release a new program of that tag is fetched. A
-  // delivery of a tag whose write error has already drained is not written.
+  // delivery of a tag whose write error has already drained is not written. A program of a
+  // tag whose abort found no command is fetched normally right after the unstop.
   task run_stop();
     int idx;
     int idx2;
@@ -735,6 +741,78 @@ class dma_test;
                 ));
       end
     end
+    // An abort of a tag with no command, ended by the recovery engine's unstop pulse two
+    // cycles later: a program of the tag presented right after it is fetched normally.
+    wait_all();
+    get_tag(tag);
+    abort_lock.get();
+    env.abort(tag);
+    abort_lock.put();
+    env.unstop(tag);
+    tag_pool.push_front(tag);
+    new_prog(1'b0, rand_t(), rand_mask(1'b0, CFG.T_MAX), SGL_RAND, 1'b0, idx);
+    wait_all();
+    if (sb.progs[idx].f.tag != tag) sb.fail("bench: the unstopped tag was not reused");
+    if (sb.progs[idx].pulse_ok != 1) begin
+      sb.fail($sformatf(
+              "%s after an abort of its idle tag and the unstop did not %s",
+              sb.progs[idx].name(),
+              "complete normally"
+              ));
+    end
+  endtask
+
+  // Directed (DMA chapter, Stop state and release): a read of three sectors is aborted
+  // while its writes are throttled, and its release is sent at once, before its entries
+  // have drained (the recovery engine sends it behind its last delivery, not after
+  // DRAINED). The deliveries of a second command queued behind the release are taken, and
+  // complete, while the release still waits for its RELEASED; the first tag's RELEASED
+  // follows its entries as the scoreboard checks.
+  task run_relq();
+    dma_rcmd a, b;
+    idn_smask_t m;
+    int unsigned saved;
+    bit seen;
+    longint unsigned t0;
+    saved = env.wr.dat_bp;
+    env.wr.dat_bp = 95;
+    m = '0;
+    for (int i = 0; i < 3; i++) m[i] = 1'b1;
+    new_rcmd(1'b0, CFG.T_MAX, m, SGL_SIMPLE, 1'b0, a);
+    a.sects.delete();
+    for (int j = 0; j < IDN_SMASK_W; j++) if (m[j]) a.sects.push_back(dense_of_bit(j));
+    while (a.sects.size() != 0) send_dlv(a);
+    foreach (a.dlv_idx[i]) while (!sb.dlvs[a.dlv_idx[i]].accepted) idle(1);
+    idle(5);
+    a.stop = 1'b1;
+    abort_lock.get();
+    env.abort(a.tag);
+    abort_lock.put();
+    // The release now, as the recovery engine sends it (the tag returns on RELEASED).
+    a.released = 1'b1;
+    sb.need_rel.delete(a.tag);
+    env.dsrc.q.push_back(-1 - int'(a.tag));
+    new_rcmd(1'b0, CFG.T_MAX, m, SGL_SIMPLE, 1'b0, b);
+    b.sects.delete();
+    for (int j = 0; j < IDN_SMASK_W; j++) if (m[j]) b.sects.push_back(dense_of_bit(j));
+    while (b.sects.size() != 0) send_dlv(b);
+    seen = 1'b0;
+    t0   = vif.cycle;
+    while (!seen && (vif.cycle - t0 < 20000)) begin
+      idle(1);
+      if (sb.dlvs[b.dlv_idx[0]].accepted) begin
+        seen = 1'b1;
+        if (!sb.rel_pend.exists(a.tag))
+          sb.fail($sformatf(
+                  "%s taken only after the release of tag %0d was answered",
+                  sb.dlvs[b.dlv_idx[0]].name(),
+                  a.tag
+                  ));
+      end
+    end
+    if (!seen) sb.fail("delivery behind a release never taken");
+    env.wr.dat_bp = saved;
+    wait_all();
   endtask
 
   // Reset asserted between clock edges under program, delivery, error and abort traffic,

@@ -97,7 +97,9 @@ module tb_idn_dma;
       .sgl_i             (dif.sgl),
       .sgl_valid_i       (dif.sgl_rsp_valid),
       .abort_valid_i     (dif.abort_valid),
-      .abort_tag_i       (dif.abort_tag)
+      .abort_tag_i       (dif.abort_tag),
+      .unstop_valid_i    (dif.unstop_valid),
+      .unstop_tag_i      (dif.unstop_tag)
   );
 
   // Last-resort watchdog, above the test's own (which names what is pending).

@@ -12,6 +12,7 @@ class rec_env;
   idn_dma_ev_t dev_q[$];
   rec_xfer #(idn_deliver_t) dlv_log[$];
   rec_xfer #(idn_free_req_t) free_log[$];
+  rec_xfer #(idn_tag_t) unstop_log[$];
   rec_xfer #(idn_retry_req_t) rtr_log[$];
   rec_xfer #(idn_cpl_req_t) cpl_log[$];
   int unsigned bp_pct;
@@ -110,6 +111,10 @@ class rec_env;
         if (vif.retry_valid && vif.retry_ready) begin
           rec_xfer #(idn_retry_req_t) x = new(vif.retry, vif.cycle);
           rtr_log.push_back(x);
+        end
+        if (vif.unstop_valid) begin
+          rec_xfer #(idn_tag_t) x = new(vif.unstop_tag, vif.cycle);
+          unstop_log.push_back(x);
         end
         if (vif.cpl_valid && vif.cpl_ready) begin
           rec_xfer #(idn_cpl_req_t) x = new(vif.cpl, vif.cycle);

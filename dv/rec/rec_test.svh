@@ -9,7 +9,8 @@
 //   retry, with and without a level set), rec_stale (a late OP_DONE and DATA_DONE of the
 //   previous attempt), rec_axi_retry (SLVERR on a retry attempt's delivery, then the next
 //   command of the die), rec_abort_prog (a program aborted while waiting for slots; an abort
-//   of an idle tag).
+//   of an idle tag), rec_abort_read (a read aborted while the channel streams its page out,
+//   while the codec holds its sectors and while the DMA writes its data; each then reused).
 class rec_test;
   virtual idn_rec_if vif;
   string name;
@@ -431,7 +432,8 @@ class rec_test;
 
   // A program aborted while it waits for its slots: the DMA fetches nothing and reports
   // DRAINED, the scheduler cuts it; the engine releases the tag and completes ABORTED after
-  // RELEASED. An abort of a tag with no command releases it at once.
+  // RELEASED. An abort of a tag with no command ends the DMA's stop state with one unstop
+  // pulse, not a release (which would wait behind the deliveries of other tags).
   task t_abort_prog();
     rec_xfer #(idn_cpl_req_t) x;
     idn_tag_t tag;
@@ -450,8 +452,141 @@ class rec_test;
     check(n_dlv(tag, 1'b0) == 0, "a delivery of a program");
     tag = 12;
     env.abort(tag);
-    wait_rel(tag, 1);
+    settle();
     no_cpl(tag, 40, "without a command");
+    check(env.unstop_log.size() == 1, $sformatf(
+          "%0d unstop pulses for the abort of an idle tag, expected 1", env.unstop_log.size()));
+    if (env.unstop_log.size() != 0) begin
+      check(env.unstop_log[0].d == tag, "unstop of the wrong tag");
+    end
+    check(n_dlv(tag, 1'b1) == 0, "a release for the abort of an idle tag (it needs none)");
+  endtask
+
+  function int n_free(int slot);
+    int n = 0;
+    foreach (env.free_log[i]) if (env.free_log[i].d.slot == idn_slot_t'(slot)) n++;
+    return n;
+  endfunction
+
+  // Every slot in slots is freed by the engine exactly once; no slot in dma_slots (freed by
+  // the DMA after its delivery) is freed by the engine.
+  function void check_frees(string when, int slots[$], int dma_slots[$]);
+    foreach (slots[i])
+    check(n_free(slots[i]) == 1, $sformatf(
+          "%s: slot %0d freed %0d times, expected once", when, slots[i], n_free(slots[i])));
+    foreach (dma_slots[i])
+    check(n_free(dma_slots[i]) == 0, $sformatf(
+          "%s: delivered slot %0d freed by the engine", when, dma_slots[i]));
+  endfunction
+
+  // The command after an abort on the same tag: its results are its own (the aborted
+  // command's results were all taken before the aborted completion).
+  task reuse(idn_tag_t tag, int die, int slot);
+    rec_xfer #(idn_cpl_req_t) x;
+    int c0;
+    c0 = n_cpl(tag);
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, die, 'h3, 1'b0, 0, 0));
+    sec(tag, 0, slot, IDN_SR_CLEAN, 0);
+    sec(tag, 1, slot + 1, IDN_SR_CORRECTED, 2);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    check(n_dlv(tag, 1'b0) >= 2, "the reused tag's sectors not delivered");
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    dev(IDN_DEV_DELIVERED, tag, 1);
+    settle();
+    check(n_cpl(tag) == c0 + 1, "no completion of the reused tag");
+    x = env.cpl_log[$];
+    check_cpl(x, IDN_ST_OK, '0, 0);
+  endtask
+
+  // A read aborted at the three points of the architecture's abort rule. Each ends in one
+  // ABORTED completion after RELEASED and after the last sector result of the command
+  // (cut and discarded sectors come as DROPPED), every slot of the read freed exactly once
+  // (by the engine, or by the DMA for a delivered sector), no delivery after the abort, and
+  // a later command of the tag served normally.
+  task t_abort_read();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_tag_t tag;
+    int n0;
+    // 1. The channel streams the page out: sector 0 decoded and delivered, the abort cuts
+    //    sector 1 and discards 2 and 3; the data output ends (DATA_DONE) before their
+    //    results, which the codec reports DROPPED.
+    tag = 13;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 6, 'hf, 1'b0, 0, 0));
+    sec(tag, 0, 50, IDN_SR_CLEAN, 0);
+    settle();
+    check(n_dlv(tag, 1'b0) == 1, "sector 0 not delivered before the abort");
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    sec(tag, 1, 51, IDN_SR_DROPPED, 0);
+    sec(tag, 2, 52, IDN_SR_DROPPED, 0);
+    settle();
+    no_cpl(tag, 40, "with a sector of the read still in the codec");
+    check(n_dlv(tag, 1'b1) == 0, "release before the last sector result");
+    dev(IDN_DEV_DRAINED, tag, 0);
+    sec(tag, 3, 53, IDN_SR_DROPPED, 0);
+    wait_rel(tag, 1);
+    no_cpl(tag, 40, "before RELEASED");
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    check(n_dlv(tag, 1'b0) == 1, "a delivery after the abort");
+    check_frees("abort while streaming", '{51, 52, 53}, '{50});
+    idle(10);
+    check_after_cpl(tag);
+    reuse(tag, 6, 54);
+    // 2. The codec holds the sectors: the data is out, the abort comes before any result;
+    //    the results (decoded or not) come after it and are freed; the completion waits
+    //    for the last one although the data output ended before the abort.
+    tag = 14;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 7, 'h7, 1'b0, 0, 0));
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    ev(IDN_EV_OP_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    sec(tag, 0, 60, IDN_SR_CORRECTED, 4);
+    sec(tag, 2, 62, IDN_SR_UNC_CRC, 0);
+    settle();
+    dev(IDN_DEV_DRAINED, tag, 0);
+    no_cpl(tag, 60, "with a sector of the read still in the codec");
+    check(n_dlv(tag, 1'b1) == 0, "release before the last sector result");
+    sec(tag, 1, 61, IDN_SR_CLEAN, 0);
+    wait_rel(tag, 1);
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    check(n_dlv(tag, 1'b0) == 0, "a delivery of a sector decoded after the abort");
+    check_frees("abort while the codec holds the sectors", '{60, 61, 62}, '{});
+    idle(10);
+    check_after_cpl(tag);
+    reuse(tag, 7, 63);
+    // 3. The DMA writes the data: every sector delivered (the outcome is decided), one
+    //    acknowledged; the abort stops the others in the DMA, which frees their slots; the
+    //    release follows, the completion is ABORTED after RELEASED.
+    tag = 15;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 8, 'h3, 1'b0, 0, 0));
+    sec(tag, 0, 70, IDN_SR_CLEAN, 0);
+    sec(tag, 1, 71, IDN_SR_CLEAN, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    settle();
+    n0 = n_cpl(tag);
+    env.abort(tag);
+    wait_rel(tag, 1);
+    no_cpl(tag, 40, "before RELEASED");
+    dev(IDN_DEV_DRAINED, tag, 0);
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check(n_cpl(tag) == n0 + 1, "not exactly one completion");
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    check(n_dlv(tag, 1'b0) == 2, "deliveries of the read");
+    check_frees("abort while the DMA writes", '{}, '{70, 71});
+    idle(10);
+    check_after_cpl(tag);
+    reuse(tag, 8, 72);
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -473,6 +608,7 @@ class rec_test;
       "rec_stale": t_stale();
       "rec_axi_retry": t_axi_retry();
       "rec_abort_prog": t_abort_prog();
+      "rec_abort_read": t_abort_read();
       default: fail($sformatf("unknown test %s", test));
     endcase
     idle(50);

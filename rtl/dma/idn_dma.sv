@@ -6,7 +6,7 @@
 //   responses return in request order and are routed by a two-entry FIFO of requester
 //   indices) and merges their events and their slot frees (round-robin, grant held).
 //   idn_dma_stop keeps the per-tag stop state (abort or first write error until the tag's
-//   release), read by both paths when they accept a fetch or a delivery.
+//   release or unstop), read by both paths when they accept a fetch or a delivery.
 // Latency: see the two paths; one cycle of arbitration on the shared ports, none added on
 //   the AXI, buffer, free and codec ports.
 // Handshakes: valid/ready on every port; sgl_i/sgl_valid_i, bufr_rsp_i and nxt_rsp_i have
@@ -92,7 +92,10 @@ module idn_dma #(
     input  logic                     sgl_valid_i,
     // Abort by tag
     input  logic                     abort_valid_i,
-    input  idn_pkg::idn_tag_t        abort_tag_i
+    input  idn_pkg::idn_tag_t        abort_tag_i,
+    // Recovery engine: end of the stop state of a tag aborted with no command (pulse)
+    input  logic                     unstop_valid_i,
+    input  idn_pkg::idn_tag_t        unstop_tag_i
 );
 
   import idn_pkg::*;
@@ -136,23 +139,26 @@ module idn_dma #(
   idn_tag_t                 wr_err_tag;
   logic                     rel_valid;
   idn_tag_t                 rel_tag;
+  idn_tag_t                 rel_head_tag;
   logic                     rel_hold;
 
   idn_dma_stop #(
       .CFG(CFG)
   ) u_stop (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .abort_valid_i(abort_valid_i),
-      .abort_tag_i  (abort_tag_i),
-      .err_valid_i  (wr_err_valid),
-      .err_tag_i    (wr_err_tag),
-      .rel_valid_i  (rel_valid),
-      .rel_tag_i    (rel_tag),
-      .fetch_tag_i  (prog_fetch_i.tag),
-      .fetch_stop_o (fetch_stop),
-      .dlv_tag_i    (deliver_i.tag),
-      .dlv_stop_o   (dlv_stop)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_valid_i (abort_valid_i),
+      .abort_tag_i   (abort_tag_i),
+      .err_valid_i   (wr_err_valid),
+      .err_tag_i     (wr_err_tag),
+      .rel_valid_i   (rel_valid),
+      .rel_tag_i     (rel_tag),
+      .unstop_valid_i(unstop_valid_i),
+      .unstop_tag_i  (unstop_tag_i),
+      .fetch_tag_i   (prog_fetch_i.tag),
+      .fetch_stop_o  (fetch_stop),
+      .dlv_tag_i     (deliver_i.tag),
+      .dlv_stop_o    (dlv_stop)
   );
 
   idn_dma_prog #(
@@ -167,7 +173,7 @@ module idn_dma #(
       .fetch_valid_i     (prog_fetch_valid_i),
       .fetch_ready_o     (prog_fetch_ready_o),
       .fetch_stop_i      (fetch_stop),
-      .rel_tag_i         (rel_tag),
+      .rel_tag_i         (rel_head_tag),
       .rel_hold_o        (rel_hold),
       .sgl_tag_o         (sub_sgl_tag[REQ_PROG]),
       .sgl_valid_o       (sub_sgl_valid[REQ_PROG]),
@@ -225,6 +231,7 @@ module idn_dma #(
       .err_tag_o       (wr_err_tag),
       .rel_valid_o     (rel_valid),
       .rel_tag_o       (rel_tag),
+      .rel_head_tag_o  (rel_head_tag),
       .rel_hold_i      (rel_hold),
       .sgl_tag_o       (sub_sgl_tag[REQ_DLV]),
       .sgl_valid_o     (sub_sgl_valid[REQ_DLV]),

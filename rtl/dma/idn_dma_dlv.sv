@@ -10,8 +10,10 @@
 //   and the last one to retire reports IDN_DEV_DRAINED. An abort does the same without the
 //   AXI error event. A delivery accepted while its tag is stopped (idn_dma_stop: from the
 //   abort or first error until the tag's release) starts in error. A release takes no entry:
-//   it ends the tag's stop state and is answered by IDN_DEV_RELEASED once no entry of the tag
-//   is busy and the program path holds nothing of it (one release at a time).
+//   it ends the tag's stop state when accepted and waits in a four-entry release queue, so
+//   deliveries of other tags are taken behind it; the queue's head is answered by
+//   IDN_DEV_RELEASED once no entry of its tag is busy and the program path holds nothing of
+//   it (releases are answered in arrival order).
 // Latency: about 8 cycles plus the scatter-list lookup to issue a sector; one data beat per
 //   cycle, buffer read latency hidden by the credits; free and event 1 cycle after the last
 //   write response.
@@ -37,7 +39,9 @@ module idn_dma_dlv #(
     output idn_pkg::idn_tag_t      err_tag_o,
     output logic                   rel_valid_o,
     output idn_pkg::idn_tag_t      rel_tag_o,
-    // The program path holds a program or an event of rel_tag_o: RELEASED waits
+    // Tag of the release waiting for its RELEASED (head of the release queue); the program
+    // path holds a program or an event of it: RELEASED waits
+    output idn_pkg::idn_tag_t      rel_head_tag_o,
     input  logic                   rel_hold_i,
     // Scatter-list lookup
     output idn_pkg::idn_tag_t      sgl_tag_o,
@@ -123,16 +127,41 @@ module idn_dma_dlv #(
       .empty_o(d_alloc_none)
   );
 
-  // Releases, one at a time, take no entry.
-  logic     rel_v_q;
-  idn_tag_t rel_tag_q;
-  logic     rel_fire;
+  // Releases take no entry: a queue of tags, answered in order. A release is accepted while
+  // the queue has room, whatever the delivery entries hold, so a release waiting for its
+  // tag's entries never holds the deliveries of other tags. No delivery of a released tag
+  // follows its release before RELEASED (the recovery engine completes the command only
+  // after RELEASED), so the head's busy entries are those accepted before it.
+  localparam int unsigned RELQ = 4;
 
-  assign dlv_ready_o = !rel_v_q && (dlv_i.stop_end || !d_alloc_none);
-  assign dlv_fire    = dlv_valid_i && dlv_ready_o && !dlv_i.stop_end;
-  assign rel_fire    = dlv_valid_i && dlv_ready_o && dlv_i.stop_end;
-  assign rel_valid_o = rel_fire;
-  assign rel_tag_o   = rel_v_q ? rel_tag_q : dlv_i.tag;
+  logic                          rel_v_q;  // queue not empty: the head waits for RELEASED
+  idn_tag_t                      rel_tag_q;  // head of the queue
+  logic                          rel_fire;
+  logic                          relq_ready;
+  logic     [$clog2(RELQ+1)-1:0] relq_cnt;
+  logic                          do_rel;
+
+  assign dlv_ready_o    = dlv_i.stop_end ? relq_ready : !d_alloc_none;
+  assign dlv_fire       = dlv_valid_i && dlv_ready_o && !dlv_i.stop_end;
+  assign rel_fire       = dlv_valid_i && dlv_ready_o && dlv_i.stop_end;
+  assign rel_valid_o    = rel_fire;
+  assign rel_tag_o      = dlv_i.tag;
+  assign rel_head_tag_o = rel_tag_q;
+
+  idn_fifo #(
+      .T    (idn_tag_t),
+      .DEPTH(RELQ)
+  ) u_relq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rel_fire),
+      .in_ready_o (relq_ready),
+      .in_data_i  (dlv_i.tag),
+      .out_valid_o(rel_v_q),
+      .out_ready_i(do_rel),
+      .out_data_o (rel_tag_q),
+      .count_o    (relq_cnt)
+  );
 
   always_comb begin
     for (int i = 0; i < NDLV; i++) begin
@@ -313,7 +342,6 @@ module idn_dma_dlv #(
   // RELEASED comes last: after the events of every entry of the tag (an entry's event is in
   // the event register before the entry stops being busy).
   logic [NDLV-1:0] rel_busy;
-  logic            do_rel;
 
   always_comb begin
     for (int i = 0; i < NDLV; i++) begin
@@ -325,22 +353,6 @@ module idn_dma_dlv #(
   assign do_axi   = out_free && !axi_none;
   assign do_ret   = out_free && axi_none && !ret_none;
   assign do_rel   = out_free && axi_none && ret_none && rel_v_q && (rel_busy == '0) && !rel_hold_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_v_q <= 1'b0;
-    end else if (rel_fire) begin
-      rel_v_q <= 1'b1;
-    end else if (do_rel) begin
-      rel_v_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rel_fire) begin
-      rel_tag_q <= dlv_i.tag;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,9 +465,12 @@ module idn_dma_dlv #(
       ev_o
   ))
   else $error("idn_dma_dlv: event not held");
-  a_release_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_fire |-> !rel_v_q)
-  else $error("idn_dma_dlv: second release while one is pending");
+  a_release_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_fire |-> relq_ready)
+  else $error("idn_dma_dlv: release accepted without room in the release queue");
+  a_release_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(relq_cnt) <= RELQ)
+  else $error("idn_dma_dlv: release queue count out of range");
   a_sgl_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sgl_valid_o && !sgl_ready_i |=> sgl_valid_o && $stable(

@@ -1,7 +1,8 @@
 // idn_dma_stop: per-tag stop state of the DMA.
 // Function: one bit per tag, set by an abort of the tag or by the first write error of one
 //   of its deliveries, cleared by the tag's release from the recovery engine (sent once the
-//   stopped command sends nothing more). A program fetch or a delivery accepted while its tag
+//   stopped command sends nothing more) or by its unstop pulse (the abort found no command
+//   of the tag: nothing of it is in the DMA). A program fetch or a delivery accepted while its tag
 //   is stopped starts in error, so an abort that comes before a program's fetch, or a
 //   delivery still queued in the recovery engine when its tag failed, moves no data. A set
 //   and a clear of one tag in the same cycle leave it set (the recovery engine sees the
@@ -20,6 +21,8 @@ module idn_dma_stop #(
     input  idn_pkg::idn_tag_t err_tag_i,
     input  logic              rel_valid_i,
     input  idn_pkg::idn_tag_t rel_tag_i,
+    input  logic              unstop_valid_i,
+    input  idn_pkg::idn_tag_t unstop_tag_i,
     input  idn_pkg::idn_tag_t fetch_tag_i,
     output logic              fetch_stop_o,
     input  idn_pkg::idn_tag_t dlv_tag_i,
@@ -43,10 +46,11 @@ module idn_dma_stop #(
     return 32'(t) < NT;
   endfunction
 
-  logic abort_ok, err_ok, rel_ok;
+  logic abort_ok, err_ok, rel_ok, unstop_ok;
   assign abort_ok = abort_valid_i && in_range(abort_tag_i);
-  assign err_ok   = err_valid_i && in_range(err_tag_i);
-  assign rel_ok   = rel_valid_i && in_range(rel_tag_i);
+  assign err_ok = err_valid_i && in_range(err_tag_i);
+  assign rel_ok = rel_valid_i && in_range(rel_tag_i);
+  assign unstop_ok = unstop_valid_i && in_range(unstop_tag_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -56,7 +60,8 @@ module idn_dma_stop #(
         if ((abort_ok && (TW'(abort_tag_i) == TW'(i))) || (err_ok && (TW'(err_tag_i) == TW'(i))))
         begin
           stop_q[i] <= 1'b1;
-        end else if (rel_ok && (TW'(rel_tag_i) == TW'(i))) begin
+        end else if ((rel_ok && (TW'(rel_tag_i) == TW'(i))) ||
+                     (unstop_ok && (TW'(unstop_tag_i) == TW'(i)))) begin
           stop_q[i] <= 1'b0;
         end
       end

@@ -9,10 +9,12 @@
 //   scheduler as a retry request, and a done request restores the default read level at the
 //   end (the completion waits for that restore). A completion waits for the write responses
 //   of all delivered sectors; a command stopped by an abort or an AXI error sends a release
-//   behind its last delivery and completes after the DMA's RELEASED.
+//   behind its last delivery and completes after the DMA's RELEASED. An abort of a tag with
+//   no command ends the DMA's stop state of the tag with an unstop pulse two cycles after
+//   the abort leaves the input queue.
 // Latency: 2 cycles from an input to its outputs. Throughput one input per cycle.
 // Handshakes: cmd_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i, deliver_o, free_o,
-//   retry_o, cpl_req_o valid/ready; err_ev_o and abort_* pulses.
+//   retry_o, cpl_req_o valid/ready; err_ev_o, unstop_* and abort_* pulses.
 module idn_rec
   import idn_pkg::*;
   import idn_rec_pkg::*;
@@ -55,6 +57,9 @@ module idn_rec
     // Error log events
     output idn_err_ev_t    err_ev_o,
     output logic           err_ev_valid_o,
+    // End of the DMA's stop state of a tag aborted while it had no command (pulse)
+    output idn_tag_t       unstop_tag_o,
+    output logic           unstop_valid_o,
     // Control
     input  idn_ctl_t       ctl_i,
     input  logic           abort_valid_i,
@@ -256,7 +261,7 @@ module idn_rec
   idn_free_req_t  fre;
   idn_retry_req_t rtr;
   idn_cpl_req_t   cpl;
-  logic dlv_push, fre_push, rtr_push, cpl_push, err_push;
+  logic dlv_push, fre_push, rtr_push, cpl_push, err_push, unstop_push;
   logic rel_set, rel_pend;
   rec_st_t nx;
 
@@ -279,6 +284,7 @@ module idn_rec
       .dlv_o     (dlv),
       .dlv_push_o(dlv_push),
       .rel_set_o (rel_set),
+      .unstop_o  (unstop_push),
       .fre_o     (fre),
       .fre_push_o(fre_push),
       .rtr_o     (rtr),
@@ -430,6 +436,26 @@ module idn_rec
       err_ev_o.code <= IDN_ERR_DIE_TMO;
       err_ev_o.tag  <= s1_tag_q;
       err_ev_o.die  <= cur.die;
+    end
+  end
+
+  // Unstop of an idle tag. A command of the tag snooped before the abort is taken first
+  // (the snoop has priority), so the abort then applies to it; a command snooped after the
+  // abort reached stage 0 left the front end no earlier than that cycle, and the
+  // scheduler needs more than three cycles (die queue, reservation request and response,
+  // fetch FIFO) to present its program fetch, while the DMA sees the stop cleared three
+  // cycles after stage 0. So no program of a reused tag is fetched as stopped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unstop_valid_o <= 1'b0;
+    end else begin
+      unstop_valid_o <= unstop_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (unstop_push) begin
+      unstop_tag_o <= s1_tag_q;
     end
   end
 

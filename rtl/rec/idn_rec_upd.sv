@@ -30,6 +30,7 @@ module idn_rec_upd
     output idn_deliver_t   dlv_o,
     output logic           dlv_push_o,
     output logic           rel_set_o,   // request a release of tag_i
+    output logic           unstop_o,    // abort of tag_i with no command: end its DMA stop
     output idn_free_req_t  fre_o,
     output logic           fre_push_o,
     output idn_retry_req_t rtr_o,
@@ -107,6 +108,7 @@ module idn_rec_upd
     cpl_o        = '0;
     dlv_push_o   = 1'b0;
     rel_set_o    = 1'b0;
+    unstop_o     = 1'b0;
     fre_push_o   = 1'b0;
     rtr_push_o   = 1'b0;
     cpl_push_o   = 1'b0;
@@ -135,8 +137,10 @@ module idn_rec_upd
           nx.aborted  = 1'b1;
           nx.rel_need = 1'b1;
         end else begin
-          // No command: end the DMA's stop state of the tag at once.
-          rel_set_o = 1'b1;
+          // No command: end the DMA's stop state of the tag at once, on its own pulse (not a
+          // release behind the queued deliveries of other tags), before a new program of
+          // the tag can reach the DMA (see idn_rec).
+          unstop_o = 1'b1;
         end
       end
       REC_OP_SEC: begin
@@ -240,8 +244,11 @@ module idn_rec_upd
       attempt_done = is_read && !nx.fin && nx.data_out && (nx.pend == '0);
       can_retry = (nx.fail != '0) && nx.pol.en && (nx.retries < nx.pol.attempts) &&
                   faddr_en_i && !nx.axi_err && !nx.aborted;
-      if (is_read && !nx.fin && nx.aborted && nx.data_out) begin
-        // Aborted reads stop at the next safe point; the codec drops their sectors.
+      if (is_read && !nx.fin && nx.aborted && nx.data_out && (nx.pend == '0)) begin
+        // Aborted reads stop at the next safe point. Every selected sector still has exactly
+        // one result (decoded, or DROPPED by the codec when the channel cut or discarded
+        // it), whose slot is freed here; the outcome waits for all of them, so no result of
+        // this command can reach a later command of the tag and every slot is freed once.
         nx.fin    = 1'b1;
         nx.status = IDN_ST_ABORTED;
       end else if (attempt_done && can_retry) begin
@@ -288,8 +295,8 @@ module idn_rec_upd
       stopped = nx.axi_err || nx.aborted;
       // A request that finds a release of the tag not yet sent is merged with it (one
       // release after both stops suffices, and one RELEASED answers it); it is counted
-      // unless it is this command's own earlier request (a pending release of an abort of
-      // the idle tag becomes this command's).
+      // unless this command counted it already (a pending release of the tag is always
+      // this command's own: an abort of an idle tag sends an unstop, not a release).
       if (nx.fin && stopped && nx.rel_need) begin
         rel_set_o   = 1'b1;
         nx.rel_need = 1'b0;

@@ -202,6 +202,8 @@ module idn_top #(
   logic                            sec_res_valid;
   logic                            sec_res_ready;
   idn_deliver_t                    deliver;
+  idn_tag_t                        unstop_tag;
+  logic                            unstop_valid;
   logic                            deliver_valid;
   logic                            deliver_ready;
   idn_dma_ev_t                     dma_ev;
@@ -444,6 +446,8 @@ module idn_top #(
       .cpl_req_ready_i(cpl_req_ready),
       .err_ev_o       (err_ev[ERR_REC]),
       .err_ev_valid_o (err_ev_valid[ERR_REC]),
+      .unstop_tag_o   (unstop_tag),
+      .unstop_valid_o (unstop_valid),
       .ctl_i          (ctl),
       .abort_valid_i  (abort_valid),
       .abort_tag_i    (abort_tag)
@@ -636,7 +640,9 @@ module idn_top #(
       .sgl_i             (sgl),
       .sgl_valid_i       (sgl_rsp_valid),
       .abort_valid_i     (abort_valid),
-      .abort_tag_i       (abort_tag)
+      .abort_tag_i       (abort_tag),
+      .unstop_valid_i    (unstop_valid),
+      .unstop_tag_i      (unstop_tag)
   );
 
 endmodule
