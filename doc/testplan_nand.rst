@@ -221,8 +221,9 @@ what it covers, then the requirement or specification item it measures.
 ``chan_abort``
   Abort by tag of a program past its confirm (it finishes and reports its status) and of a
   two-plane read during its data output (it is cut: fewer data-out bytes than the whole
-  read; late jobs and end events accepted), then clean traffic on every die. Abort mid
-  data-out.
+  read; late jobs and end events accepted; every selected sector gets exactly one decode
+  job, the cut and discarded ones dropped, at least one of them), then clean traffic on
+  every die. Abort mid data-out.
 
 Interpretations
 ---------------

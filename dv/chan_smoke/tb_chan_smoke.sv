@@ -750,9 +750,11 @@ module tb_chan_smoke;
       t_busy = T_BUSY;
     end
 
-    // 5. Abort mid data-out: a 4-sector read cut after its first sector.
+    // 5. Abort mid data-out: a 4-sector read cut after its first sector. Every sector still
+    //    gets one decode job: the first decoded, the cut and discarded ones dropped.
     begin
       int njobs;
+      int ndrop;
       m = '0;
       for (int i = 0; i < 4; i++) m[0][i] = 1'b1;
       o            = '0;
@@ -775,12 +777,15 @@ module tb_chan_smoke;
       wait_ev(IDN_EV_OP_DONE, 0, e);
       repeat (100) @(posedge clk);
       njobs = jobs.size();
-      if (njobs != 1) begin
-        $display("IDN-TEST FAIL chan_smoke abort: %0d decode jobs, expected 1", njobs);
+      ndrop = 0;
+      foreach (jobs[i]) if (jobs[i].drop) ndrop++;
+      if ((njobs != 4) || (ndrop != 3) || jobs[0].drop) begin
+        $display("IDN-TEST FAIL chan_smoke abort: %0d decode jobs (%0d dropped), %s", njobs, ndrop,
+                 "expected 4 with the last 3 dropped");
         errors++;
       end
       jobs = {};
-      $display("chan_smoke: abort cut the read after %0d sector(s)", njobs);
+      $display("chan_smoke: abort cut the read after %0d sector(s)", njobs - ndrop);
     end
 
     // 6. Timeout: die 1 stays busy after an erase; the channel resets every die.
