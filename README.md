@@ -206,7 +206,6 @@ the scheduler, recovery engine, DMA and correction unit; a busy shared machine):
 Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and do not fail
 the target):
 
-* `top_abort_mid_boot`: an abort during data out leaves the read's reserved slots unfreed (the recovery engine frees a slot only when a sector result arrives), so a later full-page read can never reserve and the block stops.
 * `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
 * `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26; the bottleneck is not yet found.
@@ -239,12 +238,17 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Scheduler: a third retry request for a die waits at the port while that die's register is
   full, and requests behind it wait too. The chain release of a timed-out read assumes a
   read times out only in its busy phase, as the sequencer does today.
-* Recovery engine and DMA: the release of an aborted idle tag is not ordered against a new
-  program fetch of a reused tag; the DMA takes one release at a time, which holds the
-  delivery port while one is pending; if the retry feature address is enabled again before
-  the scheduler takes a done request without restore, the completion does not wait for the
-  restore; an aborted read whose codec jobs are dropped completes without waiting for them.
-  The per-tag state added for releases (256-entry flop vectors) has not been timed.
+* Recovery engine and DMA: if the retry feature address is enabled again before the
+  scheduler takes a done request without restore, the scheduler restores and the
+  completion does not wait for that restore (the fix belongs to the scheduler: run the
+  restore exactly when the request asks for it; not made, because the scheduler bench's
+  model asks for no restore with the address enabled and would need a retry sequence with
+  the address disabled). The unstop pulse that ends the DMA's stop state of an aborted idle
+  tag is ordered against a program fetch of the reused tag by latency (the scheduler takes
+  more than three cycles from a command to its fetch), argued in the recovery engine
+  chapter and not checked by an assertion. A read that times out after part of its data
+  came out completes without waiting for its sector results. The per-tag state added for
+  releases (256-entry flop vectors) has not been timed.
 * Register file: a program quota below one two-plane program is accepted and would stall
   programs; a quota above the buffer less one two-plane read is refused and flagged.
 * Channel: after a change write column (85h) the data waits for both T_ADL and T_CCS; no
