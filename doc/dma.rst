@@ -242,8 +242,11 @@ configurations (20 tests, ``bash dv/scripts/run_tests.sh`` on their lines of
 ``dv/tests.txt``), with the same throughput figures. It measured 60.00 bytes per cycle
 delivered (262,144 bytes in 4,369 cycles; the eight-channel figure is 29.74, the requirement
 26) and 55.45 bytes per cycle of program data fetched (393,216 bytes in 7,091 cycles; the
-requirement 24). Its first run found that a delivery piece prepared before its tag's write
-error or abort was still presented after it; the delivery issuer now drops such a piece
+requirement 24). With the release queue and the unstop input it passes these and
+``dma_relq`` in both configurations (22 tests, ``bash dv/scripts/run_tests.sh`` on the
+``dma_*`` lines of ``dv/tests.txt``), with the same two figures. Its first run found that
+a delivery piece prepared before its tag's write error or abort was still presented after
+it; the delivery issuer now drops such a piece
 (Read delivery, errors and abort).
 
 A scratch bench outside the repository (models of the AXI master, buffer, front end and
