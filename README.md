@@ -122,10 +122,16 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   runs every top-level test in `make test`; datacenter runs smoke, ecc at t = 4, 17, 40 and
   72, status failures, AXI write error, abort, retry, reset under traffic and one random
   seed from two initial states in `make test`, and the rest in `make test-long`.
-* `make test-long` was run on this version: of its 28 datacenter tests, 20 passed, 7 failed
+* `make test-long` was run on the version before the abort fix (one sector result per
+  selected sector of an aborted read, the recovery engine waiting for all of them, the
+  unstop pulse and the DMA's release queue): of its 28 datacenter tests, 20 passed, 7 failed
   (the four acceptance tests, `top_abort_mid_dc`, `top_fe_dc`, `top_host_dc`; all listed
   below), and `top_raw_dc` had printed nothing after 15 minutes when the run was left; it has
-  no verdict (listed in `dv/known_issues.txt`).
+  no verdict (listed in `dv/known_issues.txt`). After the abort fix no datacenter top-level
+  test has been run (neither those of `make test` nor those of `make test-long`: the
+  datacenter build did not get the shared build lock in time); the boot top-level tests,
+  the recovery engine, DMA and channel benches in both configurations and the boot codec
+  bench were run on it and pass (`top_host_boot` fails as before).
 * The random top-level tests run from two random initial states (`+verilator+seed+` on the
   test's line); boot has six random seeds, with back-pressure, bit errors, status failures,
   timeouts and aborts.
@@ -212,7 +218,7 @@ the target):
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy, below the specification's 80%: with tR of 4,000 cycles and no read queued behind each one, the round trip from data out to the next read's first command costs about 1,500 cycles; the bottleneck is not yet found.
 * `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
 * `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
-* `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
+* `top_abort_mid_dc`: not run to a verdict on this version (its datacenter build never got the shared build lock in the time available). On the previous version the buffer had 352, 352 and then 322 of 384 slots free after the three aborts during data out; this version frees every slot of an aborted read (one sector result per selected sector, dropped sectors included), which makes its boot form `top_abort_mid_boot` pass.
 * `top_fe_dc`: the largest descriptor fetch seen is 7 descriptors where the prefetch depth of 8 is expected, and the first 14 commands split 5 and 4 over rings of weight 7 and 2 where 7 and 2 are expected; not yet determined whether the front end or the test's expectation is at fault.
 * `top_host_dc`: at most 12 AXI reads and 12 writes were seen outstanding against the specification's 32 and 16; the cause is not found.
 
