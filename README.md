@@ -122,10 +122,16 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   runs every top-level test in `make test`; datacenter runs smoke, ecc at t = 4, 17, 40 and
   72, status failures, AXI write error, abort, retry, reset under traffic and one random
   seed from two initial states in `make test`, and the rest in `make test-long`.
-* `make test-long` was run on this version: of its 28 datacenter tests, 20 passed, 7 failed
+* `make test-long` was run on the version before the abort fix (one sector result per
+  selected sector of an aborted read, the recovery engine waiting for all of them, the
+  unstop pulse and the DMA's release queue): of its 28 datacenter tests, 20 passed, 7 failed
   (the four acceptance tests, `top_abort_mid_dc`, `top_fe_dc`, `top_host_dc`; all listed
   below), and `top_raw_dc` had printed nothing after 15 minutes when the run was left; it has
-  no verdict (listed in `dv/known_issues.txt`).
+  no verdict (listed in `dv/known_issues.txt`). After the abort fix no datacenter top-level
+  test has been run (neither those of `make test` nor those of `make test-long`: the
+  datacenter build did not get the shared build lock in time); the boot top-level tests,
+  the recovery engine, DMA and channel benches in both configurations and the boot codec
+  bench were run on it and pass (`top_host_boot` fails as before).
 * The random top-level tests run from two random initial states (`+verilator+seed+` on the
   test's line); boot has six random seeds, with back-pressure, bit errors, status failures,
   timeouts and aborts.
@@ -206,14 +212,13 @@ the scheduler, recovery engine, DMA and correction unit; a busy shared machine):
 Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and do not fail
 the target):
 
-* `top_abort_mid_boot`: an abort during data out leaves the read's reserved slots unfreed (the recovery engine frees a slot only when a sector result arrives), so a later full-page read can never reserve and the block stops.
 * `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
 * `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26; the bottleneck is not yet found.
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy, below the specification's 80%: with tR of 4,000 cycles and no read queued behind each one, the round trip from data out to the next read's first command costs about 1,500 cycles; the bottleneck is not yet found.
 * `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
 * `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
-* `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
+* `top_abort_mid_dc`: not run to a verdict on this version (its datacenter build never got the shared build lock in the time available). On the previous version the buffer had 352, 352 and then 322 of 384 slots free after the three aborts during data out; this version frees every slot of an aborted read (one sector result per selected sector, dropped sectors included), which makes its boot form `top_abort_mid_boot` pass.
 * `top_fe_dc`: the largest descriptor fetch seen is 7 descriptors where the prefetch depth of 8 is expected, and the first 14 commands split 5 and 4 over rings of weight 7 and 2 where 7 and 2 are expected; not yet determined whether the front end or the test's expectation is at fault.
 * `top_host_dc`: at most 12 AXI reads and 12 writes were seen outstanding against the specification's 32 and 16; the cause is not found.
 
@@ -239,12 +244,17 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Scheduler: a third retry request for a die waits at the port while that die's register is
   full, and requests behind it wait too. The chain release of a timed-out read assumes a
   read times out only in its busy phase, as the sequencer does today.
-* Recovery engine and DMA: the release of an aborted idle tag is not ordered against a new
-  program fetch of a reused tag; the DMA takes one release at a time, which holds the
-  delivery port while one is pending; if the retry feature address is enabled again before
-  the scheduler takes a done request without restore, the completion does not wait for the
-  restore; an aborted read whose codec jobs are dropped completes without waiting for them.
-  The per-tag state added for releases (256-entry flop vectors) has not been timed.
+* Recovery engine and DMA: if the retry feature address is enabled again before the
+  scheduler takes a done request without restore, the scheduler restores and the
+  completion does not wait for that restore (the fix belongs to the scheduler: run the
+  restore exactly when the request asks for it; not made, because the scheduler bench's
+  model asks for no restore with the address enabled and would need a retry sequence with
+  the address disabled). The unstop pulse that ends the DMA's stop state of an aborted idle
+  tag is ordered against a program fetch of the reused tag by latency (the scheduler takes
+  more than three cycles from a command to its fetch), argued in the recovery engine
+  chapter and not checked by an assertion. A read that times out after part of its data
+  came out completes without waiting for its sector results. The per-tag state added for
+  releases (256-entry flop vectors) has not been timed.
 * Register file: a program quota below one two-plane program is accepted and would stall
   programs; a quota above the buffer less one two-plane read is refused and flagged.
 * Channel: after a change write column (85h) the data waits for both T_ADL and T_CCS; no
