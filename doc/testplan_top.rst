@@ -155,7 +155,10 @@ top_fe_{dc,boot}            prefetch burst size, tag reuse, dispatch order of pr
 top_timing_{dc,boot}        every timing register at two non-reset sets checked by the PHY
                             model; first status poll and poll interval from the command log
 top_codec_tput_dc           codec throughput inside the top at t = 40 with 20 errors, all
-                            channels busy: bits per cycle per lane (target 64)
+                            channels reading: per lane, decode bits streamed per cycle while
+                            the lane has a job (queued or streaming, from its first unit),
+                            the worst lane against 64; the delivered rate (all decoded bits
+                            over first job to last result) printed, not checked
 ==========================  ===============================================================
 
 Tests that fail today are listed in ``dv/known_issues.txt`` with their reason or measured

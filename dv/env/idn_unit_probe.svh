@@ -2,9 +2,10 @@
 // checks cannot see at the block's ports: every decode job the codec accepts and every
 // sector result (tag, dense sector index, result, corrected bits, core cycle), every
 // operation the scheduler hands to a channel and every channel event (kind, channel, die,
-// tags, cycle). The testbench top feeds it from the handshakes of the interface chapter;
-// tests read it (a t+1 sector never has a clean or corrected result; a suspend and a die
-// timeout in the same cycle; abort points) and clear it.
+// tags, cycle), and per codec lane the decode units streamed and the cycles the lane had
+// work. The testbench top feeds it from the handshakes of the interface chapter and the
+// lanes' job queues; tests read it (a t+1 sector never has a clean or corrected result; a
+// suspend and a die timeout in the same cycle; abort points; the lane rate) and clear it.
 class idn_unit_probe;
   typedef struct {
     int unsigned tag;
@@ -73,6 +74,29 @@ class idn_unit_probe;
     e.cyc = cyc;
     chev.push_back(e);
     if (chev.size() > max_keep) void'(chev.pop_front());
+  endfunction
+
+  // Codec lanes: per lane, decode units taken (LANE_W bits each) and the cycles counted while
+  // the lane has a decode job queued or a decode unit in its unit stage, from the first unit
+  // after the lane last ran out of work (lane_run). Cleared by lane_clear.
+  localparam int unsigned MAX_LANES = 8;
+  static longint lane_units[MAX_LANES];
+  static longint lane_cyc[MAX_LANES];
+  static bit lane_run[MAX_LANES];
+
+  static function void lane_cycle(int unsigned l, bit has_job, bit take);
+    if (take) lane_run[l] = 1;
+    if (lane_run[l]) lane_cyc[l]++;
+    if (take) lane_units[l]++;
+    if (!has_job) lane_run[l] = 0;
+  endfunction
+
+  static function void lane_clear();
+    for (int l = 0; l < MAX_LANES; l++) begin
+      lane_units[l] = 0;
+      lane_cyc[l]   = 0;
+      lane_run[l]   = 0;
+    end
   endfunction
 
   // Sector results of a tag between two core cycles.

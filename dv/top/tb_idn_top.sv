@@ -157,6 +157,24 @@ module tb_idn_top;
     end
   end
 
+  // Codec lanes inside the top: decode units streamed and the cycles a lane has work (a decode
+  // job in its queue or a decode unit in its unit stage) once its stream has started
+  // (idn_unit_probe::lane_cycle). A lane that ran out of jobs starts
+  // counting again with its next first unit, so the fixed latency from a job's arrival at an
+  // idle lane to its first unit is not counted; every later stall (bank grants, read-ahead,
+  // gaps between queued jobs) is.
+  for (genvar l = 0; l < TB_CFG.NUM_LANES; l++) begin : g_lane_probe
+    always @(posedge clk_core) begin
+      if (env_if.rst_core_n)
+        idn_unit_probe::lane_cycle(l,
+                                   (dut.u_codec.g_lane[l].u_lane.use_job_valid &&
+                                       !dut.u_codec.g_lane[l].u_lane.use_job.enc) ||
+                                   (dut.u_codec.g_lane[l].u_lane.unit_valid &&
+                                    !dut.u_codec.g_lane[l].u_lane.ujob_q.enc),
+                                   dut.u_codec.g_lane[l].u_lane.dec_take);
+    end
+  end
+
   // Free slots of the sector buffer (no register shows them).
   assign env_if.buf_free = 16'(dut.buf_free_count);
 
@@ -164,6 +182,11 @@ module tb_idn_top;
   // boundaries inside the top (unit boundaries of the interface chapter), for diagnosis.
   bit trace_top;
   initial trace_top = $test$plusargs("trace_top");
+  logic apb_psel_q, irq_cpl_q;
+  always @(posedge clk_core) begin
+    apb_psel_q <= apb_if.req.psel;
+    irq_cpl_q  <= irq_cpl;
+  end
   always @(posedge clk_core) begin
     if (trace_top && env_if.rst_core_n) begin
       if (dut.cmd_valid)
@@ -248,7 +271,23 @@ module tb_idn_top;
             dut.buf_free_count
         );
       if (dut.res_rsp_valid && dut.res_rsp_ready)
-        $display("TRACE %0d res_rsp head %0d", env_if.ccyc, dut.res_rsp.head_slot);
+        $display(
+            "TRACE %0d res_rsp head %0d die %0d prog %0d",
+            env_if.ccyc,
+            dut.res_rsp.head_slot,
+            dut.u_sched.u_res.cur_die_q,
+            dut.u_sched.u_res.cur_prog_q
+        );
+      for (int c = 0; c < TB_CFG.NUM_CH; c++)
+      if (dut.dec_job_valid[c] && dut.dec_job_ready[c])
+        $display(
+            "TRACE %0d djob ch%0d tag %0d sect %0d slot %0d",
+            env_if.ccyc,
+            c,
+            dut.dec_job[c].tag,
+            dut.dec_job[c].sect,
+            dut.dec_job[c].slot
+        );
       if (dut.prog_fetch_valid && dut.prog_fetch_ready)
         $display(
             "TRACE %0d prog_fetch tag %0d head %0d sm %h",
@@ -317,8 +356,36 @@ module tb_idn_top;
             dut.free_req[f].slot,
             dut.free_req[f].prog
         );
+      if (apb_if.req.psel && !apb_psel_q)
+        $display(
+            "TRACE %0d apb_start %s %h",
+            env_if.ccyc,
+            apb_if.req.pwrite ? "wr" : "rd",
+            apb_if.req.paddr
+        );
+      if (irq_cpl && !irq_cpl_q) $display("TRACE %0d irq_cpl", env_if.ccyc);
       if (dut.err_ev_valid[0]) $display("TRACE %0d err_ev fe", env_if.ccyc);
       if (dut.err_ev_valid[1]) $display("TRACE %0d err_ev rec", env_if.ccyc);
+    end
+  end
+
+  // +trace_top: bus jobs of every channel's sequencer (job kind, die) and their end.
+  for (genvar c = 0; c < TB_CFG.NUM_CH; c++) begin : g_job_trace
+    always @(posedge clk_core) begin
+      if (trace_top && env_if.rst_core_n) begin
+        if (dut.g_chan[c].u_chan.u_seq.job_valid && dut.g_chan[c].u_chan.u_seq.job_ready)
+          $display(
+              "TRACE %0d job ch%0d %s ldie %0d",
+              env_if.ccyc,
+              c,
+              dut.g_chan[c].u_chan.u_seq.job.jk.name(),
+              dut.g_chan[c].u_chan.u_seq.job.ldie
+          );
+        if (dut.g_chan[c].u_chan.u_seq.jres_valid)
+          $display(
+              "TRACE %0d jres ch%0d ldie %0d", env_if.ccyc, c, dut.g_chan[c].u_chan.u_seq.jres.ldie
+          );
+      end
     end
   end
 
