@@ -432,6 +432,7 @@ broadcast by the register file to every unit that holds commands.
 ``idn_sched`` (die scheduler)
   ``cmd_i/cmd_valid_i``, ``cmd_credit_o[NUM_DIES]``; ``op_o[NUM_CH]/op_valid_o/op_ready_i``
   (``idn_op_t``); ``op_ev_i[NUM_CH]/op_ev_valid_i`` (pulses from the channels);
+  ``land_i[NUM_CH]`` (one pulse per sector a channel landed: its decode job taken);
   ``rec_ev_o/valid_o/ready_i`` (``idn_op_ev_t``: every channel event, plus ``CUT`` events,
   to the recovery engine, with the global die in ``tag``-matching context); ``retry_i``
   /``retry_valid_i``/``retry_ready_o`` (``idn_retry_req_t``); ``res_req_o/valid_o/ready_i``,

@@ -9,8 +9,9 @@ merge matrices), ``idn_sched_sel`` (entry classification, reservation choice, ca
 selection), ``idn_sched_dst`` (die state: active program or erase, suspend, cache follower,
 channel reset) and ``idn_sched_retry`` (the retry sequence of the die), ``idn_sched_res``
 (reservations),
-``idn_sched_bld`` (channel arbitration, operation builder), ``idn_sched_evq`` (events to the
-recovery engine), ``idn_sched_pkg`` (local types).
+``idn_sched_share`` (channel share of the read reservations), ``idn_sched_bld`` (channel
+arbitration, operation builder), ``idn_sched_evq`` (events to the recovery engine),
+``idn_sched_pkg`` (local types).
 
 Liveness
 --------
@@ -40,6 +41,11 @@ The rules that keep each wait pointing down the list:
 * Slots are released without the port: a read's slots free after its data reaches host
   memory (or at once, by a chain release, when the read timed out before its data came
   out); a program's after its data reached the die, or when its fetch failed.
+* The channel share only orders read reservations: a request without priority is chosen
+  whenever none with priority asks, and it fits once ``MAX_RD`` slots more than its count
+  are free, which the draining slots always reach (programs hold at most
+  ``BUF_SECTORS - MAX_RD``). A channel's count falls as its reserved reads land, so every
+  die regains priority once its channel's reads are out.
 * A read gets ``cache`` only when its follower already holds its slots; a die is never
   pinned to a follower that still waits for a reservation. To keep cache chains, up to two
   reads per die are reserved ahead, and a ready read waits up to 255 cycles for the next
@@ -109,7 +115,25 @@ plane 0 sectors first), while fewer than two of its reads (a merged pair counts 
 slots unissued, and only while the die could run it soon (idle, suspended, busy with a read,
 or busy with a program or erase that may still be suspended). The read head is one die,
 chosen round-robin; it waits until its count fits the free count and is dropped if the die
-stops asking. Programs reserve in command order from an order FIFO (``NUM_TAGS`` entries; a
+stops asking.
+
+Channel share (``idn_sched_share``): per channel, the slots reserved by its reads whose data
+has not landed: the sector counts of its reads that hold slots and have not seen
+``DATA_DONE``, less the sectors the channel landed (decode jobs taken, ``land_i``) since its
+last read data output ended. A die's request has priority when the die holds no such read
+itself and its channel's count plus the request is at most the channel's share,
+``BUF_SECTORS / NUM_CH`` (48 slots datacenter). The read head is chosen among the dies with
+priority when any asks, a head without priority is dropped when one with priority asks,
+and a request without priority fits only while it leaves ``MAX_RD`` slots free (only when
+the buffer holds at least four largest reads, so not in boot). So the next read of a
+channel is reserved when the channel's remaining data output is about one array time long
+(a two-plane page reserves when 16 sectors of the channel are still to land, about 4,400
+cycles of data output at ``t = 40``), on a die that can start its array read at once, and
+it finds slots. Without the share, slots go to the dies in round-robin order as they free,
+whole pages to a few channels at a time, and reads reserved on a busy channel hold slots
+while they wait for its bus.
+A ready read whose die's next reservation is held back this way (no priority, does not
+fit) does not wait for it to carry cache. Programs reserve in command order from an order FIFO (``NUM_TAGS`` entries; a
 head whose entry was cut is dropped); the head waits until it fits the free count and the
 program room. A program does not ask while it reaches (reach matrix) a read without slots.
 Reads and programs alternate when both fit. A granted program chain becomes one

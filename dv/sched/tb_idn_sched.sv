@@ -27,6 +27,7 @@ module tb_idn_sched;
       .op_ready_i        (u_if.op_ready),
       .op_ev_i           (u_if.op_ev),
       .op_ev_valid_i     (u_if.op_ev_valid),
+      .land_i            ('0),
       .rec_ev_o          (u_if.rec_ev),
       .rec_ev_valid_o    (u_if.rec_ev_valid),
       .rec_ev_ready_i    (u_if.rec_ev_ready),

@@ -19,6 +19,7 @@ module idn_lint_sched (
     logic [CFG.NUM_CH-1:0]                op_ready;
     idn_pkg::idn_op_ev_t [CFG.NUM_CH-1:0] op_ev;
     logic [CFG.NUM_CH-1:0]                op_ev_valid;
+    logic [CFG.NUM_CH-1:0]                land;
     logic                                 rec_ev_ready;
     idn_pkg::idn_retry_req_t              retry;
     logic                                 retry_valid;
@@ -82,6 +83,7 @@ module idn_lint_sched (
       .op_ready_i        (s.op_ready),
       .op_ev_i           (s.op_ev),
       .op_ev_valid_i     (s.op_ev_valid),
+      .land_i            (s.land),
       .rec_ev_o          (rec_ev),
       .rec_ev_valid_o    (rec_ev_valid),
       .rec_ev_ready_i    (s.rec_ev_ready),

@@ -3,7 +3,8 @@
 //   retry, reset state), the command store (idn_ram_tp of NUM_TAGS commands written at
 //   acceptance, read when an operation is built, a program fetch is sent or a retry request
 //   is completed), buffer reservations (idn_sched_res), channel arbitration and operation
-//   building (idn_sched_bld) and the event path to the recovery engine (idn_sched_evq).
+//   building (idn_sched_bld), the channel share of read reservations (idn_sched_share) and
+//   the event path to the recovery engine (idn_sched_evq).
 //   The command store read port serves the builder, then program fetches, then retries.
 // Latency: a command is eligible the cycle after acceptance; a ready operation reaches its
 //   channel 4 to 5 cycles after its die is chosen; events reach rec_ev_o 2 cycles after the
@@ -11,7 +12,8 @@
 // Handshakes: cmd_i credited per die (cmd_credit_o one pulse per freed entry); op_o,
 //   rec_ev_o, retry_i, res_req_o, res_rsp_i, res_rel_o and prog_fetch_o valid/ready;
 //   op_ev_i, prog_ready_* (err: the fetch failed or was aborted, the DMA freed the chain),
-//   abort_* pulses; buf_free_i and buf_prog_room_i levels from the buffer manager.
+//   abort_* pulses; buf_free_i and buf_prog_room_i levels from the buffer manager; land_i
+//   one pulse per sector a channel landed (its decode job taken).
 module idn_sched
   import idn_pkg::*;
   import idn_sched_pkg::*;
@@ -34,6 +36,7 @@ module idn_sched
     // Operation events from the channel sequencers (pulses)
     input  idn_op_ev_t      [CFG.NUM_CH-1:0] op_ev_i,
     input  logic            [CFG.NUM_CH-1:0] op_ev_valid_i,
+    input  logic            [CFG.NUM_CH-1:0] land_i,              // sector landed, per channel
     // Events to the recovery engine
     output idn_op_ev_t                       rec_ev_o,
     output logic                             rec_ev_valid_o,
@@ -127,6 +130,8 @@ module idn_sched
   logic [NUM_DIES-1:0] prog_take, prog_done, cand_valid, cand_read;
   logic [NUM_DIES-1:0] cand_take, issued, cancel, ev_valid, rt_valid, rt_ready;
   logic [NUM_DIES-1:0] cut_valid, cut_take, die_idle, rel_valid, rel_take;
+  logic [NUM_DIES-1:0] res_pri, res_defer;
+  logic         [NUM_DIES-1:0][   N_ENT-1:0] ent_rd_hold;
   idn_res_rel_t [NUM_DIES-1:0]               rel;
   logic         [NUM_DIES-1:0][      EW-1:0] ins_idx;
   logic         [NUM_DIES-1:0][IDN_SECT_W:0] res_cnt;
@@ -169,12 +174,14 @@ module idn_sched
         .ent_prog_q_o      (ent_prog_q[d]),
         .ent_prog_ok_o     (ent_prog_ok[d]),
         .ent_prog_ab_o     (ent_prog_ab[d]),
+        .ent_rd_hold_o     (ent_rd_hold[d]),
         .prog_take_i       (prog_take[d]),
         .prog_take_ent_i   (prog_take_ent),
         .prog_done_i       (prog_done[d]),
         .prog_done_ent_i   (prog_done_ent),
         .res_valid_o       (res_valid[d]),
         .res_cnt_o         (res_cnt[d]),
+        .res_defer_i       (res_defer[d]),
         .res_take_i        (res_take[d]),
         .res_done_i        (res_done[d]),
         .res_head_i        (res_head),
@@ -242,6 +249,8 @@ module idn_sched
       .ent_prog_ab_i  (ent_prog_ab),
       .rd_valid_i     (res_valid),
       .rd_cnt_i       (res_cnt),
+      .rd_pri_i       (res_pri),
+      .rd_defer_o     (res_defer),
       .rd_take_o      (res_take),
       .rd_done_o      (res_done),
       .prog_take_o    (prog_take),
@@ -261,6 +270,30 @@ module idn_sched
       .fetch_ready_i  (fetch_ready),
       .fetch_tag_o    (fetch_tag),
       .fetch_head_o   (fetch_head)
+  );
+
+  // Channel share of the read reservations: a read data output ends with the DATA_DONE of a
+  // read; a timeout or reset ends whatever output was running.
+  logic [CFG.NUM_CH-1:0] xfer_end;
+  for (genvar c = 0; c < CFG.NUM_CH; c++) begin : g_xfer_end
+    assign xfer_end[c] = op_ev_valid_i[c] && (((op_ev_i[c].ev == IDN_EV_DATA_DONE) &&
+                                              (op_ev_i[c].kind == IDN_NOP_READ)) ||
+                                             (op_ev_i[c].ev == IDN_EV_TIMEOUT) ||
+                                             (op_ev_i[c].ev == IDN_EV_RESET_DONE));
+  end
+
+  idn_sched_share #(
+      .CFG(CFG)
+  ) u_share (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ent_hold_i(ent_rd_hold),
+      .ent_cnt_i (ent_cnt),
+      .land_i    (land_i),
+      .xfer_end_i(xfer_end),
+      .rd_cnt_i  (res_cnt),
+      .rd_take_i (res_take),
+      .pri_o     (res_pri)
   );
 
   // A fetch is completed from the command store only when the output queue is empty, so

@@ -36,6 +36,7 @@ module idn_sched_die
     output logic [N_ENT-1:0] ent_prog_q_o,  // queued program without slots
     output logic [N_ENT-1:0] ent_prog_ok_o,  // ... allowed to reserve now
     output logic [N_ENT-1:0] ent_prog_ab_o,  // ... aborted: cut when taken
+    output logic [N_ENT-1:0] ent_rd_hold_o,  // read holding slots, data not yet out
     input logic prog_take_i,
     input logic [EW-1:0] prog_take_ent_i,
     input logic prog_done_i,
@@ -43,6 +44,7 @@ module idn_sched_die
     // Read and retry reservations
     output logic res_valid_o,
     output logic [IDN_SECT_W:0] res_cnt_o,
+    input logic res_defer_i,  // held back by the channel share: not waited for
     input logic res_take_i,
     input logic res_done_i,
     input idn_slot_t res_head_i,  // with res_done_i and prog_done_i
@@ -163,6 +165,7 @@ module idn_sched_die
       .rt_cand_i      (rt_cand),
       .rt_res_want_i  (rt_res_want),
       .rt_cnt_i       (rt_cnt),
+      .res_defer_i    (res_defer_i),
       .v_vec_o        (v_vec),
       .rd_vec_o       (rd_vec),
       .pe_vec_o       (pe_vec),
@@ -174,6 +177,7 @@ module idn_sched_die
       .ent_prog_q_o   (ent_prog_q_o),
       .ent_prog_ok_o  (ent_prog_ok_o),
       .ent_prog_ab_o  (ent_prog_ab_o),
+      .ent_rd_hold_o  (ent_rd_hold_o),
       .res_valid_o    (res_valid_o),
       .res_cnt_o      (res_cnt_o),
       .res_rt_want_o  (res_rt_want),

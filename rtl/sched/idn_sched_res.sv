@@ -38,6 +38,8 @@ module idn_sched_res
     input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_ab_i,
     input  logic         [NUM_DIES-1:0]                             rd_valid_i,
     input  logic         [NUM_DIES-1:0][IDN_SECT_W:0]               rd_cnt_i,
+    input  logic         [NUM_DIES-1:0]                             rd_pri_i,
+    output logic         [NUM_DIES-1:0]                             rd_defer_o,
     output logic         [NUM_DIES-1:0]                             rd_take_o,
     output logic         [NUM_DIES-1:0]                             rd_done_o,
     output logic         [NUM_DIES-1:0]                             prog_take_o,
@@ -62,6 +64,11 @@ module idn_sched_res
 );
 
   localparam int unsigned FETCH_Q = 4;
+  // Largest read reservation (two planes of a full page). A read without channel priority
+  // leaves that many slots free for one that has it, when the buffer holds at least four
+  // such reads (datacenter; the boot buffer holds only two).
+  localparam int unsigned MAX_RD = CFG.PLANES * idn_pkg::idn_spp(CFG);
+  localparam int unsigned NP_KEEP = (CFG.BUF_SECTORS >= 4 * MAX_RD) ? MAX_RD : 0;
 
   typedef struct packed {
     logic [DW-1:0]       die;
@@ -128,12 +135,21 @@ module idn_sched_res
   // does not fit; it is dropped when its die no longer asks (its read was aborted or the
   // channel is in reset). The free count only grows between two grants: this unit is the
   // only one that reserves, and it reads the count after the previous grant took effect.
+  // Channel share (idn_sched_share): dies with priority are chosen first, a head without it
+  // is dropped when a die with priority asks, and it fits only while it leaves NP_KEEP slots
+  // free. A die without priority still reserves whenever no die with priority asks and the
+  // slots allow it, so no request waits for priority, only behind it.
+  logic [NUM_DIES-1:0] rd_req, rd_req_pri;
+  logic rdh_pri, rdh_drop;
+  assign rd_req     = rd_valid_i & {NUM_DIES{!rdh_v_q}};
+  assign rd_req_pri = rd_req & rd_pri_i;
+
   idn_rr_arb #(
       .N(NUM_DIES)
   ) u_rd_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (rd_valid_i & {NUM_DIES{!rdh_v_q}}),
+      .req_i    ((rd_req_pri != '0) ? rd_req_pri : rd_req),
       .gnt_o    (rd_gnt),
       .gnt_idx_o(rd_idx),
       .ack_i    (rdh_load),
@@ -142,7 +158,20 @@ module idn_sched_res
 
   assign rdh_load = rd_gnt != '0;
   assign rdh_live = rdh_v_q && rd_valid_i[rdh_die_q];
-  assign rd_fit = rdh_live && ((IDN_SLOT_W + 1)'(rd_cnt_i[rdh_die_q]) <= buf_free_i);
+  assign rdh_pri = rd_pri_i[rdh_die_q];
+  assign rd_fit = rdh_live && ((IDN_SLOT_W + 1)'(rd_cnt_i[rdh_die_q]) <= buf_free_i) &&
+                  (rdh_pri ||
+                   ((32'(rd_cnt_i[rdh_die_q]) + NP_KEEP) <= 32'(buf_free_i)));
+  assign rdh_drop = rdh_v_q && !rdh_pri && ((rd_valid_i & rd_pri_i) != '0);
+
+  // A die whose request has no priority and does not fit: its ready read does not wait for
+  // it to carry cache.
+  always_comb begin
+    for (int d = 0; d < NUM_DIES; d++) begin
+      rd_defer_o[d] = rd_valid_i[d] && !rd_pri_i[d] &&
+                      ((32'(rd_cnt_i[d]) + NP_KEEP) > 32'(buf_free_i));
+    end
+  end
   assign pq_cnt = ent_cnt_i[pq_head.die][pq_head.ent];
   assign pq_fit   = pq_ok && !pq_drop && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_free_i) &&
                     ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_prog_room_i);
@@ -162,7 +191,7 @@ module idn_sched_res
     end else if (rdh_load) begin
       rdh_v_q   <= 1'b1;
       rdh_die_q <= rd_idx;
-    end else if (pick_rd || (rdh_v_q && !rd_valid_i[rdh_die_q])) begin
+    end else if (pick_rd || (rdh_v_q && !rd_valid_i[rdh_die_q]) || rdh_drop) begin
       rdh_v_q <= 1'b0;
     end
   end

@@ -42,6 +42,8 @@ module idn_sched_sel
     input sch_cand_t rt_cand_i,
     input logic rt_res_want_i,
     input logic [IDN_SECT_W:0] rt_cnt_i,
+    // The die's read reservation is held back by its channel's share (idn_sched_share)
+    input logic res_defer_i,
     // Classification used by the entry update
     output logic [N_ENT-1:0] v_vec_o,  // entry in use
     output logic [N_ENT-1:0] rd_vec_o,  // read
@@ -55,6 +57,7 @@ module idn_sched_sel
     output logic [N_ENT-1:0] ent_prog_q_o,  // queued program, no slots
     output logic [N_ENT-1:0] ent_prog_ok_o,  // ... allowed to reserve now
     output logic [N_ENT-1:0] ent_prog_ab_o,  // ... aborted: to be cut at its turn
+    output logic [N_ENT-1:0] ent_rd_hold_o,  // read holding slots, data not yet out
     // Read or retry reservation request
     output logic res_valid_o,
     output logic [IDN_SECT_W:0] res_cnt_o,
@@ -211,11 +214,14 @@ module idn_sched_sel
       unres_rd[j] = rd_vec[j] && (ent_i[j].st == ES_QUEUED);
     end
     for (int i = 0; i < N_ENT; i++) begin
-      ent_tag_o[i]     = ent_i[i].tag;
-      ent_cnt_o[i]     = ent_i[i].cnt;
-      ent_prog_q_o[i]  = pg_vec[i] && (ent_i[i].st == ES_QUEUED);
+      ent_tag_o[i] = ent_i[i].tag;
+      ent_cnt_o[i] = ent_i[i].cnt;
+      ent_prog_q_o[i] = pg_vec[i] && (ent_i[i].st == ES_QUEUED);
       ent_prog_ok_o[i] = ent_prog_q_o[i] && (ent_i[i].abrt || ((reach_i[i] & unres_rd) == '0));
       ent_prog_ab_o[i] = ent_prog_q_o[i] && ent_i[i].abrt;
+      ent_rd_hold_o[i] = rd_vec[i] && !ent_i[i].data_done &&
+                         ((ent_i[i].st == ES_RESV) || (ent_i[i].st == ES_READY) ||
+                          (ent_i[i].st == ES_PRES) || (ent_i[i].st == ES_ISSUED));
     end
   end
 
@@ -251,7 +257,9 @@ module idn_sched_sel
     pg_follow = ((pg_ready & ~c_pg_oh & ~c_pgp_oh) != '0);
     // A ready read with no follower yet waits a bounded time while the next read of the die
     // is being reserved, so that it can carry cache.
-    fw_wait = opt_cache_rd && !rd_follow && rd_wait && !mw_expired;
+    // A reservation held back by the channel share is not waited for: the read runs now.
+    fw_wait = opt_cache_rd && !rd_follow && !mw_expired &&
+              ((res_rd_want && !res_defer_i) || (dst_i.res_out && !dst_i.res_rt));
     can_susp = opt_susp && dst_i.act_v && dst_i.act_ok && (dst_i.susp == SS_NONE) &&
                (dst_i.nsusp < susp_max_i) && (dst_i.run >= susp_min_run_i) &&
                !dst_i.cache_pend && !rt_act_i;

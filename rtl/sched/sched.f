@@ -4,6 +4,7 @@ rtl/sched/idn_sched_cam.sv
 rtl/sched/idn_sched_sel.sv
 rtl/sched/idn_sched_dst.sv
 rtl/sched/idn_sched_die.sv
+rtl/sched/idn_sched_share.sv
 rtl/sched/idn_sched_res.sv
 rtl/sched/idn_sched_bld.sv
 rtl/sched/idn_sched_evq.sv

@@ -190,6 +190,7 @@ module idn_top #(
   idn_dec_job_t    [   NUM_CH-1:0] dec_job;
   logic            [   NUM_CH-1:0] dec_job_valid;
   logic            [   NUM_CH-1:0] dec_job_ready;
+  logic            [   NUM_CH-1:0] dec_land;  // a sector landed: its decode job taken
   idn_enc_job_t                    enc_job;
   logic                            enc_job_valid;
   logic                            enc_job_ready;
@@ -373,6 +374,8 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // Die scheduler and recovery engine
   // ---------------------------------------------------------------------------------------
+  assign dec_land = dec_job_valid & dec_job_ready;
+
   idn_sched #(
       .CFG(CFG)
   ) u_sched (
@@ -386,6 +389,7 @@ module idn_top #(
       .op_ready_i        (op_ready),
       .op_ev_i           (op_ev),
       .op_ev_valid_i     (op_ev_valid),
+      .land_i            (dec_land),
       .rec_ev_o          (rec_ev),
       .rec_ev_valid_o    (rec_ev_valid),
       .rec_ev_ready_i    (rec_ev_ready),
