@@ -122,7 +122,11 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   runs every top-level test in `make test`; datacenter runs smoke, ecc at t = 4, 17, 40 and
   72, status failures, AXI write error, abort, retry, reset under traffic and one random
   seed from two initial states in `make test`, and the rest in `make test-long`.
-* `make test-long` was run on this version: of its 28 datacenter tests, 20 passed, 7 failed
+* `make test-long` was run on the version before the channel share of read reservations
+  (not since: no datacenter top-level test, of `make test` or `make test-long`, has run
+  with it; the boot top-level tests and the scheduler bench in both configurations have):
+  of its 28 datacenter
+  tests, 20 passed, 7 failed
   (the four acceptance tests, `top_abort_mid_dc`, `top_fe_dc`, `top_host_dc`; all listed
   below), and `top_raw_dc` had printed nothing after 15 minutes when the run was left; it has
   no verdict (listed in `dv/known_issues.txt`).
@@ -150,11 +154,12 @@ tests run in `make test-long`.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
-| Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: whole run / steady window | >= 26 B per cycle | 16.99 / 19.06 B per cycle | `top_acc_read_dc` |
-| Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 70.0% (worst channel; every channel 70.0%) | `top_acc_dq_dc` |
+| Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: whole run / steady window | >= 26 B per cycle | 16.99 / 19.06 B per cycle (before the channel share of read reservations; not measured since) | `top_acc_read_dc` |
+| Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 70.0% (worst channel; every channel 70.0%; before the channel share; not measured since) | `top_acc_dq_dc` |
 | Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 351 / 12 | `top_acc_codec_dc` |
 | Top: sequential two-plane programs, tPROG 12,000, three pages per die, bytes taken from AXI | >= 24 B per cycle | 12.29 B per cycle | `top_acc_prog_dc` |
-| Top: codec rate inside the block, t = 40 with 20 errors, all channels reading | 64 bits per cycle per lane | 37.3 | `top_codec_tput_dc` |
+| Top: codec lane rate inside the block while a lane has work (worst lane), t = 40 with 20 errors, all channels reading | 64 bits per cycle per lane | not measured (the figure is new; the delivered rate, 37.3 before, is now printed unchecked) | `top_codec_tput_dc` |
+| Top boot: the same lane figure, t = 8 with 4 errors (one 16-bit lane; printed, no target) | (none) | 16.00 (delivered 13.9) | `top_codec_tput` on boot, run by hand |
 | Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors | <= 400 cycles | 360 | `codec_latency_dc` |
 | Codec bench: same, clean sector | <= 24 cycles | 24 | `codec_latency_dc` |
 | Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 | `codec_tput_dc` |
@@ -209,10 +214,10 @@ the target):
 * `top_abort_mid_boot`: an abort during data out leaves the read's reserved slots unfreed (the recovery engine frees a slot only when a sector result arrives), so a later full-page read can never reserve and the block stops.
 * `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
 * `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
-* `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26; the bottleneck is not yet found.
-* `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy, below the specification's 80%: with tR of 4,000 cycles and no read queued behind each one, the round trip from data out to the next read's first command costs about 1,500 cycles; the bottleneck is not yet found.
+* `top_acc_read_dc`: two-plane cache reads across 32 dies delivered 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26, on the RTL before the channel share of read reservations; the bottleneck named by analysis of the reservation policy, not by a datacenter trace: reservations went round-robin over the dies as slots freed (each die up to three pages of 32 slots), so the 384 slots were held by whole pages of a few channels at a time and pages reserved on a busy channel held their slots while they waited for its bus. The scheduler now reserves by channel share (die scheduler chapter, Reservations); the datacenter top bench was not rebuilt on this version, so the figure with it is not measured.
+* `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, kept every channel's DQ bus 70.0% busy, below the specification's 80% (before the channel share; not measured since): with tR of 4,000 cycles and no read queued behind each one, about 1,500 cycles passed from a read's data out to the die's next first command. For 80% each die's cycle must stay within about 5,800 cycles (four dies, about 1,160 cycles of data out each at t = 72), about 640 beyond tR and data out. Not measured at the datacenter top; in the boot form of the test (trace of the previous RTL) data out to the die's next operation takes 290 cycles (DMA write of the sectors 128, completion to the next command through interrupt, APB and descriptor fetch 135), and a new read's first command also waits for any data output already on the channel bus, since the bus engine runs one job at a time (up to one 4 KiB data output, about 1,160 cycles, at the datacenter top). Not fixed: letting a first command in between two sectors of another die's data output needs the bus engine to pause and resume a data output job.
 * `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
-* `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
+* `top_codec_tput_dc`: the test now checks the lane rate while a lane has work (decode units streamed per cycle with a job queued or streaming, from its first unit; worst lane) against 64, instead of the delivered rate (37.3 before, bounded by the NAND side: eight channels at 4 bytes per cycle exactly feed four 64-bit lanes); the datacenter top bench was not rebuilt on this version, so the new figure has not run there (boot: 16.00 of 16).
 * `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
 * `top_fe_dc`: the largest descriptor fetch seen is 7 descriptors where the prefetch depth of 8 is expected, and the first 14 commands split 5 and 4 over rings of weight 7 and 2 where 7 and 2 are expected; not yet determined whether the front end or the test's expectation is at fault.
 * `top_host_dc`: at most 12 AXI reads and 12 writes were seen outstanding against the specification's 32 and 16; the cause is not found.
@@ -227,10 +232,20 @@ Targets missed besides the failing acceptance tests above:
   are the datacenter top (1,640 CPU seconds), the datacenter scheduler bench (667) and the
   datacenter codec bench (409), and the Yosys elaboration of the datacenter top.
 * The four acceptance figures miss three targets (read, DQ busy, program) and the codec
-  rate inside the block misses its target; no RTL attempt at those bottlenecks has been
-  made yet.
+  rate inside the block missed its target as then defined; one RTL attempt at the read
+  figure (the channel share of read reservations) is made and not yet measured at the top;
+  none at DQ busy or program throughput.
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
+
+* Scheduler: the channel share counts a channel's landed sectors from the decode-job
+  handshakes and clears the count when a read's data output ends (DATA_DONE), a timeout or
+  a reset; a read aborted during data out without DATA_DONE leaves its landings counted
+  until then, so the channel looks emptier (its reads get priority earlier), and a retry
+  reservation is not counted at all. Both only make the share more permissive.
+* Channel: a new operation's first command waits for any data output already on the
+  channel bus (one bus job at a time); with one read outstanding per die this wait adds to
+  every read's round trip.
 
 * Scheduler: a read cut by a channel reset after some of its sectors landed is issued again
   on the same slot chain, whose slots the DMA may already have freed (possible wrong data).
