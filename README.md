@@ -215,7 +215,7 @@ the target):
 * `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
 * `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies delivered 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26, on the RTL before the channel share of read reservations; the bottleneck named by analysis of the reservation policy, not by a datacenter trace: reservations went round-robin over the dies as slots freed (each die up to three pages of 32 slots), so the 384 slots were held by whole pages of a few channels at a time and pages reserved on a busy channel held their slots while they waited for its bus. The scheduler now reserves by channel share (die scheduler chapter, Reservations); the datacenter top bench was not rebuilt on this version, so the figure with it is not measured.
-* `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, kept every channel's DQ bus 70.0% busy, below the specification's 80% (before the channel share; not measured since): with tR of 4,000 cycles and no read queued behind each one, about 1,500 cycles passed from a read's data out to the die's next first command. For 80% each die's cycle must stay within about 5,800 cycles (four dies, about 1,160 cycles of data out each at t = 72), about 640 beyond tR and data out. Not measured at the datacenter top; in the boot form of the test (trace of the previous RTL) data out to the die's next operation takes 290 cycles (DMA write of the sectors 128, completion to the next command through interrupt, APB and descriptor fetch 135), and a new read's first command also waits for any data output already on the channel bus, since the bus engine runs one job at a time (up to one 4 KiB data output, about 1,160 cycles, at the datacenter top). Not fixed: letting a first command in between two sectors of another die's data output needs the bus engine to pause and resume a data output job.
+* `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, kept every channel's DQ bus 70.0% busy, below the specification's 80% (before the channel share; not measured since): with tR of 4,000 cycles and no read queued behind each one, about 1,500 cycles passed from a read's data out to the die's next first command. For 80% each die's cycle must stay within about 5,800 cycles (four dies, about 1,160 cycles of data out each at t = 72), about 640 beyond tR and data out. Not measured at the datacenter top; in the boot form of the test (trace of the previous RTL) data out to the die's next operation takes 290 cycles (DMA write of the sectors 128, completion to the next command through interrupt, APB and descriptor fetch 135), and a new read's first command also waits for any data output already on the channel bus, since the bus engine runs one job at a time: in the boot form with the channel share, 151 cycles on average (at most 320) behind the other die's 550-cycle data output; at the datacenter top a 4 KiB data output takes about 1,160 cycles and three other dies share the bus. Not fixed: letting a first command in between two sectors of another die's data output needs the bus engine to pause and resume a data output job.
 * `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
 * `top_codec_tput_dc`: the test now checks the lane rate while a lane has work (decode units streamed per cycle with a job queued or streaming, from its first unit; worst lane) against 64, instead of the delivered rate (37.3 before, bounded by the NAND side: eight channels at 4 bytes per cycle exactly feed four 64-bit lanes); the datacenter top bench was not rebuilt on this version, so the new figure has not run there (boot: 16.00 of 16).
 * `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
