@@ -1,8 +1,9 @@
 // idn_sched_res: buffer reservations of the die scheduler.
 // Function: one reservation outstanding at the buffer manager at a time, and only one that
 //   the buffer grants at once: two classes, each all-or-nothing and in order within itself.
-//   Reads: the read or retry request of one die, chosen round-robin into the read head,
-//   which waits until its count fits the free slots. Programs: the oldest program in command
+//   Reads: the read or retry request of one die, chosen round-robin into the read head
+//   (dies with channel-share priority first), which waits until its count fits the free
+//   slots (without priority: and leaves MAX_RD free). Programs: the oldest program in command
 //   order (an order FIFO filled at acceptance; a stale head, whose entry was cut, is
 //   dropped), which waits until its count fits the free slots and the program room. A class
 //   that waits does not hold the other; they alternate when both fit. A program's granted
