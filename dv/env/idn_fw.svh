@@ -105,6 +105,9 @@ class idn_fw;
     if (max_segs > 8) max_segs = 8;
     if (max_segs > nunit) max_segs = nunit;
     if (min_segs > max_segs) min_segs = max_segs;
+    // More than the segments can hold would never be placed: the test is wrong, stop it.
+    if (nunit > 64 * max_segs)
+      $fatal(1, "IDN-ENV ERROR fw: %0d bytes do not fit %0d segments of 4 KiB", n, max_segs);
     ns = $urandom_range(max_segs, min_segs);
     for (int i = 0; i < ns; i++) len.push_back(1);
     left = nunit - ns;
