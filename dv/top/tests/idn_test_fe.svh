@@ -1,11 +1,19 @@
-// idn_test_fe: rings, tags and interrupts at the top level. Rings of 8 submission and 4
-// completion entries, so both wrap many times (phase bit of every completion entry checked
-// by the scoreboard, wraps counted by the coverage).
-// * Descriptor prefetch: a doorbell with many entries gives fetch bursts of PREFETCH
-//   descriptors and never more.
+// idn_test_fe: rings, tags and interrupts at the top level. Submission rings of 16 entries
+// and completion rings of 4, so the completion rings wrap many times (phase bit of every
+// completion entry checked by the scoreboard, wraps counted by the coverage) and ring 0 of
+// the submission rings wraps. A ring of 2^n entries holds at most 2^n - 1 descriptors
+// (tail + 1 == head is full), so it must have more than PREFETCH entries for a fetch of
+// PREFETCH descriptors to be possible: 16 entries against PREFETCH 8 (datacenter) or 4.
+// * Descriptor prefetch: a doorbell with 15 entries on an empty ring gives fetch bursts of
+//   PREFETCH descriptors and never more.
 // * Weighted round-robin: weights 4, 3, 2, 1 (boot) or 7, 4, 2, 1 (datacenter), the four
 //   rings pre-filled with fetch disabled, then enabled: the first sum-of-weights commands
-//   dispatched come from the rings in the weight shares within one command per ring.
+//   dispatched come from the rings in the weight shares within one command per ring. Dispatch
+//   serves the rings with a landed descriptor (front-end chapter), so the shares hold from
+//   the first command only if the rings' fetches land in turn order, each before the turns
+//   ahead of it end; during this phase the memory model answers with a fixed latency and in
+//   order (with random latency and out-of-order data a ring whose fetch lands first takes a
+//   second turn before a ring still waiting for its data, as the specification allows).
 // * Tag reuse: a tag is resubmitted as soon as its completion is reaped, twenty times; no
 //   TAG_BUSY, every command completes.
 // * Busy tag: a descriptor reusing a running tag is consumed, TAG_BUSY is set in IRQ_STATUS
@@ -20,7 +28,7 @@ class idn_test_fe extends idn_test_base;
   endfunction
 
   virtual function void configure();
-    env.cfg.sq_log2 = 3;
+    env.cfg.sq_log2 = 4;
     env.cfg.cq_log2 = 2;
     env.set_watchdog(6_000_000);
   endfunction
@@ -32,14 +40,18 @@ class idn_test_fe extends idn_test_base;
   task prefetch_phase();
     idn_cmd c;
     int unsigned n0 = env.sb.n_fetch[0];
+    // As many descriptors as the empty ring holds (and no more than the free tags).
+    int unsigned n = env.fw.sq_n[0] - 1;
+    if (n > CFG.NUM_TAGS - 1) n = CFG.NUM_TAGS - 1;
     env.sb.max_fetch_desc = 0;
-    for (int j = 0; j < 7; j++) begin
+    for (int j = 0; j < int'(n); j++) begin
       c = small_cmd(j % NUM_DIES);
-      env.fw.submit(c, 0, -1, j == 6);
+      env.fw.submit(c, 0, -1, j == int'(n) - 1);
     end
     env.fw.wait_idle();
     idn_env_log::info("test", $sformatf(
-                      "prefetch: 7 descriptors in %0d fetches, largest %0d",
+                      "prefetch: %0d descriptors in %0d fetches, largest %0d",
+                      n,
                       env.sb.n_fetch[0] - n0,
                       env.sb.max_fetch_desc
                       ));
@@ -57,7 +69,10 @@ class idn_test_fe extends idn_test_base;
   // cycles apart). The block's fetch share follows its dispatch share, since fetches are
   // bounded by each ring's buffer space and buffers drain only through dispatch (front-end
   // chapter); with NUM_TAGS commands in the block, the top level cannot keep every ring
-  // backlogged for a longer fetch-share window.
+  // backlogged for a longer fetch-share window. The rings fetch in ring order (the fetch
+  // arbiter's last turn, in the phase before, was ring 3's of weight 1) and, with a fixed
+  // latency and in-order data, land in that order a burst apart (7 beats datacenter, 32
+  // boot), sooner than the turns ahead of each ring end (weight times BPD + 4 cycles).
   task wrr_phase();
     int unsigned w[4];
     int unsigned got[4];
@@ -70,6 +85,8 @@ class idn_test_fe extends idn_test_base;
     if (n_per > w[0]) n_per = w[0];
     for (int r = 0; r < 4; r++) env.regs.write(env.regs.sq(r, idn_reg_model::SQ_WEIGHT), w[r]);
     env.fw.wait_idle();
+    env.cfg.fixed_lat = 1;
+    env.cfg.ooo = 0;
     env.regs.write(idn_reg_model::CTRL, env.regs.get(idn_reg_model::CTRL
                    ) & ~32'(1 << idn_reg_model::CTRL_EN));
     idn_unit_probe::chev.delete();
@@ -82,6 +99,8 @@ class idn_test_fe extends idn_test_base;
     env.regs.write(idn_reg_model::CTRL, env.regs.get(idn_reg_model::CTRL
                    ) | 32'(1 << idn_reg_model::CTRL_EN));
     env.fw.wait_idle();
+    env.cfg.fixed_lat = 0;
+    env.cfg.ooo = 1;
     foreach (got[r]) got[r] = 0;
     foreach (idn_unit_probe::chev[j]) begin
       idn_unit_probe::chev_t e = idn_unit_probe::chev[j];
