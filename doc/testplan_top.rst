@@ -103,7 +103,9 @@ top_invalid_*               every invalid-descriptor rule (no NAND command issue
 top_abort_*                 abort of a queued command
 top_erased_*                erased pages with bit errors below the threshold, mixed planes
 top_retry_*                 read retry cleared at a table entry, and exhausted
-top_raw_*                   raw program and raw read
+top_raw_*                   raw program and raw read of a two-plane page at T_MAX: as many
+                            sectors per plane as eight 4 KiB segments hold (all in boot, 13
+                            of 16 per plane in the datacenter configuration)
 top_random_s{1,2}_*         random mixed traffic on all dies and rings with back-pressure
 top_reset_traffic_*         reset with commands in flight, then normal operation
 top_acc_read_dc             acceptance 1: read throughput in bytes per core cycle
@@ -147,7 +149,8 @@ top_multi_{dc,boot}         every die programming at once, two-plane merge of pr
                             program, read, erase
 top_host_{dc,boot}          scatter lists of 1..8 odd-length segments across 4 KiB, sector
                             mask subsets, scrambler seed per page, AXI_MAX_RD reads and
-                            AXI_MAX_WR writes outstanding at once
+                            AXI_MAX_WR writes outstanding at once (one-sector commands
+                            whose buffers cut each sector into 8 or 16 bursts)
 top_fe_{dc,boot}            prefetch burst size, tag reuse, dispatch order of pre-filled rings
                             against the weights, busy tag with mask, status, logs and clear,
                             completion interrupt by count and by timeout, small rings that

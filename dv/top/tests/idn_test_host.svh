@@ -6,11 +6,18 @@
 //   random subsets, read from fully programmed pages, and programs of subsets.
 // * Scrambler seed per page: the same data programmed on two pages (and on both planes) is
 //   stored differently on the die and reads back right from both.
-// * Outstanding transactions: with a long fixed AXI latency, many programs and reads at once
-//   whose host buffers are eight segments each straddling a 4 KiB boundary keep AXI_MAX_RD
-//   reads and AXI_MAX_WR writes outstanding (the protocol checker bounds them and checks
-//   distinct IDs); the memory model's maxima must reach both limits (the DMA chapter: reads
-//   stay outstanding up to the master's limit).
+// * Outstanding transactions: with a long fixed AXI latency, many one-sector programs and
+//   reads at once whose host buffers are eight equal segments, each placed across a 4 KiB
+//   boundary at its middle, keep AXI_MAX_RD reads and AXI_MAX_WR writes outstanding (the
+//   protocol checker bounds them and checks distinct IDs); the memory model's maxima must
+//   reach both limits (the DMA chapter: reads stay outstanding up to the master's limit).
+//   A 1 KiB sector (datacenter) is eight pieces of two 64-byte units, each split by the AXI
+//   master at its 4 KiB boundary: 16 bursts; a 512-byte sector (boot) is eight one-unit
+//   pieces: 8 bursts. The DMA holds eight program sectors and eight delivery sectors at a
+//   time (NSEC, NDLV in the DMA chapter), so with whole pages, whose sectors are one or two
+//   bursts each, the workload offers at most about eight data reads (plus the four rings'
+//   descriptor fetches) and eight to sixteen data writes: the limits cannot be reached with
+//   that layout, whatever the latency.
 // Random AXI latency, out-of-order and interleaved read responses and back-pressure on the
 // five channels throughout the first phases.
 class idn_test_host extends idn_test_base;
@@ -63,6 +70,7 @@ class idn_test_host extends idn_test_base;
 
   // Eight equal segments, each straddling a 4 KiB boundary at its middle: every sector is
   // cut into several bursts (segment ends and 4 KiB), so many reads or writes are in flight.
+  // For one 1 KiB sector (16 units) the segments are two units long: 16 one-unit bursts.
   function void split_sgl(idn_cmd c, int unsigned n);
     int unsigned len = n / 64 / 8;
     c.seg.delete();
@@ -183,7 +191,7 @@ class idn_test_host extends idn_test_base;
     // Programs: many data reads at once (small segments, so many bursts per command).
     for (int g = 0; g < npg; g++) begin
       for (int d = 0; d < NUM_DIES; d++) begin
-        c = mk(IDN_OPC_PROGRAM, d, 2'b01, 144, g, '0, t);
+        c = mk(IDN_OPC_PROGRAM, d, 2'b01, 144, g, 32'(1) << (d % SPP), t);
         split_sgl(c, c.need_bytes());
         env.fw.submit(c, d % 4, -1, 0);
       end
@@ -193,7 +201,7 @@ class idn_test_host extends idn_test_base;
     // Reads: many data writes at once.
     for (int g = 0; g < npg; g++) begin
       for (int d = 0; d < NUM_DIES; d++) begin
-        c = mk(IDN_OPC_READ, d, 2'b01, 144, g, '0, t);
+        c = mk(IDN_OPC_READ, d, 2'b01, 144, g, 32'(1) << (d % SPP), t);
         split_sgl(c, c.need_bytes());
         env.fw.submit(c, d % 4, -1, 0);
       end
@@ -215,6 +223,14 @@ class idn_test_host extends idn_test_base;
       idn_env_log::err(
           "test", $sformatf(
           "%0d writes outstanding at most, %0d expected", env.mem.max_wr_out, CFG.AXI_MAX_WR));
+    // The firmware reads every ring on a completion interrupt, so it may reap a completion
+    // whose write response is still 400 cycles away: let the memory model close every
+    // transaction (bounded; the final check reports any still open), then random latency.
+    begin
+      longint t0 = env.evif.ccyc;
+      while (env.mem.outstanding() != 0 && env.evif.ccyc - t0 < 5000) @(negedge env.evif.clk_core);
+    end
+    env.cfg.fixed_lat = 0;
   endtask
 
   task body();
