@@ -207,7 +207,6 @@ Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and d
 the target):
 
 * `top_abort_mid_boot`: an abort during data out leaves the read's reserved slots unfreed (the recovery engine frees a slot only when a sector result arrives), so a later full-page read can never reserve and the block stops.
-* `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
 * `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26; the bottleneck is not yet found.
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy, below the specification's 80%: with tR of 4,000 cycles and no read queued behind each one, the round trip from data out to the next read's first command costs about 1,500 cycles; the bottleneck is not yet found.
