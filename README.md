@@ -251,6 +251,15 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Codec: every corrected sector now pays about two cycles per error word after the root
   count (the write-back waits for it): 360 cycles at t = 72 with 72 errors in the codec
   bench.
+* DMA and AXI master: with whole-page host buffers (one or two bursts per sector) the DMA's
+  eight program-sector and eight delivery entries, not the master's ID pools, bound the
+  outstanding transfers (about 12 reads and 12 writes were measured in `top_host_dc`); the
+  32 reads and 16 writes are reached only when the scatter lists cut sectors into several
+  bursts. At 100 cycles of AXI latency this covers the throughput targets (DMA chapter);
+  at several hundred cycles the eight sectors in flight per direction would limit it.
+* Descriptor: eight segments of at most 4 KiB hold 32 KiB, so in the datacenter
+  configuration no raw command names a whole two-plane page (32 strides of at least
+  1,088 bytes; 26 sectors at t = 72); firmware splits such a page into two commands.
 * Top-level environment: the firmware model does not restart a stopped ring; decode jobs of
   different t are not checked to overlap in the codec (the probe does not record t); the
   t+1 test finds miscorrecting patterns only at t = 4; weighted round-robin is checked on
