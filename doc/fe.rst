@@ -25,6 +25,8 @@ counts; a ring is not eligible in the cycle after its head moved. The weighted r
 arbiter (``idn_wrr_arb``, ``SQ_WEIGHT`` fetches per turn) picks one ring; the burst is
 ``min(entries, buffer space, entries to the ring end, descriptors to the next 4 KiB
 boundary)``, at most ``PREFETCH``, so a burst never wraps the ring and never crosses 4 KiB.
+A ring of ``2^n`` entries holds at most ``2^n - 1`` descriptors (``tail + 1 == head`` is
+full), so a burst of ``PREFETCH`` descriptors needs a ring of more than ``PREFETCH`` entries.
 The read context carries the ring and the first reserved slot; each beat lands in its slot
 by the beat index. The request's last beat commits the burst: the head advances and the
 descriptors become available to dispatch. An error beat marks the burst; at its last beat
@@ -44,6 +46,10 @@ stages, act. That is ``BPD + 4`` cycles per descriptor (5 at 512 bits, 12 at 64 
 against a command rate of the order of one per hundred cycles at the specified workloads.
 Since fetches are bounded by each ring's buffer space and buffers drain only through
 dispatch, the dispatch weights set the ring shares when the block is busy (measured below).
+Dispatch does not wait for a ring whose fetch is still in flight: while only some rings have
+landed descriptors, those are served (a ring may take another turn before a ring whose data
+has not landed), and the shares follow the weights once every ring holds landed
+descriptors.
 
 Stage 1 checks every rule of the descriptor section: opcode defined, tag below
 ``NUM_TAGS`` (a tag out of range is a field out of range), die below the die count, reserved
