@@ -125,8 +125,9 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
 * `make test-long` was run on this version: of its 28 datacenter tests, 20 passed, 7 failed
   (the four acceptance tests, `top_abort_mid_dc`, `top_fe_dc`, `top_host_dc`; all listed
   below), and `top_raw_dc` had printed nothing after 15 minutes when the run was left (its
-  firmware model looped without advancing time on a buffer that eight segments cannot hold;
-  the test is corrected, its boot form passes, the datacenter form has not run since).
+  firmware model looped without advancing time on a buffer that eight segments cannot hold).
+  After the corrections of the front-end, raw and host tests, `top_fe_dc` and `top_raw_dc`
+  pass (58 and 42 s); the rest of `make test-long` was not run again.
 * The random top-level tests run from two random initial states (`+verilator+seed+` on the
   test's line); boot has six random seeds, with back-pressure, bit errors, status failures,
   timeouts and aborts.
@@ -214,9 +215,7 @@ the target):
 * `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
 * `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
 * `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
-* `top_fe_dc`: the test expected what the specification does not give and was corrected (8-entry submission rings hold at most 7 descriptors, so a fetch of PREFETCH = 8 was impossible; with random fetch latency a ring whose data landed first took a second dispatch turn, as the front end allows); the corrected test passes in boot and has not yet run in the datacenter configuration.
 * `top_host_dc`: with whole-page buffers the DMA's eight sector entries per path bound the outstanding transfers (12 reads, 12 writes); the workload now cuts one-sector commands into 16 bursts each (the boot form passes with 32 and 16); the changed test has not yet run in the datacenter configuration.
-* `top_raw_dc`: it looped without advancing time in the firmware model's buffer allocation (a two-plane raw page at t = 72 needs 608 units of 64 bytes, eight segments hold 512); the test now names 13 sectors per plane (the boot form passes) and has not yet run in the datacenter configuration.
 
 Targets missed besides the failing acceptance tests above:
 
@@ -265,7 +264,8 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Top-level environment: the firmware model does not restart a stopped ring; decode jobs of
   different t are not checked to overlap in the codec (the probe does not record t); the
   t+1 test finds miscorrecting patterns only at t = 4; weighted round-robin is checked on
-  the dispatch order of pre-filled rings in boot, not on shares over a long window.
+  the dispatch order of pre-filled rings (fixed latency, in-order fetch data), not on shares
+  over a long window.
 * Style: payload registers (about 100 always_ff blocks outside rtl/common) have no reset by
   design, control state is reset; the two-clock RAM wrapper's body is a flop array (no
   dual-clock macro exists in the platform), so the AXI bridge FIFOs stay in flops in the
