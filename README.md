@@ -126,8 +126,9 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   (the four acceptance tests, `top_abort_mid_dc`, `top_fe_dc`, `top_host_dc`; all listed
   below), and `top_raw_dc` had printed nothing after 15 minutes when the run was left (its
   firmware model looped without advancing time on a buffer that eight segments cannot hold).
-  After the corrections of the front-end, raw and host tests, `top_fe_dc` and `top_raw_dc`
-  pass (58 and 42 s); the rest of `make test-long` was not run again.
+  After the corrections of the front-end, raw and host tests, `top_fe_dc`, `top_raw_dc` and
+  `top_host_dc` pass (58, 42 and 356 s; 32 reads and 16 writes outstanding); the rest of
+  `make test-long` was not run again.
 * The random top-level tests run from two random initial states (`+verilator+seed+` on the
   test's line); boot has six random seeds, with back-pressure, bit errors, status failures,
   timeouts and aborts.
@@ -215,7 +216,6 @@ the target):
 * `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
 * `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
 * `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
-* `top_host_dc`: with whole-page buffers the DMA's eight sector entries per path bound the outstanding transfers (12 reads, 12 writes); the workload now cuts one-sector commands into 16 bursts each (the boot form passes with 32 and 16); the changed test has not yet run in the datacenter configuration.
 
 Targets missed besides the failing acceptance tests above:
 
@@ -254,7 +254,7 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   bench.
 * DMA and AXI master: with whole-page host buffers (one or two bursts per sector) the DMA's
   eight program-sector and eight delivery entries, not the master's ID pools, bound the
-  outstanding transfers (about 12 reads and 12 writes were measured in `top_host_dc`); the
+  outstanding transfers (12 reads and 12 writes in the earlier whole-page `top_host_dc`); the
   32 reads and 16 writes are reached only when the scatter lists cut sectors into several
   bursts. At 100 cycles of AXI latency this covers the throughput targets (DMA chapter);
   at several hundred cycles the eight sectors in flight per direction would limit it.
