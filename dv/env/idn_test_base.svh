@@ -1,7 +1,8 @@
 // idn_test_base: base class of the top-level tests. run() configures the knobs, starts
-// the environment, resets the block, initializes it, runs the test body, waits for every
-// command to complete and prints the verdict. Helpers build read, program, erase and small
-// commands.
+// the environment, resets the block, calls after_reset() (nothing by default: a test that
+// reads the block before the firmware writes any register), initializes it, runs the test
+// body, waits for every command to complete and prints the verdict. Helpers build read,
+// program, erase and small commands.
 virtual class idn_test_base;
   idn_env env;
   int unsigned seed;
@@ -14,12 +15,17 @@ virtual class idn_test_base;
   virtual function void configure();
   endfunction
 
+  // Between the reset and the firmware's first register write.
+  virtual task after_reset();
+  endtask
+
   pure virtual task body();
 
   task run();
     configure();
     env.start();
     env.reset();
+    after_reset();
     env.init();
     body();
     env.fw.wait_idle();

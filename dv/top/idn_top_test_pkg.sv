@@ -32,6 +32,9 @@ package idn_top_test_pkg;
   `include "idn_test_fe.svh"
   `include "idn_test_timing.svh"
   `include "idn_test_codec_tput.svh"
+  `include "idn_test_regs_reset.svh"
+  `include "idn_test_cache_fail.svh"
+  `include "idn_test_wrr.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -145,6 +148,18 @@ package idn_top_test_pkg;
       end
       "codec_tput": begin
         idn_test_codec_tput x = new(env);
+        return x;
+      end
+      "regs_reset": begin
+        idn_test_regs_reset x = new(env);
+        return x;
+      end
+      "cache_fail": begin
+        idn_test_cache_fail x = new(env);
+        return x;
+      end
+      "wrr": begin
+        idn_test_wrr x = new(env);
         return x;
       end
       default: return null;
