@@ -26,8 +26,28 @@ class idn_cov;
   } ev_e;
   ev_e ev;
 
+  // One named bin per event (an enum coverpoint without bins would get automatic bins over
+  // the whole int range).
   covergroup cg_event;
-    cp_ev: coverpoint ev;
+    cp_ev: coverpoint ev {
+      bins merge_read = {EV_MERGE_READ};
+      bins merge_prog = {EV_MERGE_PROG};
+      bins cache_read = {EV_CACHE_READ};
+      bins cache_prog = {EV_CACHE_PROG};
+      bins cache_prog_fail = {EV_CACHE_PROG_FAIL};
+      bins susp_prog = {EV_SUSP_PROG};
+      bins susp_erase = {EV_SUSP_ERASE};
+      bins susp_limit = {EV_SUSP_LIMIT};
+      bins tmo_susp_same = {EV_TMO_SUSP_SAME};
+      bins tmo_susp_before = {EV_TMO_SUSP_BEFORE};
+      bins tmo_ch_reset = {EV_TMO_CH_RESET};
+      bins miscorr_caught = {EV_MISCORR_CAUGHT};
+      bins slverr_retry = {EV_SLVERR_RETRY};
+      bins coal_count = {EV_COAL_COUNT};
+      bins coal_timeout = {EV_COAL_TIMEOUT};
+      bins tag_reuse = {EV_TAG_REUSE};
+      bins all_dies_busy = {EV_ALL_DIES_BUSY};
+    }
   endgroup
 
   idn_opc_e    opc;

@@ -22,8 +22,10 @@ build_one() {  # top cfg filelist
   # (--output-groups 0, instead of one file per build job) so that the C++ build spreads over
   # the cores, with -O1 for the evaluation code and -O0 for the constructors (OPT_SLOW).
   # Measured on 8 cores: -O1 builds in about 6 minutes; -O2 takes 10 and runs slower.
+  # The boot top bench writes the environment's covergroups (cov_summary.sh).
   case "$top.$cfg" in tb_idn_top.DATACENTER)
-    copt=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");; esac
+    copt=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");;
+    tb_idn_top.BOOT) copt=(--coverage-user);; esac
   local TIMEFORMAT='%R %U %S' rc
   { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -Irtl/common -f rtl/rtl.f -f "$fl" \
@@ -48,6 +50,8 @@ run_one() {  # name cfg top filelist plusargs...
   seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
   case " $* " in *" +verilator+rand+reset+"*) ;; *) vargs+=(+verilator+rand+reset+2);; esac
   case " $* " in *" +verilator+seed+"*) ;; *) vargs+=(+verilator+seed+$((seed % 1000 + 1)));; esac
+  rm -f "$build/logs/$name.cov.dat"
+  [ "$top.$cfg" = tb_idn_top.BOOT ] && vargs+=(+verilator+coverage+file+"$build/logs/$name.cov.dat")
   local t0; t0=$(date +%s)
   local TIMEFORMAT='%U %S'
   { time timeout "$limit" "$dir/V$top" "${vargs[@]}" "$@" >"$log" 2>&1; } 2>"$log.cpu"
@@ -111,4 +115,5 @@ for t in "${tests[@]}"; do
 done
 echo "known issues: $kfail failed, $kpass passed (not counted below)"
 echo "$pass passed, $fail failed"
-[ $fail -eq 0 ]
+cov=0; bash dv/scripts/cov_summary.sh "$build" || cov=1
+[ $fail -eq 0 ] && [ $cov -eq 0 ]
