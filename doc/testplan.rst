@@ -60,6 +60,10 @@ SLVERR during a retry                             top_retry_slverr_*
 an abort mid data-out                             channel test, top_abort_mid_*
 erased page                                       codec bench, top level
 program and erase status fail                     channel test, top level
+a program status failure in the middle of a       channel test, top_multi_*,
+cache program chain                               top_cache_fail_*
+weighted ring shares with every ring backlogged   front-end test, top_wrr_*
+register reset values before any write            top_regs_reset_*
 completion ring full                              front-end test
 ================================================  ======================================
 
@@ -71,6 +75,10 @@ sector (0, 1, t/2, t, t+1); planes (one, two, merged); rings (0..3) and their we
 status codes (all nine); retry depth (0, 1, exhausted); abort points (queued, data out,
 codec, delivery); AXI responses (OKAY, SLVERR, DECERR on read and write); completion ring
 wrap; buffer quota reached.
+
+``make test`` prints a cover summary of the top-level covergroups sampled by the boot
+top-level tests (the top-level test plan, environment); the datacenter tests sample them
+too but are not reported, and the unit benches have no covergroups.
 
 Acceptance measurements
 -----------------------

@@ -75,6 +75,14 @@ Environment
   miscorrection caught, SLVERR in a retry, interrupt by count and by timeout, tag reuse,
   every die busy). The buffer quota cover point is not visible at the top and stays with
   the buffer bench.
+* Cover report: ``make test`` builds the boot top bench with Verilator's
+  ``--coverage-user``; each boot top-level test writes its covergroup samples to
+  ``logs/<name>.cov.dat`` in the runner's build folder, and ``dv/scripts/cov_summary.sh``
+  (called by the runner at the end of every run that has boot top-level tests) merges them
+  with ``verilator_coverage``, prints its covergroup summary and, per cover point, the bins
+  hit out of those defined and the names of the bins not hit. A passing boot top-level test
+  without its data file fails the run. The datacenter top bench is built without coverage
+  (its build time); its tests sample the same covergroups, which are not reported.
 
 Same-block order is checked through the data (a read after a program returns the
 programmed data; a program after an erase finds an erased page, which the die model
@@ -84,79 +92,245 @@ either order.
 Tests
 -----
 
-==========================  ===============================================================
-Test                        What it checks
-==========================  ===============================================================
-top_smoke_{dc,boot}         one-plane and two-plane program and read end to end, t/2 bit
-                            errors in every sector (t = 40 datacenter, 8 boot)
-top_regs_{dc,boot}          reset values, RW readback, byte strobes, PSLVERR, descriptor
-                            packing against the shared struct
-top_ecc_t{4,17,40,72}_dc,   0, 1, t/2, t, t+1 errors per sector, errors in the parity and in
-top_ecc_t{4,8}_boot         the last lane block; t+1 reported uncorrectable and not written
-top_prog_fail_*,            program and erase status failure with the plane mask, no retry
-top_erase_fail_*
-top_axi_*                   SLVERR and DECERR on a read's data write and on a program's data
-                            read: AXI_ERR, no write after the completion, block usable after
-top_small_*                 read ID, read status, set and get features, reset
-top_invalid_*               every invalid-descriptor rule (no NAND command issued) and a
-                            busy tag (consumed, TAG_BUSY error interrupt)
-top_abort_*                 abort of a queued command
-top_erased_*                erased pages with bit errors below the threshold, mixed planes
-top_retry_*                 read retry cleared at a table entry, and exhausted
-top_raw_*                   raw program and raw read
-top_random_s{1,2}_*         random mixed traffic on all dies and rings with back-pressure
-top_reset_traffic_*         reset with commands in flight, then normal operation
-top_acc_read_dc             acceptance 1: read throughput in bytes per core cycle
-top_acc_dq_dc               acceptance 2: DQ-busy fraction per channel over 20,000 cycles
-top_acc_codec_dc            acceptance 3: codec latency at t = 72 (72 errors and clean),
-                            measured at the codec's decode-job and sector-result boundary
-                            minus the lane streaming time
-top_acc_prog_dc             acceptance 4: program throughput in bytes read from AXI per cycle
-top_tplus1_t{4,17,40,72}    t and t+1 errors anywhere, in the parity, in the last partial lane
-_dc, top_tplus1_t{4,8}      beat (rest in the parity), in parity and last lane block, on both
-_boot                       planes of two dies read at once; at t = 4 also t+1 patterns that
-                            the BCH decoder miscorrects (found with the reference decoder): a
-                            t+1 sector completes uncorrectable and unwritten, its codec result
-                            is never clean or corrected and equals the reference verdict (CRC
-                            or address tag for a miscorrection)
-top_tswitch_{dc,boot}       pages at four t values on one die and on dies of every channel,
-                            all with errors; whole-page and single-sector reads in batches so
-                            that t changes from one command (and sector) to the next in the
-                            codec
-top_timeout_{dc,boot}       read and program die timeouts: TIMEOUT, CH_RESET interrupt,
-                            ERR_LOG0/1, a queued read of the other die issued again, a program
-                            in flight OK or RESET_ABORT; no slot leak (free count)
-top_timeout_susp_{dc,boot}  a read that suspends a hung program with the program's timeout
-                            swept cycle by cycle around the suspend decision: program TIMEOUT,
-                            read delivered, no suspend command after a same-cycle timeout
-                            (the timeout wins), no slot leak, die usable after
-top_retry_tab_{dc,boot}     retry success at attempt k = 1..4 with the table walk wrapping,
-                            exhaustion, two dies retrying at once; feature log holds the
-                            walked levels then RETRY_DEFAULT before the completion
-top_retry_slverr_{dc,boot}  SLVERR on the host write of a retry attempt's data: AXI_ERR, level
-                            restored (feature log), slots freed, die serves the next command
-top_abort_mid_{dc,boot}     abort while the page streams out, while the codec holds the
-                            sectors, while the DMA writes: one ABORTED completion, no write
-                            after it, slots freed, the page reads back after
-top_suspend_{dc,boot}       read priority over queued programs; program and erase suspend
-                            with the opcodes, the minimum run time and the suspend limit
-top_multi_{dc,boot}         every die programming at once, two-plane merge of programs and
-                            reads, no merge across blocks or ahead of a same-block program,
-                            cache program and cache read chains (command log), a status
-                            failure inside a cache program chain, same-block order of
-                            program, read, erase
-top_host_{dc,boot}          scatter lists of 1..8 odd-length segments across 4 KiB, sector
-                            mask subsets, scrambler seed per page, AXI_MAX_RD reads and
-                            AXI_MAX_WR writes outstanding at once
-top_fe_{dc,boot}            prefetch burst size, tag reuse, dispatch order of pre-filled rings
-                            against the weights, busy tag with mask, status, logs and clear,
-                            completion interrupt by count and by timeout, small rings that
-                            wrap
-top_timing_{dc,boot}        every timing register at two non-reset sets checked by the PHY
-                            model; first status poll and poll interval from the command log
-top_codec_tput_dc           codec throughput inside the top at t = 40 with 20 errors, all
-                            channels busy: bits per cycle per lane (target 64)
-==========================  ===============================================================
+Every top-level test, as named in ``dv/tests.txt`` (``make test``) and ``dv/tests_long.txt``
+(``make test-long``), with its configuration. ``_boot`` runs the boot top, ``_dc`` the
+datacenter top; a family's forms run the same test class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test: configuration, target
+     - Features and corner cases exercised
+
+   * - | ``top_smoke_boot``: boot, make test
+       | ``top_smoke_dc``: datacenter, make test
+     - One-plane and two-plane program and read end to end with t/2 bit errors in every sector
+       (t = 40 datacenter, 8 boot): completion status and masks, corrected-bit counts, every
+       host byte, the flash contents (data, address tag, CRC, BCH parity).
+
+   * - | ``top_regs_boot``: boot, make test
+       | ``top_regs_dc``: datacenter, make test-long
+     - Register layer after the firmware's ring setup: every register the layer knows at its
+       reset or programmed value, RW write and readback, byte strobes (PSTRB), PSLVERR on a
+       write to a read-only register and on unmapped addresses, STATUS idle, descriptor byte
+       packing against the shared struct.
+
+   * - | ``top_regs_reset_boot``: boot, make test
+       | ``top_regs_reset_dc``: datacenter, make test
+     - Reset values before any register write: every register of the register chapter
+       (identity, configuration, control, status, interrupt, error log, abort, command and
+       DQ-busy counters, the four submission and completion rings), the whole opcode table with
+       SUSPEND, RESUME and RETRY_FADDR zero and disabled, every NAND timing, every timeout, the
+       read-retry table and its default; no PSLVERR. Expected values are the chapter's, written
+       out in the test; for SUSP_CTRL and STATUS, whose table entries contradict their own
+       fields, the fields are taken.
+
+   * - | ``top_ecc_t4_boot``: boot, make test
+       | ``top_ecc_t8_boot``: boot, make test
+       | ``top_ecc_t17_dc``: datacenter, make test
+       | ``top_ecc_t40_dc``: datacenter, make test
+       | ``top_ecc_t4_dc``: datacenter, make test
+       | ``top_ecc_t72_dc``: datacenter, make test
+     - Reads at strength t with 0, 1, t/2, t and t+1 errors per sector, errors in the parity
+       bytes and in the last lane block; t+1 sectors reported uncorrectable in the result mask
+       and not written to host memory; a second read of the correctable sectors completes OK.
+
+   * - | ``top_tplus1_t4_boot``: boot, make test
+       | ``top_tplus1_t8_boot``: boot, make test
+       | ``top_tplus1_t17_dc``: datacenter, make test-long
+       | ``top_tplus1_t40_dc``: datacenter, make test-long
+       | ``top_tplus1_t4_dc``: datacenter, make test-long
+       | ``top_tplus1_t72_dc``: datacenter, make test-long
+     - t and t+1 errors anywhere, in the parity, in the last partial lane beat, half in parity
+       and half in the last lane block, on both planes of two dies read at once; at t = 4 also
+       t+1 patterns that the BCH decoder miscorrects (found with the reference decoder). A t+1
+       sector completes uncorrectable and unwritten, its codec result is never clean or
+       corrected and equals the reference decoder's verdict.
+
+   * - | ``top_tswitch_boot``: boot, make test
+       | ``top_tswitch_dc``: datacenter, make test-long
+     - Pages at four t values on one die and on dies of every channel, all with errors;
+       whole-page and single-sector reads in batches so that t changes from one command, and
+       one sector, to the next in the codec while earlier sectors are in the solvers.
+
+   * - | ``top_prog_fail_boot``: boot, make test
+       | ``top_prog_fail_dc``: datacenter, make test
+     - Program status failure: a two-plane program failing on plane 1 completes PROG_FAIL with
+       plane mask 10b and plane 0 reads back; a one-plane failure gives 01b; no retry of a
+       failed program.
+
+   * - | ``top_erase_fail_boot``: boot, make test
+       | ``top_erase_fail_dc``: datacenter, make test
+     - Erase status failure: a two-plane erase failing on plane 0 completes ERASE_FAIL with
+       01b; a repeated erase passes and the page reads as erased.
+
+   * - | ``top_cache_fail_boot``: boot, make test
+       | ``top_cache_fail_dc``: datacenter, make test-long
+     - A program status failure inside a cache program chain: seven two-plane programs to seven
+       blocks of one die, queued behind an erase, run as one chain (die command log: two 80h
+       per program, 15h for every operation with cache, 10h at the chain's end; chain order
+       from the unit probe); plane 1 of the third page fails (die model, one page address).
+       That command alone completes PROG_FAIL with plane mask 10b (its result comes from FAILC
+       of the next page's status), the other six complete OK and read back, plane 0 of the
+       failing page too; no hang, every buffer slot free at the end (free-count probe).
+       Programs select one sector per plane in boot (the reset program quota is one two-plane
+       page) and whole pages in the datacenter configuration.
+
+   * - | ``top_axi_rd_slverr_boot``: boot, make test
+       | ``top_axi_wr_decerr_boot``: boot, make test
+       | ``top_axi_rd_decerr_dc``: datacenter, make test-long
+       | ``top_axi_wr_slverr_dc``: datacenter, make test
+     - SLVERR and DECERR on a read's data write and on a program's data read: AXI_ERR, no data
+       write after the completion, the block usable afterwards (the same page read again,
+       another program).
+
+   * - | ``top_small_boot``: boot, make test
+       | ``top_small_dc``: datacenter, make test-long
+     - Read ID at two addresses, read status of an idle die, set then get features (round trip,
+       also on the die), reset, on the first and the last die.
+
+   * - | ``top_invalid_boot``: boot, make test
+       | ``top_invalid_dc``: datacenter, make test-long
+     - Every invalid-descriptor rule (opcode, die, reserved bits, plane mask, t, sector mask,
+       page bits, scatter list length) completes INVALID with no NAND command issued; a busy
+       tag is consumed and raises TAG_BUSY on the error interrupt.
+
+   * - | ``top_abort_boot``: boot, make test
+       | ``top_abort_dc``: datacenter, make test
+     - Abort by tag of a read queued behind a long erase: ABORTED, nothing written to its
+       buffer; the other reads and the erase complete normally.
+
+   * - | ``top_abort_mid_boot``: boot, make test
+       | ``top_abort_mid_dc``: datacenter, make test-long
+     - Abort by tag while the page streams out of the die, while the codec holds the sectors
+       and while the DMA writes: one ABORTED completion, no host write after it, every buffer
+       slot free again, the page reads back afterwards.
+
+   * - | ``top_erased_boot``: boot, make test
+       | ``top_erased_dc``: datacenter, make test-long
+     - Erased pages with bit errors at or below ERASED_THRESH read as erased (all ones, erased
+       mask); a page programmed on plane 0 only, read on both planes.
+
+   * - | ``top_retry_boot``: boot, make test
+       | ``top_retry_dc``: datacenter, make test
+     - Read retry with the feature address enabled: a t+1 sector cleared at table entry first+1
+       completes OK with two attempts; with one attempt allowed it completes UNCORR, unwritten;
+       the die is back at the default level after each sequence.
+
+   * - | ``top_retry_tab_boot``: boot, make test
+       | ``top_retry_tab_dc``: datacenter, make test-long
+     - Retry success at attempt 1..4 with the table walk wrapping from entry 15 to 0,
+       exhaustion (UNCORR, failed mask, attempts), two dies retrying at once; the die's feature
+       log holds the walked levels then RETRY_DEFAULT before the completion.
+
+   * - | ``top_retry_slverr_boot``: boot, make test
+       | ``top_retry_slverr_dc``: datacenter, make test-long
+     - SLVERR on the host write of a retry attempt's data: AXI_ERR, the level restored (feature
+       log), slots freed, the die serves the next command.
+
+   * - | ``top_raw_boot``: boot, make test
+       | ``top_raw_dc``: datacenter, make test-long
+     - Raw program and raw read of a two-plane page: the die holds the host bytes at column i
+       A(t) with no scrambler, CRC or parity; injected bit errors come back uncorrected.
+
+   * - | ``top_random_s1_boot``: boot, make test
+       | ``top_random_s1_boot_x2``: boot, make test
+       | ``top_random_s2_boot``: boot, make test
+       | ``top_random_s2_boot_x2``: boot, make test
+       | ``top_random_s3_boot``: boot, make test
+       | ``top_random_s4_boot``: boot, make test
+       | ``top_random_s5_boot``: boot, make test
+       | ``top_random_s6_boot``: boot, make test
+       | ``top_random_s1_dc``: datacenter, make test
+       | ``top_random_s1_dc_x2``: datacenter, make test
+       | ``top_random_s2_dc``: datacenter, make test-long
+       | ``top_random_s2_dc_x2``: datacenter, make test-long
+     - Random mixed traffic on a fixed seed over all dies and rings: one- and two-plane
+       programs at random t, reads of random sector subsets with errors up to t and sometimes
+       t+1, erased pages, erases, small commands, invalid descriptors; random AXI latency,
+       out-of-order and interleaved responses, back-pressure on every channel (+bp), batched
+       doorbells. The _x2 forms run the same seed from a second random initial state of the
+       design.
+
+   * - | ``top_reset_traffic_boot``: boot, make test
+       | ``top_reset_traffic_dc``: datacenter, make test
+     - Both resets asserted at a random moment with commands in flight on every die; afterwards
+       the block is idle, reprogrammed from its reset values, every die gets a reset command,
+       and new programs and reads complete and check.
+
+   * - | ``top_timeout_boot``: boot, make test
+       | ``top_timeout_dc``: datacenter, make test-long
+     - Read and program die timeouts: TIMEOUT, CH_RESET error interrupt with ERR_LOG0 and
+       ERR_LOG1, a queued read of the other die issued again after the channel reset, a program
+       in flight OK or RESET_ABORT, both dies usable after; no slot leak.
+
+   * - | ``top_timeout_susp_boot``: boot, make test
+       | ``top_timeout_susp_dc``: datacenter, make test-long
+     - A read that suspends a hung program with the program's timeout swept cycle by cycle
+       around the suspend decision: program TIMEOUT (or RESET_ABORT), the read delivered, no
+       suspend command after a same-cycle timeout (the timeout wins), no slot leak.
+
+   * - | ``top_suspend_boot``: boot, make test
+       | ``top_suspend_dc``: datacenter, make test-long
+     - Read priority over queued programs; program and erase suspend with the opcodes
+       programmed, the minimum run time and the suspend limit; the suspended program resumes
+       (command log) and reads back.
+
+   * - | ``top_multi_boot``: boot, make test
+       | ``top_multi_dc``: datacenter, make test-long
+     - Every die programming at once; two-plane merge of programs and of reads; no merge across
+       blocks or ahead of a same-block program; cache program and cache read chains (command
+       log); a status failure inside a chain of programs to four blocks; same-block order of
+       program, read, erase, read, program, read.
+
+   * - | ``top_host_boot``: boot, make test
+       | ``top_host_dc``: datacenter, make test-long
+     - Scatter lists of one to eight odd-length segments across 4 KiB, sector-mask subsets, the
+       scrambler seed per page, AXI_MAX_RD reads and AXI_MAX_WR writes outstanding at once.
+
+   * - | ``top_fe_boot``: boot, make test
+       | ``top_fe_dc``: datacenter, make test-long
+     - Prefetch burst size (PREFETCH descriptors and never more), dispatch order of pre-filled
+       rings against the weights over one round, tag reuse at once after a completion, busy tag
+       with its mask, status, logs and clear, completion interrupt by count and by timeout,
+       small rings that wrap.
+
+   * - | ``top_wrr_boot``: boot, make test
+       | ``top_wrr_dc``: datacenter, make test-long
+     - Weighted round-robin over a long window: weights 8, 4, 2, 1; every command an erase of
+       die 0, so that all four rings' heads wait for the same die credit and every dispatch is
+       an arbitration among all four; the firmware refills the ring with the fewest
+       undispatched descriptors. Over 360 dispatches (after 30) every ring holds a fetched
+       descriptor at every dispatch; dispatch shares within w_r of N w_r / 15 (turn
+       granularity) and fetch shares within w_r + PREFETCH (prefetch depth and burst
+       granularity), bounds derived in the test's header.
+
+   * - | ``top_timing_boot``: boot, make test
+       | ``top_timing_dc``: datacenter, make test-long
+     - Every timing register at two non-reset sets, checked on the bus by the PHY model; first
+       status poll and poll interval from the command log.
+
+   * - | ``top_acc_read_dc``: datacenter, make test-long
+     - Acceptance 1: two-plane 16 KiB cache reads on all 32 dies, tR 4,000, 20 errors per
+       sector at t = 40, 100-cycle AXI latency: bytes per core cycle (target 26).
+
+   * - | ``top_acc_dq_dc``: datacenter, make test-long
+     - Acceptance 2: random 4 KiB reads, one outstanding per die: DQ-busy fraction of every
+       channel over 20,000 cycles (target 80%), DQ_BUSY against the PHY models' count.
+
+   * - | ``top_acc_codec_dc``: datacenter, make test-long
+     - Acceptance 3: codec latency at t = 72, 72 errors and a clean sector, from the last
+       codeword beat to the sector result (targets 400 and 24 cycles).
+
+   * - | ``top_acc_prog_dc``: datacenter, make test-long
+     - Acceptance 4: sequential two-plane programs, tPROG 12,000: bytes read from AXI per core
+       cycle (target 24).
+
+   * - | ``top_codec_tput_dc``: datacenter, make test-long
+     - Codec decode rate inside the top at t = 40 with 20 errors while all channels read: bits
+       per cycle per lane (target 64).
+
 
 Tests that fail today are listed in ``dv/known_issues.txt`` with their reason or measured
-figure.
+figure; they run in their target and are reported without failing it.

@@ -83,7 +83,11 @@ make -j4 lint elab test
 * `make elab`: Yosys (`read_slang`) on the same tops: no latch, no combinational loop, no
   undriven or multiply driven net.
 * `make test`: every test of `dv/tests.txt` under Verilator with assertions on; tests in
-  `dv/known_issues.txt` run and are reported without failing the target.
+  `dv/known_issues.txt` run and are reported without failing the target. The boot top
+  bench is built with `--coverage-user`: each boot top-level test writes its covergroup
+  samples, and the run ends with a cover summary (`dv/scripts/cov_summary.sh`, merged with
+  `verilator_coverage`: bins hit per cover point and the bins not hit); a passing boot
+  top-level test without its data file fails the target.
 * `make test-long`: the datacenter top-level tests of `dv/tests_long.txt` (the acceptance
   measurements, the long datacenter list), same runner.
 * `make synth`: synthesis and slow-corner timing per run of `syn/runs.txt` with the stock
@@ -139,8 +143,12 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   on the synthesized netlist, ideal clocks, no wire load): the table below. It has not run
   to completion: five of its fifteen runs did not finish in the time they were given.
 
-Not done yet: placement and routing (make pnr), coverage closure (covergroups are sampled
-in the top-level tests, no report), formal beyond the common cells, mutation testing.
+Not done yet: placement and routing (make pnr), coverage closure (the cover summary of
+`make test` covers the boot top-level tests only: on this version 68 of 77 bins, 88.3%,
+over the 36 boot top-level tests that pass; not hit: the abort points during data out, in
+the codec and during delivery (their test, `top_abort_mid_boot`, fails), DECERR on a read
+(a datacenter test only), `RESET_ABORT`, a retry-enabled read that needs no retry, and
+t = 17, 40, 72, outside the boot range), formal beyond the common cells, mutation testing.
 
 ## Measured figures
 
@@ -216,6 +224,7 @@ the target):
 * `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
 * `top_fe_dc`: the largest descriptor fetch seen is 7 descriptors where the prefetch depth of 8 is expected, and the first 14 commands split 5 and 4 over rings of weight 7 and 2 where 7 and 2 are expected; not yet determined whether the front end or the test's expectation is at fault.
 * `top_host_dc`: at most 12 AXI reads and 12 writes were seen outstanding against the specification's 32 and 16; the cause is not found.
+* `top_wrr_boot`: the front end's dispatch arbiter counts a selection whose descriptor then waits for a die credit as one of the ring's weighted transfers (its acknowledge is every selection): with every ring waiting on one die, each dispatch is followed by such a selection of the same ring, so weights 8, 4, 2, 1 give 180, 90, 45, 45 of 360 dispatches, and of the descriptors fetched, where 192, 96, 48, 24 within 8, 4, 2, 1 are expected (dispatch order 0000 11 2 3 repeating).
 
 Targets missed besides the failing acceptance tests above:
 
@@ -254,8 +263,9 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   bench.
 * Top-level environment: the firmware model does not restart a stopped ring; decode jobs of
   different t are not checked to overlap in the codec (the probe does not record t); the
-  t+1 test finds miscorrecting patterns only at t = 4; weighted round-robin is checked on
-  the dispatch order of pre-filled rings in boot, not on shares over a long window.
+  t+1 test finds miscorrecting patterns only at t = 4; weighted round-robin shares over a
+  long window are measured only with every ring waiting on one die (`top_wrr_*`), not with
+  rings spread over dies.
 * Style: payload registers (about 100 always_ff blocks outside rtl/common) have no reset by
   design, control state is reset; the two-clock RAM wrapper's body is a flop array (no
   dual-clock macro exists in the platform), so the AXI bridge FIFOs stay in flops in the
