@@ -5,7 +5,9 @@
 // four rings. The firmware keeps every ring non-empty: whenever a tag is free it submits to
 // the ring with the fewest descriptors not yet dispatched; an erase (tBERS T_BERS cycles) is
 // long against the firmware's refill (completion, reap, submit, fetch), so the ring that
-// was just served has its next descriptor before the next credit comes back.
+// was just served has its next descriptor before the next credit comes back (+t_bers=<n>
+// sets it; the datacenter form, whose tags let every ring hold CAP descriptors, runs a
+// shorter erase).
 // Dispatches are the commands the scheduler accepts (unit probe); fetches are the
 // descriptors the block reads from each ring (scoreboard). The window is N_WIN dispatches
 // after WARM; at every dispatch in it every ring must have a fetched descriptor not yet
