@@ -124,9 +124,12 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   firmware model, NAND models per channel, reference model with its own BCH codec,
   scoreboard, unit probe) runs end to end against `idn_top` in both configurations. Boot
   runs every top-level test in `make test`; datacenter runs smoke, ecc at t = 4, 17, 40 and
-  72, status failures, AXI write error, abort, retry, reset under traffic and one random
-  seed from two initial states in `make test`, and the rest in `make test-long`.
-* `make test-long` was run on this version: of its 28 datacenter tests, 20 passed, 7 failed
+  72, status failures, AXI write error, abort, retry, reset under traffic, register reset
+  values and one random seed from two initial states in `make test`, and the rest in
+  `make test-long`.
+* `make test-long` was run on this version before `top_cache_fail_dc` and `top_wrr_dc`
+  were added to it (those two have not run yet: no datacenter build was made for them on
+  the shared machine in the time): of its other 28 datacenter tests, 20 passed, 7 failed
   (the four acceptance tests, `top_abort_mid_dc`, `top_fe_dc`, `top_host_dc`; all listed
   below), and `top_raw_dc` had printed nothing after 15 minutes when the run was left; it has
   no verdict (listed in `dv/known_issues.txt`).
