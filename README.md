@@ -83,7 +83,11 @@ make -j4 lint elab test
 * `make elab`: Yosys (`read_slang`) on the same tops: no latch, no combinational loop, no
   undriven or multiply driven net.
 * `make test`: every test of `dv/tests.txt` under Verilator with assertions on; tests in
-  `dv/known_issues.txt` run and are reported without failing the target.
+  `dv/known_issues.txt` run and are reported without failing the target. The boot top
+  bench is built with `--coverage-user`: each boot top-level test writes its covergroup
+  samples, and the run ends with a cover summary (`dv/scripts/cov_summary.sh`, merged with
+  `verilator_coverage`: bins hit per cover point and the bins not hit); a passing boot
+  top-level test without its data file fails the target.
 * `make test-long`: the datacenter top-level tests of `dv/tests_long.txt` (the acceptance
   measurements, the long datacenter list), same runner.
 * `make synth`: synthesis and slow-corner timing per run of `syn/runs.txt` with the stock
@@ -120,11 +124,12 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   firmware model, NAND models per channel, reference model with its own BCH codec,
   scoreboard, unit probe) runs end to end against `idn_top` in both configurations. Boot
   runs every top-level test in `make test`; datacenter runs smoke, ecc at t = 4, 17, 40 and
-  72, status failures, AXI write error, abort, retry, reset under traffic and one random
-  seed from two initial states in `make test`, and the rest in `make test-long`.
-* `make test-long` was run on the version before the abort fix (one sector result per
-  selected sector of an aborted read, the recovery engine waiting for all of them, the
-  unstop pulse and the DMA's release queue): of its 28 datacenter tests, 20 passed, 7 failed
+  72, status failures, AXI write error, abort, retry, reset under traffic, register reset
+  values and one random seed from two initial states in `make test`, and the rest in
+  `make test-long`.
+* `make test-long` was run on this version before `top_cache_fail_dc` and `top_wrr_dc`
+  were added to it (those two have not run yet: no datacenter build was made for them on
+  the shared machine in the time): of its other 28 datacenter tests, 20 passed, 7 failed
   (the four acceptance tests, `top_abort_mid_dc`, `top_fe_dc`, `top_host_dc`; all listed
   below), and `top_raw_dc` had printed nothing after 15 minutes when the run was left; it has
   no verdict (listed in `dv/known_issues.txt`). After the abort fix no datacenter top-level
@@ -150,8 +155,12 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   on the synthesized netlist, ideal clocks, no wire load): the table below. It has not run
   to completion: five of its fifteen runs did not finish in the time they were given.
 
-Not done yet: placement and routing (make pnr), coverage closure (covergroups are sampled
-in the top-level tests, no report), formal beyond the common cells, mutation testing.
+Not done yet: placement and routing (make pnr), coverage closure (the cover summary of
+`make test` covers the boot top-level tests only: on this version 68 of 77 bins, 88.3%,
+over the 36 boot top-level tests that pass; not hit: the abort points during data out, in
+the codec and during delivery (their test, `top_abort_mid_boot`, fails), DECERR on a read
+(a datacenter test only), `RESET_ABORT`, a retry-enabled read that needs no retry, and
+t = 17, 40, 72, outside the boot range), formal beyond the common cells, mutation testing.
 
 ## Measured figures
 
@@ -289,6 +298,9 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   t+1 test finds miscorrecting patterns only at t = 4; weighted round-robin is checked on
   the dispatch order of pre-filled rings (fixed latency, in-order fetch data), not on shares
   over a long window.
+  t+1 test finds miscorrecting patterns only at t = 4; weighted round-robin shares over a
+  long window are measured only with every ring waiting on one die (`top_wrr_*`), not with
+  rings spread over dies.
 * Style: payload registers (about 100 always_ff blocks outside rtl/common) have no reset by
   design, control state is reset; the two-clock RAM wrapper's body is a flop array (no
   dual-clock macro exists in the platform), so the AXI bridge FIFOs stay in flops in the
