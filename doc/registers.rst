@@ -28,7 +28,7 @@ Offset    Name               Acc   Reset         Fields
 0x0020    CTRL               RW    00000002      [0] EN: fetch enabled; [1] SCR_EN: scrambler
                                                  enabled; [2] SUSP_EN: program/erase suspend
                                                  allowed (also needs the opcodes)
-0x0024    STATUS             RO    0             [0] idle: no command in the block;
+0x0024    STATUS             RO    00000001      [0] idle: no command in the block;
                                                  [11:8] SQ stopped; [15:12] CQ stopped
 0x0028    ERASED_THRESH      RW    00000040      [13:0] zero bits at or below which a sector
                                                  is erased
@@ -38,7 +38,7 @@ Offset    Name               Acc   Reset         Fields
                                                  larger value is refused (the register
                                                  keeps its value) and sets QUOTA_ERR
 0x0030    ADDR_FMT           RW    00000008      [3:0] PB: page bits of the row address
-0x0034    SUSP_CTRL          RW    000403E8      [23:0] minimum run time of a program or
+0x0034    SUSP_CTRL          RW    040003E8      [23:0] minimum run time of a program or
                                                  erase before a suspend (cycles, 1000);
                                                  [27:24] suspends allowed per operation (4)
 0x0040    IRQ_STATUS         W1C   0             [0] CPL: coalesced completion interrupt;

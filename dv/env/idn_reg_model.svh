@@ -99,8 +99,6 @@ class idn_reg_model;
     mirror[ERASED_THRESH] = 32'h0000_0040;
     mirror[PROG_QUOTA] = 32'(CFG.BUF_SECTORS / 2);
     mirror[ADDR_FMT] = 32'h0000_0008;
-    // The register table gives 000403E8h, which contradicts its own fields ([23:0] = 1000,
-    // [27:24] = 4); the fields are taken.
     mirror[SUSP_CTRL] = 32'h0400_03E8;
     mirror[IRQ_MASK] = 0;
     mirror[IRQ_COAL_COUNT] = 1;

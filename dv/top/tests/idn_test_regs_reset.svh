@@ -4,10 +4,9 @@
 // control, status, interrupt, error log, abort, the command and DQ-busy counters, all four
 // submission and completion rings, the whole ONFI opcode table (entries 20 to 22, suspend,
 // resume and the read-retry feature address, zero with the enable clear), every NAND timing,
-// every timeout, the read-retry table and its default. No read may answer PSLVERR. Two rows
-// of the chapter contradict their own fields, and the fields are taken: SUSP_CTRL (table
-// 000403E8h; fields 1000 cycles in [23:0], 4 suspends in [27:24]: 040003E8h) and STATUS
-// (table 0; field [0] is set while no command is in the block, as after a reset, the stopped
+// every timeout, the read-retry table and its default. No read may answer PSLVERR. SUSP_CTRL
+// is 040003E8h (1000 cycles in [23:0], 4 suspends in [27:24]) and STATUS 00000001h ([0] is
+// set while no command is in the block, as after a reset; the stopped
 // fields are clear). DQ_BUSY is read for the configuration's channels. Then one read status
 // command runs, to show the block works after the reads.
 class idn_test_regs_reset extends idn_test_base;
