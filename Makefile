@@ -2,6 +2,13 @@
 SHELL      := /bin/bash
 BUILD      := build
 JOBS       ?= $(shell nproc)
+# make -j4 lint elab test runs the three side by side: the tests take JOBS slots and lint and
+# elaboration a quarter of JOBS each (at least one), so the machine is not oversubscribed by
+# three targets that each assume it is theirs.
+QUARTER    := $(shell echo $$(( $(JOBS) / 4 > 0 ? $(JOBS) / 4 : 1 )))
+LINT_JOBS  ?= $(QUARTER)
+ELAB_JOBS  ?= $(QUARTER)
+TEST_JOBS  ?= $(JOBS)
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab formal \
@@ -12,12 +19,12 @@ all: lint test elab
 lint: lint-verilator lint-slang lint-format
 
 # Verilator -Wall and slang on every lint top in both shipped configurations and on both
-# shipped tops, JOBS at a time.
+# shipped tops, LINT_JOBS at a time.
 lint-verilator:
-	@bash lint/run_checks.sh verilator $(BUILD)/lint $(JOBS)
+	@bash lint/run_checks.sh verilator $(BUILD)/lint $(LINT_JOBS)
 
 lint-slang:
-	@bash lint/run_checks.sh slang $(BUILD)/lint $(JOBS)
+	@bash lint/run_checks.sh slang $(BUILD)/lint $(LINT_JOBS)
 
 lint-format:
 	@command -v verible-verilog-format >/dev/null || { echo "verible not found"; exit 1; }
@@ -29,7 +36,7 @@ format:
 
 # Self-checking unit and top-level tests listed in dv/tests.txt.
 test:
-	@bash dv/scripts/run_tests.sh dv/tests.txt $(BUILD)/sim $(JOBS)
+	@bash dv/scripts/run_tests.sh dv/tests.txt $(BUILD)/sim $(TEST_JOBS)
 
 # The long datacenter top-level tests (not part of CI: see dv/tests_long.txt).
 test-long:
@@ -38,7 +45,7 @@ test-long:
 # Yosys reads the whole design per lint top and configuration and per shipped top: no
 # latch, no combinational loop, no undriven or multiply driven net.
 elab:
-	@bash lint/run_checks.sh elab $(BUILD)/lint $(JOBS)
+	@bash lint/run_checks.sh elab $(BUILD)/lint $(ELAB_JOBS)
 
 # Proofs of the common FIFO, arbiter and credit counter (SymbiYosys); not part of CI yet.
 formal:
