@@ -59,42 +59,105 @@ run_one() {  # name cfg top filelist plusargs...
 }
 export -f run_one; export limit
 
-# Build each (top, config) once; the tests of a build start as soon as it is built. A build
-# appends its tests to a FIFO, one line per write (so lines of two builds never mix), and
-# one pool of JOBS test slots reads it. The datacenter top and codec benches (the longest
-# compiles) build two at a time with all cores each; the others JOBS at a time.
-ncpu=$(nproc)
-queue="$build/queue"
-printf '%s\n' "${tests[@]}" >"$build/tests.lst"
-rm -f "$queue"
-mkfifo "$queue"
-queue_tests() {  # top cfg
-  local line
-  while IFS= read -r line; do printf '%s\n' "$line" >"$queue"; done \
-    < <(awk -v t="$1" -v c="$2" '$3 == t && $2 == c' "$build/tests.lst")
+# Scheduling: JOBS slots shared by builds and tests. Every build and test has an estimated
+# cost in CPU-seconds (dv/scripts/costs.txt, measured; a build or test not listed there gets a
+# default); a build's priority is its cost plus that of its longest test, a test's its cost.
+# Whenever a slot is free the highest priority item that can start takes it: a build at any
+# time, a test once its build is done. So the longest chain (the datacenter top model and its
+# tests) starts first and nothing waits behind short items. A small build takes one slot
+# (two C++ jobs, the second mostly idle); a large one (estimated over 300 CPU-seconds) takes a
+# quarter of the slots and compiles with JOBS jobs, since its Verilation runs on one core.
+# The first build in that order (the chain) and its tests run at normal priority and everything
+# else at nice 10, and the chain's tests start before any other test: the longest chain gets
+# every core it can use, the rest fills the idle ones.
+# The Verilator run-time objects are compiled once and shared (dv/scripts/objcache.sh).
+costs=dv/scripts/costs.txt
+declare -A cost
+if [ -f "$costs" ]; then
+  while read -r kind a b c; do
+    case $kind in build) cost["b:$a.$b"]=$c;; test) cost["t:$a"]=$b;; esac
+  done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$costs")
+fi
+export IDN_VERILATOR_ROOT IDN_OBJCACHE OBJCACHE
+IDN_VERILATOR_ROOT=$(verilator --getenv VERILATOR_ROOT)
+IDN_OBJCACHE="$(cd "$build" && pwd)/objcache"
+OBJCACHE="bash $(pwd)/dv/scripts/objcache.sh"
+declare -A bfl bslots bjob btests tbuild tline prio
+bkeys=()
+for t in "${tests[@]}"; do
+  read -r name cfg top fl _ <<<"$t"
+  k="$top.$cfg"
+  if [ -z "${bfl[$k]:-}" ]; then bkeys+=("$k"); bfl[$k]="$top $cfg $fl"; fi
+  tbuild[$name]=$k; tline[$name]=$t; btests[$k]+=" $name"
+  prio["t:$name"]=${cost["t:$name"]:-30}
+done
+quarter=$(( jobs / 4 > 0 ? jobs / 4 : 1 ))
+for k in "${bkeys[@]}"; do
+  c=${cost["b:$k"]:-60}; m=0
+  for n in ${btests[$k]}; do [ "${prio["t:$n"]}" -gt "$m" ] && m=${prio["t:$n"]}; done
+  prio["b:$k"]=$((c + m))
+  if [ "$c" -gt 300 ]; then bslots[$k]=$quarter; bjob[$k]=$jobs; else bslots[$k]=1; bjob[$k]=2; fi
+done
+# Pending items, highest priority first (sort is stable: equal costs keep the list order).
+mapfile -t pending < <({
+  for k in "${bkeys[@]}"; do echo "${prio["b:$k"]} b:$k"; done
+  for t in "${tests[@]}"; do n=${t%% *}; echo "${prio["t:$n"]} t:$n"; done
+} | sort -s -k1,1nr | awk '{print $2}')
+declare -A done_b running
+free=$jobs
+chain=
+for it in "${pending[@]}"; do case $it in b:*) chain=${it#b:}; break;; esac; done
+# The chain's tests go before every other test (in their list order).
+mapfile -t pending < <(
+  for it in "${pending[@]}"; do
+    case $it in t:*) [ "${tbuild[${it#t:}]}" = "$chain" ] && echo "$it";; esac
+  done
+  for it in "${pending[@]}"; do
+    case $it in t:*) [ "${tbuild[${it#t:}]}" = "$chain" ] || echo "$it";; *) echo "$it";; esac
+  done)
+start_item() {  # item
+  local it=$1 k n nice=10
+  case $it in
+    b:*) k=${it#b:}; rm -f "$build/$k/built"
+         [ "$k" = "$chain" ] && nice=0
+         bjobs=${bjob[$k]} nice -n "$nice" bash -c 'build_one "$@"' _ ${bfl[$k]} &
+         running[$!]="$it ${bslots[$k]}"; free=$((free - bslots[$k]));;
+    t:*) n=${it#t:}; [ "${tbuild[$n]}" = "$chain" ] && nice=0
+         nice -n "$nice" bash -c 'run_one "$@"' _ ${tline[$n]} &
+         running[$!]="$it 1"; free=$((free - 1));;
+  esac
 }
-export -f queue_tests; export queue
-builds=$(printf '%s\n' "${tests[@]}" | awk '{print $3, $2, $4}' | sort -u)
-big=$(echo "$builds" | grep -E '^tb_idn_(top|codec) DATACENTER' || true)
-small=$(echo "$builds" | grep -vE '^tb_idn_(top|codec) DATACENTER' || true)
-start_builds() {  # list parallel build_jobs
-  [ -n "$1" ] || return 0
-  echo "$1" | bjobs=$3 xargs -P "$2" -L 1 bash -c \
-    'rm -f "$build/$0.$1/built"; build_one "$0" "$1" "$2"; queue_tests "$0" "$1"'
-}
-# The FIFO is held open here until every build has queued its tests, so the pool sees its
-# end only then.
-exec 3<>"$queue"
-# (the children do not inherit that descriptor: each open of the FIFO is its own)
-xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$queue" 3>&- &
-pool_pid=$!
-start_builds "$big" 2 "$ncpu" 3>&- &
-big_pid=$!
-start_builds "$small" "$jobs" 2 3>&-
-wait "$big_pid"
-exec 3>&-
-wait "$pool_pid"
-rm -f "$queue"
+while [ ${#pending[@]} -gt 0 ] || [ ${#running[@]} -gt 0 ]; do
+  rest=()
+  for it in "${pending[@]}"; do
+    case $it in
+      *) need=1; ready=0;;&
+      b:*) need=${bslots[${it#b:}]}; ready=1;;
+      t:*) need=1; ready=${done_b[${tbuild[${it#t:}]}]:-0};;
+    esac
+    if [ "$ready" = 1 ] && [ "$need" -le "$free" ]; then start_item "$it"
+    else rest+=("$it"); fi
+  done
+  pending=("${rest[@]}")
+  [ ${#running[@]} -gt 0 ] || break
+  wait -n -p pid
+  read -r it n <<<"${running[$pid]}"
+  unset "running[$pid]"
+  free=$((free + n))
+  case $it in b:*) done_b[${it#b:}]=1;; esac
+done
+# Measured costs of this run, in the format of dv/scripts/costs.txt
+{
+  for k in "${bkeys[@]}"; do
+    [ -f "$build/$k/build.time" ] &&
+      awk -v b="${k%.*} ${k##*.}" '{printf "build %s %d\n", b, $2 + $3}' "$build/$k/build.time"
+  done
+  for t in "${tests[@]}"; do
+    n=${t%% *}
+    [ -f "$build/logs/$n.log.cpu" ] &&
+      awk -v n="$n" 'END {printf "test %s %d\n", n, $1 + $2}' "$build/logs/$n.log.cpu"
+  done
+} >"$build/costs.txt"
 
 pass=0; fail=0; kfail=0; kpass=0
 for t in "${tests[@]}"; do
