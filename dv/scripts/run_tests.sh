@@ -22,8 +22,15 @@ build_one() {  # top cfg filelist
   # (--output-groups 0, instead of one file per build job) so that the C++ build spreads over
   # the cores, with -O1 for the evaluation code and -O0 for the constructors (OPT_SLOW).
   # Measured on 8 cores: -O1 builds in about 6 minutes; -O2 takes 10 and runs slower.
-  case "$top.$cfg" in tb_idn_top.DATACENTER)
-    copt=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");; esac
+  # The other benches compile their evaluation code at -O1 too instead of Verilator's -Os:
+  # measured (user CPU-seconds of the build), 65 against 54 on the channel smoke bench, 30
+  # against 23 on the boot Chien bench, 67 for both on the boot channel bench; the channel
+  # smoke test runs in the same 0.4 CPU-seconds.
+  case "$top.$cfg" in
+    tb_idn_top.DATACENTER)
+      copt=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");;
+    *) copt=(-MAKEFLAGS "OPT_FAST=-O1");;
+  esac
   local TIMEFORMAT='%R %U %S' rc
   { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -Irtl/common -f rtl/rtl.f -f "$fl" \

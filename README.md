@@ -93,11 +93,42 @@ make -j4 lint elab test
 * `make vectors`: regenerates the fixed-seed BCH vectors in `dv/tests/cases` with the
   galois package.
 
-CI time (`.ci/run` on a clean clone with an empty HOME, this 8-core machine): 25.8 minutes
-with other builds running beside it (30.4 minutes for the earlier, sequential form of the
-test command); the runner's CPU times add up to about 88 minutes of builds and 36 minutes of
-tests, so a two-core machine needs roughly an hour and a half. The aim is 20 minutes on
-eight cores: not met.
+CI time. `make -j4 lint elab test` runs the three targets side by side: the tests take JOBS
+slots (default: all cores), lint and elaboration a quarter of JOBS each, and lint and
+elaboration start with their longest runs. The test runner keeps one pool of JOBS slots for
+builds and tests and starts the longest chain first (costs in `dv/scripts/costs.txt`, the
+datacenter top model and its tests at normal priority, the rest at nice 10), compiles the
+Verilator run-time objects once for all benches, and builds every bench at -O1. Only pieces
+were measured, one at a time, on this 8-core machine while it was shared with synthesis runs
+and other builds (load average 30 to 50, little free memory): wall-clock times there were 3
+to 20 times the CPU times and the system time of a build was often larger than its user
+time, so the figures below are user CPU seconds, and no whole CI run was timed:
+
+* Unit bench builds (35 of them measured, `run_tests.sh` before this change): 1,446 s, 41 s
+  each on average, of which about 18 s is the Verilator run-time library (`verilated.cpp`
+  10.8 s, `verilated_threads.cpp` 4.6 s, `verilated_timing.cpp` 2.7 s); now compiled once
+  per run. A small bench whose run-time objects are copied builds in 5 to 8 s.
+* -O1 instead of Verilator's -Os for the bench C++: 65 against 54 s (channel smoke bench),
+  30 against 23 s (boot Chien bench), 67 for both (boot channel bench).
+* Their 166 unit tests: 123 s in all, none over 6 s.
+* `make lint`: Verilator 277 s over the 24 runs (datacenter top 114 s, datacenter codec and
+  scheduler harnesses 48 s each, the rest at most 16 s); slang 4 s.
+* `make elab` (Yosys): boot top 30 s; small harnesses at most 13 s; the datacenter scheduler
+  harness did not finish in 296 s and the datacenter codec harness in 197 s (stopped above
+  2.6 GB, to be rerun under the build lock); the datacenter top was still in its last pass
+  (check) after more than 6 CPU minutes and 5.2 GB. Its passes in wall-clock seconds on the
+  shared machine: read_slang 894, the frontend's opt_expr 327, proc 360, opt_expr 118,
+  opt_clean 1,077, then check. On the boot top the same checks without opt_expr and
+  opt_clean (`read_slang --no-proc`, `proc -noopt`) take 18.6 s instead of 30 s and report
+  nothing either; that form is not adopted, as it was not yet run on the datacenter top and
+  the two large harnesses.
+* Not measured again here: the datacenter top build (1,640 CPU seconds in the last CI
+  measurement), the datacenter scheduler bench (667) and codec bench (409), and the
+  top-level tests (about 36 CPU minutes in all with the unit tests).
+
+From these figures the whole CI is about 130 CPU minutes (it was about 145): at least 16
+minutes on eight cores and about 65 on two. The aim is 20 minutes on eight cores; it was
+not measured as a whole.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Python 3
 with galois and numpy.
@@ -223,9 +254,11 @@ Targets missed besides the failing acceptance tests above:
   Chien engine and lane did not finish (stopped after 12 to 131 minutes on a machine shared
   with other builds). The runs that finished meet 400 MHz and 500 MHz at the slow corner
   after synthesis, on the RTL from before this version's fixes.
-* CI takes 25.8 minutes on eight cores, above the 20 minutes aimed at; the longest builds
-  are the datacenter top (1,640 CPU seconds), the datacenter scheduler bench (667) and the
-  datacenter codec bench (409), and the Yosys elaboration of the datacenter top.
+* CI time was last timed as a whole at 25.8 minutes on eight cores, above the 20 minutes
+  aimed at; the estimate from the pieces measured since (see Build and test) is at least 16.
+  The longest pieces are the datacenter top build (1,640 CPU seconds), the datacenter
+  scheduler bench (667) and codec bench (409), and the Yosys elaboration of the datacenter
+  top.
 * The four acceptance figures miss three targets (read, DQ busy, program) and the codec
   rate inside the block misses its target; no RTL attempt at those bottlenecks has been
   made yet.
