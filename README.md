@@ -115,13 +115,13 @@ time, so the figures below are user CPU seconds, and no whole CI run was timed:
   scheduler harnesses 48 s each, the rest at most 16 s); slang 4 s.
 * `make elab` (Yosys): boot top 30 s; small harnesses at most 13 s; the datacenter scheduler
   harness did not finish in 296 s and the datacenter codec harness in 197 s (stopped above
-  2.6 GB, to be rerun under the build lock); the datacenter top was still in its last pass
-  (check) after more than 6 CPU minutes and 5.2 GB. Its passes in wall-clock seconds on the
-  shared machine: read_slang 894, the frontend's opt_expr 327, proc 360, opt_expr 118,
-  opt_clean 1,077, then check. On the boot top the same checks without opt_expr and
-  opt_clean (`read_slang --no-proc`, `proc -noopt`) take 18.6 s instead of 30 s and report
-  nothing either; that form is not adopted, as it was not yet run on the datacenter top and
-  the two large harnesses.
+  2.6 GB, to be rerun under the build lock); the datacenter top 436 s (729 s with system
+  time) and 8.1 GB at its peak, of which (Yosys's own pass times, CPU) check 263 s,
+  read_slang 153 s, the latch select 96 s, opt_clean 96 s, opt_expr 61 s and proc 53 s. On
+  the boot top the same checks without opt_expr and opt_clean (`read_slang --no-proc`,
+  `proc -noopt`) take 18.6 s instead of 30 s and report nothing either; that form is not
+  adopted, as it was not yet run on the datacenter top and the two large harnesses.
+* The boot top bench builds in 223 s at -O1.
 * Not measured again here: the datacenter top build (1,640 CPU seconds in the last CI
   measurement), the datacenter scheduler bench (667) and codec bench (409), and the
   top-level tests (about 36 CPU minutes in all with the unit tests).
