@@ -117,10 +117,12 @@ time, so the figures below are user CPU seconds, and no whole CI run was timed:
   harness did not finish in 296 s and the datacenter codec harness in 197 s (stopped above
   2.6 GB, to be rerun under the build lock); the datacenter top 436 s (729 s with system
   time) and 8.1 GB at its peak, of which (Yosys's own pass times, CPU) check 263 s,
-  read_slang 153 s, the latch select 96 s, opt_clean 96 s, opt_expr 61 s and proc 53 s. On
-  the boot top the same checks without opt_expr and opt_clean (`read_slang --no-proc`,
-  `proc -noopt`) take 18.6 s instead of 30 s and report nothing either; that form is not
-  adopted, as it was not yet run on the datacenter top and the two large harnesses.
+  read_slang 153 s, the latch select 96 s, opt_clean 96 s, opt_expr 61 s and proc 53 s. The
+  same checks without opt_expr and opt_clean (`read_slang --no-proc`, `proc -noopt`) pass on
+  the boot top and 20 harness runs, but are not faster everywhere, since check then works on
+  the larger netlist: boot top 30 against 18.6 s, boot scheduler harness 20.7 against 14.7,
+  datacenter lane 12.0 against 14.7, datacenter buffer 1.9 against 5.2. That form is not
+  adopted: it was not run on the datacenter top and the two large datacenter harnesses.
 * The boot top bench builds in 223 s at -O1.
 * Not measured again here: the datacenter top build (1,640 CPU seconds in the last CI
   measurement), the datacenter scheduler bench (667) and codec bench (409), and the
