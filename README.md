@@ -111,6 +111,10 @@ time, so the figures below are user CPU seconds, and no whole CI run was timed:
 * -O1 instead of Verilator's -Os for the bench C++: 65 against 54 s (channel smoke bench),
   30 against 23 s (boot Chien bench), 67 for both (boot channel bench).
 * Their 166 unit tests: 123 s in all, none over 6 s.
+* Before and after, the same 22 builds (common cells, channel smoke, Chien, NAND model):
+  591 s with the previous runner, 245 s with run-time objects shared and -O1; their 26
+  tests 4.6 and 4.4 s. All 32 tests of those benches pass with the new runner
+  (`bash dv/scripts/run_tests.sh` on their lines, 2 slots).
 * `make lint`: Verilator 277 s over the 24 runs (datacenter top 114 s, datacenter codec and
   scheduler harnesses 48 s each, the rest at most 16 s); slang 4 s.
 * `make elab` (Yosys): boot top 30 s; small harnesses at most 13 s; the datacenter scheduler
