@@ -111,10 +111,13 @@ time, so the figures below are user CPU seconds, and no whole CI run was timed:
 * -O1 instead of Verilator's -Os for the bench C++: 65 against 54 s (channel smoke bench),
   30 against 23 s (boot Chien bench), 67 for both (boot channel bench).
 * Their 166 unit tests: 123 s in all, none over 6 s.
-* Before and after, the same 22 builds (common cells, channel smoke, Chien, NAND model):
-  591 s with the previous runner, 245 s with run-time objects shared and -O1; their 26
-  tests 4.6 and 4.4 s. All 32 tests of those benches pass with the new runner
-  (`bash dv/scripts/run_tests.sh` on their lines, 2 slots).
+* Before and after, the same 39 unit bench builds: 1,601 s with the previous runner, 970 s
+  with run-time objects shared and -O1 (the common cells 350 against 92; the channel,
+  DMA, front-end, lane, AXI, buffer, recovery and boot scheduler benches 1,010 against
+  725); their tests 181 and 107 s. The new runner ran every unit test of `dv/tests.txt`
+  (all but the top and codec benches, 213 tests, 2 slots): 212 pass and
+  `sched_pool_quota_dc` fails as listed in the known issues. The datacenter scheduler bench
+  built in 451 s.
 * `make lint`: Verilator 277 s over the 24 runs (datacenter top 114 s, datacenter codec and
   scheduler harnesses 48 s each, the rest at most 16 s); slang 4 s.
 * `make elab` (Yosys): boot top 30 s; small harnesses at most 13 s; the datacenter scheduler
