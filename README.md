@@ -111,10 +111,9 @@ time, so the figures below are user CPU seconds, and no whole CI run was timed:
 * -O1 instead of Verilator's -Os for the bench C++: 65 against 54 s (channel smoke bench),
   30 against 23 s (boot Chien bench), 67 for both (boot channel bench).
 * Their 166 unit tests: 123 s in all, none over 6 s.
-* Before and after, the same 39 unit bench builds: 1,601 s with the previous runner, 970 s
-  with run-time objects shared and -O1 (the common cells 350 against 92; the channel,
-  DMA, front-end, lane, AXI, buffer, recovery and boot scheduler benches 1,010 against
-  725); their tests 181 and 107 s. The new runner ran every unit test of `dv/tests.txt`
+* Before and after, the same 37 unit bench builds: 1,587 s with the previous runner, 971 s
+  with run-time objects shared and -O1 (the 15 common-cell benches 350 against 92, the
+  other 22 1,237 against 879); the tests of the unit benches 181 and 107 s. The new runner ran every unit test of `dv/tests.txt`
   (all but the top and codec benches, 213 tests, 2 slots): 212 pass and
   `sched_pool_quota_dc` fails as listed in the known issues. The datacenter scheduler bench
   built in 451 s.
