@@ -113,15 +113,15 @@ time, so the figures below are user CPU seconds, and no whole CI run was timed:
 * Their 166 unit tests: 123 s in all, none over 6 s.
 * Before and after, the same 37 unit bench builds: 1,587 s with the previous runner, 971 s
   with run-time objects shared and -O1 (the 15 common-cell benches 350 against 92, the
-  other 22 1,237 against 879); the tests of the unit benches 181 and 107 s. The new runner ran every unit test of `dv/tests.txt`
-  (all but the top and codec benches, 213 tests, 2 slots): 212 pass and
-  `sched_pool_quota_dc` fails as listed in the known issues. The datacenter scheduler bench
-  built in 451 s.
+  other 22 1,237 against 879); the tests of the unit benches 181 and 107 s. The new
+  runner ran every unit test of `dv/tests.txt` (all but the top and codec benches, 213
+  tests, 2 slots): 212 pass and `sched_pool_quota_dc` fails as listed in the known issues.
+  The datacenter scheduler bench built in 451 s.
 * `make lint`: Verilator 277 s over the 24 runs (datacenter top 114 s, datacenter codec and
   scheduler harnesses 48 s each, the rest at most 16 s); slang 4 s.
 * `make elab` (Yosys): boot top 30 s; small harnesses at most 13 s; the datacenter scheduler
-  harness did not finish in 296 s and the datacenter codec harness in 197 s (stopped above
-  2.6 GB, to be rerun under the build lock); the datacenter top 436 s (729 s with system
+  harness and the datacenter codec harness were stopped unfinished after 139 and 192 s,
+  above 2.6 GB (to be rerun under the build lock); the datacenter top 436 s (729 s with system
   time) and 8.1 GB at its peak, of which (Yosys's own pass times, CPU) check 263 s,
   read_slang 153 s, the latch select 96 s, opt_clean 96 s, opt_expr 61 s and proc 53 s. The
   same checks without opt_expr and opt_clean (`read_slang --no-proc`, `proc -noopt`) pass on
@@ -131,11 +131,10 @@ time, so the figures below are user CPU seconds, and no whole CI run was timed:
   adopted: it was not run on the datacenter top and the two large datacenter harnesses.
 * The boot top bench builds in 223 s at -O1.
 * Not measured again here: the datacenter top build (1,640 CPU seconds in the last CI
-  measurement), the datacenter scheduler bench (667) and codec bench (409), and the
-  top-level tests (about 36 CPU minutes in all with the unit tests).
+  measurement), the datacenter codec bench (409), and the top-level tests (about 36 CPU minutes in all with the unit tests).
 
-From these figures the whole CI is about 130 CPU minutes (it was about 145): at least 16
-minutes on eight cores and about 65 on two. The aim is 20 minutes on eight cores; it was
+From these figures the whole CI is about 134 CPU minutes (it was about 145): at least 17
+minutes on eight cores and about 67 on two. The aim is 20 minutes on eight cores; it was
 not measured as a whole.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Python 3
@@ -263,7 +262,7 @@ Targets missed besides the failing acceptance tests above:
   with other builds). The runs that finished meet 400 MHz and 500 MHz at the slow corner
   after synthesis, on the RTL from before this version's fixes.
 * CI time was last timed as a whole at 25.8 minutes on eight cores, above the 20 minutes
-  aimed at; the estimate from the pieces measured since (see Build and test) is at least 16.
+  aimed at; the estimate from the pieces measured since (see Build and test) is at least 17.
   The longest pieces are the datacenter top build (1,640 CPU seconds), the datacenter
   scheduler bench (667) and codec bench (409), and the Yosys elaboration of the datacenter
   top.
