@@ -131,7 +131,8 @@ time, so the figures below are user CPU seconds, and no whole CI run was timed:
   adopted: it was not run on the datacenter top and the two large datacenter harnesses.
 * The boot top bench builds in 223 s at -O1.
 * Not measured again here: the datacenter top build (1,640 CPU seconds in the last CI
-  measurement), the datacenter codec bench (409), and the top-level tests (about 36 CPU minutes in all with the unit tests).
+  measurement), the datacenter codec bench (409), and the top-level tests (about 36 CPU
+  minutes in all with the unit tests).
 
 From these figures the whole CI is about 134 CPU minutes (it was about 145): at least 17
 minutes on eight cores and about 67 on two. The aim is 20 minutes on eight cores; it was
