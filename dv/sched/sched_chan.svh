@@ -21,20 +21,21 @@ class sched_chan;
   sched_sb                                                sb;
   sched_cfg                                               cfg;
   int                                                     ch;
-  run_t                                                   pend      [CFG.DIES_PER_CH] [$];
-  run_t                                                   cur       [CFG.DIES_PER_CH];
-  bit                                                     cur_v     [CFG.DIES_PER_CH];
-  run_t                                                   susp      [CFG.DIES_PER_CH];
-  bit                                                     susp_v    [CFG.DIES_PER_CH];
-  bit                                                     last_cache[CFG.DIES_PER_CH];
-  int                                                     cache_at  [CFG.DIES_PER_CH];
-  idn_pkg::idn_nop_e                                      last_kind [CFG.DIES_PER_CH];
-  evq_t                                                   evq       [              $];
-  run_t                                                   held      [              $];
+  run_t                                                   pend           [CFG.DIES_PER_CH] [$];
+  run_t                                                   cur            [CFG.DIES_PER_CH];
+  bit                                                     cur_v          [CFG.DIES_PER_CH];
+  run_t                                                   susp           [CFG.DIES_PER_CH];
+  bit                                                     susp_v         [CFG.DIES_PER_CH];
+  bit                                                     last_cache     [CFG.DIES_PER_CH];
+  int                                                     cache_at       [CFG.DIES_PER_CH];
+  idn_pkg::idn_nop_e                                      last_kind      [CFG.DIES_PER_CH];
+  evq_t                                                   evq            [              $];
+  run_t                                                   held           [              $];
   bit                                                     in_reset;
   int                                                     rst_left;
   int                                                     now;
   int                                                     n_dropped;
+  int                                                     n_susp_dropped;
 
   function new(
   virtual idn_sched_if #(
@@ -45,9 +46,12 @@ class sched_chan;
   sched_cfg c,
                int chan);
     vif = v;
-    sb  = s;
+    sb = s;
     cfg = c;
-    ch  = chan;
+    ch = chan;
+    // A SUSPEND that reaches the die after its program ended is dropped, as the sequencer
+    // does; counted from the start of the test.
+    n_susp_dropped = 0;
     reset();
   endfunction
 
@@ -118,7 +122,13 @@ class sched_chan;
         susp_v[d] = 1;
         cur_v[d]  = 0;
         push_ev(susp[d].op, idn_pkg::IDN_EV_SUSPENDED, 5);
-      end else n_dropped++;
+      end else begin
+        n_dropped++;
+        // Only a program that already ended excuses the SUSPEND: one behind a queued cache
+        // follower is a scheduler error (no suspend inside a cache chain).
+        if (pend[d].size() != 0) sb.fail($sformatf("SUSPEND of die %0d inside a cache chain", d));
+        n_susp_dropped++;
+      end
       return;
     end
     if (r.op.kind == idn_pkg::IDN_NOP_RESUME) begin

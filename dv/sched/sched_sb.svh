@@ -24,6 +24,9 @@ class sched_sb;
     bit                  rt_queued;   // retry request accepted, none of its operations issued
     bit                  rd_head_v;   // a read (or retry re-read) of the tag was issued
     int                  rd_head;     // ... on this chain
+    longint              acc_t;       // time of acceptance
+    int                  acc_pg;      // program reservations granted before acceptance
+    bit                  waited;      // its first issue was counted in the wait statistics
   } tag_t;
 
   typedef struct {
@@ -43,6 +46,9 @@ class sched_sb;
   // counters
   int n_accept, n_done, n_merged_rd, n_merged_pg, n_susp, n_resume, n_cut, n_reissue;
   int n_retry_rd, n_cache, n_tmo, n_abort, n_ev_in, n_ev_out, n_rst_done;
+  // wait statistics: longest acceptance-to-first-issue wait of a program and of a read, in
+  // cycles, with its tag and the program reservations granted meanwhile
+  int n_pg_res, max_wait[2], max_wait_tag[2], max_wait_pg[2];
 
   function new(sched_cfg c);
     cfg  = c;
@@ -61,6 +67,10 @@ class sched_sb;
     n_tmo = 0;
     n_abort = 0;
     n_rst_done = 0;
+    n_pg_res = 0;
+    max_wait = '{0, 0};
+    max_wait_tag = '{0, 0};
+    max_wait_pg = '{0, 0};
   endfunction
 
   function void reset();
@@ -89,15 +99,18 @@ class sched_sb;
 
   function void accept(idn_pkg::idn_cmd_t c);
     if (tags[c.tag].busy) fail($sformatf("tag %0d reused while busy", c.tag));
-    tags[c.tag]       = '{default: 0};
-    tags[c.tag].busy  = 1;
-    tags[c.tag].cmd   = c;
-    tags[c.tag].order = order_cnt++;
+    tags[c.tag]        = '{default: 0};
+    tags[c.tag].busy   = 1;
+    tags[c.tag].cmd    = c;
+    tags[c.tag].order  = order_cnt++;
+    tags[c.tag].acc_t  = $time;
+    tags[c.tag].acc_pg = n_pg_res;
     n_accept++;
   endfunction
 
   function void reservation(int head, int cnt, bit prog);
     res[head] = '{valid: 1, cnt: cnt, prog: prog, user: -1};
+    if (prog) n_pg_res++;
   endfunction
 
   function void fetch(idn_pkg::idn_prog_fetch_t f);
@@ -196,6 +209,17 @@ class sched_sb;
       if (op.kind == idn_pkg::IDN_NOP_PROGRAM && (!t.fetched || !t.prog_ready))
         fail($sformatf("program of tag %0d issued before its data was ready", tg));
       tags[tg].issued = 1;
+      if (!t.waited && (op.kind == idn_pkg::IDN_NOP_PROGRAM || op.kind == idn_pkg::IDN_NOP_READ))
+      begin
+        int k2 = (op.kind == idn_pkg::IDN_NOP_PROGRAM) ? 0 : 1;
+        int w = int'(($time - t.acc_t) / 2);  // the bench clock period is 2 time units
+        tags[tg].waited = 1;
+        if (w > max_wait[k2]) begin
+          max_wait[k2]     = w;
+          max_wait_tag[k2] = tg;
+          max_wait_pg[k2]  = n_pg_res - t.acc_pg;
+        end
+      end
     end
     if (merged) begin
       if (op.plane_mask != 2'b11) fail("merged operation plane mask");

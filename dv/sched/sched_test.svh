@@ -230,6 +230,10 @@ class sched_test;
              sb.n_susp, sb.n_resume, sb.n_retry_rd, sb.n_tmo, sb.n_reissue);
     $display("sched: %0d CUTs, %0d aborts, %0d failed fetches, %0d releases, %0d cycles", sb.n_cut,
              sb.n_abort, mem.n_ferr, mem.n_rel, cycles);
+    $display("sched: longest wait to first issue: program %0d cycles (tag %0d, %0d %s",
+             sb.max_wait[0], sb.max_wait_tag[0], sb.max_wait_pg[0],
+             $sformatf("program reservations meanwhile), read %0d cycles (tag %0d, %0d)",
+                       sb.max_wait[1], sb.max_wait_tag[1], sb.max_wait_pg[1]));
     $display("IDN-TEST PASS %s", cfg.name);
     $finish;
   endtask
@@ -247,8 +251,22 @@ class sched_test;
     if (cfg.retry_pct != 0 && sb.n_retry_rd == 0) sb.fail("no retry read happened");
     if (cfg.ferr_pct != 0 && mem.n_ferr == 0) sb.fail("no program fetch failed");
     if (cfg.tmo_pct != 0 && (sb.n_tmo == 0 || sb.n_rst_done == 0)) sb.fail("no timeout happened");
-    if (sb.n_resume != sb.n_susp && cfg.tmo_pct == 0) sb.fail("suspends and resumes differ");
+    // A SUSPEND that reaches the die after its program ended is dropped (the sequencer does
+    // the same) and needs no RESUME.
+    if (sb.n_resume != sb.n_susp - susp_dropped() && cfg.tmo_pct == 0)
+      sb.fail($sformatf(
+              "suspends and resumes differ: %0d suspends (%0d dropped), %0d resumes",
+              sb.n_susp,
+              susp_dropped(),
+              sb.n_resume
+              ));
     foreach (sb.level[d]) if (sb.level[d] != -1) sb.fail("a die was left at a retry read level");
+  endfunction
+
+  function int susp_dropped();
+    int n = 0;
+    foreach (chan[c]) n += chan[c].n_susp_dropped;
+    return n;
   endfunction
 
   // CUT events are counted from the start of the test, channel events from the last reset.
