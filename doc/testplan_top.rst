@@ -111,7 +111,10 @@ top_acc_dq_dc               acceptance 2: DQ-busy fraction per channel over 20,0
 top_acc_codec_dc            acceptance 3: codec latency at t = 72 (72 errors and clean),
                             measured at the codec's decode-job and sector-result boundary
                             minus the lane streaming time
-top_acc_prog_dc             acceptance 4: program throughput in bytes read from AXI per cycle
+top_acc_prog_dc             acceptance 4: program throughput in bytes read from AXI per cycle,
+                            six sequential two-plane pages per die, program quota at its
+                            largest value: whole run (first doorbell to last completion) and
+                            steady window (last completion of page 0 to the last AXI read)
 top_tplus1_t{4,17,40,72}    t and t+1 errors anywhere, in the parity, in the last partial lane
 _dc, top_tplus1_t{4,8}      beat (rest in the parity), in parity and last lane block, on both
 _boot                       planes of two dies read at once; at t = 4 also t+1 patterns that

@@ -216,6 +216,13 @@ module tb_idn_top;
             dut.rec_ev.tag[0],
             dut.rec_ev.tag[1]
         );
+      if (env_if.ccyc % 1000 == 0)
+        $display(
+            "TRACE %0d buf free %0d prog_room %0d",
+            env_if.ccyc,
+            dut.buf_free_count,
+            dut.buf_prog_room
+        );
       if (env_if.ccyc % 5000 == 0) begin
         if (dut.res_req_valid && !dut.res_req_ready)
           $display(

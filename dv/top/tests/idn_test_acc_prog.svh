@@ -2,10 +2,14 @@
 // sequential two-plane programs (PAGES pages on each of the 32 dies), die tPROG 12,000
 // cycles, no AXI back-pressure. Figure: bytes read from AXI (the memory model's count)
 // divided by the core cycles from the first doorbell to the last completion; target at
-// least 24 bytes/cycle.
+// least 24 bytes/cycle. Steady window: from the last completion of page 0 (every die has
+// programmed a page, every channel's pipeline is running) to the last beat read from AXI,
+// the bytes read in between over its cycles; it leaves out the ramp-up and the drain (the
+// last data input and tPROG, when no more data is taken). The target applies to both.
 class idn_test_acc_prog extends idn_test_base;
-  localparam int unsigned PAGES = 3;
+  localparam int unsigned PAGES = 6;
   localparam real TARGET = 24.0;
+  localparam int unsigned SAMPLE = 16;  // core cycles between two reads of the byte count
 
   function new(idn_env env);
     super.new(env);
@@ -13,32 +17,77 @@ class idn_test_acc_prog extends idn_test_base;
 
   virtual function void configure();
     env.cfg.sq_log2 = 7;
-    env.set_watchdog(3_000_000);
+    env.set_watchdog(4_000_000);
   endfunction
 
   task body();
     int unsigned t = (CFG.T_MAX >= 40) ? 40 : CFG.T_MAX;
     idn_cmd c;
-    longint t0, t1, b0;
-    real fig;
+    idn_cmd pg0[$];
+    longint t0, t1, b0, ts, bs, tl, bl;
+    bit done;
+    real fig, fig_st;
+    int unsigned quota = CFG.BUF_SECTORS - CFG.PLANES * SPP;
+    // The program quota: the largest value the register takes (the buffer less one full
+    // two-plane read), the setting for a program stream; +prog_quota=N overrides it.
+    void'($value$plusargs("prog_quota=%d", quota));
+    env.regs.write(idn_reg_model::PROG_QUOTA, 32'(quota));
     fast_nand(4000, 12000, 4000);
     for (int pg = 0; pg < PAGES; pg++)
       for (int d = 0; d < NUM_DIES; d++) begin
         c = mk(IDN_OPC_PROGRAM, d, 2'b11, 60, pg, '0, t);
         env.fw.submit(c, d % 4, -1, 0);
+        if (pg == 0) pg0.push_back(c);
       end
-    b0 = env.mem.n_rd_bytes;
-    t0 = env.evif.ccyc;
+    b0   = env.mem.n_rd_bytes;
+    t0   = env.evif.ccyc;
+    ts   = 0;
+    bs   = 0;
+    tl   = t0;
+    bl   = b0;
+    done = 0;
     for (int r = 0; r < 4; r++) env.fw.doorbell(r);
-    env.fw.wait_idle(3_000_000);
-    t1  = env.evif.ccyc;
-    fig = real'(env.mem.n_rd_bytes - b0) / real'(t1 - t0);
+    fork
+      env.fw.wait_idle(4_000_000);
+      // Steady-window sampler: start at the last completion of page 0, end at the last
+      // change of the AXI read byte count.
+      while (!done) begin
+        bit all0 = 1;
+        env.wait_core(SAMPLE);
+        if (ts == 0) begin
+          foreach (pg0[i]) if (!pg0[i].done) all0 = 0;
+          if (all0) begin
+            ts = env.evif.ccyc;
+            bs = env.mem.n_rd_bytes;
+          end
+        end
+        if (env.mem.n_rd_bytes != bl) begin
+          bl = env.mem.n_rd_bytes;
+          tl = env.evif.ccyc;
+        end
+      end
+    join_any
+    done = 1;
+    t1   = env.evif.ccyc;
+    fig  = real'(env.mem.n_rd_bytes - b0) / real'(t1 - t0);
     $display("%s", $sformatf("IDN-MEASURE acc_prog_bw: %0d bytes read from AXI in %0d %s",
                              env.mem.n_rd_bytes - b0, t1 - t0,
                              $sformatf("core cycles = %0.2f bytes/cycle (target >= %0.1f)", fig,
                                        TARGET)));
+    if (ts == 0 || tl <= ts) begin
+      idn_env_log::err("acc", "no steady window: page 0 completed after the last AXI read");
+      return;
+    end
+    fig_st = real'(bl - bs) / real'(tl - ts);
+    $display("%s", $sformatf("IDN-MEASURE acc_prog_bw steady: %0d bytes read from AXI in %0d %s",
+                             bl - bs, tl - ts,
+                             $sformatf("core cycles (cycles %0d..%0d) = %0.2f bytes/cycle",
+                                       ts - t0, tl - t0, fig_st)));
     if (fig < TARGET)
       idn_env_log::err("acc", $sformatf(
                        "program throughput %0.2f bytes/cycle below %0.1f", fig, TARGET));
+    if (fig_st < TARGET)
+      idn_env_log::err("acc", $sformatf(
+                       "steady program throughput %0.2f bytes/cycle below %0.1f", fig_st, TARGET));
   endtask
 endclass
