@@ -116,6 +116,15 @@ class sched_mem;
 
   function void step();
     now++;
+    // Progress report of the slot pool, for telling a long wait from a stall.
+    if (cfg.pool && (now % 20000 == 0))
+      $display(
+          "sched_mem: cycle %0d: %0d program reservations, %0d free, %0d program slots held",
+          now,
+          sb.n_pg_res,
+          pool_free,
+          prog_held
+      );
     snoop_events();
     while (free_head.size() != 0 && free_due[0] <= now) begin
       int h = free_head.pop_front();
