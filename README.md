@@ -153,7 +153,7 @@ tests run in `make test-long`.
 | Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: whole run / steady window | >= 26 B per cycle | 16.99 / 19.06 B per cycle | `top_acc_read_dc` |
 | Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 70.0% (worst channel; every channel 70.0%) | `top_acc_dq_dc` |
 | Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 351 / 12 | `top_acc_codec_dc` |
-| Top: sequential two-plane programs, tPROG 12,000, three pages per die, bytes taken from AXI | >= 24 B per cycle | 12.29 B per cycle | `top_acc_prog_dc` |
+| Top: sequential two-plane programs, tPROG 12,000, bytes taken from AXI: three pages per die at the reset quota (earlier form of the test) / six pages per die at the largest quota, whole run and steady window | >= 24 B per cycle | 12.29 B per cycle / not run on this version | `top_acc_prog_dc` |
 | Top: codec rate inside the block, t = 40 with 20 errors, all channels reading | 64 bits per cycle per lane | 37.3 | `top_codec_tput_dc` |
 | Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors | <= 400 cycles | 360 | `codec_latency_dc` |
 | Codec bench: same, clean sector | <= 24 cycles | 24 | `codec_latency_dc` |
@@ -208,10 +208,10 @@ the target):
 
 * `top_abort_mid_boot`: an abort during data out leaves the read's reserved slots unfreed (the recovery engine frees a slot only when a sector result arrives), so a later full-page read can never reserve and the block stops.
 * `top_host_boot`: at most 9 AXI writes were seen outstanding against the specification's 16; the cause (one boot lane limiting the sector rate, or a limit in the DMA) is not found.
-* `sched_pool_quota_dc`: the liveness assertion fires: with the program quota at one two-plane page shared by 32 dies, a queued entry waited more than the bench's bound of 100,000 cycles; not yet shown to be a legitimate wait or a deadlock.
+* `sched_pool_quota_dc`: the liveness assertion fires at cycle 260,000: a queued entry of die 28 waited more than the bench's bound of 100,000 cycles; it is a long wait, not a stall: with the program quota at one two-plane page shared by 32 dies, the bench's pool report shows program reservations granted at a steady rate throughout (272 in 260,000 cycles, about one per 950, with about 350 of 384 slots free), and programs reserve in command order, so an entry behind about a hundred programs waits longer than the bound; the bound is not yet derived from the configuration.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 16.99 bytes per cycle over the whole run and 19.06 in the steady window, below the specification's 26; the bottleneck is not yet found.
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy, below the specification's 80%: with tR of 4,000 cycles and no read queued behind each one, the round trip from data out to the next read's first command costs about 1,500 cycles; the bottleneck is not yet found.
-* `top_acc_prog_dc`: sequential two-plane programs take 12.29 bytes per cycle from AXI, below the specification's 24; the bottleneck is not yet found.
+* `top_acc_prog_dc`: sequential two-plane programs took 12.29 bytes per cycle from AXI (three pages per die, reset program quota of 192 slots) against the specification's 24; the six-page form with the steady window and the largest quota has not run (the datacenter top bench was not built in time); by analysis, not measured: each page holds its 32 slots from its reservation to its plane confirms, programs reserve in command order, so a page whose previous page of the same block is in tPROG, or that waits for its channel's bus behind another die's page, holds quota it cannot use, and six pages of quota cannot keep eight channels sending.
 * `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
 * `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
 * `top_fe_dc`: the largest descriptor fetch seen is 7 descriptors where the prefetch depth of 8 is expected, and the first 14 commands split 5 and 4 over rings of weight 7 and 2 where 7 and 2 are expected; not yet determined whether the front end or the test's expectation is at fault.
@@ -227,8 +227,8 @@ Targets missed besides the failing acceptance tests above:
   are the datacenter top (1,640 CPU seconds), the datacenter scheduler bench (667) and the
   datacenter codec bench (409), and the Yosys elaboration of the datacenter top.
 * The four acceptance figures miss three targets (read, DQ busy, program) and the codec
-  rate inside the block misses its target; no RTL attempt at those bottlenecks has been
-  made yet.
+  rate inside the block misses its target; no RTL change for those bottlenecks is in this
+  version.
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
