@@ -4,11 +4,12 @@
 //   block with an overlapping plane mask, or on all of them when either is die-wide (reset,
 //   read ID, read status, set and get features). The same compare fills the two-plane merge
 //   matrix (same kind, read or program, block, page, t and raw, both single-plane on
-//   different planes) and the age matrix, and the reach matrix: the dependency closure (every
-//   entry a command waits for directly or through the entries it waits for). An entry that
-//   leaves clears its dependency and reach columns; rows never gain bits, so eligibility (a
-//   zero row) never goes back. Also picks the free entry a new command takes and counts its
-//   selected sectors.
+//   different planes), the age matrix (before: the entries that arrived before each entry)
+//   and the reach matrix: the dependency closure (every entry a command waits for directly or
+//   through the entries it waits for). An entry that leaves clears its dependency and reach
+//   columns; rows never gain bits, so eligibility (a zero row) never goes back. Every row is
+//   its own small function of the compare results. Also picks the free entry a new command
+//   takes and counts its selected sectors.
 // Latency: the matrices of a command inserted in cycle n are visible in n+1.
 // Handshakes: none (ins_valid_i is the insert pulse of the die engine).
 module idn_sched_cam
@@ -30,16 +31,16 @@ module idn_sched_cam
     input  sch_ent_t [   N_ENT-1:0]            ent_i,
     input  logic     [   N_ENT-1:0]            freed_i,
     // Matrices: dep[i][j] i waits for j; reach[i][j] i waits for j directly or through other
-    // entries; older[i][j] i arrived before j; mrg[i][j] a pair
+    // entries; before[i][j] j arrived before i; mrg[i][j] a pair
     output logic     [   N_ENT-1:0][N_ENT-1:0] dep_o,
     output logic     [   N_ENT-1:0][N_ENT-1:0] reach_o,
-    output logic     [   N_ENT-1:0][N_ENT-1:0] older_o,
+    output logic     [   N_ENT-1:0][N_ENT-1:0] before_o,
     output logic     [   N_ENT-1:0][N_ENT-1:0] mrg_o
 );
 
   logic [N_ENT-1:0][N_ENT-1:0] dep_q, dep_d;
   logic [N_ENT-1:0][N_ENT-1:0] reach_q, reach_d;
-  logic [N_ENT-1:0][N_ENT-1:0] older_q, older_d;
+  logic [N_ENT-1:0][N_ENT-1:0] before_q, before_d;
   logic [N_ENT-1:0][N_ENT-1:0] mrg_q, mrg_d;
   logic [N_ENT-1:0] v_vec, ins_dep, ins_mrg, ins_reach;
   logic [EW-1:0] ins_idx;
@@ -88,57 +89,51 @@ module idn_sched_cam
   end
 
   // Closure of the new row: the entries it depends on and everything they reach. Rows of
-  // entries already held are closed, so one level of OR over them is the whole closure.
+  // entries already held are closed, so one level of AND-OR over them is the whole closure.
   always_comb begin
     ins_reach = ins_dep;
     for (int k = 0; k < N_ENT; k++) begin
-      if (ins_dep[k]) begin
-        ins_reach |= reach_q[k];
-      end
+      ins_reach |= {N_ENT{ins_dep[k]}} & reach_q[k];
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Dependency, reach, age and merge matrices
+  // Dependency, reach, age and merge matrices, one row per entry. The new command's entry
+  // (ins_oh, one-hot, free before the insert) gets a new row and a new column; an entry that
+  // leaves clears its dependency and reach columns. A column index is a constant per bit,
+  // so every bit is a small fixed function (no variable-indexed writes).
   // ---------------------------------------------------------------------------------------
-  always_comb begin
-    dep_d   = dep_q;
-    reach_d = reach_q;
-    older_d = older_q;
-    mrg_d   = mrg_q;
-    for (int i = 0; i < N_ENT; i++) begin
-      for (int j = 0; j < N_ENT; j++) begin
-        if (freed_i[j]) begin
-          dep_d[i][j]   = 1'b0;
-          reach_d[i][j] = 1'b0;
-        end
-      end
-    end
-    if (ins_valid_i) begin
-      for (int j = 0; j < N_ENT; j++) begin
-        dep_d[ins_idx][j]   = ins_dep[j] && !freed_i[j];
-        dep_d[j][ins_idx]   = 1'b0;
-        reach_d[ins_idx][j] = ins_reach[j] && v_vec[j] && !freed_i[j];
-        reach_d[j][ins_idx] = 1'b0;
-        older_d[j][ins_idx] = v_vec[j];
-        older_d[ins_idx][j] = 1'b0;
-        mrg_d[ins_idx][j]   = ins_mrg[j];
-        mrg_d[j][ins_idx]   = ins_mrg[j];
-      end
-    end
+  logic [N_ENT-1:0] ins_oh, ins_col;
+
+  for (genvar i = 0; i < N_ENT; i++) begin : g_ins_oh
+    assign ins_oh[i] = ins_idx == EW'(i);
+  end
+
+  // Column of the new entry, cleared or set in every other row
+  assign ins_col = {N_ENT{ins_valid_i}} & ins_oh;
+
+  for (genvar i = 0; i < N_ENT; i++) begin : g_row
+    logic ins_row;  // this entry takes the new command
+    assign ins_row = ins_valid_i && ins_oh[i];
+
+    assign dep_d[i] = ins_row ? (ins_dep & ~freed_i & ~ins_oh) : (dep_q[i] & ~freed_i & ~ins_col);
+    assign reach_d[i] = ins_row ? (ins_reach & v_vec & ~freed_i & ~ins_oh) :
+                                  (reach_q[i] & ~freed_i & ~ins_col);
+    assign before_d[i] = ins_row ? (v_vec & ~ins_oh) : (before_q[i] & ~ins_col);
+    assign mrg_d[i] = ins_row ? ins_mrg : ((mrg_q[i] & ~ins_col) | (ins_col & {N_ENT{ins_mrg[i]}}));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dep_q   <= '0;
+      dep_q <= '0;
       reach_q <= '0;
-      older_q <= '0;
-      mrg_q   <= '0;
+      before_q <= '0;
+      mrg_q <= '0;
     end else begin
-      dep_q   <= dep_d;
+      dep_q <= dep_d;
       reach_q <= reach_d;
-      older_q <= older_d;
-      mrg_q   <= mrg_d;
+      before_q <= before_d;
+      mrg_q <= mrg_d;
     end
   end
 
@@ -149,7 +144,7 @@ module idn_sched_cam
 
   assign dep_o = dep_q;
   assign reach_o = reach_q;
-  assign older_o = older_q;
+  assign before_o = before_q;
   assign mrg_o = mrg_q;
 
 `ifndef SYNTHESIS

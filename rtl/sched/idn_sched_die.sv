@@ -101,7 +101,7 @@ module idn_sched_die
   // ---------------------------------------------------------------------------------------
   // Block CAM and order matrices; classification and selection
   // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0][N_ENT-1:0] dep_q, reach_q, older_q, mrg_q;
+  logic [N_ENT-1:0][N_ENT-1:0] dep_q, reach_q, before_q, mrg_q;
   logic [N_ENT-1:0] v_vec, rd_vec, pe_vec, freed;
   logic [EW-1:0] ins_idx;
   logic [IDN_SECT_W:0] ins_cnt;
@@ -137,7 +137,7 @@ module idn_sched_die
       .freed_i    (freed),
       .dep_o      (dep_q),
       .reach_o    (reach_q),
-      .older_o    (older_q),
+      .before_o   (before_q),
       .mrg_o      (mrg_q)
   );
 
@@ -154,7 +154,7 @@ module idn_sched_die
       .ent_i          (ent_q),
       .dep_i          (dep_q),
       .reach_i        (reach_q),
-      .older_i        (older_q),
+      .before_i       (before_q),
       .mrg_i          (mrg_q),
       .dst_i          (dst),
       .rt_act_i       (rt_act),
@@ -213,11 +213,20 @@ module idn_sched_die
   assign cut_o.plane_mask = ent_q[cut_idx].plane_mask;
 
   // ---------------------------------------------------------------------------------------
-  // Entry updates, in order of precedence within a cycle
+  // Entry updates, in order of precedence within a cycle. Each entry has its own update,
+  // selected by one-hot compares of the entry indices the pulses carry (no variable-indexed
+  // writes into the entry array).
   // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0] ev_match, taken_now;
+  logic [ N_ENT-1:0] ev_match;
   logic              ev_act;
   logic [CRED_W-1:0] cred_add;
+  logic              pres_norm;  // the operation taken last is of queue entries
+  logic              res_rd_take;  // a read reservation is taken
+  logic              res_rd_done;  // ... and its chain arrives
+
+  assign pres_norm   = pres_c_q.ck == CK_NORMAL;
+  assign res_rd_take = res_take_i && !res_rt_want;
+  assign res_rd_done = res_done_i && !dst.res_rt;
 
   always_comb begin
     for (int i = 0; i < N_ENT; i++) begin
@@ -225,160 +234,191 @@ module idn_sched_die
     end
   end
 
+  // Queue credits returned this cycle: the entries the channel accepted (a merged
+  // operation's second entry only when merged, else it is the first) and a CUT taken.
   always_comb begin
-    ent_d    = ent_q;
     cred_add = '0;
-    taken_now = '0;
-    // Channel events.
-    if (ev_valid_i) begin
-      for (int i = 0; i < N_ENT; i++) begin
-        if (ev_match[i] && ((ent_q[i].st == ES_ISSUED) || (ent_q[i].st == ES_SUSP))) begin
-          case (ev_i.ev)
-            // Only the entry's own operation ends it: a SUSPEND or RESUME that times out
-            // carries the tags of the suspended operation, which the channel reset then cuts.
-            IDN_EV_OP_DONE, IDN_EV_TIMEOUT: begin
-              if (ev_i.kind == ent_q[i].kind) ent_d[i].st = ES_FREE;
-            end
-            IDN_EV_DATA_DONE: begin
-              if (ev_i.kind == ent_q[i].kind) ent_d[i].data_done = 1'b1;
-            end
-            IDN_EV_SUSPENDED: begin
-              if ((dst.susp == SS_SUSPENDING) && ev_act) ent_d[i].st = ES_SUSP;
-            end
-            IDN_EV_RESUMED: begin
-              if ((dst.susp == SS_RESUMING) && ev_act) ent_d[i].st = ES_ISSUED;
-            end
-            default: ;
-          endcase
-        end
-      end
+    if (issued_i && pres_norm) begin
+      cred_add += CRED_W'(!ent_q[pres_c_q.ent0].credited);
+      cred_add += CRED_W'(pres_c_q.merged && !ent_q[pres_c_q.ent1].credited);
     end
-    // A timeout on the channel: everything issued on the die is interrupted by the reset
-    // that follows. Operations accepted from this cycle on run after the reset.
-    if (chan_tmo_i) begin
-      for (int i = 0; i < N_ENT; i++) begin
-        if ((ent_d[i].st == ES_ISSUED) || (ent_d[i].st == ES_SUSP)) begin
-          ent_d[i].intr = 1'b1;
-        end
-      end
-    end
-    // Reset done: destroyed programs and erases report CUT; reads and other operations run
-    // again (a read whose data was all out is complete).
-    if (chan_rst_done_i) begin
-      for (int i = 0; i < N_ENT; i++) begin
-        if (ent_d[i].intr && ((ent_d[i].st == ES_ISSUED) || (ent_d[i].st == ES_SUSP))) begin
-          if (pe_vec[i]) begin
-            ent_d[i].st = ES_CUT;
-          end else if (rd_vec[i] && ent_d[i].data_done) begin
-            ent_d[i].st = ES_FREE;
-          end else begin
-            ent_d[i].st = rd_vec[i] ? ES_READY : ES_QUEUED;
-          end
-        end
-        ent_d[i].intr      = 1'b0;
-        ent_d[i].data_done = 1'b0;
-      end
-    end
-    // Program data encoded in the buffer; a failed or aborted fetch removes the entry (its
-    // CUT event is reported and its credit returned when the CUT is taken).
-    if (prog_ready_valid_i) begin
-      for (int i = 0; i < N_ENT; i++) begin
-        if ((ent_q[i].st == ES_FETCH) && (ent_q[i].tag == prog_ready_tag_i)) begin
-          ent_d[i].st = prog_ready_err_i ? ES_CUT : ES_READY;
-        end
-      end
-    end
-    // Reservations.
-    // A program taken at its turn in program order: reserved, or cut when it was aborted.
-    if (prog_take_i) begin
-      ent_d[prog_take_ent_i].st  = ent_q[prog_take_ent_i].abrt ? ES_CUT : ES_RESV;
-      taken_now[prog_take_ent_i] = 1'b1;
-    end
-    if (prog_done_i) begin
-      ent_d[prog_done_ent_i].st   = ES_FETCH;
-      ent_d[prog_done_ent_i].head = res_head_i;
-    end
-    if (res_take_i && !res_rt_want) begin
-      ent_d[res_r].st     = ES_RESV;
-      ent_d[res_r].paired = res_has_p;
-      ent_d[res_r].pair   = res_p;
-      taken_now[res_r]    = 1'b1;
-      if (res_has_p) begin
-        ent_d[res_p].st     = ES_RESV;
-        ent_d[res_p].paired = 1'b1;
-        ent_d[res_p].pair   = res_r;
-        taken_now[res_p]    = 1'b1;
-      end
-    end
-    if (res_done_i && !dst.res_rt) begin
-      ent_d[res_e0_q].st   = ES_READY;
-      ent_d[res_e0_q].head = res_head_i;
-      if (res_pair_q) begin
-        ent_d[res_e1_q].st   = ES_READY;
-        ent_d[res_e1_q].head = res_head_i;
-      end
-    end
-    // Candidate taken by the builder, then accepted by the channel, or dropped by the builder
-    // on a channel timeout (offered again after the reset).
-    if (cancel_i && (pres_c_q.ck == CK_NORMAL)) begin
-      for (int i = 0; i < N_ENT; i++) begin
-        if (ent_q[i].st == ES_PRES) begin
-          ent_d[i].st = (rd_vec[i] || (ent_q[i].kind == IDN_NOP_PROGRAM)) ? ES_READY : ES_QUEUED;
-        end
-      end
-    end
-    if (cand_take_i && (cand_o.ck == CK_NORMAL)) begin
-      ent_d[cand_o.ent0].st  = ES_PRES;
-      ent_d[cand_o.ent1].st  = ES_PRES;
-      taken_now[cand_o.ent0] = 1'b1;
-      taken_now[cand_o.ent1] = 1'b1;
-    end
-    if (issued_i && (pres_c_q.ck == CK_NORMAL)) begin
-      ent_d[pres_c_q.ent0].st = ES_ISSUED;
-      ent_d[pres_c_q.ent1].st = ES_ISSUED;
-      if (!ent_q[pres_c_q.ent0].credited) begin
-        ent_d[pres_c_q.ent0].credited = 1'b1;
-        cred_add += CRED_W'(1);
-      end
-      if (pres_c_q.merged && !ent_q[pres_c_q.ent1].credited) begin
-        ent_d[pres_c_q.ent1].credited = 1'b1;
-        cred_add += CRED_W'(1);
-      end
-    end
-    // Abort: an entry that holds no slots is removed (a cache follower always holds its
-    // slots); any other is left running to the channel and codec. A queued program is cut
-    // when its turn in program order comes, so the order FIFO never holds a stale element
-    // and its NUM_TAGS entries always suffice.
-    if (abort_valid_i) begin
-      for (int i = 0; i < N_ENT; i++) begin
-        if ((ent_q[i].st == ES_QUEUED) && (ent_q[i].tag == abort_tag_i) && !taken_now[i]) begin
-          if (ent_q[i].kind == IDN_NOP_PROGRAM) begin
-            ent_d[i].abrt = 1'b1;
-          end else begin
-            ent_d[i].st = ES_CUT;
-          end
-        end
-      end
-    end
-    // CUT reported.
     if (cut_valid_o && cut_ready_i) begin
-      ent_d[cut_idx].st = ES_FREE;
-      if (!ent_q[cut_idx].credited) begin
-        cred_add += CRED_W'(1);
-      end
+      cred_add += CRED_W'(!ent_q[cut_idx].credited);
     end
-    // New command.
-    if (ins_valid_i) begin
-      ent_d[ins_idx]            = '0;
-      ent_d[ins_idx].st         = ES_QUEUED;
-      ent_d[ins_idx].tag        = ins_cmd_i.tag;
-      ent_d[ins_idx].kind       = ins_cmd_i.kind;
-      ent_d[ins_idx].raw        = ins_cmd_i.raw;
-      ent_d[ins_idx].plane_mask = ins_cmd_i.plane_mask;
-      ent_d[ins_idx].block      = ins_cmd_i.block;
-      ent_d[ins_idx].page       = ins_cmd_i.page;
-      ent_d[ins_idx].t          = ins_cmd_i.t;
-      ent_d[ins_idx].cnt        = ins_cnt;
+  end
+
+  // One-hot selects of the entry indices carried by the pulses.
+  logic [N_ENT-1:0] pt_hit, pd_hit, rr_hit, rp_hit, rd_hit, ct_hit, is_hit, is_cred;
+  logic [N_ENT-1:0] cut_hit, ins_hit;
+
+  for (genvar i = 0; i < N_ENT; i++) begin : g_hit
+    localparam logic [EW-1:0] I = EW'(i);
+    assign pt_hit[i] = prog_take_i && (prog_take_ent_i == I);
+    assign pd_hit[i] = prog_done_i && (prog_done_ent_i == I);
+    assign rr_hit[i] = res_rd_take && (res_r == I);
+    assign rp_hit[i] = res_rd_take && res_has_p && (res_p == I);
+    assign rd_hit[i] = res_rd_done && ((res_e0_q == I) || (res_pair_q && (res_e1_q == I)));
+    assign ct_hit[i]  = cand_take_i && (cand_o.ck == CK_NORMAL) &&
+                        ((cand_o.ent0 == I) || (cand_o.ent1 == I));
+    assign is_hit[i] = issued_i && pres_norm && ((pres_c_q.ent0 == I) || (pres_c_q.ent1 == I));
+    assign is_cred[i] = issued_i && pres_norm && !ent_q[i].credited &&
+                        ((pres_c_q.ent0 == I) || (pres_c_q.merged && (pres_c_q.ent1 == I)));
+    assign cut_hit[i] = cut_valid_o && cut_ready_i && (cut_idx == I);
+    assign ins_hit[i] = ins_valid_i && (ins_idx == I);
+  end
+
+  // The entry a new command takes.
+  sch_ent_t ins_ent;
+
+  always_comb begin
+    ins_ent            = '0;
+    ins_ent.st         = ES_QUEUED;
+    ins_ent.tag        = ins_cmd_i.tag;
+    ins_ent.kind       = ins_cmd_i.kind;
+    ins_ent.raw        = ins_cmd_i.raw;
+    ins_ent.plane_mask = ins_cmd_i.plane_mask;
+    ins_ent.block      = ins_cmd_i.block;
+    ins_ent.page       = ins_cmd_i.page;
+    ins_ent.t          = ins_cmd_i.t;
+    ins_ent.cnt        = ins_cnt;
+  end
+
+  // Per entry, the fields that change are worked on as separate variables and written back
+  // once; the other fields change only with a new command.
+  always_comb begin
+    ent_d = ent_q;
+    for (int i = 0; i < N_ENT; i++) begin
+      sch_est_e st;
+      logic intr, dd, credited, abrt, paired;
+      logic      [EW-1:0] pair;
+      idn_slot_t          head;
+      logic               taken_now;  // taken by a reservation or the builder this cycle
+      st        = ent_q[i].st;
+      intr      = ent_q[i].intr;
+      dd        = ent_q[i].data_done;
+      credited  = ent_q[i].credited;
+      abrt      = ent_q[i].abrt;
+      paired    = ent_q[i].paired;
+      pair      = ent_q[i].pair;
+      head      = ent_q[i].head;
+      taken_now = 1'b0;
+      // Channel events.
+      if (ev_valid_i && ev_match[i] && ((ent_q[i].st == ES_ISSUED) || (ent_q[i].st == ES_SUSP)))
+      begin
+        case (ev_i.ev)
+          // Only the entry's own operation ends it: a SUSPEND or RESUME that times out
+          // carries the tags of the suspended operation, which the channel reset then cuts.
+          IDN_EV_OP_DONE, IDN_EV_TIMEOUT: begin
+            if (ev_i.kind == ent_q[i].kind) st = ES_FREE;
+          end
+          IDN_EV_DATA_DONE: begin
+            if (ev_i.kind == ent_q[i].kind) dd = 1'b1;
+          end
+          IDN_EV_SUSPENDED: begin
+            if ((dst.susp == SS_SUSPENDING) && ev_act) st = ES_SUSP;
+          end
+          IDN_EV_RESUMED: begin
+            if ((dst.susp == SS_RESUMING) && ev_act) st = ES_ISSUED;
+          end
+          default: ;
+        endcase
+      end
+      // A timeout on the channel: everything issued on the die is interrupted by the reset
+      // that follows. Operations accepted from this cycle on run after the reset.
+      if (chan_tmo_i && ((st == ES_ISSUED) || (st == ES_SUSP))) begin
+        intr = 1'b1;
+      end
+      // Reset done: destroyed programs and erases report CUT; reads and other operations run
+      // again (a read whose data was all out is complete).
+      if (chan_rst_done_i) begin
+        if (intr && ((st == ES_ISSUED) || (st == ES_SUSP))) begin
+          if (pe_vec[i]) begin
+            st = ES_CUT;
+          end else if (rd_vec[i] && dd) begin
+            st = ES_FREE;
+          end else begin
+            st = rd_vec[i] ? ES_READY : ES_QUEUED;
+          end
+        end
+        intr = 1'b0;
+        dd   = 1'b0;
+      end
+      // Program data encoded in the buffer; a failed or aborted fetch removes the entry (its
+      // CUT event is reported and its credit returned when the CUT is taken).
+      if (prog_ready_valid_i && (ent_q[i].st == ES_FETCH) && (ent_q[i].tag == prog_ready_tag_i))
+      begin
+        st = prog_ready_err_i ? ES_CUT : ES_READY;
+      end
+      // Reservations.
+      // A program taken at its turn in program order: reserved, or cut when it was aborted.
+      if (pt_hit[i]) begin
+        st        = ent_q[i].abrt ? ES_CUT : ES_RESV;
+        taken_now = 1'b1;
+      end
+      if (pd_hit[i]) begin
+        st   = ES_FETCH;
+        head = res_head_i;
+      end
+      if (rr_hit[i]) begin
+        st        = ES_RESV;
+        paired    = res_has_p;
+        pair      = res_p;
+        taken_now = 1'b1;
+      end
+      if (rp_hit[i]) begin
+        st        = ES_RESV;
+        paired    = 1'b1;
+        pair      = res_r;
+        taken_now = 1'b1;
+      end
+      if (rd_hit[i]) begin
+        st   = ES_READY;
+        head = res_head_i;
+      end
+      // Candidate taken by the builder, then accepted by the channel, or dropped by the
+      // builder on a channel timeout (offered again after the reset).
+      if (cancel_i && pres_norm && (ent_q[i].st == ES_PRES)) begin
+        st = (rd_vec[i] || (ent_q[i].kind == IDN_NOP_PROGRAM)) ? ES_READY : ES_QUEUED;
+      end
+      if (ct_hit[i]) begin
+        st        = ES_PRES;
+        taken_now = 1'b1;
+      end
+      if (is_hit[i]) begin
+        st = ES_ISSUED;
+      end
+      if (is_cred[i]) begin
+        credited = 1'b1;
+      end
+      // Abort: an entry that holds no slots is removed (a cache follower always holds its
+      // slots); any other is left running to the channel and codec. A queued program is cut
+      // when its turn in program order comes, so the order FIFO never holds a stale element
+      // and its NUM_TAGS entries always suffice.
+      if (abort_valid_i && (ent_q[i].st == ES_QUEUED) && (ent_q[i].tag == abort_tag_i) &&
+          !taken_now) begin
+        if (ent_q[i].kind == IDN_NOP_PROGRAM) begin
+          abrt = 1'b1;
+        end else begin
+          st = ES_CUT;
+        end
+      end
+      // CUT reported.
+      if (cut_hit[i]) begin
+        st = ES_FREE;
+      end
+      // New command, else the changed fields.
+      if (ins_hit[i]) begin
+        ent_d[i] = ins_ent;
+      end else begin
+        ent_d[i].st        = st;
+        ent_d[i].intr      = intr;
+        ent_d[i].data_done = dd;
+        ent_d[i].credited  = credited;
+        ent_d[i].abrt      = abrt;
+        ent_d[i].paired    = paired;
+        ent_d[i].pair      = pair;
+        ent_d[i].head      = head;
+      end
     end
   end
 

@@ -32,7 +32,7 @@ module idn_sched_sel
     input sch_ent_t [N_ENT-1:0] ent_i,
     input logic [N_ENT-1:0][N_ENT-1:0] dep_i,
     input logic [N_ENT-1:0][N_ENT-1:0] reach_i,
-    input logic [N_ENT-1:0][N_ENT-1:0] older_i,
+    input logic [N_ENT-1:0][N_ENT-1:0] before_i,
     input logic [N_ENT-1:0][N_ENT-1:0] mrg_i,
     input sch_dst_t dst_i,
     // Retry sequence of the die
@@ -101,17 +101,13 @@ module idn_sched_sel
   assign v_vec_o  = v_vec;
   assign rd_vec_o = rd_vec;
 
-  // Oldest member of a set: no other member arrived before it.
+  // Oldest member of a set: no other member arrived before it (bef[i]: the entries that
+  // arrived before entry i, so one AND and one OR reduction per entry).
   function automatic logic [N_ENT-1:0] oldest(logic [N_ENT-1:0] s,
-                                              logic [N_ENT-1:0][N_ENT-1:0] old);
+                                              logic [N_ENT-1:0][N_ENT-1:0] bef);
     logic [N_ENT-1:0] r;
     for (int fi = 0; fi < N_ENT; fi++) begin
-      logic earlier;
-      earlier = 1'b0;
-      for (int fj = 0; fj < N_ENT; fj++) begin
-        earlier |= s[fj] && old[fj][fi];
-      end
-      r[fi] = s[fi] && !earlier;
+      r[fi] = s[fi] && ((s & bef[fi]) == '0);
     end
     return r;
   endfunction
@@ -183,9 +179,9 @@ module idn_sched_sel
   assign resv_two = (rd_resv_lead & (rd_resv_lead - N_ENT'(1))) != '0;
 
   always_comb begin
-    res_r_oh = oldest(rd_queued, older_i);
+    res_r_oh = oldest(rd_queued, before_i);
     res_r = idx_of(res_r_oh);
-    res_q_oh = oldest(rd_queued & mrg_i[res_r], older_i);
+    res_q_oh = oldest(rd_queued & mrg_i[res_r], before_i);
     res_p = idx_of(res_q_oh);
     res_has_p = |res_q_oh;
     res_rt_want = rt_res_want_i && !dst_i.res_out;
@@ -228,14 +224,14 @@ module idn_sched_sel
   logic rd_fits, pg_fits, ot_fits, rd_follow, pg_follow, fw_wait;
 
   always_comb begin
-    c_rd_oh = oldest(rd_avail, older_i);
+    c_rd_oh = oldest(rd_avail, before_i);
     c_rd = idx_of(c_rd_oh);
     c_rd_p = ent_i[c_rd].pair;
-    c_pg_oh = oldest(pg_ready, older_i);
+    c_pg_oh = oldest(pg_ready, before_i);
     c_pg = idx_of(c_pg_oh);
-    c_pgp_oh = oldest(pg_ready & mrg_i[c_pg], older_i);
+    c_pgp_oh = oldest(pg_ready & mrg_i[c_pg], before_i);
     c_pg_p = idx_of(c_pgp_oh);
-    c_ot_oh = oldest(ot_ready, older_i);
+    c_ot_oh = oldest(ot_ready, before_i);
     c_ot = idx_of(c_ot_oh);
     c_pg_wait = (c_pgp_oh == '0) && ((pg_wait_vec & mrg_i[c_pg]) != '0);
     mw_expired = &dst_i.mw;
