@@ -307,8 +307,9 @@ Each die context counts its busy phase down from the limit of its kind (``TMO`` 
 program, erase, reset, other). Expiry is checked only between bus jobs. The channel then:
 
 1. reports ``IDN_EV_TIMEOUT`` with the timed-out operation (lowest die when several);
-2. stops granting jobs, waits for the running job to finish and flushes every die context
-   (running, pending, suspended);
+2. stops granting jobs, waits for the running job to finish and for every read whose data
+   output ran to queue its ``DATA_DONE`` (its sectors landed: the scheduler must not run it
+   again), then flushes every die context (running, pending, suspended);
 3. issues FFh to every die of the channel in turn, waits ``T_RST`` after the last;
 4. reports ``IDN_EV_RESET_DONE`` (same die and tags) and accepts operations again.
 

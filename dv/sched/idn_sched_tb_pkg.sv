@@ -10,8 +10,8 @@ package idn_sched_tb_pkg;
   localparam int unsigned MAX_RD = CFG.PLANES * (CFG.PAGE_BYTES / CFG.SECTOR_BYTES);
   `include "sched_cfg.svh"
   `include "sched_sb.svh"
-  `include "sched_chan.svh"
   `include "sched_mem.svh"
+  `include "sched_chan.svh"
   `include "sched_fe.svh"
   `include "sched_rec.svh"
   `include "sched_test.svh"

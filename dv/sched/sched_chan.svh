@@ -1,10 +1,15 @@
 // sched_chan: model of one channel sequencer. Accepts operations with random back-pressure,
 // runs them per die with random delays (a program or erase takes long enough to be
 // suspended), returns their events one per cycle, suspends and resumes, and on an injected
-// timeout resets the channel: everything accepted before the timeout event is dropped and
-// RESET_DONE follows; operations accepted from the timeout on run after the reset. It checks
-// that the scheduler never sends a second operation to a busy die except a cache follower or
-// a read of a suspended die.
+// timeout resets the channel: everything accepted before the timeout event is dropped except
+// the DATA_DONE of a read whose data output ran (its sectors landed: the sequencer reports it
+// before RESET_DONE), and RESET_DONE follows; operations accepted from the timeout on run
+// after the reset. The end of a read's data output is reported to the scoreboard and to the
+// DMA model (which frees the chain as the DMA does once the sectors are delivered, whether or
+// not the scheduler saw the DATA_DONE). With +land_tmo a read's data output ends, for that
+// share of reads, just after another operation of the channel timed out. It checks that the
+// scheduler never sends a second operation to a busy die except a cache follower or a read
+// of a suspended die.
 class sched_chan;
   typedef struct {
     idn_pkg::idn_op_t op;
@@ -20,21 +25,23 @@ class sched_chan;
   virtual idn_sched_if #(.NCH(CFG.NUM_CH), .ND(NUM_DIES)) vif;
   sched_sb                                                sb;
   sched_cfg                                               cfg;
+  sched_mem                                               mem;
   int                                                     ch;
-  run_t                                                   pend      [CFG.DIES_PER_CH] [$];
-  run_t                                                   cur       [CFG.DIES_PER_CH];
-  bit                                                     cur_v     [CFG.DIES_PER_CH];
-  run_t                                                   susp      [CFG.DIES_PER_CH];
-  bit                                                     susp_v    [CFG.DIES_PER_CH];
-  bit                                                     last_cache[CFG.DIES_PER_CH];
-  int                                                     cache_at  [CFG.DIES_PER_CH];
-  idn_pkg::idn_nop_e                                      last_kind [CFG.DIES_PER_CH];
-  evq_t                                                   evq       [              $];
-  run_t                                                   held      [              $];
+  run_t                                                   pend       [CFG.DIES_PER_CH] [$];
+  run_t                                                   cur        [CFG.DIES_PER_CH];
+  bit                                                     cur_v      [CFG.DIES_PER_CH];
+  run_t                                                   susp       [CFG.DIES_PER_CH];
+  bit                                                     susp_v     [CFG.DIES_PER_CH];
+  bit                                                     last_cache [CFG.DIES_PER_CH];
+  int                                                     cache_at   [CFG.DIES_PER_CH];
+  idn_pkg::idn_nop_e                                      last_kind  [CFG.DIES_PER_CH];
+  evq_t                                                   evq        [              $];
+  run_t                                                   held       [              $];
   bit                                                     in_reset;
   int                                                     rst_left;
   int                                                     now;
   int                                                     n_dropped;
+  int                                                     n_land_tmo;
 
   function new(
   virtual idn_sched_if #(
@@ -64,6 +71,21 @@ class sched_chan;
     rst_left = 0;
     now = 0;
     n_dropped = 0;
+  endfunction
+
+  // A read's data output ended: its sectors are in their slots.
+  function void land(idn_pkg::idn_op_t op);
+    sb.landed(op);
+    if (mem != null) mem.land(op);
+  endfunction
+
+  // Another die of the channel with an operation running (not a suspend or resume), or -1.
+  function int other_busy(int d);
+    for (int o = 0; o < CFG.DIES_PER_CH; o++)
+    if (o != d && cur_v[o] && cur[o].left > 0 && cur[o].op.kind != idn_pkg::IDN_NOP_SUSPEND &&
+        cur[o].op.kind != idn_pkg::IDN_NOP_RESUME)
+      return o;
+    return -1;
   endfunction
 
   function int op_time(idn_pkg::idn_op_t op);
@@ -170,8 +192,20 @@ class sched_chan;
         else begin
           if (cur[d].tmo) push_ev(cur[d].op, idn_pkg::IDN_EV_TIMEOUT, 0);
           else begin
-            if (cur[d].op.kind == idn_pkg::IDN_NOP_READ)
+            if (cur[d].op.kind == idn_pkg::IDN_NOP_READ) begin
+              // Directed: another operation of the channel times out just before this data
+              // output ends, so the DATA_DONE follows the TIMEOUT.
+              int o = other_busy(d);
+              if (!in_reset && cfg.land_tmo != 0 && o >= 0 && $urandom_range(
+                      0, 999
+                  ) < cfg.land_tmo) begin
+                push_ev(cur[o].op, idn_pkg::IDN_EV_TIMEOUT, 0);
+                cur_v[o] = 0;
+                n_land_tmo++;
+              end
+              land(cur[d].op);
               push_ev(cur[d].op, idn_pkg::IDN_EV_DATA_DONE, 0);
+            end
             push_ev(cur[d].op, idn_pkg::IDN_EV_OP_DONE, 0);
           end
           cur_v[d] = 0;
@@ -179,25 +213,27 @@ class sched_chan;
       end
     end
     vif.op_ev_valid[ch] <= 1'b0;
-    if (in_reset && rst_left > 0) begin
-      rst_left--;
-      if (rst_left == 0) begin
-        idn_pkg::idn_op_ev_t e = '0;
-        e.ev = idn_pkg::IDN_EV_RESET_DONE;
-        vif.op_ev[ch]       <= e;
-        vif.op_ev_valid[ch] <= 1'b1;
-        sb.n_ev_in++;
-        sb.n_rst_done++;
-        in_reset = 0;
-        while (held.size() != 0) place(held.pop_front());
-      end
+    if (in_reset && rst_left > 0) rst_left--;
+    // RESET_DONE once the reset time has passed and the kept DATA_DONE events are out.
+    if (in_reset && rst_left == 0 && evq.size() == 0) begin
+      idn_pkg::idn_op_ev_t e = '0;
+      e.ev = idn_pkg::IDN_EV_RESET_DONE;
+      vif.op_ev[ch]       <= e;
+      vif.op_ev_valid[ch] <= 1'b1;
+      sb.n_ev_in++;
+      sb.n_rst_done++;
+      sb.chan_reset_done(ch);
+      in_reset = 0;
+      while (held.size() != 0) place(held.pop_front());
     end else if (evq.size() != 0 && evq[0].due <= now) begin
       evq_t q = evq.pop_front();
       vif.op_ev[ch]       <= q.ev;
       vif.op_ev_valid[ch] <= 1'b1;
       sb.chan_event(ch, q.ev, q.op);
       if (q.ev.ev == idn_pkg::IDN_EV_TIMEOUT) begin
-        // Channel reset: drop everything accepted so far on this channel.
+        evq_t keep[$];
+        // Channel reset: drop everything accepted so far on this channel; the DATA_DONE of a
+        // read whose data output ran is still reported, before RESET_DONE.
         sb.chan_interrupt(ch);
         foreach (pend[d]) pend[d].delete();
         foreach (cur_v[d]) begin
@@ -205,7 +241,10 @@ class sched_chan;
           susp_v[d] = 0;
           last_cache[d] = 0;
         end
-        evq.delete();
+        foreach (evq[i])
+        if (evq[i].ev.ev == idn_pkg::IDN_EV_DATA_DONE && evq[i].ev.kind == idn_pkg::IDN_NOP_READ)
+          keep.push_back(evq[i]);
+        evq = keep;
         in_reset = 1;
         rst_left = 100 + $urandom_range(0, 100);
       end

@@ -6,9 +6,10 @@
 // CUT). With +pool=1 the model keeps the slot pool of the specification (BUF_SECTORS slots,
 // the program quota limited to BUF_SECTORS - MAX_RD): it reports the free count and the
 // program room, fails a reservation presented that does not fit them (the port must never
-// hold one), frees a read's chain at its OP_DONE and a program's at its OP_DONE, TIMEOUT,
-// CUT or failed fetch, expects the release of the chain of a read that timed out, and at
-// the end finds every slot free.
+// hold one), frees a read's chain when its data output has run (the DMA frees the slots of
+// the sectors it delivers) and a program's at its OP_DONE, TIMEOUT, CUT or failed fetch,
+// expects the release of the chain of a read that timed out, and at the end finds every
+// slot free.
 class sched_mem;
   virtual idn_sched_if #(.NCH(CFG.NUM_CH), .ND(NUM_DIES)) vif;
   sched_sb                                                sb;
@@ -80,8 +81,14 @@ class sched_mem;
     free_due.push_back(now + $urandom_range(1, 20));
   endfunction
 
-  // Channel events: reads free their chain when their data is out (DATA_DONE), programs when
-  // they end; a read that timed out (before its data output) is released by the scheduler.
+  // A read's data output ran (channel model): the DMA frees its chain once delivered.
+  function void land(idn_pkg::idn_op_t op);
+    int tg = op.tag[0];
+    if (sb.tags[tg].rd_head_v) free_later(sb.tags[tg].rd_head);
+  endfunction
+
+  // Channel events: programs free their chain when they end; a read that timed out (before
+  // its data output) is released by the scheduler.
   function void snoop_events();
     for (int c = 0; c < CFG.NUM_CH; c++) begin
       if (vif.op_ev_valid[c]) begin
@@ -90,8 +97,7 @@ class sched_mem;
           int tg = e.tag[k];
           if (e.kind == idn_pkg::IDN_NOP_READ && sb.tags[tg].rd_head_v) begin
             int h = sb.tags[tg].rd_head;
-            if (e.ev == idn_pkg::IDN_EV_DATA_DONE) free_later(h);
-            else if (e.ev == idn_pkg::IDN_EV_TIMEOUT && r_live[h]) r_rel[h] = 1;
+            if (e.ev == idn_pkg::IDN_EV_TIMEOUT && r_live[h]) r_rel[h] = 1;
           end
           if (e.kind == idn_pkg::IDN_NOP_PROGRAM && sb.tags[tg].fetched &&
               (e.ev == idn_pkg::IDN_EV_OP_DONE || e.ev == idn_pkg::IDN_EV_TIMEOUT))

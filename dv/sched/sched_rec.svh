@@ -50,14 +50,42 @@ class sched_rec;
     if (!done) begin
       idn_pkg::idn_smask_t m = sb.tags[tg].cmd.sect_mask & idn_pkg::idn_smask_t'($urandom());
       if (m == 0) m = sb.tags[tg].cmd.sect_mask;
-      r.sect_mask         = m;
-      r.retry_idx         = 4'($urandom_range(0, 15));
-      sb.tags[tg].rt_mask = m;
-      sb.tags[tg].rt_idx  = r.retry_idx;
+      r.sect_mask           = m;
+      r.retry_idx           = 4'($urandom_range(0, 15));
+      sb.tags[tg].rt_mask   = m;
+      sb.tags[tg].rt_idx    = r.retry_idx;
+      sb.tags[tg].rt_landed = 0;
     end else begin
       sb.tags[tg].rt_final = 1;
     end
     rq.push_back(r);
+  endfunction
+
+  // The end of an operation of one or two tags (OP_DONE, or a read ended by a reset).
+  function void op_done(idn_pkg::idn_nop_e kind, int t0, int t1);
+    if (sb.tags[t0].busy && sb.tags[t0].in_retry) begin
+      if (kind == idn_pkg::IDN_NOP_READ) begin
+        if (sb.tags[t0].rt_left > 0) begin
+          sb.tags[t0].rt_left--;
+          send_retry(t0, 0);
+        end else begin
+          send_retry(t0, 1);
+        end
+      end else if (kind == idn_pkg::IDN_NOP_SET_FEAT && sb.tags[t0].rt_final) begin
+        sb.complete(t0);
+      end
+      return;
+    end
+    for (int k = 0; k < ((t0 != t1) ? 2 : 1); k++) begin
+      int tg = (k == 0) ? t0 : t1;
+      if (kind == idn_pkg::IDN_NOP_READ && ($urandom_range(0, 99) < cfg.retry_pct)) begin
+        sb.tags[tg].in_retry = 1;
+        sb.tags[tg].rt_left  = $urandom_range(0, 1);
+        send_retry(tg, 0);
+      end else begin
+        sb.complete(tg);
+      end
+    end
   endfunction
 
   function void on_event(idn_pkg::idn_op_ev_t e);
@@ -73,29 +101,16 @@ class sched_rec;
         for (int k = 0; k < ((e.tag[0] != e.tag[1]) ? 2 : 1); k++) sb.complete(e.tag[k]);
       end
       idn_pkg::IDN_EV_OP_DONE: begin
-        int t0 = e.tag[0];
         if (e.kind == idn_pkg::IDN_NOP_SUSPEND || e.kind == idn_pkg::IDN_NOP_RESUME) return;
-        if (sb.tags[t0].busy && sb.tags[t0].in_retry) begin
-          if (e.kind == idn_pkg::IDN_NOP_READ) begin
-            if (sb.tags[t0].rt_left > 0) begin
-              sb.tags[t0].rt_left--;
-              send_retry(t0, 0);
-            end else begin
-              send_retry(t0, 1);
-            end
-          end else if (e.kind == idn_pkg::IDN_NOP_SET_FEAT && sb.tags[t0].rt_final) begin
-            sb.complete(t0);
-          end
-          return;
-        end
-        for (int k = 0; k < ((e.tag[0] != e.tag[1]) ? 2 : 1); k++) begin
-          int tg = e.tag[k];
-          if (e.kind == idn_pkg::IDN_NOP_READ && ($urandom_range(0, 99) < cfg.retry_pct)) begin
-            sb.tags[tg].in_retry = 1;
-            sb.tags[tg].rt_left  = $urandom_range(0, 1);
-            send_retry(tg, 0);
-          end else begin
-            sb.complete(tg);
+        op_done(e.kind, e.tag[0], e.tag[1]);
+      end
+      // A read whose data output ran before a channel reset dropped its OP_DONE ends at the
+      // reset (the recovery engine ends the attempt on DATA_DONE once its sectors resolve).
+      idn_pkg::IDN_EV_RESET_DONE: begin
+        foreach (sb.tags[t]) begin
+          if (sb.tags[t].busy && sb.tags[t].rst_end) begin
+            sb.tags[t].rst_end = 0;
+            op_done(idn_pkg::IDN_NOP_READ, t, t);
           end
         end
       end

@@ -24,6 +24,10 @@ class sched_sb;
     bit                  rt_queued;   // retry request accepted, none of its operations issued
     bit                  rd_head_v;   // a read (or retry re-read) of the tag was issued
     int                  rd_head;     // ... on this chain
+    bit                  landed;      // the data output of its read ran: sectors in the slots
+    bit                  rt_landed;   // ... of its current retry attempt
+    bit                  land_pend;   // data output ran, the read's OP_DONE not yet seen
+    bit                  rst_end;     // ended by a channel reset after its data output
   } tag_t;
 
   typedef struct {
@@ -43,6 +47,7 @@ class sched_sb;
   // counters
   int n_accept, n_done, n_merged_rd, n_merged_pg, n_susp, n_resume, n_cut, n_reissue;
   int n_retry_rd, n_cache, n_tmo, n_abort, n_ev_in, n_ev_out, n_rst_done;
+  int n_land_cut;  // reads whose data output ran and whose channel reset before OP_DONE
 
   function new(sched_cfg c);
     cfg  = c;
@@ -61,6 +66,7 @@ class sched_sb;
     n_tmo = 0;
     n_abort = 0;
     n_rst_done = 0;
+    n_land_cut = 0;
   endfunction
 
   function void reset();
@@ -157,6 +163,9 @@ class sched_sb;
         if (!op.retry || op.sect_mask != tags[t0].rt_mask ||
             level[die] != longint'(ctl.retry_tab[tags[t0].rt_idx]))
           fail($sformatf("retry read of tag %0d at the wrong read level", t0));
+        // A re-read whose data output ran is never issued again: its slots may be free.
+        if (tags[t0].rt_landed)
+          fail($sformatf("retry re-read of tag %0d issued again after its sectors landed", t0));
         check_res(op.head_slot, cnt1(op.sect_mask), t0);
         tags[t0].rd_head_v = 1;
         tags[t0].rd_head   = op.head_slot;
@@ -172,6 +181,10 @@ class sched_sb;
     for (int k = 0; k < (merged ? 2 : 1); k++) begin
       int   tg = op.tag[k];
       tag_t t = tags[tg];
+      // A read whose data output ran is never issued again: the DMA frees the slots of the
+      // sectors it delivers, so they may already belong to another chain.
+      if (op.kind == idn_pkg::IDN_NOP_READ && t.landed)
+        fail($sformatf("read of tag %0d issued again after its sectors landed", tg));
       if (!t.busy || t.op_done) fail($sformatf("operation for tag %0d that is not waiting", tg));
       if (t.issued) fail($sformatf("tag %0d issued twice", tg));
       if (t.cmd.kind != op.kind || t.cmd.die != die || t.cmd.block != op.block ||
@@ -231,6 +244,7 @@ class sched_sb;
       for (int k = 0; k < 2; k++) begin
         int tg = ev.tag[k];
         if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) continue;
+        if (op.kind == idn_pkg::IDN_NOP_READ) tags[tg].land_pend = 0;
         if (tags[tg].in_retry && tags[tg].op_done) continue;
         tags[tg].op_done = 1;
         tags[tg].issued  = 0;
@@ -245,13 +259,40 @@ class sched_sb;
     foreach (tags[u]) begin
       if (tags[u].busy && tags[u].issued && (tags[u].cmd.die / CFG.DIES_PER_CH) == ch) begin
         tags[u].issued = 0;
-        if (idn_sched_pkg::sch_is_destructive(tags[u].cmd.kind)) begin
+        if (tags[u].land_pend) begin
+          // Its data output ran: it ends at the reset (DATA_DONE), it is not issued again.
+        end else if (idn_sched_pkg::sch_is_destructive(tags[u].cmd.kind)) begin
           tags[u].expect_cut = 1;
           tags[u].op_done    = 1;
         end else begin
           tags[u].reissues++;
           n_reissue++;
         end
+      end
+    end
+  endfunction
+
+  // The data output of a read ran to its end on the channel: its sectors are in their slots.
+  function void landed(idn_pkg::idn_op_t op);
+    for (int k = 0; k < ((op.tag[0] != op.tag[1]) ? 2 : 1); k++) begin
+      int tg = op.tag[k];
+      if (!tags[tg].busy) continue;
+      if (op.retry) tags[tg].rt_landed = 1;
+      else tags[tg].landed = 1;
+      tags[tg].land_pend = 1;
+    end
+  endfunction
+
+  // RESET_DONE of a channel: a read whose data output ran and whose OP_DONE the reset
+  // dropped is complete (the scheduler frees it after its DATA_DONE); same-block order is
+  // kept up to this point.
+  function void chan_reset_done(int ch);
+    foreach (tags[u]) begin
+      if (tags[u].busy && tags[u].land_pend && (tags[u].cmd.die / CFG.DIES_PER_CH) == ch) begin
+        tags[u].land_pend = 0;
+        tags[u].rst_end   = 1;
+        if (!tags[u].in_retry) tags[u].op_done = 1;
+        n_land_cut++;
       end
     end
   endfunction

@@ -27,7 +27,10 @@ class sched_test;
     mem = new(v, sb, cfg);
     rec = new(v, sb, cfg);
     rec.mem = mem;
-    foreach (chan[c]) chan[c] = new(v, sb, cfg, c);
+    foreach (chan[c]) begin
+      chan[c]     = new(v, sb, cfg, c);
+      chan[c].mem = mem;
+    end
     cycles   = 0;
     rst_done = 0;
   endfunction
@@ -230,6 +233,7 @@ class sched_test;
              sb.n_susp, sb.n_resume, sb.n_retry_rd, sb.n_tmo, sb.n_reissue);
     $display("sched: %0d CUTs, %0d aborts, %0d failed fetches, %0d releases, %0d cycles", sb.n_cut,
              sb.n_abort, mem.n_ferr, mem.n_rel, cycles);
+    $display("sched: %0d reads ended by a channel reset after their data output", sb.n_land_cut);
     $display("IDN-TEST PASS %s", cfg.name);
     $finish;
   endtask
@@ -248,7 +252,15 @@ class sched_test;
     if (cfg.ferr_pct != 0 && mem.n_ferr == 0) sb.fail("no program fetch failed");
     if (cfg.tmo_pct != 0 && (sb.n_tmo == 0 || sb.n_rst_done == 0)) sb.fail("no timeout happened");
     if (sb.n_resume != sb.n_susp && cfg.tmo_pct == 0) sb.fail("suspends and resumes differ");
+    if (cfg.land_tmo != 0 && (land_tmo_count() == 0 || sb.n_land_cut == 0))
+      sb.fail("no read ended by a channel reset after its data output ran");
     foreach (sb.level[d]) if (sb.level[d] != -1) sb.fail("a die was left at a retry read level");
+  endfunction
+
+  function int land_tmo_count();
+    int n = 0;
+    foreach (chan[c]) n += chan[c].n_land_tmo;
+    return n;
   endfunction
 
   // CUT events are counted from the start of the test, channel events from the last reset.

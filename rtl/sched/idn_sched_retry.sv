@@ -6,8 +6,9 @@
 //   request restores the default read level (retry_default) and ends the exclusivity. A
 //   channel reset during the sequence sets the level again before the re-read and repeats an
 //   operation of the sequence that was cut (one accepted in the timeout cycle itself is not
-//   cut: the channel runs it after the reset). Offers the sequence's next operation as a
-//   candidate to the die engine, which gives it priority while the sequence is active.
+//   cut: the channel runs it after the reset; a re-read whose DATA_DONE was seen is complete).
+//   Offers the sequence's next operation as a candidate to the die engine, which gives it
+//   priority while the sequence is active.
 //   A one-entry request register takes the next request while an attempt runs, so requests
 //   of other dies never wait behind this die's attempt.
 // Latency: a request is taken in its valid cycle when the register is free, and starts the
@@ -78,6 +79,7 @@ module idn_sched_retry
   logic rt_nx_v_q;
   logic rt_head_v_q, rt_head_v_d;
   logic rt_intr_q, rt_intr_d;  // the sequence's operation on the die is cut by the reset
+  logic rt_dd_q, rt_dd_d;  // the re-read's DATA_DONE was seen: its sectors landed
   idn_slot_t rt_head_q;
   logic opt_faddr;
 
@@ -109,6 +111,7 @@ module idn_sched_retry
     rt_st_d     = rt_st_q;
     rt_head_v_d = rt_head_v_q;
     rt_intr_d   = rt_intr_q;
+    rt_dd_d     = rt_dd_q;
     case (rt_st_q)
       RT_WAIT: begin
         if (quiet && !in_reset_q) begin
@@ -137,7 +140,9 @@ module idn_sched_retry
       end
       RT_READ_W: begin
         if (ev_rt && (ev_i.kind == IDN_NOP_READ)) begin
-          if (ev_i.ev == IDN_EV_OP_DONE) begin
+          if (ev_i.ev == IDN_EV_DATA_DONE) begin
+            rt_dd_d = 1'b1;
+          end else if (ev_i.ev == IDN_EV_OP_DONE) begin
             rt_st_d     = RT_HOLD;
             rt_head_v_d = 1'b0;
           end else if (ev_i.ev == IDN_EV_TIMEOUT) begin
@@ -157,7 +162,10 @@ module idn_sched_retry
     if (issued_i) begin
       case (issued_ck_i)
         CK_RT_SETF: rt_st_d = RT_SETF_W;
-        CK_RT_READ: rt_st_d = RT_READ_W;
+        CK_RT_READ: begin
+          rt_st_d = RT_READ_W;
+          rt_dd_d = 1'b0;
+        end
         CK_RT_DEF: rt_st_d = RT_DEF_W;
         default: ;
       endcase
@@ -169,20 +177,28 @@ module idn_sched_retry
     end
     if (chan_rst_done_i) begin
       // The reset restored the default read level: set the retry level again before the
-      // re-read; a cut operation of the sequence is issued again.
+      // re-read; a cut operation of the sequence is issued again. A re-read whose DATA_DONE
+      // was seen is complete (its sectors landed and their slots may be freed already): the
+      // attempt ends as on its OP_DONE and the chain is not used again.
       rt_intr_d = 1'b0;
+      rt_dd_d   = 1'b0;
       case (rt_st_q)
         RT_RES, RT_READ: rt_st_d = opt_faddr ? RT_SETF : rt_st_q;
         RT_SETF_W: begin
           if (rt_intr_q) rt_st_d = opt_faddr ? RT_SETF : (rt_head_v_q ? RT_READ : RT_RES);
         end
         RT_READ_W: begin
-          if (rt_intr_q) rt_st_d = opt_faddr ? RT_SETF : RT_READ;
+          if (rt_intr_q && rt_dd_q) begin
+            rt_st_d     = RT_HOLD;
+            rt_head_v_d = 1'b0;
+          end else if (rt_intr_q) begin
+            rt_st_d = opt_faddr ? RT_SETF : RT_READ;
+          end
         end
         RT_DEF_W: begin
           if (rt_intr_q) rt_st_d = RT_DEF;
         end
-        default: ;
+        default:         ;
       endcase
     end
     if (res_done_i) begin
@@ -253,11 +269,13 @@ module idn_sched_retry
       rt_st_q     <= RT_IDLE;
       rt_head_v_q <= 1'b0;
       rt_intr_q   <= 1'b0;
+      rt_dd_q     <= 1'b0;
       rt_nx_v_q   <= 1'b0;
     end else begin
       rt_st_q     <= rt_st_d;
       rt_head_v_q <= rt_head_v_d;
       rt_intr_q   <= rt_intr_d;
+      rt_dd_q     <= rt_dd_d;
       if (rt_in) begin
         rt_nx_v_q <= 1'b1;
       end else if (rt_take) begin

@@ -154,6 +154,7 @@ module idn_seq #(
   idn_op_t        [ D-1:0] cur_op;
   logic                    flush;
   logic                    bus_idle;
+  logic           [ D-1:0] data_ev;
 
   for (genvar d = 0; d < D; d++) begin : g_die
     idn_seq_die #(
@@ -179,7 +180,8 @@ module idn_seq #(
         .ev_valid_o   (dev_valid[d]),
         .ev_ready_i   (dev_ready[d]),
         .tmo_o        (tmo[d]),
-        .cur_op_o     (cur_op[d])
+        .cur_op_o     (cur_op[d]),
+        .data_ev_o    (data_ev[d])
     );
     assign req_long[d] = (req[d].jk == CH_JOB_XFER);
   end
@@ -263,7 +265,9 @@ module idn_seq #(
   end
 
   assign rc_busy     = (rc_q != RC_IDLE);
-  assign flush       = (rc_q == RC_DRAIN) && bus_idle && !wk_busy;
+  // The flush also waits for every read whose data output ran to queue its DATA_DONE: a
+  // read interrupted by the reset then has no sector in its slots and runs again whole.
+  assign flush       = (rc_q == RC_DRAIN) && bus_idle && !wk_busy && (data_ev == '0);
   assign rc_ev_valid = (rc_q == RC_TMO_EV) || (rc_q == RC_DONE_EV);
 
   always_comb begin

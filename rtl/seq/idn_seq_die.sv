@@ -45,7 +45,9 @@ module idn_seq_die #(
     input  logic                         ev_ready_i,
     // Timeout of the running operation (held until flush_i) and its operation
     output logic                         tmo_o,
-    output idn_pkg::idn_op_t             cur_op_o
+    output idn_pkg::idn_op_t             cur_op_o,
+    // A read's data output is running or its DATA_DONE not yet queued (holds the flush)
+    output logic                         data_ev_o
 );
 
   import idn_pkg::*;
@@ -161,6 +163,11 @@ module idn_seq_die #(
   assign pend_full_o = pend_v_q;
   assign tmo_o = (st_q == S_TMO);
   assign cur_op_o = cop_q.op;
+  // From the grant of a read's data output job to the cycle its DATA_DONE is queued: its
+  // sectors land in their slots, so the event must not be lost to a channel reset (the
+  // scheduler would run the read again on a chain whose slots the DMA frees).
+  assign data_ev_o = (kind == IDN_NOP_READ) &&
+                     (((st_q == S_RUN) && (rjk_q == CH_JOB_XFER)) || (st_q == S_EV_DATA));
 
   // Random cache read: the running read asked for one and the next read of the die waits.
   assign cache_next = (kind == IDN_NOP_READ) && cop_q.op.cache && pend_v_q && !pend_st_q &&
