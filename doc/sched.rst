@@ -76,7 +76,10 @@ Structure
   after a channel reset and adds nothing when it is dispatched again; a ready read that would
   exceed the bound is passed over for one that fits. Per entry: state, tag, kind, planes,
   block, page, t, raw, sector count, head slot, pairing, credited, interrupted, data-done
-  flags. Three matrices: dependency (``dep[i][j]``: i waits for j), age and merge.
+  flags. Four matrices: dependency (``dep[i][j]``: i waits for j), reach (its closure), age
+  (``before[i][j]``: j arrived before i, so the oldest member of a set is one AND and one OR
+  reduction per entry) and merge. Every matrix and every entry is updated per row with
+  one-hot compares of the entry indices of the cycle's pulses (no variable-indexed writes).
 * **Block CAM**: in the cycle a command is accepted, its die engine compares it with all of
   its entries (queued and in flight) and records a dependency on every older entry to the same
   block with an overlapping plane mask. Reset, read ID, read status, set and get features are
@@ -162,7 +165,16 @@ valid/ready forbids withdrawing it; one still being built for the channel is dro
 die offers it again after ``RESET_DONE``). ``RESET_DONE``: interrupted programs and erases become
 ``CUT`` (the recovery engine completes them with reset-abort); reads whose ``DATA_DONE`` was seen
 are complete; other reads and the die-wide operations are ready again on the same slot chain
-(re-issued). Operations accepted from the ``TIMEOUT`` cycle on are not interrupted. A read
+(re-issued). The sequencer reports the ``DATA_DONE`` of every read whose data output ran
+before it flushes its dies (sequencer chapter, Timeout and channel reset), so ``DATA_DONE``
+may come between ``TIMEOUT`` and ``RESET_DONE``. The rule for a read cut by the reset: one
+whose ``DATA_DONE`` was seen is complete and never issued again (its sectors landed and the
+DMA frees their slots as it delivers them, so they may already be in other chains); one
+without it landed no sector, still owns every slot of its chain and is re-issued whole on
+that chain. A retry re-read follows the same rule: with its ``DATA_DONE`` seen, the attempt
+ends at ``RESET_DONE`` as on its ``OP_DONE`` (the die is held for the next request),
+otherwise the level is set again and the re-read re-issued on its chain. Operations
+accepted from the ``TIMEOUT`` cycle on are not interrupted. A read
 (or retry re-read) whose own ``TIMEOUT`` arrives before its ``DATA_DONE`` timed out in its
 busy phase, so none of its sectors landed and no client frees its chain: the die sends a
 chain release (``res_rel_o``: head and count; a merged read's one chain once) to the buffer
@@ -260,18 +272,25 @@ a read status and a program of die 0 behind an erase, then a two-plane program o
 program of die 0 must not reserve while the erase runs (it reaches the read through the read
 status). Both must complete within 40,000 cycles.
 
+The channel model reports the end of each read's data output to the scoreboard and to the
+DMA model, which frees the chain then (as the DMA does once the sectors are delivered),
+whether or not the scheduler saw the ``DATA_DONE``; on a timeout it keeps the ``DATA_DONE``
+of such reads and sends them before ``RESET_DONE``, as the sequencer does. The scoreboard
+fails a read, or a retry re-read of the same attempt, issued again after its data output
+ran. ``sched_land_dc`` and ``sched_land_boot`` (``+land_tmo``, slot pool on, retries) end
+a read's data output, in 40% of the cases where another operation of its channel is running,
+just after that operation timed out, so the ``DATA_DONE`` follows the ``TIMEOUT``, and
+require such reads to end at the reset.
+
 Known limits
 ------------
 
 * Same-block order is kept up to a read's ``OP_DONE``; its retry re-reads run later and are
   not ordered against operations to that block dispatched in between.
-* A read interrupted by a channel reset after some of its sectors landed is re-issued on the
-  same slot chain, although the slots of sectors already delivered may have been freed by the
-  DMA in the meantime. The scheduler cannot tell how far the data output got: it sees no
-  event between the end of the busy phase and ``DATA_DONE``, and the landed sectors are a
-  prefix of the chain whose freed slots may already be in other chains. A fix needs the
-  sequencer to report the sectors it landed, or the DMA to hold the chain until the command
-  completes.
+* The re-issue rule after a channel reset relies on the sequencer reporting the
+  ``DATA_DONE`` of every read whose data output ran before it flushes (a data output is one
+  bus job, which the reset lets finish); the scheduler cannot see how far a data output got
+  otherwise.
 * The chain release assumes a read times out only in its busy phase (the sequencer's
   timeout covers the busy phase only), so none of its sectors landed.
 * A retry re-read that is in the channel's output register when the channel times out (or is

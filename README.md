@@ -179,6 +179,14 @@ minutes); `top_random_s1_dc`, random commands over all 32 dies, simulates 152,25
 cycles in 140 CPU seconds, 1,088 core cycles per second, and `top_smoke_dc` 63,698 in 48 s,
 1,327 per second (target 1,000). -O2 builds in 605 s alone and runs slower.
 
+Build of the datacenter scheduler bench (`tb_idn_sched`, the runner's command, build jobs 2,
+on this machine while it ran other builds, load average about 45): before the
+rewrite of the block CAM and entry updates as per-row logic, 795 CPU seconds (599 user, 196
+system; Verilator conversion 69 CPU s, 87.5 MB of C++); after it, 416 CPU seconds in the
+runner (Verilator conversion 58.5 CPU s, 70.6 MB of C++). The load inflates the system time
+of both runs, so the figures compare only roughly. Yosys coarse synthesis (`synth -flatten
+-run :fine`) of one die engine alone: 16.6 s and 179 MB before, 7.7 s and 84 MB after.
+
 Synthesis (`make synth`, slow corner WC, clk_core 2,500 ps, clk_host 2,000 ps; run on the
 RTL at the start of this version's work, before the code-quality splits and the fixes of
 the scheduler, recovery engine, DMA and correction unit; a busy shared machine):
@@ -232,10 +240,6 @@ Targets missed besides the failing acceptance tests above:
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
-* Scheduler: a read cut by a channel reset after some of its sectors landed is issued again
-  on the same slot chain, whose slots the DMA may already have freed (possible wrong data).
-  A fix needs the sequencer to report the sectors it landed, or the chain held until the
-  command completes.
 * Scheduler: a third retry request for a die waits at the port while that die's register is
   full, and requests behind it wait too. The chain release of a timed-out read assumes a
   read times out only in its busy phase, as the sequencer does today.
