@@ -184,8 +184,12 @@ on this machine while it ran other builds, load average about 45): before the
 rewrite of the block CAM and entry updates as per-row logic, 795 CPU seconds (599 user, 196
 system; Verilator conversion 69 CPU s, 87.5 MB of C++); after it, 416 CPU seconds in the
 runner (Verilator conversion 58.5 CPU s, 70.6 MB of C++). The load inflates the system time
-of both runs, so the figures compare only roughly. Yosys coarse synthesis (`synth -flatten
--run :fine`) of one die engine alone: 16.6 s and 179 MB before, 7.7 s and 84 MB after.
+of both runs, so the figures compare only roughly (a second build after it, with the bench's
+reset-landing checks added, took 521 CPU seconds under a similar load). Yosys coarse
+synthesis (`synth -flatten -run :fine`) of one die engine alone: 16.6 s and 179 MB before,
+7.7 s and 84 MB after; the elaboration check of `make elab` (`proc`, `flatten`, `opt_clean`,
+`check`) on the datacenter scheduler harness: 194 CPU s and 3.8 GB before, 66 CPU s and
+1.5 GB after.
 
 Synthesis (`make synth`, slow corner WC, clk_core 2,500 ps, clk_host 2,000 ps; run on the
 RTL at the start of this version's work, before the code-quality splits and the fixes of
@@ -223,6 +227,7 @@ the target):
 * `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
 * `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
 * `top_fe_dc`: the largest descriptor fetch seen is 7 descriptors where the prefetch depth of 8 is expected, and the first 14 commands split 5 and 4 over rings of weight 7 and 2 where 7 and 2 are expected; not yet determined whether the front end or the test's expectation is at fault.
+* `sched_pool_tmo_dc`: a retry re-read is issued at the wrong read level since the channel model keeps the `DATA_DONE` of a read whose data output ran across a timeout and the retry sequence ends such a re-read at `RESET_DONE`; it passed before that change (its boot form and `sched_land_dc` pass); the cause is not yet found.
 * `top_host_dc`: at most 12 AXI reads and 12 writes were seen outstanding against the specification's 32 and 16; the cause is not found.
 
 Targets missed besides the failing acceptance tests above:
