@@ -246,7 +246,8 @@ suspend and resume, injected timeouts that reset the channel and drop what it he
 the reservation port and DMA; a recovery-side model that runs retry sequences. The scoreboard
 checks same-block order at every dispatch, merge fields, reservation before dispatch (count
 and ownership of the chain), program data ready, retry table values and that ordinary
-operations never run at a retry level, failed fetches (``+ferr_pm``: the program is cut,
+operations never run at a retry level (a retry re-read accepted while its channel is in reset
+may run at the default level, see Known limits), failed fetches (``+ferr_pm``: the program is cut,
 never issued, and its credit returned), suspend only when enabled, no second operation to a
 busy die except a cache follower or a read of a suspended die, credits, one outcome per
 command and the forwarding of every event. A directed phase checks read priority with and

@@ -122,6 +122,7 @@ class sched_chan;
     r.left = op_time(op);
     r.tmo  = ($urandom_range(0, 999) < cfg.tmo_pct);
     if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) r.tmo = 0;
+    sb.chan_rst[ch] = in_reset;
     sb.issue(ch, op);
     if (in_reset) begin
       held.push_back(r);

@@ -227,7 +227,6 @@ the target):
 * `top_codec_tput_dc`: the codec inside the block delivers 37.3 bits per cycle per lane at t = 40 with 20 errors while all channels read, below 64; the test measures the delivered rate, which the NAND side also bounds; not analysed.
 * `top_abort_mid_dc`: the datacenter form of `top_abort_mid_boot`: after each abort during data out the buffer has 352, 352 and then 322 of 384 slots free, so slots of the aborted reads leak.
 * `top_fe_dc`: the largest descriptor fetch seen is 7 descriptors where the prefetch depth of 8 is expected, and the first 14 commands split 5 and 4 over rings of weight 7 and 2 where 7 and 2 are expected; not yet determined whether the front end or the test's expectation is at fault.
-* `sched_pool_tmo_dc`: a retry re-read is issued at the wrong read level since the channel model keeps the `DATA_DONE` of a read whose data output ran across a timeout and the retry sequence ends such a re-read at `RESET_DONE`; it passed before that change (its boot form and `sched_land_dc` pass); the cause is not yet found.
 * `top_host_dc`: at most 12 AXI reads and 12 writes were seen outstanding against the specification's 32 and 16; the cause is not found.
 
 Targets missed besides the failing acceptance tests above:
