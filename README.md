@@ -189,7 +189,10 @@ reset-landing checks added, took 521 CPU seconds under a similar load). Yosys co
 synthesis (`synth -flatten -run :fine`) of one die engine alone: 16.6 s and 179 MB before,
 7.7 s and 84 MB after; the elaboration check of `make elab` (`proc`, `flatten`, `opt_clean`,
 `check`) on the datacenter scheduler harness: 194 CPU s and 3.8 GB before, 66 CPU s and
-1.5 GB after.
+1.5 GB after. `make synth`'s `dc_sched` run (`NUM_CORES=1 bash syn/synth.sh`, same busy
+machine) on this RTL passed Yosys coarse synthesis, which had not finished in 67 minutes
+before, within 12 minutes of its start and reached the flow's ABC mapping after 17 minutes;
+it was stopped there for lack of time, so it has no cell count and no slack.
 
 Synthesis (`make synth`, slow corner WC, clk_core 2,500 ps, clk_host 2,000 ps; run on the
 RTL at the start of this version's work, before the code-quality splits and the fixes of
