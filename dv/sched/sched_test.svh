@@ -27,7 +27,10 @@ class sched_test;
     mem = new(v, sb, cfg);
     rec = new(v, sb, cfg);
     rec.mem = mem;
-    foreach (chan[c]) chan[c] = new(v, sb, cfg, c);
+    foreach (chan[c]) begin
+      chan[c]     = new(v, sb, cfg, c);
+      chan[c].mem = mem;
+    end
     cycles   = 0;
     rst_done = 0;
   endfunction
@@ -234,6 +237,7 @@ class sched_test;
              sb.max_wait[0], sb.max_wait_tag[0], sb.max_wait_pg[0],
              $sformatf("program reservations meanwhile), read %0d cycles (tag %0d, %0d)",
                        sb.max_wait[1], sb.max_wait_tag[1], sb.max_wait_pg[1]));
+    $display("sched: %0d reads ended by a channel reset after their data output", sb.n_land_cut);
     $display("IDN-TEST PASS %s", cfg.name);
     $finish;
   endtask
@@ -260,12 +264,20 @@ class sched_test;
               susp_dropped(),
               sb.n_resume
               ));
+    if (cfg.land_tmo != 0 && (land_tmo_count() == 0 || sb.n_land_cut == 0))
+      sb.fail("no read ended by a channel reset after its data output ran");
     foreach (sb.level[d]) if (sb.level[d] != -1) sb.fail("a die was left at a retry read level");
   endfunction
 
   function int susp_dropped();
     int n = 0;
     foreach (chan[c]) n += chan[c].n_susp_dropped;
+    return n;
+  endfunction
+
+  function int land_tmo_count();
+    int n = 0;
+    foreach (chan[c]) n += chan[c].n_land_tmo;
     return n;
   endfunction
 

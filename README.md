@@ -239,6 +239,21 @@ minutes); `top_random_s1_dc`, random commands over all 32 dies, simulates 152,25
 cycles in 140 CPU seconds, 1,088 core cycles per second, and `top_smoke_dc` 63,698 in 48 s,
 1,327 per second (target 1,000). -O2 builds in 605 s alone and runs slower.
 
+Build of the datacenter scheduler bench (`tb_idn_sched`, the runner's command, build jobs 2,
+on this machine while it ran other builds, load average about 45): before the
+rewrite of the block CAM and entry updates as per-row logic, 795 CPU seconds (599 user, 196
+system; Verilator conversion 69 CPU s, 87.5 MB of C++); after it, 416 CPU seconds in the
+runner (Verilator conversion 58.5 CPU s, 70.6 MB of C++). The load inflates the system time
+of both runs, so the figures compare only roughly (a second build after it, with the bench's
+reset-landing checks added, took 521 CPU seconds under a similar load). Yosys coarse
+synthesis (`synth -flatten -run :fine`) of one die engine alone: 16.6 s and 179 MB before,
+7.7 s and 84 MB after; the elaboration check of `make elab` (`proc`, `flatten`, `opt_clean`,
+`check`) on the datacenter scheduler harness: 194 CPU s and 3.8 GB before, 66 CPU s and
+1.5 GB after. `make synth`'s `dc_sched` run (`NUM_CORES=1 bash syn/synth.sh`, same busy
+machine) on this RTL passed Yosys coarse synthesis, which had not finished in 67 minutes
+before, within 12 minutes of its start and reached the flow's ABC mapping after 17 minutes;
+it was stopped there for lack of time, so it has no cell count and no slack.
+
 Synthesis (`make synth`, slow corner WC, clk_core 2,500 ps, clk_host 2,000 ps; run on the
 RTL at the start of this version's work, before the code-quality splits and the fixes of
 the scheduler, recovery engine, DMA and correction unit; a busy shared machine):
