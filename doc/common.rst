@@ -265,6 +265,9 @@ transfer ends and may change at any time. Under full load the requesters share t
 transfers in the ratio of their weights (measured 39:78:114:156 for weights 1:2:3:4). A
 waiting requester is served within ``(N - 1) * (2^WEIGHT_W - 1)`` transfers of others
 (``a_fair``); the other assertions as for ``idn_rr_arb`` plus ``a_owner_onehot``.
+``cancel_i`` ends a held or locked grant without counting a transfer, for a client that
+locks a grant while it finds out whether the transfer can take place (``a_cancel_held``:
+only with a held or locked grant and never with ``ack_i``).
 
 idn_credit_cnt
 --------------

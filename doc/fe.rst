@@ -42,7 +42,10 @@ Dispatch and validation
 The dispatch unit takes one descriptor at a time: select (weighted round robin,
 ``SQ_WEIGHT`` descriptors per turn, among rings with a landed descriptor, a free invalid
 completion slot and no unresolved wait), read the ``512 / AXI_DW`` words, two validation
-stages, act. That is ``BPD + 4`` cycles per descriptor (5 at 512 bits, 12 at 64 bits),
+stages, act. A turn counts descriptors consumed (issued, completed as invalid, or reported
+as a busy tag): the arbiter's grant is locked from the selection through the check and
+cancelled without a count when the descriptor waits for a die credit or a closing tag, so a
+ring whose new head finds its die queue full loses no share for the attempt. That is ``BPD + 4`` cycles per descriptor (5 at 512 bits, 12 at 64 bits),
 against a command rate of the order of one per hundred cycles at the specified workloads.
 Since fetches are bounded by each ring's buffer space and buffers drain only through
 dispatch, the dispatch weights set the ring shares when the block is busy (measured below).

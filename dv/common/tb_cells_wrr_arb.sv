@@ -76,7 +76,8 @@ module tb_cells_wrr_arb;
         .gnt_o    (gnt),
         .gnt_idx_o(gnt_idx),
         .ack_i    (ack),
-        .lock_i   (lock)
+        .lock_i   (lock),
+        .cancel_i (1'b0)
     );
 
     always_comb begin

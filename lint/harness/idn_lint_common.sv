@@ -340,7 +340,8 @@ module idn_lint_common;
       .gnt_o    (wrr_gnt),
       .gnt_idx_o(wrr_gnt_idx),
       .ack_i    (lfsr_core_q[26] && (wrr_gnt != '0)),
-      .lock_i   (lfsr_core_q[27])
+      .lock_i   (lfsr_core_q[27]),
+      .cancel_i (1'b0)
   );
 
   idn_credit_cnt #(

@@ -3,7 +3,9 @@
 //   priority for up to weight_i[i] transfers (a weight of 0 counts as 1); the turn then
 //   passes to the next requester in order. A turn also ends when its owner stops
 //   requesting and another requester is served. A grant that is not acknowledged is held;
-//   an acknowledge with lock_i keeps the grant for the next beat of the same transfer.
+//   an acknowledge with lock_i keeps the grant for the next beat of the same transfer;
+//   cancel_i ends a held or locked grant without counting a transfer (the transfer it was
+//   granted for did not take place).
 // Latency: combinational grant from req_i; the weight compare acts at the acknowledge.
 // Handshakes: ack_i without a grant is ignored (it may be the downstream ready itself);
 //   a requester keeps its request until acknowledged.
@@ -23,7 +25,8 @@ module idn_wrr_arb #(
     output logic [    N-1:0]               gnt_o,
     output logic [IDX_W-1:0]               gnt_idx_o,
     input  logic                           ack_i,
-    input  logic                           lock_i
+    input  logic                           lock_i,
+    input  logic                           cancel_i
 );
 
   if ((N < 1) || (WEIGHT_W < 1)) begin : g_check_params
@@ -111,6 +114,10 @@ module idn_wrr_arb #(
       gnt_q  <= '0;
       wait_q <= 1'b0;
       lock_q <= 1'b0;
+    end else if (cancel_i) begin
+      gnt_q  <= '0;
+      wait_q <= 1'b0;
+      lock_q <= 1'b0;
     end else begin
       if (gnt_o != '0) begin
         gnt_q  <= gnt_o;
@@ -135,6 +142,8 @@ module idn_wrr_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !held && (req_i != '0) |-> gnt_o != '0);
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q |-> (gnt_q & req_i) != '0);
+  a_cancel_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_i |-> held && !ack_i);
   a_owner_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owner_q));
 

@@ -115,6 +115,15 @@ module idn_fe_disp #(
   logic [1:0] gnt_idx;
   logic [NSQ-1:0][7:0] weight;
   logic select;
+  logic [NSQ-1:0] arb_req;
+  logic arb_ack;
+  logic arb_cancel;
+  logic act;  // the descriptor is acted on in this cycle
+  logic act_busy;
+  logic act_tag_wait;
+  logic act_invalid;
+  logic act_wait;
+  logic act_issue;
 
   always_comb begin
     for (int unsigned r = 0; r < NSQ; r++) begin
@@ -124,26 +133,35 @@ module idn_fe_disp #(
     end
   end
 
+  // A ring's weight counts descriptors consumed (issued, completed as invalid or reported as
+  // a busy tag), not selections: the grant is locked from the selection through the read
+  // and check of the head descriptor, ended with an acknowledge when the descriptor is
+  // consumed, and cancelled without a count when it waits for a die credit or a tag. The
+  // ring's own request stands for it while locked.
+  assign arb_req = (state_q == S_IDLE) ? sel_req : NSQ'(1) << ring_q;
+  assign select = (state_q == S_IDLE) && (gnt != '0);
+  assign arb_ack = select || act_invalid || act_issue || ((state_q == S_ERR) && err_ready_i);
+  assign arb_cancel = act_wait || act_tag_wait;
+
   idn_wrr_arb #(
       .N       (NSQ),
       .WEIGHT_W(8)
   ) u_wrr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (sel_req),
+      .req_i    (arb_req),
       .weight_i (weight),
       .gnt_o    (gnt),
       .gnt_idx_o(gnt_idx),
-      .ack_i    (select),
-      .lock_i   (1'b0)
+      .ack_i    (arb_ack),
+      .lock_i   (select),
+      .cancel_i (arb_cancel)
   );
-
-  assign select = (gnt != '0);
 
   // ---------------------------------------------------------------------------------------
   // Descriptor read: BPD words, data one cycle after each read
   // ---------------------------------------------------------------------------------------
-  assign dsc_rd_en_o = (state_q == S_READ) && (rd_cnt_q != WCNT_W'(BPD));
+  assign dsc_rd_en_o   = (state_q == S_READ) && (rd_cnt_q != WCNT_W'(BPD));
   assign dsc_rd_ring_o = ring_q;
   assign dsc_rd_word_o = WORD_W'(rd_cnt_q);
 
@@ -182,12 +200,6 @@ module idn_fe_disp #(
   // ---------------------------------------------------------------------------------------
   // Outcome
   // ---------------------------------------------------------------------------------------
-  logic act;  // the descriptor is acted on in this cycle
-  logic act_busy;
-  logic act_tag_wait;
-  logic act_invalid;
-  logic act_wait;
-  logic act_issue;
 
   assign tag_in_range = (32'(chk_cmd.tag) < CFG.NUM_TAGS);
   assign tag_busy     = tag_in_range && tag_busy_i[chk_cmd.tag[TW-1:0]];

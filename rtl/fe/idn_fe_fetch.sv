@@ -173,7 +173,8 @@ module idn_fe_fetch #(
       .gnt_o    (gnt),
       .gnt_idx_o(gnt_idx),
       .ack_i    (fetch),
-      .lock_i   (1'b0)
+      .lock_i   (1'b0),
+      .cancel_i (1'b0)
   );
 
   assign fetch = (gnt != '0);
