@@ -114,6 +114,7 @@ top_raw_*                   raw program and raw read of a two-plane page at T_MA
                             sectors per plane as eight 4 KiB segments hold (all in boot, 13
                             of 16 per plane in the datacenter configuration)
 top_random_s{1,2}_*         random mixed traffic on all dies and rings with back-pressure
+top_random_f{1..4}_*        random traffic with status failures, die timeouts and aborts
 top_reset_traffic_*         reset with commands in flight, then normal operation
 top_acc_read_dc             acceptance 1: read throughput in bytes per core cycle
 top_acc_dq_dc               acceptance 2: DQ-busy fraction per channel over 20,000 cycles
@@ -328,12 +329,24 @@ datacenter top; a family's forms run the same test class.
        | ``top_random_s1_dc_x2``: datacenter, make test
        | ``top_random_s2_dc``: datacenter, make test-long
        | ``top_random_s2_dc_x2``: datacenter, make test-long
+       | ``top_random_f1_boot`` .. ``top_random_f4_boot``: boot, make test
+       | ``top_random_f1_dc``, ``top_random_f2_dc``: datacenter, make test-long
      - Random mixed traffic on a fixed seed over all dies and rings: one- and two-plane
        programs at random t, reads of random sector subsets with errors up to t and sometimes
        t+1, erased pages, erases, small commands, invalid descriptors; random AXI latency,
        out-of-order and interleaved responses, back-pressure on every channel (+bp), batched
        doorbells. The _x2 forms run the same seed from a second random initial state of the
-       design.
+       design. The _f forms add faults at a rate per mille (off by default): program and erase
+       status failures (+sfail_pm; PROG_FAIL / ERASE_FAIL with the plane mask, the page not
+       read, the block erased again), die timeouts of a read, program or erase (+tmo_pm;
+       TIMEOUT, channel reset, reads of the channel complete normally, its programs and
+       erases OK or RESET_ABORT) and aborts by tag at a random delay after submission
+       (+abort_pm; ABORTED or the real status, no host write of an aborted read after its
+       completion, the buffer of a read that was not aborted checked). Data of every command
+       that completes OK is checked; at the end all buffer slots are free. A page or block
+       whose program or erase may have been cut is not read until its completion shows OK.
+       Not distinguished: a program or erase of the reset channel still queued (not issued)
+       is also accepted with RESET_ABORT.
 
    * - | ``top_reset_traffic_boot``: boot, make test
        | ``top_reset_traffic_dc``: datacenter, make test

@@ -4,6 +4,18 @@
 // descriptors, on all four rings, with random AXI latency, out-of-order and interleaved
 // responses and back-pressure on every channel, and batched doorbells. Commands touching
 // one block go through one ring, so the model's submission order is the fetch order.
+// Fault injection (all off by default, per mille of the commands concerned):
+// +sfail_pm: program or erase whose die reports FAIL on random planes, injected only when no
+// other program (erase) of the die is outstanding: PROG_FAIL / ERASE_FAIL with the plane
+// mask; the page is never read, the block is erased again before reuse.
+// +tmo_pm: a read, program or erase whose die operation hangs (one at a time, on a die with
+// nothing outstanding, no other command to that die until it completes): TIMEOUT and a
+// channel reset; programs and erases of that channel not finished before the reset may
+// complete RESET_ABORT, reads there complete normally (reissued).
+// +abort_pm: abort by tag after a random delay: ABORTED or the real status; an aborted read
+// writes no host data after its completion; a read that still completes normally has its
+// buffer checked. Pages and blocks whose program or erase did not complete OK are not read
+// and are erased again before reuse. At the end all buffer slots are free (free-count probe).
 // Plusargs: +ncmd=<n> (default 160), +bp=<ready percent> (default 70).
 class idn_test_random extends idn_test_base;
   localparam int unsigned BLKS = 3;  // blocks used per die
@@ -13,11 +25,30 @@ class idn_test_random extends idn_test_base;
     int unsigned t;
     idn_cmd      prog;
     int unsigned reads_out;
+    bit          unc;        // its program may not complete OK: not read until it completed
   } pinfo_t;
+  // A command whose outcome is resolved by the test once it completed.
+  typedef struct {
+    idn_cmd      c;
+    int unsigned bi;
+    bit          late_chk;  // a read whose buffer is checked if it did not complete ABORTED
+    bit          fail;      // status failure injected
+  } watch_t;
 
   pinfo_t pages[int][int][int];  // die, block, page
   int unsigned next_page[int][int];
+  bit blk_unc[int][int];  // an erase of the block may not complete OK
   idn_cmd reads[$];
+  idn_cmd outs[$];  // every submitted command not yet completed
+  watch_t watch[$];
+  bit saved_chk[int][];  // by command id
+  int unsigned sfail_pm, tmo_pm, abort_pm;
+  // The open die timeout: its command and die (hung: -1 when none), and the core cycle until
+  // which the channel reset may still cut operations of that channel.
+  idn_cmd hung;
+  int hung_die = -1;
+  longint win_end = -1;
+  int unsigned n_sfail, n_tmo, n_abort, n_aborted, n_cut;
 
   function new(idn_env env);
     super.new(env);
@@ -53,11 +84,237 @@ class idn_test_random extends idn_test_base;
     return m;
   endfunction
 
+  // Fault draws consume no value of the stimulus sequence when their rate is zero.
+  function bit draw(int unsigned pm);
+    if (pm == 0) return 0;
+    return $urandom_range(999, 0) < pm;
+  endfunction
+
+  // Adds a status the command may complete with (keeps the predicted one).
+  function void allow(idn_cmd c, idn_status_e st);
+    if (!c.any_status) begin
+      c.any_status = 1;
+      c.alt_status = '{c.exp_status};
+    end
+    foreach (c.alt_status[i]) if (c.alt_status[i] == st) return;
+    c.alt_status.push_back(st);
+  endfunction
+
+  function bit on_ch(idn_cmd c, int unsigned d);
+    return c.die / DPC == d / DPC;
+  endfunction
+
+  function bit die_busy(int unsigned d, bit pg, bit er);
+    foreach (outs[i]) begin
+      if (outs[i].die != d) continue;
+      if (!pg && !er) return 1;
+      if (pg && outs[i].is_pg()) return 1;
+      if (er && outs[i].opc == IDN_OPC_ERASE) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit fail_on_ch(int unsigned d);
+    foreach (watch[i]) if (watch[i].fail && on_ch(watch[i].c, d)) return 1;
+    return 0;
+  endfunction
+
+  function bit fail_on_die(int unsigned d);
+    foreach (watch[i]) if (watch[i].fail && watch[i].c.die == d) return 1;
+    return 0;
+  endfunction
+
+  function bit win_open(int unsigned d);
+    if (hung_die < 0) return 0;
+    return (!hung.done || win_end < 0 || env.evif.ccyc < win_end) && d / DPC == hung_die / DPC;
+  endfunction
+
+  // One die timeout at a time: the previous one completed and its channel reset is over.
+  function bit can_hang();
+    if (hung_die < 0) return 1;
+    return hung.done && win_end >= 0 && env.evif.ccyc >= win_end;
+  endfunction
+
+  function void add_watch(idn_cmd c, int unsigned bi, bit late, bit fail);
+    watch_t w;
+    foreach (watch[i]) if (watch[i].c == c) return;
+    w.c = c;
+    w.bi = bi;
+    w.late_chk = late;
+    w.fail = fail;
+    watch.push_back(w);
+  endfunction
+
+  // A program or erase that may be cut: its page (block) is not read until it completed.
+  function void uncertain(idn_cmd c, int unsigned bi);
+    if (c.is_pg() && pages[c.die][bi].exists(c.page) && pages[c.die][bi][c.page].prog == c)
+      pages[c.die][bi][c.page].unc = 1;
+    if (c.opc == IDN_OPC_ERASE) blk_unc[c.die][bi] = 1;
+    add_watch(c, bi, 0, 0);
+  endfunction
+
+  // A read whose page content became uncertain after it was predicted: nothing to check.
+  function void relax(idn_cmd c);
+    allow(c, IDN_ST_OK);
+    allow(c, IDN_ST_UNCORR);
+    c.chk_result  = 0;
+    c.chk_cbits   = 0;
+    c.chk_retries = 0;
+    foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
+    if (saved_chk.exists(c.id)) saved_chk.delete(c.id);
+  endfunction
+
+  // The sectors of a program that did not complete OK hold no known data.
+  function void forget(idn_cmd c);
+    for (int b = 0; b < 32; b++) begin
+      idn_ref_page r;
+      if (!c.sect_mask[b]) continue;
+      r = env.refm.pg(c.die, b / IDN_SPP_MAX, c.block, c.page);
+      r.st[b%IDN_SPP_MAX] = idn_ref_page::PG_UNKNOWN;
+    end
+  endfunction
+
+  // Bookkeeping of completed commands.
+  function void reap();
+    // The channel reset of a timeout is over some time after its completion was seen.
+    if (hung != null && hung.done && win_end < 0) win_end = env.evif.ccyc + 5000;
+    for (int i = reads.size() - 1; i >= 0; i--) begin
+      int unsigned rd = reads[i].die, rb = reads[i].block - 16, rp = reads[i].page;
+      if (!reads[i].done) continue;
+      // The page's entry may be gone: its block's erase did not complete OK.
+      if (pages[rd][rb].exists(rp) && pages[rd][rb][rp].reads_out != 0)
+        pages[rd][rb][rp].reads_out--;
+      reads.delete(i);
+    end
+    for (int i = outs.size() - 1; i >= 0; i--) if (outs[i].done) outs.delete(i);
+    for (int i = watch.size() - 1; i >= 0; i--) begin
+      idn_cmd c = watch[i].c;
+      int unsigned bi = watch[i].bi;
+      idn_status_e st;
+      if (!c.done) continue;
+      st = idn_status_e'(c.cpl[1]);
+      if (st == IDN_ST_ABORTED) n_aborted++;
+      if (st == IDN_ST_RESET_ABORT) n_cut++;
+      if (c.is_pg() && pages[c.die][bi].exists(c.page) && pages[c.die][bi][c.page].prog == c) begin
+        // Not OK: the page stays excluded from reads until its block is erased.
+        if (st == IDN_ST_OK) pages[c.die][bi][c.page].unc = 0;
+        else forget(c);
+      end
+      if (c.opc == IDN_OPC_ERASE) begin
+        blk_unc[c.die][bi] = 0;
+        if (st != IDN_ST_OK) begin
+          // Erased again before any program of the block.
+          next_page[c.die][bi] = PAGES;
+          for (int q = 0; q < PAGES; q++) pages[c.die][bi].delete(q);
+          for (int q = 0; q < PAGES; q++)
+          for (int p = 0; p < 2; p++)
+          env.refm.pg(c.die, p, c.block, q).set_all(idn_ref_page::PG_UNKNOWN);
+        end
+      end
+      if (watch[i].late_chk && saved_chk.exists(c.id)) begin
+        if (st != IDN_ST_ABORTED) begin
+          c.exp_chk = saved_chk[c.id];
+          env.sb.check_buf(c);
+        end
+        saved_chk.delete(c.id);
+      end
+      watch.delete(i);
+    end
+  endfunction
+
+  // Opens a die timeout window on the channel of c's die: what is outstanding there may be
+  // cut by the channel reset.
+  function void open_window(idn_cmd c);
+    hung = c;
+    hung_die = c.die;
+    win_end = -1;
+    foreach (outs[i]) begin
+      idn_cmd o = outs[i];
+      if (o == c || !on_ch(o, c.die)) continue;
+      if (o.is_pg() || o.opc == IDN_OPC_ERASE) begin
+        allow(o, IDN_ST_RESET_ABORT);
+        uncertain(o, o.block - 16);
+      end
+    end
+    // Reads predicted before the content of their page became uncertain.
+    foreach (outs[i]) begin
+      idn_cmd o = outs[i];
+      if (!o.is_rd() || !on_ch(o, c.die)) continue;
+      foreach (outs[j])
+      if ((outs[j].is_pg() && outs[j].block == o.block && outs[j].page == o.page ||
+           outs[j].opc == IDN_OPC_ERASE && outs[j].block == o.block) && outs[j].die == o.die)
+        relax(o);
+    end
+  endfunction
+
+  task hang(idn_cmd c, int unsigned ring, bit bell, int unsigned bi);
+    idn_nand_pkg::idn_nand_die dm = env.refm.die[c.die];
+    longint t0 = env.evif.ccyc;
+    // The hung operation is the only one of its die: nothing else can take the hang.
+    while (die_busy(
+        c.die, 0, 0
+    )) begin
+      env.wait_core(200);
+      reap();
+      if (env.evif.ccyc - t0 > 1_000_000) begin
+        idn_env_log::err("test", $sformatf("die %0d never idle for a timeout", c.die));
+        return;
+      end
+    end
+    n_tmo++;
+    if (c.is_rd()) dm.hang_read = 1;
+    else if (c.is_pg()) dm.hang_prog = 1;
+    else dm.hang_erase = 1;
+    open_window(c);
+    env.fw.submit(c, ring, -1, bell);
+    outs.push_back(c);
+    c.exp_status  = IDN_ST_TIMEOUT;
+    c.any_status  = 0;
+    c.chk_result  = 0;
+    c.chk_cbits   = 0;
+    c.chk_retries = 0;
+    foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
+    if (c.is_pg() || c.opc == IDN_OPC_ERASE) uncertain(c, bi);
+    idn_env_log::info("test", $sformatf("die timeout injected: %s", c.str()));
+  endtask
+
+  task abort_later(idn_cmd c, int unsigned dly);
+    fork
+      begin
+        env.wait_core(dly);
+        if (!c.done) env.fw.abort(c.tag);
+      end
+    join_none
+  endtask
+
+  task chk_free();
+    env.wait_core(500);
+    if (env.evif.buf_free != 16'(CFG.BUF_SECTORS))
+      idn_env_log::err(
+          "test", $sformatf(
+          "at the end: %0d of %0d buffer slots free", env.evif.buf_free, CFG.BUF_SECTORS));
+  endtask
+
   task body();
     int unsigned ncmd;
     if (!$value$plusargs("ncmd=%d", ncmd)) ncmd = 160;
+    if (!$value$plusargs("sfail_pm=%d", sfail_pm)) sfail_pm = 0;
+    if (!$value$plusargs("tmo_pm=%d", tmo_pm)) tmo_pm = 0;
+    if (!$value$plusargs("abort_pm=%d", abort_pm)) abort_pm = 0;
     fast_nand();
-    for (int d = 0; d < NUM_DIES; d++) for (int b = 0; b < BLKS; b++) next_page[d][b] = 0;
+    if (tmo_pm != 0) begin
+      env.sb.expect_err_irq = 1000;  // CH_RESET after each timeout
+      env.regs.write(idn_reg_model::TMO0 + 16'(4 * IDN_TMO_READ), 20000);
+      env.regs.write(idn_reg_model::TMO0 + 16'(4 * IDN_TMO_PROG), 40000);
+      env.regs.write(idn_reg_model::TMO0 + 16'(4 * IDN_TMO_ERASE), 60000);
+      env.regs.write(idn_reg_model::TIM0 + 16'(4 * IDN_TIM_RST), 1200);
+      env.sync_ctl();
+    end
+    for (int d = 0; d < NUM_DIES; d++)
+      for (int b = 0; b < BLKS; b++) begin
+        next_page[d][b] = 0;
+        blk_unc[d][b]   = 0;
+      end
     for (int n = 0; n < ncmd; n++) begin
       int unsigned d = $urandom_range(NUM_DIES - 1, 0);
       int unsigned bi = $urandom_range(BLKS - 1, 0);
@@ -65,30 +322,42 @@ class idn_test_random extends idn_test_base;
       int unsigned ring = (d + bi) % 4;
       int unsigned kind = $urandom_range(99, 0);
       bit bell = ($urandom_range(3, 0) != 0);
+      bit fail = 0, tmo = 0, abrt = 0, late = 0;
       idn_cmd c;
-      // Reap bookkeeping of finished reads.
-      for (int i = reads.size() - 1; i >= 0; i--) begin
-        if (!reads[i].done) continue;
-        pages[reads[i].die][reads[i].block-16][reads[i].page].reads_out--;
-        reads.delete(i);
-      end
+      reap();
+      // No command to the die of an open timeout, none to a block whose erase may be cut.
+      if (hung != null && !hung.done && d == hung_die) continue;
+      if (blk_unc[d][bi]) continue;
       if (kind < 30) begin
         int unsigned pg = next_page[d][bi];
         if (pg == PAGES) begin
           bit busy = 0;
           for (int q = 0; q < PAGES; q++) if (pages[d][bi][q].reads_out != 0) busy = 1;
           if (busy) continue;
+          if (fail_on_die(d)) continue;  // a status failure goes to the command it was meant for
           c = mk(IDN_OPC_ERASE, d, 2'b11, blk, 0);
-          next_page[d][bi] = 0;
+          if (draw(sfail_pm) && !win_open(d) && !die_busy(d, 0, 1)) begin
+            logic [1:0] fp = CFG.PLANES > 1 ? 2'($urandom_range(3, 1)) : 2'b01;
+            fail = 1;
+            for (int p = 0; p < 2; p++) if (fp[p]) env.refm.inject_erase_fail(d, p);
+          end
+          next_page[d][bi] = fail ? PAGES : 0;
           for (int q = 0; q < PAGES; q++) pages[d][bi].delete(q);
         end else begin
           pinfo_t pi;
+          if (fail_on_die(d)) continue;
           pi.planes = CFG.PLANES > 1 ? 2'($urandom_range(3, 1)) : 2'b01;
           pi.t = rnd_t();
           c = mk(IDN_OPC_PROGRAM, d, pi.planes, blk, pg, '0, pi.t);
           pi.prog = c;
           pi.reads_out = 0;
-          pages[d][bi][pg] = pi;
+          pi.unc = 0;
+          if (draw(sfail_pm) && !win_open(d) && !die_busy(d, 1, 0)) begin
+            logic [1:0] fp;
+            fail = 1;
+            do fp = 2'($urandom_range(3, 1)) & pi.planes; while (fp == 0);
+            for (int p = 0; p < 2; p++) if (fp[p]) env.refm.inject_prog_fail(d, p);
+          end else pages[d][bi][pg] = pi;
           next_page[d][bi] = pg + 1;
         end
       end else if (kind < 80) begin
@@ -96,6 +365,7 @@ class idn_test_random extends idn_test_base;
         if (pages[d][bi].exists(pg)) begin
           pinfo_t pi = pages[d][bi][pg];
           logic [1:0] pl = pi.planes;
+          if (pi.unc) continue;
           if (pl == 2'b11 && $urandom_range(1, 0)) pl = 2'($urandom_range(2, 1));
           c = mk(IDN_OPC_READ, d, pl, blk, pg, rnd_mask(pl), pi.t);
           if (pi.prog.done && pi.reads_out == 0 && $urandom_range(1, 0)) inject(c, pi.t);
@@ -121,8 +391,39 @@ class idn_test_random extends idn_test_base;
         endcase
       end
       c.flags[IDN_FLAG_IRQ] = $urandom_range(3, 0) != 0;
-      env.fw.submit(c, ring, -1, bell);
-      if (c.opc == IDN_OPC_READ_STATUS) c.chk_result = 0;  // the die may be busy
+      if (!fail && kind < 80 && c.t <= CFG.T_MAX && can_hang() && draw(tmo_pm))
+        tmo = !fail_on_ch(d);
+      if (!fail && !tmo && draw(abort_pm)) abrt = 1;
+      if (tmo) hang(c, ring, bell, bi);
+      else begin
+        env.fw.submit(c, ring, -1, bell);
+        outs.push_back(c);
+        if (c.opc == IDN_OPC_READ_STATUS) c.chk_result = 0;  // the die may be busy
+        if (fail) begin
+          n_sfail++;
+          add_watch(c, bi, 0, 1);
+        end
+        if (win_open(d) && (c.is_pg() || c.opc == IDN_OPC_ERASE)) begin
+          allow(c, IDN_ST_RESET_ABORT);
+          uncertain(c, bi);
+        end
+        if (abrt) begin
+          n_abort++;
+          allow(c, IDN_ST_ABORTED);
+          c.chk_result  = 0;
+          c.chk_cbits   = 0;
+          c.chk_retries = 0;
+          if (c.is_pg() || c.opc == IDN_OPC_ERASE) uncertain(c, bi);
+          if (c.is_rd() && c.chk_data) begin
+            // Checked once it completed, unless ABORTED.
+            saved_chk[c.id] = c.exp_chk;
+            foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
+            late = 1;
+          end
+          add_watch(c, bi, late, 0);
+          abort_later(c, $urandom_range(2500, 0));
+        end
+      end
       if (!bell) begin
         // The doorbell follows with the next command of the ring, or here after a pause.
         env.wait_core($urandom_range(200, 0));
@@ -131,6 +432,27 @@ class idn_test_random extends idn_test_base;
       if ($urandom_range(7, 0) == 0) env.wait_core($urandom_range(3000, 0));
     end
     for (int r = 0; r < 4; r++) env.fw.doorbell(r);
+    env.fw.wait_idle();
+    reap();
+    if (sfail_pm != 0 || tmo_pm != 0 || abort_pm != 0) chk_free();
+    // A fault that was asked for and never injected is a check that did not run.
+    if (sfail_pm != 0 && n_sfail == 0) idn_env_log::err("test", "no status failure injected");
+    if (abort_pm != 0 && n_abort == 0) idn_env_log::err("test", "no abort injected");
+    if (tmo_pm != 0 && n_tmo == 0) idn_env_log::err("test", "no die timeout injected");
+    if (n_tmo != 0) begin
+      if (!env.fw.err_irq_seen[idn_reg_model::IRQ_CH_RESET])
+        idn_env_log::err("test", "die timeouts without an error interrupt with CH_RESET");
+      else env.cov.sample_event(idn_cov::EV_TMO_CH_RESET);
+    end
+    idn_env_log::info("test", $sformatf(
+                      "%0d status failures, %0d die timeouts, %0d aborts (%0d ABORTED), %0d %s",
+                      n_sfail,
+                      n_tmo,
+                      n_abort,
+                      n_aborted,
+                      n_cut,
+                      "RESET_ABORT"
+                      ));
   endtask
 
   // Random errors in the selected sectors, keeping each sector at or below t, except now
