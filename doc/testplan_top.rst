@@ -345,8 +345,8 @@ datacenter top; a family's forms run the same test class.
        completion, the buffer of a read that was not aborted checked). Data of every command
        that completes OK is checked; at the end all buffer slots are free. A page or block
        whose program or erase may have been cut is not read until its completion shows OK.
-       Not distinguished: a program or erase of the reset channel still queued (not issued)
-       is also accepted with RESET_ABORT.
+       RESET_ABORT is accepted only for a program or erase that the scheduler had offered to
+       the channel (unit probe); one still queued completes normally.
 
    * - | ``top_reset_traffic_boot``: boot, make test
        | ``top_reset_traffic_dc``: datacenter, make test

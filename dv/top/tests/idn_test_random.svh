@@ -11,7 +11,7 @@
 // +tmo_pm: a read, program or erase whose die operation hangs (one at a time, on a die with
 // nothing outstanding, no other command to that die until it completes): TIMEOUT and a
 // channel reset; programs and erases of that channel not finished before the reset may
-// complete RESET_ABORT, reads there complete normally (reissued).
+// complete RESET_ABORT if issued to the channel (unit probe), its reads complete normally.
 // +abort_pm: abort by tag after a random delay: ABORTED or the real status; an aborted read
 // writes no host data after its completion; a read that still completes normally has its
 // buffer checked. Pages and blocks whose program or erase did not complete OK are not read
@@ -174,6 +174,18 @@ class idn_test_random extends idn_test_base;
     end
   endfunction
 
+  // A channel reset cuts only operations issued to the channel (offered or taken, unit
+  // probe): one still queued in the scheduler completes normally. A one-tag operation's
+  // second tag field may match tag 0 of another command, which only makes this check weaker.
+  function bit was_issued(idn_cmd c);
+    foreach (idn_unit_probe::chev[j]) begin
+      idn_unit_probe::chev_t e = idn_unit_probe::chev[j];
+      if (!(e.what inside {0, 3}) || e.ch != c.die / DPC || e.ldie != c.die % DPC) continue;
+      if (e.cyc >= c.submit_cyc && (e.tag0 == c.tag || e.tag1 == c.tag)) return 1;
+    end
+    return 0;
+  endfunction
+
   // Bookkeeping of completed commands.
   function void reap();
     // The channel reset of a timeout is over some time after its completion was seen.
@@ -194,7 +206,12 @@ class idn_test_random extends idn_test_base;
       if (!c.done) continue;
       st = idn_status_e'(c.cpl[1]);
       if (st == IDN_ST_ABORTED) n_aborted++;
-      if (st == IDN_ST_RESET_ABORT) n_cut++;
+      if (st == IDN_ST_RESET_ABORT) begin
+        n_cut++;
+        if (!was_issued(c))
+          idn_env_log::err("test", $sformatf(
+                           "%s: RESET_ABORT, but it was never issued to its channel", c.str()));
+      end
       if (c.is_pg() && pages[c.die][bi].exists(c.page) && pages[c.die][bi][c.page].prog == c) begin
         // Not OK: the page stays excluded from reads until its block is erased.
         if (st == IDN_ST_OK) pages[c.die][bi][c.page].unc = 0;
@@ -303,6 +320,7 @@ class idn_test_random extends idn_test_base;
     if (!$value$plusargs("abort_pm=%d", abort_pm)) abort_pm = 0;
     fast_nand();
     if (tmo_pm != 0) begin
+      idn_unit_probe::max_keep = 1_000_000;  // the issue check looks back over the whole test
       env.sb.expect_err_irq = 1000;  // CH_RESET after each timeout
       env.regs.write(idn_reg_model::TMO0 + 16'(4 * IDN_TMO_READ), 20000);
       env.regs.write(idn_reg_model::TMO0 + 16'(4 * IDN_TMO_PROG), 40000);

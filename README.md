@@ -182,8 +182,15 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   `top_host_dc` pass (58, 42 and 356 s; 32 reads and 16 writes outstanding); the rest of
   `make test-long` was not run again.
 * The random top-level tests run from two random initial states (`+verilator+seed+` on the
-  test's line); boot has six random seeds, with back-pressure, bit errors, status failures,
-  timeouts and aborts.
+  test's line); boot has six random seeds with back-pressure and bit errors, and four
+  (`top_random_f1_boot` .. `top_random_f4_boot`) that add program and erase status failures,
+  die timeouts with the channel reset and aborts by tag (`+sfail_pm`, `+tmo_pm`,
+  `+abort_pm`, per mille, off by default); all four pass (7 to 14 CPU-seconds each). With the
+  recovery engine's cut status changed from RESET_ABORT to OK on a copy of the RTL,
+  `top_random_f2_boot` fails (the die does not hold the data of a program reported OK).
+  The datacenter fault seeds (`top_random_f1_dc`, `top_random_f2_dc`, make test-long) were
+  not run. RESET_ABORT is accepted only for a program or erase offered to its channel before
+  (unit probe); the check may match the unused second tag field of a one-tag operation.
 * Planted faults (`dv/faults/`, deliberate test bugs applied to a copy, never to the
   product; `bash dv/faults/run_faults.sh`, not part of CI): a flipped bit of the encoder
   matrix (caught by `lane_dc_t4`), a flipped bit of the CRC fold matrix
