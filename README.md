@@ -98,49 +98,20 @@ make -j4 lint elab test
   galois package.
 
 CI time. `make -j4 lint elab test` runs the three targets side by side: the tests take JOBS
-slots (default: all cores), lint and elaboration a quarter of JOBS each, and lint and
-elaboration start with their longest runs. The test runner keeps one pool of JOBS slots for
-builds and tests and starts the longest chain first (costs in `dv/scripts/costs.txt`, the
-datacenter top model and its tests at normal priority, the rest at nice 10), compiles the
-Verilator run-time objects once for all benches, and builds every bench at -O1. Only pieces
-were measured, one at a time, on this 8-core machine while it was shared with synthesis runs
-and other builds (load average 30 to 50, little free memory): wall-clock times there were 3
-to 20 times the CPU times and the system time of a build was often larger than its user
-time, so the figures below are user CPU seconds, and no whole CI run was timed:
-
-* Unit bench builds (35 of them measured, `run_tests.sh` before this change): 1,446 s, 41 s
-  each on average, of which about 18 s is the Verilator run-time library (`verilated.cpp`
-  10.8 s, `verilated_threads.cpp` 4.6 s, `verilated_timing.cpp` 2.7 s); now compiled once
-  per run. A small bench whose run-time objects are copied builds in 5 to 8 s.
-* -O1 instead of Verilator's -Os for the bench C++: 65 against 54 s (channel smoke bench),
-  30 against 23 s (boot Chien bench), 67 for both (boot channel bench).
-* Their 166 unit tests: 123 s in all, none over 6 s.
-* Before and after, the same 37 unit bench builds: 1,587 s with the previous runner, 971 s
-  with run-time objects shared and -O1 (the 15 common-cell benches 350 against 92, the
-  other 22 1,237 against 879); the tests of the unit benches 181 and 107 s. The new
-  runner ran every unit test of `dv/tests.txt` (all but the top and codec benches, 213
-  tests, 2 slots): 212 pass and `sched_pool_quota_dc` fails as listed in the known issues.
-  The datacenter scheduler bench built in 451 s.
-* `make lint`: Verilator 277 s over the 24 runs (datacenter top 114 s, datacenter codec and
-  scheduler harnesses 48 s each, the rest at most 16 s); slang 4 s.
-* `make elab` (Yosys): boot top 30 s; small harnesses at most 13 s; the datacenter scheduler
-  harness and the datacenter codec harness were stopped unfinished after 139 and 192 s,
-  above 2.6 GB (to be rerun under the build lock); the datacenter top 436 s (729 s with system
-  time) and 8.1 GB at its peak, of which (Yosys's own pass times, CPU) check 263 s,
-  read_slang 153 s, the latch select 96 s, opt_clean 96 s, opt_expr 61 s and proc 53 s. The
-  same checks without opt_expr and opt_clean (`read_slang --no-proc`, `proc -noopt`) pass on
-  the boot top and 20 harness runs, but are not faster everywhere, since check then works on
-  the larger netlist: boot top 30 against 18.6 s, boot scheduler harness 20.7 against 14.7,
-  datacenter lane 12.0 against 14.7, datacenter buffer 1.9 against 5.2. That form is not
-  adopted: it was not run on the datacenter top and the two large datacenter harnesses.
-* The boot top bench builds in 223 s at -O1.
-* Not measured again here: the datacenter top build (1,640 CPU seconds in the last CI
-  measurement), the datacenter codec bench (409), and the top-level tests (about 36 CPU
-  minutes in all with the unit tests).
-
-From these figures the whole CI is about 134 CPU minutes (it was about 145): at least 17
-minutes on eight cores and about 67 on two. The aim is 20 minutes on eight cores; it was
-not measured as a whole.
+slots (default: all cores), lint and elaboration a quarter of JOBS each, each starting with
+its longest runs. The test runner keeps one pool of JOBS slots for builds and tests, starts
+the longest chain first (costs in `dv/scripts/costs.txt`; the datacenter top model and its
+tests at normal priority, the rest at nice 10), compiles the Verilator run-time objects once
+for all benches (`dv/scripts/objcache.sh`) and builds every bench at -O1. Measured in user
+CPU seconds, one piece at a time, on this machine while it was shared with other builds: the
+37 unit bench builds 971 s (1,587 with the previous runner), their tests 107 s (181), make
+lint 281 s, the Yosys elaboration of the datacenter top 436 s (8.1 GB peak; check 263 s and
+read_slang 153 s of it), the datacenter top build 1,441 to 1,459 s in three builds of this
+version. A `.ci/run` rehearsal on a clean clone with an empty HOME ran while the
+datacenter acceptance tests and ten synthesis runs shared the machine (load average 15 to
+20), so its wall-clock time is no measure of the target; the landing's own CI run times
+this version. The last landing's CI run took 1,323 s (22 minutes), against the 20 minutes
+aimed at.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Python 3
 with galois and numpy.
