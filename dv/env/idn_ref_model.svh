@@ -79,15 +79,20 @@ class idn_ref_model;
           hi = 8 * a;
         end
       endcase
-      begin
+      // A region that earlier injections into the same sector have filled (the random test
+      // injects into a page again on later reads) gives way to the whole codeword.
+      for (int pass = 0; pass < 2; pass++) begin
         int unsigned used = 0;
         foreach (r.flips[i][q]) begin
           if (r.flips[i][q].bitpos >= lo && r.flips[i][q].bitpos < hi) used++;
         end
-        if (used >= hi - lo) begin
+        if (used < hi - lo) break;
+        if (pass == 1 || (lo == 0 && hi == 8 * a)) begin
           err($sformatf("no room for %0d bit errors in %0d positions", n, hi - lo));
           return;
         end
+        lo = 0;
+        hi = 8 * a;
       end
       do k = $urandom_range(hi - 1, lo); while (r.has_pos(i, k));
       f.bitpos = k;
