@@ -154,7 +154,8 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   listed below (`top_acc_read_dc`, `top_acc_dq_dc`, `top_acc_prog_dc`, `top_codec_tput_dc`);
   `top_random_s5_dc` failed on a testbench error (the reference model refused a t+1
   injection into a last lane beat that earlier injections into the same sector had filled):
-  the model now falls back to the whole codeword, and `top_random_s5_dc` @S5@.
+  the model now falls back to the whole codeword, and `top_random_s5_dc` passes with it (a separate run of the runner, with `top_smoke_dc`,
+  `top_random_s1_dc`, `top_random_f1_dc` and the 43 boot top-level tests: all passed).
 * `make test` on this version (the `.ci/run` rehearsal): passed (290 tests passed; the two tests then listed as
   known issues failed: `sched_pool_quota_dc` and `top_wrr_boot`, whose front-end fault was
   fixed after the rehearsal's clone; with the fix, `top_wrr_boot` and the front-end and
@@ -162,10 +163,9 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   `top_random_f4_boot`, also added after it, pass with all 43 boot top-level tests). The
   rehearsal took 54.6 minutes wall-clock and 120 CPU-minutes (user and system) on this
   machine while the datacenter tests of `make test-long` and ten synthesis runs shared it.
-* Cover summary of `make test` (boot top-level tests, `dv/scripts/cov_summary.sh`): 71 of 77 bins (92.2%) over the 38 boot top-level tests of
-  the rehearsal; not hit: DECERR on a read (a datacenter test), RESET_ABORT (hit since by
-  `top_random_f2_boot`), t = 17, 40 and 72 (outside the boot range) and a retry-enabled read
-  that needs no retry.
+* Cover summary of `make test` (boot top-level tests, `dv/scripts/cov_summary.sh`): 72 of 77 bins (93.5%) over the 43 boot top-level tests
+  (the run named above); not hit: DECERR on a read (a datacenter test), t = 17, 40 and 72
+  (outside the boot range) and a retry-enabled read that needs no retry.
 * Planted faults (`dv/faults/`, deliberate test bugs applied to a copy, never to the
   product; `bash dv/faults/run_faults.sh`, not part of CI): a flipped bit of the encoder
   matrix (caught by `lane_dc_t4`), a flipped bit of the CRC fold matrix
@@ -235,7 +235,7 @@ files have not changed since; the shared package has, by one result encoding).
 | dc_axi_bridge | this | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` |
 | dc_fe | this | 43,337 | 30 | 11,827 | +94.9 | `ring_regs_i[167] -> cpl_req_ready_o` |
 | dc_dma | this | 51,275 | 0 | 7,117 | +830.4 | `u_unit.u_dlv.u_iss.cur_o[0] -> sgl_tag_o[2]` |
-| dc_sched | this | did not finish | | | | stopped after @SCHEDMIN@ min in the flow's ABC mapping of the flattened unit; Yosys coarse synthesis, which had not finished in 67 minutes before this version's CAM rewrite, now passes |
+| dc_sched | this | did not finish | | | | stopped after 69 min in the flow's ABC mapping of the flattened unit; Yosys coarse synthesis, which had not finished in 67 minutes before this version's CAM rewrite, now passes |
 | dc_rec | this | 13,765 | 8 | 4,004 | +712.1 | `sec_res_valid_i -> dma_ev_ready_o` |
 | dc_chan | this | 53,994 | 0 | 7,622 | +577.4 | `ctl_i[810] -> u_unit.u_seq.rel_q[6]` |
 | dc_buf | start | 176,782 | 480 | 186,619 | +247.2 | `req_i[3700] -> req_ready_o[13]` |
