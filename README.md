@@ -107,12 +107,11 @@ CPU seconds, one piece at a time, on this machine while it was shared with other
 37 unit bench builds 971 s (1,587 with the previous runner), their tests 107 s (181), make
 lint 281 s, the Yosys elaboration of the datacenter top 436 s (8.1 GB peak; check 263 s and
 read_slang 153 s of it), the datacenter top build 1,441 to 1,459 s in three builds of this
-version. A `.ci/run` rehearsal on a clean clone with an empty HOME ran while the
-datacenter acceptance tests and ten synthesis runs shared the machine (load average 15 to
-20): it passed in 54.6 minutes wall-clock and 120 CPU-minutes (user and system), so about
-one hour on two cores; its wall-clock time is no measure of the 8-core target, which the
-landing's own CI run times for this version. The last landing's CI run took 1,323 s (22 minutes), against the 20 minutes
-aimed at.
+version. `.ci/run` on a clean clone of this version with an empty HOME, alone on this
+8-core machine: passed in 14.8 minutes wall-clock (target 20), 112 CPU-minutes (107 user, 5
+system), so about an hour on two cores. An earlier rehearsal of this version's work, before
+its last fixes, took 54.6 minutes while the datacenter acceptance tests and ten synthesis
+runs shared the machine.
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Python 3
 with galois and numpy.
@@ -154,17 +153,16 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   listed below (`top_acc_read_dc`, `top_acc_dq_dc`, `top_acc_prog_dc`, `top_codec_tput_dc`);
   `top_random_s5_dc` failed on a testbench error (the reference model refused a t+1
   injection into a last lane beat that earlier injections into the same sector had filled):
-  the model now falls back to the whole codeword, and `top_random_s5_dc` passes with it (a separate run of the runner, with `top_smoke_dc`,
+    the model now falls back to the whole codeword, and `top_random_s5_dc` passes with it (a
+  separate run of the runner, with `top_smoke_dc`,
   `top_random_s1_dc`, `top_random_f1_dc` and the 43 boot top-level tests: all passed).
-* `make test` on this version (the `.ci/run` rehearsal): passed (290 tests passed; the two tests then listed as
-  known issues failed: `sched_pool_quota_dc` and `top_wrr_boot`, whose front-end fault was
-  fixed after the rehearsal's clone; with the fix, `top_wrr_boot` and the front-end and
-  common-cell arbiter tests pass, and the new fault seeds `top_random_f1_boot` ..
-  `top_random_f4_boot`, also added after it, pass with all 43 boot top-level tests). The
-  rehearsal took 54.6 minutes wall-clock and 120 CPU-minutes (user and system) on this
-  machine while the datacenter tests of `make test-long` and ten synthesis runs shared it.
-* Cover summary of `make test` (boot top-level tests, `dv/scripts/cov_summary.sh`): 72 of 77 bins (93.5%) over the 43 boot top-level tests
-  (the run named above); not hit: DECERR on a read (a datacenter test), t = 17, 40 and 72
+* `make test` on this version (`.ci/run` on a clean clone, empty HOME): 295 passed, 0
+  failed; `sched_pool_quota_dc`, listed as a known issue, failed. An earlier rehearsal,
+  before the front-end fix, the fault seeds and the reference-model fix, passed too (290
+  passed; `top_wrr_boot`, then listed, failed).
+* Cover summary of `make test` (boot top-level tests, `dv/scripts/cov_summary.sh`) in that
+    `.ci/run`: 72 of 77 bins (93.5%) over the 43 boot top-level tests; not hit: DECERR on a
+  read (a datacenter test), t = 17, 40 and 72
   (outside the boot range) and a retry-enabled read that needs no retry.
 * Planted faults (`dv/faults/`, deliberate test bugs applied to a copy, never to the
   product; `bash dv/faults/run_faults.sh`, not part of CI): a flipped bit of the encoder
@@ -272,8 +270,6 @@ Targets missed:
   per die, round-robin reservation over channels), not adopted because neither reached the
   top in the time; none yet at DQ busy, whose cause is measured (below).
 * Boot synthesis misses 400 MHz by 669 ps (Synthesis, above).
-* CI time: 22 minutes at the last landing against the 20 aimed at; this version's is timed by
-  its landing.
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
