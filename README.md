@@ -147,23 +147,24 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   `s3`, `s4`, `s5` and the fault seeds `f1`, `f2` in `make test-long`.
 * `make test-long` on this version: of its 33 datacenter tests (run with `bash
   dv/scripts/run_tests.sh dv/tests_long.txt`), 28 passed, among them `top_abort_mid_dc`,
-  `top_fe_dc`, `top_host_dc`, `top_raw_dc`, `top_cache_fail_dc`, `top_wrr_dc` and the random
-  seeds `s2` (two initial states), `s3` and `s4`; the fault seeds `top_random_f1_dc` and
-  `top_random_f2_dc` passed in a separate run of those lines. Four figure tests fail and are
-  listed below (`top_acc_read_dc`, `top_acc_dq_dc`, `top_acc_prog_dc`, `top_codec_tput_dc`);
-  `top_random_s5_dc` failed on a testbench error (the reference model refused a t+1
-  injection into a last lane beat that earlier injections into the same sector had filled):
-    the model now falls back to the whole codeword, and `top_random_s5_dc` passes with it (a
-  separate run of the runner, with `top_smoke_dc`,
-  `top_random_s1_dc`, `top_random_f1_dc` and the 43 boot top-level tests: all passed).
+  `top_fe_dc`, `top_host_dc`, `top_raw_dc`, `top_cache_fail_dc`, `top_wrr_dc` and the
+  random seeds `s2` (two initial states), `s3` and `s4`; the fault seeds
+  `top_random_f1_dc` and `top_random_f2_dc` passed in a separate run of those lines. Four
+  figure tests fail and are listed below (`top_acc_read_dc`, `top_acc_dq_dc`,
+  `top_acc_prog_dc`, `top_codec_tput_dc`); `top_random_s5_dc` failed on a testbench error
+  (the reference model refused a t+1 injection into a last lane beat that earlier
+  injections into the same sector had filled): the model now falls back to the whole
+  codeword, and `top_random_s5_dc` passes with it (a separate run of the runner, with
+  `top_smoke_dc`, `top_random_s1_dc`, `top_random_f1_dc` and the 43 boot top-level tests:
+  all passed).
 * `make test` on this version (`.ci/run` on a clean clone, empty HOME): 295 passed, 0
   failed; `sched_pool_quota_dc`, listed as a known issue, failed. An earlier rehearsal,
   before the front-end fix, the fault seeds and the reference-model fix, passed too (290
   passed; `top_wrr_boot`, then listed, failed).
 * Cover summary of `make test` (boot top-level tests, `dv/scripts/cov_summary.sh`) in that
-    `.ci/run`: 72 of 77 bins (93.5%) over the 43 boot top-level tests; not hit: DECERR on a
-  read (a datacenter test), t = 17, 40 and 72
-  (outside the boot range) and a retry-enabled read that needs no retry.
+  `.ci/run`: 72 of 77 bins (93.5%) over the 43 boot top-level tests; not hit: DECERR on a
+  read (a datacenter test), t = 17, 40 and 72 (outside the boot range) and a retry-enabled
+  read that needs no retry.
 * Planted faults (`dv/faults/`, deliberate test bugs applied to a copy, never to the
   product; `bash dv/faults/run_faults.sh`, not part of CI): a flipped bit of the encoder
   matrix (caught by `lane_dc_t4`), a flipped bit of the CRC fold matrix
