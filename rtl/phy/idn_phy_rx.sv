@@ -171,6 +171,7 @@ module idn_phy_rx #(
   logic          [            1:0]          cut_n_q;  // cut sectors not yet closed
 
   idn_chan_rxd_t                            sec;  // descriptor in use this cycle
+  idn_chan_rxd_t                            wsec;  // descriptor of the word out
   logic          [           31:0]          lfsr_use;
   logic          [          B-1:0][    7:0] ks;
   logic          [           31:0]          lfsr_next;
@@ -267,46 +268,48 @@ module idn_phy_rx #(
   // Buffer word out, with the decode job of the sector on its last word; or the closing
   // word of a cut sector; or the word 0 write of a discarded sector. The last two carry a
   // dropped job.
+  // Descriptor of the word out: the closing word belongs to the open sector (the head may
+  // already be the next sector's first cycle), the discarded sector's word to its drop
+  // descriptor.
+  always_comb begin
+    wsec = sec;
+    if (flush) begin
+      wsec = cur_q;
+    end else if (drop_sel) begin
+      wsec = drop_i;
+    end
+  end
+
+  // The word out takes no scrambler state and no drop flag from its descriptor.
+  logic wsec_unused;
+  assign wsec_unused = ^{wsec.seed, wsec.scr, wsec.drop};
+
   always_comb begin
     wrd_valid_o        = rf_wrd_valid || flush || drop_sel;
     wrd_o              = '0;
     wrd_o.data         = wnext;
-    wrd_o.slot         = sec.slot;
+    wrd_o.slot         = wsec.slot;
     wrd_o.word         = rf_out.first ? '0 : widx_q;
     wrd_o.job_v        = rf_out.last;
-    wrd_o.job.slot     = sec.slot;
-    wrd_o.job.tag      = sec.tag;
-    wrd_o.job.sect     = sec.sect;
-    wrd_o.job.t        = sec.t;
+    wrd_o.job.slot     = wsec.slot;
+    wrd_o.job.tag      = wsec.tag;
+    wrd_o.job.sect     = wsec.sect;
+    wrd_o.job.t        = wsec.t;
     wrd_o.job.zero_cnt = zcnt_sum;
-    wrd_o.job.atag     = sec.atag;
+    wrd_o.job.atag     = wsec.atag;
     wrd_o.job.ch       = IDN_CH_W'(CH);
-    wrd_o.job.raw      = sec.raw;
+    wrd_o.job.raw      = wsec.raw;
     if (flush) begin
       wrd_o.data         = (grp_q == '0) ? '0 : wbuf_q;
-      wrd_o.slot         = cur_q.slot;
       wrd_o.word         = widx_q;
       wrd_o.job_v        = 1'b1;
-      wrd_o.job.slot     = cur_q.slot;
-      wrd_o.job.tag      = cur_q.tag;
-      wrd_o.job.sect     = cur_q.sect;
-      wrd_o.job.t        = cur_q.t;
       wrd_o.job.zero_cnt = zcnt_q;
-      wrd_o.job.atag     = cur_q.atag;
-      wrd_o.job.raw      = cur_q.raw;
       wrd_o.job.drop     = 1'b1;
     end else if (drop_sel) begin
       wrd_o.data         = '0;
-      wrd_o.slot         = drop_i.slot;
       wrd_o.word         = '0;
       wrd_o.job_v        = 1'b1;
-      wrd_o.job.slot     = drop_i.slot;
-      wrd_o.job.tag      = drop_i.tag;
-      wrd_o.job.sect     = drop_i.sect;
-      wrd_o.job.t        = drop_i.t;
       wrd_o.job.zero_cnt = '0;
-      wrd_o.job.atag     = drop_i.atag;
-      wrd_o.job.raw      = drop_i.raw;
       wrd_o.job.drop     = 1'b1;
     end
   end

@@ -227,6 +227,7 @@ module idn_sched_sel
   logic [N_ENT-1:0] c_rd_oh, c_pg_oh, c_pgp_oh, c_ot_oh;
   logic [EW-1:0] c_rd, c_rd_p, c_pg, c_pg_p, c_ot;
   logic c_pg_wait, mw_expired, can_susp, rd_wait;
+  logic rd_resv_out;  // the die's read reservation is at the buffer manager
   logic rd_fits, pg_fits, ot_fits, rd_follow, pg_follow, fw_wait;
 
   always_comb begin
@@ -241,7 +242,8 @@ module idn_sched_sel
     c_ot = idx_of(c_ot_oh);
     c_pg_wait = (c_pgp_oh == '0) && ((pg_wait_vec & mrg_i[c_pg]) != '0);
     mw_expired = &dst_i.mw;
-    rd_wait = res_rd_want || (dst_i.res_out && !dst_i.res_rt);
+    rd_resv_out = dst_i.res_out && !dst_i.res_rt;
+    rd_wait = res_rd_want || rd_resv_out;
     rd_fits = rd_avail != '0;
     pg_fits = 32'(infl) + 32'(!ent_i[c_pg].credited) +
               32'((c_pgp_oh != '0) && !ent_i[c_pg_p].credited) <= SCH_INFL;
@@ -255,7 +257,7 @@ module idn_sched_sel
     // is being reserved, so that it can carry cache.
     // A reservation held back by the channel share is not waited for: the read runs now.
     fw_wait = opt_cache_rd && !rd_follow && !mw_expired &&
-              ((res_rd_want && !res_defer_i) || (dst_i.res_out && !dst_i.res_rt));
+              ((res_rd_want && !res_defer_i) || rd_resv_out);
     can_susp = opt_susp && dst_i.act_v && dst_i.act_ok && (dst_i.susp == SS_NONE) &&
                (dst_i.nsusp < susp_max_i) && (dst_i.run >= susp_min_run_i) &&
                !dst_i.cache_pend && !rt_act_i;
