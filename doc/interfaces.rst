@@ -388,7 +388,13 @@ Every selected sector of a read attempt has exactly one sector result: an aborte
 sectors that the channel cut or discarded, or whose decode job came after the abort, are
 reported ``DROPPED`` (``idn_dec_job_t.drop``, not decoded), and the recovery engine frees
 their slots. An aborted read completes only after all its results, so every slot of it is
-freed exactly once and no result of it can reach a later command of the tag.
+freed exactly once and no result of it can reach a later command of the tag. The same
+holds for a read that times out after its data output began (a decode job of the attempt
+was accepted, or its ``DATA_DONE`` came): it completes ``TIMEOUT`` only after every
+selected sector of the attempt has its result, so a channel that times out a read during
+its data output gives the sectors it did not land a dropped decode job, as for an abort,
+and lands no sector of a read after that read's ``TIMEOUT`` event. Today's channel times
+out only busy phases, before any data of the operation comes out.
 
 Unit ports
 ----------
@@ -494,7 +500,9 @@ broadcast by the register file to every unit that holds commands.
   ``unstop_tag_i`` (pulse from the recovery engine).
 
 ``idn_rec`` (recovery engine)
-  ``cmd_i/cmd_valid_i`` (snoop, always accepted); ``sec_res_i/valid_i/ready_o``;
+  ``cmd_i/cmd_valid_i`` (snoop, always accepted); ``dec_job_i/dec_land_i`` (snoop of the
+  decode jobs each channel hands the codec, one per channel and cycle);
+  ``sec_res_i/valid_i/ready_o``;
   ``ev_i/valid_i/ready_o`` (from the scheduler); ``dma_ev_i/valid_i/ready_o``;
   ``deliver_o/valid_o/ready_i``; ``free_o/valid_o/ready_i``; ``retry_o/valid_o/ready_i``;
   ``cpl_req_o/valid_o/ready_i``; ``err_ev_o/valid_o``; ``unstop_tag_o/valid_o`` (pulse to

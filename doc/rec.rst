@@ -14,7 +14,9 @@ die, pending / failed / erased sector masks of the current attempt, deliveries s
 acknowledged, corrected bits total (saturating) and maximum, retries used (the current
 attempt number), retry policy, and the flags data-out, in-retry, restore running, level set,
 AXI error, drained, CUT seen, aborted, release owed, releases outstanding (a 3-bit count),
-outcome decided, with status and result. Masks use the descriptor's bit ``16p + i``; a
+outcome decided, timed out with results to come, with status and result. Beside the RAM, one
+flop per tag says that a sector of the tag's current read attempt landed (see Timeout of a
+read). Masks use the descriptor's bit ``16p + i``; a
 sector result names the dense index ``p * SPP + i`` and is mapped to its bit (a constant
 offset for plane 1). Two stages: stage 0 chooses one input (command snoop, abort, scheduler
 event, DMA event, sector result, in that priority) and reads the tag's word; stage 1
@@ -48,8 +50,16 @@ answer. It is ordered against a new command of the tag: a command snooped before
 is taken first (the snoop has priority), so the abort applies to it; a command snooped
 later left the front end no earlier than the abort's stage 0 cycle, and the scheduler needs
 more than three cycles (die queue, reservation request and response, fetch FIFO) before the
-DMA accepts its program fetch, while the DMA sees the stop cleared three cycles after stage
-0. So a program of a reused tag is never fetched as stopped.
+DMA accepts its program fetch, while the unstop reaches the DMA three cycles after stage 0.
+Two parts of this order are held by construction in the DMA and one by latency, checked:
+
+* same cycle and later: the DMA takes an unstop before a fetch or delivery of the same tag in
+  the unstop's own cycle (the stop query of that tag reads the bit as clear), and the bit
+  stays clear after it, so a fetch taken in or after the unstop's cycle is not stopped;
+* earlier: a fetch of the reused tag before the unstop's cycle would be stopped wrongly; the
+  latency above rules it out, and the DMA's assertion ``a_unstop_order`` (stop state) checks
+  it: a fetch or delivery taken as stopped marks its tag until the tag's release, and no
+  unstop may come for a marked tag. It runs in every DMA-bench and top-level simulation.
 
 Attempts
 --------
@@ -97,9 +107,54 @@ Rules
 * Program or erase ``OP_DONE``: ``PROG_FAIL`` / ``ERASE_FAIL`` with the failing planes of the
   tag (``tag[p]`` owns plane ``p`` of a merged operation), else ``OK``. Read ID, read status and
   get features: the event's result bytes. ``TIMEOUT``: ``TIMEOUT`` and an error log event
-  (die timeout, tag, die). ``CUT``: ``ABORTED`` if the tag was aborted, else ``RESET_ABORT``;
+  (die timeout, tag, die), with the rule for reads below. ``CUT``: ``ABORTED`` if the tag
+  was aborted, else ``RESET_ABORT``;
   a program whose fetch failed on an AXI error keeps ``AXI_ERR`` and completes once both the
   scheduler's ``CUT`` and the DMA's ``DRAINED`` have arrived, in either order.
+* Timeout of a read: a read whose data output began (a decode job of the current attempt was
+  accepted, or its ``DATA_DONE`` or ``OP_DONE`` came) may still have sector results on
+  their way, in the codec or in the channel. Its outcome is decided ``TIMEOUT`` at the
+  ``TIMEOUT`` event (error log event, retry sequence ended: the channel reset restores the
+  default level), but it completes only once every selected sector of the attempt has its
+  result (delivered, failed or ``DROPPED``), exactly as an aborted read does: results that
+  come after the ``TIMEOUT`` free their slots and are not delivered, deliveries sent before
+  it must be acknowledged (or, for a stopped command, released), and then the completion is
+  pushed. So no result or delivery of the read can reach a later command of the tag, and
+  every slot is freed exactly once (by the engine, or by the DMA after a delivery). A read
+  whose data never came out completes ``TIMEOUT`` at once: none of its sectors landed, so no
+  result will come. The channel must give every selected sector of such an attempt a
+  result once its data output began (interface chapter), as for an abort.
+
+  *Landed.* The engine snoops the decode jobs that the channels hand the codec
+  (``dec_job_i``, ``dec_land_i``; one per channel and cycle) into one flop per tag,
+  registered once and ORed with the tag's flop in stage 1, so a landing is seen two cycles
+  after its handshake. The ``TIMEOUT`` event leaves the channel after the landings that came
+  before it and needs at least two cycles (scheduler, stage 0) to reach stage 1, so every
+  landing of the attempt before its ``TIMEOUT`` is seen. The flop is cleared when the tag's
+  command is snooped and when a retry attempt starts (all results of the previous attempt
+  are then back); a landing in the same cycle wins. The flop is needed because a sector
+  that landed before the timeout has no result yet for hundreds of cycles (decode) and the
+  attempt's ``DATA_DONE`` never comes once the channel reset flushed the read.
+
+  *Race order.* ``TIMEOUT`` against ``DATA_DONE``: ``DATA_DONE`` first marks the data out;
+  if every result is then back the attempt has ended and the later ``TIMEOUT`` is stale,
+  else the ``TIMEOUT`` decides ``TIMEOUT`` and the completion waits for the rest; a
+  ``DATA_DONE`` after the ``TIMEOUT`` changes nothing. ``TIMEOUT`` against results: a good
+  result taken before the ``TIMEOUT`` is delivered (and must be acknowledged), one taken
+  after it is freed; the last result completes the command. ``TIMEOUT`` against an abort of
+  the tag: either order, the command owes a release; once the last result is back the
+  release is requested behind the last delivery and the completion follows ``RELEASED``;
+  the status is ``TIMEOUT``, or ``ABORTED`` when a delivery sent before the abort was not
+  acknowledged (the abort may have cut it in the DMA), as for any aborted command.
+  ``TIMEOUT`` against an AXI error: the status is ``AXI_ERR`` in either order (an AXI error
+  is kept), with its release.
+
+  *DMA counting.* A timed-out read that is not stopped counts its deliveries as any read:
+  the completion waits until every delivery sent has its ``DELIVERED``. With an AXI error
+  or abort, a delivery still in the engine's delivery FIFO when ``DRAINED`` arrives is
+  counted too: it reaches the DMA after ``DRAINED``, is taken as stopped (no write, its slot
+  freed, a further ``DRAINED``), and the release behind it is answered only once it has
+  retired, so ``RELEASED`` covers it. ``DRAINED`` itself counts nothing for a read.
 * AXI error (``IDN_DEV_AXI_ERR``): deliveries stop; for a read, its pending sectors are still
   resolved (their slots are freed) and the attempt's data output awaited; a retry sequence
   gets its done request and its restore; then the release; the command completes
@@ -131,7 +186,8 @@ Assertions
 Input queues never overflow; outputs never pushed without room; valid/ready stability of
 deliveries (and releases), frees, completions and retry requests; a release presented only
 while no delivery is queued; a delivery only of a running command and only from a sector
-result; a done request carries no sectors; the release count never overflows.
+result; a done request carries no sectors; the release count never overflows. The order of
+the unstop pulse against a fetch of the reused tag is checked in the DMA (Unstop).
 
 Verification status
 -------------------
@@ -139,7 +195,7 @@ Verification status
 Lint (Verilator ``-Wall``) of ``lint/harness/idn_lint_rec.sv`` in both configurations.
 The unit bench ``dv/rec/tb_idn_rec`` (class-based: queued sources with random gaps for the
 codec's results and the scheduler's and DMA's events, pulses for the snoop and aborts,
-monitors with random ready back-pressure, a cycle watchdog, fixed seeds) has five directed
+monitors with random ready back-pressure, a cycle watchdog, fixed seeds) has nine directed
 tests, each in both configurations; expected values are written out per case from this
 chapter:
 
@@ -173,7 +229,25 @@ chapter:
   engine), one completion, no delivery after it, and a new read of the same tag then
   completes ``OK`` with its own results.
 
-All twelve pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh``). Known limits:
+* ``rec_tmo_data``: a read times out after two sectors landed (one delivered before the
+  ``TIMEOUT``), no ``DATA_DONE``: no completion before the ``DELIVERED`` and the last of the
+  three other results (one decoded after the ``TIMEOUT``, freed, two ``DROPPED``);
+  completion ``TIMEOUT``, one error log event, no delivery after the ``TIMEOUT``, every slot
+  freed once. The same after ``DATA_DONE`` with nothing seen landing and both results in the
+  codec. Each tag then serves a new read ``OK``.
+* ``rec_tmo_abort``: ``TIMEOUT`` then an abort, with results to come: no release before the
+  last result, completion ``TIMEOUT`` after ``RELEASED``. An abort with a delivery not
+  acknowledged, then ``TIMEOUT``: completion ``ABORTED`` after the last result and
+  ``RELEASED``. ``TIMEOUT`` with an AXI error while a delivery is still in the engine's FIFO
+  when ``DRAINED`` arrives: that delivery reaches the DMA, then the release, completion
+  ``AXI_ERR`` after ``RELEASED`` and after the last result.
+* ``rec_tmo_nodata``: a read times out before any data: completion ``TIMEOUT`` at once, no
+  slot freed. A retry attempt times out in its busy phase after the first read's sectors
+  landed: the first attempt's landings do not count, completion ``TIMEOUT`` (one retry, no
+  done request) once the first read's delivery is acknowledged.
+
+All eighteen pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines).
+Known limits:
 
 * A done request without ``restore`` (level not changed, address disabled) while the
   address is enabled again before the scheduler takes it: the scheduler restores and the
@@ -181,5 +255,8 @@ All twelve pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh``). Known limi
   restore exactly when ``restore`` is set); it is not made, since its scheduler bench
   model always asks for no restore with the address enabled and would need a case with
   the address disabled during a sequence.
-* A read that times out after part of its data came out completes without waiting for its
-  sector results (a late result is freed as not pending).
+* The scheduler's chain release of a timed-out read frees the read's whole chain; it is
+  right only while the read's data never came out, which holds for today's channel (it times
+  out busy phases only). The engine does not rely on it: it frees each result's slot and
+  waits for the results of a read whose data output began, so if the channel ever times out
+  a read during its data output, the scheduler must not release that read's chain.

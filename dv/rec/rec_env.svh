@@ -1,8 +1,9 @@
 // rec_env: port models around idn_rec.
 // Function: three queued sources (sector results, scheduler events, DMA events) that present
 //   each entry with random gaps and hold it until taken; pulses for the command snoop and
-//   the abort; four monitors (deliveries, frees, retry requests, completions) that record
-//   every transfer with its cycle. Output readies take random back-pressure (bp_pct); the
+//   the abort (the decode-job landing snoop is driven by the tests); four monitors
+//   (deliveries, frees, retry requests, completions) that record every transfer with its
+//   cycle, and a count of error log events. Output readies take random back-pressure (bp_pct); the
 //   delivery ready is also gated by dlv_allow (-1: open; n >= 0: n more transfers), which
 //   models a DMA that cannot take deliveries.
 class rec_env;
@@ -18,17 +19,21 @@ class rec_env;
   int unsigned bp_pct;
   int unsigned gap_pct;
   int dlv_allow;
+  int n_err;  // error log events
 
   function new(virtual idn_rec_if vif);
     this.vif  = vif;
     bp_pct    = 30;
     gap_pct   = 30;
     dlv_allow = -1;
+    n_err     = 0;
   endfunction
 
   task idle_inputs();
     vif.cmd           = '0;
     vif.cmd_valid     = 1'b0;
+    vif.dec_job       = '0;
+    vif.dec_land      = '0;
     vif.sec_res       = '0;
     vif.sec_res_valid = 1'b0;
     vif.ev            = '0;
@@ -112,6 +117,7 @@ class rec_env;
           rec_xfer #(idn_retry_req_t) x = new(vif.retry, vif.cycle);
           rtr_log.push_back(x);
         end
+        if (vif.err_ev_valid) n_err++;
         if (vif.unstop_valid) begin
           rec_xfer #(idn_tag_t) x = new(vif.unstop_tag, vif.cycle);
           unstop_log.push_back(x);

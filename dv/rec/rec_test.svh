@@ -10,7 +10,11 @@
 //   previous attempt), rec_axi_retry (SLVERR on a retry attempt's delivery, then the next
 //   command of the die), rec_abort_prog (a program aborted while waiting for slots; an abort
 //   of an idle tag), rec_abort_read (a read aborted while the channel streams its page out,
-//   while the codec holds its sectors and while the DMA writes its data; each then reused).
+//   while the codec holds its sectors and while the DMA writes its data; each then reused),
+//   rec_tmo_data (a read times out after its data output began: completion after its last
+//   sector result), rec_tmo_abort (the same with an abort, and with an AXI error whose
+//   delivery is still queued when DRAINED arrives), rec_tmo_nodata (a timeout before any
+//   data, of a first read and of a retry attempt: completion at once).
 class rec_test;
   virtual idn_rec_if vif;
   string name;
@@ -590,6 +594,231 @@ class rec_test;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Timeouts of a read (recovery engine chapter, Rules: TIMEOUT of a read)
+  // ---------------------------------------------------------------------------------------
+
+  // One decode job of the tag accepted on channel ch (a sector landed), as the codec's input
+  // handshake shows it.
+  task land(idn_tag_t tag, int sect, int slot, int ch);
+    idn_dec_job_t j;
+    j      = '0;
+    j.tag  = tag;
+    j.sect = idn_sect_t'(sect);
+    j.slot = idn_slot_t'(slot);
+    @(negedge vif.clk);
+    vif.dec_job[ch]  = j;
+    vif.dec_land[ch] = 1'b1;
+    @(negedge vif.clk);
+    vif.dec_land[ch] = 1'b0;
+  endtask
+
+  // A read times out after its data output began. Case 1: two sectors landed (one decoded
+  // and delivered before the TIMEOUT), no DATA_DONE: the completion waits for the results of
+  // the other three (one decoded after the TIMEOUT, two DROPPED) and for the DELIVERED of
+  // the delivered one; the late good sector is freed, not delivered. Case 2: the data output
+  // ended (DATA_DONE) before the TIMEOUT of the attempt's OP_DONE wait, no landing seen by
+  // the snoop, the results still in the codec: the completion waits for them likewise. Each
+  // completes TIMEOUT with one error log event, every slot freed once, and a new read of the
+  // tag then completes OK with its own results.
+  task t_tmo_data();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_tag_t tag;
+    tag = 2;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 3, 'hf, 1'b0, 0, 0));
+    land(tag, 0, 30, 0);
+    land(tag, 1, 31, 1);
+    sec(tag, 0, 30, IDN_SR_CLEAN, 0);
+    settle();
+    check(n_dlv(tag, 1'b0) == 1, "sector 0 not delivered before the timeout");
+    ev(IDN_EV_TIMEOUT, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    check(env.n_err == 1, $sformatf("%0d error log events, expected 1", env.n_err));
+    no_cpl(tag, 40, "after a TIMEOUT with four sectors still to come");
+    sec(tag, 1, 31, IDN_SR_CORRECTED, 3);
+    sec(tag, 2, 32, IDN_SR_DROPPED, 0);
+    settle();
+    no_cpl(tag, 40, "with a sector result still to come");
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    settle();
+    no_cpl(tag, 40, "with a sector result still to come (after DELIVERED)");
+    sec(tag, 3, 33, IDN_SR_DROPPED, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_TIMEOUT, '0, 0);
+    check(n_dlv(tag, 1'b0) == 1, "a delivery after the timeout");
+    check(n_dlv(tag, 1'b1) == 0, "a release of a command that was not stopped");
+    check_frees("timeout after landing", '{31, 32, 33}, '{30});
+    idle(10);
+    check_after_cpl(tag);
+    check(n_cpl(tag) == 1, "not exactly one completion");
+    reuse(tag, 3, 34);
+    // 2. DATA_DONE before the TIMEOUT; nothing landed is seen by the snoop.
+    tag = 4;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 4, 'h3, 1'b0, 0, 0));
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    ev(IDN_EV_TIMEOUT, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    check(env.n_err == 2, $sformatf("%0d error log events, expected 2", env.n_err));
+    no_cpl(tag, 40, "after DATA_DONE and TIMEOUT with both results to come");
+    sec(tag, 0, 40, IDN_SR_CLEAN, 0);
+    settle();
+    no_cpl(tag, 40, "with a sector result still to come");
+    sec(tag, 1, 41, IDN_SR_UNC_CRC, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_TIMEOUT, '0, 0);
+    check(n_dlv(tag, 1'b0) == 0, "a delivery after the timeout");
+    check_frees("timeout after DATA_DONE", '{40, 41}, '{});
+    idle(10);
+    check_after_cpl(tag);
+    reuse(tag, 4, 42);
+  endtask
+
+  // A read times out after its data output began and is aborted. Case 1: abort after the
+  // TIMEOUT: no release before the last result, completion TIMEOUT after RELEASED. Case 2:
+  // abort before the TIMEOUT with a delivery sent and not acknowledged (the DMA stops it):
+  // completion ABORTED after the last result and RELEASED. Case 3: an AXI error on the first
+  // delivery while the second is still in the engine's delivery FIFO when DRAINED arrives:
+  // the second reaches the DMA after DRAINED, the release follows it, the completion
+  // (AXI_ERR) comes after RELEASED and after the last result.
+  task t_tmo_abort();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_tag_t tag;
+    int i_last;
+    int i_rel;
+    // 1. TIMEOUT, then the abort, then the results.
+    tag = 9;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 5, 'h7, 1'b0, 0, 0));
+    land(tag, 0, 50, 1);
+    ev(IDN_EV_TIMEOUT, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    no_cpl(tag, 40, "after TIMEOUT and abort with three results to come");
+    sec(tag, 0, 50, IDN_SR_CORRECTED, 2);
+    sec(tag, 1, 51, IDN_SR_DROPPED, 0);
+    settle();
+    check(n_dlv(tag, 1'b1) == 0, "release before the last sector result");
+    no_cpl(tag, 40, "with a sector result still to come");
+    sec(tag, 2, 52, IDN_SR_DROPPED, 0);
+    wait_rel(tag, 1);
+    no_cpl(tag, 40, "before RELEASED");
+    dev(IDN_DEV_DRAINED, tag, 0);
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_TIMEOUT, '0, 0);
+    check(n_dlv(tag, 1'b0) == 0, "a delivery after the timeout");
+    check_frees("timeout then abort", '{50, 51, 52}, '{});
+    idle(10);
+    check_after_cpl(tag);
+    reuse(tag, 5, 53);
+    // 2. Abort (a delivery not acknowledged), then the TIMEOUT, then the results.
+    tag = 10;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 6, 'h3, 1'b0, 0, 0));
+    land(tag, 0, 60, 0);
+    land(tag, 1, 61, 0);
+    sec(tag, 0, 60, IDN_SR_CLEAN, 0);
+    settle();
+    check(n_dlv(tag, 1'b0) == 1, "sector 0 not delivered before the abort");
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_TIMEOUT, IDN_NOP_READ, tag, 1'b0, 0);
+    dev(IDN_DEV_DRAINED, tag, 0);
+    settle();
+    no_cpl(tag, 40, "with a sector result still to come");
+    check(n_dlv(tag, 1'b1) == 0, "release before the last sector result");
+    sec(tag, 1, 61, IDN_SR_DROPPED, 0);
+    wait_rel(tag, 1);
+    no_cpl(tag, 40, "before RELEASED");
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    check(n_dlv(tag, 1'b0) == 1, "a delivery after the abort");
+    check_frees("abort then timeout", '{61}, '{60});
+    idle(10);
+    check_after_cpl(tag);
+    reuse(tag, 6, 62);
+    // 3. AXI error with a delivery still in the engine's FIFO when DRAINED arrives.
+    tag = 12;
+    env.dlv_allow = 1;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 7, 'h7, 1'b0, 0, 0));
+    land(tag, 0, 70, 1);
+    land(tag, 1, 71, 1);
+    sec(tag, 0, 70, IDN_SR_CLEAN, 0);
+    sec(tag, 1, 71, IDN_SR_CLEAN, 0);
+    settle();
+    check(n_dlv(tag, 1'b0) == 1, $sformatf("%0d deliveries taken, expected 1", n_dlv(tag, 0)));
+    ev(IDN_EV_TIMEOUT, IDN_NOP_READ, tag, 1'b0, 0);
+    dev(IDN_DEV_AXI_ERR, tag, 0);
+    dev(IDN_DEV_DRAINED, tag, 0);
+    settle();
+    sec(tag, 2, 72, IDN_SR_DROPPED, 0);
+    settle();
+    no_cpl(tag, 40, "while a delivery is queued in the engine");
+    check(n_dlv(tag, 1'b1) == 0, "release while a delivery is queued in the engine");
+    env.dlv_allow = -1;
+    wait_rel(tag, 1);
+    idle(10);
+    check(n_dlv(tag, 1'b0) == 2, $sformatf("%0d deliveries, expected 2", n_dlv(tag, 1'b0)));
+    i_last = -1;
+    i_rel  = -1;
+    foreach (env.dlv_log[i]) begin
+      if (env.dlv_log[i].d.tag != tag) continue;
+      if (env.dlv_log[i].d.stop_end) i_rel = i;
+      else i_last = i;
+    end
+    check(i_rel > i_last, "release before the last delivery of the tag");
+    no_cpl(tag, 40, "before RELEASED");
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_AXI_ERR, '0, 0);
+    check_frees("timeout and AXI error", '{72}, '{70, 71});
+    idle(10);
+    check_after_cpl(tag);
+    reuse(tag, 7, 73);
+  endtask
+
+  // A read times out before any of its data came out: it completes TIMEOUT at once (no
+  // result will come). Case 2: a retry attempt times out in its busy phase after the first
+  // read's sectors landed: the landings of the first attempt do not count for the retry,
+  // so it completes at once too (after the DELIVERED of the first read's good sector).
+  task t_tmo_nodata();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_retry_req_t r;
+    idn_tag_t tag;
+    tag = 6;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 8, 'h3, 1'b0, 0, 0));
+    ev(IDN_EV_TIMEOUT, IDN_NOP_READ, tag, 1'b0, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_TIMEOUT, '0, 0);
+    settle();
+    check(env.n_err == 1, $sformatf("%0d error log events, expected 1", env.n_err));
+    check(env.free_log.size() == 0, "a slot freed for a read whose data never came out");
+    check(n_dlv(tag, 1'b0) == 0, "a delivery of a timed-out read");
+    reuse(tag, 8, 80);
+    // 2. Retry attempt times out before its data.
+    tag = 7;
+    env.cmd(mk_cmd(IDN_NOP_READ, tag, 9, 'h3, 1'b1, 3, 2));
+    land(tag, 0, 82, 0);
+    land(tag, 1, 83, 1);
+    sec(tag, 0, 82, IDN_SR_CLEAN, 0);
+    sec(tag, 1, 83, IDN_SR_UNC_CRC, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    wait_rtr(tag, 1, r);
+    check(r.sect_mask == idn_smask_t'('h2), $sformatf("retry mask %08h", r.sect_mask));
+    ev(IDN_EV_OP_DONE, IDN_NOP_SET_FEAT, tag, 1'b0, 2);
+    ev(IDN_EV_TIMEOUT, IDN_NOP_READ, tag, 1'b1, 2);
+    settle();
+    no_cpl(tag, 40, "before the DELIVERED of its delivered sector");
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_TIMEOUT, '0, 1);
+    check(n_rtr(tag) == 1, "a done request after the timeout (the channel reset restores)");
+    check_frees("retry attempt timeout", '{83}, '{82});
+    idle(10);
+    check_after_cpl(tag);
+    reuse(tag, 9, 84);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   task run();
     idn_ctl_t c;
     env.idle_inputs();
@@ -609,6 +838,9 @@ class rec_test;
       "rec_axi_retry": t_axi_retry();
       "rec_abort_prog": t_abort_prog();
       "rec_abort_read": t_abort_read();
+      "rec_tmo_data": t_tmo_data();
+      "rec_tmo_abort": t_tmo_abort();
+      "rec_tmo_nodata": t_tmo_nodata();
       default: fail($sformatf("unknown test %s", test));
     endcase
     idle(50);

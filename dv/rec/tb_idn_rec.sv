@@ -37,6 +37,8 @@ module tb_idn_rec;
       .rst_ni         (rif.rst_n),
       .cmd_i          (rif.cmd),
       .cmd_valid_i    (rif.cmd_valid),
+      .dec_job_i      (rif.dec_job),
+      .dec_land_i     (rif.dec_land),
       .sec_res_i      (rif.sec_res),
       .sec_res_valid_i(rif.sec_res_valid),
       .sec_res_ready_o(rif.sec_res_ready),

@@ -13,21 +13,23 @@ module idn_lint_rec (
   `IDN_TYPEDEFS(CFG)
 
   typedef struct packed {
-    idn_pkg::idn_cmd_t     cmd;
-    logic                  cmd_valid;
-    idn_pkg::idn_sec_res_t sec_res;
-    logic                  sec_res_valid;
-    idn_pkg::idn_op_ev_t   ev;
-    logic                  ev_valid;
-    idn_pkg::idn_dma_ev_t  dma_ev;
-    logic                  dma_ev_valid;
-    logic                  deliver_ready;
-    logic                  free_ready;
-    logic                  retry_ready;
-    logic                  cpl_req_ready;
-    idn_pkg::idn_ctl_t     ctl;
-    logic                  abort_valid;
-    idn_pkg::idn_tag_t     abort_tag;
+    idn_pkg::idn_cmd_t                      cmd;
+    logic                                   cmd_valid;
+    idn_pkg::idn_dec_job_t [CFG.NUM_CH-1:0] dec_job;
+    logic [CFG.NUM_CH-1:0]                  dec_land;
+    idn_pkg::idn_sec_res_t                  sec_res;
+    logic                                   sec_res_valid;
+    idn_pkg::idn_op_ev_t                    ev;
+    logic                                   ev_valid;
+    idn_pkg::idn_dma_ev_t                   dma_ev;
+    logic                                   dma_ev_valid;
+    logic                                   deliver_ready;
+    logic                                   free_ready;
+    logic                                   retry_ready;
+    logic                                   cpl_req_ready;
+    idn_pkg::idn_ctl_t                      ctl;
+    logic                                   abort_valid;
+    idn_pkg::idn_tag_t                      abort_tag;
   } stim_t;
 
   localparam int unsigned SW = $bits(stim_t);
@@ -71,6 +73,8 @@ module idn_lint_rec (
       .rst_ni         (rst_ni),
       .cmd_i          (s.cmd),
       .cmd_valid_i    (s.cmd_valid),
+      .dec_job_i      (s.dec_job),
+      .dec_land_i     (s.dec_land),
       .sec_res_i      (s.sec_res),
       .sec_res_valid_i(s.sec_res_valid),
       .sec_res_ready_o(sec_res_ready),

@@ -2,68 +2,71 @@
 // Function: per-tag state (idn_rec_pkg::rec_st_t) in an idn_ram_tp of NUM_TAGS words. One
 //   read-modify-write per cycle: stage 0 picks an input (command snoop, abort, scheduler
 //   event, DMA event, sector result) and reads the tag's word; stage 1 (idn_rec_upd) updates
-//   it, forwarding the word written in the previous cycle (which the RAM does not return),
-//   writes it back and pushes deliveries and releases, slot frees, retry requests and
-//   completions into output FIFOs. A read completes once every selected sector is delivered
-//   or failed and its data is out; failed sectors with attempts left go back to the
-//   scheduler as a retry request, and a done request restores the default read level at the
-//   end (the completion waits for that restore). A completion waits for the write responses
-//   of all delivered sectors; a command stopped by an abort or an AXI error sends a release
-//   behind its last delivery and completes after the DMA's RELEASED. An abort of a tag with
-//   no command ends the DMA's stop state of the tag with an unstop pulse two cycles after
-//   the abort leaves the input queue.
-// Latency: 2 cycles from an input to its outputs. Throughput one input per cycle.
-// Handshakes: cmd_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i, deliver_o, free_o,
-//   retry_o, cpl_req_o valid/ready; err_ev_o, unstop_* and abort_* pulses.
+//   it, forwarding the word written in the previous cycle, writes it back and pushes
+//   deliveries and releases, slot frees, retry requests and completions into output FIFOs.
+//   A read completes once every selected sector is delivered or failed and its data is out;
+//   failed sectors with attempts left become a retry request, and a done request restores
+//   the read level at the end. A read that times out after a sector of it landed (decode-job
+//   snoop, one flop per tag) completes after its last sector result. A completion waits for
+//   the write responses of its deliveries; a command stopped by an abort or an AXI error
+//   sends a release behind its last delivery and completes after RELEASED. An abort of a tag
+//   with no command sends an unstop pulse two cycles after it leaves the input queue.
+// Latency: 2 cycles from an input to its outputs (a landing: 2 cycles to stage 1).
+//   Throughput one input per cycle.
+// Handshakes: cmd_i and dec_land_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i,
+//   deliver_o, free_o, retry_o, cpl_req_o valid/ready; err_ev_o, unstop_* and abort_* pulses.
 module idn_rec
   import idn_pkg::*;
   import idn_rec_pkg::*;
 #(
     parameter idn_cfg_t CFG = IDN_CFG_DATACENTER
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Command snoop
-    input  idn_cmd_t       cmd_i,
-    input  logic           cmd_valid_i,
+    input  idn_cmd_t                        cmd_i,
+    input  logic                            cmd_valid_i,
+    // Decode-job landings of the channels (snoop of the accepted decode jobs)
+    input  idn_dec_job_t   [CFG.NUM_CH-1:0] dec_job_i,
+    input  logic           [CFG.NUM_CH-1:0] dec_land_i,
     // Codec sector results
-    input  idn_sec_res_t   sec_res_i,
-    input  logic           sec_res_valid_i,
-    output logic           sec_res_ready_o,
+    input  idn_sec_res_t                    sec_res_i,
+    input  logic                            sec_res_valid_i,
+    output logic                            sec_res_ready_o,
     // Scheduler events
-    input  idn_op_ev_t     ev_i,
-    input  logic           ev_valid_i,
-    output logic           ev_ready_o,
+    input  idn_op_ev_t                      ev_i,
+    input  logic                            ev_valid_i,
+    output logic                            ev_ready_o,
     // DMA events
-    input  idn_dma_ev_t    dma_ev_i,
-    input  logic           dma_ev_valid_i,
-    output logic           dma_ev_ready_o,
+    input  idn_dma_ev_t                     dma_ev_i,
+    input  logic                            dma_ev_valid_i,
+    output logic                            dma_ev_ready_o,
     // Deliveries to the DMA
-    output idn_deliver_t   deliver_o,
-    output logic           deliver_valid_o,
-    input  logic           deliver_ready_i,
+    output idn_deliver_t                    deliver_o,
+    output logic                            deliver_valid_o,
+    input  logic                            deliver_ready_i,
     // Slot frees to the buffer manager
-    output idn_free_req_t  free_o,
-    output logic           free_valid_o,
-    input  logic           free_ready_i,
+    output idn_free_req_t                   free_o,
+    output logic                            free_valid_o,
+    input  logic                            free_ready_i,
     // Retry requests to the scheduler
-    output idn_retry_req_t retry_o,
-    output logic           retry_valid_o,
-    input  logic           retry_ready_i,
+    output idn_retry_req_t                  retry_o,
+    output logic                            retry_valid_o,
+    input  logic                            retry_ready_i,
     // Completions to the front end
-    output idn_cpl_req_t   cpl_req_o,
-    output logic           cpl_req_valid_o,
-    input  logic           cpl_req_ready_i,
+    output idn_cpl_req_t                    cpl_req_o,
+    output logic                            cpl_req_valid_o,
+    input  logic                            cpl_req_ready_i,
     // Error log events
-    output idn_err_ev_t    err_ev_o,
-    output logic           err_ev_valid_o,
+    output idn_err_ev_t                     err_ev_o,
+    output logic                            err_ev_valid_o,
     // End of the DMA's stop state of a tag aborted while it had no command (pulse)
-    output idn_tag_t       unstop_tag_o,
-    output logic           unstop_valid_o,
+    output idn_tag_t                        unstop_tag_o,
+    output logic                            unstop_valid_o,
     // Control
-    input  idn_ctl_t       ctl_i,
-    input  logic           abort_valid_i,
-    input  idn_tag_t       abort_tag_i
+    input  idn_ctl_t                        ctl_i,
+    input  logic                            abort_valid_i,
+    input  idn_tag_t                        abort_tag_i
 );
 
   localparam int unsigned TW = $clog2(CFG.NUM_TAGS);
@@ -263,6 +266,7 @@ module idn_rec
   idn_cpl_req_t   cpl;
   logic dlv_push, fre_push, rtr_push, cpl_push, err_push, unstop_push;
   logic rel_set, rel_pend;
+  logic landed_s1;  // the tag in stage 1 has a landed sector (see Landed sectors)
   rec_st_t nx;
 
   idn_rec_upd #(
@@ -280,6 +284,7 @@ module idn_rec
       .sec_i     (s1_sec_q),
       .faddr_en_i(ctl_i.opt[IDN_OPT_RETRY_FADDR].en),
       .rel_pend_i(rel_pend),
+      .landed_i  (landed_s1),
       .nx_o      (nx),
       .dlv_o     (dlv),
       .dlv_push_o(dlv_push),
@@ -294,7 +299,65 @@ module idn_rec
       .err_push_o(err_push)
   );
 
-  assign wr_en   = s1_op_q != REC_OP_NONE;
+  assign wr_en = s1_op_q != REC_OP_NONE;
+
+  // ---------------------------------------------------------------------------------------
+  // Landed sectors
+  // ---------------------------------------------------------------------------------------
+  // One bit per tag: a decode job of the tag's current read attempt was accepted (a sector
+  // landed, or a cut sector got its dropped job), so every selected sector of the attempt
+  // will have a result. A read that times out with the bit set completes only after its
+  // last result. The snoop is registered once; stage 1 ORs the registered landings with
+  // the bit, so a landing is seen two cycles after its handshake. A TIMEOUT event leaves the
+  // channel after the landings before it, passes the scheduler and stage 0 (at least two
+  // cycles), so the landings of the attempt before its TIMEOUT are all seen. The bit is
+  // cleared when the tag's command is snooped and when a retry attempt starts (every
+  // decode job of the previous attempt has then had its result); a landing in the same
+  // cycle wins, so a result can be waited for but never missed.
+  logic     [  CFG.NUM_CH-1:0] land_q;
+  idn_tag_t [  CFG.NUM_CH-1:0] land_tag_q;
+  logic     [CFG.NUM_TAGS-1:0] landed_q;
+  logic     [CFG.NUM_TAGS-1:0] land_set_vec;
+  logic     [CFG.NUM_TAGS-1:0] land_clr_vec;
+  logic                        land_clr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_q <= '0;
+    end else begin
+      land_q <= dec_land_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CFG.NUM_CH; c++) begin
+      if (dec_land_i[c]) begin
+        land_tag_q[c] <= dec_job_i[c].tag;
+      end
+    end
+  end
+
+  always_comb begin
+    land_set_vec = '0;
+    landed_s1    = landed_q[TW'(s1_tag_q)];
+    for (int c = 0; c < CFG.NUM_CH; c++) begin
+      if (land_q[c]) begin
+        land_set_vec[TW'(land_tag_q[c])] = 1'b1;
+        if (TW'(land_tag_q[c]) == TW'(s1_tag_q)) landed_s1 = 1'b1;
+      end
+    end
+  end
+
+  assign land_clr     = (s1_op_q == REC_OP_CMD) || (rtr_push && !rtr.done);
+  assign land_clr_vec = land_clr ? (CFG.NUM_TAGS'(1) << TW'(s1_tag_q)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q <= '0;
+    end else begin
+      landed_q <= (landed_q & ~land_clr_vec) | land_set_vec;
+    end
+  end
   assign wr_word = nx;
 
   // ---------------------------------------------------------------------------------------
@@ -489,6 +552,15 @@ module idn_rec
   a_release_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_v_q |-> !dq_valid)
   else $error("idn_rec: a release presented beside a queued delivery");
+  // A sector lands only for a tag with a command: a landing after the completion would mean
+  // a result that can reach a later command of the tag.
+  for (genvar c = 0; c < CFG.NUM_CH; c++) begin : g_land_chk
+    a_land_has_cmd :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      land_q[c] |-> vld_q[TW'(land_tag_q[c])] ||
+                    ((s1_op_q == REC_OP_CMD) && (TW'(s1_tag_q) == TW'(land_tag_q[c]))))
+    else $error("idn_rec: a sector landed for a tag with no command");
+  end
   a_retry_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_valid_o && !retry_ready_i |=> retry_valid_o && $stable(

@@ -34,6 +34,8 @@ package idn_rec_pkg;
     logic                   rel_need;  // stopped: a release must still be sent to the DMA
     logic [REC_REL_W-1:0]   rel_out;   // releases sent, RELEASED not yet seen
     logic                   fin;       // outcome decided, waiting for acknowledgements
+    logic                   tmo;       // read timed out after its data output began: TIMEOUT
+                                       // decided, waiting for the attempt's sector results
     idn_status_e            status;
     idn_smask_t             result;
   } rec_st_t;

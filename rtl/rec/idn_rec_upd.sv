@@ -5,7 +5,9 @@
 //   error log pulse. A read attempt ends when its sectors are resolved and its data is out;
 //   channel events count only for the attempt they name. A command stopped by an abort or an
 //   AXI error requests a release (sent by idn_rec behind its last delivery) and completes
-//   after RELEASED, so no delivery of it can reach the DMA after the completion.
+//   after RELEASED, so no delivery of it can reach the DMA after the completion. A read that
+//   times out after its data output began (landed_i, or its DATA_DONE) decides TIMEOUT and
+//   completes only after its last sector result, as an aborted read does.
 // Latency: combinational (idn_rec registers the input and the outputs).
 // Handshakes: none; each push is taken by an output FIFO with room (checked by idn_rec).
 module idn_rec_upd
@@ -26,6 +28,7 @@ module idn_rec_upd
     input  idn_sec_res_t   sec_i,
     input  logic           faddr_en_i,  // retry feature address enabled
     input  logic           rel_pend_i,  // a release of tag_i is requested and not yet sent
+    input  logic           landed_i,    // a decode job of tag_i's current attempt was accepted
     output rec_st_t        nx_o,
     output idn_deliver_t   dlv_o,
     output logic           dlv_push_o,
@@ -147,7 +150,7 @@ module idn_rec_upd
         fre_o.slot = sec_i.slot;
         if (cur.valid && is_read && ((cur.pend & sec_bit) != '0)) begin
           nx.pend = cur.pend & ~sec_bit;
-          if (good && !cur.axi_err && !cur.aborted && !cur.fin) begin
+          if (good && !cur.axi_err && !cur.aborted && !cur.fin && !cur.tmo) begin
             dlv_push_o   = 1'b1;
             dlv_o.slot   = sec_i.slot;
             dlv_o.tag    = tag_i;
@@ -214,13 +217,23 @@ module idn_rec_upd
               nx.rt_def  = 1'b0;
               nx.lvl_set = 1'b0;
               err_push_o = cur.valid;
-            end else if ((ev_own || ev_setf) && !cur.fin) begin
-              // The channel reset restores the default level; the sequence ends here.
-              nx.fin     = 1'b1;
-              nx.status  = IDN_ST_TIMEOUT;
+            end else if ((ev_own || ev_setf) && !cur.fin && !cur.tmo) begin
+              // The channel reset restores the default level; the sequence ends here. A read
+              // whose data output began (a sector landed, or DATA_DONE / OP_DONE of the
+              // attempt) may still have sector results on their way: its outcome is TIMEOUT,
+              // but it completes only once every selected sector of the attempt has its
+              // result, as an aborted read does, so no result reaches a later command of the
+              // tag. A read whose data never came out has no result to wait for. An AXI
+              // error is kept, whichever of the two came first.
+              nx.status  = cur.axi_err ? IDN_ST_AXI_ERR : IDN_ST_TIMEOUT;
               nx.in_rt   = 1'b0;
               nx.lvl_set = 1'b0;
               err_push_o = cur.valid;
+              if (is_read && ev_own && (cur.data_out || landed_i)) begin
+                nx.tmo = 1'b1;
+              end else begin
+                nx.fin = 1'b1;
+              end
             end
           end
           IDN_EV_CUT: begin
@@ -228,7 +241,7 @@ module idn_rec_upd
             // slots; the DMA's AXI_ERR and DRAINED events may come before or after the CUT.
             // An AXI error keeps its status and completes once both have arrived.
             nx.cut = 1'b1;
-            if (!cur.axi_err) begin
+            if (!cur.axi_err && !cur.tmo) begin
               nx.fin    = 1'b1;
               nx.status = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
             end
@@ -243,8 +256,13 @@ module idn_rec_upd
       // Read attempt outcome.
       attempt_done = is_read && !nx.fin && nx.data_out && (nx.pend == '0);
       can_retry = (nx.fail != '0) && nx.pol.en && (nx.retries < nx.pol.attempts) &&
-                  faddr_en_i && !nx.axi_err && !nx.aborted;
-      if (is_read && !nx.fin && nx.aborted && nx.data_out && (nx.pend == '0)) begin
+                  faddr_en_i && !nx.axi_err && !nx.aborted && !nx.tmo;
+      if (is_read && !nx.fin && nx.tmo && (nx.pend == '0)) begin
+        // A read that timed out after its data output began: the last result of the attempt
+        // is back (its data output never ends: the channel reset flushed it). The status
+        // stays TIMEOUT (an AXI error or abort meanwhile adds its release).
+        nx.fin = 1'b1;
+      end else if (is_read && !nx.fin && nx.aborted && nx.data_out && (nx.pend == '0)) begin
         // Aborted reads stop at the next safe point. Every selected sector still has exactly
         // one result (decoded, or DROPPED by the codec when the channel cut or discarded
         // it), whose slot is freed here; the outcome waits for all of them, so no result of
@@ -337,6 +355,13 @@ module idn_rec_upd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dlv_push_o |-> cur_i.valid && !cur_i.aborted && !cur_i.axi_err && !dlv_o.stop_end)
   else $error("idn_rec_upd: a delivery of a stopped command");
+  a_tmo_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_push_o && cur_i.tmo |-> (nx_o.pend == '0))
+  else $error("idn_rec_upd: a timed-out read completed with sector results to come");
+  a_tmo_no_dlv :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dlv_push_o |-> !cur_i.tmo)
+  else $error("idn_rec_upd: a delivery of a timed-out read");
   a_dlv_only_sec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (dlv_push_o || fre_push_o) |-> (op_i == REC_OP_SEC))

@@ -427,6 +427,8 @@ module idn_top #(
       .rst_ni         (rst_core_n),
       .cmd_i          (cmd),
       .cmd_valid_i    (cmd_valid),
+      .dec_job_i      (dec_job),
+      .dec_land_i     (dec_land),
       .sec_res_i      (sec_res),
       .sec_res_valid_i(sec_res_valid),
       .sec_res_ready_o(sec_res_ready),
