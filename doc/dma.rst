@@ -146,9 +146,16 @@ recovery engine's unstop pulse (``unstop_valid_i``, ``unstop_tag_i``: the abort 
 command of the tag, so nothing of it is in the DMA and no answer is due); a set and a clear
 of one tag in the same cycle leave it set. The paths read the bit of the fetch
 and of the delivery being presented (plus the same-cycle abort and error terms): a fetch or
-delivery of a stopped tag starts in error. This covers what the entry flags cannot: a
-program fetched after its abort, and a delivery that was still queued in the recovery
-engine when its tag's error episode had already drained.
+delivery of a stopped tag starts in error. An unstop counts already in its own cycle: a
+fetch or delivery of the unstopped tag presented in that cycle reads the bit as clear (it
+belongs to a command that came after the abort, since the abort found none), so the DMA
+takes the unstop before any fetch of the same tag in the same or a later cycle. A fetch
+earlier than the unstop's cycle would be stopped wrongly; the recovery engine rules it out
+by latency (recovery engine chapter, Unstop) and the assertion ``a_unstop_order`` checks
+it: a fetch or delivery taken as stopped marks its tag (simulation-only flops, one per tag)
+until the tag's release, and an unstop for a marked tag fails. This covers what the entry
+flags cannot: a program fetched after its abort, and a delivery that was still queued in
+the recovery engine when its tag's error episode had already drained.
 
 A release is an ``idn_deliver_t`` with ``stop_end`` set (no sector). The recovery engine
 sends it for a stopped command (aborted or with an AXI error) once it sends nothing more of
@@ -221,7 +228,9 @@ Assertions
 Valid/ready stability of the fetch, delivery, read and write requests, write data, encode
 jobs, buffer reads and writes, lookups, frees, events and scatter-list requests (at each
 issuer and at the shared port); releases taken only with room in the release queue; tags
-of the stop state in range; in ``idn_dma_sgl``: prefix sums non-decreasing, segment ends a thermometer code, a
+of the stop state in range; no unstop for a tag whose fetch or delivery was taken as stopped
+(Stop state and release); in ``idn_dma_sgl``: prefix sums non-decreasing, segment ends a
+thermometer code, a
 lookup inside its segment, ready two cycles after a load, total length within eight
 segments; every sector inside the scatter
 list; read beats and write responses only for busy entries with transfers outstanding;
@@ -273,4 +282,8 @@ after it to complete normally. ``dma_relq`` (directed): a read of three sectors 
 while its writes are throttled and its release is sent at once, before its entries have
 drained; a second command's delivery queued behind the release must be taken while the
 release still waits for its ``RELEASED`` (before the release queue, the DMA took nothing
-while a release was pending).
+while a release was pending). ``dma_unstop`` (directed): an abort of an idle tag, then a
+program fetch of that tag taken in the very cycle of its unstop pulse must complete
+normally (before the same-cycle unstop it started in error), and again with the fetch two
+cycles after the unstop. With it the bench has 24 tests (``dma_*`` lines of
+``dv/tests.txt``).

@@ -28,6 +28,7 @@ class dma_sb;
   longint unsigned tag_stop[int];
   longint unsigned rel_pend[int];
   bit need_rel[int];
+  longint unsigned unstop_cyc;  // cycle of the last unstop pulse
   int released_q[$];
   int chain_busy;
   // presented, not yet accepted memory requests (set by the AXI models every cycle)
@@ -183,6 +184,7 @@ class dma_sb;
   // An unstop of a tag (its abort found no command): the stop state ends with no answer.
   function void unstop(idn_tag_t tag, longint unsigned cyc);
     log($sformatf("unstop: tag %0d", tag));
+    unstop_cyc = cyc;
     if (tag_stop.exists(tag) && (tag_stop[tag] < cyc)) tag_stop.delete(tag);
     need_rel.delete(tag);
   endfunction

@@ -10,7 +10,8 @@
 //   Tests: dma_prog, dma_dlv, dma_sgl, dma_err, dma_abort, dma_random, dma_reset,
 //   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput), dma_stop
 //   (an abort before a program's fetch; a delivery queued after its tag's error drained),
-//   dma_relq (a release waiting for its tag's entries does not hold other deliveries).
+//   dma_relq (a release waiting for its tag's entries does not hold other deliveries),
+//   dma_unstop (a fetch of an aborted idle tag taken in the cycle of its unstop).
 class dma_test;
   typedef enum int {
     SGL_SIMPLE,
@@ -608,6 +609,10 @@ class dma_test;
         env.set_bp(0, 0);
         run_relq();
       end
+      "dma_unstop": begin
+        env.set_bp(20, 20);
+        run_unstop();
+      end
       "dma_tput": run_tput_dlv();
       "dma_tput_prog": run_tput_prog();
       default: begin
@@ -759,6 +764,58 @@ class dma_test;
               sb.progs[idx].name(),
               "complete normally"
               ));
+    end
+  endtask
+
+  // Directed (DMA chapter, Stop state and release): an abort of a tag with no command, then
+  // a program fetch of that tag presented and taken in the very cycle of the recovery
+  // engine's unstop pulse. The DMA takes the unstop first, so the program is fetched
+  // normally (before, the fetch read the stop bit still set and started in error). Then the
+  // same with the fetch two cycles after the unstop.
+  task run_unstop();
+    int idx;
+    idn_tag_t tag;
+    for (int k = 0; k < 2; k++) begin
+      wait_all();
+      get_tag(tag);
+      abort_lock.get();
+      env.abort(tag);
+      abort_lock.put();
+      env.psrc.gap_pct = 100;  // hold the fetch until the unstop's cycle
+      tag_pool.push_front(tag);
+      new_prog(1'b0, rand_t(), rand_mask(1'b0, CFG.T_MAX), SGL_RAND, 1'b0, idx);
+      if (sb.progs[idx].f.tag != tag) sb.fail("bench: the aborted idle tag was not reused");
+      idle(4);
+      #1;
+      // The source presents at the next falling edge, the same one that raises the unstop;
+      // the DMA has a free program entry, so the fetch is taken in the unstop's cycle (k =
+      // 0), or two cycles later (k = 1).
+      if (k == 0) begin
+        env.psrc.gap_pct = 0;
+        env.unstop(tag);
+      end else begin
+        env.unstop(tag);
+        idle(1);
+        #1;
+        env.psrc.gap_pct = 0;
+      end
+      wait_all();
+      if (sb.progs[idx].pulse_ok != 1) begin
+        sb.fail($sformatf(
+                "%s fetched %s the unstop of its idle tag did not complete normally",
+                sb.progs[idx].name(),
+                (k == 0) ? "in the cycle of" : "two cycles after"
+                ));
+      end
+      if (k == 0) begin
+        if (sb.progs[idx].acc_cycle != sb.unstop_cyc) begin
+          sb.fail($sformatf(
+                  "bench: the fetch was taken in cycle %0d, the unstop was in cycle %0d",
+                  sb.progs[idx].acc_cycle,
+                  sb.unstop_cyc
+                  ));
+        end
+      end
     end
   endtask
 

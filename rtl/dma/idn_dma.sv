@@ -157,8 +157,10 @@ module idn_dma #(
       .unstop_tag_i  (unstop_tag_i),
       .fetch_tag_i   (prog_fetch_i.tag),
       .fetch_stop_o  (fetch_stop),
+      .fetch_take_i  (prog_fetch_valid_i && prog_fetch_ready_o),
       .dlv_tag_i     (deliver_i.tag),
-      .dlv_stop_o    (dlv_stop)
+      .dlv_stop_o    (dlv_stop),
+      .dlv_take_i    (deliver_valid_i && deliver_ready_o && !deliver_i.stop_end)
   );
 
   idn_dma_prog #(

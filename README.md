@@ -129,8 +129,9 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   on every die-queue entry, a model of the real slot pool, reads ended by a channel reset
   after their data output), channel (sequencer and PHY adapter) with the NAND PHY and die
   models (cache read and cache program pipelines, change write column, a failure inside a
-  cache program chain, aborts during data output), recovery engine (aborted reads complete
-  after every sector result), AXI master, front end and DMA (release queue).
+  cache program chain, aborts during data output), recovery engine (aborted reads, and reads
+  timed out after their data output began, complete after every sector result), AXI
+  master, front end and DMA (release queue, unstop in the cycle of a fetch).
 * The top-level class-based environment (AXI memory model and protocol checker, APB agent,
   firmware model, NAND models per channel, reference model with its own BCH codec,
   scoreboard, unit probe) runs end to end against `idn_top` in both configurations. Boot
@@ -294,10 +295,12 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   scheduler takes a done request without restore, the scheduler restores and the completion
   does not wait for that restore (the fix belongs to the scheduler: run the restore exactly
   when the request asks for it). The unstop pulse that ends the DMA's stop state of an
-  aborted idle tag is ordered against a program fetch of the reused tag by latency (the
-  scheduler takes more than three cycles from a command to its fetch), argued in the
-  recovery engine chapter and not checked by an assertion. A read that times out after part
-  of its data came out completes without waiting for its sector results.
+  aborted idle tag is taken by the DMA before a fetch of the tag in its own or a later
+  cycle; against an earlier fetch of the reused tag it is ordered by latency (the scheduler
+  takes more than three cycles from a command to its fetch), checked by an assertion in the
+  DMA. A read that times out after its data output began waits for all its sector results
+  before it completes; the scheduler's chain release of a timed-out read still assumes that
+  no data came out, which holds while the channel times out only busy phases.
 * DMA and AXI master: with whole-page host buffers (one or two bursts per sector) the DMA's
   eight program-sector and eight delivery entries, not the master's ID pools, bound the
   outstanding transfers (12 reads and 12 writes with whole-page buffers in `top_host_dc`);
