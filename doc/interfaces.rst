@@ -393,8 +393,9 @@ holds for a read that times out after its data output began (a decode job of the
 was accepted, or its ``DATA_DONE`` came): it completes ``TIMEOUT`` only after every
 selected sector of the attempt has its result, so a channel that times out a read during
 its data output gives the sectors it did not land a dropped decode job, as for an abort,
-and lands no sector of a read after that read's ``TIMEOUT`` event. Today's channel times
-out only busy phases, before any data of the operation comes out.
+and hands the codec no decode job of a read later than two cycles after that read's
+``TIMEOUT`` event leaves it (the recovery engine sees the decode jobs accepted until then).
+Today's channel times out only busy phases, before any data of the operation comes out.
 
 Unit ports
 ----------

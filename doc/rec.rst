@@ -127,14 +127,15 @@ Rules
 
   *Landed.* The engine snoops the decode jobs that the channels hand the codec
   (``dec_job_i``, ``dec_land_i``; one per channel and cycle) into one flop per tag,
-  registered once and ORed with the tag's flop in stage 1, so a landing is seen two cycles
-  after its handshake. The ``TIMEOUT`` event leaves the channel after the landings that came
-  before it and needs at least two cycles (scheduler, stage 0) to reach stage 1, so every
-  landing of the attempt before its ``TIMEOUT`` is seen. The flop is cleared when the tag's
-  command is snooped and when a retry attempt starts (all results of the previous attempt
-  are then back); a landing in the same cycle wins. The flop is needed because a sector
-  that landed before the timeout has no result yet for hundreds of cycles (decode) and the
-  attempt's ``DATA_DONE`` never comes once the channel reset flushed the read.
+  registered once and ORed with the tag's flop in stage 1, so a landing is seen in stage 1
+  from the cycle after its handshake. A channel event reaches the engine two cycles after it
+  leaves the channel (the scheduler's event path) and stage 1 one cycle later, so every
+  decode job of the attempt accepted up to two cycles after its ``TIMEOUT`` left the channel
+  is seen. The flop is cleared when the tag's command is snooped and when a retry attempt
+  starts (all results of the previous attempt are then back); a landing in the same cycle
+  wins. The flop is needed because a sector that landed before the timeout has no result yet
+  for hundreds of cycles (decode) and the attempt's ``DATA_DONE`` never comes once the
+  channel reset flushed the read.
 
   *Race order.* ``TIMEOUT`` against ``DATA_DONE``: ``DATA_DONE`` first marks the data out;
   if every result is then back the attempt has ended and the later ``TIMEOUT`` is stale,
