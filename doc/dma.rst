@@ -286,4 +286,5 @@ while a release was pending). ``dma_unstop`` (directed): an abort of an idle tag
 program fetch of that tag taken in the very cycle of its unstop pulse must complete
 normally (before the same-cycle unstop it started in error), and again with the fetch two
 cycles after the unstop. With it the bench has 24 tests (``dma_*`` lines of
-``dv/tests.txt``).
+``dv/tests.txt``), all passing. A copy of the DMA without the same-cycle unstop fails
+``dma_unstop`` in both configurations (the fetch starts in error and its chain is freed).

@@ -248,6 +248,16 @@ chapter:
   done request) once the first read's delivery is acknowledged.
 
 All eighteen pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines).
+A copy of the engine with the earlier rule (a timed-out read completes at once) fails
+``rec_tmo_data`` and ``rec_tmo_abort``. With the timeout rule, the landing snoop and its
+assertions (a timed-out read completes with no result pending and delivers nothing after
+its ``TIMEOUT``; a sector lands only for a tag with a command), the boot top-level tests
+``top_timeout_boot``, ``top_timeout_susp_boot``, ``top_abort_boot``, ``top_abort_mid_boot``,
+``top_random_f1_boot`` to ``top_random_f4_boot`` and ``top_retry_slverr_boot`` pass, and so do
+the datacenter ``top_abort_dc``, ``top_random_s1_dc`` and ``top_axi_wr_slverr_dc``. No
+top-level test times out a read after its data output began (today's channel cannot), so
+that case is covered by the unit bench only.
+
 Known limits:
 
 * A done request without ``restore`` (level not changed, address disabled) while the
