@@ -21,7 +21,8 @@ Module              Function
 ``idn_seq_die``     one per die: running, pending and suspended operation; job requests;
                     busy-time tracking; timeout; events of the die
 ``idn_seq_bus``     bus engine: runs one job (a list of steps), CE# selection, data input
-                    from the transmit FIFO, the PHY bus cycle
+                    from the transmit FIFO, the PHY bus cycle; pauses a data output for
+                    one read start of another die at a sector boundary
 ``idn_seq_tim``     the bus engine's NAND timing counters and their comparisons
 ``idn_seq_runs``    the bus engine's data output of a read: column changes, requests
                     against credits, abort cut
@@ -57,7 +58,8 @@ Bus jobs
 --------
 
 A die context requests one of four jobs; the bus engine runs one job at a time and the
-channel bus carries only that job's die:
+channel bus carries only that job's die, except that a data output may pause at a sector
+boundary for one read start of another die (see below):
 
 ==========  ==========================================================================
 Job         Content
@@ -77,6 +79,62 @@ so a grant is never held. For ``T_RHW`` cycles after a read's data output anothe
 held back (the bus cannot carry a write beat sooner in any case): the die that just
 finished usually receives its next operation within that window, and its start commands
 then go first, so its tR overlaps the following data outputs.
+
+Read starts between data output sectors
+---------------------------------------
+
+A data output job holds the bus for up to a page of data (a 4 KiB read is about 1,160
+cycles, a two-plane 16 KiB page about four times that). A read start of another die that
+waited for it would add that time to the read's latency and leave its tR unoverlapped, so
+the bus engine lets read starts run between the sectors of a data output:
+
+* Offer: while step ``ST_RUNS`` of a data output job is at a sector boundary (no request
+  of a sector open, no column change under way, a descriptor left or still coming from
+  the walker), the bus engine raises ``ins_open``; the arbiter then sees only the read
+  start requests (``START`` of a read, no retry prefix: command and address cycles only,
+  the cache read commands 31h and 3Fh included) and grants one in the same cycle. The
+  outputting die requests nothing while its job runs, so the granted die is always
+  another one. No request is issued in the grant cycle.
+* Pause: the data output job is kept aside (its job register, the output state in
+  ``idn_seq_runs`` and the walker's descriptors stay as they are). CE# of the outputting
+  die goes high under the usual rule (every requested byte returned, ``T_CH`` since the
+  last beat), CE# of the other die goes low and ``T_CS`` counts; ``T_RHW`` applies to the
+  first command as after any data output. The inserted job runs its steps (for a
+  two-plane read the wait for R/B# after 32h included) and its result goes to its die
+  context, which counts its tR from there.
+* Resume: CE# switches back under the same rule. The next sector of the output starts
+  with a column change, 05h col col E0h, or for a two-plane read the plane-select form
+  06h col col row row row E0h; ``T_CA`` applies to its first beat, ``T_WHR`` and ``T_CCS``
+  to the next data-out request (ONFI random data output: the die keeps its data output
+  state while CE# is high and another die is addressed).
+* Bound: at most one job is inserted per boundary; after a resume another insert waits
+  until the first request of the next sector has been issued, so the outputting die
+  moves on at least one sector per inserted job.
+* Not paused: data input of a program (its transmit FIFO and the die's data input
+  sequence), short data outputs (status, ID, features), and no job is inserted into an
+  inserted job. Status polls and other starts wait for the end of the data output as
+  before.
+
+Hazards and how they are kept:
+
+* Receive order: CE# of the outputting die goes high only after every requested byte
+  has returned and the inserted job requests no data, so the PHY adapter receives the
+  sectors, and their descriptors, in the walker's order.
+* Credits and drops: an inserted job takes no receive credit; a cut plane's descriptors
+  are discarded only while the output runs, after the resume.
+* Abort: an abort by a tag of the paused read cuts it while it is paused (the bus engine
+  matches aborts against the data output job, not the inserted one); the open sector was
+  complete at the pause, so the resumed output discards the plane's remaining
+  descriptors without a column change.
+* Channel reset: it is not started while a job runs; the arbiter offers no insert once a
+  timeout is being handled, and the flush waits for the paused output to resume and
+  finish (its ``DATA_DONE`` queued), as for any running job.
+
+The extra bus time of one insert is the CE# switch twice (``T_CH``, one cycle,
+``T_CS``), ``T_RHW``, the read start (seven command and address beats, ``T_CA`` apart;
+with two planes the wait for R/B# after 32h and seven more beats) and the column change
+(four or seven beats, then ``max(T_WHR, T_CCS)``), about 150 cycles at the reset timings
+against a sector's data output of about 280 (t = 40, datacenter).
 
 CE# and timing rules
 --------------------
@@ -359,7 +417,11 @@ Assertions
 
 Bus engine: beats only with CE# low; credits before data-out; descriptor queue room and
 receive descriptors stable; walker idle at start; short returns only while waiting for
-them; job handshake. Timing counters: one beat kind per cycle, column change (E0h, or the
+them; job handshake; CE# die changes only while every CE# is high; an inserted job is a
+read start of another die taken during a data output; no request, discard, descriptor
+take or cut while a data output is paused; a resumed output issues a column change
+before its next data-out request. Sequencer: an inserted job is a read start that its
+die requests and is granted. Timing counters: one beat kind per cycle, column change (E0h, or the
 last column beat of 85h) only on a command or address beat. Data output: descriptors taken
 only when offered, no request together with a command or address beat. Die context:
 pending register push only when empty; grants only with a request; job requests stable
@@ -390,6 +452,9 @@ Choices where the specification leaves room
 * Cache programs are pipelined one page deep: the next program's data input overlaps the
   previous page's array time; the previous page's status is FAILC of the first status read
   with RDY after the next confirm. A suspend is not taken during a cache program.
+* A read start of another die runs between two sectors of a data output (one per sector
+  boundary, with at least two sectors of the output left), and the output resumes with a
+  column change; status polls, other starts and data input are not inserted.
 * Program slots are freed per plane after that plane's confirm.
 * DATA_DONE of a read is sent after its last request, before the last bytes have landed.
 * The first check of an operation that takes over after a cache read command, a resume or

@@ -48,7 +48,14 @@ Checks, each reported as an error with the cycle:
   programmed in the test (``idn_ctl_t.tim``).
 
 It counts the cycles with any ``we`` or ``re`` beat (DQ busy) and those with data beats.
-``+nand_trace`` prints every command and address cycle.
+``+nand_trace`` prints every command and address cycle. With ``log_en`` set it keeps a bus
+log for the tests: every command cycle (die, opcode, cycle) and the first cycle of each
+burst of page data out (a burst ends with any write beat or chip enable change).
+
+A die's state lives in its die model, not in the chip enable: a die whose chip enable goes
+high during its data output keeps its output mode and column, and takes a change read
+column (05h, 06h) after it is selected again, as ONFI's random data output allows; the
+commands of another die never reach it.
 
 Die model (``idn_nand_die``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,6 +225,29 @@ what it covers, then the requirement or specification item it measures.
 ``chan_raw``
   Raw reads (random masks) and raw programs then raw read-back: area bytes move as they
   are, no scrambler. Raw reads and writes without ECC.
+``chan_bus_insert``
+  A whole-page read of one die (one plane, then two planes; die 0, then die 1), and once
+  its data output has begun a read on every other die (random planes and sectors): in the
+  bus log, each other die's read start (00h .. 30h) lies between two data-out bursts of
+  the outputting die, and the second burst follows a column change (05h .. E0h for one
+  plane, 06h .. E0h for two), so at most one start runs per sector boundary; every byte of
+  every read is checked by the scoreboard; each inserted die's data comes after the
+  output it was inserted into. Read starts between the sectors of a data output.
+``chan_bus_abort``
+  A two-plane read of die 0 paused for die 1's read start; while die 1 is selected: abort
+  of die 0's plane 0 tag (the rest of plane 0 dropped, plane 1 resumes with 06h .. E0h and
+  is right), abort of both tags (no data out of die 0 after the pause, the read cut), abort
+  of die 1's tag (die 1's read cut before its output, every job dropped; die 0 right). The
+  bus log shows die 1's confirm after the abort (the abort came during the pause); every
+  selected sector gets exactly one decode job. Abort while a data output is paused.
+``chan_bus_reset``
+  A channel reset requested while a data output is paused: with three dies or more, die
+  2's read hangs and times out while die 0's two-plane output is paused for die 1's
+  two-plane read start (die 1's wait after 32h made long); the TIMEOUT event comes while
+  die 1 is selected. In the boot configuration (two dies) the inserted read of die 1 hangs
+  and times out during die 0's resumed output. Die 0's read completes whole and right, every
+  die gets one reset command, RESET_DONE follows, the flushed read gets no event, and reads
+  on every die work afterwards. Channel reset during a paused output.
 ``chan_abort``
   Abort by tag of a program past its confirm (it finishes and reports its status) and of a
   two-plane read during its data output (it is cut: fewer data-out bytes than the whole

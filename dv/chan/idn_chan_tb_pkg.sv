@@ -40,4 +40,7 @@ package idn_chan_tb_pkg;
   `include "idn_chan_test_cache_prog_pipe.svh"
   `include "idn_chan_test_cache_read_pipe.svh"
   `include "idn_chan_test_cache_fail.svh"
+  `include "idn_chan_test_bus_insert.svh"
+  `include "idn_chan_test_bus_abort.svh"
+  `include "idn_chan_test_bus_reset.svh"
 endpackage

@@ -152,6 +152,37 @@ class idn_chan_test;
     for (int unsigned c = 0; c < PAGE_SIZE; c++) env.phy.die[d].poke(blk, pl, pg, c, 8'($urandom));
   endfunction
 
+  // Whether the PHY model's bus log shows a read start of die b between two data-out bursts
+  // of die a: a data-out burst of die a, then only die b's cycles from its 00h to its 30h
+  // (or 31h), then die a's column change (opcode cc first, E0h last) and a data-out burst
+  // of die a, all from log position from on. Returns the log position of the resumed
+  // burst, or -1.
+  function int insert_seen(int a, int b, logic [7:0] cc, int from = 0);
+    idn_nand_phy::blog_t lg[$] = env.phy.blog;
+    logic [7:0] c00 = ctl.opt[IDN_OPT_READ_1].code;
+    logic [7:0] c30 = ctl.opt[IDN_OPT_READ_2].code;
+    logic [7:0] c31 = ctl.opt[IDN_OPT_CACHE_SEQ].code;
+    logic [7:0] ce0 = ctl.opt[IDN_OPT_CHG_COL_2].code;
+    for (int i = from; i < lg.size(); i++) begin
+      int j, k, m;
+      if (!(lg[i].dout && lg[i].die == a)) continue;
+      j = i + 1;
+      if (j >= lg.size() || lg[j].die != b || lg[j].dout || lg[j].code != c00) continue;
+      k = j;
+      while (k < lg.size() && lg[k].die == b && !lg[k].dout &&
+             lg[k].code != c30 && lg[k].code != c31)
+      k++;
+      if (k >= lg.size() || lg[k].die != b || lg[k].dout) continue;
+      m = k + 1;
+      if (m >= lg.size() || lg[m].die != a || lg[m].dout || lg[m].code != cc) continue;
+      m++;
+      if (m + 1 >= lg.size() || lg[m].die != a || lg[m].code != ce0 || lg[m].dout) continue;
+      m++;
+      if (lg[m].die == a && lg[m].dout) return m;
+    end
+    return -1;
+  endfunction
+
   virtual task body();
   endtask
 endclass

@@ -194,6 +194,18 @@ module tb_idn_chan;
         idn_chan_test_cache_fail t = new(env);
         return t;
       end
+      "chan_bus_insert": begin
+        idn_chan_test_bus_insert t = new(env);
+        return t;
+      end
+      "chan_bus_abort": begin
+        idn_chan_test_bus_abort t = new(env);
+        return t;
+      end
+      "chan_bus_reset": begin
+        idn_chan_test_bus_reset t = new(env);
+        return t;
+      end
       "chan_reset_traffic": begin
         idn_chan_test_reset_traffic t = new(env);
         return t;

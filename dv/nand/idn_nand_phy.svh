@@ -11,13 +11,21 @@
 // per command/address cycle, dq_oe with we, dqs_oe with data-in, beats only with a chip
 // enable low, the timing registers T_CS, T_CH, T_CA, T_ADL, T_WHR, T_RHW, T_CCS (data out
 // after a change read column, data in after a change write column), T_RR and T_WB against
-// the programmed values. Counts DQ-busy cycles (any we or re beat).
+// the programmed values. Counts DQ-busy cycles (any we or re beat). With log_en set it
+// keeps a bus log: every command cycle, and the first data-out cycle of each burst of page
+// data (a burst ends with any other beat or a chip enable change).
 class idn_nand_phy;
   typedef struct {
     longint due;
     logic [NB-1:0] m;
     logic [NB-1:0][7:0] d;
   } ret_t;
+  typedef struct {
+    longint cyc;
+    int die;
+    bit dout;  // 1: start of a page data-out burst, 0: command cycle (code)
+    logic [7:0] code;
+  } blog_t;
 
   string name;
   virtual idn_phy_if vif;
@@ -44,6 +52,9 @@ class idn_nand_phy;
   longint n_cyc, n_busy, n_data_busy;
   int unsigned n_lost;
   int unsigned n_opcode[256];  // command cycles per opcode (functional coverage summary)
+  bit log_en;
+  blog_t blog[$];
+  bit dout_run;  // the last beat was page data out of the selected die
 
   function new(string name, virtual idn_phy_if vif, int unsigned page_size, int unsigned ch);
     this.name = name;
@@ -115,8 +126,9 @@ class idn_nand_phy;
 
   function void clear_state();
     rq.delete();
-    has_ca  = 0;
-    has_ret = 0;
+    dout_run = 0;
+    has_ca   = 0;
+    has_ret  = 0;
     for (int d = 0; d < ND; d++) begin
       ce_low[d] = 0;
       first_pend[d] = 0;
@@ -220,6 +232,7 @@ class idn_nand_phy;
     n_cyc++;
     if ($countones(low) > 1) err($sformatf("more than one CE# low (%b)", r.ce_n));
     for (int d = 0; d < ND; d++) begin
+      if (low[d] != ce_low[d]) dout_run = 0;
       if (low[d]) sel = d;
       if (low[d] && !ce_low[d]) begin
         ce_low[d] = 1;
@@ -265,6 +278,7 @@ class idn_nand_phy;
     end
     last_beat[sel] = cyc;
     had_beat[sel]  = 1;
+    if (anyw) dout_run = 0;
     if (anyw) begin
       if (!r.dq_oe) err("we beat without dq_oe");
       if (has_ret && cyc - last_ret < tim(IDN_TIM_RHW))
@@ -303,6 +317,7 @@ class idn_nand_phy;
         if (trace) idn_nand_log::info(name, $sformatf("die %0d command %02Xh", sel, b));
         check_poll(sel, b);
         n_opcode[b]++;
+        if (log_en) blog.push_back('{cyc: cyc, die: sel, dout: 1'b0, code: b});
         die[sel].cmd(b, cyc);
         if (was_rdy && !die[sel].ready()) begin
           wb_valid[sel] = 1;
@@ -385,6 +400,10 @@ class idn_nand_phy;
       for (int i = 0; i < NB; i++) begin
         if (r.re[i]) begin
           e.d[i] = die[sel].dout(cyc, data_out);
+          if (data_out && die[sel].out_mode == idn_nand_die::O_DATA && !dout_run) begin
+            dout_run = 1;
+            if (log_en) blog.push_back('{cyc: cyc, die: sel, dout: 1'b1, code: 8'h00});
+          end
           if (data_out && cyc - rdy_d[sel] < tim(IDN_TIM_RR))
             err($sformatf(
                 "T_RR: data-out request %0d cycles after ready, %0d required",

@@ -154,6 +154,8 @@ module idn_seq #(
   idn_op_t        [ D-1:0] cur_op;
   logic                    flush;
   logic                    bus_idle;
+  logic                    bus_ins_open;
+  logic           [ D-1:0] req_ins;
   logic           [ D-1:0] data_ev;
 
   for (genvar d = 0; d < D; d++) begin : g_die
@@ -184,6 +186,12 @@ module idn_seq #(
         .data_ev_o    (data_ev[d])
     );
     assign req_long[d] = (req[d].jk == CH_JOB_XFER);
+    // Jobs the bus engine may insert between two sectors of another die's data output:
+    // read starts (also 31h of a cache read) without the set features prefix of a retry,
+    // command and address cycles only. Not the cache read end 3Fh: its die can output only
+    // after the running output anyway, and its cache move is short.
+    assign req_ins[d] = (req[d].jk == CH_JOB_START) && (req[d].cop.op.kind == IDN_NOP_READ) &&
+        !req[d].cop.op.retry && !req[d].c3f;
   end
 
   // After a read's data output, the die usually receives its next operation within a few
@@ -204,9 +212,15 @@ module idn_seq #(
   // (dies start their array operations early and fill the bus with data later); within a
   // class the dies take turns. The arbiter sees requests only while a grant can be taken
   // at once (the bus engine accepts in the grant cycle), so no grant is ever held.
+  // At a sector boundary of a data output (bus_ins_open) the arbiter sees only the read
+  // starts: the outputting die requests nothing while its job runs.
   assign arb_en    = bus_idle && !rc_busy;
   assign arb_short = arb_req & ~req_long;
-  assign arb_in    = !arb_en ? '0 : ((arb_short != '0) ? arb_short : arb_req);
+  always_comb begin
+    if (arb_en) arb_in = (arb_short != '0) ? arb_short : arb_req;
+    else if (bus_ins_open && !rc_busy) arb_in = arb_req & req_ins;
+    else arb_in = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,6 +385,8 @@ module idn_seq #(
       .jres_o        (jres),
       .jres_valid_o  (jres_valid),
       .idle_o        (bus_idle),
+      .ins_open_o    (bus_ins_open),
+      .ins_req_i     ((|(arb_req & req_ins)) && !rc_busy),
       .wk_start_o    (wk_start),
       .wk_prog_o     (wk_prog),
       .wk_cop_o      (wk_cop),
@@ -549,6 +565,10 @@ module idn_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rel_q) <= 32'(fq_cnt));
   a_job_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> job_ready);
+  // Every job inserted into a data output is a read start its die asks for.
+  a_ins_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid && !bus_idle |-> (rc_q != RC_FF) && req_valid[sel] && req_ins[sel] && grant[sel]);
   a_reset_wait_jres :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     jres_valid && (jres.jk == CH_JOB_RESET) |-> (rc_q == RC_FF_RUN));

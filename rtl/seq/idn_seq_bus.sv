@@ -12,10 +12,13 @@
 //   Data input drains the PHY adapter's transmit FIFO; before the first group of a sector
 //   that follows a hole it issues a change write column (85h col col, then T_ADL and T_CCS
 //   before the next data beat).
-//   The timing counters and their comparisons are in idn_seq_tim, the data output of a
-//   read (step ST_RUNS) in idn_seq_runs.
+//   At a sector boundary of a data output the engine takes one read start job of another
+//   die (ins_open_o): CE# switches to that die, the job runs, its result pulses, CE#
+//   switches back and the output resumes with a column change. The timing counters are in
+//   idn_seq_tim, the data output of a read (step ST_RUNS) in idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
-// Handshakes: job valid/ready (ready in the idle state); results are one-cycle pulses;
+// Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for a read
+//   start of another die); results are one-cycle pulses;
 //   walker descriptors valid/ready; receive descriptors pushed with the sector's first
 //   data-out cycle (the PHY adapter's queue always has room); transmit FIFO valid/ready.
 module idn_seq_bus #(
@@ -33,6 +36,8 @@ module idn_seq_bus #(
     output idn_chan_pkg::idn_chan_jres_t                                jres_o,
     output logic                                                        jres_valid_o,
     output logic                                                        idle_o,
+    output logic                                                        ins_open_o,
+    input  logic                                                        ins_req_i,
     // Sector walker
     output logic                                                        wk_start_o,
     output logic                                                        wk_prog_o,
@@ -93,6 +98,10 @@ module idn_seq_bus #(
   end
 
   localparam logic [1:0] WC_DONE = 2'd3;  // 85h and both column bytes issued
+  // A read start is inserted into a data output only with at least this many sectors of
+  // the output left: with one left the start waits less than a sector's output, which is
+  // about what the pause costs in bus time.
+  localparam int unsigned INS_MIN_LEFT = 2;
 
   typedef enum logic [2:0] {
     B_IDLE,
@@ -122,6 +131,20 @@ module idn_seq_bus #(
   logic abort_q;
   idn_tag_t abort_tag_q;
   logic accept;
+  logic acc_new;  // job accepted in the idle state
+  logic acc_ins;  // read start of another die accepted at a boundary of a data output
+  // Inserted job: while it runs, the data output job waits in xjob_q.
+  logic paused_q;
+  idn_chan_job_t xjob_q;
+  logic [1:0] xpmask;  // planes and tags of the data output job, running or paused
+  idn_tag_t [1:0] xtag;
+  logic xrd;  // the data output job of a read is running or paused
+  logic ins_used_q;  // a job was inserted at this boundary: a sector goes before the next
+  logic resume_cc_q;  // output resumed: a column change goes before the next request
+  logic resume;
+  logic rn_bound;
+  logic ins_take;  // a read start is taken at this boundary (ins_open_o with a request)
+  logic [IDN_SECT_W+1:0] left_q;  // sectors of the data output whose descriptor is not taken
 
   idn_chan_step_t stp;
   idn_opt_e cmd_opt;
@@ -177,11 +200,14 @@ module idn_seq_bus #(
   assign bytes_n = ((job_q.jk == CH_JOB_POLL) ||
                     (job_q.cop.op.kind == IDN_NOP_READ_STATUS)) ? 8'd1 : 8'd4;
 
+  // An abort cuts the data output job also while an inserted job runs.
+  assign xpmask = paused_q ? xjob_q.cop.op.plane_mask : job_q.cop.op.plane_mask;
+  assign xtag = paused_q ? xjob_q.cop.op.tag : job_q.cop.op.tag;
+  assign xrd = paused_q || ((job_q.jk == CH_JOB_XFER) && (job_q.cop.op.kind == IDN_NOP_READ));
+
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
-      abort_hit[p] = abort_q && job_q.cop.op.plane_mask[p] &&
-          (job_q.cop.op.tag[p] == abort_tag_q) && (job_q.jk == CH_JOB_XFER) &&
-          (job_q.cop.op.kind == IDN_NOP_READ);
+      abort_hit[p] = abort_q && xrd && xpmask[p] && (xtag[p] == abort_tag_q);
     end
   end
 
@@ -216,8 +242,9 @@ module idn_seq_bus #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ctl_i           (ctl_i),
-      .start_i         (accept),
-      .active_i        ((bst_q == B_STEP) && (stp.st == ST_RUNS)),
+      .start_i         (acc_new),
+      .resume_i        (resume),
+      .active_i        ((bst_q == B_STEP) && (stp.st == ST_RUNS) && !ins_take),
       .area_i          (job_q.cop.area),
       .row_i           (job_q.cop.row),
       .two_plane_i     (&job_q.cop.op.plane_mask),
@@ -234,6 +261,7 @@ module idn_seq_bus #(
       .wd_ready_o      (wd_ready_o),
       .wk_busy_i       (wk_busy_i),
       .done_o          (rn_done),
+      .bound_o         (rn_bound),
       .beat_ca_o       (rn_ca),
       .beat_cmd_o      (rn_cmd),
       .ca_byte_o       (rn_byte),
@@ -411,13 +439,23 @@ module idn_seq_bus #(
   // ---------------------------------------------------------------------------------------
   logic bus_beat;
 
-  assign job_ready_o = (bst_q == B_IDLE);
+  // A job is inserted only at a sector boundary of a data output, once per boundary; the
+  // arbiter offers only read starts of other dies then.
+  assign ins_open_o = (bst_q == B_STEP) && (stp.st == ST_RUNS) && !paused_q && rn_bound &&
+      !ins_used_q && (left_q >= (IDN_SECT_W + 2)'(INS_MIN_LEFT));
+  assign job_ready_o = (bst_q == B_IDLE) || ins_open_o;
   assign accept = job_valid_i && job_ready_o;
+  assign acc_new = accept && (bst_q == B_IDLE);
+  assign acc_ins = accept && (bst_q != B_IDLE);
+  // The output holds in the boundary cycle when a read start waits for it; this takes the
+  // request flags of the die contexts, not the arbiter's grant, in front of the data path.
+  assign ins_take = ins_open_o && ins_req_i;
+  assign resume = (bst_q == B_DONE) && paused_q;
   assign idle_o = (bst_q == B_IDLE);
   assign bus_beat = beat_ca || beat_din || beat_re;
   assign jres_valid_o = (bst_q == B_DONE);
   assign jres_o = '{ldie: job_q.ldie, jk: job_q.jk, bytes: res_q};
-  assign wk_start_o   = accept &&
+  assign wk_start_o   = acc_new &&
       (((job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_PROGRAM)) ||
        ((job_i.jk == CH_JOB_XFER) && (job_i.cop.op.kind == IDN_NOP_READ)));
   assign wk_prog_o = (job_i.jk == CH_JOB_START);
@@ -447,10 +485,42 @@ module idn_seq_bus #(
           bst_q   <= B_STEP;
         end
         B_STEP: begin
-          if (stp.st == ST_END) bst_q <= B_DONE;
+          // The inserted job's die is never the outputting one: CE# switches.
+          if (acc_ins) bst_q <= B_CE_OFF;
+          else if (stp.st == ST_END) bst_q <= B_DONE;
         end
-        default: bst_q <= B_IDLE;  // B_DONE: result pulse
+        // B_DONE: result pulse; after an inserted job CE# switches back to the output.
+        default: bst_q <= paused_q ? B_CE_OFF : B_IDLE;
       endcase
+    end
+  end
+
+  // Pause and resume of a data output around one inserted job.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paused_q    <= 1'b0;
+      ins_used_q  <= 1'b0;
+      resume_cc_q <= 1'b0;
+    end else begin
+      if (acc_ins) paused_q <= 1'b1;
+      else if (resume) paused_q <= 1'b0;
+      if (acc_new || (r_issue && rx_first)) ins_used_q <= 1'b0;
+      else if (resume) ins_used_q <= 1'b1;
+      if (acc_new || (ccs_set && (stp.st == ST_RUNS))) resume_cc_q <= 1'b0;
+      else if (resume) resume_cc_q <= 1'b1;
+    end
+  end
+
+  // Sectors left of a data output: its selected sectors, one less per descriptor taken
+  // (requested or discarded).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '0;
+    end else if (acc_new) begin
+      left_q <= (IDN_SECT_W + 2)'(idn_chan_popcnt32(job_i.cop.op.sect_mask &
+          {{16{job_i.cop.op.plane_mask[1]}}, {16{job_i.cop.op.plane_mask[0]}}}));
+    end else if (wd_ready_o && (left_q != '0)) begin
+      left_q <= left_q - (IDN_SECT_W + 2)'(1);
     end
   end
 
@@ -471,16 +541,22 @@ module idn_seq_bus #(
       wc_q        <= '0;
       scan_pos_q  <= '0;
       scan_col_q  <= '0;
-    end else if (accept) begin
-      step_q      <= ((job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_READ) &&
-                      !job_i.cop.op.retry && !job_i.c3f) ? CH_READ_BODY : 5'd0;
-      plane_q <= !job_i.cop.op.plane_mask[0];
-      cut_q <= job_i.cut;
+    end else if (accept || resume) begin
+      if (resume) begin
+        step_q  <= '0;
+        plane_q <= !xjob_q.cop.op.plane_mask[0];
+      end else begin
+        step_q  <= ((job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_READ) &&
+                    !job_i.cop.op.retry && !job_i.c3f) ? CH_READ_BODY : 5'd0;
+        plane_q <= !job_i.cop.op.plane_mask[0];
+      end
+      // The cut planes belong to the data output job and keep growing while it is paused.
+      cut_q       <= acc_new ? job_i.cut : (cut_q | abort_hit);
       dseq_wait_q <= 1'b0;
-      din_open_q <= 1'b0;
-      wc_q <= '0;
-      scan_pos_q <= '0;
-      scan_col_q <= '0;
+      din_open_q  <= 1'b0;
+      wc_q        <= '0;
+      scan_pos_q  <= '0;
+      scan_col_q  <= '0;
     end else begin
       cut_q <= cut_q | abort_hit;
       if (step_jump) begin
@@ -510,14 +586,21 @@ module idn_seq_bus #(
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      job_q     <= job_i;
+      job_q <= job_i;
+    end else if (resume) begin
+      job_q <= xjob_q;
+    end
+    if (acc_ins) begin
+      xjob_q <= job_q;
+    end
+    if (accept) begin
       pcnt_q[0] <= (IDN_SECT_W + 1)'(idn_chan_popcnt32({16'h0, job_i.cop.op.sect_mask[15:0]}));
       pcnt_q[1] <= (IDN_SECT_W + 1)'(idn_chan_popcnt32({16'h0, job_i.cop.op.sect_mask[31:16]}));
     end
     if (stp.st == ST_SCAN && step_done) begin
       col_q <= scan_col_q;
     end
-    if (accept) begin
+    if (accept || resume) begin
       res_q <= '0;
     end else if (dseq_wait_q && rxs_valid_i) begin
       for (int unsigned j = 0; j < 4; j++) begin
@@ -533,7 +616,7 @@ module idn_seq_bus #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .ctl_i      (ctl_i),
-      .accept_i   (accept),
+      .accept_i   (acc_new),
       .ce_on_i    (bst_q == B_CE_ON),
       .xfer_i     (job_q.jk == CH_JOB_XFER),
       .beat_ca_i  (beat_ca),
@@ -581,6 +664,24 @@ module idn_seq_bus #(
   a_seq_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rxs_valid_i |-> (bst_q == B_STEP) && (stp.st == ST_DOUT_SEQ) && dseq_wait_q);
+  a_ce_switch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ce_en_q && $past(
+      ce_en_q
+  ) |-> $stable(
+      ce_die_q
+  ));
+  a_ins_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acc_ins |-> (job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_READ) &&
+                !job_i.cop.op.retry && !job_i.c3f && (job_i.ldie != job_q.ldie) &&
+                (job_q.jk == CH_JOB_XFER));
+  a_ins_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_take == acc_ins);
+  a_resume_cc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_issue |-> !resume_cc_q);
+  a_paused_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    paused_q |-> !r_issue && !rn_disc && !wd_ready_o && !cut_o);
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid_i && !job_ready_o |=> job_valid_i && $stable(

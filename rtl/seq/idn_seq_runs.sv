@@ -7,11 +7,14 @@
 //   bytes. A plane whose tag is cut stops at the next cycle boundary (cut_o pulse for the
 //   open sector) and its remaining descriptors are discarded, each passed on to the PHY
 //   adapter as a drop descriptor (disc_o, taken with drop_ready_i) so that its slot gets a
-//   dropped decode job. Done when the walker is idle and no descriptor is left.
+//   dropped decode job. Done when the walker is idle and no descriptor is left. bound_o
+//   marks a sector boundary, where the bus engine may pause the output for a job of
+//   another die; after resume_i the next sector starts with a column change (06h form for
+//   a two-plane read).
 // Latency: combinational beats from registers; one beat per cycle.
 // Handshakes: descriptors valid/ready (taken with their sector's first request, or on
 //   discard); disc_o valid (not depending on drop_ready_i) until drop_ready_i; active_i
-//   gates every beat; start_i (job accepted) clears the state.
+//   gates every beat; start_i (job accepted) clears the state; resume_i is a pulse.
 module idn_seq_runs #(
     parameter  idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
     localparam int unsigned       B   = CFG.PHY_BEATS
@@ -21,6 +24,7 @@ module idn_seq_runs #(
     input idn_pkg::idn_ctl_t ctl_i,
     // Job context
     input logic start_i,
+    input logic resume_i,  // output resumed after a pause: the next sector re-addresses
     input logic active_i,
     input logic [idn_chan_pkg::CH_AREA_W-1:0] area_i,
     input logic [1:0][idn_chan_pkg::CH_ROW_W-1:0] row_i,
@@ -41,6 +45,7 @@ module idn_seq_runs #(
     input logic wk_busy_i,
     // Beats of this cycle
     output logic done_o,
+    output logic bound_o,  // between two sectors, a descriptor left or coming
     output logic beat_ca_o,
     output logic beat_cmd_o,
     output logic [7:0] ca_byte_o,
@@ -74,6 +79,7 @@ module idn_seq_runs #(
   logic                    run_open_q;  // next sector opens a run (timing check applies)
   logic    [CH_AREA_W-1:0] rem_q;  // bytes left of the sector area being read
   logic                    dplane_q;  // plane of the sector area being read
+  logic                    need_cc_q;  // resumed: the next sector needs a column change
 
   logic    [CH_AREA_W-1:0] rem_use;
   logic                    sec_start;
@@ -93,8 +99,13 @@ module idn_seq_runs #(
     end
   end
 
+  // No request is open and the next sector has no column change under way. Right after a
+  // column change (run_open_q) the boundary is not offered: the change would be lost.
+  assign bound_o = ((rst_q == R_NEXT) || ((rst_q == R_DATA) && sec_start && !run_open_q)) &&
+      (wd_valid_i || wk_busy_i);
+
   assign rx_first_o = sec_start;
-  assign rx_last_o  = (rem_use <= BEATS_A);
+  assign rx_last_o = (rem_use <= BEATS_A);
 
   // Column change bytes: 06h col col row row row E0h, or 05h col col E0h.
   always_comb begin
@@ -128,7 +139,7 @@ module idn_seq_runs #(
           if (wd_valid_i) begin
             if (cut_i[wd_plane_i]) begin
               r_discard = drop_ready_i;
-            end else if (wd_run_first_i && !(wd_plane_first_i && fast_first_i)) begin
+            end else if (need_cc_q || (wd_run_first_i && !(wd_plane_first_i && fast_first_i))) begin
               r_to_chg = 1'b1;
             end else begin
               r_to_data = 1'b1;
@@ -149,7 +160,7 @@ module idn_seq_runs #(
           if (!sec_start && cut_i[dplane_q]) begin
             cut_o     = 1'b1;
             r_to_next = 1'b1;
-          end else if (sec_start && (!wd_valid_i || cut_i[wd_plane_i] ||
+          end else if (sec_start && (!wd_valid_i || cut_i[wd_plane_i] || need_cc_q ||
                                      (wd_run_first_i && !run_open_q))) begin
             r_to_next = 1'b1;
           end else if (cr_avail_i && (!run_open_q || ok_dout_i)) begin
@@ -169,12 +180,16 @@ module idn_seq_runs #(
       cc_q       <= '0;
       run_open_q <= 1'b0;
       rem_q      <= '0;
+      need_cc_q  <= 1'b0;
     end else if (start_i) begin
       rst_q      <= R_NEXT;
       cc_q       <= '0;
       run_open_q <= 1'b0;
       rem_q      <= '0;
+      need_cc_q  <= 1'b0;
     end else begin
+      if (resume_i) need_cc_q <= 1'b1;
+      else if (r_to_chg) need_cc_q <= 1'b0;
       if (r_to_chg) begin
         rst_q <= R_CHG;
         cc_q  <= '0;
@@ -197,7 +212,7 @@ module idn_seq_runs #(
 
   always_ff @(posedge clk_i) begin
     if (r_to_chg) begin
-      cc_enh_q   <= wd_plane_first_i && two_plane_i;
+      cc_enh_q   <= (wd_plane_first_i || need_cc_q) && two_plane_i;
       cc_plane_q <= wd_plane_i;
       cc_col_q   <= wd_col_i;
     end
@@ -211,6 +226,8 @@ module idn_seq_runs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) wd_ready_o |-> wd_valid_i);
   a_one_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(beat_ca_o && issue_o));
+  a_resume_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resume_i |-> !active_i && bound_o);
   a_disc_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disc_o && !drop_ready_i |=> disc_o);
 `endif
