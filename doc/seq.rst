@@ -319,9 +319,14 @@ Interleaving
 ------------
 
 While a die is in tR, tPROG or tBERS, its context holds no bus request, so the other dies'
-jobs run. With one random 4 KiB read per die (four dies, datacenter, t = 40, tR = 4,000
-cycles), the smoke bench measures the DQ bus busy 85 % of 20,000 cycles after warm-up:
-each read costs its 1,102 data-out cycles plus about 120 cycles of command and gap time.
+jobs run, and a read start may run between the sectors of another die's data output (see
+above). With random 4 KiB reads, one stream per die and the next read of each die already
+queued (four dies, datacenter, t = 40, tR = 4,000 cycles, ``chan_dq_busy_dc``), the
+channel bench measures the DQ bus busy 83.6 % of 20,000 cycles after the first data: each
+read costs its 1,102 data-out cycles plus the command and gap time. In that bench every
+die's tR already overlaps the other dies' outputs, so an inserted start only moves the
+start earlier and its pause costs bus time; inserts pay where a die's next read arrives
+while another die's output runs (the top-level DQ busy and read acceptance tests).
 
 Data output
 -----------
