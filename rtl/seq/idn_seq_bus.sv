@@ -1,26 +1,22 @@
 // idn_seq_bus: bus engine of the channel sequencer.
-// Function: runs one bus job at a time (operation start, status poll, data output, channel
-//   reset of one die) as a list of steps (command, address, data-in, data-out, waits),
-//   selects the die's CE# (T_CH before CE# high, T_CS after CE# low) and spaces every beat
-//   by the NAND timing registers: T_CA between command, address and data beats, T_ADL
-//   address to data-in, T_WHR command/address to data-out, T_CCS column change to
-//   data-out, T_RR ready to data-out, T_RHW last returned byte to the next write beat,
-//   T_WB plus the R/B# synchronizer latency before R/B# is trusted. Data output streams
-//   PHY_BEATS bytes per cycle against receive credits, one sector area after the other
-//   (the area's last cycle carries its remaining bytes), with one column change per run of
-//   contiguous selected sectors; an abort of the plane's tag cuts it at the next cycle.
-//   Data input drains the PHY adapter's transmit FIFO; before the first group of a sector
-//   that follows a hole it issues a change write column (85h col col, then T_ADL and T_CCS
-//   before the next data beat).
-//   At a sector boundary of a data output the engine takes one read start job of another
-//   die (ins_open_o): CE# switches to that die, the job runs, its result pulses, CE#
-//   switches back and the output resumes with a column change. The timing counters are in
-//   idn_seq_tim, the data output of a read (step ST_RUNS) in idn_seq_runs.
+// Function: runs bus jobs (operation start, status poll, data output, channel reset of one
+//   die) as lists of steps (command, address, data-in, data-out, waits), selects the die's
+//   CE# (T_CH before CE# high, T_CS after CE# low) and spaces every beat by the NAND timing
+//   registers (T_CA, T_ADL, T_WHR, T_CCS, T_RR, T_RHW; T_WB plus the R/B# synchronizer
+//   latency before R/B# is trusted). Data output streams PHY_BEATS bytes per cycle against
+//   receive credits, one sector area after the other (the area's last cycle carries its
+//   remaining bytes), with one column change per run of contiguous selected sectors; an
+//   abort of the plane's tag cuts it at the next cycle. Data input drains the PHY adapter's
+//   transmit FIFO, with a change write column (85h col col) before a sector after a hole.
+//   At a sector boundary of a data output one read start of another die may run
+//   (ins_open_o): CE# switches to that die, the job runs and reports, CE# switches back and
+//   the output resumes with a column change. Timing counters: idn_seq_tim; data output of
+//   a read (step ST_RUNS): idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
 // Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for a read
-//   start of another die); results are one-cycle pulses;
-//   walker descriptors valid/ready; receive descriptors pushed with the sector's first
-//   data-out cycle (the PHY adapter's queue always has room); transmit FIFO valid/ready.
+//   start of another die); results are one-cycle pulses; walker descriptors valid/ready;
+//   receive descriptors pushed with the sector's first data-out cycle (the PHY adapter's
+//   queue always has room); transmit FIFO valid/ready.
 module idn_seq_bus #(
     parameter  idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
     localparam int unsigned       B   = CFG.PHY_BEATS,
