@@ -136,6 +136,15 @@ with two planes the wait for R/B# after 32h and seven more beats) and the column
 (four or seven beats, then ``max(T_WHR, T_CCS)``), about 150 cycles at the reset timings
 against a sector's data output of about 280 (t = 40, datacenter).
 
+Measured on this RTL at the datacenter top level: random 4 KiB reads, one per die
+(``top_acc_dq_dc``), keep every channel's DQ bus between 81.0 % and 82.9 % busy over
+20,000 cycles (the specification asks for 80 %); two-plane 16 KiB cache reads across 32
+dies (``top_acc_read_dc``) deliver 28.02 bytes per cycle in the steady window (middle half
+of the data) and 26.28 over the whole run (the specification asks for 26). In both, a
+die's next read arrives while another die's output runs, and its tR now overlaps that
+output. In the channel bench, where every die's next read is already queued
+(``chan_dq_busy``), the inserts cost bus time instead (see Interleaving).
+
 CE# and timing rules
 --------------------
 
