@@ -19,6 +19,8 @@ module idn_lint_lane;
   logic                                      fold_q;
   idn_codec_pkg::idn_lane_job_t              job;
   logic                                      job_ready;
+  logic                                      idle;
+  logic                                      ahead;
   buf_req_t                                  buf_req;
   logic                                      buf_req_valid;
   buf_rsp_t                                  buf_rsp;
@@ -54,6 +56,8 @@ module idn_lint_lane;
       .job_i           (job),
       .job_valid_i     (stim_q[200]),
       .job_ready_o     (job_ready),
+      .idle_o          (idle),
+      .ahead_o         (ahead),
       .buf_req_o       (buf_req),
       .buf_req_valid_o (buf_req_valid),
       .buf_req_ready_i (stim_q[201]),
@@ -71,8 +75,8 @@ module idn_lint_lane;
     if (!rst_n) begin
       fold_q <= 1'b0;
     end else begin
-      fold_q <= fold_q ^ job_ready ^ (^buf_req) ^ buf_req_valid ^ (^syn) ^ syn_valid ^
-                (^enc_done) ^ enc_done_valid;
+      fold_q <= fold_q ^ job_ready ^ idle ^ ahead ^ (^buf_req) ^ buf_req_valid ^ (^syn) ^
+                syn_valid ^ (^enc_done) ^ enc_done_valid;
     end
   end
 

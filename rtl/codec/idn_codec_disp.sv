@@ -4,10 +4,12 @@
 //   one (sector of an aborted read) DROPPED, a decode job whose zero count is at or below
 //   the erased threshold ERASED, all at once through a small result FIFO and without a
 //   lane, so an erased sector never reaches the solvers.
-//   Every other job goes to a free lane: an idle one (no job given and not returned) first,
-//   else the lowest lane whose job queue has room. A requester is considered only when its
-//   destination can take the job and its slot holds no job of the codec (busy), so every
-//   grant is a transfer and no free lane waits behind a blocked job.
+//   Every other job goes to a lane with room in its job queue, in this order: a lane with
+//   no job given and not returned, a lane whose unit stream is empty, a lane whose read
+//   side still reads its only job (the new job follows without a gap), any other; the
+//   lowest lane within a class. A requester is considered only when its destination can
+//   take the job and its slot holds no job of the codec (busy), so every grant is a
+//   transfer and no free lane waits behind a blocked job.
 // Latency: a job is passed to its lane or to the result FIFO in the cycle it is accepted;
 //   a shortcut result is valid the next cycle.
 // Handshakes: job ports valid/ready (ready may depend on valid); lane jobs valid/ready;
@@ -27,10 +29,13 @@ module idn_codec_disp #(
     // Erased threshold (register ERASED_THRESH) and slots holding a job
     input  logic                         [idn_pkg::IDN_ZCNT_W-1:0] erased_thresh_i,
     input  logic                         [    CFG.BUF_SECTORS-1:0] busy_i,
-    // Lanes: one job bus, valid per lane; a pulse per lane result (syndromes or encode done)
+    // Lanes: one job bus, valid per lane; stream state (idle, reading its only job ahead);
+    // a pulse per lane result (syndromes or encode done)
     output idn_codec_pkg::idn_lane_job_t                           lane_job_o,
     output logic                         [      CFG.NUM_LANES-1:0] lane_job_valid_o,
     input  logic                         [      CFG.NUM_LANES-1:0] lane_job_ready_i,
+    input  logic                         [      CFG.NUM_LANES-1:0] lane_idle_i,
+    input  logic                         [      CFG.NUM_LANES-1:0] lane_ahead_i,
     input  logic                         [      CFG.NUM_LANES-1:0] lane_ret_i,
     // Raw and erased results
     output idn_pkg::idn_sec_res_t                                  sc_res_o,
@@ -59,7 +64,9 @@ module idn_codec_disp #(
   // Lane choice
   // ---------------------------------------------------------------------------------------
   logic [NL-1:0][OUT_W-1:0] out_q;
+  logic [NL-1:0]            lane_free;
   logic [NL-1:0]            lane_idle;
+  logic [NL-1:0]            lane_ahead;
   logic [NL-1:0]            lane_pick;
   logic                     lane_avail;
 
@@ -67,10 +74,27 @@ module idn_codec_disp #(
     return v & (~v + NL'(1));
   endfunction
 
+  // Preference, lowest lane within a class: a lane with no job and no result outstanding,
+  // then any lane with an empty stream (a result still waiting for the solvers), then a
+  // lane whose read side still walks its only job (the new job's words are read before
+  // that job's last units, so it follows without a gap), then any lane with room.
   for (genvar l = 0; l < NL; l++) begin : g_idle
-    assign lane_idle[l] = lane_job_ready_i[l] && (out_q[l] == '0);
+    assign lane_free[l]  = lane_job_ready_i[l] && lane_idle_i[l] && (out_q[l] == '0);
+    assign lane_idle[l]  = lane_job_ready_i[l] && lane_idle_i[l];
+    assign lane_ahead[l] = lane_job_ready_i[l] && lane_ahead_i[l];
   end
-  assign lane_pick  = (lane_idle != '0) ? lowest_one(lane_idle) : lowest_one(lane_job_ready_i);
+
+  always_comb begin
+    if (lane_free != '0) begin
+      lane_pick = lowest_one(lane_free);
+    end else if (lane_idle != '0) begin
+      lane_pick = lowest_one(lane_idle);
+    end else if (lane_ahead != '0) begin
+      lane_pick = lowest_one(lane_ahead);
+    end else begin
+      lane_pick = lowest_one(lane_job_ready_i);
+    end
+  end
   assign lane_avail = (lane_job_ready_i != '0);
 
   // ---------------------------------------------------------------------------------------
@@ -189,6 +213,10 @@ module idn_codec_disp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));
   a_lane_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_job_valid_o));
+  // No job waits behind a lane's stream while another lane's stream is empty
+  a_lane_idle_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_lane && (lane_idle != '0) |-> (lane_job_valid_o & lane_idle) != '0);
   // A lane takes every job given to it
   a_lane_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

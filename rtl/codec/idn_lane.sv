@@ -25,6 +25,9 @@ module idn_lane #(
     input  idn_codec_pkg::idn_lane_job_t job_i,
     input  logic                         job_valid_i,
     output logic                         job_ready_o,
+    // Stream state for the lane choice (from registers)
+    output logic                         idle_o,            // no job queued, unit stage empty
+    output logic                         ahead_o,           // one job, its words still being read
     // Buffer client port
     output buf_req_t                     buf_req_o,
     output logic                         buf_req_valid_o,
@@ -114,6 +117,7 @@ module idn_lane #(
   assign rd_job        = jq_q[jq_rp_q[0]];
   assign use_job       = jq_q[jq_up_q[0]];
 
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       jq_wp_q <= '0;
@@ -183,6 +187,15 @@ module idn_lane #(
       .buf_rsp_i      (buf_rsp_i),
       .buf_rsp_valid_i(buf_rsp_valid_i)
   );
+
+  // A job given to an idle lane starts after the fixed read latency; one given while the
+  // read side still walks the only queued job's words has its first words read before that
+  // job's last units leave the word FIFO (the FIFO holds two words of read-ahead), so it
+  // follows without a gap. Any other lane with room (the read side done with its job, or
+  // only the last unit in the unit stage) would leave a gap of the read latency less the
+  // units still ahead of the new job.
+  assign idle_o  = !use_job_valid && !unit_valid;
+  assign ahead_o = ((jq_wp_q - jq_up_q) == 2'd1) && rd_job_valid;
 
   // A unit is loaded for the job at the use pointer, which moves on with the job's last
   // unit: the job is registered with the unit (loaded whenever the unit stage is free).

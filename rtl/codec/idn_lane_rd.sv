@@ -7,7 +7,8 @@
 //   FIFO head word into LANE_W-bit units, byte order reversed so that the first byte in
 //   time sits in the top bits, and counts use_job_units_i units per job (first, last,
 //   unit index), then drops the rest of the last word.
-// Latency: request register to the port; response to unit out 2 cycles (FIFO, unit stage).
+// Latency: request register to the port; response to unit out 1 cycle (the word FIFO falls
+//   through when empty; unit stage register).
 // Handshakes: buf_req valid/ready; buf_rsp valid only (fixed latency, in order); unit
 //   valid/ready; job ports: valid with a done/ready pulse.
 module idn_lane_rd #(
@@ -120,7 +121,9 @@ module idn_lane_rd #(
   assign buf_req_valid_o = req_v_q;
 
   // ---------------------------------------------------------------------------------------
-  // Word FIFO: never full when a response arrives (reservation).
+  // Word FIFO: never full when a response arrives (reservation). Fall-through: a response
+  // that finds the FIFO empty is cut into its first unit in the cycle it arrives, so the
+  // first unit of a job follows its first response by one cycle (the unit stage).
   // ---------------------------------------------------------------------------------------
   logic wf_in_ready;
   logic wf_out_valid;
@@ -128,8 +131,9 @@ module idn_lane_rd #(
   logic [RESV_W-1:0] wf_count;
 
   idn_fifo #(
-      .T    (word_t),
-      .DEPTH(WF_DEPTH)
+      .T           (word_t),
+      .DEPTH       (WF_DEPTH),
+      .FALL_THROUGH(1'b1)
   ) u_word_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -29,6 +29,8 @@ module tb_idn_lane;
       .job_i           (vif.job),
       .job_valid_i     (vif.job_valid),
       .job_ready_o     (vif.job_ready),
+      .idle_o          (),
+      .ahead_o         (),
       .buf_req_o       (vif.buf_req),
       .buf_req_valid_o (vif.buf_req_valid),
       .buf_req_ready_i (vif.buf_req_ready),
