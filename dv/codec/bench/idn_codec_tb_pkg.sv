@@ -1,6 +1,7 @@
 // idn_codec_tb_pkg: the codec bench classes (one per included file): the job record, the
-// scoreboard, the buffer model, the job drivers, the result sink, the environment, the test
-// base and the tests. Expected values come from the galois vectors and idn_ref_pkg.
+// lane probe, the scoreboard, the buffer model, the job drivers, the result sink, the
+// environment, the test base and the tests. Expected values come from the galois vectors and
+// idn_ref_pkg.
 package idn_codec_tb_pkg;
   import idn_pkg::*;
   import idn_codec_tb_types_pkg::*;
@@ -8,6 +9,7 @@ package idn_codec_tb_pkg;
   typedef class idn_codec_sb;
 
   `include "idn_codec_job.svh"
+  `include "idn_codec_lane_probe.svh"
   `include "idn_codec_buf_model.svh"
   `include "idn_codec_sb.svh"
   `include "idn_codec_dec_driver.svh"
@@ -24,4 +26,5 @@ package idn_codec_tb_pkg;
   `include "idn_codec_test_tput.svh"
   `include "idn_codec_test_unc_roots.svh"
   `include "idn_codec_test_ooo.svh"
+  `include "idn_codec_test_switch.svh"
 endpackage

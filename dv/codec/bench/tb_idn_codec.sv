@@ -1,7 +1,7 @@
 // tb_idn_codec: whole-codec bench around idn_codec. Clock, reset, the bench interface, the
 // design, the cycle counter and watchdog, handshake assertions on every codec output, and
 // the test chosen by +test=<vectors|random|tswitch|abort|reset|latency|tput|
-// unc_roots|ooo>.
+// unc_roots|ooo|switch>.
 // Plusargs: +name=<test name> +seed=<n> +max_cycles=<n> (watchdog) and the tests' own.
 // Prints IDN-TEST PASS <name>, or IDN-TEST FAIL <name>: <reason> and stops with $fatal.
 module tb_idn_codec;
@@ -53,6 +53,17 @@ module tb_idn_codec;
   );
 
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
+
+  // Lane probe: decode job taken into a lane's job queue, first and last unit taken.
+  for (genvar l = 0; l < NL; l++) begin : g_lane_probe
+    always @(posedge clk) begin
+      if (vif.rst_n)
+        idn_codec_lane_probe::event_at(
+            l, u_dut.g_lane[l].u_lane.jq_push && !u_dut.g_lane[l].u_lane.job_i.enc,
+            u_dut.g_lane[l].u_lane.dec_take && u_dut.g_lane[l].u_lane.unit_first,
+            u_dut.g_lane[l].u_lane.dec_take && u_dut.g_lane[l].u_lane.unit_last, vif.cycle);
+    end
+  end
 
   // Cycle watchdog
   always @(posedge clk) begin
@@ -162,6 +173,11 @@ module tb_idn_codec;
       end
       "ooo": begin
         idn_codec_test_ooo t;
+        t = new(env, name);
+        test = t;
+      end
+      "switch": begin
+        idn_codec_test_switch t;
         t = new(env, name);
         test = t;
       end
