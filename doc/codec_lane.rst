@@ -163,9 +163,50 @@ Buffer port
 
 Requests go through one register; spare-word writes have priority. A read is issued only
 when the three-word FIFO has room for it, counting requests in the port, in flight and
-held (``resv``), so a response never finds the FIFO full. The read side runs one job
-ahead (two-entry job queue), so sectors follow each other with no bubble. ``enc_done``
-leaves after the buffer has accepted the sector's last spare word.
+held (``resv``), so a response never finds the FIFO full. The FIFO falls through when
+empty: a response that finds it empty is cut into its first unit in the cycle it arrives.
+The read side runs one job ahead (two-entry job queue), so sectors follow each other with
+no bubble. ``enc_done`` leaves after the buffer has accepted the sector's last spare word.
+
+Job switch
+----------
+
+The job queue has two entries with three pointers: write, read (the job whose words the
+read side requests) and use (the job whose units the converter counts). The read pointer
+moves on in the cycle the last word of its job is requested, whatever the position of the
+unit side, so the next job's first request is issued in the cycle after the job is in the
+queue, or, when the three words of read-ahead are all reserved, in the cycle the FIFO
+head is popped. The converter starts the next job's units on the next word after the last
+unit of the previous one (the rest of that word is dropped), with no cycle in between.
+
+A job taken into the queue in cycle ``p`` of an idle lane has its first unit in cycle
+``p + L0``: one cycle to the read pointer, the request register, the buffer read latency
+(3 cycles in the top, ``RD_LAT`` of the buffer chapter) and the unit stage; ``L0 = 6`` in
+the top and 5 in the codec bench (buffer model latency 2). A job taken ``o`` cycles before
+the previous job's last unit (cycle ``e``) has its first unit in cycle
+``max(e + 1, p + L0)``: no gap when ``o >= L0 - 1``, a gap of ``L0 - 1 - o`` cycles
+otherwise. The dispatcher (codec chapter) gives a job to a lane with an empty stream, else
+to a lane whose read side still reads its only job (``ahead_o``): when that job's last
+word is requested, a streaming lane still holds its read-ahead (up to three words, 24
+units in the datacenter configuration and 12 in the boot one), more than ``L0``, so the
+new job follows without a gap unless bank waits have emptied the read-ahead. A job goes
+to a lane near the end of its sector only when every lane is in that state or full; only
+then can a gap remain, at most ``L0 - 1`` cycles (5 in the top) when the job arrives with
+the last unit.
+
+Measured by ``codec_switch_dc`` and ``codec_switch_boot`` (lane probe on the job queue and
+the unit stream; see the test's header). ``L0`` is 5 cycles in both configurations
+(buffer model latency 2). (a) Every lane streaming, all ending within a few cycles of each
+other, one more sector arriving: taken 4 to 30 cycles before the lanes' ends (datacenter;
+4 to 17 boot), it follows with no gap; taken 3, 2 or 1 cycles before, it leaves 1, 2 or 3
+cycles (``L0 - 1 - o``: every lane is at the end of its sector); every first unit is at
+``max(e + 1, p + L0)``. (b) One lane 1 to 4 cycles from the end of its sector, the others
+about half a sector from theirs: every arriving sector goes to a lane that reads it in
+time and follows with no gap (eight rounds). ``t`` switches between ``T_MAX``, ``T_MIN``
+and random from job to job in both parts. The same test on the previous version (where no
+lane had nothing outstanding, the dispatcher chose the lowest lane with room; the word
+FIFO did not fall through) measured ``L0 = 6`` and failed part (b): each of the eight
+sectors went behind the ending lane, with gaps of 4, 3, 2 and 1 cycles (``L0 - 1 - o``).
 
 Measured (lane test, ``dv/codec/lane``)
 ---------------------------------------
