@@ -208,6 +208,19 @@ lane had nothing outstanding, the dispatcher chose the lowest lane with room; th
 FIFO did not fall through) measured ``L0 = 6`` and failed part (b): each of the eight
 sectors went behind the ending lane, with gaps of 4, 3, 2 and 1 cycles (``L0 - 1 - o``).
 
+In the top (``top_codec_tput_dc``: datacenter, all channels reading, t = 40 with 20
+errors) the worst lane measured 63.71 bits per cycle while it has work with this lane
+choice, 63.72 with the previous one (below the target of 64). A diagnostic copy of the top
+bench (counters on the lane's unit stage, word FIFO and request port; not part of the
+project's benches) classified the lost cycles of that lane (lane 3) up to 10,000 cycles
+before the end of the run: 60,425 cycles counted, 60,160 units; no cycle waited for a bank
+grant in the middle of a sector and none for the syndrome output; 36 were switch gaps of
+jobs given to it near the end of its sector while every other lane's queue was full
+(arrivals 1 to 7 cycles before its last unit); 229 were the cycle after each of its 229
+run-outs, which the unit probe counts although the lane holds no job in it. Not done: a
+third job queue entry (a full lane would then still take a job and read it ahead instead
+of the ending lane) and any change of the probe.
+
 Measured (lane test, ``dv/codec/lane``)
 ---------------------------------------
 
