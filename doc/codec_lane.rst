@@ -215,11 +215,12 @@ bench (counters on the lane's unit stage, word FIFO and request port; not part o
 project's benches) classified the lost cycles of that lane (lane 3) up to 10,000 cycles
 before the end of the run: 60,425 cycles counted, 60,160 units; no cycle waited for a bank
 grant in the middle of a sector and none for the syndrome output; 36 were switch gaps of
-jobs given to it near the end of its sector while every other lane's queue was full
-(arrivals 1 to 7 cycles before its last unit); 229 were the cycle after each of its 229
+jobs given to it near the end of its sector when no lane had an empty stream or a read
+side still on its only job (arrivals 1 to 7 cycles before its last unit; in 10 of those
+cycles the first read waited for its bank); 229 were the cycle after each of its 229
 run-outs, which the unit probe counts although the lane holds no job in it. Not done: a
-third job queue entry (a full lane would then still take a job and read it ahead instead
-of the ending lane) and any change of the probe.
+third job queue entry (a lane with two jobs would then still take one and read it ahead,
+instead of a lane at the end of its sector) and any change of the probe.
 
 Measured (lane test, ``dv/codec/lane``)
 ---------------------------------------
