@@ -84,11 +84,13 @@ class idn_unit_probe;
   static longint lane_cyc[MAX_LANES];
   static bit lane_run[MAX_LANES];
 
+  // A cycle counts only while the lane has work in that cycle: the cycle after the lane's
+  // last unit, with no job left, ends the run and is not counted.
   static function void lane_cycle(int unsigned l, bit has_job, bit take);
     if (take) lane_run[l] = 1;
+    else if (!has_job) lane_run[l] = 0;
     if (lane_run[l]) lane_cyc[l]++;
     if (take) lane_units[l]++;
-    if (!has_job) lane_run[l] = 0;
   endfunction
 
   static function void lane_clear();
