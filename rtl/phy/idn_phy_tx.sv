@@ -4,11 +4,13 @@
 //   BEATS bytes (the area's last group carries the remaining bytes only), scrambles them
 //   (LFSR loaded with the sector seed at the area start) and queues them in the transmit
 //   FIFO that the sequencer drains with data-in cycles. The first group of an area that
-//   follows a hole carries the change write column flag and the area's column.
-// Latency: descriptor to first FIFO entry: one buffer read latency plus 2 cycles.
+//   follows a hole carries the change write column flag and the area's column. Reports
+//   each slot whose last word has returned from the buffer (its data has left the buffer).
+// Latency: descriptor to first FIFO entry: one buffer read latency plus 2 cycles; slot
+//   read report in the cycle the area's last word returns.
 // Handshakes: descriptors valid/ready; buffer reads are issued only with room in the word
 //   staging FIFO for their response (fixed-latency responses, no back-pressure); the
-//   transmit FIFO is valid/ready towards the sequencer.
+//   transmit FIFO is valid/ready towards the sequencer; slot read reports are pulses.
 module idn_phy_tx #(
     parameter  idn_pkg::idn_cfg_t CFG    = idn_pkg::IDN_CFG_DATACENTER,
     parameter  type               word_t = logic,
@@ -34,7 +36,10 @@ module idn_phy_tx #(
     output logic                        [                   B-1:0]      txq_be_o,
     output logic                                                        txq_last_o,
     output logic                                                        txq_jump_o,
-    output idn_chan_pkg::idn_chan_col_t                                 txq_col_o
+    output idn_chan_pkg::idn_chan_col_t                                 txq_col_o,
+    // Slot whose area has been read whole (pulse, in descriptor order)
+    output logic                                                        rdone_valid_o,
+    output idn_pkg::idn_slot_t                                          rdone_slot_o
 );
 
   import idn_pkg::*;
@@ -124,6 +129,42 @@ module idn_phy_tx #(
       end
     end
   end
+
+  // Read tags in issue order: the slot and whether the read is its area's last word. The
+  // responses return in order, so the tag at the head names the response of this cycle.
+  // At most STG_DEPTH reads are in flight (room above), so the tag queue never fills.
+  typedef struct packed {
+    logic      last;
+    idn_slot_t slot;
+  } rtag_t;
+
+  rtag_t                  rt_in;
+  rtag_t                  rt_out;
+  logic                   rt_in_ready;
+  logic                   rt_valid;
+  logic [STG_CW-1:0]      rt_cnt;
+
+  assign rt_in = '{last: last_word, slot: hd.slot};
+
+  idn_fifo #(
+      .T    (rtag_t),
+      .DEPTH(STG_DEPTH)
+  ) u_rtag (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rd_grant_i),
+      .in_ready_o (rt_in_ready),
+      .in_data_i  (rt_in),
+      .out_valid_o(rt_valid),
+      .out_ready_i(rsp_valid_i),
+      .out_data_o (rt_out),
+      .count_o    (rt_cnt)
+  );
+
+  // The area's last word is in the staging FIFO: nothing of the slot is read again (the
+  // descriptor has left the queue), so the slot may be freed.
+  assign rdone_valid_o = rsp_valid_i && rt_out.last;
+  assign rdone_slot_o  = rt_out.slot;
 
   idn_fifo #(
       .T    (idn_chan_txd_t),
@@ -269,6 +310,13 @@ module idn_phy_tx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> stg_in_ready);
   a_no_rsp_unasked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> (outst_q != '0));
+  // The read tags follow the reads in flight one for one.
+  a_rtag_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_grant_i |-> rt_in_ready);
+  a_rtag_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> rt_valid);
+  a_rtag_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rt_cnt) == 32'(outst_q));
   a_grant_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_grant_i |-> rd_valid_o);
   a_area_nonzero :

@@ -3,9 +3,9 @@
 //   and one suspended operation per die; the row address and the sector area size are
 //   derived once at intake), arbitrates the dies' bus jobs onto one bus engine so that
 //   commands and data of one die run while others are busy, walks sector positions and
-//   slot chains for data transfers, frees program slots after their plane's confirm
-//   command, times out busy phases and then resets the channel (FFh to every die, T_RST,
-//   RESET_DONE), and emits the operation events.
+//   slot chains for data transfers, frees each program slot once the PHY adapter has read
+//   its last word from the buffer, times out busy phases and then resets the channel (FFh
+//   to every die, T_RST, RESET_DONE), and emits the operation events.
 // Latency: an operation for an idle die reaches the bus 3 cycles after acceptance (plus
 //   CE# switching and timing waits).
 // Handshakes: op_i valid/ready (ready depends on the target die's pending register);
@@ -70,6 +70,9 @@ module idn_seq #(
     input  logic                                                       txq_last_i,
     input  logic                                                       txq_jump_i,
     input  idn_chan_pkg::idn_chan_col_t                                txq_col_i,
+    // Program slot read whole by the PHY adapter (pulse, in descriptor order)
+    input  logic                                                       tx_rdone_valid_i,
+    input  idn_pkg::idn_slot_t                                         tx_rdone_slot_i,
     // Synchronized R/B# (1: ready)
     input  logic                        [                  D-1:0]      rb_i,
     // Operation accepted (tags that start on this channel)
@@ -453,9 +456,15 @@ module idn_seq #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Program slot frees: queued in walk order, released per plane after its confirm.
+  // Program slot frees: queued in walk order, each released once the PHY adapter has read
+  // its last word. The walker pushes a slot together with its sector descriptor (fill
+  // positions push neither a slot nor a read), and the adapter reads the descriptors in
+  // order, so the n-th read report names the n-th slot queued: releases count reports.
+  // The data input job that sends the data always runs to its confirm (a channel reset
+  // waits for it), and the adapter never reads a slot again, so the slot is not needed
+  // once its data is in the adapter.
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned REL_W = $clog2(2 * FREE_DEPTH + 1);
+  localparam int unsigned REL_W = $clog2(FREE_DEPTH + 1);
 
   idn_slot_t                            fq_slot;
   logic                                 fq_valid;
@@ -486,7 +495,7 @@ module idn_seq #(
     if (!rst_ni) begin
       rel_q <= '0;
     end else begin
-      rel_q <= rel_q + (release_v ? REL_W'(release_cnt) : '0) - REL_W'(fq_pop);
+      rel_q <= rel_q + REL_W'(tx_rdone_valid_i) - REL_W'(fq_pop);
     end
   end
 
@@ -545,8 +554,65 @@ module idn_seq #(
     free_valid_o && !free_ready_i |=> free_valid_o && $stable(
       free_o
   ));
+  // Program slot frees. A read report names a queued slot that is not yet released.
   a_release_covered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rel_q) <= 32'(fq_cnt));
+  a_rdone_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_rdone_valid_i |-> 32'(rel_q) < 32'(fq_cnt));
+
+  // Per slot: read whole by the adapter and not yet freed. A slot is freed only after its
+  // data was read, and read once before each free (so no slot of a program is freed twice).
+  logic [(1 << IDN_SLOT_W)-1:0] chk_read_q;
+  logic                         chk_free_hs;
+
+  assign chk_free_hs = free_valid_o && free_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_read_q <= '0;
+    end else begin
+      if (tx_rdone_valid_i) chk_read_q[tx_rdone_slot_i] <= 1'b1;
+      if (chk_free_hs) chk_read_q[fq_slot] <= 1'b0;
+    end
+  end
+
+  a_free_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_free_hs |-> chk_read_q[fq_slot]);
+  a_read_once_per_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_rdone_valid_i |-> !chk_read_q[tx_rdone_slot_i]);
+
+  // Per data input: slots read and slots confirmed since the walk started. Every slot of a
+  // plane has been read when its confirm is issued, and at the end of the data input every
+  // slot of the program has been freed or is queued with its release counted.
+  logic                 chk_pw_q;
+  logic [IDN_SECT_W+1:0] chk_rd_q;
+  logic [IDN_SECT_W+1:0] chk_cf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_pw_q <= 1'b0;
+      chk_rd_q <= '0;
+      chk_cf_q <= '0;
+    end else if (wk_start && wk_prog) begin
+      chk_pw_q <= 1'b1;
+      chk_rd_q <= '0;
+      chk_cf_q <= '0;
+    end else begin
+      if (jres_valid && (jres.jk == CH_JOB_START)) chk_pw_q <= 1'b0;
+      if (tx_rdone_valid_i) chk_rd_q <= chk_rd_q + (IDN_SECT_W + 2)'(1);
+      if (release_v) chk_cf_q <= chk_cf_q + (IDN_SECT_W + 2)'(release_cnt);
+    end
+  end
+
+  a_read_before_confirm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_v |-> chk_pw_q && (32'(chk_rd_q) >= 32'(chk_cf_q) + 32'(release_cnt)));
+  a_data_input_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jres_valid && (jres.jk == CH_JOB_START) && chk_pw_q |->
+      !wk_busy && (32'(rel_q) == 32'(fq_cnt)) && (chk_rd_q == chk_cf_q));
   a_job_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> job_ready);
   a_reset_wait_jres :
