@@ -12,7 +12,8 @@ Liveness
 
 The buffer manager's part of the scheduler's liveness argument (die scheduler chapter,
 Liveness): the resources are the reservation port, the free slots and the program quota.
-The port's head waits only for slots; slots are freed by the channels (program data sent),
+The port's head waits only for slots; slots are freed by the channels (program data read
+into the PHY adapter for the die),
 the DMA (read data written, failed fetches), the recovery engine (sectors not delivered) and
 chain releases, none of which waits for the port. The quota in force is
 ``min(prog_quota, BUF_SECTORS - MAX_RD)``, ``MAX_RD`` the largest read reservation (two planes
@@ -86,7 +87,9 @@ of a chain is not written; a client knows the length of its chain.
 *Frees.* ``NUM_CH + 2`` free ports (channels, DMA, recovery engine) and the release walker
 share one round-robin arbiter (``idn_rr_arb``); the winner is registered and pushed into the
 free list in the next cycle, and counted in the free count at the same time. A free with
-``prog`` set decrements the program-held count. Throughput one free per cycle.
+``prog`` set decrements the program-held count, so the count is the slots reserved by
+programs whose data has not yet been read out for the die (a page's count falls sector by
+sector during its data input). Throughput one free per cycle.
 
 *Chain releases.* ``rel_i`` (head slot and count, valid/ready, one at a time) frees a whole
 read chain that no client frees (a read that timed out before its data came out). The walker

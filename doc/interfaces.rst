@@ -356,8 +356,8 @@ which carries one chain per command: plane 0's at ``head_slot`` and plane 1's at
 ``head_slot_p1``. Sector indices (``idn_sect_t``, the address tag and the scrambler seed)
 are dense: sector ``i`` of plane ``p`` is ``p * SPP + i``, while the descriptor's sector
 mask uses bit ``16p + i``. Slots are freed one at a time (``idn_free_req_t``): read slots by the
-DMA after the host write response, program slots by the channel after the data is in the
-die's page register, failed or discarded slots by the recovery engine. A chain that no
+DMA after the host write response, program slots by the channel once their data has been
+read into the PHY adapter on its way to the die's page register, failed or discarded slots by the recovery engine. A chain that no
 client frees (a read that timed out before its data came out) is released whole by the
 scheduler (``idn_res_rel_t``: head and count).
 

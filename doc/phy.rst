@@ -105,6 +105,13 @@ flag and the area's column, so the sequencer issues 85h col col before it. The s
 drains the FIFO with data-in cycles (``we`` = the group's byte enables) until the plane's
 last group.
 
+Slot read reports: each buffer read pushes a tag (slot, last word of the area) into a tag
+FIFO of the staging depth, popped by its response (responses return in order, at most the
+staging depth in flight). The response of an area's last word pulses ``txr_valid_o`` (and ``txr_slot_o``)
+with the slot: the area is then in the adapter, which reads no slot twice, and the
+sequencer frees the slot (sequencer chapter, Program slot frees). Fill positions issue no
+read and give no report.
+
 Scrambler
 ---------
 
@@ -131,7 +138,8 @@ Request tag room; every return requested; returned beats contiguous; receive FIF
 every push (credits); sector framing (first cycle only with no open sector); decode job
 room; handshake stability of descriptors, decode jobs, buffer requests, receive words,
 transmit reads and the transmit FIFO output; staging room on every response, no
-unrequested response, grants only on requests, non-empty areas; ``we`` and ``re`` never
+unrequested response, read tags room and one per read in flight, grants only on requests,
+non-empty areas; ``we`` and ``re`` never
 together, CLE and ALE never together, at most one CE# low, returns only inside the DQS
 gate. Configuration checks at elaboration (``$fatal`` in if-generate blocks): legal
 configuration, PHY request type width, receive FIFO depth covering the PHY latency.

@@ -40,7 +40,8 @@ The rules that keep each wait pointing down the list:
   register value). Reads therefore find room as soon as the read slots in use drain.
 * Slots are released without the port: a read's slots free after its data reaches host
   memory (or at once, by a chain release, when the read timed out before its data came
-  out); a program's after its data reached the die, or when its fetch failed.
+  out); a program's one by one as the channel reads its data out for the die (sequencer
+  chapter, Program slot frees), or when its fetch failed.
 * The channel share only orders read reservations: a request without priority is chosen
   whenever none with priority asks, and it fits once ``MAX_RD`` slots more than its count
   are free, which the draining slots always reach (programs hold at most

@@ -163,8 +163,52 @@ costs the 85h sequence (three beats ``T_CA`` apart, then ``max(T_ADL, T_CCS)`` b
 next data beat) instead of ``A(t) / PHY_BEATS`` data cycles. With opcode table entry
 ``CHG_WCOL`` disabled, the data of a plane runs from its first to its last selected sector
 and every hole sends ``A(t)`` bytes of FFh instead (a fill position's descriptor reads no
-slot). Each plane's slots are freed (``free_o``, ``prog = 1``) after its confirm command
-has been issued.
+slot). Each slot is freed (``free_o``, ``prog = 1``) once the PHY adapter has read the last
+word of its sector area from the buffer (see Program slot frees below), so a page's first
+slots free while its later sectors are still being sent.
+
+Program slot frees
+------------------
+
+A program's slots are held from the reservation until the data of each has left the
+buffer. The sector walker pushes each selected sector's slot into the channel's free queue
+(``PLANES * SPP`` entries) in the cycle it hands the sector's descriptor to the PHY
+adapter's transmit path; fill positions push neither. The adapter reads the descriptors'
+areas in order and reports each slot whose last word has returned from the buffer (the
+area's words are then in its staging FIFO or already unpacked); the sequencer counts the
+reports and releases that many entries from the head of the free queue, one free per cycle
+through ``free_o``. Because both sides keep descriptor order, the n-th report names the
+n-th slot queued. Ordering and liveness:
+
+* Never before the data was read: a slot is released only by its own read report, which
+  comes with the response of its last word; the adapter reads each area once and never
+  goes back to the buffer for it, so nothing reads the slot after its free. A free
+  reaches the buffer manager, then the scheduler's next reservation, then a DMA fetch from
+  host memory before anything writes the slot again, all after the read.
+* Exactly once: each queued slot has exactly one read report (one descriptor per selected
+  sector, every descriptor taken by the adapter whole), and each entry leaves the queue
+  once. A program's data input is one bus job that always runs to its last confirm: a
+  channel reset waits for the running job and for the walker before it flushes the die
+  contexts, so a reset that comes in the middle of a data input (another die's timeout)
+  still sees every slot of the program read and queued for release; the flush does not
+  touch the free queue, whose releases complete after it. Programs are not cut by an
+  abort. A program flushed before its data input started (pending, or waiting for the
+  bus) pushed nothing and freed nothing.
+* Cache program chains: the next page's data input is a job of its own, started after the
+  previous page's confirm; its slots free as it is sent, while the previous page is in the
+  array. Change write column holes push nothing and read nothing, so they never shift the
+  order. A status failure is reported after the confirm, when every slot of the program
+  has been freed: the channel never sends a page's data twice (the failed program
+  completes with its status; the host still holds the data).
+* Progress: the queue has room for a whole two-plane page and frees leave it at one per
+  cycle whenever the buffer manager's free port is ready, which never waits for a
+  reservation (buffer manager chapter, Liveness); the walker waits for queue room only
+  while the adapter still reads the earlier entries, whose reports release them.
+
+A page thus frees its slots while it is sent: during a two-plane data input of 8,834
+cycles (datacenter, ``t = 40``) its 32 slots return about one per 276 cycles, and the next
+page of the channel can reserve and be fetched before the current one has reached its
+confirm.
 
 Cache program (``op.cache`` on a program; the die's next program follows it)::
 
@@ -365,8 +409,12 @@ only when offered, no request together with a command or address beat. Die conte
 pending register push only when empty; grants only with a request; job requests stable
 until granted (only the cut planes of a read grow, a timeout withdraws a poll); results
 only for the running job of this die; events stable until taken. Sequencer: operation die
-in range and stable; frees stable; released slots queued; jobs taken when offered; reset
-results only during the channel reset. Walker: start when idle, slot queue room, lookup
+in range and stable; frees stable; released slots queued and a read report only for a
+queued slot not yet released; a slot freed only after its read report and read once per
+free (no program slot freed twice); at a plane's confirm every slot of the plane has been
+read; at the end of a program's data input the walker is idle and every slot of the program
+freed or released in the queue; jobs taken when offered; reset results only during the
+channel reset. Walker: start when idle, slot queue room, lookup
 responses expected, handshake stability. Arbiter and credit counter (common cells):
 one-hot grants only to requesters, fairness; no take without credit, no overflow.
 Configuration checks (``$fatal`` in if-generate blocks at elaboration): configuration
@@ -390,7 +438,9 @@ Choices where the specification leaves room
 * Cache programs are pipelined one page deep: the next program's data input overlaps the
   previous page's array time; the previous page's status is FAILC of the first status read
   with RDY after the next confirm. A suspend is not taken during a cache program.
-* Program slots are freed per plane after that plane's confirm.
+* Program slots are freed one by one as the PHY adapter has read each sector's last word
+  from the buffer, before the plane's confirm (the data goes to the die from the
+  adapter's staging and transmit FIFOs).
 * DATA_DONE of a read is sent after its last request, before the last bytes have landed.
 * The first check of an operation that takes over after a cache read command, a resume or
   a suspend is ``POLL_INT`` after it; the timeout of a cache-read operation restarts when

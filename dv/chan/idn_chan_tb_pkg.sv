@@ -40,4 +40,6 @@ package idn_chan_tb_pkg;
   `include "idn_chan_test_cache_prog_pipe.svh"
   `include "idn_chan_test_cache_read_pipe.svh"
   `include "idn_chan_test_cache_fail.svh"
+  `include "idn_chan_test_prog_free.svh"
+  `include "idn_chan_test_reset_prog.svh"
 endpackage

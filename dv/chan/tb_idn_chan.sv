@@ -194,6 +194,14 @@ module tb_idn_chan;
         idn_chan_test_cache_fail t = new(env);
         return t;
       end
+      "chan_prog_free": begin
+        idn_chan_test_prog_free t = new(env);
+        return t;
+      end
+      "chan_reset_prog": begin
+        idn_chan_test_reset_prog t = new(env);
+        return t;
+      end
       "chan_reset_traffic": begin
         idn_chan_test_reset_traffic t = new(env);
         return t;

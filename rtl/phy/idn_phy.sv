@@ -58,8 +58,8 @@ module idn_phy #(
     output logic                                                       txq_jump_o,
     output idn_chan_pkg::idn_chan_col_t                                txq_col_o,
     // Program slot read whole (pulse): its data has left the buffer
-    output logic                                                       tx_rdone_valid_o,
-    output idn_pkg::idn_slot_t                                         tx_rdone_slot_o,
+    output logic                                                       txr_valid_o,
+    output idn_pkg::idn_slot_t                                         txr_slot_o,
     // Synchronized R/B# (1: ready)
     output logic                        [                  D-1:0]      rb_o,
     // NAND PHY interface
@@ -333,9 +333,9 @@ module idn_phy #(
       .txq_be_o   (txq_be_o),
       .txq_last_o (txq_last_o),
       .txq_jump_o (txq_jump_o),
-      .txq_col_o    (txq_col_o),
-      .rdone_valid_o(tx_rdone_valid_o),
-      .rdone_slot_o (tx_rdone_slot_o)
+      .txq_col_o  (txq_col_o),
+      .txr_valid_o(txr_valid_o),
+      .txr_slot_o (txr_slot_o)
   );
 
   // ---------------------------------------------------------------------------------------

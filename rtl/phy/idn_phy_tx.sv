@@ -38,8 +38,8 @@ module idn_phy_tx #(
     output logic                                                        txq_jump_o,
     output idn_chan_pkg::idn_chan_col_t                                 txq_col_o,
     // Slot whose area has been read whole (pulse, in descriptor order)
-    output logic                                                        rdone_valid_o,
-    output idn_pkg::idn_slot_t                                          rdone_slot_o
+    output logic                                                        txr_valid_o,
+    output idn_pkg::idn_slot_t                                          txr_slot_o
 );
 
   import idn_pkg::*;
@@ -138,11 +138,11 @@ module idn_phy_tx #(
     idn_slot_t slot;
   } rtag_t;
 
-  rtag_t                  rt_in;
-  rtag_t                  rt_out;
-  logic                   rt_in_ready;
-  logic                   rt_valid;
-  logic [STG_CW-1:0]      rt_cnt;
+  rtag_t              rt_in;
+  rtag_t              rt_out;
+  logic               rt_in_ready;
+  logic               rt_valid;
+  logic  [STG_CW-1:0] rt_cnt;
 
   assign rt_in = '{last: last_word, slot: hd.slot};
 
@@ -163,8 +163,8 @@ module idn_phy_tx #(
 
   // The area's last word is in the staging FIFO: nothing of the slot is read again (the
   // descriptor has left the queue), so the slot may be freed.
-  assign rdone_valid_o = rsp_valid_i && rt_out.last;
-  assign rdone_slot_o  = rt_out.slot;
+  assign txr_valid_o = rsp_valid_i && rt_out.last;
+  assign txr_slot_o  = rt_out.slot;
 
   idn_fifo #(
       .T    (idn_chan_txd_t),

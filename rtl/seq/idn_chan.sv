@@ -89,8 +89,8 @@ module idn_chan #(
   logic                                txq_last;
   logic                                txq_jump;
   logic          [  CH_COL_W-1:0]      txq_col;
-  logic                                tx_rdone_valid;
-  idn_slot_t                           tx_rdone_slot;
+  logic                                txr_valid;
+  idn_slot_t                           txr_slot;
   logic          [         D-1:0]      rb;
   logic                                op_new_valid;
   idn_tag_t      [           1:0]      op_new_tag;
@@ -147,8 +147,8 @@ module idn_chan #(
       .txq_last_i     (txq_last),
       .txq_jump_i     (txq_jump),
       .txq_col_i      (txq_col),
-      .tx_rdone_valid_i(tx_rdone_valid),
-      .tx_rdone_slot_i(tx_rdone_slot),
+      .txr_valid_i    (txr_valid),
+      .txr_slot_i     (txr_slot),
       .rb_i           (rb),
       .op_new_valid_o (op_new_valid),
       .op_new_tag_o   (op_new_tag)
@@ -194,8 +194,8 @@ module idn_chan #(
       .txq_last_o     (txq_last),
       .txq_jump_o     (txq_jump),
       .txq_col_o      (txq_col),
-      .tx_rdone_valid_o(tx_rdone_valid),
-      .tx_rdone_slot_o(tx_rdone_slot),
+      .txr_valid_o    (txr_valid),
+      .txr_slot_o     (txr_slot),
       .rb_o           (rb),
       .phy_req_o      (phy_req_o),
       .phy_rsp_i      (phy_rsp_i),

@@ -71,8 +71,8 @@ module idn_seq #(
     input  logic                                                       txq_jump_i,
     input  idn_chan_pkg::idn_chan_col_t                                txq_col_i,
     // Program slot read whole by the PHY adapter (pulse, in descriptor order)
-    input  logic                                                       tx_rdone_valid_i,
-    input  idn_pkg::idn_slot_t                                         tx_rdone_slot_i,
+    input  logic                                                       txr_valid_i,
+    input  idn_pkg::idn_slot_t                                         txr_slot_i,
     // Synchronized R/B# (1: ready)
     input  logic                        [                  D-1:0]      rb_i,
     // Operation accepted (tags that start on this channel)
@@ -495,7 +495,7 @@ module idn_seq #(
     if (!rst_ni) begin
       rel_q <= '0;
     end else begin
-      rel_q <= rel_q + REL_W'(tx_rdone_valid_i) - REL_W'(fq_pop);
+      rel_q <= rel_q + REL_W'(txr_valid_i) - REL_W'(fq_pop);
     end
   end
 
@@ -558,8 +558,7 @@ module idn_seq #(
   a_release_covered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rel_q) <= 32'(fq_cnt));
   a_rdone_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tx_rdone_valid_i |-> 32'(rel_q) < 32'(fq_cnt));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) txr_valid_i |-> 32'(rel_q) < 32'(fq_cnt));
 
   // Per slot: read whole by the adapter and not yet freed. A slot is freed only after its
   // data was read, and read once before each free (so no slot of a program is freed twice).
@@ -572,7 +571,7 @@ module idn_seq #(
     if (!rst_ni) begin
       chk_read_q <= '0;
     end else begin
-      if (tx_rdone_valid_i) chk_read_q[tx_rdone_slot_i] <= 1'b1;
+      if (txr_valid_i) chk_read_q[txr_slot_i] <= 1'b1;
       if (chk_free_hs) chk_read_q[fq_slot] <= 1'b0;
     end
   end
@@ -580,13 +579,12 @@ module idn_seq #(
   a_free_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_free_hs |-> chk_read_q[fq_slot]);
   a_read_once_per_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tx_rdone_valid_i |-> !chk_read_q[tx_rdone_slot_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) txr_valid_i |-> !chk_read_q[txr_slot_i]);
 
   // Per data input: slots read and slots confirmed since the walk started. Every slot of a
   // plane has been read when its confirm is issued, and at the end of the data input every
   // slot of the program has been freed or is queued with its release counted.
-  logic                 chk_pw_q;
+  logic                  chk_pw_q;
   logic [IDN_SECT_W+1:0] chk_rd_q;
   logic [IDN_SECT_W+1:0] chk_cf_q;
 
@@ -601,7 +599,7 @@ module idn_seq #(
       chk_cf_q <= '0;
     end else begin
       if (jres_valid && (jres.jk == CH_JOB_START)) chk_pw_q <= 1'b0;
-      if (tx_rdone_valid_i) chk_rd_q <= chk_rd_q + (IDN_SECT_W + 2)'(1);
+      if (txr_valid_i) chk_rd_q <= chk_rd_q + (IDN_SECT_W + 2)'(1);
       if (release_v) chk_cf_q <= chk_cf_q + (IDN_SECT_W + 2)'(release_cnt);
     end
   end
