@@ -128,7 +128,8 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   solvers, dropped jobs of aborted reads), buffer manager, die scheduler (liveness assertion
   on every die-queue entry, a model of the real slot pool, reads ended by a channel reset
   after their data output), channel (sequencer and PHY adapter) with the NAND PHY and die
-  models (cache read and cache program pipelines, change write column, a failure inside a
+  models (cache read and cache program pipelines, change write column, program slots freed as their
+  data is read out (before the plane's confirm), a channel reset during a program's data input, a failure inside a
   cache program chain, aborts during data output), recovery engine (aborted reads complete
   after every sector result), AXI master, front end and DMA (release queue).
 * The top-level class-based environment (AXI memory model and protocol checker, APB agent,
@@ -189,7 +190,7 @@ dv/scripts/run_tests.sh dv/tests_long.txt ...`) on this version.
 | Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: steady window (middle half of the data) / whole run | >= 26 B per cycle | 21.89 / 20.04 B per cycle | `top_acc_read_dc` |
 | Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 70.0% (every channel) | `top_acc_dq_dc` |
 | Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 351 / 12 | `top_acc_codec_dc` |
-| Top: sequential two-plane programs, tPROG 12,000, six pages per die, PROG_QUOTA 352, bytes taken from AXI: steady window / whole run | >= 24 B per cycle | 23.21 / 20.93 B per cycle | `top_acc_prog_dc` |
+| Top: sequential two-plane programs, tPROG 12,000, six pages per die, PROG_QUOTA 352, bytes taken from AXI: steady window / whole run | >= 24 B per cycle | 24.89 / 22.00 B per cycle | `top_acc_prog_dc` |
 | Top: codec lane rate while a lane has work (worst lane), t = 40 with 20 errors, all channels reading | 64 bits per cycle per lane | 63.7 (delivered 53.4, printed, no target) | `top_codec_tput_dc` |
 | Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 360 / 24 | `codec_latency_dc` |
 | Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 | `codec_tput_dc` |
@@ -258,13 +259,14 @@ the target):
 * `sched_pool_quota_dc`: the liveness assertion fires at cycle 260,000: a queued entry of die 28 waited more than the bench's bound of 100,000 cycles; it is a long wait, not a stall: with the program quota at one two-plane page shared by 32 dies, the bench's pool report shows program reservations granted at a steady rate throughout (272 in 260,000 cycles, about one per 950, with about 350 of 384 slots free), and programs reserve in command order, so an entry behind about a hundred programs waits longer than the bound; the bound is not yet derived from the configuration.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 21.89 bytes per cycle in the steady window (middle half of the data) and 20.04 over the whole run, against the specification's 26; one RTL attempt made (the channel share of read reservations: 16.99 before over the whole run); the remaining bottleneck is not yet measured at the top (suspects: a die's first command waiting behind another die's data output on the bus, and reservations).
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy against the specification's 80%: a new read's first command waits for any data output already on the bus (the bus engine runs one job at a time; up to a 4 KiB data output, about 1,160 cycles), on top of the completion, interrupt, doorbell and fetch round trip; no RTL attempt yet.
-* `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 23.21 bytes per cycle from AXI in the steady window and 20.93 over the whole run, against the specification's 24; each page holds its 32 slots from its reservation until its planes are confirmed, including while it waits for its channel's bus; two scheduler attempts (one program offered per die, reservations round-robin over channels) were tried in the scheduler bench only and not adopted.
+* `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 24.89 bytes per cycle from AXI in the steady window, meeting the specification's 24, but 22.00 over the whole run (first doorbell to last completion): programs reserve in command order, which the ring fetch makes die 0 to 3 (channel 0) first and channel 7 last, so at the start channel 0 holds four reserved pages while channel 7 waits (its first data input starts at cycle 19,201, channel 1's at 2,689), and channels 6 and 7 stay about three pages behind to the end; the run then ends 43,000 cycles after the last AXI read (the backlog's data inputs and the last tPROG). Program slots now free as their data is read out for the die (23.21 / 20.93 before); two scheduler attempts (one program offered per die, reservations round-robin over channels) were tried in the scheduler bench only and not adopted.
 * `top_codec_tput_dc`: the worst lane streams 63.7 bits per cycle while it has work (t = 40, 20 errors, all channels reading; the codec bench reaches 64.00 back to back): a decode job that arrives while its lane streams the last units of the previous sector starts only after the buffer read latency.
 
 Targets missed:
 
 * The acceptance figures: read 21.89 B per cycle (steady) against 26, DQ busy 70.0% against
-  80%, program 23.21 B per cycle (steady) against 24, and the codec lane rate inside the
+  80%, program 22.00 B per cycle over the whole run against 24 (24.89 in the steady
+  window), and the codec lane rate inside the
   block 63.7 against 64 bits per cycle (tests above). One RTL attempt was made at the
   read figure (the channel share of read reservations: 16.99 to 20.04 B per cycle over the
   whole run); two at the program figure in the scheduler bench only (one program offered
