@@ -28,13 +28,10 @@ a resource waits only for resources further down the list, never for one above i
 The rules that keep each wait pointing down the list:
 
 * The port holds only a request the buffer manager grants now. Reads and programs are two
-  classes, each all-or-nothing: the read head (one die's read or retry reservation, chosen
-  round-robin) is presented only when its count fits the free count, the program head (the
-  oldest program of one channel, in command order within the channel, the channels taking
-  turns) only when it fits the free count and the program room (``buf_free_i``,
-  ``buf_prog_room_i`` from the buffer manager). A head that waits to fit is held, and no
-  request of its class passes it; a channel whose oldest program may reserve becomes the
-  program head within ``NUM_CH`` program grants.
+  classes, each all-or-nothing and in order within itself: the read head (one die's read or
+  retry reservation, chosen round-robin) is presented only when its count fits the free
+  count, the program head (the oldest program, in command order) only when it fits the free
+  count and the program room (``buf_free_i``, ``buf_prog_room_i`` from the buffer manager).
   Between two grants the free count only grows (the scheduler is the only client that
   reserves, and it reads the count after its previous grant took effect), so a request that
   fit when chosen is granted at once. A class that waits never holds the other.
@@ -140,19 +137,9 @@ it finds slots. Without the share, slots go to the dies in round-robin order as 
 whole pages to a few channels at a time, and reads reserved on a busy channel hold slots
 while they wait for its bus.
 A ready read whose die's next reservation is held back this way (no priority, does not
-fit) does not wait for it to carry cache.
-
-Programs reserve in command order within a channel: one order FIFO per channel
-(``DIES_PER_CH * (DIE_Q_DEPTH + 4)`` entries, one per program entry of its dies; a head
-whose entry was cut is dropped). The channels take turns (round-robin among those whose
-oldest program may reserve) into the program head, which waits until it fits the free
-count and the program room; while it waits, no program of another channel passes it, so a
-two-plane page is not starved by smaller requests. Taking turns keeps one channel's pages
-that wait for its bus from holding the slots the other channels need: in command order,
-with the ring fetch putting a channel's dies next to each other, one channel held four
-reserved pages while another had none (acceptance test of the program figure). A program
-of one die never passes an older program of the same die (same FIFO), so same-block order
-and the two-plane partner rules are those of the command order. A program does not ask while it reaches (reach matrix) a read without slots.
+fit) does not wait for it to carry cache. Programs reserve in command order from an order FIFO (``NUM_TAGS`` entries; a
+head whose entry was cut is dropped); the head waits until it fits the free count and the
+program room. A program does not ask while it reaches (reach matrix) a read without slots.
 Reads and programs alternate when both fit. A granted program chain becomes one
 ``idn_prog_fetch_t`` per tag. During a retry sequence a die asks for no read.
 
