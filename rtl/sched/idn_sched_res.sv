@@ -1,18 +1,16 @@
 // idn_sched_res: buffer reservations of the die scheduler.
 // Function: one reservation outstanding at the buffer manager at a time, and only one that
-//   the buffer grants at once: two classes, each all-or-nothing. Reads: the read or retry
-//   request of one die, chosen round-robin into the read head (dies with channel-share
-//   priority first), which waits until its count fits the free slots (without priority:
-//   and leaves MAX_RD free). Programs: one order FIFO per channel, filled at acceptance in
-//   command order (a stale head, whose entry was cut, is dropped); the channels take turns
-//   (round-robin among those whose oldest program may reserve) into the program head, which
-//   waits until its count fits the free slots and the program room. A class that waits
-//   does not hold the other; they alternate when both fit. A program's granted chain is
-//   passed on as a fetch request (tag, head slot) for its host data.
-// Latency: a read or a program is chosen into its head one cycle before it can be taken; a
-//   request is taken in the cycle it is chosen and registered to res_req_o; the die sees
-//   its take pulse in that cycle and its done pulse with the head in the cycle the response
-//   is accepted.
+//   the buffer grants at once: two classes, each all-or-nothing and in order within itself.
+//   Reads: the read or retry request of one die, chosen round-robin into the read head
+//   (dies with channel-share priority first), which waits until its count fits the free
+//   slots (without priority: and leaves MAX_RD free). Programs: the oldest program in command
+//   order (an order FIFO filled at acceptance; a stale head, whose entry was cut, is
+//   dropped), which waits until its count fits the free slots and the program room. A class
+//   that waits does not hold the other; they alternate when both fit. A program's granted
+//   chain is passed on as a fetch request (tag, head slot) for its host data.
+// Latency: a read is chosen into the head one cycle before it can be taken; a request is
+//   taken in the cycle it is chosen and registered to res_req_o; the die sees its take pulse
+//   in that cycle and its done pulse with the head in the cycle the response is accepted.
 // Handshakes: res_req_o and res_rsp_i valid/ready; fetch_o valid/ready (FIFO output);
 //   take and done pulses to the dies; pq_push_i one program per cycle at acceptance.
 module idn_sched_res
@@ -86,107 +84,37 @@ module idn_sched_res
   } fq_t;
 
   // ---------------------------------------------------------------------------------------
-  // Program order FIFOs, one per channel. An element stands for a queued program entry of a
-  // die of the channel (an aborted one is cut when it reaches the head), so the entries of
-  // the channel's dies bound its FIFO.
+  // Program order FIFO. Every program is queued once, so NUM_TAGS entries never overflow.
   // ---------------------------------------------------------------------------------------
-  localparam int unsigned NC = CFG.NUM_CH;
-  localparam int unsigned CW = (NC > 1) ? $clog2(NC) : 1;
-  localparam int unsigned PQ_DEPTH = CFG.DIES_PER_CH * N_ENT;
-  localparam int unsigned PQ_CW = $clog2(PQ_DEPTH + 1);
-
   pq_t pq_in, pq_head;
-  logic [CW-1:0] pq_ch;
-  pq_t  [NC-1:0] ph;
-  logic [NC-1:0] ph_valid, ph_match, ph_ok, ph_stale, ph_pop, ph_in_ready;
-  logic [NC-1:0][PQ_CW-1:0] ph_count;
-  logic pq_valid, pq_match, pq_ok, pq_stale, pq_drop, pq_pop;
+  logic pq_in_ready, pq_valid, pq_pop;
+  logic [$clog2(CFG.NUM_TAGS+1)-1:0] pq_count;
 
   assign pq_in = '{die: pq_die_i, ent: pq_ent_i, tag: pq_tag_i, cnt: pq_cnt_i};
 
-  // Channel of the die (the dies of channel c are c * DIES_PER_CH onwards).
-  always_comb begin
-    pq_ch = '0;
-    for (int unsigned c = 0; c < NC; c++) begin
-      if (32'(pq_die_i) >= c * CFG.DIES_PER_CH) pq_ch = CW'(c);
-    end
-  end
-
-  for (genvar c = 0; c < NC; c++) begin : g_pq
-    idn_fifo #(
-        .T      (pq_t),
-        .DEPTH  (PQ_DEPTH),
-        .USE_RAM(PQ_DEPTH * $bits(pq_t) > idn_ram_pkg::IDN_RAM_FLOP_MAX_BITS)
-    ) u_prog_order (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (pq_push_i && (pq_ch == CW'(c))),
-        .in_ready_o (ph_in_ready[c]),
-        .in_data_i  (pq_in),
-        .out_valid_o(ph_valid[c]),
-        .out_ready_i(ph_pop[c]),
-        .out_data_o (ph[c]),
-        .count_o    (ph_count[c])
-    );
-
-    assign ph_match[c] = (ent_tag_i[ph[c].die][ph[c].ent] == ph[c].tag) &&
-                         ent_prog_q_i[ph[c].die][ph[c].ent];
-    assign ph_ok[c] = ph_valid[c] && ph_match[c] && ent_prog_ok_i[ph[c].die][ph[c].ent];
-    assign ph_stale[c] = ph_valid[c] && !ph_match[c];
-  end
-
-  // Program head: the oldest program of the channel chosen last, held until it is taken or
-  // dropped (aborted), or while it may no longer reserve. While it waits to fit, no other
-  // channel's program passes it, so a large request is not starved by smaller ones; the
-  // channels take turns, so a channel with pages waiting for its bus does not take every
-  // free slot from channels with none.
-  logic ph_v_q;
-  logic [CW-1:0] ph_ch_q;
-  logic [NC-1:0] ph_gnt;
-  logic [CW-1:0] ph_idx;
-  logic ph_load, ph_live;
-
-  idn_rr_arb #(
-      .N(NC)
-  ) u_ph_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (ph_ok & {NC{!ph_v_q}}),
-      .gnt_o    (ph_gnt),
-      .gnt_idx_o(ph_idx),
-      .ack_i    (ph_load),
-      .lock_i   (1'b0)
+  idn_fifo #(
+      .T      (pq_t),
+      .DEPTH  (CFG.NUM_TAGS),
+      .USE_RAM(CFG.NUM_TAGS * $bits(pq_t) > idn_ram_pkg::IDN_RAM_FLOP_MAX_BITS)
+  ) u_prog_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pq_push_i),
+      .in_ready_o (pq_in_ready),
+      .in_data_i  (pq_in),
+      .out_valid_o(pq_valid),
+      .out_ready_i(pq_pop),
+      .out_data_o (pq_head),
+      .count_o    (pq_count)
   );
 
-  assign ph_load  = ph_gnt != '0;
-  assign ph_live  = ph_v_q && ph_ok[ph_ch_q];
-  assign pq_head  = ph[ph_ch_q];
-  assign pq_valid = ph_v_q && ph_valid[ph_ch_q];
-  assign pq_match = ph_match[ph_ch_q];
-  assign pq_ok    = ph_live;
-  assign pq_stale = ph_v_q && ph_stale[ph_ch_q];
+  logic pq_match, pq_ok, pq_stale, pq_drop;
+  assign pq_match = (ent_tag_i[pq_head.die][pq_head.ent] == pq_head.tag) &&
+                    ent_prog_q_i[pq_head.die][pq_head.ent];
+  assign pq_ok = pq_valid && pq_match && ent_prog_ok_i[pq_head.die][pq_head.ent];
+  assign pq_stale = pq_valid && !pq_match;
   // An aborted program at the head is taken without a reservation: its die cuts it.
-  assign pq_drop  = pq_ok && ent_prog_ab_i[pq_head.die][pq_head.ent];
-
-  // The head's FIFO pops when it is taken or dropped; a stale head of any channel is
-  // dropped at once.
-  always_comb begin
-    for (int unsigned c = 0; c < NC; c++) begin
-      ph_pop[c] = ph_stale[c] || (ph_v_q && (ph_ch_q == CW'(c)) && pq_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ph_v_q  <= 1'b0;
-      ph_ch_q <= '0;
-    end else if (ph_load) begin
-      ph_v_q  <= 1'b1;
-      ph_ch_q <= ph_idx;
-    end else if (ph_v_q && (pq_pop || !ph_live)) begin
-      ph_v_q <= 1'b0;
-    end
-  end
+  assign pq_drop = pq_ok && ent_prog_ab_i[pq_head.die][pq_head.ent];
 
   // ---------------------------------------------------------------------------------------
   // Choice of the next reservation
@@ -251,7 +179,7 @@ module idn_sched_res
 
   assign pick_prog = free_slot && pq_fit && (!rd_fit || prog_turn_q);
   assign pick_rd = free_slot && rd_fit && !pick_prog;
-  assign pq_pop = pick_prog || pq_drop;
+  assign pq_pop = pick_prog || pq_stale || pq_drop;
 
   assign rd_take_o = pick_rd ? (NUM_DIES'(1) << rdh_die_q) : '0;
   assign prog_take_o = (pick_prog || pq_drop) ? (NUM_DIES'(1) << pq_head.die) : '0;
@@ -344,18 +272,11 @@ module idn_sched_res
   assign fetch_head_o = fq_out.head;
 
   logic unused;
-  assign unused = ^{ph_count, fq_count, pq_head.cnt, pq_valid, pq_match, pq_stale};
+  assign unused = ^{pq_count, fq_count, pq_head.cnt};
 
 `ifndef SYNTHESIS
   a_pq_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pq_push_i |-> ph_in_ready[pq_ch]);
-  // The program head is a live, allowed head of its channel whenever it is taken.
-  a_ph_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (pick_prog || pq_drop) |-> ph_v_q && ph_valid[ph_ch_q] && ph_match[ph_ch_q]);
-  a_pq_die_ch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pq_push_i |-> (32'(pq_die_i) / CFG.DIES_PER_CH) == 32'(pq_ch));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pq_push_i |-> pq_in_ready);
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_req_valid_o && !res_req_ready_i |=> res_req_valid_o && $stable(
