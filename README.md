@@ -259,7 +259,7 @@ the target):
 * `sched_pool_quota_dc`: the liveness assertion fires at cycle 260,000: a queued entry of die 28 waited more than the bench's bound of 100,000 cycles; it is a long wait, not a stall: with the program quota at one two-plane page shared by 32 dies, the bench's pool report shows program reservations granted at a steady rate throughout (272 in 260,000 cycles, about one per 950, with about 350 of 384 slots free), and programs reserve in command order, so an entry behind about a hundred programs waits longer than the bound; the bound is not yet derived from the configuration.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 21.89 bytes per cycle in the steady window (middle half of the data) and 20.04 over the whole run, against the specification's 26; one RTL attempt made (the channel share of read reservations: 16.99 before over the whole run); the remaining bottleneck is not yet measured at the top (suspects: a die's first command waiting behind another die's data output on the bus, and reservations).
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy against the specification's 80%: a new read's first command waits for any data output already on the bus (the bus engine runs one job at a time; up to a 4 KiB data output, about 1,160 cycles), on top of the completion, interrupt, doorbell and fetch round trip; no RTL attempt yet.
-* `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 24.89 bytes per cycle from AXI in the steady window, meeting the specification's 24, but 22.00 over the whole run (first doorbell to last completion): programs reserve in command order, which the ring fetch makes die 0 to 3 (channel 0) first and channel 7 last, so at the start channel 0 holds four reserved pages while channel 7 waits (its first data input starts at cycle 19,201, channel 1's at 2,689), and channels 6 and 7 stay about three pages behind to the end; the run then ends 43,000 cycles after the last AXI read (the backlog's data inputs and the last tPROG). Program slots now free as their data is read out for the die (23.21 / 20.93 before); two scheduler attempts (one program offered per die, reservations round-robin over channels) were tried in the scheduler bench only and not adopted.
+* `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 24.89 bytes per cycle from AXI in the steady window, meeting the specification's 24, but 22.00 over the whole run (first doorbell to last completion): programs reserve in command order, which the ring fetch makes die 0 to 3 (channel 0) first and channel 7 last, so at the start channel 0 holds four reserved pages while channel 7 waits (its first data input starts at cycle 19,201, channel 1's at 2,689), and channels 6 and 7 stay about three pages behind to the end; the run then ends 43,000 cycles after the last AXI read (the backlog's data inputs and the last tPROG). Program slots now free as their data is read out for the die (23.21 / 20.93 before); three scheduler attempts were not adopted: one program offered per die and reservations round-robin over channels (scheduler bench only), and one program order FIFO per channel with the channels taking turns (every `sched_*` test and 42 of the 43 boot top-level tests passed; `top_random_f2_boot`, whose stimulus follows the block's timing, then injected no status failure and failed its own check; not measured at the datacenter top).
 * `top_codec_tput_dc`: the worst lane streams 63.7 bits per cycle while it has work (t = 40, 20 errors, all channels reading; the codec bench reaches 64.00 back to back): a decode job that arrives while its lane streams the last units of the previous sector starts only after the buffer read latency.
 
 Targets missed:
@@ -269,9 +269,9 @@ Targets missed:
   window), and the codec lane rate inside the
   block 63.7 against 64 bits per cycle (tests above). One RTL attempt was made at the
   read figure (the channel share of read reservations: 16.99 to 20.04 B per cycle over the
-  whole run); two at the program figure in the scheduler bench only (one program offered
-  per die, round-robin reservation over channels), not adopted because neither reached the
-  top in the time; none yet at DQ busy, whose cause is measured (below).
+  whole run); one at the program figure (program slots freed as their data is read out:
+  23.21 / 20.93 to 24.89 / 22.00 B per cycle, adopted) and three in the scheduler, not
+  adopted (known issues above); none yet at DQ busy, whose cause is measured (below).
 * Boot synthesis misses 400 MHz by 669 ps (Synthesis, above).
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
