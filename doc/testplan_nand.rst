@@ -166,6 +166,20 @@ what it covers, then the requirement or specification item it measures.
   erased; with the entry disabled, the holes go out as FFh fills (bytes from the first to
   the last selected sector, no ``85h``); every program read back. Sector masks of
   programs, change write column.
+``chan_prog_free``
+  Programs one at a time (two-plane and single-plane full pages, random masks with holes,
+  with change write column and then FFh fills), a cache chain of four two-plane pages,
+  then random programs with buffer and free-port back-pressure: every program slot is
+  freed once, after all words of its area were read and after the last word's response;
+  without back-pressure, each plane's first slot of two or more is freed before the
+  plane's confirm command on the pins (the mean lead is reported). Program slots freed as
+  their data leaves the buffer.
+``chan_reset_prog``
+  A read on die 1 that never ends times out in the middle of a two-plane program's data
+  input on die 0: the TIMEOUT falls between the program's first and last data-in beat,
+  RESET_DONE comes after its last, the program gets no OP_DONE and at most one DATA_DONE,
+  every slot of it is freed exactly once by RESET_DONE; then a program with read-back and
+  reads on every die work. Channel reset during a data input.
 ``chan_erase``
   One- and two-plane erases; the other plane untouched; a read of an erased page. Erase.
 ``chan_reset``, ``chan_read_id``, ``chan_features``, ``chan_status``
