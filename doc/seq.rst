@@ -242,8 +242,8 @@ array time), steady state over pages 1 to 5 (``DATA_DONE`` to
 ===================  ========  ======  ======  =============  ===========================
 Chain                transfer  array   sum     time per page  test
 ===================  ========  ======  ======  =============  ===========================
-program, one plane   4,417     11,020  15,437  11,045.0       ``chan_cache_prog_pipe_dc``
-program, two planes  8,834     11,020  19,854  11,064.8       ``chan_cache_prog_pipe_dc``
+program, one plane   4,417     11,020  15,437  11,043.0       ``chan_cache_prog_pipe_dc``
+program, two planes  8,834     11,020  19,854  11,070.0       ``chan_cache_prog_pipe_dc``
 read, one plane      4,416     11,020  15,436  11,023.2       ``chan_cache_read_pipe_dc``
 read, two planes     8,832     11,020  19,852  11,020.5       ``chan_cache_read_pipe_dc``
 ===================  ========  ======  ======  =============  ===========================
