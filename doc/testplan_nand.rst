@@ -173,6 +173,20 @@ what it covers, then the requirement or specification item it measures.
   erased; with the entry disabled, the holes go out as FFh fills (bytes from the first to
   the last selected sector, no ``85h``); every program read back. Sector masks of
   programs, change write column.
+``chan_prog_free``
+  Programs one at a time (two-plane and single-plane full pages, random masks with holes,
+  with change write column and then FFh fills), a cache chain of four two-plane pages,
+  then random programs with buffer and free-port back-pressure: every program slot is
+  freed once, after all words of its area were read and after the last word's response;
+  without back-pressure, each plane's first slot of two or more is freed before the
+  plane's confirm command on the pins (the mean lead is reported). Program slots freed as
+  their data leaves the buffer.
+``chan_reset_prog``
+  A read on die 1 that never ends times out in the middle of a two-plane program's data
+  input on die 0: the TIMEOUT falls between the program's first and last data-in beat,
+  RESET_DONE comes after its last, the program gets no OP_DONE and at most one DATA_DONE,
+  every slot of it is freed exactly once by RESET_DONE; then a program with read-back and
+  reads on every die work. Channel reset during a data input.
 ``chan_erase``
   One- and two-plane erases; the other plane untouched; a read of an erased page. Erase.
 ``chan_reset``, ``chan_read_id``, ``chan_features``, ``chan_status``
@@ -305,12 +319,12 @@ t = 8 boot; steady state over pages 1 to 5; transfer = PHY model data cycles per
 =============================  ===================  ========  =====  =====  =============
 Test                           chain                transfer  array  sum    time per page
 =============================  ===================  ========  =====  =====  =============
-``chan_cache_prog_pipe_dc``    program, one plane   4417      11020  15437  11045.0
-``chan_cache_prog_pipe_dc``    program, two planes  8834      11020  19854  11064.8
+``chan_cache_prog_pipe_dc``    program, one plane   4417      11020  15437  11043.0
+``chan_cache_prog_pipe_dc``    program, two planes  8834      11020  19854  11070.0
 ``chan_cache_read_pipe_dc``    read, one plane      4416      11020  15436  11023.2
 ``chan_cache_read_pipe_dc``    read, two planes     8832      11020  19852  11020.5
-``chan_cache_prog_pipe_boot``  program, one plane   537       2132   2669   2161.0
-``chan_cache_prog_pipe_boot``  program, two planes  1074      2132   3206   2185.5
+``chan_cache_prog_pipe_boot``  program, one plane   537       2132   2669   2156.0
+``chan_cache_prog_pipe_boot``  program, two planes  1074      2132   3206   2176.0
 ``chan_cache_read_pipe_boot``  read, one plane      536       2132   2668   2138.2
 ``chan_cache_read_pipe_boot``  read, two planes     1072      2132   3204   2125.0
 =============================  ===================  ========  =====  =====  =============

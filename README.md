@@ -190,7 +190,7 @@ dv/scripts/run_tests.sh dv/tests_long.txt ...`) on this version.
 | Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: steady window (middle half of the data) / whole run | >= 26 B per cycle | 21.89 / 20.04 B per cycle | `top_acc_read_dc` |
 | Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 70.0% (every channel) | `top_acc_dq_dc` |
 | Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 351 / 12 | `top_acc_codec_dc` |
-| Top: sequential two-plane programs, tPROG 12,000, six pages per die, PROG_QUOTA 352, bytes taken from AXI: steady window / whole run | >= 24 B per cycle | 23.21 / 20.93 B per cycle | `top_acc_prog_dc` |
+| Top: sequential two-plane programs, tPROG 12,000, six pages per die, PROG_QUOTA 352, bytes taken from AXI: steady window / whole run | >= 24 B per cycle | 24.89 / 22.00 B per cycle | `top_acc_prog_dc` |
 | Top: codec lane rate while a lane has work (worst lane), t = 40 with 20 errors, all channels reading | 64 bits per cycle per lane | 63.7 (delivered 53.4, printed, no target) | `top_codec_tput_dc` |
 | Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 360 / 24 | `codec_latency_dc` |
 | Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 | `codec_tput_dc` |
@@ -198,7 +198,7 @@ dv/scripts/run_tests.sh dv/tests_long.txt ...`) on this version.
 | Codec bench boot: one lane, t = 8 with 4 errors | 16 bits per cycle | 16.00 | `codec_tput_boot` |
 | Key equation solver, one sector at t = 72 / t = 40 | at most 2 cycles per iteration | 145 / 81 cycles | `kes_dc` |
 | Channel bench: DQ busy, 20,000-cycle window (one channel, four dies) | 80% | 85.3% | `chan_dq_busy_dc` |
-| Channel bench: two-plane cache program chain, per page (data input 8,834, tPROG 11,020) | close to max of the two | 11,064.8 cycles | `chan_cache_prog_pipe_dc` |
+| Channel bench: two-plane cache program chain, per page (data input 8,834, tPROG 11,020) | close to max of the two | 11,070.0 cycles | `chan_cache_prog_pipe_dc` |
 | Channel bench: two-plane cache read chain, per page (data output 8,832, tR 11,020) | close to max of the two | 11,020.5 cycles | `chan_cache_read_pipe_dc` |
 | DMA bench: delivery to host memory, fixed 100-cycle memory latency | 26 B per cycle (whole block) | 60.00 B per cycle | `dma_tput_dc` |
 | DMA bench: program fetch from host memory, same conditions | 24 B per cycle (whole block) | 55.45 B per cycle | `dma_tput_prog_dc` |
@@ -259,18 +259,19 @@ the target):
 * `sched_pool_quota_dc`: the liveness assertion fires at cycle 260,000: a queued entry of die 28 waited more than the bench's bound of 100,000 cycles; it is a long wait, not a stall: with the program quota at one two-plane page shared by 32 dies, the bench's pool report shows program reservations granted at a steady rate throughout (272 in 260,000 cycles, about one per 950, with about 350 of 384 slots free), and programs reserve in command order, so an entry behind about a hundred programs waits longer than the bound; the bound is not yet derived from the configuration.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 21.89 bytes per cycle in the steady window (middle half of the data) and 20.04 over the whole run, against the specification's 26; one RTL attempt made (the channel share of read reservations: 16.99 before over the whole run); the remaining bottleneck is not yet measured at the top (suspects: a die's first command waiting behind another die's data output on the bus, and reservations).
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy against the specification's 80%: a new read's first command waits for any data output already on the bus (the bus engine runs one job at a time; up to a 4 KiB data output, about 1,160 cycles), on top of the completion, interrupt, doorbell and fetch round trip; no RTL attempt yet.
-* `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 23.21 bytes per cycle from AXI in the steady window and 20.93 over the whole run, against the specification's 24; each page holds its 32 slots from its reservation until its planes are confirmed, including while it waits for its channel's bus; two scheduler attempts (one program offered per die, reservations round-robin over channels) were tried in the scheduler bench only and not adopted.
+* `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 24.89 bytes per cycle from AXI in the steady window, meeting the specification's 24, but 22.00 over the whole run (first doorbell to last completion): programs reserve in command order, which the ring fetch makes die 0 to 3 (channel 0) first and channel 7 last, so at the start channel 0 holds four reserved pages while channel 7 waits (its first data input starts at cycle 19,201, channel 1's at 2,689), and channels 6 and 7 stay about three pages behind to the end; the run then ends 43,000 cycles after the last AXI read (the backlog's data inputs and the last tPROG). Program slots now free as their data is read out for the die (23.21 / 20.93 before); three scheduler attempts were not adopted: one program offered per die and reservations round-robin over channels (scheduler bench only), and one program order FIFO per channel with the channels taking turns (every `sched_*` test and 42 of the 43 boot top-level tests passed; `top_random_f2_boot`, whose stimulus follows the block's timing, then injected no status failure and failed its own check; not measured at the datacenter top).
 * `top_codec_tput_dc`: the worst lane streams 63.7 bits per cycle while it has work (t = 40, 20 errors, all channels reading; the codec bench reaches 64.00 back to back): a decode job that arrives while its lane streams the last units of the previous sector starts only after the buffer read latency.
 
 Targets missed:
 
 * The acceptance figures: read 21.89 B per cycle (steady) against 26, DQ busy 70.0% against
-  80%, program 23.21 B per cycle (steady) against 24, and the codec lane rate inside the
+  80%, program 22.00 B per cycle over the whole run against 24 (24.89 in the steady
+  window), and the codec lane rate inside the
   block 63.7 against 64 bits per cycle (tests above). One RTL attempt was made at the
   read figure (the channel share of read reservations: 16.99 to 20.04 B per cycle over the
-  whole run); two at the program figure in the scheduler bench only (one program offered
-  per die, round-robin reservation over channels), not adopted because neither reached the
-  top in the time; none yet at DQ busy, whose cause is measured (below).
+  whole run); one at the program figure (program slots freed as their data is read out:
+  23.21 / 20.93 to 24.89 / 22.00 B per cycle, adopted) and three in the scheduler, not
+  adopted (known issues above); none yet at DQ busy, whose cause is measured (below).
 * Boot synthesis misses 400 MHz by 669 ps (Synthesis, above).
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
@@ -284,6 +285,14 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   handshakes and clears the count when a read's data output ends (DATA_DONE), a timeout or a
   reset; a read aborted during data output leaves its landings counted until then, and a
   retry reservation is not counted at all; both only make the share more permissive.
+* Channel and scheduler, by reasoning (no test reaches it): a program that the channel
+  accepted but had not started when another die's timeout flushed the channel (pending
+  behind its die's running operation, or its start job not yet granted the bus) never
+  walked its slot chain, and it becomes `CUT` at `RESET_DONE`; no unit frees its slots
+  (the channel frees only slots whose data it read, the recovery engine and the DMA do
+  not free a cut program's chain, the chain release is for reads). The window is the few
+  cycles a program waits for the bus, or a cache follower waiting in its die's pending
+  register.
 * Scheduler: a third retry request for a die waits at the port while that die's register is
   full, and requests behind it wait too. The chain release of a timed-out read assumes a
   read times out only in its busy phase, as the sequencer does today.
