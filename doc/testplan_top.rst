@@ -148,6 +148,14 @@ top_retry_tab_{dc,boot}     retry success at attempt k = 1..4 with the table wal
                             walked levels then RETRY_DEFAULT before the completion
 top_retry_slverr_{dc,boot}  SLVERR on the host write of a retry attempt's data: AXI_ERR, level
                             restored (feature log), slots freed, die serves the next command
+top_retry_many_{dc,boot}    three reads of one die failing at once while other dies retry: data,
+                            feature logs, failed result to retry set features per die (bound)
+top_retry_faddr_boot        retry feature address disabled mid-sequence and enabled again: the
+                            recovery rules' completion, default level before it, tag reuse
+top_prog_reset_{dc,boot}    die timeout during another die's two-plane program data input:
+                            RESET_ABORT when interrupted, no slot leak, dies usable after
+top_read_tmo_data_boot      die timeout while other reads are in data output and in the codec:
+                            re-issued reads deliver their data, TIMEOUT, no slot leak
 top_abort_mid_{dc,boot}     abort while the page streams out, while the codec holds the
                             sectors, while the DMA writes: one ABORTED completion, no write
                             after it, slots freed, the page reads back after
@@ -311,6 +319,34 @@ datacenter top; a family's forms run the same test class.
        | ``top_retry_slverr_dc``: datacenter, make test-long
      - SLVERR on the host write of a retry attempt's data: AXI_ERR, the level restored (feature
        log), slots freed, the die serves the next command.
+
+   * - | ``top_retry_many_boot``: boot, make test
+       | ``top_retry_many_dc``: datacenter, make test-long
+     - Three reads of one die failing at once (t+1 sectors cleared at the second attempt's
+       entry) while reads of three other dies need a retry: model status and data, each die's
+       feature log (levels in order, default before each completion), and the cycles from
+       each die's first failed result to its first retry set features against a bound derived
+       in the test's header (a die's retries are not held behind another die's).
+
+   * - | ``top_retry_faddr_boot``: boot, make test
+     - The retry feature address disabled during the clearing attempt, during a failing
+       attempt and before the first read's results, enabled again before the completion: the
+       completion the recovery rules give (OK, UNCORR with one retry, UNCORR with none), the
+       default written before the completion when a level was set, no level written after it,
+       the reused tag's next read at the default level; no hang, no slot leak.
+
+   * - | ``top_prog_reset_boot``: boot, make test
+       | ``top_prog_reset_dc``: datacenter, make test-long
+     - A read's die timeout whose expiry is calibrated into another die's two-plane program
+       data input on the same channel: the read TIMEOUT, the program RESET_ABORT when the
+       reset interrupted it (OK otherwise), CH_RESET, every buffer slot free after each round,
+       then programs and reads on both dies.
+
+   * - | ``top_read_tmo_data_boot``: boot, make test
+     - A read's die timeout calibrated to expire while reads of the other dies of the channel
+       are in data output and in the codec: the timed-out read TIMEOUT, the interrupted reads
+       re-issued after the channel reset and delivered with their data, none taken again after
+       its data output, every buffer slot free after each round.
 
    * - | ``top_raw_boot``: boot, make test
        | ``top_raw_dc``: datacenter, make test-long

@@ -35,6 +35,10 @@ package idn_top_test_pkg;
   `include "idn_test_regs_reset.svh"
   `include "idn_test_cache_fail.svh"
   `include "idn_test_wrr.svh"
+  `include "idn_test_retry_many.svh"
+  `include "idn_test_retry_faddr.svh"
+  `include "idn_test_prog_reset.svh"
+  `include "idn_test_read_tmo_data.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -160,6 +164,22 @@ package idn_top_test_pkg;
       end
       "wrr": begin
         idn_test_wrr x = new(env);
+        return x;
+      end
+      "retry_many": begin
+        idn_test_retry_many x = new(env);
+        return x;
+      end
+      "retry_faddr": begin
+        idn_test_retry_faddr x = new(env);
+        return x;
+      end
+      "prog_reset": begin
+        idn_test_prog_reset x = new(env);
+        return x;
+      end
+      "read_tmo_data": begin
+        idn_test_read_tmo_data x = new(env);
         return x;
       end
       default: return null;
