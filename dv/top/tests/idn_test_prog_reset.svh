@@ -44,12 +44,12 @@ class idn_test_prog_reset extends idn_test_base;
   endtask
 
   function longint first_op(idn_nand_pkg::idn_nand_die x, logic [7:0] op, longint from);
-    foreach (x.cmd_log[j]) if (x.cmd_log[j].cyc > from && x.cmd_log[j].op == op) return x.cmd_log[j].cyc;
+    foreach (x.cmd_log[j])
+    if (x.cmd_log[j].cyc > from && x.cmd_log[j].op == op) return x.cmd_log[j].cyc;
     return -1;
   endfunction
 
-  function longint last_op(idn_nand_pkg::idn_nand_die x, logic [7:0] op, longint from,
-                           longint to);
+  function longint last_op(idn_nand_pkg::idn_nand_die x, logic [7:0] op, longint from, longint to);
     longint r = -1;
     foreach (x.cmd_log[j])
     if (x.cmd_log[j].cyc > from && x.cmd_log[j].cyc <= to && x.cmd_log[j].op == op)
@@ -106,9 +106,9 @@ class idn_test_prog_reset extends idn_test_base;
           (e.tag0 == p.tag || e.tag1 == p.tag) && t_od < 0)
         t_od = e.cyc;
     end
-    st = idn_status_e'(p.cpl[1]);
+    st   = idn_status_e'(p.cpl[1]);
     intr = t_tk >= 0 && t_ev >= 0 && t_tk < t_ev && (t_od < 0 || t_od > t_ev);
-    hit = t_rd >= 0 && t_in0 >= 0 && t_in1 >= 0 && t_rd + tmo > t_in0 && t_rd + tmo < t_in1;
+    hit  = t_rd >= 0 && t_in0 >= 0 && t_in1 >= 0 && t_rd + tmo > t_in0 && t_rd + tmo < t_in1;
     n_hit += hit;
     idn_env_log::info("test", $sformatf(
                       "round tmo %0d: read confirm %0d (expiry %0d), data input %0d..%0d, %s",

@@ -1,7 +1,8 @@
 // idn_test_read_tmo_data: a read whose die times out while other reads of the channel are
 // in data output and in the codec. Die 0 gets a read that never becomes ready; every other
 // die of channel 0 gets three one-plane reads of whole pages with t errors per sector (the
-// codec takes long on each), submitted with it. A calibration round with a long read
+// codec takes long on each), submitted with it and queued behind an erase of their die so
+// that they run as a cache read chain. A calibration round with a long read
 // timeout measures the read's confirm (30h, command log) and the other reads' DATA_DONE
 // events; later rounds set the timeout so that it expires during a data output (the expiry
 // is checked between bus jobs: the running data output finishes, its DATA_DONE follows the
@@ -14,6 +15,7 @@
 // again after its data output, and every buffer slot is free again (free-count probe).
 class idn_test_read_tmo_data extends idn_test_base;
   localparam logic [7:0] OP_READ2 = 8'h30;
+  localparam logic [7:0] OP_ERASE2 = 8'hD0;
   localparam int unsigned NRD = 3;  // reads per other die
   localparam int unsigned BLK = 90;
   int unsigned t;
@@ -41,6 +43,21 @@ class idn_test_read_tmo_data extends idn_test_base;
                        ));
   endtask
 
+  // Wait for command op on die d after cycle from (command log).
+  task wait_op(int unsigned d, logic [7:0] op, longint from);
+    idn_nand_pkg::idn_nand_die x = env.refm.die[d];
+    longint lim = env.evif.ccyc + 100_000;
+    bit seen = 0;
+    while (!seen) begin
+      @(negedge env.evif.clk_core);
+      foreach (x.cmd_log[j]) if (x.cmd_log[j].cyc > from && x.cmd_log[j].op == op) seen = 1;
+      if (env.evif.ccyc > lim) begin
+        idn_env_log::err("test", $sformatf("die %0d: no command %02h", d, op));
+        env.finish();
+      end
+    end
+  endtask
+
   // One round with read timeout tmo; dd[]: DATA_DONE cycles of the other reads (in order).
   task round(int unsigned tmo, output longint t_rd, ref longint dd[$]);
     idn_nand_pkg::idn_nand_die x0 = env.refm.die[0];
@@ -54,6 +71,17 @@ class idn_test_read_tmo_data extends idn_test_base;
     idn_unit_probe::djob.delete();
     env.fw.err_irq_seen = 0;
     t0 = env.evif.ccyc;
+    // The other dies' reads queue behind an erase, so that they hold their slots when the
+    // die becomes free and run as a cache read chain (a read's array time overlaps the
+    // previous read's data output): at the expiry one read can be in data output and the
+    // next in its busy phase.
+    for (int d = 1; d < DPC; d++) begin
+      idn_cmd e = mk(IDN_OPC_ERASE, d, 2'b01, BLK + 2, 0);
+      env.fw.submit(e, 1);
+      e.any_status = 1;  // ends long before the expiry; a reset that cut it would abort it
+      e.alt_status = '{IDN_ST_OK, IDN_ST_RESET_ABORT};
+    end
+    for (int d = 1; d < DPC; d++) wait_op(d, OP_ERASE2, t0);
     x0.hang_read = 1;
     rh = mk(IDN_OPC_READ, 0, 2'b01, BLK, 0, '0, t);
     env.fw.submit(rh, 0);
@@ -63,19 +91,19 @@ class idn_test_read_tmo_data extends idn_test_base;
     rh.chk_retries = 0;
     foreach (rh.exp_chk[j]) rh.exp_chk[j] = 0;
     for (int k = 0; k < NRD; k++)
-    for (int d = 1; d < DPC; d++) begin
-      idn_cmd c = mk(IDN_OPC_READ, d, 2'b01, BLK, k, '0, t);
-      env.fw.submit(c, 1 + (k % 3));
-      r.push_back(c);
-    end
+      for (int d = 1; d < DPC; d++) begin
+        idn_cmd c = mk(IDN_OPC_READ, d, 2'b01, BLK + 4 + k, 0, '0, t);
+        env.fw.submit(c, 1 + (k % 3));
+        r.push_back(c);
+      end
     wait_done(rh);
     foreach (r[i]) wait_done(r[i]);
     env.fw.wait_idle();
     env.wait_core(2000);
     t_rd = -1;
     foreach (x0.cmd_log[j])
-    if (x0.cmd_log[j].cyc > t0 && x0.cmd_log[j].op == OP_READ2 && t_rd < 0)
-      t_rd = x0.cmd_log[j].cyc;
+      if (x0.cmd_log[j].cyc > t0 && x0.cmd_log[j].op == OP_READ2 && t_rd < 0)
+        t_rd = x0.cmd_log[j].cyc;
     foreach (idn_unit_probe::chev[j]) begin
       idn_unit_probe::chev_t e = idn_unit_probe::chev[j];
       if (e.ch != 0 || e.what != 1) continue;
@@ -98,7 +126,8 @@ class idn_test_read_tmo_data extends idn_test_base;
         end
       end
       foreach (idn_unit_probe::djob[j])
-      if (idn_unit_probe::djob[j].tag == r[i].tag && j_first < 0) j_first = idn_unit_probe::djob[j].cyc;
+      if (idn_unit_probe::djob[j].tag == r[i].tag && j_first < 0)
+        j_first = idn_unit_probe::djob[j].cyc;
       foreach (idn_unit_probe::sres[j])
       if (idn_unit_probe::sres[j].tag == r[i].tag) s_last = idn_unit_probe::sres[j].cyc;
       dd.push_back(d_done);
@@ -114,13 +143,14 @@ class idn_test_read_tmo_data extends idn_test_base;
         end
       end
       idn_env_log::dbg("test", $sformatf(
-                       "%s: taken %0d (x%0d, last %0d), DATA_DONE %0d, first job %0d, last result %0d",
+                       "%s: taken %0d (x%0d, last %0d), DATA_DONE %0d, first job %0d, %s %0d",
                        r[i].str(),
                        tk0,
                        n_tk,
                        tk_last,
                        d_done,
                        j_first,
+                       "last result",
                        s_last
                        ));
     end
@@ -151,19 +181,21 @@ class idn_test_read_tmo_data extends idn_test_base;
     fast_nand(800, 2000, 4000);
     env.regs.write(idn_reg_model::TIM0 + 16'(4 * IDN_TIM_RST), 1200);
     env.sync_ctl();
-    // Pages with t errors in every sector on the other dies of channel 0.
+    // Pages with t errors in every sector on the other dies of channel 0, one per block (reads
+    // of one block run one after the other, never as a cache chain).
     for (int d = 1; d < DPC; d++)
-    for (int k = 0; k < NRD; k++) env.fw.submit(mk(IDN_OPC_PROGRAM, d, 2'b01, BLK, k, '0, t), d % 4);
+      for (int k = 0; k < NRD; k++)
+        env.fw.submit(mk(IDN_OPC_PROGRAM, d, 2'b01, BLK + 4 + k, 0, '0, t), d % 4);
     env.fw.wait_idle();
     for (int d = 1; d < DPC; d++)
-    for (int k = 0; k < NRD; k++)
-    for (int i = 0; i < SPP; i++) env.refm.inject_errors(d, 0, BLK, k, i, t, t);
+      for (int k = 0; k < NRD; k++)
+        for (int i = 0; i < SPP; i++) env.refm.inject_errors(d, 0, BLK + 4 + k, 0, i, t, t);
     dout = SPP * idn_area_bytes(CFG, t) / CFG.PHY_BEATS;
     // Calibration, then the expiry half a data output before a read's DATA_DONE: the second
     // read's, then the first's, then the second's at a quarter and three quarters.
-    tmo = 30000;
+    tmo  = 30000;
     round(tmo, t_rd, dd);
-    cal = dd;
+    cal   = dd;
     t_cal = t_rd;
     for (int k = 0; k < 4 && n_hit == 0; k++) begin
       int unsigned idx = (k == 1) ? 0 : ((cal.size() > 1) ? 1 : 0);
@@ -178,10 +210,12 @@ class idn_test_read_tmo_data extends idn_test_base;
       round(tmo, t_rd, dd);
     end
     if (n_hit == 0)
-      idn_env_log::err("test", {"no round had a read in the codec, one in data output and one ",
-                                "re-issued at the timeout"});
-    idn_env_log::info("test", $sformatf("%0d rounds reached the case, %0d reads re-issued", n_hit,
-                                        n_reissued));
+      idn_env_log::err("test", {
+                       "no round had a read in the codec, one in data output and one ",
+                       "re-issued at the timeout"
+                       });
+    idn_env_log::info("test", $sformatf(
+                      "%0d rounds reached the case, %0d reads re-issued", n_hit, n_reissued));
     // The channel serves programs and reads after the resets.
     p = mk(IDN_OPC_PROGRAM, 0, 2'b01, BLK + 1, 0, '0, t);
     do_cmd(p, 0);

@@ -18,7 +18,8 @@
 //           on the die (the done request did not ask for a restore) and fails the test.
 // After each case the same tag is reused at once for a read of a page whose sector 3 holds
 // t+1 errors that only RETRY_DEFAULT clears, retry off: it completes OK, and the level on
-// the die at its read command (feature log) is the default. No hang (watchdog), no slot leak.
+// the die at its read command (feature log) is the default. No hang (watchdog), no slot
+// leak. AXI ready and valid back-pressure at 70% on every channel.
 class idn_test_retry_faddr extends idn_test_base;
   localparam logic [7:0] FADDR = 8'h89;
   localparam logic [31:0] DEFLT = 32'h00C3_0000;
@@ -33,6 +34,7 @@ class idn_test_retry_faddr extends idn_test_base;
   endfunction
 
   virtual function void configure();
+    env.cfg.backpressure(70);
     env.set_watchdog(2_000_000);
   endfunction
 
@@ -62,7 +64,7 @@ class idn_test_retry_faddr extends idn_test_base;
   task page(logic [31:0] l, output int unsigned pg);
     idn_cmd p;
     pg = next_pg++;
-    p = mk(IDN_OPC_PROGRAM, 0, 2'b01, BLK, pg, '0, t);
+    p  = mk(IDN_OPC_PROGRAM, 0, 2'b01, BLK, pg, '0, t);
     do_cmd(p, 0);
     env.refm.inject_errors(0, 0, BLK, pg, 2, t / 2, t);
     env.refm.inject_errors(0, 0, BLK, pg, 3, t + 1, t, 0, 1, l);
@@ -103,12 +105,14 @@ class idn_test_retry_faddr extends idn_test_base;
       foreach (idn_unit_probe::sres[i]) begin
         idn_unit_probe::sres_t s = idn_unit_probe::sres[i];
         if (s.tag == c.tag && s.cyc > from && s.sect == 3 &&
-            (good ? (s.res inside {IDN_SR_CLEAN, IDN_SR_CORRECTED}) : is_unc(s.res)))
+            (good ? (s.res inside {IDN_SR_CLEAN, IDN_SR_CORRECTED}) : is_unc(
+                s.res
+            )))
           seen = 1;
       end
       if (env.evif.ccyc > lim) begin
-        idn_env_log::err("test", $sformatf("%s: no %s result of sector 3", c.str(), good ? "good" :
-                                           "failed"));
+        idn_env_log::err("test", $sformatf(
+                         "%s: no %s result of sector 3", c.str(), good ? "good" : "failed"));
         env.finish();
       end
     end
@@ -118,11 +122,9 @@ class idn_test_retry_faddr extends idn_test_base;
   task reenable(idn_cmd c, string cs);
     faddr_en(1);
     if (c.done)
-      idn_env_log::err("test", $sformatf(
-                       "%s: %s: completed before the address was enabled again (test timing)",
-                       c.str(),
-                       cs
-                       ));
+      idn_env_log::err(
+          "test", $sformatf(
+          "%s: %s: completed before the address was enabled again (test timing)", c.str(), cs));
   endtask
 
   // Retry-address levels written to die 0 between two cycles (a level twice in a row once).
@@ -150,13 +152,9 @@ class idn_test_retry_faddr extends idn_test_base;
       string s = "", e = "";
       foreach (v[j]) s = {s, $sformatf(" %08h@%0d", v[j], cy[j])};
       foreach (exp[j]) e = {e, $sformatf(" %08h", exp[j])};
-      idn_env_log::err("test", $sformatf(
-                       "%s: %s: levels written before the completion:%s; expected:%s",
-                       c.str(),
-                       cs,
-                       s,
-                       e
-                       ));
+      idn_env_log::err(
+          "test", $sformatf(
+          "%s: %s: levels written before the completion:%s; expected:%s", c.str(), cs, s, e));
     end
     foreach (w[j])
     idn_env_log::err("test", $sformatf(
@@ -176,21 +174,22 @@ class idn_test_retry_faddr extends idn_test_base;
     int unsigned pg;
     logic [31:0] at_rd = DEFLT;
     pg = next_pg - 1;  // page prepared by the case, cleared at the default
-    r = mk(IDN_OPC_READ, 0, 2'b01, BLK, pg, SMASK, t);
+    r  = mk(IDN_OPC_READ, 0, 2'b01, BLK, pg, SMASK, t);
     foreach (env.fw.tag_free[i])
-    if (env.fw.tag_free[i] == c.tag) begin
-      env.fw.tag_free.delete(i);
-      break;
-    end
+      if (env.fw.tag_free[i] == c.tag) begin
+        env.fw.tag_free.delete(i);
+        break;
+      end
     env.fw.submit(r, 0, c.tag);
     wait_done(r);
     rd_cyc = -1;
-    foreach (x.cmd_log[j]) if (x.cmd_log[j].cyc > r.submit_cyc && x.cmd_log[j].op == OP_READ2) begin
-      rd_cyc = x.cmd_log[j].cyc;
-      break;
-    end
+    foreach (x.cmd_log[j])
+      if (x.cmd_log[j].cyc > r.submit_cyc && x.cmd_log[j].op == OP_READ2) begin
+        rd_cyc = x.cmd_log[j].cyc;
+        break;
+      end
     foreach (x.feat_log[j])
-    if (x.feat_log[j].addr == FADDR && x.feat_log[j].cyc < rd_cyc) at_rd = x.feat_log[j].val;
+      if (x.feat_log[j].addr == FADDR && x.feat_log[j].cyc < rd_cyc) at_rd = x.feat_log[j].val;
     if (rd_cyc < 0) idn_env_log::err("test", $sformatf("%s: %s: no read command", r.str(), cs));
     else if (at_rd != DEFLT)
       idn_env_log::err("test", $sformatf(
@@ -261,7 +260,7 @@ class idn_test_retry_faddr extends idn_test_base;
     faddr_en(0);
     dis = env.evif.ccyc;
     // An erase of another block of the die keeps it busy when the done request arrives.
-    e = mk(IDN_OPC_ERASE, 0, 2'b01, BLK + 1, 0);
+    e   = mk(IDN_OPC_ERASE, 0, 2'b01, BLK + 1, 0);
     env.fw.submit(e, 1);
     wait_sres(r, r.submit_cyc, 0);
     reenable(r, cs);
@@ -270,8 +269,14 @@ class idn_test_retry_faddr extends idn_test_base;
       idn_env_log::err("test", $sformatf("%s: a sector result came before the disable", cs));
     wait_done(r);
     wait_done(e);
-    idn_env_log::info("test", $sformatf("%s: disabled at %0d, completion %0d status %0d retries %0d",
-                                        cs, dis, r.cpl_cyc, r.cpl[1], r.cpl[3]));
+    idn_env_log::info("test", $sformatf(
+                      "%s: disabled at %0d, completion %0d status %0d retries %0d",
+                      cs,
+                      dis,
+                      r.cpl_cyc,
+                      r.cpl[1],
+                      r.cpl[3]
+                      ));
     reuse(r, cs, rd);
     chk_log(r, exp, rd, cs, 1);
   endtask

@@ -27,6 +27,7 @@ class idn_test_retry_many extends idn_test_base;
   localparam logic [31:0] SMASK = 32'h0000_000C;  // sectors 2 and 3 of plane 0
   localparam int unsigned BLK = 70;
   localparam int unsigned FAIL_SECT = 3;
+  localparam logic [7:0] OP_ERASE2 = 8'hD0;
   int unsigned t;
   int unsigned others[3];
   idn_cmd rd0[3];  // die 0
@@ -53,18 +54,33 @@ class idn_test_retry_many extends idn_test_base;
     foreach (env.refm.die[d]) env.refm.die[d].feat[int'(FADDR)] = DEFLT;
   endtask
 
+  // Wait for command op on die d after cycle from (command log).
+  task wait_op(int unsigned d, logic [7:0] op, longint from);
+    idn_nand_pkg::idn_nand_die x = env.refm.die[d];
+    longint lim = env.evif.ccyc + 100_000;
+    bit seen = 0;
+    while (!seen) begin
+      @(negedge env.evif.clk_core);
+      foreach (x.cmd_log[j]) if (x.cmd_log[j].cyc > from && x.cmd_log[j].op == op) seen = 1;
+      if (env.evif.ccyc > lim) begin
+        idn_env_log::err("test", $sformatf("die %0d: no command %02h", d, op));
+        env.finish();
+      end
+    end
+  endtask
+
   static function bit is_unc(idn_sres_e r);
     return r inside {IDN_SR_UNC_DEG, IDN_SR_UNC_ROOTS, IDN_SR_UNC_CRC, IDN_SR_UNC_ATAG};
   endfunction
 
-  // Read of page pg of die d: sector 2 with t/2 errors, sector 3 with t+1 errors that entry
+  // Read of block b page pg of die d: sector 2 with t/2 errors, sector 3 with t+1 errors that entry
   // clr clears; n attempts from entry first.
-  function idn_cmd mk_rd(int unsigned d, int unsigned pg, int unsigned first, int unsigned clr,
-                         int unsigned n);
+  function idn_cmd mk_rd(int unsigned d, int unsigned b, int unsigned pg, int unsigned first,
+                         int unsigned clr, int unsigned n);
     idn_cmd r;
-    env.refm.inject_errors(d, 0, BLK, pg, 2, t / 2, t);
-    env.refm.inject_errors(d, 0, BLK, pg, FAIL_SECT, t + 1, t, 0, 1, lvl(clr));
-    r = mk(IDN_OPC_READ, d, 2'b01, BLK, pg, SMASK, t);
+    env.refm.inject_errors(d, 0, b, pg, 2, t / 2, t);
+    env.refm.inject_errors(d, 0, b, pg, FAIL_SECT, t + 1, t, 0, 1, lvl(clr));
+    r = mk(IDN_OPC_READ, d, 2'b01, b, pg, SMASK, t);
     r.retry_ctl = 8'h80 | 8'(n);
     r.retry_first = 8'(first);
     return r;
@@ -77,7 +93,9 @@ class idn_test_retry_many extends idn_test_base;
     foreach (idn_unit_probe::sres[i]) begin
       idn_unit_probe::sres_t s = idn_unit_probe::sres[i];
       if (s.tag == cs[k].tag && s.cyc >= cs[k].submit_cyc && (!cs[k].done || s.cyc <= cs[k].cpl_cyc)
-          && is_unc(s.res) && (best < 0 || s.cyc < best))
+          && is_unc(
+              s.res
+          ) && (best < 0 || s.cyc < best))
         best = s.cyc;
     end
     return best;
@@ -108,6 +126,20 @@ class idn_test_retry_many extends idn_test_base;
       gc.push_back(x.feat_log[j].cyc);
       if (x.feat_log[j].val != DEFLT) n_lv++;
     end
+    begin
+      string l = "";
+      foreach (gv[j]) l = {l, $sformatf(" %08h@%0d", gv[j], gc[j])};
+      idn_env_log::info("test", $sformatf("die %0d feature log:%s", d, l));
+    end
+    foreach (cs[k])
+    idn_env_log::info("test", $sformatf(
+                      "%s: first entry %0d, submitted %0d, completed %0d, retries %0d",
+                      cs[k].str(),
+                      cs[k].retry_first,
+                      cs[k].submit_cyc,
+                      cs[k].cpl_cyc,
+                      cs[k].exp_retries
+                      ));
     foreach (cs[k]) begin
       idn_cmd c = cs[k];
       int p = 0;
@@ -137,13 +169,15 @@ class idn_test_retry_many extends idn_test_base;
                          "%s: no RETRY_DEFAULT written between its last level (cycle %0d) and %s",
                          c.str(),
                          last,
-                         $sformatf("its completion (cycle %0d)", c.cpl_cyc)
+                         $sformatf(
+                             "its completion (cycle %0d)", c.cpl_cyc
+                         )
                          ));
     end
     if (n_lv != n_exp)
-      idn_env_log::err("test", $sformatf(
-                       "die %0d: %0d retry levels written, the commands' attempts are %0d", d, n_lv,
-                       n_exp));
+      idn_env_log::err(
+          "test", $sformatf(
+          "die %0d: %0d retry levels written, the commands' attempts are %0d", d, n_lv, n_exp));
     if (gv.size() != 0 && gv[$] != DEFLT)
       idn_env_log::err("test", $sformatf("die %0d: last level written %08h", d, gv[$]));
     if (x.read_level() != DEFLT)
@@ -171,20 +205,28 @@ class idn_test_retry_many extends idn_test_base;
     if (DPC > 1) others = '{1, DPC % NUM_DIES, (DPC + 1) % NUM_DIES};
     else others = '{1, 2, 3};
     t_feat = longint'(env.regs.get(idn_reg_model::TIM0 + 16'(4 * IDN_TIM_FEAT)) & 32'hFFFF);
-    dout = 2 * idn_area_bytes(CFG, t) / CFG.PHY_BEATS + 64;
-    bound = 160 + 96 + 2 * ((dout > t_feat + 64) ? dout : t_feat + 64);
-    // Pages: three on die 0, two on each other die.
-    for (int k = 0; k < 3; k++) env.fw.submit(mk(IDN_OPC_PROGRAM, 0, 2'b01, BLK, k, '0, t), k);
+    dout   = 2 * idn_area_bytes(CFG, t) / CFG.PHY_BEATS + 64;
+    bound  = 160 + 96 + 2 * ((dout > t_feat + 64) ? dout : t_feat + 64);
+    // Pages: three on die 0 (three blocks: reads of one block run one after the other, so
+    // that they could not all hold slots at once), two on each other die.
+    for (int k = 0; k < 3; k++) env.fw.submit(mk(IDN_OPC_PROGRAM, 0, 2'b01, BLK + k, 0, '0, t), k);
     foreach (others[j])
-    for (int w = 0; w < 2; w++) env.fw.submit(mk(IDN_OPC_PROGRAM, others[j], 2'b01, BLK, w, '0, t), 3);
+      for (int w = 0; w < 2; w++)
+        env.fw.submit(mk(IDN_OPC_PROGRAM, others[j], 2'b01, BLK, w, '0, t), 3);
     env.fw.wait_idle();
     // Die 0: entries 0/1, 3/4, 6/7 (cleared at attempt 2). Others: entry 9 + 2j + w.
-    for (int k = 0; k < 3; k++) rd0[k] = mk_rd(0, k, 3 * k, 3 * k + 1, 3);
+    for (int k = 0; k < 3; k++) rd0[k] = mk_rd(0, BLK + k, 0, 3 * k, 3 * k + 1, 3);
     foreach (others[j])
-    for (int w = 0; w < 2; w++)
-    rdo[w][j] = mk_rd(others[j], w, 9 + 2 * j + w, 9 + 2 * j + w, 2);
+      for (int w = 0; w < 2; w++)
+        rdo[w][j] = mk_rd(others[j], BLK, w, 9 + 2 * j + w, 9 + 2 * j + w, 2);
     idn_unit_probe::sres.delete();
     w_start[0] = env.evif.ccyc;
+    // Die 0's reads queue behind an erase of the die, so that all three hold slots when the
+    // die becomes free and run one after the other (as a cache read chain when the scheduler
+    // forms one): their first attempts all fail before die 0's first retry can start.
+    c = mk(IDN_OPC_ERASE, 0, 2'b01, BLK + 3, 0);
+    env.fw.submit(c, 0);
+    wait_op(0, OP_ERASE2, w_start[0]);
     for (int k = 0; k < 3; k++) env.fw.submit(rd0[k], k);
     foreach (others[j]) env.fw.submit(rdo[0][j], 3);
     // Wave 2 once die 0's three reads have failed their first attempt.
@@ -195,8 +237,7 @@ class idn_test_retry_many extends idn_test_base;
       foreach (rd0[k]) begin
         bit f = 0;
         foreach (idn_unit_probe::sres[i])
-        if (idn_unit_probe::sres[i].tag == rd0[k].tag && is_unc(idn_unit_probe::sres[i].res))
-          f = 1;
+        if (idn_unit_probe::sres[i].tag == rd0[k].tag && is_unc(idn_unit_probe::sres[i].res)) f = 1;
         n_fail += f;
       end
       if (env.evif.ccyc > t_lim) begin
@@ -205,8 +246,23 @@ class idn_test_retry_many extends idn_test_base;
       end
     end while (n_fail < 3);
     w_start[1] = env.evif.ccyc;
+    idn_env_log::info("test", $sformatf("wave 1 at %0d, wave 2 at %0d", w_start[0], w_start[1]));
     foreach (others[j]) env.fw.submit(rdo[1][j], 3);
     env.fw.wait_idle();
+    foreach (idn_unit_probe::chev[j]) begin
+      idn_unit_probe::chev_t e = idn_unit_probe::chev[j];
+      if (e.ch == 0 && (e.what == 0 || e.what == 3))
+        idn_env_log::dbg("test", $sformatf(
+                         "channel 0 die %0d: op %0d tags %0d/%0d cache %0b %s at %0d",
+                         e.ldie,
+                         e.kind,
+                         e.tag0,
+                         e.tag1,
+                         e.cache,
+                         (e.what == 0) ? "taken" : "offered",
+                         e.cyc
+                         ));
+    end
     // Time from each die's first failed result to its first retry set features.
     begin
       idn_cmd cs[$];
@@ -214,41 +270,43 @@ class idn_test_retry_many extends idn_test_base;
       foreach (rd0[k]) cs.push_back(rd0[k]);
       f = first_fail(cs);
       s = first_set(0, f);
-      idn_env_log::info("test", $sformatf(
-                        "die 0: first failed result %0d, first retry set features %0d: %0d cycles",
-                        f,
-                        s,
-                        s - f
-                        ));
+      idn_env_log::info(
+          "test", $sformatf(
+          "die 0: first failed result %0d, first retry set features %0d: %0d cycles", f, s, s - f));
     end
     for (int w = 0; w < 2; w++)
-    foreach (others[j]) begin
-      int unsigned d = others[j];
-      idn_cmd cs[$];
-      longint f, s;
-      cs.push_back(rdo[w][j]);
-      f = first_fail(cs);
-      s = (f < 0) ? -1 : first_set(d, f);
-      idn_env_log::info("test", $sformatf(
-                        "die %0d wave %0d: first failed result %0d, first retry set features %0d: %s",
-                        d,
-                        w + 1,
-                        f,
-                        s,
-                        $sformatf("%0d cycles (bound %0d)", s - f, bound)
-                        ));
-      if (f < 0 || s < 0)
-        idn_env_log::err("test", $sformatf("die %0d wave %0d: no failed result or no retry", d,
-                                           w + 1));
-      else if (s - f > bound)
-        idn_env_log::err("test", $sformatf(
-                         "die %0d wave %0d: retry set features %0d cycles after the failed result,%s",
-                         d,
-                         w + 1,
-                         s - f,
-                         $sformatf(" bound %0d (held behind die 0's retries)", bound)
-                         ));
-    end
+      foreach (others[j]) begin
+        int unsigned d = others[j];
+        idn_cmd cs[$];
+        longint f, s;
+        cs.push_back(rdo[w][j]);
+        f = first_fail(cs);
+        s = (f < 0) ? -1 : first_set(d, f);
+        idn_env_log::info("test", $sformatf(
+                          "die %0d wave %0d: first failed result %0d, %s %0d: %s",
+                          d,
+                          w + 1,
+                          f,
+                          "first retry set features",
+                          s,
+                          $sformatf(
+                              "%0d cycles (bound %0d)", s - f, bound
+                          )
+                          ));
+        if (f < 0 || s < 0)
+          idn_env_log::err("test", $sformatf(
+                           "die %0d wave %0d: no failed result or no retry", d, w + 1));
+        else if (s - f > bound)
+          idn_env_log::err("test", $sformatf(
+                           "die %0d wave %0d: retry set features %0d cycles after the failed %s",
+                           d,
+                           w + 1,
+                           s - f,
+                           $sformatf(
+                               " bound %0d (held behind die 0's retries)", bound
+                           )
+                           ));
+      end
     begin
       idn_cmd cs[$];
       foreach (rd0[k]) cs.push_back(rd0[k]);
