@@ -149,7 +149,8 @@ top_retry_tab_{dc,boot}     retry success at attempt k = 1..4 with the table wal
 top_retry_slverr_{dc,boot}  SLVERR on the host write of a retry attempt's data: AXI_ERR, level
                             restored (feature log), slots freed, die serves the next command
 top_retry_many_{dc,boot}    three reads of one die failing at once while other dies retry: data,
-                            feature logs, failed result to retry set features per die (bound)
+                            feature logs, failed result to retry set features and clearing
+                            result to restore per die (bound)
 top_retry_faddr_boot        retry feature address disabled mid-sequence and enabled again: the
                             recovery rules' completion, default level before it, tag reuse
 top_prog_reset_{dc,boot}    die timeout during another die's two-plane program data input:
@@ -322,11 +323,12 @@ datacenter top; a family's forms run the same test class.
 
    * - | ``top_retry_many_boot``: boot, make test
        | ``top_retry_many_dc``: datacenter, make test-long
-     - Three reads of one die failing at once (t+1 sectors cleared at the second attempt's
-       entry) while reads of three other dies need a retry: model status and data, each die's
-       feature log (levels in order, default before each completion), and the cycles from
-       each die's first failed result to its first retry set features against a bound derived
-       in the test's header (a die's retries are not held behind another die's).
+     - Three reads of one die (three blocks, queued behind an erase) failing at once, t+1
+       sectors cleared at the second attempt's entry, while reads of three other dies need a
+       retry: model status and data, each die's feature log (levels in order, default before
+       each completion), and per other die the cycles from its first failed result to its
+       first retry set features and from its clearing result to its restore, against a bound
+       derived in the test's header (a die's retries are not held behind another die's).
 
    * - | ``top_retry_faddr_boot``: boot, make test
      - The retry feature address disabled during the clearing attempt, during a failing

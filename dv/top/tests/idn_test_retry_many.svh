@@ -1,26 +1,24 @@
 // idn_test_retry_many: read retries on several dies at once. The retry feature address is
 // enabled, the sixteen table entries hold distinct levels and RETRY_DEFAULT a level of its
-// own. Die 0 (array time 4,000 cycles) gets three reads at once, each with a sector of t+1
-// errors that the second attempt's entry clears; three dies (one on die 0's channel, two on
-// another channel where there are several) get a read each whose failing sector the first
-// attempt clears, submitted with die 0's reads (wave 1) and again once die 0's three reads
-// have failed (wave 2), while die 0's attempts and requests are outstanding. Every read
-// selects two sectors of plane 0, the failing one last, so the failing sector's result
-// ends the attempt. Every command completes with the model's status, masks, retries and
-// data; each die's feature log holds every attempt's level in order per command and
-// RETRY_DEFAULT after a command's last level and before its completion, and the die ends
-// at the default level; no slot leaks.
-// Measured per die and wave: the core cycles from the die's first failed sector result to
-// its first retry set features on the die (feature log), printed. Bound for the dies other
-// than die 0 (their retry sequences must not wait for die 0's): the recovery engine's
-// decision and retry FIFO and the command-store lookup of every request outstanding (a
-// few cycles each, at most 2 + 8 requests in the test: 160 cycles), the operation
-// builder, the channel output register and the set features' command, address and data
-// cycles (96 cycles), plus at most two bus jobs of other dies of the channel ahead of it
-// (round-robin builder, one operation in the output register): the longer of a two-sector
-// data output (2 A(t) / PHY_BEATS cycles plus 64 for T_RR, T_CS, T_CH) and a retry read's
-// set features held for T_FEAT plus 64. A wait behind die 0's retries costs up to an
-// attempt of die 0, more than its array time of 4,000 cycles.
+// own. Die 0 (array time 4,000 cycles) gets three reads of three blocks queued behind an
+// erase, so that all three hold slots when the die becomes free and all fail their first
+// attempt before die 0's first retry starts; each has a sector of t+1 errors that its second
+// attempt's entry clears. Three other dies (one on die 0's channel, two on another channel)
+// get a read each whose failing sector the first attempt clears, submitted with die 0's
+// reads (wave 1) and again once die 0's three reads have failed (wave 2). Every read selects
+// two sectors of plane 0, the failing one last, so its result ends the attempt. Checked:
+// the model's status, masks, retries and data; per die the feature log holds each
+// command's levels in order and RETRY_DEFAULT after its last level and before its
+// completion, the die ends at the default; no slot leaks.
+// Measured per other die and wave, printed and bounded: the cycles from the first failed
+// result to the first retry set features on the die, and from the clearing result to the
+// restore (RETRY_DEFAULT). Bound: the recovery engine's decision, retry FIFO and the
+// command-store lookups of every request outstanding (at most 10 in the test, a few cycles
+// each: 160 cycles), builder, output register and the set features' command, address and
+// data cycles (96), plus two bus jobs of other dies of the channel (round-robin builder,
+// one operation in the output register), each the longer of a two-sector data output
+// (2 A(t) / PHY_BEATS + 64 for T_RR, T_CS, T_CH) and a retry read's set features held for
+// T_FEAT (+ 64). A wait behind one of die 0's attempts costs more than its 4,000 cycles.
 class idn_test_retry_many extends idn_test_base;
   localparam logic [7:0] FADDR = 8'h89;
   localparam logic [31:0] DEFLT = 32'h00C3_0000;
@@ -99,6 +97,26 @@ class idn_test_retry_many extends idn_test_base;
         best = s.cyc;
     end
     return best;
+  endfunction
+
+  // The good result of the failing sector (the clearing attempt's) of command c (-1: none).
+  function longint clear_res(idn_cmd c);
+    foreach (idn_unit_probe::sres[i]) begin
+      idn_unit_probe::sres_t s = idn_unit_probe::sres[i];
+      if (s.tag == c.tag && s.cyc >= c.submit_cyc && s.cyc <= c.cpl_cyc && s.sect == FAIL_SECT &&
+          s.res inside {IDN_SR_CLEAN, IDN_SR_CORRECTED})
+        return s.cyc;
+    end
+    return -1;
+  endfunction
+
+  // First RETRY_DEFAULT written to die d after cycle from (-1: none).
+  function longint first_deflt(int unsigned d, longint from);
+    idn_nand_pkg::idn_nand_die x = env.refm.die[d];
+    foreach (x.feat_log[j])
+    if (x.feat_log[j].cyc > from && x.feat_log[j].addr == FADDR && x.feat_log[j].val == DEFLT)
+      return x.feat_log[j].cyc;
+    return -1;
   endfunction
 
   // First retry level (not the default) written to die d after cycle from (-1: none).
@@ -293,6 +311,32 @@ class idn_test_retry_many extends idn_test_base;
                               "%0d cycles (bound %0d)", s - f, bound
                           )
                           ));
+        // The end of the sequence: the clearing attempt's result to the restore.
+        begin
+          longint g = clear_res(rdo[w][j]);
+          longint r = (g < 0) ? -1 : first_deflt(d, g);
+          idn_env_log::info("test", $sformatf(
+                            "die %0d wave %0d: clearing result %0d, restore %0d: %0d cycles",
+                            d,
+                            w + 1,
+                            g,
+                            r,
+                            r - g
+                            ));
+          if (g < 0 || r < 0)
+            idn_env_log::err("test", $sformatf(
+                             "die %0d wave %0d: no clearing result or no restore", d, w + 1));
+          else if (r - g > bound)
+            idn_env_log::err("test", $sformatf(
+                             "die %0d wave %0d: restore %0d cycles after the clearing result, %s",
+                             d,
+                             w + 1,
+                             r - g,
+                             $sformatf(
+                                 "bound %0d (held behind die 0)", bound
+                             )
+                             ));
+        end
         if (f < 0 || s < 0)
           idn_env_log::err("test", $sformatf(
                            "die %0d wave %0d: no failed result or no retry", d, w + 1));
@@ -303,7 +347,7 @@ class idn_test_retry_many extends idn_test_base;
                            w + 1,
                            s - f,
                            $sformatf(
-                               " bound %0d (held behind die 0's retries)", bound
+                               "result, bound %0d (held behind die 0's retries)", bound
                            )
                            ));
       end
