@@ -148,6 +148,11 @@ class idn_test_retry_faddr extends idn_test_base;
     longint cy[$], cw[$];
     levels(c.submit_cyc, c.cpl_cyc, v, cy);
     levels(c.cpl_cyc + 1, t_end, w, cw);
+    begin
+      string l = "";
+      foreach (v[j]) l = {l, $sformatf(" %08h@%0d", v[j], cy[j])};
+      idn_env_log::info("test", $sformatf("%s: levels written before the completion:%s", cs, l));
+    end
     if (v != exp && !(opt && v.size() == 1 && v[0] == DEFLT)) begin
       string s = "", e = "";
       foreach (v[j]) s = {s, $sformatf(" %08h@%0d", v[j], cy[j])};
