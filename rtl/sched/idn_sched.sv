@@ -387,60 +387,27 @@ module idn_sched
   assign res_rel_valid_o = rel_out_q;
 
   // ---------------------------------------------------------------------------------------
-  // Retry requests: completed from the command store, then handed to the die
+  // Retry requests: queued per die, completed from the command store, handed to the die
   // ---------------------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    RQ_IDLE = 2'd0,
-    RQ_LOOK = 2'd1,
-    RQ_DATA = 2'd2,
-    RQ_GIVE = 2'd3
-  } rq_e;
-
-  rq_e                     rq_q;
-  idn_retry_req_t          rq_req_q;
-  logic           [DW-1:0] rq_die_q;
-
-  assign retry_ready_o    = rq_q == RQ_IDLE;
-  assign ram_req[R_RETRY] = rq_q == RQ_LOOK;
-  assign ram_tag[R_RETRY] = rq_req_q.tag;
-  assign rt_valid         = (rq_q == RQ_GIVE) ? (NUM_DIES'(1) << rq_die_q) : '0;
-
-  // The die index selects a ready and a valid: reset, although only used in RQ_GIVE.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rq_die_q <= '0;
-    end else if (rq_q == RQ_DATA) begin
-      rq_die_q <= DW'(ram_data.die);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rq_q <= RQ_IDLE;
-    end else begin
-      case (rq_q)
-        RQ_IDLE: if (retry_valid_i) rq_q <= RQ_LOOK;
-        RQ_LOOK: if (ram_gnt[R_RETRY]) rq_q <= RQ_DATA;
-        RQ_DATA: rq_q <= RQ_GIVE;
-        RQ_GIVE: if (rt_ready[rq_die_q]) rq_q <= RQ_IDLE;
-        default: rq_q <= RQ_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (retry_valid_i && retry_ready_o) begin
-      rq_req_q <= retry_i;
-    end
-    if (rq_q == RQ_DATA) begin
-      rt_give.req        <= rq_req_q;
-      rt_give.raw        <= ram_data.raw;
-      rt_give.plane_mask <= ram_data.plane_mask;
-      rt_give.block      <= ram_data.block;
-      rt_give.page       <= ram_data.page;
-      rt_give.t          <= ram_data.t;
-    end
-  end
+  idn_sched_rtq #(
+      .CFG(CFG)
+  ) u_rtq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (cmd_valid_i),
+      .cmd_tag_i    (TW'(cmd_i.tag)),
+      .cmd_die_i    (DW'(cmd_i.die)),
+      .retry_i      (retry_i),
+      .retry_valid_i(retry_valid_i),
+      .retry_ready_o(retry_ready_o),
+      .ram_req_o    (ram_req[R_RETRY]),
+      .ram_tag_o    (ram_tag[R_RETRY]),
+      .ram_gnt_i    (ram_gnt[R_RETRY]),
+      .ram_data_i   (ram_data),
+      .rt_valid_o   (rt_valid),
+      .rt_ready_i   (rt_ready),
+      .rt_o         (rt_give)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Operation builder and event path
@@ -496,18 +463,78 @@ module idn_sched
     res_rel_valid_o && !res_rel_ready_i |=> res_rel_valid_o && $stable(
       res_rel_o
   ));
-  a_retry_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rq_q == RQ_GIVE) && !rt_ready[rq_die_q] |=> (rq_q == RQ_GIVE) && $stable(
-      rt_give
-  ));
   a_prog_fetch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     prog_fetch_valid_o && !prog_fetch_ready_i |=> prog_fetch_valid_o && $stable(
       prog_fetch_o
   ));
-  a_retry_ready_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (rq_q == RQ_GIVE) |-> (rt_valid != '0));
+  // The chain release of a timed-out read assumes that a read times out only in its busy
+  // phase, before any sector lands (the sequencer's timeout covers the busy phase only).
+  // Checked at the sequencer boundary, per channel: the DATA_DONE of a read never follows
+  // its own TIMEOUT (up to the RESET_DONE; the sequencer reports the DATA_DONE of every read
+  // whose data output ran before it flushes), and a read's TIMEOUT never follows its own
+  // DATA_DONE. A read is named by die, tag, retry and retry_idx.
+  for (genvar c = 0; c < CFG.NUM_CH; c++) begin : g_tmo_busy
+    typedef struct packed {
+      logic [IDN_LDIE_W-1:0]  ldie;
+      idn_tag_t               tag;
+      logic                   retry;
+      logic [IDN_RETRY_W-1:0] retry_idx;
+    } rd_id_t;
+    localparam int unsigned NLD = 1 << IDN_LDIE_W;
+    rd_id_t                  ev_id;
+    rd_id_t                  tmo_id_q;  // the read that timed out
+    logic                    tmo_v_q;  // ... until the RESET_DONE
+    logic   [       NLD-1:0] dd_v_q;  // per die: a read's DATA_DONE seen, no end yet
+    rd_id_t [       NLD-1:0] dd_id_q;
+    logic                    ev_rd;
+    logic   [IDN_LDIE_W-1:0] ev_ld;
+    assign ev_ld = op_ev_i[c].ldie;
+    assign ev_id = '{
+            ldie: ev_ld,
+            tag: op_ev_i[c].tag[0],
+            retry: op_ev_i[c].retry,
+            retry_idx: op_ev_i[c].retry_idx
+        };
+    assign ev_rd = op_ev_valid_i[c] && (op_ev_i[c].kind == IDN_NOP_READ);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tmo_v_q <= 1'b0;
+        dd_v_q  <= '0;
+      end else if (op_ev_valid_i[c] && (op_ev_i[c].ev == IDN_EV_RESET_DONE)) begin
+        tmo_v_q <= 1'b0;
+        dd_v_q  <= '0;
+      end else if (ev_rd && (op_ev_i[c].ev == IDN_EV_TIMEOUT)) begin
+        tmo_v_q <= 1'b1;
+      end else if (ev_rd && (op_ev_i[c].ev == IDN_EV_DATA_DONE)) begin
+        dd_v_q[ev_ld] <= 1'b1;
+      end else if (ev_rd && (op_ev_i[c].ev == IDN_EV_OP_DONE) && (dd_id_q[ev_ld] == ev_id)) begin
+        dd_v_q[ev_ld] <= 1'b0;
+      end
+    end
+    always_ff @(posedge clk_i) begin
+      if (ev_rd && (op_ev_i[c].ev == IDN_EV_TIMEOUT)) begin
+        tmo_id_q <= ev_id;
+      end
+      if (ev_rd && (op_ev_i[c].ev == IDN_EV_DATA_DONE)) begin
+        dd_id_q[ev_ld] <= ev_id;
+      end
+    end
+    a_no_data_after_tmo :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ev_rd && (op_ev_i[c].ev == IDN_EV_DATA_DONE) |-> !(tmo_v_q && (tmo_id_q == ev_id)))
+    else
+      $error(
+          "idn_sched: DATA_DONE of a read after its TIMEOUT (channel %0d, tag %0d)", c, ev_id.tag
+      );
+    a_no_tmo_after_data :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ev_rd && (op_ev_i[c].ev == IDN_EV_TIMEOUT) |-> !(dd_v_q[ev_ld] && (dd_id_q[ev_ld] == ev_id)))
+    else
+      $error(
+          "idn_sched: TIMEOUT of a read after its DATA_DONE (channel %0d, tag %0d)", c, ev_id.tag
+      );
+  end
   for (genvar d = 0; d < NUM_DIES; d++) begin : g_cred
     // The front end never has more than DIE_Q_DEPTH commands of a die unanswered.
     int unsigned outstanding_q;

@@ -122,6 +122,16 @@ package idn_sched_pkg;
     idn_pkg::idn_t_t                 t;
   } sch_rt_t;
 
+  // Done request without restore, as the retry request port hands it to a die (it counts
+  // these per die and keeps none of their fields).
+  localparam idn_pkg::idn_retry_req_t SCH_RT_DONE = '{
+      tag: '0,
+      sect_mask: '0,
+      retry_idx: '0,
+      done: 1'b1,
+      restore: 1'b0
+  };
+
   // CUT event offered by a die engine.
   typedef struct packed {
     idn_pkg::idn_tag_t tag;

@@ -3,14 +3,15 @@
 //   steps through the sequence: wait until the die is quiet, set the read-retry feature to
 //   retry_tab[retry_idx] (when the retry feature address is enabled), reserve the failed
 //   sectors' slots, re-read them, then hold the die exclusive until the next request; a done
-//   request restores the default read level (retry_default) and ends the exclusivity. A
+//   request ends the exclusivity after restoring the default read level (retry_default)
+//   exactly when its restore is set (even if the address was disabled meanwhile). A
 //   channel reset during the sequence sets the level again before the re-read and repeats an
 //   operation of the sequence that was cut (one accepted in the timeout cycle itself is not
 //   cut: the channel runs it after the reset; a re-read whose DATA_DONE was seen is complete).
 //   Offers the sequence's next operation as a candidate to the die engine, which gives it
 //   priority while the sequence is active.
-//   A one-entry request register takes the next request while an attempt runs, so requests
-//   of other dies never wait behind this die's attempt.
+//   A one-entry request register takes the next request while an attempt runs; further
+//   requests of the die wait in its queue in the retry request port (idn_sched_rtq).
 // Latency: a request is taken in its valid cycle when the register is free, and starts the
 //   next cycle when the die is idle or held; the candidate is offered the cycle the die is
 //   quiet.
@@ -80,6 +81,7 @@ module idn_sched_retry
   logic rt_head_v_q, rt_head_v_d;
   logic rt_intr_q, rt_intr_d;  // the sequence's operation on the die is cut by the reset
   logic rt_dd_q, rt_dd_d;  // the re-read's DATA_DONE was seen: its sectors landed
+  logic rt_lvl_q, rt_lvl_d;  // a retry level was issued and not restored (by SET_FEAT or reset)
   idn_slot_t rt_head_q;
   logic opt_faddr;
 
@@ -112,11 +114,22 @@ module idn_sched_retry
     rt_head_v_d = rt_head_v_q;
     rt_intr_d   = rt_intr_q;
     rt_dd_d     = rt_dd_q;
+    rt_lvl_d    = rt_lvl_q;
     case (rt_st_q)
       RT_WAIT: begin
         if (quiet && !in_reset_q) begin
           if (rt_q.req.done) begin
-            rt_st_d = (opt_faddr || rt_q.req.restore) ? RT_DEF : RT_IDLE;
+            // The restore runs exactly when the request asks for it, whatever the retry
+            // feature address is now: the completion waits for the restore exactly then,
+            // so a restore it does not wait for would let the tag be reused while an
+            // operation of it is on the die.
+            // Without restore, a level another tag's attempt set keeps the die held until
+            // that tag's next request (its done request asks for the restore).
+            if (rt_q.req.restore) begin
+              rt_st_d = RT_DEF;
+            end else begin
+              rt_st_d = rt_lvl_q ? RT_HOLD : RT_IDLE;
+            end
           end else if (opt_faddr) begin
             rt_st_d = RT_SETF;
           end else begin
@@ -161,12 +174,18 @@ module idn_sched_retry
     endcase
     if (issued_i) begin
       case (issued_ck_i)
-        CK_RT_SETF: rt_st_d = RT_SETF_W;
+        CK_RT_SETF: begin
+          rt_st_d  = RT_SETF_W;
+          rt_lvl_d = 1'b1;
+        end
         CK_RT_READ: begin
           rt_st_d = RT_READ_W;
           rt_dd_d = 1'b0;
         end
-        CK_RT_DEF: rt_st_d = RT_DEF_W;
+        CK_RT_DEF: begin
+          rt_st_d  = RT_DEF_W;
+          rt_lvl_d = 1'b0;
+        end
         default: ;
       endcase
     end
@@ -182,6 +201,8 @@ module idn_sched_retry
       // attempt ends as on its OP_DONE and the chain is not used again.
       rt_intr_d = 1'b0;
       rt_dd_d   = 1'b0;
+      // A SET_FEAT accepted in the TIMEOUT cycle runs after the reset: its level holds.
+      rt_lvl_d  = (rt_st_q == RT_SETF_W) && !rt_intr_q;
       case (rt_st_q)
         RT_RES, RT_READ: rt_st_d = opt_faddr ? RT_SETF : rt_st_q;
         RT_SETF_W: begin
@@ -270,12 +291,14 @@ module idn_sched_retry
       rt_head_v_q <= 1'b0;
       rt_intr_q   <= 1'b0;
       rt_dd_q     <= 1'b0;
+      rt_lvl_q    <= 1'b0;
       rt_nx_v_q   <= 1'b0;
     end else begin
       rt_st_q     <= rt_st_d;
       rt_head_v_q <= rt_head_v_d;
       rt_intr_q   <= rt_intr_d;
       rt_dd_q     <= rt_dd_d;
+      rt_lvl_q    <= rt_lvl_d;
       if (rt_in) begin
         rt_nx_v_q <= 1'b1;
       end else if (rt_take) begin

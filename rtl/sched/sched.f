@@ -1,5 +1,6 @@
 rtl/sched/idn_sched_pkg.sv
 rtl/sched/idn_sched_retry.sv
+rtl/sched/idn_sched_rtq.sv
 rtl/sched/idn_sched_cam.sv
 rtl/sched/idn_sched_sel.sv
 rtl/sched/idn_sched_dst.sv
