@@ -90,10 +90,11 @@ Rules
   the retry feature address is disabled during the sequence: the attempt running then ends
   with the outcome the command has.
 * Done request: ``restore`` is set when the level was changed by the sequence or the retry
-  feature address is enabled; the scheduler then runs the restore even if the address is
-  disabled meanwhile, and the completion waits for the restore's end exactly when
-  ``restore`` is set. So the tag is not reused while an operation of it is on a die, and
-  disabling the address during a retry cannot leave the completion waiting.
+  feature address is enabled; the scheduler runs the restore exactly when ``restore`` is set
+  (even if the address is disabled meanwhile, and not when the address is enabled again
+  before it takes a request without ``restore``), and the completion waits for the restore's
+  end exactly when ``restore`` is set. So the tag is not reused while an operation of it is
+  on a die, and disabling the address during a retry cannot leave the completion waiting.
 * Program or erase ``OP_DONE``: ``PROG_FAIL`` / ``ERASE_FAIL`` with the failing planes of the
   tag (``tag[p]`` owns plane ``p`` of a merged operation), else ``OK``. Read ID, read status and
   get features: the event's result bytes. ``TIMEOUT``: ``TIMEOUT`` and an error log event
@@ -175,11 +176,5 @@ chapter:
 
 All twelve pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh``). Known limits:
 
-* A done request without ``restore`` (level not changed, address disabled) while the
-  address is enabled again before the scheduler takes it: the scheduler restores and the
-  completion does not wait for that restore. The fix belongs to the scheduler (run the
-  restore exactly when ``restore`` is set); it is not made, since its scheduler bench
-  model always asks for no restore with the address enabled and would need a case with
-  the address disabled during a sequence.
 * A read that times out after part of its data came out completes without waiting for its
   sector results (a late result is freed as not pending).

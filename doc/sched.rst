@@ -7,7 +7,8 @@ store, retry lookup, program fetch), ``idn_sched_die`` (one per die: the entries
 updates, credits, CUT events), inside it ``idn_sched_cam`` (block CAM, dependency, age and
 merge matrices), ``idn_sched_sel`` (entry classification, reservation choice, candidate
 selection), ``idn_sched_dst`` (die state: active program or erase, suspend, cache follower,
-channel reset) and ``idn_sched_retry`` (the retry sequence of the die), ``idn_sched_res``
+channel reset) and ``idn_sched_retry`` (the retry sequence of the die), ``idn_sched_rtq``
+(the retry request port: per-die queues of retry requests), ``idn_sched_res``
 (reservations),
 ``idn_sched_share`` (channel share of the read reservations), ``idn_sched_bld`` (channel
 arbitration, operation builder), ``idn_sched_evq`` (events to the recovery engine),
@@ -57,6 +58,17 @@ The rules that keep each wait pointing down the list:
 * A retry sequence takes its die only once no read of the die holds slots unissued (those
   reads run first); during the sequence the die reserves no read. The sequence's own
   reservation never waits for slots held by a read that waits for the sequence.
+* The retry request port never holds a request: it takes one per cycle (``retry_ready_o``
+  is constant) into the queue of the request's die, and a die takes the head of its queue
+  whenever its one-entry request register is free. The queues cannot overflow: a queue is
+  a linked list of tags, and a tag has at most one request outstanding (the recovery engine
+  sends a tag's next request only after events of its previous attempt, which the die
+  produces only after taking that request), so it is in at most one list once; a done
+  request without restore, whose tag completes at once and may be in use again before the
+  die takes the request, is only counted per die. So a request of one die never waits for
+  another die, and the retry requests of several dies go forward together; a request waits
+  only for its own die's earlier requests, each of which ends (its attempt is bounded like
+  any operation, and its done request restores or ends the sequence).
 * Every other wait of a die is bounded: reads first (255 cycles), a program for its partner
   (255 cycles), reads per suspend (four), suspends per operation (``susp_max``).
 
@@ -74,6 +86,18 @@ Structure
   when an operation is built (sector masks, feature bytes), when a program fetch is sent and
   when a retry request is completed. Its read port serves the builder, then fetches, then
   retries (fixed priority; every client waits at most a few cycles).
+* **Retry request port** (``idn_sched_rtq``): three ``idn_ram_tp`` of ``NUM_TAGS`` words
+  indexed by tag: the die of each command (written at acceptance, read at the port), the
+  request (written at the port) and the next pointer of the per-die lists. Per die a list
+  (valid, head and tail tags) and a count of done requests without restore. A round-robin
+  choice over the dies with a queued request, a free request register and none in the
+  pipeline pops one request per cycle; the request is completed from the command store and
+  handed to the die three cycles after the choice plus the command store's wait. A die's
+  counted done requests go before its list. The die of a request is read in the cycle the
+  port takes it: a done request without ``restore`` reaches the port (always ready) a few
+  cycles after the recovery engine's decision (its output queue drains one request per
+  cycle), long before the completion of its command can bring a new command with the same
+  tag through the host and the front end (ordered by latency, not checked by an assertion).
 * **Die engine**: ``DIE_Q_DEPTH + 4`` entries. The extra four hold operations that left the
   queue (credit already returned) but are still on the die: an operation of up to two tags
   and its cache follower, or a read run while a program is suspended. An operation is
@@ -215,14 +239,20 @@ Retry sequences
 ---------------
 
 The sequence of a die is ``idn_sched_retry``, instantiated in its die engine. A request is
-completed from the command store (die, block, page, t, raw) and handed to its die, into a
-one-entry request register that is free while an attempt runs, so requests of other dies go
-on while one die's attempt runs (a third request for a die whose register is full still
-waits at the port, and requests behind it with it). The die
+queued for its die at the retry request port (see Structure and Liveness: the port never
+holds a request), completed from the command store (block, page, t, raw) and handed to its
+die, into a one-entry request register that is free while an attempt runs; further requests
+of the die wait in its queue, never at the port, so requests of other dies go on. The die
 waits until it is quiet, issues ``SET_FEAT`` (retry feature address,
-``retry_tab[retry_idx]``), reserves ``popcount(sect_mask)`` slots, issues the read with
-``retry = 1`` and the failed sectors only, then holds the die exclusive until the next
-request. ``done`` issues ``SET_FEAT`` of ``retry_default`` and ends exclusivity. A channel
+``retry_tab[retry_idx]``) when the retry feature address is enabled, reserves
+``popcount(sect_mask)`` slots, issues the read with ``retry = 1`` and the failed sectors
+only, then holds the die exclusive until the next request. A ``done`` request issues
+``SET_FEAT`` of ``retry_default`` exactly when its ``restore`` is set, whether or not the
+address is enabled when the die takes it (the recovery engine's completion waits for the
+restore exactly then, so the tag is never reused while an operation of it is on the die),
+and ends exclusivity; a ``done`` without ``restore`` issues nothing, and while a retry
+level that another tag's attempt set is not restored (that tag's done request will restore
+it) the die stays held for the next request instead. A channel
 reset during the sequence sets the level again before the re-read and re-issues an operation
 of the sequence that the reset cut; one accepted in the ``TIMEOUT`` cycle itself is not cut
 (the channel runs it after the reset) and is not issued twice. Two tags retrying on one die
@@ -251,14 +281,18 @@ Assertions
 Free entry on every insert; in-flight bound; takes only of offered requests; reservation
 response only when outstanding; program take only of an allowed head; credit bound per die
 (top); per-channel event queue never overflows; valid/ready stability of ``op_o``,
-``rec_ev_o``, ``res_req_o``, ``res_rel_o``, ``prog_fetch_o``, the fetch queue and the retry
-hand-over; one-hot builder take; the request at the port fits the free count; the reach
-matrix holds the dependency matrix; in the selection (``idn_sched_sel``): one-hot oldest
-choices, nothing offered while a build is pending or in reset, an offered entry is ready,
-cache only with a follower that holds slots, a die owing a follower offers only that kind,
-the in-flight bound of what is offered, a read reservation names an eligible queued read
-with at most two reads reserved ahead, a program allowed to reserve reaches no read without
-slots; the liveness bound per entry (see Liveness).
+``rec_ev_o``, ``res_req_o``, ``res_rel_o``, ``prog_fetch_o`` and the fetch queue; the retry
+request port: always ready, a tag at most once in the per-die lists (so no list overflows),
+the hand-over only to a die whose request register is free, one-hot hand-over, the command
+store request held until granted; a read's ``DATA_DONE`` never after its own ``TIMEOUT`` and
+its ``TIMEOUT`` never after its own ``DATA_DONE`` (per channel); one-hot builder take; the
+request at the port fits the free count; the reach matrix holds the dependency matrix; in
+the selection (``idn_sched_sel``): one-hot oldest choices, nothing offered while a build is
+pending or in reset, an offered entry is ready, cache only with a follower that holds slots,
+a die owing a follower offers only that kind, the in-flight bound of what is offered, a read
+reservation names an eligible queued read with at most two reads reserved ahead, a program
+allowed to reserve reaches no read without slots; the liveness bound per entry (see
+Liveness).
 
 Test
 ----
@@ -276,10 +310,42 @@ never issued, and its credit returned), suspend only when enabled, no second ope
 busy die except a cache follower or a read of a suspended die, credits, one outcome per
 command and the forwarding of every event. A directed phase checks read priority with and
 without suspend; one test resets the block under traffic; every test has a cycle watchdog.
-The scheduler's liveness assertion runs in every test with ``LIVE_BOUND`` of 100,000
-cycles. The channel model fails a cache operation whose follower does not reach it within
-20,000 cycles; the recovery model fails a retry request held at the port for more than 64
-cycles unless a die already has two accepted requests that have not started.
+The scheduler's liveness assertion runs in every test with ``LIVE_BOUND`` derived from the
+configuration and the models' settings (``idn_sched_tb_pkg``): an entry waits at most for
+the entries queued when it arrives (``NUM_DIES * DIE_Q_DEPTH``; programs reserve in command
+order and an entry waits for the older programs of its die), one program grant each, and
+then for its own die's other entries. With the lowest quota of any test (one two-plane
+page) one program may hold the whole quota from its grant to its ``OP_DONE``: its fetch (150
+cycles at most in the DMA model), the erase that may run on its die (4,500), its array time
+(3,000) and the channel time of an operation (100), 7,750 cycles per grant. Each entry of
+the die then takes at most an erase and the channel time (4,600, twelve entries). So
+``LIVE_BOUND`` is 256 * 7,750 + 55,200 = 2,039,200 cycles (datacenter) and 32 * 7,750 +
+55,200 = 303,200 (boot), below the cycle watchdog of 3,000,000. Measured in
+``sched_pool_quota_dc`` (495,063 cycles): the longest wait to a first issue is 110,763
+cycles, behind 108 program grants (about 1,025 cycles each), well within the bound; a
+planted stall (a program that never reserves, on a copy) still fires the
+assertion. The channel model fails a cache operation whose follower does not reach it
+within 20,000 cycles; the recovery model fails a retry request held at the port for a
+single cycle (the port queues every request for its die), records each request's wait and
+sets ``restore`` in a done request as the recovery engine does (a retry level of the tag
+was set, or the retry feature address is enabled; without it the command completes at
+once).
+
+``sched_rtdir_dc`` and ``sched_rtdir_boot`` (``+rtdir``) run a directed retry phase before
+random traffic with retries: a read retried with the retry feature address disabled, whose
+done request without ``restore`` goes to the port as the address is enabled again (no
+``SET_FEAT`` may be issued for it); a read retried with the address enabled, whose done
+request with ``restore`` goes to the port as the address is disabled (the restore must be
+issued, and the command completes at its end); then five failing reads of die 0 and one
+each of dies 1 and 2, whose seven retry requests reach the port back to back, die 0's
+first: every request must be taken without a cycle's wait, and the requests of dies 1 and
+2 must start on their dies (first ``SET_FEAT``) before die 0's second attempt starts
+(boot, measured: 17 and 19 cycles after the burst, die 0's second attempt after 156).
+Checked on copies with planted bugs: the former restore condition (restore also when the
+address is enabled now) fails ``sched_rtdir_boot`` (an operation issued for a completed
+command), the former port (one request at a time, held while the die's register is full)
+fails it (a request held at the port), and a program that never reserves fires the
+liveness assertion in ``sched_pool_quota_boot`` after 303,200 cycles.
 
 With ``+pool=1`` the reservation model is the slot pool of the buffer manager chapter:
 ``BUF_SECTORS`` slots, the program quota in force (register value limited to
@@ -317,9 +383,12 @@ Known limits
   bus job, which the reset lets finish); the scheduler cannot see how far a data output got
   otherwise.
 * The chain release assumes a read times out only in its busy phase (the sequencer's
-  timeout covers the busy phase only), so none of its sectors landed.
+  timeout covers the busy phase only), so none of its sectors landed. The assumption is
+  checked at the sequencer boundary (assertions in ``idn_sched``, per channel): a read's
+  ``DATA_DONE`` never follows its own ``TIMEOUT`` before the ``RESET_DONE``, and a read's
+  ``TIMEOUT`` never follows its own ``DATA_DONE``.
 * A retry re-read that is in the channel's output register when the channel times out (or is
   accepted in the ``TIMEOUT`` cycle) is accepted and run by the channel after the reset, at
   the default read level (the recovery engine then sees the attempt fail and may retry).
-* Retry requests are completed from the command store one at a time (a few cycles each); a
-  third request for one die waits at the port while that die's request register is full.
+* A retry request waits in its die's queue for the die's earlier requests: a die runs one
+  attempt at a time.

@@ -95,8 +95,8 @@ class sched_chan;
   function int op_time(idn_pkg::idn_op_t op);
     case (op.kind)
       idn_pkg::IDN_NOP_READ:    return 40 + $urandom_range(0, 200);
-      idn_pkg::IDN_NOP_PROGRAM: return 1500 + $urandom_range(0, 1500);
-      idn_pkg::IDN_NOP_ERASE:   return 2500 + $urandom_range(0, 2000);
+      idn_pkg::IDN_NOP_PROGRAM: return PROG_MAX - 1500 + $urandom_range(0, 1500);
+      idn_pkg::IDN_NOP_ERASE:   return ERASE_MAX - 2000 + $urandom_range(0, 2000);
       default:                  return 20 + $urandom_range(0, 30);
     endcase
   endfunction

@@ -198,7 +198,7 @@ class sched_mem;
     if (vif.prog_fetch_valid && vif.prog_fetch_ready) begin
       sb.fetch(vif.prog_fetch);
       ready_tag.push_back(vif.prog_fetch.tag);
-      ready_due.push_back(now + $urandom_range(10, 150));
+      ready_due.push_back(now + $urandom_range(10, FETCH_MAX));
       // No draw without failures, so the other tests keep their random stream.
       ready_err.push_back((cfg.ferr_pct != 0) && ($urandom_range(0, 999) < cfg.ferr_pct));
     end

@@ -1,10 +1,11 @@
 // sched_rec: model of the recovery engine side. Takes the scheduler's events with random
 // back-pressure, completes tags on OP_DONE, TIMEOUT and CUT, and runs read-retry sequences
 // on a share of the reads: one or two attempts on a random subset of the sectors, then the
-// done request that restores the default read level. Requests of different dies go forward
-// together: a request waits at the port at most RT_WAIT_MAX cycles unless a die already
-// holds two accepted requests whose sequence has not started (the scheduler keeps one
-// running and one waiting per die).
+// done request, with restore when a retry level of the tag was set or the retry feature
+// address is enabled (as the recovery engine does); the completion waits for the restore's
+// OP_DONE exactly when restore is set, otherwise it is at once. The scheduler's port never
+// holds a request (it queues them per die): a request that waits a cycle at the port fails.
+// Reads marked in park get their retry state but no request: a directed test sends them.
 class sched_rec;
   virtual idn_sched_if #(
       .NCH(CFG.NUM_CH),
@@ -15,7 +16,11 @@ class sched_rec;
   sched_mem mem;
   idn_pkg::idn_retry_req_t rq[$];
   int rq_wait;
-  localparam int RT_WAIT_MAX = 64;
+  int rq_wait_max;  // longest wait of a request at the port, in cycles
+  int n_rq;  // requests taken by the port
+  bit park[CFG.NUM_TAGS];  // directed: a failing read gets no request of its own
+  int parked[$];  // ... such reads whose first read ended
+  longint rq_acc_t[CFG.NUM_TAGS];  // time the port took the tag's last request
 
   function new(
   virtual idn_sched_if #(
@@ -33,14 +38,10 @@ class sched_rec;
   function void reset();
     rq.delete();
     rq_wait = 0;
-  endfunction
-
-  function bit die_has_two_queued();
-    int n[NUM_DIES];
-    foreach (n[d]) n[d] = 0;
-    foreach (sb.tags[t]) if (sb.tags[t].busy && sb.tags[t].rt_queued) n[sb.tags[t].cmd.die]++;
-    foreach (n[d]) if (n[d] >= 2) return 1;
-    return 0;
+    rq_wait_max = 0;
+    n_rq = 0;
+    foreach (park[t]) park[t] = 0;
+    parked.delete();
   endfunction
 
   function void send_retry(int tg, bit done);
@@ -57,8 +58,11 @@ class sched_rec;
       sb.tags[tg].rt_landed = 0;
     end else begin
       sb.tags[tg].rt_final = 1;
+      r.restore = sb.tags[tg].lvl_set || sb.ctl.opt[idn_pkg::IDN_OPT_RETRY_FADDR].en;
     end
     rq.push_back(r);
+    // Without restore the command completes at once; the scheduler issues nothing for it.
+    if (done && !r.restore) sb.complete(tg);
   endfunction
 
   // The end of an operation of one or two tags (OP_DONE, or a read ended by a reset).
@@ -78,7 +82,12 @@ class sched_rec;
     end
     for (int k = 0; k < ((t0 != t1) ? 2 : 1); k++) begin
       int tg = (k == 0) ? t0 : t1;
-      if (kind == idn_pkg::IDN_NOP_READ && ($urandom_range(0, 99) < cfg.retry_pct)) begin
+      if (kind == idn_pkg::IDN_NOP_READ && park[tg]) begin
+        sb.tags[tg].in_retry = 1;
+        sb.tags[tg].rt_left  = 0;
+        park[tg]             = 0;
+        parked.push_back(tg);
+      end else if (kind == idn_pkg::IDN_NOP_READ && ($urandom_range(0, 99) < cfg.retry_pct)) begin
         sb.tags[tg].in_retry = 1;
         sb.tags[tg].rt_left  = $urandom_range(0, 1);
         send_retry(tg, 0);
@@ -122,14 +131,15 @@ class sched_rec;
     if (vif.rec_ev_valid && vif.rec_ev_ready) on_event(vif.rec_ev);
     vif.rec_ev_ready <= ($urandom_range(0, 99) < 80);
     if (vif.retry_valid && vif.retry_ready) begin
-      sb.tags[rq[0].tag].rt_queued = 1;
+      if (!(rq[0].done && !rq[0].restore)) sb.tags[rq[0].tag].rt_queued = 1;
+      rq_acc_t[rq[0].tag] = $time;
       void'(rq.pop_front());
+      if (rq_wait > rq_wait_max) rq_wait_max = rq_wait;
       rq_wait = 0;
+      n_rq++;
     end else if (vif.retry_valid) begin
       rq_wait++;
-      if (rq_wait > RT_WAIT_MAX && !die_has_two_queued())
-        sb.fail($sformatf("retry request of tag %0d held %0d cycles at the port", rq[0].tag, rq_wait
-                ));
+      sb.fail($sformatf("retry request of tag %0d held at the port", rq[0].tag));
     end
     vif.retry_valid <= (rq.size() != 0) && !(vif.retry_valid && vif.retry_ready && rq.size() == 0);
     if (rq.size() != 0) vif.retry <= rq[0];

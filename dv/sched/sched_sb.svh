@@ -31,6 +31,9 @@ class sched_sb;
     bit                  rt_landed;   // ... of its current retry attempt
     bit                  land_pend;   // data output ran, the read's OP_DONE not yet seen
     bit                  rst_end;     // ended by a channel reset after its data output
+    bit                  lvl_set;     // a SET_FEAT of a retry level of the tag was issued
+    int                  n_setf;      // SET_FEAT operations of the tag issued
+    longint              setf_t;      // time of the last one
   } tag_t;
 
   typedef struct {
@@ -159,6 +162,10 @@ class sched_sb;
       else n_resume++;
       return;
     end
+    if (op.kind == idn_pkg::IDN_NOP_SET_FEAT) begin
+      tags[t0].n_setf++;
+      tags[t0].setf_t = $time;
+    end
     if (tags[t0].busy && tags[t0].in_retry && tags[t0].op_done) begin
       // Retry sequence operation.
       tags[t0].rt_queued = 0;
@@ -173,13 +180,16 @@ class sched_sb;
           fail($sformatf("retry table entry of tag %0d", t0));
         end else begin
           level[die] = op.feat_data;
+          tags[t0].lvl_set = 1;
         end
       end else if (op.kind == idn_pkg::IDN_NOP_READ) begin
         // A re-read accepted while its channel is in reset (it was in the output register at
-        // the timeout) runs at the default level: a known limit of the specification.
+        // the timeout) runs at the default level: a known limit of the specification. With
+        // the retry feature address disabled the re-read runs at the default level.
         if (!op.retry || op.sect_mask != tags[t0].rt_mask ||
             (level[die] != longint'(ctl.retry_tab[tags[t0].rt_idx]) &&
-             !(chan_rst[ch] && level[die] == -1)))
+             !(chan_rst[ch] && level[die] == -1) &&
+             !(!ctl.opt[idn_pkg::IDN_OPT_RETRY_FADDR].en && level[die] == -1)))
           fail($sformatf("retry read of tag %0d at the wrong read level", t0));
         // A re-read whose data output ran is never issued again: its slots may be free.
         if (tags[t0].rt_landed)

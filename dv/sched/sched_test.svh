@@ -214,6 +214,10 @@ class sched_test;
     do_reset();
     if (cfg.prio) prio_phase();
     if (cfg.dl != 0) dl_phase();
+    if (cfg.rtdir != 0) begin
+      sched_rtdir rd = new(this);
+      rd.run();
+    end
     while (fe.sent < cfg.ncmd) begin
       cycle();
       if (cfg.rst_mid != 0 && !rst_done && fe.sent >= cfg.rst_mid) begin
