@@ -121,8 +121,10 @@ module idn_sched_rtq
   end
 
   // Push: onto an empty list the tag is head and tail; otherwise it is linked behind the
-  // tail (the tail's next word is written; the tag leaving G1 is never the tail then, so
-  // the next RAM is never read and written at one word in one cycle).
+  // tail (the tail's next word is written). G1 reads its tag's next word in every cycle and
+  // G2 uses the read of the cycle the tag left G1; in that cycle the tag is not the tail of
+  // a list being pushed (its list is empty then, lv_pop), so that read never meets a write
+  // of its word, and a write during G1's wait is read again when the tag leaves.
   assign nx_wr = b_push && lv_pop[b_die];
 
   always_comb begin
