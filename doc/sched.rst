@@ -347,8 +347,8 @@ address is enabled now) fails ``sched_rtdir_boot`` (an operation issued for a co
 command), the former port (one request at a time, held while the die's register is full)
 fails it (a request held at the port), and a program that never reserves fires the
 liveness assertion in ``sched_pool_quota_boot`` after 303,200 cycles and in
-``sched_pool_quota_dc`` after 2,039,200 (at cycle 2,112,104; the program grants stop at
-cycle 120,000).
+``sched_pool_quota_dc`` after 2,039,200 (at cycle 2,112,104; the program grants stop between
+cycles 120,000 and 140,000).
 
 With ``+pool=1`` the reservation model is the slot pool of the buffer manager chapter:
 ``BUF_SECTORS`` slots, the program quota in force (register value limited to
