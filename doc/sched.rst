@@ -86,6 +86,18 @@ Structure
   (``before[i][j]``: j arrived before i, so the oldest member of a set is one AND and one OR
   reduction per entry) and merge. Every matrix and every entry is updated per row with
   one-hot compares of the entry indices of the cycle's pulses (no variable-indexed writes).
+* **Takes act one cycle late**: a take pulse (read or retry reservation, program at its turn,
+  candidate taken by the builder) is registered in the die engine and acts on the entries
+  and the die state in the cycle after the take. A take depends on every die's offer (the
+  round-robin choices of the builder and of the reservation unit, the channel share), so in
+  its own cycle it reaches only registers: the taker's record (the builder's candidate, the
+  request at the port) and the die's record of what it offered (candidate, reserved entries
+  and partner, program entry and whether it was aborted). The entry update, and with it the
+  block CAM and matrix update, reads only registered pulses. The externally visible timing is
+  unchanged: the builder and the reservation unit work from their own records of the take
+  cycle. In the cycle after a take the die offers nothing of the kind taken (the take counts
+  as a candidate being built or a reservation outstanding), and neither taker could take it
+  then (the builder builds one operation at a time, the port holds one request); asserted.
 * **Block CAM**: in the cycle a command is accepted, its die engine compares it with all of
   its entries (queued and in flight) and records a dependency on every older entry to the same
   block with an overlapping plane mask. Reset, read ID, read status, set and get features are
@@ -136,7 +148,9 @@ it finds slots. Without the share, slots go to the dies in round-robin order as 
 whole pages to a few channels at a time, and reads reserved on a busy channel hold slots
 while they wait for its bus.
 A ready read whose die's next reservation is held back this way (no priority, does not
-fit) does not wait for it to carry cache. Programs reserve in command order from an order FIFO (``NUM_TAGS`` entries; a
+fit) does not wait for it to carry cache (the die sees the hold-back one cycle late: it
+depends on the reservation unit and the share, and the candidate does not wait for them in
+the same cycle). Programs reserve in command order from an order FIFO (``NUM_TAGS`` entries; a
 head whose entry was cut is dropped); the head waits until it fits the free count and the
 program room. A program does not ask while it reaches (reach matrix) a read without slots.
 Reads and programs alternate when both fit. A granted program chain becomes one
@@ -242,13 +256,19 @@ Abort
 -----
 
 An entry in ``QUEUED`` (no slots held or requested) is removed: ``CUT`` to the recovery engine
-and its credit returned. Entries holding or waiting for slots run on (the channel, codec and
+and its credit returned. A queued program is cut at its turn in program order; any other
+queued entry is marked in the abort cycle and cut in the next one, unless a take of the abort
+cycle (not known to the die in that cycle, see Structure) acts on it then, in which case it
+runs on like an entry that holds slots. A marked entry is offered no more. Entries holding or waiting for slots run on (the channel, codec and
 DMA see the abort too); a read owed as a cache follower always holds its slots.
 
 Assertions
 ----------
 
-Free entry on every insert; in-flight bound; takes only of offered requests; reservation
+Free entry on every insert; in-flight bound; takes only of offered requests; a take in
+flight (registered, acting in the next cycle): nothing of its kind is offered or taken again
+meanwhile, and the entries it names are still in the state they were offered in; an aborted
+queued entry is never offered; reservation
 response only when outstanding; program take only of an allowed head; credit bound per die
 (top); per-channel event queue never overflows; valid/ready stability of ``op_o``,
 ``rec_ev_o``, ``res_req_o``, ``res_rel_o``, ``prog_fetch_o``, the fetch queue and the retry

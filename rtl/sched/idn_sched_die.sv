@@ -6,7 +6,9 @@
 //   candidate selection (idn_sched_sel), the die state: active operation, suspend, cache
 //   follower, channel reset (idn_sched_dst), and the retry sequence (idn_sched_retry). It
 //   offers one read reservation and one candidate operation at a time to the shared logic.
-// Latency: a command inserted in cycle n is visible to reservation and dispatch in n+1.
+// Latency: a command inserted in cycle n is visible to reservation and dispatch in n+1; a
+//   take (reservation, program, candidate) in cycle n acts on the entries in n+1 (no offer
+//   in n+1), so no take pulse reaches the entry array or the CAM in its grant cycle.
 // Handshakes: res_valid_o/cand_valid_o are requests taken by one-cycle take pulses (the
 //   taker takes them in the cycle it grants them); issued_i marks the channel accepting the
 //   operation taken last; cut_valid_o/cut_ready_i a request taken in the cycle it is
@@ -98,6 +100,18 @@ module idn_sched_die
   sch_cand_t pres_c_q;
   logic [EW-1:0] res_e0_q, res_e1_q;
   logic res_pair_q;
+  // Takes in flight: a take pulse of cycle n is registered and acts on the entries and the
+  // die state in n+1. The taker records its choice in n (the builder its candidate, the
+  // reservation unit its count), so the die records it in n as well (pres_c_q, res_e0_q,
+  // res_e1_q, res_pair_q, res_tk_rt_q, pt_ent_q, pt_drop_q) and acts on that record, not on
+  // its choice of n+1. In n+1 the die offers nothing of the kind taken (dst_v), and an
+  // abort of an entry that may have been taken in n is applied in n+1 (see the abort rule).
+  logic cand_tk_q, res_tk_q, res_tk_rt_q, pt_q, pt_drop_q;
+  logic [EW-1:0] pt_ent_q;
+  // The channel share's hold-back of the die's read reservation, registered: it depends on
+  // the reservation unit and the share, and only decides whether a ready read waits
+  // (bounded) to carry cache, so the candidate does not depend on it in the same cycle.
+  logic res_defer_q;
   logic [CRED_W-1:0] owed_q, owed_d;
 
   // ---------------------------------------------------------------------------------------
@@ -118,6 +132,8 @@ module idn_sched_die
   logic [EW-1:0] res_r, res_p;
   logic res_has_p, res_rt_want;
   sch_dst_t dst;
+  sch_dst_t dst_v;  // die state as the selection sees it: a take in flight counts as done
+  logic quiet_sel;
   logic opt_susp, opt_cache_rd, opt_cache_pg;
 
   assign opt_susp = ctl_i.susp_en && ctl_i.opt[IDN_OPT_SUSPEND].en && ctl_i.opt[IDN_OPT_RESUME].en;
@@ -158,19 +174,19 @@ module idn_sched_die
       .reach_i        (reach_q),
       .before_i       (before_q),
       .mrg_i          (mrg_q),
-      .dst_i          (dst),
+      .dst_i          (dst_v),
       .rt_act_i       (rt_act),
       .rt_wait_i      (rt_wait),
       .rt_cand_valid_i(rt_cand_valid),
       .rt_cand_i      (rt_cand),
       .rt_res_want_i  (rt_res_want),
       .rt_cnt_i       (rt_cnt),
-      .res_defer_i    (res_defer_i),
+      .res_defer_i    (res_defer_q),
       .v_vec_o        (v_vec),
       .rd_vec_o       (rd_vec),
       .pe_vec_o       (pe_vec),
       .suspv_o        (suspv),
-      .quiet_o        (quiet),
+      .quiet_o        (quiet_sel),
       .infl_o         (infl),
       .ent_tag_o      (ent_tag_o),
       .ent_cnt_o      (ent_cnt_o),
@@ -189,6 +205,20 @@ module idn_sched_die
       .cand_o         (cand_o),
       .mw_inc_o       (mw_inc)
   );
+
+  // A take in flight: the candidate is being built, the reservation is outstanding. The
+  // retry sequence sees the die as not quiet while a read reservation is in flight (its
+  // read does not hold slots in the entry array yet).
+  always_comb begin
+    dst_v      = dst;
+    dst_v.pres = dst.pres || cand_tk_q;
+    if (res_tk_q) begin
+      dst_v.res_out = 1'b1;
+      dst_v.res_rt  = res_tk_rt_q;
+    end
+  end
+
+  assign quiet = quiet_sel && !res_tk_q;
 
   // ---------------------------------------------------------------------------------------
   // CUT output: the first entry waiting to report its CUT
@@ -225,12 +255,15 @@ module idn_sched_die
   logic              ev_act;
   logic [CRED_W-1:0] cred_add;
   logic              pres_norm;  // the operation taken last is of queue entries
-  logic              res_rd_take;  // a read reservation is taken
+  logic              res_rd_take;  // a read reservation taken last cycle acts now
   logic              res_rd_done;  // ... and its chain arrives
+  logic              cand_tk;  // the candidate taken last cycle acts now (not cancelled)
 
   assign pres_norm   = pres_c_q.ck == CK_NORMAL;
-  assign res_rd_take = res_take_i && !res_rt_want;
+  assign res_rd_take = res_tk_q && !res_tk_rt_q;
   assign res_rd_done = res_done_i && !dst.res_rt;
+  // A channel timeout in the cycle after the take cancels the build: the take never acts.
+  assign cand_tk     = cand_tk_q && !cancel_i;
 
   always_comb begin
     for (int i = 0; i < N_ENT; i++) begin
@@ -257,13 +290,12 @@ module idn_sched_die
 
   for (genvar i = 0; i < N_ENT; i++) begin : g_hit
     localparam logic [EW-1:0] I = EW'(i);
-    assign pt_hit[i] = prog_take_i && (prog_take_ent_i == I);
+    assign pt_hit[i] = pt_q && (pt_ent_q == I);
     assign pd_hit[i] = prog_done_i && (prog_done_ent_i == I);
-    assign rr_hit[i] = res_rd_take && (res_r == I);
-    assign rp_hit[i] = res_rd_take && res_has_p && (res_p == I);
+    assign rr_hit[i] = res_rd_take && (res_e0_q == I);
+    assign rp_hit[i] = res_rd_take && res_pair_q && (res_e1_q == I);
     assign rd_hit[i] = res_rd_done && ((res_e0_q == I) || (res_pair_q && (res_e1_q == I)));
-    assign ct_hit[i]  = cand_take_i && (cand_o.ck == CK_NORMAL) &&
-                        ((cand_o.ent0 == I) || (cand_o.ent1 == I));
+    assign ct_hit[i] = cand_tk && pres_norm && ((pres_c_q.ent0 == I) || (pres_c_q.ent1 == I));
     assign is_hit[i] = issued_i && pres_norm && ((pres_c_q.ent0 == I) || (pres_c_q.ent1 == I));
     assign is_cred[i] = issued_i && pres_norm && !ent_q[i].credited &&
                         ((pres_c_q.ent0 == I) || (pres_c_q.merged && (pres_c_q.ent1 == I)));
@@ -296,7 +328,7 @@ module idn_sched_die
       logic intr, dd, credited, abrt, paired;
       logic      [EW-1:0] pair;
       idn_slot_t          head;
-      logic               taken_now;  // taken by a reservation or the builder this cycle
+      logic               taken_now;  // a take of last cycle (reservation, builder) acts now
       st        = ent_q[i].st;
       intr      = ent_q[i].intr;
       dd        = ent_q[i].data_done;
@@ -354,9 +386,10 @@ module idn_sched_die
         st = prog_ready_err_i ? ES_CUT : ES_READY;
       end
       // Reservations.
-      // A program taken at its turn in program order: reserved, or cut when it was aborted.
+      // A program taken at its turn in program order: reserved, or cut when it was aborted
+      // in the take cycle (the reservation unit then reserved nothing).
       if (pt_hit[i]) begin
-        st        = ent_q[i].abrt ? ES_CUT : ES_RESV;
+        st        = pt_drop_q ? ES_CUT : ES_RESV;
         taken_now = 1'b1;
       end
       if (pd_hit[i]) begin
@@ -365,14 +398,14 @@ module idn_sched_die
       end
       if (rr_hit[i]) begin
         st        = ES_RESV;
-        paired    = res_has_p;
-        pair      = res_p;
+        paired    = res_pair_q;
+        pair      = res_e1_q;
         taken_now = 1'b1;
       end
       if (rp_hit[i]) begin
         st        = ES_RESV;
         paired    = 1'b1;
-        pair      = res_r;
+        pair      = res_e0_q;
         taken_now = 1'b1;
       end
       if (rd_hit[i]) begin
@@ -397,14 +430,17 @@ module idn_sched_die
       // Abort: an entry that holds no slots is removed (a cache follower always holds its
       // slots); any other is left running to the channel and codec. A queued program is cut
       // when its turn in program order comes, so the order FIFO never holds a stale element
-      // and its NUM_TAGS entries always suffice.
+      // and its NUM_TAGS entries always suffice. Any other queued entry is marked in the
+      // abort cycle and cut in the next one unless a take of the abort cycle acts on it then
+      // (the take is not known in its own cycle); the selection offers no marked entry, so
+      // no later take can name it.
+      if (ent_q[i].abrt && (ent_q[i].st == ES_QUEUED) && (ent_q[i].kind != IDN_NOP_PROGRAM) &&
+          !taken_now) begin
+        st = ES_CUT;
+      end
       if (abort_valid_i && (ent_q[i].st == ES_QUEUED) && (ent_q[i].tag == abort_tag_i) &&
           !taken_now) begin
-        if (ent_q[i].kind == IDN_NOP_PROGRAM) begin
-          abrt = 1'b1;
-        end else begin
-          st = ES_CUT;
-        end
+        abrt = 1'b1;
       end
       // CUT reported.
       if (cut_hit[i]) begin
@@ -445,17 +481,17 @@ module idn_sched_die
       .ev_i           (ev_i),
       .chan_tmo_i     (chan_tmo_i),
       .chan_rst_done_i(chan_rst_done_i),
-      .cand_take_i    (cand_take_i),
+      .cand_take_i    (cand_tk),
       .issued_i       (issued_i),
-      .cancel_i       (cancel_i),
+      .cancel_i       (cancel_i && !cand_tk_q),
       .pres_ck_i      (pres_c_q.ck),
       .pres_kind_i    (pres_c_q.kind),
       .pres_cache_i   (pres_c_q.cache),
       .pres_tag_i     (pres_c_q.tag),
       .suspv_i        (suspv),
       .mw_inc_i       (mw_inc),
-      .res_take_i     (res_take_i),
-      .res_rt_i       (res_rt_want),
+      .res_take_i     (res_tk_q),
+      .res_rt_i       (res_tk_rt_q),
       .res_done_i     (res_done_i),
       .dst_o          (dst),
       .ev_act_o       (ev_act)
@@ -481,7 +517,7 @@ module idn_sched_die
       .rt_i           (rt_i),
       .quiet_i        (quiet),
       .in_reset_i     (dst.in_reset),
-      .pres_i         (dst.pres),
+      .pres_i         (dst_v.pres),
       .ev_valid_i     (ev_valid_i),
       .ev_i           (ev_i),
       .chan_tmo_i     (chan_tmo_i),
@@ -548,7 +584,7 @@ module idn_sched_die
   assign rel_valid_o = rel_v_q;
   assign rel_o       = rel_q;
 
-  assign idle_o      = (v_vec == '0) && !rt_act && !dst.pres && !dst.res_out;
+  assign idle_o      = (v_vec == '0) && !rt_act && !dst_v.pres && !dst_v.res_out && !pt_q;
 
   // ---------------------------------------------------------------------------------------
   // Registers
@@ -560,6 +596,45 @@ module idn_sched_die
     end else begin
       ent_q  <= ent_d;
       owed_q <= owed_d;
+    end
+  end
+
+  // Take pulses, registered (see the state declarations).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_tk_q <= 1'b0;
+      res_tk_q  <= 1'b0;
+      pt_q      <= 1'b0;
+    end else begin
+      cand_tk_q <= cand_take_i;
+      res_tk_q  <= res_take_i;
+      pt_q      <= prog_take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_defer_q <= 1'b0;
+    end else begin
+      res_defer_q <= res_defer_i;
+    end
+  end
+
+  // The program taken and whether it was aborted when taken (cut, nothing reserved): they
+  // select an entry, so they are reset although only used with pt_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pt_ent_q    <= '0;
+      pt_drop_q   <= 1'b0;
+      res_tk_rt_q <= 1'b0;
+    end else begin
+      if (prog_take_i) begin
+        pt_ent_q  <= prog_take_ent_i;
+        pt_drop_q <= ent_q[prog_take_ent_i].abrt;
+      end
+      if (res_take_i) begin
+        res_tk_rt_q <= res_rt_want;
+      end
     end
   end
 
@@ -601,6 +676,36 @@ module idn_sched_die
   a_prog_done_resv :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     prog_done_i |-> (ent_q[prog_done_ent_i].st == ES_RESV));
+  // A take in flight: nothing of its kind is offered or taken again until it acts, and the
+  // entry it names is still the one that was offered.
+  a_cand_inflight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_tk_q |-> !cand_valid_o && !cand_take_i);
+  a_res_inflight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_tk_q |-> !res_valid_o && !res_take_i);
+  a_prog_inflight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pt_q && prog_take_i |-> (prog_take_ent_i != pt_ent_q));
+  a_cand_tk_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_tk && pres_norm |->
+      (ent_q[pres_c_q.ent0].st inside {ES_READY, ES_QUEUED}) &&
+      (ent_q[pres_c_q.ent1].st inside {ES_READY, ES_QUEUED}));
+  a_res_tk_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_rd_take |-> (ent_q[res_e0_q].st == ES_QUEUED) &&
+                    (!res_pair_q || (ent_q[res_e1_q].st == ES_QUEUED)));
+  a_prog_tk_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pt_q |-> (ent_q[pt_ent_q].st == ES_QUEUED) && (ent_q[pt_ent_q].kind == IDN_NOP_PROGRAM));
+  // A marked (aborted) queued entry other than a program is never offered.
+  a_abrt_not_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && (cand_o.ck == CK_NORMAL) |-> !ent_q[cand_o.ent0].abrt ||
+                                                   (ent_q[cand_o.ent0].st != ES_QUEUED));
+  a_abrt_not_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_valid_o && !res_rt_want |-> !ent_q[res_r].abrt && (!res_has_p || !ent_q[res_p].abrt));
   a_owed_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q) <= N_ENT);
   a_rel_room :

@@ -48,7 +48,8 @@ package idn_sched_pkg;
     logic                            credited;    // its queue credit was returned
     logic                            intr;        // issued when its channel timed out
     logic                            data_done;   // DATA_DONE seen
-    logic                            abrt;        // queued program aborted: cut at its turn
+    logic                            abrt;        // queued, aborted: a program is cut at its
+                                                  // turn, any other kind in the next cycle
   } sch_ent_t;
 
   // Suspend state of the program or erase on a die.

@@ -93,8 +93,10 @@ module idn_sched_sel
       susp_vec[i] = ent_i[i].st == ES_SUSP;
       rd_ready[i] = rd_vec[i] && (ent_i[i].st == ES_READY);
       pg_ready[i] = pg_vec[i] && (ent_i[i].st == ES_READY) && elig[i];
-      ot_ready[i] = !rd_vec[i] && !pg_vec[i] && (ent_i[i].st == ES_QUEUED) && elig[i];
-      rd_queued[i] = rd_vec[i] && (ent_i[i].st == ES_QUEUED) && elig[i];
+      // An aborted queued entry (abrt: cut in the next cycle) is never offered.
+      ot_ready[i] = !rd_vec[i] && !pg_vec[i] && (ent_i[i].st == ES_QUEUED) && elig[i] &&
+                    !ent_i[i].abrt;
+      rd_queued[i] = rd_vec[i] && (ent_i[i].st == ES_QUEUED) && elig[i] && !ent_i[i].abrt;
       rd_resv_any[i] = rd_vec[i] && ((ent_i[i].st == ES_RESV) || (ent_i[i].st == ES_READY));
       pg_wait_vec[i]  = pg_vec[i] && ((ent_i[i].st == ES_QUEUED) || (ent_i[i].st == ES_RESV) ||
                                       (ent_i[i].st == ES_FETCH));

@@ -6,9 +6,10 @@
 //   stays within the channel's share of the buffer (BUF_SECTORS / NUM_CH): the next read of a
 //   channel is then reserved about when the channel's bus needs it, on a die that can start
 //   its array read at once, instead of every die reserving as soon as slots free.
-// Latency: a die's entries reach its sum one cycle after they change and the channel count
-//   one cycle later; a channel's dies have no priority in the three cycles after a take of
-//   that channel, until the take is counted (pri_o depends on no take of the same cycle).
+// Latency: a take acts on its die's entries one cycle after the take, they reach the die's
+//   sum one cycle after they change and the channel count one cycle later; a channel's dies
+//   have no priority in the three cycles after a take of that channel, until the take is
+//   counted (pri_o depends on no take of the same cycle).
 // Handshakes: none (levels and pulses); pri_o is a hint to the reservation choice.
 module idn_sched_share
   import idn_pkg::*;
@@ -41,6 +42,7 @@ module idn_sched_share
   localparam int unsigned GUARD = 3;
 
   localparam int unsigned LAND_W = CSUM_W + 2;
+  localparam int unsigned ROOM_W = $clog2(SHARE + 1);
 
   typedef logic [DSUM_W-1:0] dsum_t;
   typedef logic [CSUM_W-1:0] csum_t;
@@ -99,7 +101,12 @@ module idn_sched_share
   // ---------------------------------------------------------------------------------------
   // Per channel: reserved slots not yet landed (registered); takes of the last cycles
   // ---------------------------------------------------------------------------------------
-  csum_t [CFG.NUM_CH-1:0] csum, unl_q;
+  // The channel's room is registered as the share less the count (over: the count exceeds
+  // the share), so a request is compared with it without an adder after the request count
+  // (a request count depends on the die's whole reservation choice).
+  csum_t [CFG.NUM_CH-1:0] csum, unl;
+  logic [CFG.NUM_CH-1:0][ROOM_W-1:0] room_q;
+  logic [CFG.NUM_CH-1:0] over_q;
   logic [GUARD-1:0][NUM_DIES-1:0] take_q;
   logic [CFG.NUM_CH-1:0] recent;
 
@@ -112,13 +119,21 @@ module idn_sched_share
     end
   end
 
+  always_comb begin
+    for (int c = 0; c < CFG.NUM_CH; c++) begin
+      unl[c] = (LAND_W'(csum[c]) > land_q[c]) ? CSUM_W'(LAND_W'(csum[c]) - land_q[c]) : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unl_q  <= '0;
+      room_q <= '0;
+      over_q <= '0;
       take_q <= '0;
     end else begin
       for (int c = 0; c < CFG.NUM_CH; c++) begin
-        unl_q[c] <= (LAND_W'(csum[c]) > land_q[c]) ? CSUM_W'(LAND_W'(csum[c]) - land_q[c]) : '0;
+        over_q[c] <= 32'(unl[c]) > SHARE;
+        room_q[c] <= (32'(unl[c]) > SHARE) ? '0 : ROOM_W'(SHARE - 32'(unl[c]));
       end
       take_q <= {take_q[GUARD-2:0], rd_take_i};
     end
@@ -137,8 +152,8 @@ module idn_sched_share
 
   always_comb begin
     for (int d = 0; d < NUM_DIES; d++) begin
-      pri_o[d] = (dsum_q[d] == '0) && !recent[d/DPC] &&
-                 ((32'(unl_q[d/DPC]) + 32'(rd_cnt_i[d])) <= SHARE);
+      pri_o[d] = (dsum_q[d] == '0) && !recent[d/DPC] && !over_q[d/DPC] &&
+                 (32'(rd_cnt_i[d]) <= 32'(room_q[d/DPC]));
     end
   end
 
@@ -148,6 +163,21 @@ module idn_sched_share
   for (genvar c = 0; c < CFG.NUM_CH; c++) begin : g_chk
     a_land_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni) land_q[c] != '1);
+  end
+  // The room compare is the count compare: count plus request within the share.
+  csum_t [CFG.NUM_CH-1:0] unl_chk_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unl_chk_q <= '0;
+    end else begin
+      unl_chk_q <= unl;
+    end
+  end
+  for (genvar d = 0; d < NUM_DIES; d++) begin : g_chk_pri
+    a_pri_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pri_o[d] == ((dsum_q[d] == '0) && !recent[d/DPC] &&
+                   ((32'(unl_chk_q[d/DPC]) + 32'(rd_cnt_i[d])) <= SHARE)));
   end
 `endif
 
