@@ -227,7 +227,7 @@ files have not changed since; the shared package has, by one result encoding).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 443,956 | 21 | 62,636 | **-668.8** | `u_sched/g_die[1].u_die/ent_q[663] -> u_sched/g_die[0].u_die/u_cam/reach_o[95]` (85 cells) |
+| boot | this | 443,534 | 21 | 62,528 | +283.5 | `u_sched/g_die[3].u_die/ent_q[328] -> u_sched/g_die[3].u_die/res_e0_q[3]` (56 cells) |
 | dc_regs | this | 14,859 | 0 | 1,983 | +933.7 | `cpl_ev_valid_i -> u_irq.cmd_cnt_o[63]` |
 | dc_apb_bridge | this | 1,048 | 0 | 181 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` |
 | dc_axi_master | this | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` |
@@ -243,19 +243,23 @@ files have not changed since; the shared package has, by one result encoding).
 | dc_corr | this | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` |
 | dc_lane | start | 209,574 | 0 | 30,766 | +1089.0 | `syn_ready_i -> u_unit/u_enc/_7180_` |
 
-The boot top misses 400 MHz by 669 ps in the die scheduler: a reservation take of one die
-(through the read reservation choice and the channel share) updates another die's block CAM,
-whose reach matrix (the closure of the dependency matrix) is computed in the same cycle;
-before this version's CAM rewrite and channel share the same kind of path missed by 311 ps.
-No attempt at it has been made yet (register the take before the CAM update, or build the
-reach matrix over several cycles with a conservative hold meanwhile).
+The boot top meets 400 MHz with 283.5 ps to spare. It missed by 669 ps in the die scheduler
+while a take of one die's offer (the builder's round-robin choice, fed by the read reservation
+choice and the channel share) updated another die's entries and block CAM in the same cycle;
+the take pulses are now registered in the die engines and act one cycle later (scheduler
+chapter, Structure). The worst path is now one die's reservation choice through the
+reservation unit into that die's record of the reserved entries. The datacenter scheduler,
+mapped module by module, missed by 1011.6 ps on the previous RTL (860,005 cells, area 102,226,
+`g_die[7].u_die/ent_q[827] -> g_die[31].u_die/u_cam/dep_o[38]`, 78 cells, 100 minutes); its
+run on this RTL did not finish before the end of this work.
 
 ## Known issues
 
 Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and do not fail
 the target):
 
-* `sched_pool_quota_dc`: the liveness assertion fires at cycle 260,000: a queued entry of die 28 waited more than the bench's bound of 100,000 cycles; it is a long wait, not a stall: with the program quota at one two-plane page shared by 32 dies, the bench's pool report shows program reservations granted at a steady rate throughout (272 in 260,000 cycles, about one per 950, with about 350 of 384 slots free), and programs reserve in command order, so an entry behind about a hundred programs waits longer than the bound; the bound is not yet derived from the configuration.
+* `sched_pool_quota_dc`: the liveness assertion fires at cycle 104,000: a queued entry of die 17 waited more than the bench's bound of 100,000 cycles; it is a long wait, not a stall: with the program quota at one two-plane page shared by 32 dies, the bench's pool report shows program reservations granted at a steady rate throughout (104 in 100,000 cycles, about one per 960, with about 355 of 384 slots free), and programs reserve in command order, so an entry behind about a hundred programs waits longer than the bound; the bound is not yet derived from the configuration.
+* `sched_pool_tmo_dc`: a retry re-read runs on the chain of an earlier attempt: the set-features operation of a retry attempt that was re-issued after a channel reset (its re-read was cut, its chain kept) timed out itself; the sequence then ends the attempt without releasing or forgetting that chain, and the next attempt of the die (another tag) skips its reservation and reads on the old chain with its own sector count; the same check fails on the previous RTL with +seed=2, so the defect is in the retry sequence, not in the take timing.
 * `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 21.89 bytes per cycle in the steady window (middle half of the data) and 20.04 over the whole run, against the specification's 26; one RTL attempt made (the channel share of read reservations: 16.99 before over the whole run); the remaining bottleneck is not yet measured at the top (suspects: a die's first command waiting behind another die's data output on the bus, and reservations).
 * `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy against the specification's 80%: a new read's first command waits for any data output already on the bus (the bus engine runs one job at a time; up to a 4 KiB data output, about 1,160 cycles), on top of the completion, interrupt, doorbell and fetch round trip; no RTL attempt yet.
 * `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 23.21 bytes per cycle from AXI in the steady window and 20.93 over the whole run, against the specification's 24; each page holds its 32 slots from its reservation until its planes are confirmed, including while it waits for its channel's bus; two scheduler attempts (one program offered per die, reservations round-robin over channels) were tried in the scheduler bench only and not adopted.
