@@ -19,7 +19,7 @@ marked "did not finish" was stopped; nothing is known of its timing.
 | dc_axi_bridge | idn_syn_axi_bridge | 95104 | 0 | 13987.454220 | 954.7 | m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]$_DFFE_PP_ | 11 | 7 min, 0.5 GB |
 | dc_fe | idn_syn_fe | 43337 | 30 | 11827.498680 | 94.9 | ring_regs_i[167] -> cpl_req_ready_o | 19 | 4 min, 0.4 GB |
 | dc_dma | idn_syn_dma | 51275 | 0 | 7117.168680 | 830.4 | u_unit.u_dlv.u_iss.cur_o[0]$_DFFE_PP_ -> sgl_tag_o[2] | 17 | 4 min, 0.4 GB |
-| dc_sched | idn_sched | did not finish: the hierarchical run on this RTL was stopped at the end of the work, still in the flow's synthesis; on the previous RTL (same settings): 860005 cells, 8 macros, area 102226.442180, WNS -1011.6, g_die[7].u_die/ent_q[827]$_DFF_PN0_ -> g_die[31].u_die/u_cam/dep_o[38]$_DFF_PN0_, 78 cells, 100 min, 2.6 GB | | | | | | |
+| dc_sched | idn_sched | did not finish: the hierarchical run on this RTL had not finished at the end of the work (80 min, in the flow's ABC mapping, module by module); on the previous RTL (same settings): 860005 cells, 8 macros, area 102226.442180, WNS -1011.6, g_die[7].u_die/ent_q[827]$_DFF_PN0_ -> g_die[31].u_die/u_cam/dep_o[38]$_DFF_PN0_, 78 cells, 100 min, 2.6 GB | | | | | | |
 | dc_rec | idn_rec | 13765 | 8 | 4003.839860 | 712.1 | sec_res_valid_i -> dma_ev_ready_o | 7 | 3 min, 0.3 GB |
 | dc_chan | idn_syn_chan | 53994 | 0 | 7621.972020 | 577.4 | ctl_i[810] -> u_unit.u_seq.rel_q[6]$_DFF_PN0_ | 26 | 4 min, 0.4 GB |
 | dc_buf | idn_syn_buf | 176782 | 480 | 186618.693660 | 247.2 | req_i[3700] -> req_ready_o[13] | 14 | 50 min, 0.8 GB |
