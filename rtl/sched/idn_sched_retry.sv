@@ -142,7 +142,10 @@ module idn_sched_retry
           if (ev_i.ev == IDN_EV_OP_DONE) begin
             rt_st_d = rt_head_v_q ? RT_READ : RT_RES;
           end else if (ev_i.ev == IDN_EV_TIMEOUT) begin
-            rt_st_d = RT_IDLE;
+            // The attempt ends here; a chain it still holds (its re-read was cut by an
+            // earlier channel reset and landed no sector) is released, never reused.
+            rt_st_d     = RT_IDLE;
+            rt_head_v_d = 1'b0;
           end
         end
       end
@@ -268,9 +271,13 @@ module idn_sched_retry
   assign rt_faddr = ctl_i.opt[IDN_OPT_RETRY_FADDR].code;
   assign rt_setf_data = ctl_i.retry_tab[rt_q.req.retry_idx];
 
-  // A read times out in its busy phase, before any sector lands.
-  assign rel_valid_o = (rt_st_q == RT_READ_W) && ev_rt && (ev_i.kind == IDN_NOP_READ) &&
-                       (ev_i.ev == IDN_EV_TIMEOUT);
+  // The chain of an attempt that ends on a timeout: its re-read timed out in its busy
+  // phase, before any sector landed, or its set features timed out while it still holds
+  // the chain of a re-read that an earlier channel reset cut before DATA_DONE.
+  assign rel_valid_o = ev_rt && (ev_i.ev == IDN_EV_TIMEOUT) &&
+                       (((rt_st_q == RT_READ_W) && (ev_i.kind == IDN_NOP_READ)) ||
+                        ((rt_st_q == RT_SETF_W) && (ev_i.kind == IDN_NOP_SET_FEAT) &&
+                         rt_head_v_q));
   assign rel_o = '{head_slot: rt_head_q, count: res_cnt_o};
 
   always_comb begin
