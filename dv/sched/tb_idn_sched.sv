@@ -13,6 +13,16 @@ module tb_idn_sched;
       .clk(clk)
   );
 
+  // Sequencer context room per die: the channel model takes operations at random (op_ready)
+  // and holds no per-die context, so the room is a fixed pattern that drops every die's room
+  // for 4 of every 64 cycles (staggered per die), without drawing from the random streams.
+  logic [15:0] room_cyc;
+  logic [NUM_DIES-1:0] seq_room;
+  always_ff @(posedge clk) room_cyc <= room_cyc + 16'd1;
+  always_comb begin
+    for (int d = 0; d < NUM_DIES; d++) seq_room[d] = ((room_cyc + 16'(13 * d)) % 64) >= 4;
+  end
+
   idn_sched #(
       .CFG       (CFG),
       .LIVE_BOUND(LIVE_BOUND)
@@ -25,6 +35,7 @@ module tb_idn_sched;
       .op_o              (u_if.op),
       .op_valid_o        (u_if.op_valid),
       .op_ready_i        (u_if.op_ready),
+      .seq_room_i        (seq_room),
       .op_ev_i           (u_if.op_ev),
       .op_ev_valid_i     (u_if.op_ev_valid),
       .land_i            ('0),

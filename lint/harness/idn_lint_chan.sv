@@ -29,23 +29,24 @@ module idn_lint_chan;
     end
   end
 
-  idn_pkg::idn_op_t       op;
-  logic                   op_ready;
-  idn_pkg::idn_op_ev_t    op_ev;
-  logic                   op_ev_valid;
-  phy_req_t               phy_req;
-  phy_rsp_t               phy_rsp;
-  buf_req_t               buf_req;
-  logic                   buf_req_valid;
-  buf_rsp_t               buf_rsp;
-  idn_pkg::idn_slot_t     nxt_slot;
-  logic                   nxt_slot_valid;
-  idn_pkg::idn_free_req_t free;
-  logic                   free_valid;
-  idn_pkg::idn_dec_job_t  dec_job;
-  logic                   dec_job_valid;
-  idn_pkg::idn_ctl_t      ctl;
-  logic                   dq_busy;
+  idn_pkg::idn_op_t                             op;
+  logic                                         op_ready;
+  logic                   [CFG.DIES_PER_CH-1:0] die_room;
+  idn_pkg::idn_op_ev_t                          op_ev;
+  logic                                         op_ev_valid;
+  phy_req_t                                     phy_req;
+  phy_rsp_t                                     phy_rsp;
+  buf_req_t                                     buf_req;
+  logic                                         buf_req_valid;
+  buf_rsp_t                                     buf_rsp;
+  idn_pkg::idn_slot_t                           nxt_slot;
+  logic                                         nxt_slot_valid;
+  idn_pkg::idn_free_req_t                       free;
+  logic                                         free_valid;
+  idn_pkg::idn_dec_job_t                        dec_job;
+  logic                                         dec_job_valid;
+  idn_pkg::idn_ctl_t                            ctl;
+  logic                                         dq_busy;
 
   always_comb begin
     op            = idn_pkg::idn_op_t'({4{stim_q}});
@@ -67,6 +68,7 @@ module idn_lint_chan;
       .op_i           (op),
       .op_valid_i     (stim_q[3]),
       .op_ready_o     (op_ready),
+      .die_room_o     (die_room),
       .op_ev_o        (op_ev),
       .op_ev_valid_o  (op_ev_valid),
       .phy_req_o      (phy_req),
@@ -97,7 +99,7 @@ module idn_lint_chan;
     if (!rst_ni) begin
       fold_q <= 1'b0;
     end else begin
-      fold_q <= ^{op_ready, op_ev, op_ev_valid, phy_req, buf_req, buf_req_valid, nxt_slot,
+      fold_q <= ^{op_ready, die_room, op_ev, op_ev_valid, phy_req, buf_req, buf_req_valid, nxt_slot,
                   nxt_slot_valid, free, free_valid, dec_job, dec_job_valid, dq_busy};
     end
   end

@@ -17,6 +17,7 @@ module idn_lint_sched (
     idn_pkg::idn_cmd_t                    cmd;
     logic                                 cmd_valid;
     logic [CFG.NUM_CH-1:0]                op_ready;
+    logic [NUM_DIES-1:0]                  seq_room;
     idn_pkg::idn_op_ev_t [CFG.NUM_CH-1:0] op_ev;
     logic [CFG.NUM_CH-1:0]                op_ev_valid;
     logic [CFG.NUM_CH-1:0]                land;
@@ -81,6 +82,7 @@ module idn_lint_sched (
       .op_o              (op),
       .op_valid_o        (op_valid),
       .op_ready_i        (s.op_ready),
+      .seq_room_i        (s.seq_room),
       .op_ev_i           (s.op_ev),
       .op_ev_valid_i     (s.op_ev_valid),
       .land_i            (s.land),

@@ -34,6 +34,8 @@ module idn_sched
     output idn_op_t         [CFG.NUM_CH-1:0] op_o,
     output logic            [CFG.NUM_CH-1:0] op_valid_o,
     input  logic            [CFG.NUM_CH-1:0] op_ready_i,
+    // Per die: its sequencer context takes an operation at once (pending register free)
+    input  logic            [  NUM_DIES-1:0] seq_room_i,
     // Operation events from the channel sequencers (pulses)
     input  idn_op_ev_t      [CFG.NUM_CH-1:0] op_ev_i,
     input  logic            [CFG.NUM_CH-1:0] op_ev_valid_i,
@@ -421,6 +423,7 @@ module idn_sched
       .cand_valid_i   (cand_valid),
       .cand_read_i    (cand_read),
       .cand_i         (cand),
+      .seq_room_i     (seq_room_i),
       .cand_take_o    (cand_take),
       .issued_o       (issued),
       .cancel_o       (cancel),

@@ -23,6 +23,7 @@ module idn_sched_bld
     input  logic      [  NUM_DIES-1:0] cand_valid_i,
     input  logic      [  NUM_DIES-1:0] cand_read_i,
     input  sch_cand_t [  NUM_DIES-1:0] cand_i,
+    input  logic      [  NUM_DIES-1:0] seq_room_i,       // sequencer context of the die free
     output logic      [  NUM_DIES-1:0] cand_take_o,
     output logic      [  NUM_DIES-1:0] issued_o,
     output logic      [  NUM_DIES-1:0] cancel_o,         // the build taken last was dropped
@@ -92,16 +93,23 @@ module idn_sched_bld
   logic [DW-1:0] gnt_idx;
   logic          take;
 
+  // A die is considered only while its sequencer context can take the operation at once
+  // (seq_room_i): one that holds a running and a pending operation would keep its channel's
+  // output register, and every other die of the channel, waiting until its running operation
+  // ends. The room of a die falls only when an operation of it enters the sequencer, and the
+  // builder takes a die only while its channel's output register is empty and builds one
+  // operation at a time, so the room seen at the take still holds when the operation
+  // reaches the channel.
   always_comb begin
     ch_has_rd = '0;
     for (int d = 0; d < NUM_DIES; d++) begin
-      ch_has_rd[d/DPC] |= cand_valid_i[d] && cand_read_i[d];
+      ch_has_rd[d/DPC] |= cand_valid_i[d] && cand_read_i[d] && seq_room_i[d];
     end
     for (int c = 0; c < CFG.NUM_CH; c++) begin
       ch_free[c] = !out_v_q[c];
     end
     for (int d = 0; d < NUM_DIES; d++) begin
-      req[d] = (st_q == B_IDLE) && cand_valid_i[d] && ch_free[d/DPC] &&
+      req[d] = (st_q == B_IDLE) && cand_valid_i[d] && seq_room_i[d] && ch_free[d/DPC] &&
                !chan_tmo_i[d/DPC] && !rst_q[d/DPC] && (cand_read_i[d] || !ch_has_rd[d/DPC]);
     end
   end

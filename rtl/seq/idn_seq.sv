@@ -27,6 +27,8 @@ module idn_seq #(
     input  idn_pkg::idn_op_t                                           op_i,
     input  logic                                                       op_valid_i,
     output logic                                                       op_ready_o,
+    // Per die: the die's pending register is free (an operation for it is taken at once)
+    output logic                        [    CFG.DIES_PER_CH-1:0]      die_room_o,
     output idn_pkg::idn_op_ev_t                                        op_ev_o,
     output logic                                                       op_ev_valid_o,
     // Next-slot lookup and program slot frees
@@ -132,6 +134,7 @@ module idn_seq #(
   end
 
   assign op_ready_o     = !rc_busy && !pend_full[op_die];
+  assign die_room_o     = ~pend_full;
   assign op_new_valid_o = op_valid_i && op_ready_o;
   assign op_new_tag_o   = op_i.tag;
 

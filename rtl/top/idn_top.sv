@@ -141,6 +141,7 @@ module idn_top #(
   idn_op_t         [   NUM_CH-1:0] op;
   logic            [   NUM_CH-1:0] op_valid;
   logic            [   NUM_CH-1:0] op_ready;
+  logic            [ NUM_DIES-1:0] seq_room;  // die d = channel * DIES_PER_CH + die in channel
   idn_op_ev_t      [   NUM_CH-1:0] op_ev;
   logic            [   NUM_CH-1:0] op_ev_valid;
 
@@ -389,6 +390,7 @@ module idn_top #(
       .op_o              (op),
       .op_valid_o        (op_valid),
       .op_ready_i        (op_ready),
+      .seq_room_i        (seq_room),
       .op_ev_i           (op_ev),
       .op_ev_valid_i     (op_ev_valid),
       .land_i            (dec_land),
@@ -476,6 +478,7 @@ module idn_top #(
         .op_i           (op[c]),
         .op_valid_i     (op_valid[c]),
         .op_ready_o     (op_ready[c]),
+        .die_room_o     (seq_room[c*CFG.DIES_PER_CH+:CFG.DIES_PER_CH]),
         .op_ev_o        (op_ev[c]),
         .op_ev_valid_o  (op_ev_valid[c]),
         .phy_req_o      (phy_req_o[c]),
@@ -650,5 +653,16 @@ module idn_top #(
       .unstop_valid_i    (unstop_valid),
       .unstop_tag_i      (unstop_tag)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  // The scheduler offers an operation to a channel only for a die whose sequencer context
+  // takes it at once, so no die of a channel waits behind another die's operation.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_sva_room
+    a_op_room :
+    assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
+      op_valid[c] |-> seq_room[c*CFG.DIES_PER_CH+int'(op[c].ldie)]);
+  end
 
 endmodule
