@@ -99,6 +99,14 @@ class sched_mem;
             int h = sb.tags[tg].rd_head;
             if (e.ev == idn_pkg::IDN_EV_TIMEOUT && r_live[h]) r_rel[h] = 1;
           end
+          // A retry attempt whose set features times out while it holds the chain of a
+          // re-read that a channel reset cut (no data landed) ends there: its chain is
+          // released too.
+          if (k == 0 && e.kind == idn_pkg::IDN_NOP_SET_FEAT && e.ev == idn_pkg::IDN_EV_TIMEOUT &&
+              sb.tags[tg].rd_head_v) begin
+            int h = sb.tags[tg].rd_head;
+            if (r_live[h]) r_rel[h] = 1;
+          end
           if (e.kind == idn_pkg::IDN_NOP_PROGRAM && sb.tags[tg].fetched &&
               (e.ev == idn_pkg::IDN_EV_OP_DONE || e.ev == idn_pkg::IDN_EV_TIMEOUT))
             free_later(sb.tags[tg].fetch_head);
