@@ -447,7 +447,9 @@ broadcast by the register file to every unit that holds commands.
 
 ``idn_sched`` (die scheduler)
   ``cmd_i/cmd_valid_i``, ``cmd_credit_o[NUM_DIES]``; ``op_o[NUM_CH]/op_valid_o/op_ready_i``
-  (``idn_op_t``); ``op_ev_i[NUM_CH]/op_ev_valid_i`` (pulses from the channels);
+  (``idn_op_t``); ``seq_room_i[NUM_DIES]`` (level per die, from the channels' ``die_room_o``:
+  the die's pending register in its sequencer is empty); ``op_ev_i[NUM_CH]/op_ev_valid_i``
+  (pulses from the channels);
   ``land_i[NUM_CH]`` (one pulse per sector a channel landed: its decode job taken);
   ``rec_ev_o/valid_o/ready_i`` (``idn_op_ev_t``: every channel event, plus ``CUT`` events,
   to the recovery engine, with the global die in ``tag``-matching context); ``retry_i``
@@ -467,7 +469,8 @@ broadcast by the register file to every unit that holds commands.
 
 ``idn_chan`` (one channel: ``idn_seq`` and ``idn_phy``; ``buf_req_t``, ``buf_rsp_t``,
 ``phy_req_t``, ``phy_rsp_t``; parameter ``CH``, the channel index)
-  ``op_i/valid_i/ready_o``, ``op_ev_o/valid_o``; ``phy_req_o``, ``phy_rsp_i``; buffer port
+  ``op_i/valid_i/ready_o``, ``die_room_o[DIES_PER_CH]`` (pending register of each die
+  empty), ``op_ev_o/valid_o``; ``phy_req_o``, ``phy_rsp_i``; buffer port
   ``buf_req_o/valid_o/ready_i``, ``buf_rsp_i/valid_i``; next-slot lookup
   ``nxt_slot_o/valid_o/ready_i``, ``nxt_rsp_i/valid_i`` (``idn_slot_t``); ``free_o``
   /``free_valid_o``/``free_ready_i`` (``idn_free_req_t``, program slots);

@@ -185,7 +185,14 @@ Dispatch
 --------
 
 Each die offers one candidate; the builder picks round-robin over the dies whose channel
-output register is free and whose channel is not in reset, a read first within a channel.
+output register is free, whose channel is not in reset and whose sequencer context has room
+(``seq_room_i``: the die's pending register in the sequencer is empty), a read first within a
+channel (among the dies with room). A die's room falls only when an operation of it enters
+the sequencer, and the builder takes a die only while its channel's output register is
+empty and builds one operation at a time, so the room seen at the take still holds when the
+operation reaches the channel: an operation never waits in the output register behind its
+own die (the die holds a running and a pending operation, e.g. a cache read chain) while
+other dies of the channel could run.
 Per die, in order:
 
 1. Cache follower owed (the last operation had ``cache`` set): only an operation of that kind

@@ -40,7 +40,10 @@ Operation intake
 
 ``op_ready_o`` is high when no channel reset is in progress and the pending register of
 the target die (``op_i.ldie``) is empty; every die has one running and one pending
-operation, so the operation port never waits behind a busy die. At intake the sequencer
+operation. ``die_room_o[DIES_PER_CH]`` shows, per die, that its pending register is empty
+(a register output); the die scheduler offers an operation to the channel only for a die
+with room, so the operation port never waits behind a busy die (asserted in the top). At
+intake the sequencer
 derives, once per operation:
 
 * the row address of each plane, ``row = (block << (PB + 1)) | (plane << PB) | page``
