@@ -248,8 +248,11 @@ accepted from the ``TIMEOUT`` cycle on are not interrupted. A read
 (or retry re-read) whose own ``TIMEOUT`` arrives before its ``DATA_DONE`` timed out in its
 busy phase, so none of its sectors landed and no client frees its chain: the die sends a
 chain release (``res_rel_o``: head and count; a merged read's one chain once) to the buffer
-manager, which walks and frees it. One register per die (one timeout per die and channel
-reset); the dies' releases share one output register, round-robin.
+manager, which walks and frees it. The same release follows a retry attempt whose set
+features times out while the attempt still holds the chain of a re-read that an earlier
+channel reset cut before its ``DATA_DONE`` (no sector of it landed): the attempt ends there,
+and the die's next attempt reserves its own chain. One register per die (one timeout per
+die and channel reset); the dies' releases share one output register, round-robin.
 
 Race order (documented): a die timeout in the same cycle as a suspend of that die's program:
 the timeout wins. The program is the timed-out operation (or is cut by the reset), the suspend
