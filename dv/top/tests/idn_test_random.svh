@@ -6,8 +6,9 @@
 // one block go through one ring, so the model's submission order is the fetch order.
 // Fault injection (all off by default, per mille of the commands concerned):
 // +sfail_pm: program or erase whose die reports FAIL on random planes, injected only when no
-// other program (erase) of the die is outstanding: PROG_FAIL / ERASE_FAIL with the plane
-// mask; the page is never read, the block is erased again before reuse.
+// other program (erase) of the die is outstanding (at least one per run: see want_sfail):
+// PROG_FAIL / ERASE_FAIL with the plane mask; the page is never read, the block is erased
+// again before reuse.
 // +tmo_pm: a read, program or erase whose die operation hangs (one at a time, on a die with
 // nothing outstanding, no other command to that die until it completes): TIMEOUT and a
 // channel reset; programs and erases of that channel not finished before the reset may
@@ -88,6 +89,15 @@ class idn_test_random extends idn_test_base;
   function bit draw(int unsigned pm);
     if (pm == 0) return 0;
     return $urandom_range(999, 0) < pm;
+  endfunction
+
+  // A status failure is drawn per program or erase; whether a drawn one can be injected
+  // depends on what the die still has outstanding, which follows the block's timing. So
+  // that every run with +sfail_pm injects at least one, a run without one by the middle of
+  // its commands injects at the next program or erase that can take it.
+  function bit want_sfail(int unsigned n, int unsigned ncmd);
+    if (sfail_pm != 0 && n_sfail == 0 && n >= ncmd / 2) return 1;
+    return draw(sfail_pm);
   endfunction
 
   // Adds a status the command may complete with (keeps the predicted one).
@@ -354,7 +364,7 @@ class idn_test_random extends idn_test_base;
           if (busy) continue;
           if (fail_on_die(d)) continue;  // a status failure goes to the command it was meant for
           c = mk(IDN_OPC_ERASE, d, 2'b11, blk, 0);
-          if (draw(sfail_pm) && !win_open(d) && !die_busy(d, 0, 1)) begin
+          if (want_sfail(n, ncmd) && !win_open(d) && !die_busy(d, 0, 1)) begin
             logic [1:0] fp = CFG.PLANES > 1 ? 2'($urandom_range(3, 1)) : 2'b01;
             fail = 1;
             for (int p = 0; p < 2; p++) if (fp[p]) env.refm.inject_erase_fail(d, p);
@@ -370,7 +380,7 @@ class idn_test_random extends idn_test_base;
           pi.prog = c;
           pi.reads_out = 0;
           pi.unc = 0;
-          if (draw(sfail_pm) && !win_open(d) && !die_busy(d, 1, 0)) begin
+          if (want_sfail(n, ncmd) && !win_open(d) && !die_busy(d, 1, 0)) begin
             logic [1:0] fp;
             fail = 1;
             do fp = 2'($urandom_range(3, 1)) & pi.planes; while (fp == 0);
