@@ -259,8 +259,22 @@ n-th slot queued. Ordering and liveness:
   contexts, so a reset that comes in the middle of a data input (another die's timeout)
   still sees every slot of the program read and queued for release; the flush does not
   touch the free queue, whose releases complete after it. Programs are not cut by an
-  abort. A program flushed before its data input started (pending, or waiting for the
-  bus) pushed nothing and freed nothing.
+  abort.
+* Programs flushed before their data input: a program that a channel reset flushes while
+  it waits in its die's pending register (for instance a cache program's follower) or
+  while its start job waits for the bus has pushed nothing and freed nothing, and no other
+  unit frees a chain that the scheduler cuts at ``RESET_DONE``. At the flush the sequencer
+  notes every such program (per die: the running program whose start job was not granted,
+  and the pending program); their operations stay readable in the die contexts, since no
+  operation is accepted until ``RESET_DONE``. After the flush the sector walker walks each
+  noted chain in free-only mode, one program at a time: next-slot lookups through its
+  lookup port as in a data input (plane 1's chain from ``head_slot_p1`` for a two-plane
+  program merged from two commands), each slot pushed into the free queue and released
+  at once, no descriptor to the PHY adapter. At the flush every queued slot is released
+  already (the last data input ran to its confirm), so releasing these at once keeps the
+  queue order. A program granted its start job before the flush is not noted: its data
+  input ran to its confirm and freed every slot. So every slot of a program is freed
+  exactly once, by its read report or by the free-only walk, and never both.
 * Cache program chains: the next page's data input is a job of its own, started after the
   previous page's confirm; its slots free as it is sent, while the previous page is in the
   array. Change write column holes push nothing and read nothing, so they never shift the
@@ -430,8 +444,13 @@ program, erase, reset, other). Expiry is checked only between bus jobs. The chan
 2. stops granting jobs, waits for the running job to finish and for every read whose data
    output ran to queue its ``DATA_DONE`` (its sectors landed: the scheduler must not run it
    again), then flushes every die context (running, pending, suspended);
-3. issues FFh to every die of the channel in turn, waits ``T_RST`` after the last;
-4. reports ``IDN_EV_RESET_DONE`` (same die and tags) and accepts operations again.
+3. issues FFh to every die of the channel in turn, waits ``T_RST`` after the last; in the
+   meantime the sector walker frees the slots of every program flushed before its data
+   input (see Program slot frees), one free-only walk after the other (the FFh jobs do
+   not use the walker);
+4. once ``T_RST`` has passed, every free-only walk has ended and the free queue is empty,
+   reports ``IDN_EV_RESET_DONE`` (same die and tags) and accepts operations again. The
+   sequencer then holds no program slot of the channel (asserted).
 
 Operations flushed in step 2 get no further event: the scheduler treats every operation
 of the channel without OP_DONE as interrupted.

@@ -5,7 +5,8 @@
 //   commands and data of one die run while others are busy, walks sector positions and
 //   slot chains for data transfers, frees each program slot once the PHY adapter has read
 //   its last word from the buffer, times out busy phases and then resets the channel (FFh
-//   to every die, T_RST, RESET_DONE), and emits the operation events.
+//   to every die, T_RST, RESET_DONE; the slots of programs flushed before their data input
+//   are freed by free-only walks first), and emits the operation events.
 // Latency: an operation for an idle die reaches the bus 3 cycles after acceptance (plus
 //   CE# switching and timing waits).
 // Handshakes: op_i valid/ready (ready depends on the target die's pending register);
@@ -160,6 +161,9 @@ module idn_seq #(
   logic                    bus_ins_open;
   logic           [ D-1:0] req_ins;
   logic           [ D-1:0] data_ev;
+  logic           [ D-1:0] fl_cur;
+  logic           [ D-1:0] fl_pend;
+  idn_op_t        [ D-1:0] pend_op;
 
   for (genvar d = 0; d < D; d++) begin : g_die
     idn_seq_die #(
@@ -186,7 +190,10 @@ module idn_seq #(
         .ev_ready_i   (dev_ready[d]),
         .tmo_o        (tmo[d]),
         .cur_op_o     (cur_op[d]),
-        .data_ev_o    (data_ev[d])
+        .data_ev_o    (data_ev[d]),
+        .fl_cur_o     (fl_cur[d]),
+        .fl_pend_o    (fl_pend[d]),
+        .pend_op_o    (pend_op[d])
     );
     assign req_long[d] = (req[d].jk == CH_JOB_XFER);
     // Jobs the bus engine may insert between two sectors of another die's data output:
@@ -273,6 +280,7 @@ module idn_seq #(
   idn_op_ev_t                 rc_ev;
   logic       [       IW-1:0] tmo_die;
   logic                       wk_busy;
+  logic                       pf_done;
 
   always_comb begin
     tmo_die = '0;
@@ -324,7 +332,7 @@ module idn_seq #(
             end
           end
         end
-        RC_WAIT:   if (rc_wait_q == '0) rc_q <= RC_DONE_EV;
+        RC_WAIT:   if ((rc_wait_q == '0) && pf_done) rc_q <= RC_DONE_EV;
         default:   if (rc_ev_ready) rc_q <= RC_IDLE;  // RC_DONE_EV
       endcase
     end
@@ -353,6 +361,12 @@ module idn_seq #(
   logic                                   wk_start;
   logic                                   wk_prog;
   idn_chan_op_t                           wk_cop;
+  logic                                   bwk_start;
+  logic                                   bwk_prog;
+  idn_chan_op_t                           bwk_cop;
+  logic                                   pf_start;
+  idn_chan_op_t                           pf_cop;
+  logic                                   fpush_rel;
   idn_chan_wd_t                           wd;
   logic                                   wd_valid;
   logic                                   wd_ready;
@@ -390,9 +404,9 @@ module idn_seq #(
       .idle_o        (bus_idle),
       .ins_open_o    (bus_ins_open),
       .ins_req_i     ((|(arb_req & req_ins)) && !rc_busy),
-      .wk_start_o    (wk_start),
-      .wk_prog_o     (wk_prog),
-      .wk_cop_o      (wk_cop),
+      .wk_start_o    (bwk_start),
+      .wk_prog_o     (bwk_prog),
+      .wk_cop_o      (bwk_cop),
       .wk_busy_i     (wk_busy),
       .wd_i          (wd),
       .wd_valid_i    (wd_valid),
@@ -431,6 +445,70 @@ module idn_seq #(
       .abort_tag_i   (abort_tag_i)
   );
 
+  // ---------------------------------------------------------------------------------------
+  // Slot frees of the programs flushed before their data input. At the flush, every die's
+  // running program still waiting for its start job and every pending program are noted;
+  // their operations stay in the die contexts (no operation is accepted until RESET_DONE).
+  // After the flush, the walker walks each noted chain in free-only mode (lookups through
+  // the next-slot port, each slot into the free queue, released at once), one program at
+  // a time, while the FFh jobs run (they do not use the walker). RESET_DONE waits until
+  // every noted program is walked and the free queue is empty. A program granted its start
+  // job before the flush ran its data input to the confirm and freed its slots already.
+  // One cycle selects and registers the next program, the next starts the walk.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned PF_N = 2 * D;
+  localparam int unsigned PF_W = $clog2(PF_N);
+
+  logic [PF_N-1:0] pf_q;  // bit 2d: running program of die d, 2d+1: its pending one
+  logic pf_v_q;  // pf_op_q holds the next program to walk
+  idn_op_t pf_op_q;
+  logic [PF_W-1:0] pf_idx;
+  logic [IW-1:0] pf_die;
+  logic pf_ld;
+  logic [$clog2(FREE_DEPTH+1)-1:0] fq_cnt;
+
+  always_comb begin
+    pf_idx = '0;
+    for (int i = PF_N - 1; i >= 0; i--) begin
+      if (pf_q[i]) pf_idx = PF_W'(i);
+    end
+  end
+
+  assign pf_die   = IW'(pf_idx >> 1);
+  assign pf_ld    = (pf_q != '0) && !pf_v_q;
+  assign pf_start = pf_v_q && !wk_busy;
+  assign pf_done  = (pf_q == '0) && !pf_v_q && !wk_busy && (fq_cnt == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_q   <= '0;
+      pf_v_q <= 1'b0;
+    end else if (flush) begin
+      for (int unsigned d = 0; d < D; d++) begin
+        pf_q[2*d]   <= fl_cur[d];
+        pf_q[2*d+1] <= fl_pend[d];
+      end
+    end else begin
+      if (pf_ld) pf_q[pf_idx] <= 1'b0;
+      if (pf_ld) pf_v_q <= 1'b1;
+      else if (pf_start) pf_v_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_ld) pf_op_q <= pf_idx[0] ? pend_op[pf_die] : cur_op[pf_die];
+  end
+
+  always_comb begin
+    pf_cop    = '0;
+    pf_cop.op = pf_op_q;
+  end
+
+  // The bus engine starts no walk between the flush and RESET_DONE.
+  assign wk_start = bwk_start || pf_start;
+  assign wk_prog  = bwk_prog || pf_start;
+  assign wk_cop   = pf_start ? pf_cop : bwk_cop;
+
   idn_seq_walk #(
       .CFG(CFG),
       .CH (CH)
@@ -439,6 +517,7 @@ module idn_seq #(
       .rst_ni         (rst_ni),
       .start_i        (wk_start),
       .prog_i         (wk_prog),
+      .fonly_i        (pf_start),
       .cop_i          (wk_cop),
       .scr_en_i       (ctl_i.scr_en),
       .wcol_en_i      (ctl_i.opt[IDN_OPT_CHG_WCOL].en),
@@ -456,7 +535,8 @@ module idn_seq #(
       .nxt_rsp_valid_i(nxt_rsp_valid_i),
       .fpush_slot_o   (fpush_slot),
       .fpush_valid_o  (fpush_valid),
-      .fpush_ready_i  (fpush_ready)
+      .fpush_ready_i  (fpush_ready),
+      .fpush_rel_o    (fpush_rel)
   );
 
   idn_credit_cnt #(
@@ -473,7 +553,7 @@ module idn_seq #(
 
   // ---------------------------------------------------------------------------------------
   // Program slot frees: queued in walk order, each released once the PHY adapter has read
-  // its last word. The walker pushes a slot together with its sector descriptor (fill
+  // its last word, or at once when a free-only walk queues it. The walker pushes a slot together with its sector descriptor (fill
   // positions push neither a slot nor a read), and the adapter reads the descriptors in
   // order, so the n-th read report names the n-th slot queued: releases count reports.
   // The data input job that sends the data always runs to its confirm (a channel reset
@@ -482,11 +562,15 @@ module idn_seq #(
   // ---------------------------------------------------------------------------------------
   localparam int unsigned REL_W = $clog2(FREE_DEPTH + 1);
 
-  idn_slot_t                            fq_slot;
-  logic                                 fq_valid;
-  logic      [$clog2(FREE_DEPTH+1)-1:0] fq_cnt;
-  logic      [               REL_W-1:0] rel_q;
-  logic                                 fq_pop;
+  idn_slot_t             fq_slot;
+  logic                  fq_valid;
+  logic      [REL_W-1:0] rel_q;
+  logic                  fq_pop;
+  logic                  fo_push;
+
+  // A free-only walk runs only after the flush, when every queued slot is released
+  // already (every data input ran to its confirm), so the release count stays in order.
+  assign fo_push      = fpush_valid && fpush_ready && fpush_rel;
 
   assign fq_pop       = fq_valid && (rel_q != '0) && free_ready_i;
   assign free_valid_o = fq_valid && (rel_q != '0);
@@ -511,7 +595,7 @@ module idn_seq #(
     if (!rst_ni) begin
       rel_q <= '0;
     end else begin
-      rel_q <= rel_q + REL_W'(txr_valid_i) - REL_W'(fq_pop);
+      rel_q <= rel_q + REL_W'(txr_valid_i) + REL_W'(fo_push) - REL_W'(fq_pop);
     end
   end
 
@@ -576,8 +660,9 @@ module idn_seq #(
   a_rdone_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni) txr_valid_i |-> 32'(rel_q) < 32'(fq_cnt));
 
-  // Per slot: read whole by the adapter and not yet freed. A slot is freed only after its
-  // data was read, and read once before each free (so no slot of a program is freed twice).
+  // Per slot: read whole by the adapter (or queued by a free-only walk) and not yet freed.
+  // A slot is freed only after its data was read or its program was flushed unstarted, and
+  // marked once before each free (so no slot of a program is freed twice).
   logic [(1 << IDN_SLOT_W)-1:0] chk_read_q;
   logic                         chk_free_hs;
 
@@ -588,6 +673,7 @@ module idn_seq #(
       chk_read_q <= '0;
     end else begin
       if (txr_valid_i) chk_read_q[txr_slot_i] <= 1'b1;
+      if (fo_push) chk_read_q[fpush_slot] <= 1'b1;
       if (chk_free_hs) chk_read_q[fq_slot] <= 1'b0;
     end
   end
@@ -596,6 +682,22 @@ module idn_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_free_hs |-> chk_read_q[fq_slot]);
   a_read_once_per_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) txr_valid_i |-> !chk_read_q[txr_slot_i]);
+  a_fonly_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fo_push |-> !chk_read_q[fpush_slot]);
+  a_fonly_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pf_start |-> (32'(rel_q) == 32'(fq_cnt)) && !txr_valid_i && !bwk_start);
+  a_fonly_no_rdone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fo_push |-> !txr_valid_i && (32'(rel_q) == 32'(fq_cnt)));
+  // At RESET_DONE the sequencer holds no program slot: every flushed program was walked
+  // and every queued slot freed.
+  a_reset_done_no_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rc_q == RC_DONE_EV) |-> (pf_q == '0) && !pf_v_q && !wk_busy && (fq_cnt == '0));
+  a_pf_after_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pf_q != '0) || pf_v_q |-> (rc_q == RC_FF) || (rc_q == RC_FF_RUN) || (rc_q == RC_WAIT));
 
   // Per data input: slots read and slots confirmed since the walk started. Every slot of a
   // plane has been read when its confirm is issued, and at the end of the data input every

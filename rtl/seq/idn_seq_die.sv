@@ -47,7 +47,13 @@ module idn_seq_die #(
     output logic                         tmo_o,
     output idn_pkg::idn_op_t             cur_op_o,
     // A read's data output is running or its DATA_DONE not yet queued (holds the flush)
-    output logic                         data_ev_o
+    output logic                         data_ev_o,
+    // Programs whose data input has not started, for the channel reset's slot frees: the
+    // running program waits for its start job, the pending operation is a program. Both
+    // operations stay readable after the flush (no operation arrives until RESET_DONE).
+    output logic                         fl_cur_o,
+    output logic                         fl_pend_o,
+    output idn_pkg::idn_op_t             pend_op_o
 );
 
   import idn_pkg::*;
@@ -163,6 +169,11 @@ module idn_seq_die #(
   assign pend_full_o = pend_v_q;
   assign tmo_o = (st_q == S_TMO);
   assign cur_op_o = cop_q.op;
+  // A program in S_START has not been granted its start job (the data input); a granted
+  // one runs its data input to the confirm before the flush (the flush waits for the bus).
+  assign fl_cur_o = (st_q == S_START) && (kind == IDN_NOP_PROGRAM);
+  assign fl_pend_o = pend_v_q && !pend_st_q && (pend_q.op.kind == IDN_NOP_PROGRAM);
+  assign pend_op_o = pend_q.op;
   // From the grant of a read's data output job to the cycle its DATA_DONE is queued: its
   // sectors land in their slots, so the event must not be lost to a channel reset (the
   // scheduler would run the read again on a chain whose slots the DMA frees).

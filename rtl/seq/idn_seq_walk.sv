@@ -9,7 +9,9 @@
 //   column to its column (with that opcode entry disabled: one descriptor per position
 //   from the first to the last selected sector, unselected positions as FFh fills), and
 //   each selected slot into the channel's free queue (released after the plane's confirm
-//   command).
+//   command). A free-only walk (fonly_i, a program whose data input never ran) walks the
+//   chain and pushes each slot into the free queue, marked for release at once, and emits
+//   no descriptor.
 // Latency: first descriptor 1 + (first selected position) cycles after start_i.
 // Handshakes: start_i only while busy_o is low; descriptors, lookups and free pushes
 //   valid/ready; lookup responses in order, no back-pressure (room is reserved).
@@ -22,6 +24,7 @@ module idn_seq_walk #(
     // Start of a walk
     input  logic                        start_i,
     input  logic                        prog_i,
+    input  logic                        fonly_i,          // free-only walk of a program
     input  idn_chan_pkg::idn_chan_op_t  cop_i,
     input  logic                        scr_en_i,
     input  logic                        wcol_en_i,        // change write column entry enabled
@@ -43,7 +46,8 @@ module idn_seq_walk #(
     // Program slots into the free queue
     output idn_pkg::idn_slot_t          fpush_slot_o,
     output logic                        fpush_valid_o,
-    input  logic                        fpush_ready_i
+    input  logic                        fpush_ready_i,
+    output logic                        fpush_rel_o       // slot released at once
 );
 
   import idn_pkg::*;
@@ -61,6 +65,7 @@ module idn_seq_walk #(
   // Walk state
   // ---------------------------------------------------------------------------------------
   logic                         act_q;
+  logic                         fo_q;  // free-only walk: slots go straight to the free queue
   logic                         prog_q;
   idn_chan_op_t                 cop_q;
   logic                         scr_q;
@@ -119,7 +124,7 @@ module idn_seq_walk #(
     end
   end
 
-  assign slot_pop = can && emit && sel;
+  assign slot_pop = fo_q ? (slot_avail && fpush_ready_i) : (can && emit && sel);
 
   always_comb begin
     wd_o             = '0;
@@ -155,14 +160,18 @@ module idn_seq_walk #(
 
   assign txd_valid_o   = act_q && prog_q && emit && (pmask != '0) &&
       (!sel || (slot_avail && fpush_ready_i));
-  assign fpush_valid_o = act_q && prog_q && emit && sel && slot_avail && txd_ready_i;
+  assign fpush_valid_o = fo_q ? slot_avail :
+      (act_q && prog_q && emit && sel && slot_avail && txd_ready_i);
   assign fpush_slot_o = slot_head;
+  assign fpush_rel_o = fo_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       act_q <= 1'b0;
+      fo_q  <= 1'b0;
     end else if (start_i) begin
-      act_q <= 1'b1;
+      act_q <= !fonly_i;
+      fo_q  <= fonly_i;
     end else if (can && last_pos && last_plane) begin
       act_q <= 1'b0;
     end
@@ -282,13 +291,15 @@ module idn_seq_walk #(
       .count_o    (sq_cnt)
   );
 
-  assign busy_o = act_q || lk_pend_q || (lk_rem_q != '0) || h1_pend_q;
+  assign busy_o = act_q || lk_pend_q || (lk_rem_q != '0) || h1_pend_q || (fo_q && slot_avail);
 
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
   a_slotq_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_push |-> sq_in_ready);
+  a_fonly_prog :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && fonly_i |-> prog_i);
   a_two_chain_planes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i && two_chain |-> (nsel1 != '0) && (nsel1 != nsel));
