@@ -553,9 +553,10 @@ module idn_seq #(
 
   // ---------------------------------------------------------------------------------------
   // Program slot frees: queued in walk order, each released once the PHY adapter has read
-  // its last word, or at once when a free-only walk queues it. The walker pushes a slot together with its sector descriptor (fill
-  // positions push neither a slot nor a read), and the adapter reads the descriptors in
-  // order, so the n-th read report names the n-th slot queued: releases count reports.
+  // its last word, or at once when a free-only walk queues it. The walker pushes a slot
+  // together with its sector descriptor (fill positions push neither a slot nor a read),
+  // and the adapter reads the descriptors in order, so the n-th read report names the
+  // n-th slot queued: releases count reports and free-only pushes.
   // The data input job that sends the data always runs to its confirm (a channel reset
   // waits for it), and the adapter never reads a slot again, so the slot is not needed
   // once its data is in the adapter.
