@@ -270,7 +270,11 @@ n-th slot queued. Ordering and liveness:
   noted chain in free-only mode, one program at a time: next-slot lookups through its
   lookup port as in a data input (plane 1's chain from ``head_slot_p1`` for a two-plane
   program merged from two commands), each slot pushed into the free queue and released
-  at once, no descriptor to the PHY adapter. At the flush every queued slot is released
+  at once, no descriptor to the PHY adapter. A slot is pushed only after the lookup of
+  its successor has been answered (or when it is the last of its chain): once freed, it
+  may be reserved and linked again at once. One slot thus frees per lookup round trip
+  (at most ``PLANES * SPP`` slots per program, two programs per die), which runs beside
+  the FFh jobs and ``T_RST``. At the flush every queued slot is released
   already (the last data input ran to its confirm), so releasing these at once keeps the
   queue order. A program granted its start job before the flush is not noted: its data
   input ran to its confirm and freed every slot. So every slot of a program is freed

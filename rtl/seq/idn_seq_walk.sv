@@ -88,6 +88,7 @@ module idn_seq_walk #(
   logic                         slot_avail;
   idn_slot_t                    slot_head;
   logic                         slot_pop;
+  logic                         fo_head_done;  // free-only: the head slot's lookup is done
 
   assign gdie  = IDN_DIE_W'(CH * CFG.DIES_PER_CH) + IDN_DIE_W'(cop_q.op.ldie);
   assign pmask = cop_q.op.sect_mask[IDN_SPP_MAX*plane_q+:SPP];
@@ -124,7 +125,7 @@ module idn_seq_walk #(
     end
   end
 
-  assign slot_pop = fo_q ? (slot_avail && fpush_ready_i) : (can && emit && sel);
+  assign slot_pop = fo_q ? (slot_avail && fo_head_done && fpush_ready_i) : (can && emit && sel);
 
   always_comb begin
     wd_o             = '0;
@@ -160,7 +161,7 @@ module idn_seq_walk #(
 
   assign txd_valid_o   = act_q && prog_q && emit && (pmask != '0) &&
       (!sel || (slot_avail && fpush_ready_i));
-  assign fpush_valid_o = fo_q ? slot_avail :
+  assign fpush_valid_o = fo_q ? (slot_avail && fo_head_done) :
       (act_q && prog_q && emit && sel && slot_avail && txd_ready_i);
   assign fpush_slot_o = slot_head;
   assign fpush_rel_o = fo_q;
@@ -230,6 +231,11 @@ module idn_seq_walk #(
   // A two-plane program merged from two commands (two tags) has one chain per plane; plane
   // 1's chain starts at head_slot_p1.
   assign two_chain = prog_i && (&cop_i.op.plane_mask) && (cop_i.op.tag[0] != cop_i.op.tag[1]);
+
+  // A free-only walk frees the head slot only once its next-slot lookup has been answered
+  // (the slot after it is queued) or it needs none: a freed slot may be reserved and linked
+  // again at once, and its lookup must not see the new link.
+  assign fo_head_done = (sq_cnt == 2'(SLOTQ_DEPTH)) || ((lk_rem_q == '0) && !lk_pend_q);
 
   assign nxt_valid_o = (lk_rem_q != '0) && !lk_pend_q && (sq_cnt != 2'(SLOTQ_DEPTH));
   assign nxt_slot_o = lk_slot_q;

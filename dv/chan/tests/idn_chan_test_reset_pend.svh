@@ -4,7 +4,9 @@
 // (one chain per plane) waits behind it in the die's pending register; a read on die 1
 // that never ends times out. (b) Reads on die 1 time out again and again while a program on
 // die 0 is issued a few cycles earlier each time, until one is accepted but its start job
-// is not granted before the reset (the PHY model saw none of its data-in bytes). Checks:
+// is not granted before the reset (the PHY model saw none of its data-in bytes). (c) With
+// three or more dies, a program waits for the bus behind another die's two-plane data input
+// when die 1's read times out in the middle of that data input. Checks:
 // every slot of each flushed program is freed exactly once before RESET_DONE is seen (the
 // free sink's ownership check and the sequencer's assertions); the flushed programs report
 // no event (the scheduler completes them as CUT at RESET_DONE), the cache program its
@@ -123,6 +125,35 @@ class idn_chan_test_reset_pend extends idn_chan_test;
     end
     if (hits == 0)
       env.err($sformatf("no program was flushed waiting for its start job in %0d tries", TRIES));
+
+    // (c) With three or more dies: a program on die 3 (or 2) waits for the bus behind die 2's
+    // (or 0's) two-plane data input when die 1's read times out in the middle of it.
+    if (ND > 2) begin
+      int unsigned dl = 2, dw = (ND > 3) ? 3 : 0;
+      longint din = longint'(2 * SPP * idn_area_bytes(CFG, t) / CFG.PHY_BEATS);
+      longint tmo_c = 3 * din;
+      int unsigned nr = env.n_rst_done, din_w = env.phy.die[dw].n_din_prog;
+      int unsigned din_l = env.phy.die[dl].n_din_prog;
+      idn_chan_op_rec pl, pw;
+      ctl.tmo[IDN_TMO_READ] = IDN_TMR_W'(tmo_c);
+      apply();
+      hang_read(rd, t_cf);
+      while (env.cyc < t_cf + tmo_c - din / 2) @(negedge env.vif.clk);
+      pl = mk_prog(dl, 2'b11, 22, 0, smask_of(2'b11, 1'b0), t);
+      env.issue(pl);
+      while (env.phy.die[dl].n_din_prog == din_l && env.cyc < t_cf + 2 * tmo_c)
+      @(negedge env.vif.clk);
+      pw = mk_prog(dw, 2'b11, 23, 0, smask_of(2'b11, 1'b0), t);
+      env.issue(pw);
+      wait_reset(rd, nr, tmo_c);
+      $display("IDN-MEASURE chan_reset_pend: (c) program on die %0d accepted at %0d, %s %0d", dw,
+               pw.t_acc, "TIMEOUT at", rd.t_done);
+      if (!pw.accepted || pw.t_acc > rd.t_done || env.phy.die[dw].n_din_prog != din_w)
+        env.err("(c) the program was not flushed while waiting for the bus");
+      check_flushed(pl, pl.n_dd, "(c) program in its data input");
+      check_flushed(pw, 0, "(c) program waiting for the bus");
+      env.wait_idle();
+    end
 
     // The channel works again: a program on die 0 read back, reads on every die.
     pr = mk_prog(0, 2'b11, 12, 5, smask_of(2'b11, 1'b0), t);
