@@ -48,7 +48,8 @@ package idn_sched_pkg;
     logic                            credited;    // its queue credit was returned
     logic                            intr;        // issued when its channel timed out
     logic                            data_done;   // DATA_DONE seen
-    logic                            abrt;        // queued program aborted: cut at its turn
+    logic                            abrt;        // queued, aborted: a program is cut at its
+                                                  // turn, any other kind in the next cycle
   } sch_ent_t;
 
   // Suspend state of the program or erase on a die.
@@ -121,6 +122,16 @@ package idn_sched_pkg;
     logic [idn_pkg::IDN_PAGE_W-1:0]  page;
     idn_pkg::idn_t_t                 t;
   } sch_rt_t;
+
+  // Done request without restore, as the retry request port hands it to a die (it counts
+  // these per die and keeps none of their fields).
+  localparam idn_pkg::idn_retry_req_t SCH_RT_DONE = '{
+      tag: '0,
+      sect_mask: '0,
+      retry_idx: '0,
+      done: 1'b1,
+      restore: 1'b0
+  };
 
   // CUT event offered by a die engine.
   typedef struct packed {
