@@ -274,11 +274,11 @@ n-th slot queued. Ordering and liveness:
   its successor has been answered (or when it is the last of its chain): once freed, it
   may be reserved and linked again at once. One slot thus frees per lookup round trip
   (at most ``PLANES * SPP`` slots per program, two programs per die), which runs beside
-  the FFh jobs and ``T_RST``. At the flush every queued slot is released
-  already (the last data input ran to its confirm), so releasing these at once keeps the
-  queue order. A program granted its start job before the flush is not noted: its data
-  input ran to its confirm and freed every slot. So every slot of a program is freed
-  exactly once, by its read report or by the free-only walk, and never both.
+  the FFh jobs and ``T_RST``. At the flush every queued slot is released already (the
+  last data input ran to its confirm), so releasing these at once keeps the queue order.
+  A program granted its start job before the flush is not noted: its data input ran to
+  its confirm and freed every slot. So every slot of a program is freed exactly once, by
+  its read report or by the free-only walk, and never both (``chan_reset_pend``).
 * Cache program chains: the next page's data input is a job of its own, started after the
   previous page's confirm; its slots free as it is sent, while the previous page is in the
   array. Change write column holes push nothing and read nothing, so they never shift the

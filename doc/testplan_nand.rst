@@ -187,6 +187,17 @@ what it covers, then the requirement or specification item it measures.
   RESET_DONE comes after its last, the program gets no OP_DONE and at most one DATA_DONE,
   every slot of it is freed exactly once by RESET_DONE; then a program with read-back and
   reads on every die work. Channel reset during a data input.
+``chan_reset_pend``
+  A read on die 1 that never ends times out while (a) a two-plane program merged from two
+  commands waits in die 0's pending register behind a cache program whose cache register
+  never becomes free, (b) a program of die 0 is accepted but its start job not granted
+  (issued one cycle earlier per try until the PHY model sees none of its data-in bytes
+  before the reset; the try is reported) and (c) with three or more dies, a program waits
+  for the bus behind another die's two-plane data input: every slot of each flushed
+  program is freed exactly once before RESET_DONE, the flushed programs get no event (the
+  cache program only its DATA_DONE), then a program with read-back and reads on every die
+  work. Fails on the sequencer without the free-only walk (every slot of the flushed
+  programs stays held). Slot frees of programs flushed before their data input.
 ``chan_erase``
   One- and two-plane erases; the other plane untouched; a read of an erased page. Erase.
 ``chan_reset``, ``chan_read_id``, ``chan_features``, ``chan_status``
