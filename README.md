@@ -289,14 +289,6 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   handshakes and clears the count when a read's data output ends (DATA_DONE), a timeout or a
   reset; a read aborted during data output leaves its landings counted until then, and a
   retry reservation is not counted at all; both only make the share more permissive.
-* Channel and scheduler, by reasoning (no test reaches it): a program that the channel
-  accepted but had not started when another die's timeout flushed the channel (pending
-  behind its die's running operation, or its start job not yet granted the bus) never
-  walked its slot chain, and it becomes `CUT` at `RESET_DONE`; no unit frees its slots
-  (the channel frees only slots whose data it read, the recovery engine and the DMA do
-  not free a cut program's chain, the chain release is for reads). The window is the few
-  cycles a program waits for the bus, or a cache follower waiting in its die's pending
-  register.
 * Scheduler: a third retry request for a die waits at the port while that die's register is
   full, and requests behind it wait too. The chain release of a timed-out read assumes a
   read times out only in its busy phase, as the sequencer does today.
