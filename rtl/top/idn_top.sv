@@ -659,10 +659,12 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // The scheduler offers an operation to a channel only for a die whose sequencer context
   // takes it at once, so no die of a channel waits behind another die's operation.
+`ifndef SYNTHESIS
   for (genvar c = 0; c < NUM_CH; c++) begin : g_sva_room
     a_op_room :
     assert property (@(posedge clk_core_i) disable iff (!rst_core_n)
       op_valid[c] |-> seq_room[c*CFG.DIES_PER_CH+int'(op[c].ldie)]);
   end
+`endif
 
 endmodule
