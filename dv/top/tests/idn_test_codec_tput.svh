@@ -9,10 +9,10 @@
 // and the write-back, read-ahead, gaps between queued jobs) counts, while the time a lane
 // has no job (the NAND side has not delivered one) and the fixed latency from a job reaching
 // an idle lane to its first unit do not. The test's figure is the smallest lane rate; target
-// (requirements): 64 bits per cycle per lane at t = 40 with 20 errors, compared at the
-// printed resolution of 0.1; the test fails below it. Printed beside it, not checked: the
-// delivered rate, all decoded bits (8 A(t) per sector) over the cycles from the first decode
-// job to the last sector result, which the NAND side also bounds. Only the datacenter
+// (requirements): 64 bits per cycle per lane at t = 40 with 20 errors, compared unrounded
+// (a lane that lost one cycle fails). Printed beside it, not checked: the delivered rate,
+// all decoded bits (8 A(t) per sector) over the cycles from the first decode job to the
+// last sector result, which the NAND side also bounds. Only the datacenter
 // configuration has the target; on boot the figures are printed against the lane width.
 class idn_test_codec_tput extends idn_test_base;
   localparam int unsigned PAGES = 2;
@@ -82,10 +82,10 @@ class idn_test_codec_tput extends idn_test_base;
     $display("IDN-MEASURE codec_tput delivered: %s",
              $sformatf("%0d sectors of %0d bits in %0d core cycles on %0d lanes = %0.1f %s", nres,
                        bits, r1 - j0, CFG.NUM_LANES, dlv, "bits/cycle/lane (not checked)"));
-    $display("IDN-MEASURE codec_tput: worst lane %0.1f bits/cycle while it has work %s", fig,
+    $display("IDN-MEASURE codec_tput: worst lane %0.2f bits/cycle while it has work %s", fig,
              $sformatf("(t=%0d, %0d errors; target >= %0.1f)", t, nerr, target));
-    if (CFG.T_MAX >= 40 && $rtoi(fig * 10.0 + 0.5) < $rtoi(target * 10.0))
+    if (CFG.T_MAX >= 40 && fig < target)
       idn_env_log::err("test", $sformatf(
-                       "codec throughput %0.1f bits/cycle/lane below %0.1f", fig, target));
+                       "codec throughput %0.2f bits/cycle/lane below %0.1f", fig, target));
   endtask
 endclass
