@@ -107,11 +107,11 @@ CPU seconds, one piece at a time, on this machine while it was shared with other
 37 unit bench builds 971 s (1,587 with the previous runner), their tests 107 s (181), make
 lint 281 s, the Yosys elaboration of the datacenter top 436 s (8.1 GB peak; check 263 s and
 read_slang 153 s of it), the datacenter top build 1,441 to 1,459 s in three builds of this
-version. `.ci/run` on a clean clone of this version with an empty HOME, alone on this
-8-core machine: passed in 14.8 minutes wall-clock (target 20), 112 CPU-minutes (107 user, 5
-system), so about an hour on two cores. An earlier rehearsal of this version's work, before
-its last fixes, took 54.6 minutes while the datacenter acceptance tests and ten synthesis
-runs shared the machine.
+version, 1,521 to 1,615 s in the builds of this one. `.ci/run` on a clean clone of this
+version with an empty HOME, alone on this 8-core machine: passed in 15.9 minutes wall-clock
+(target 20), about 119 CPU-minutes, so about an hour on two cores. An earlier rehearsal of
+this version, while four datacenter simulations and two synthesis runs shared the machine,
+passed in 22.5 minutes (116 CPU-minutes).
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Python 3
 with galois and numpy.
@@ -125,13 +125,18 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   of the FIFO, arbiter and credit counter, and a two-clock RAM FIFO against the flop FIFO),
   codec lane, key equation solver, Chien search, the whole codec against galois vectors
   (root-count failures that must leave the slot as read, t switching with out-of-order
-  solvers, dropped jobs of aborted reads), buffer manager, die scheduler (liveness assertion
-  on every die-queue entry, a model of the real slot pool, reads ended by a channel reset
-  after their data output), channel (sequencer and PHY adapter) with the NAND PHY and die
-  models (cache read and cache program pipelines, change write column, a failure inside a
-  cache program chain, aborts during data output), recovery engine (aborted reads, and reads
-  timed out after their data output began, complete after every sector result), AXI
-  master, front end and DMA (release queue, unstop in the cycle of a fetch).
+  solvers, dropped jobs of aborted reads, jobs arriving while a lane streams the end of its
+  previous sector), buffer manager, die scheduler (liveness assertion on every die-queue
+  entry with a bound derived from the configuration, a model of the real slot pool, reads
+  ended by a channel reset after their data output, retry requests of several dies at once,
+  restores exactly when requested), channel (sequencer and PHY adapter) with the NAND PHY and
+  die models (read starts of other dies between the sectors of a data output, with aborts and
+  channel resets while an output is paused; cache read and cache program pipelines; change
+  write column; program slots freed as their data leaves the buffer; a channel reset during
+  a program's data input and while programs wait before their data input; a failure inside a
+  cache program chain; aborts during data output), recovery engine (aborted reads, and reads
+  timed out after their data output began, complete after every sector result), AXI master,
+  front end and DMA (release queue, unstop in the cycle of a fetch).
 * The top-level class-based environment (AXI memory model and protocol checker, APB agent,
   firmware model, NAND models per channel, reference model with its own BCH codec,
   scoreboard, unit probe) runs end to end against `idn_top` in both configurations. Boot
@@ -139,42 +144,48 @@ tops lint (Verilator `-Wall`, slang) and elaborate (Yosys) with no unit tied off
   72, status failures, AXI write error, abort, retry, reset under traffic, register reset
   values and one random seed from two initial states in `make test`, and the rest in
   `make test-long`. `doc/testplan_top.rst` lists every top-level test with what it
-  exercises.
+  exercises; the directed tests of the scheduler and recovery rules are `top_retry_many_*`
+  (reads on several dies retrying at once, three on one die), `top_retry_faddr_boot` (the
+  retry feature address cleared and enabled again during a retry), `top_prog_reset_*` (a
+  channel reset inside a program's data input) and `top_read_tmo_data_boot` (a die timeout
+  while other reads of the channel are in data output and in the codec).
 * Random top-level tests run from two random initial states (`+verilator+seed+` on the
   test's line). Boot: six seeds with back-pressure and bit errors (some sectors at t+1), and
   four (`top_random_f1_boot` .. `top_random_f4_boot`) that add program and erase status
-  failures, die timeouts with the channel reset, and aborts by tag (`+sfail_pm`, `+tmo_pm`,
-  `+abort_pm`). Datacenter: `top_random_s1_dc` in `make test`; `s2` (two initial states),
-  `s3`, `s4`, `s5` and the fault seeds `f1`, `f2` in `make test-long`.
-* `make test-long` on this version: of its 33 datacenter tests (run with `bash
-  dv/scripts/run_tests.sh dv/tests_long.txt`), 28 passed, among them `top_abort_mid_dc`,
-  `top_fe_dc`, `top_host_dc`, `top_raw_dc`, `top_cache_fail_dc`, `top_wrr_dc` and the
-  random seeds `s2` (two initial states), `s3` and `s4`; the fault seeds
-  `top_random_f1_dc` and `top_random_f2_dc` passed in a separate run of those lines. Four
-  figure tests fail and are listed below (`top_acc_read_dc`, `top_acc_dq_dc`,
-  `top_acc_prog_dc`, `top_codec_tput_dc`); `top_random_s5_dc` failed on a testbench error
-  (the reference model refused a t+1 injection into a last lane beat that earlier
-  injections into the same sector had filled): the model now falls back to the whole
-  codeword, and `top_random_s5_dc` passes with it (a separate run of the runner, with
-  `top_smoke_dc`, `top_random_s1_dc`, `top_random_f1_dc` and the 43 boot top-level tests:
-  all passed).
-* `make test` on this version (`.ci/run` on a clean clone, empty HOME): 295 passed, 0
-  failed; `sched_pool_quota_dc`, listed as a known issue, failed. An earlier rehearsal,
-  before the front-end fix, the fault seeds and the reference-model fix, passed too (290
-  passed; `top_wrr_boot`, then listed, failed).
-* Cover summary of `make test` (boot top-level tests, `dv/scripts/cov_summary.sh`) in that
-  `.ci/run`: 72 of 77 bins (93.5%) over the 43 boot top-level tests; not hit: DECERR on a
-  read (a datacenter test), t = 17, 40 and 72 (outside the boot range) and a retry-enabled
-  read that needs no retry.
+  failures (at least one per run), die timeouts with the channel reset, and aborts by tag
+  (`+sfail_pm`, `+tmo_pm`, `+abort_pm`). Datacenter: `top_random_s1_dc` in `make test`;
+  `s2` (two initial states), `s3`, `s4`, `s5` and the fault seeds `f1`, `f2` in
+  `make test-long`.
+* `make test-long` (37 datacenter tests, `bash dv/scripts/run_tests.sh dv/tests_long.txt`)
+  on this version before its last channel change (programs flushed before their data input
+  have their chains walked and freed) and two test-only changes: 36 passed, among them the
+  acceptance tests `top_acc_read_dc`, `top_acc_dq_dc` and `top_acc_codec_dc`, the random
+  seeds `s2` (two initial states) to `s5`, the fault seeds `f1` and `f2`, and the new
+  `top_retry_many_dc` and `top_prog_reset_dc`; `top_acc_prog_dc` failed (listed below).
+  On the final RTL the datacenter tests that exercise channel resets were run again from one
+  build of the datacenter top with the runner's seeds: `top_timeout_dc`,
+  `top_timeout_susp_dc`, `top_random_f1_dc`, `top_random_f2_dc`, `top_prog_reset_dc`,
+  `top_reset_traffic_dc` and `top_suspend_dc` passed; `top_codec_tput_dc`, now compared
+  unrounded, failed at 63.95 (listed below).
+* `make test` (`.ci/run` on a clean clone, empty HOME) on this version: 325 passed, 0
+  failed; no test of `dv/known_issues.txt` runs in it (both listed tests are in
+  `make test-long`).
+* Cover summary of `make test` (boot top-level tests, `dv/scripts/cov_summary.sh`): 72 of 77
+  bins (93.5%) over the 47 boot top-level tests; not hit: DECERR on a read (a datacenter
+  test), t = 17, 40 and 72 (outside the boot range) and a retry-enabled read that needs no
+  retry.
 * Planted faults (`dv/faults/`, deliberate test bugs applied to a copy, never to the
   product; `bash dv/faults/run_faults.sh`, not part of CI): a flipped bit of the encoder
   matrix (caught by `lane_dc_t4`), a flipped bit of the CRC fold matrix
   (`codec_vectors_boot`), the scheduler's same-block hold removed (`sched_rand_boot`) and
   the completions of reads dropped (`top_smoke_boot`, by its watchdog): caught when last
-  run, on an earlier version; not run on this one. On copies made for this version: the
-  recovery engine's cut status changed from RESET_ABORT to OK is caught by
-  `top_random_f2_boot`; the scheduler bench's channel model with the old flush (DATA_DONE
-  dropped) and the old retry RTL are caught by `sched_land_boot`.
+  run, on an earlier version; not run on this one. On copies made for this version (each
+  reverting one fix of it): the old timeout rule of the recovery engine
+  (`rec_tmo_data_boot`, `rec_tmo_abort_boot`), no same-cycle unstop (`dma_unstop`), the old
+  restore condition and the old retry port (`sched_rtdir_boot`), a program that never
+  reserves (`sched_pool_quota_*`, by the liveness bound), a resumed output without its
+  column change (`chan_bus_insert_dc`, `chan_bus_abort_dc`) and the old flush
+  (`chan_reset_pend_*`) are caught.
 
 Not done yet: placement and routing (make pnr), coverage closure, formal beyond the common
 cells, mutation testing.
@@ -183,143 +194,151 @@ cells, mutation testing.
 
 Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
 are the requirements'. Top-level rows: datacenter top, `make test-long` (`bash
-dv/scripts/run_tests.sh dv/tests_long.txt ...`) on this version.
+dv/scripts/run_tests.sh dv/tests_long.txt ...`) on this version before its last channel
+change (programs flushed by a channel reset before their data input have their chains
+walked and freed) and two test-only changes; `top_codec_tput_dc` again on the final RTL
+(Status, above). Unit-bench rows: `make test` of this version (`.ci/run`), each test
+checking its own figure.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
-| Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: steady window (middle half of the data) / whole run | >= 26 B per cycle | 21.89 / 20.04 B per cycle | `top_acc_read_dc` |
-| Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 70.0% (every channel) | `top_acc_dq_dc` |
-| Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 351 / 12 | `top_acc_codec_dc` |
-| Top: sequential two-plane programs, tPROG 12,000, six pages per die, PROG_QUOTA 352, bytes taken from AXI: steady window / whole run | >= 24 B per cycle | 24.89 / 22.00 B per cycle | `top_acc_prog_dc` |
-| Top: codec lane rate while a lane has work (worst lane), t = 40 with 20 errors, all channels reading | 64 bits per cycle per lane | 63.7 (delivered 53.4, printed, no target) | `top_codec_tput_dc` |
+| Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: steady window (middle half of the data) / whole run | >= 26 B per cycle | 28.03 / 26.28 B per cycle | `top_acc_read_dc` |
+| Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 81.0% worst channel (81.0 to 82.9%) | `top_acc_dq_dc` |
+| Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 350 / 11 | `top_acc_codec_dc` |
+| Top: sequential two-plane programs, tPROG 12,000, six pages per die, PROG_QUOTA 352, bytes taken from AXI: steady window / whole run | >= 24 B per cycle | 27.53 / **23.68** B per cycle | `top_acc_prog_dc` |
+| Top: codec lane rate while a lane has work (worst lane), t = 40 with 20 errors, all channels reading | 64 bits per cycle per lane | **63.95** (lanes 64.00, 64.00, 63.98, 63.95; delivered 57.2, printed, no target) | `top_codec_tput_dc` |
+| Top: outstanding AXI transfers on distinct IDs, reads / writes | 32 / 16 | 32 / 16 | `top_host_dc`, `top_host_boot` |
 | Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 360 / 24 | `codec_latency_dc` |
-| Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 | `codec_tput_dc` |
+| Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 on every lane | `codec_tput_dc` |
 | Codec bench boot: t = 8 with 8 errors / clean sector | (none) | 317 / 15 cycles | `codec_latency_boot` |
 | Codec bench boot: one lane, t = 8 with 4 errors | 16 bits per cycle | 16.00 | `codec_tput_boot` |
 | Key equation solver, one sector at t = 72 / t = 40 | at most 2 cycles per iteration | 145 / 81 cycles | `kes_dc` |
-| Channel bench: DQ busy, 20,000-cycle window (one channel, four dies) | 80% | 85.3% | `chan_dq_busy_dc` |
+| Channel bench: DQ busy, 20,000-cycle window (one channel, four dies, every die's next read queued) | 80% | 83.6% | `chan_dq_busy_dc` |
 | Channel bench: two-plane cache program chain, per page (data input 8,834, tPROG 11,020) | close to max of the two | 11,070.0 cycles | `chan_cache_prog_pipe_dc` |
-| Channel bench: two-plane cache read chain, per page (data output 8,832, tR 11,020) | close to max of the two | 11,020.5 cycles | `chan_cache_read_pipe_dc` |
+| Channel bench: two-plane cache read chain, per page (data output 8,832, tR 11,020) | close to max of the two | 11,026.0 cycles | `chan_cache_read_pipe_dc` |
 | DMA bench: delivery to host memory, fixed 100-cycle memory latency | 26 B per cycle (whole block) | 60.00 B per cycle | `dma_tput_dc` |
 | DMA bench: program fetch from host memory, same conditions | 24 B per cycle (whole block) | 55.45 B per cycle | `dma_tput_prog_dc` |
-| Top: outstanding AXI transfers on distinct IDs, reads / writes | 32 / 16 | 32 / 16 | `top_host_dc`, `top_host_boot` |
 
-The unit-bench rows are from `make test` of earlier versions of the same benches, not
-measured again on this version unless the `.ci/run` rehearsal above ran them (it runs every
-line of `dv/tests.txt`, and each test checks its own figure). The top-level codec latency
-counts from the decode job (the last codeword beat has landed) to the sector result, less the
-lane's streaming time of the codeword.
+The top-level codec latency counts from the decode job (the last codeword beat has landed)
+to the sector result, less the lane's streaming time of the codeword. The channel bench's DQ
+busy fell from 84.8% with the read-start inserts: there every die's next read is already
+queued, so an insert costs bus time and gains nothing.
 
-Simulation speed of the datacenter top bench (runner's build and CPU times): the bench builds
-in 1,441 to 1,459 CPU seconds (639 to 878 s wall on this machine while it ran other work; 328
-s alone in an earlier measurement; target 15 minutes); `top_random_s1_dc` simulated 152,253
-core cycles in 140 CPU seconds (1,088 per second) when last measured alone, and `top_smoke_dc`
-1,327 per second (target 1,000).
+Simulation speed of the datacenter top bench (runner's build and CPU times): the bench
+builds in 1,521 to 1,615 CPU seconds in the runs of this version (619 to 1,008 s wall on this
+machine while it ran other work; 328 s alone in an earlier measurement; target 15 minutes);
+`top_random_s1_dc` simulated 152,253 core cycles in 140 CPU seconds (1,088 per second) when
+last measured alone, and `top_smoke_dc` 1,327 per second (target 1,000).
 
 ## Synthesis
 
 `make synth` (stock OpenROAD flow on ASAP7, Yosys with the slang front end, OpenSTA at the
 slow corner WC on the synthesized netlist, ideal clocks, no wire load; clk_core 2,500 ps,
-clk_host 2,000 ps). The boot top and the datacenter lane are mapped module by module (the
-flow's hierarchical synthesis; ABC's area script, still against the clock period), because
-flattened they went past 100 minutes and 8 GB in ABC. RTL: "this" is this version; "start"
-is the RTL at the start of this version's work (the buffer manager, lane and Chien engine
-files have not changed since; the shared package has, by one result encoding).
+clk_host 2,000 ps). The boot top, the datacenter lane and the datacenter scheduler are
+mapped module by module (the flow's hierarchical synthesis; the boot top and the lane with
+ABC's area script, still against the clock period), because flattened they went past 100
+minutes and 8 GB in ABC (the scheduler: past 69 minutes). RTL: "this" is this version;
+"previous" is the previous version, whose files of that unit are the same; "earlier" is the
+version before it (unit files unchanged since; the shared package changed by one result
+encoding). Rows as in `syn/results.md`.
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 443,534 | 21 | 62,528 | +283.5 | `u_sched/g_die[3].u_die/ent_q[328] -> u_sched/g_die[3].u_die/res_e0_q[3]` (56 cells) |
-| dc_regs | this | 14,859 | 0 | 1,983 | +933.7 | `cpl_ev_valid_i -> u_irq.cmd_cnt_o[63]` |
-| dc_apb_bridge | this | 1,048 | 0 | 181 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` |
-| dc_axi_master | this | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` |
-| dc_axi_bridge | this | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` |
-| dc_fe | this | 43,337 | 30 | 11,827 | +94.9 | `ring_regs_i[167] -> cpl_req_ready_o` |
-| dc_dma | this | 51,275 | 0 | 7,117 | +830.4 | `u_unit.u_dlv.u_iss.cur_o[0] -> sgl_tag_o[2]` |
-| dc_sched | this | did not finish | | | | stopped after 69 min in the flow's ABC mapping of the flattened unit; Yosys coarse synthesis, which had not finished in 67 minutes before this version's CAM rewrite, now passes |
-| dc_rec | this | 13,765 | 8 | 4,004 | +712.1 | `sec_res_valid_i -> dma_ev_ready_o` |
-| dc_chan | this | 53,994 | 0 | 7,622 | +577.4 | `ctl_i[810] -> u_unit.u_seq.rel_q[6]` |
-| dc_buf | start | 176,782 | 480 | 186,619 | +247.2 | `req_i[3700] -> req_ready_o[13]` |
-| dc_kes | this | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` |
-| dc_chien | start | 157,794 | 0 | 24,787 | +1054.3 | `u_unit.nblk_q[0] -> loc_ready_o` |
-| dc_corr | this | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` |
-| dc_lane | start | 209,574 | 0 | 30,766 | +1089.0 | `syn_ready_i -> u_unit/u_enc/_7180_` |
+| boot | this | 453,776 | 21 | 63,900 | +331.1 | `u_sched/g_die[3].u_die/ent_q[162] -> u_sched/g_die[1].u_die/res_e0_q[3]` (58 cells) |
+| dc_regs | previous | 14,859 | 0 | 1,982 | +933.7 | `cpl_ev_valid_i -> u_irq.cmd_cnt_o[63]` (11 cells) |
+| dc_apb_bridge | previous | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
+| dc_axi_master | previous | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
+| dc_axi_bridge | previous | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
+| dc_fe | previous | 43,337 | 30 | 11,827 | +94.9 | `ring_regs_i[167] -> cpl_req_ready_o` (19 cells) |
+| dc_dma | this | 51,206 | 0 | 7,110 | +825.6 | `prog_fetch_i[61] -> u_unit.u_prog.p_total_q[4]` (23 cells) |
+| dc_sched | (right) | did not finish | | | | hierarchical run on this version's scheduler timing change (before its retry queues and room rule) stopped unfinished after at least 79 minutes in ABC mapping (63 of about 170 modules); previous RTL: 860,005 cells, 102,226 um^2, **-1011.6** ps, `g_die[7].u_die/ent_q[827] -> g_die[31].u_die/u_cam/dep_o[38]` (78 cells) |
+| dc_rec | this | 17,320 | 8 | 4,461 | +706.7 | `ev_i[71] -> dma_ev_ready_o` (9 cells) |
+| dc_chan | this | 56,809 | 0 | 7,992 | +484.0 | `ctl_i[810] -> u_unit.u_phy.phy_req_o[11]` (30 cells) |
+| dc_buf | earlier | 176,782 | 480 | 186,618 | +247.2 | `req_i[3700] -> req_ready_o[13]` (14 cells) |
+| dc_kes | previous | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` (23 cells) |
+| dc_chien | earlier | 157,794 | 0 | 24,786 | +1054.3 | `u_unit.nblk_q[0] -> loc_ready_o` (12 cells) |
+| dc_corr | previous | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` (20 cells) |
+| dc_lane | this | 209,166 | 0 | 30,653 | +961.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[2][453]` (22 cells) |
 
-The boot top meets 400 MHz with 283.5 ps to spare. It missed by 669 ps in the die scheduler
-while a take of one die's offer (the builder's round-robin choice, fed by the read reservation
-choice and the channel share) updated another die's entries and block CAM in the same cycle;
-the take pulses are now registered in the die engines and act one cycle later (scheduler
-chapter, Structure). The worst path is now one die's reservation choice through the
-reservation unit into that die's record of the reserved entries. The datacenter scheduler,
-mapped module by module, missed by 1011.6 ps on the previous RTL (860,005 cells, area 102,226,
-`g_die[7].u_die/ent_q[827] -> g_die[31].u_die/u_cam/dep_o[38]`, 78 cells, 100 minutes); its
-run on this RTL did not finish before the end of this work.
+Every run that finished meets its clock. The boot top meets 400 MHz with 331.1 ps to spare: at the
+start of this version it missed by 669 ps in the die scheduler, where a take of one die's
+offer (the builder's round-robin choice, fed by the read reservation choice and the channel
+share) updated another die's entries and block CAM in the same cycle; the take pulses are
+now registered in the die engines and act one cycle later (scheduler chapter, Structure),
+and the worst path is a die's reservation choice into a die's record of its reserved
+entries. The datacenter scheduler missed by 1011.6 ps on the previous RTL in the same kind
+of cross-die path; its run on this RTL did not finish, so its timing at 400 MHz is not known.
 
 ## Known issues
 
 Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and do not fail
 the target):
 
-* `sched_pool_quota_dc`: the liveness assertion fires at cycle 104,000: a queued entry of die 17 waited more than the bench's bound of 100,000 cycles; it is a long wait, not a stall: with the program quota at one two-plane page shared by 32 dies, the bench's pool report shows program reservations granted at a steady rate throughout (104 in 100,000 cycles, about one per 960, with about 355 of 384 slots free), and programs reserve in command order, so an entry behind about a hundred programs waits longer than the bound; the bound is not yet derived from the configuration.
-* `sched_pool_tmo_dc`: a retry re-read runs on the chain of an earlier attempt: the set-features operation of a retry attempt that was re-issued after a channel reset (its re-read was cut, its chain kept) timed out itself; the sequence then ends the attempt without releasing or forgetting that chain, and the next attempt of the die (another tag) skips its reservation and reads on the old chain with its own sector count; the same check fails on the previous RTL with +seed=2, so the defect is in the retry sequence, not in the take timing.
-* `top_acc_read_dc`: two-plane cache reads across 32 dies deliver 21.89 bytes per cycle in the steady window (middle half of the data) and 20.04 over the whole run, against the specification's 26; one RTL attempt made (the channel share of read reservations: 16.99 before over the whole run); the remaining bottleneck is not yet measured at the top (suspects: a die's first command waiting behind another die's data output on the bus, and reservations).
-* `top_acc_dq_dc`: random 4 KiB reads, one outstanding per die, keep every channel's DQ bus 70.0% busy against the specification's 80%: a new read's first command waits for any data output already on the bus (the bus engine runs one job at a time; up to a 4 KiB data output, about 1,160 cycles), on top of the completion, interrupt, doorbell and fetch round trip; no RTL attempt yet.
-* `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 24.89 bytes per cycle from AXI in the steady window, meeting the specification's 24, but 22.00 over the whole run (first doorbell to last completion): programs reserve in command order, which the ring fetch makes die 0 to 3 (channel 0) first and channel 7 last, so at the start channel 0 holds four reserved pages while channel 7 waits (its first data input starts at cycle 19,201, channel 1's at 2,689), and channels 6 and 7 stay about three pages behind to the end; the run then ends 43,000 cycles after the last AXI read (the backlog's data inputs and the last tPROG). Program slots now free as their data is read out for the die (23.21 / 20.93 before); three scheduler attempts were not adopted: one program offered per die and reservations round-robin over channels (scheduler bench only), and one program order FIFO per channel with the channels taking turns (every `sched_*` test and 42 of the 43 boot top-level tests passed; `top_random_f2_boot`, whose stimulus follows the block's timing, then injected no status failure and failed its own check; not measured at the datacenter top).
-* `top_codec_tput_dc`: the worst lane streams 63.7 bits per cycle while it has work (t = 40, 20 errors, all channels reading; the codec bench reaches 64.00 back to back): a decode job that arrives while its lane streams the last units of the previous sector starts only after the buffer read latency.
+* `top_acc_prog_dc`: sequential two-plane programs (six pages per die, program quota 352) take 27.53 bytes per cycle from AXI in the steady window (target 24 met) but 23.68 over the whole run, from the first doorbell to the last completion, which includes the ramp-up (programs reserve in command order, channel 0 first, channel 7 last) and the drain (the last data inputs and tPROG after the last AXI read); two RTL attempts made (program slots freed as their data leaves the buffer: 23.21 / 20.93 to 24.89 / 22.00; operations offered to a channel only for a die whose sequencer context has room: 27.53 / 23.68).
+* `top_codec_tput_dc`: the worst lane streams 63.95 bits per cycle while it has work, against the specification's 64 (t = 40, 20 errors, all channels reading; lanes 0 and 1 reach 64.00, the codec bench 64.00 back to back): lane 3 loses 49 of 63,253 cycles to job switches, when a job reaches it within three cycles of the end of its previous sector (the buffer read latency) because no lane had an empty stream or a read side ahead; one RTL attempt made (lane choice by stream state and a word FIFO that passes a response through when empty: 63.7 before); the test compares unrounded.
 
 Targets missed:
 
-* The acceptance figures: read 21.89 B per cycle (steady) against 26, DQ busy 70.0% against
-  80%, program 22.00 B per cycle over the whole run against 24 (24.89 in the steady
-  window), and the codec lane rate inside the
-  block 63.7 against 64 bits per cycle (tests above). One RTL attempt was made at the
-  read figure (the channel share of read reservations: 16.99 to 20.04 B per cycle over the
-  whole run); one at the program figure (program slots freed as their data is read out:
-  23.21 / 20.93 to 24.89 / 22.00 B per cycle, adopted) and three in the scheduler, not
-  adopted (known issues above); none yet at DQ busy, whose cause is measured (below).
-* Boot synthesis misses 400 MHz by 669 ps (Synthesis, above).
+* Sequential two-plane programs over the whole run (first doorbell to last completion):
+  23.68 B per cycle against 24 (`top_acc_prog_dc`; its steady window takes 27.53). Two RTL
+  attempts were made and adopted: program slots freed as their data leaves the buffer
+  (23.21 / 20.93 to 24.89 / 22.00 B per cycle, steady / whole run), and operations offered to
+  a channel only for a die whose sequencer context has room (to 27.53 / 23.68); three
+  scheduler attempts at the program reservation order were tried and not adopted (one program
+  offered per die; reservations round-robin over channels; one program order FIFO per
+  channel, channels taking turns: this one made `top_random_f2_boot` inject no status
+  failure, a stimulus weakness since fixed, and was never measured at the datacenter top).
+* The codec lane rate inside the block: 63.95 bits per cycle on the worst lane against 64
+  (`top_codec_tput_dc`, compared unrounded); one RTL attempt made (lane choice by stream
+  state, pass-through word FIFO: 63.7 before, with a probe that also counted the cycle after
+  each run-out, since fixed).
+* The datacenter scheduler's synthesis on this RTL did not finish (Synthesis, above); on the
+  previous RTL it missed 400 MHz by 1011.6 ps in the same kind of cross-die path that the
+  registered take pulses now cut in the boot top.
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
-* Channel: a new operation's first command waits for any data output already on the channel
-  bus (the bus engine runs one job at a time); with one read outstanding per die this wait
-  (up to a whole 4 KiB data output, about 1,160 cycles) adds to every read's round trip and
-  keeps DQ busy at 70%. Fixing it needs the bus engine to let command and address cycles in
-  between two sectors of another die's data output.
 * Scheduler: the channel share counts a channel's landed sectors from the decode-job
   handshakes and clears the count when a read's data output ends (DATA_DONE), a timeout or a
   reset; a read aborted during data output leaves its landings counted until then, and a
   retry reservation is not counted at all; both only make the share more permissive.
-* Scheduler: a third retry request for a die waits at the port while that die's register is
-  full, and requests behind it wait too. The chain release of a timed-out read assumes a
-  read times out only in its busy phase, as the sequencer does today.
-* Scheduler bench: with the program quota at one two-plane page shared by 32 dies, an entry
-  waits behind every program queued before it (about 950 cycles per grant), longer than the
-  bench's liveness bound of 100,000 cycles (`sched_pool_quota_dc`); the bound is not derived
-  from the configuration.
-* Recovery engine and DMA: if the retry feature address is enabled again before the
-  scheduler takes a done request without restore, the scheduler restores and the completion
-  does not wait for that restore (the fix belongs to the scheduler: run the restore exactly
-  when the request asks for it). The unstop pulse that ends the DMA's stop state of an
-  aborted idle tag is taken by the DMA before a fetch of the tag in its own or a later
-  cycle; against an earlier fetch of the reused tag it is ordered by latency (the scheduler
-  takes more than three cycles from a command to its fetch), checked by an assertion in the
-  DMA. A read that times out after its data output began waits for all its sector results
-  before it completes; the scheduler's chain release of a timed-out read still assumes that
-  no data came out, which holds while the channel times out only busy phases.
+* Scheduler: the chain release of a timed-out read assumes a read times out only in its
+  busy phase, as the sequencer does today; the assumption is asserted (a read's DATA_DONE
+  and its own TIMEOUT never both come before RESET_DONE). The recovery engine no longer
+  relies on it (a read timed out after its data output began waits for its sector results).
+* Scheduler: the die of a retry request is read when the port takes it; a done request
+  without restore reaches the port a few cycles after the recovery engine decides, long
+  before its tag can come back in a new command, so the two are ordered by latency only
+  (scheduler chapter). The unstop pulse of an aborted idle tag is ordered against a fetch of
+  the reused tag taken before it by latency too; the DMA takes an unstop before any fetch of
+  the tag in its own or a later cycle and asserts the order.
+* Scheduler: registering the take pulses changed the random trajectories of the scheduler
+  bench (on that change alone, `sched_all_dc` took 56,174 cycles against 51,839 on seed 1 and
+  61,466 against 55,167 on seed 2; a variant ranged from 8% below to 22% above); a one-cycle
+  change moves every later choice, so the bench does not show whether the change costs more
+  than its cycle. The top-level acceptance tests measured after it (above) show no loss.
+* Scheduler area: mapped module by module, the datacenter scheduler is 860,005 cells (102,226
+  um^2) on the previous RTL, most of it the 32 die engines' entry arrays, CAMs and matrices.
+* Channel: the bus engine inserts only read starts between the sectors of a data output
+  (one per sector boundary, with at least two sectors left); status polls and other starts
+  wait for the output to end.
 * DMA and AXI master: with whole-page host buffers (one or two bursts per sector) the DMA's
   eight program-sector and eight delivery entries, not the master's ID pools, bound the
   outstanding transfers (12 reads and 12 writes with whole-page buffers in `top_host_dc`);
   the 32 reads and 16 writes are reached when the scatter lists cut sectors into several
   bursts. At 100 cycles of AXI latency this covers the throughput targets (DMA chapter); at
   several hundred cycles the eight sectors in flight per direction would limit them.
-* Codec: a decode job that arrives while its lane streams the last units of the previous
-  sector starts after the buffer read latency, a bubble of a few cycles (the lane rate inside
-  the block is 63.7 against 64 bits per cycle); every corrected sector pays about two cycles
-  per error word after the root count (the write-back waits for it).
+* Codec: a decode job that reaches a lane within three cycles of the end of its previous
+  sector, when no lane had an empty stream or a read side ahead, starts after the buffer read
+  latency (the lane-rate miss above); every corrected sector pays about two cycles per error
+  word after the root count (the write-back waits for it).
 * Register file: a program quota below one two-plane program is accepted and would stall
   programs; a quota above the buffer less one two-plane read is refused and flagged.
 * Channel: after a change write column (85h) the data waits for both T_ADL and T_CCS; no
-  channel test covers a cache chain whose transfer is longer than the array time.
+  channel test covers a cache chain whose transfer is longer than the array time. The test
+  of a program flushed while its start job waits for the bus (`chan_reset_pend_*`) finds that
+  cycle by trying successive issue times; a timing change makes it report that it found
+  none, not pass.
 * Descriptor: eight segments of at most 4 KiB hold 32 KiB, so in the datacenter
   configuration no raw command names a whole two-plane page (32 strides of at least
   1,088 bytes; 26 sectors at t = 72); firmware splits such a page into two commands.
@@ -328,8 +347,9 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   t+1 test finds miscorrecting patterns only at t = 4; weighted round-robin shares over a
   long window are measured with every ring waiting on one die (`top_wrr_*`), not with rings
   spread over dies; the random fault seeds keep one die timeout open at a time and do not
-  abort a command with an injected fault; the cover report covers the boot top-level tests
-  only.
+  abort a command with an injected fault; no top-level test times a read out during its
+  data output (the sequencer cannot), so that rule runs in the recovery-engine bench only;
+  the cover report covers the boot top-level tests only.
 * Style: payload registers (about 100 always_ff blocks outside rtl/common) have no reset by
   design, control state is reset; the two-clock RAM wrapper's body is a flop array (no
   dual-clock macro exists in the platform), so the AXI bridge FIFOs stay in flops in the

@@ -21,7 +21,7 @@ encoding). A run marked "did not finish" was stopped; nothing is known of its ti
 | dc_axi_bridge | idn_syn_axi_bridge | 95104 | 0 | 13987.454220 | 954.7 | m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]$_DFFE_PP_ | 11 | 7 min, 0.5 GB |
 | dc_fe | idn_syn_fe | 43337 | 30 | 11827.498680 | 94.9 | ring_regs_i[167] -> cpl_req_ready_o | 19 | 4 min, 0.4 GB |
 | dc_dma | idn_syn_dma | 51206 | 0 | 7110.345240 | 825.6 | prog_fetch_i[61] -> u_unit.u_prog.p_total_q[4]$_DFFE_PP_ | 23 | 3 min, 0.4 GB |
-| dc_sched | idn_sched | did not finish: the hierarchical run on this version's scheduler timing change (registered take pulses; before the retry queues and the sequencer room rule) had not finished when this version was closed (over 140 minutes, in the flow's ABC mapping of the die engines, module by module, on a machine shared with other runs); on the previous RTL (same settings): 860005 cells, 8 macros, area 102226.442180, WNS -1011.6, g_die[7].u_die/ent_q[827]$_DFF_PN0_ -> g_die[31].u_die/u_cam/dep_o[38]$_DFF_PN0_, 78 cells, 100 min, 2.6 GB | | | | | | |
+| dc_sched | idn_sched | did not finish: the hierarchical run on this version's scheduler timing change (registered take pulses; before the retry queues and the sequencer room rule) stopped unfinished after at least 79 minutes in the flow's ABC mapping, module by module (63 of about 170 modules mapped), on a machine shared with other runs; on the previous RTL (same settings): 860005 cells, 8 macros, area 102226.442180, WNS -1011.6, g_die[7].u_die/ent_q[827]$_DFF_PN0_ -> g_die[31].u_die/u_cam/dep_o[38]$_DFF_PN0_, 78 cells, 100 min, 2.6 GB | | | | | | |
 | dc_rec | idn_rec | 17320 | 8 | 4461.170720 | 706.7 | ev_i[71] -> dma_ev_ready_o | 9 | 2 min, 0.3 GB |
 | dc_chan | idn_syn_chan | 56809 | 0 | 7992.406080 | 484.0 | ctl_i[810] -> u_unit.u_phy.phy_req_o[11]$_SDFFCE_PN0P_ | 30 | 4 min, 0.4 GB |
 | dc_buf | idn_syn_buf | 176782 | 480 | 186618.693660 | 247.2 | req_i[3700] -> req_ready_o[13] | 14 | 50 min, 0.8 GB |
