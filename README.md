@@ -103,15 +103,15 @@ its longest runs. The test runner keeps one pool of JOBS slots for builds and te
 the longest chain first (costs in `dv/scripts/costs.txt`; the datacenter top model and its
 tests at normal priority, the rest at nice 10), compiles the Verilator run-time objects once
 for all benches (`dv/scripts/objcache.sh`) and builds every bench at -O1. Measured in user
-CPU seconds, one piece at a time, on this machine while it was shared with other builds: the
-37 unit bench builds 971 s (1,587 with the previous runner), their tests 107 s (181), make
-lint 281 s, the Yosys elaboration of the datacenter top 436 s (8.1 GB peak; check 263 s and
-read_slang 153 s of it), the datacenter top build 1,441 to 1,459 s in three builds of this
-version, 1,521 to 1,615 s in the builds of this one. `.ci/run` on a clean clone of this
-version with an empty HOME, alone on this 8-core machine: passed in 15.9 minutes wall-clock
-(target 20), about 119 CPU-minutes, so about an hour on two cores. An earlier rehearsal of
-this version, while four datacenter simulations and two synthesis runs shared the machine,
-passed in 22.5 minutes (116 CPU-minutes).
+CPU seconds, one piece at a time, on the previous version, on this machine while it was
+shared with other builds: the 37 unit bench builds 971 s (1,587 with the previous runner),
+their tests 107 s (181), make lint 281 s, the Yosys elaboration of the datacenter top 436 s
+(8.1 GB peak; check 263 s and read_slang 153 s of it), the datacenter top build 1,441 to
+1,459 s in three builds (1,521 to 1,615 s in the builds of this version). `.ci/run` on a
+clean clone of this version with an empty HOME, alone on this 8-core machine: passed in 15.9
+minutes wall-clock (target 20), about 119 CPU-minutes, so about an hour on two cores. An
+earlier rehearsal of this version, while four datacenter simulations and two synthesis runs
+shared the machine, passed in 22.5 minutes (116 CPU-minutes).
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Python 3
 with galois and numpy.
