@@ -1,7 +1,8 @@
 // idn_chan_pkg: definitions shared by the channel sequencer and the PHY adapter of a channel.
-// Function: the sequencer's operation context, bus job request and result, the read and
-//   program sector descriptors passed to the PHY adapter, the sector area size (a
-//   constant-coefficient multiply: shifts and adds) and the scrambler step matrices.
+// Function: the sequencer's operation context, bus job request and result (with the plain
+//   read start predicate), the read and program sector descriptors passed to the PHY
+//   adapter, the sector area size (a constant-coefficient multiply: shifts and adds) and
+//   the scrambler step matrices.
 // Latency, handshakes: none (definitions only).
 package idn_chan_pkg;
 
@@ -44,6 +45,13 @@ package idn_chan_pkg;
     logic                  nofast;  // data output: the first run gets a column change
     idn_chan_op_t          cop;
   } idn_chan_job_t;
+
+  // A read start in its plain form: command and address cycles only, without the set
+  // features prefix of a retry, and not the one-command cache read end (3Fh). Its steps
+  // begin at the read body; the bus engine may insert it into another die's data output.
+  function automatic logic idn_chan_plain_rd_start(idn_chan_job_t j);
+    return (j.jk == CH_JOB_START) && (j.cop.op.kind == IDN_NOP_READ) && !j.cop.op.retry && !j.c3f;
+  endfunction
 
   // Bus job result (bus engine -> die context), one cycle.
   typedef struct packed {

@@ -203,8 +203,7 @@ module idn_seq #(
     // read starts (also 31h of a cache read) without the set features prefix of a retry,
     // command and address cycles only. Not the cache read end 3Fh: its die can output only
     // after the running output anyway, and its cache move is short.
-    assign req_ins[d] = (req[d].jk == CH_JOB_START) && (req[d].cop.op.kind == IDN_NOP_READ) &&
-        !req[d].cop.op.retry && !req[d].c3f;
+    assign req_ins[d]  = idn_chan_plain_rd_start(req[d]);
   end
 
   // After a read's data output, the die usually receives its next operation within a few

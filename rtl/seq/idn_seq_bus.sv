@@ -42,7 +42,8 @@ module idn_seq_bus #(
     input  idn_chan_pkg::idn_chan_wd_t                                  wd_i,
     input  logic                                                        wd_valid_i,
     output logic                                                        wd_ready_o,
-    // Program slots released after a plane's confirm command
+    // A program plane's confirm command and its slot count (checks only: program slots are
+    // released as the PHY adapter reads them, idn_seq)
     output logic                                                        release_o,
     output logic                         [  idn_pkg::IDN_SECT_W:0]      release_cnt_o,
     // Bus cycle towards the PHY adapter
@@ -542,8 +543,7 @@ module idn_seq_bus #(
         step_q  <= '0;
         plane_q <= !xjob_q.cop.op.plane_mask[0];
       end else begin
-        step_q  <= ((job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_READ) &&
-                    !job_i.cop.op.retry && !job_i.c3f) ? CH_READ_BODY : 5'd0;
+        step_q  <= idn_chan_plain_rd_start(job_i) ? CH_READ_BODY : 5'd0;
         plane_q <= !job_i.cop.op.plane_mask[0];
       end
       // The cut planes belong to the data output job and keep growing while it is paused.
@@ -667,10 +667,9 @@ module idn_seq_bus #(
       ce_die_q
   ));
   a_ins_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    acc_ins |-> (job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_READ) &&
-                !job_i.cop.op.retry && !job_i.c3f && (job_i.ldie != job_q.ldie) &&
-                (job_q.jk == CH_JOB_XFER));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_ins |-> idn_chan_plain_rd_start(
+      job_i
+  ) && (job_i.ldie != job_q.ldie) && (job_q.jk == CH_JOB_XFER));
   a_ins_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ins_take == acc_ins);
   a_resume_cc :
