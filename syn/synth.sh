@@ -94,6 +94,16 @@ for run in "${runs[@]}"; do
     continue
   fi
   awk -v w="$wns" 'BEGIN {exit !(w < 0)}' && violated=1
+  # A hierarchical run's statistics list every kept module with its own cells ("design
+  # hierarchy" section); they are summed per unit instance below the shipped top's idn_top
+  # (u_top.u_top.u_sched, g_chan[0], ...) into BUILD_DIR/syn/RUN/units.md.
+  awk -v run="$run" '/=== design hierarchy ===/ {h = 1; next}
+    h && /Count including submodules/ && seen {h = 0}
+    h && $3 ~ /\$/ {seen = 1; p = $3; sub(/^[^$]*\$/, "", p); n = split(p, e, ".")
+      u = "(top)"; for (i = 2; i <= n; i++) if (e[i] != "u_top") {u = e[i]; break}
+      sub(/\[[0-9]+\]$/, "[*]", u); c[u] += $1; a[u] += $2}
+    END {for (u in c) printf "| %s | %s | %d | %.0f |\n", run, u, c[u], a[u]}' \
+    "$rep/synth_stat.txt" | sort -t'|' -k4,4nr >"$dir/units.md"
   echo "| $run | $top | $cells | $macros | $area | $wns | $(field start) -> $(field end)" \
     "| $(field depth) | $flowrun |" >"$dir/row.md"
 done
@@ -104,6 +114,20 @@ done
     cat "$out/$run/row.md"
   done
 } >"$table"
+# Per-unit rows of the hierarchical runs that have any.
+if cat "$out"/*/units.md >/dev/null 2>&1 && [ -n "$(cat "$out"/*/units.md)" ]; then
+  {
+    echo
+    echo "Cells per unit of the hierarchical runs (each kept module's own cells, summed per"
+    echo "unit instance of idn_top; [*] sums the instances of a generate loop):"
+    echo
+    echo "| run | unit | cells | area |"
+    echo "|-----|------|------:|-----:|"
+    for run in "${runs[@]}"; do
+      [ -s "$out/$run/units.md" ] && cat "$out/$run/units.md"
+    done
+  } >>"$table"
+fi
 cat "$table"
 [ $failed -eq 0 ] || { echo "synth: a run failed (FAIL rows above)"; exit 1; }
 [ $violated -eq 0 ] || { echo "synth: negative setup slack (WNS column)"; exit 1; }
