@@ -12,7 +12,7 @@ TEST_JOBS  ?= $(JOBS)
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab formal \
-        vectors clean synth
+        vectors clean synth mutants
 
 all: lint test elab
 
@@ -46,6 +46,13 @@ test-long:
 # latch, no combinational loop, no undriven or multiply driven net.
 elab:
 	@bash lint/run_checks.sh elab $(BUILD)/lint $(ELAB_JOBS)
+
+# One-line RTL faults (deliberate test bugs, dv/mutants/mutants.txt), each applied to a copy
+# of the tree and run against its unit test, MUTANT_JOBS at a time; fails unless every one is
+# killed by its test or is one of at most two waived survivors.
+MUTANT_JOBS ?= $(JOBS)
+mutants:
+	@bash dv/mutants/run_mutants.sh $(BUILD)/mutants $(MUTANT_JOBS)
 
 # Proofs of the common FIFO, arbiter and credit counter (SymbiYosys); not part of CI yet.
 formal:

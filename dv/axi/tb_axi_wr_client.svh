@@ -4,7 +4,8 @@
 //   after its acceptance with random data, strobes and valid gaps, keeps the expected
 //   memory image, and checks each response: a known context, one response per request,
 //   err exactly when a beat lies on an error page. check_mem compares the model's memory
-//   with the image at the end.
+//   with the image at the end, and checks that no byte of the region was written with its
+//   strobe low.
 // Latency, handshakes: valid/ready driven after each rising edge, sampled at the edge.
 class tb_axi_wr_client;
   typedef struct {
@@ -12,6 +13,10 @@ class tb_axi_wr_client;
     logic [CFG.AXI_DW/8-1:0] strb;
     logic                    last;
   } beat_t;
+
+  // Client c writes only in [REGION0 + c * 2^REGION_LSB, REGION0 + (c + 1) * 2^REGION_LSB).
+  localparam longint unsigned REGION0 = 64'h0080_0000_0000;
+  localparam int unsigned REGION_LSB = 36;
 
   virtual tb_axi_if       vif;
   tb_axi_mem              mem;
@@ -39,7 +44,7 @@ class tb_axi_wr_client;
     this.c     = c;
     this.mode  = mode;
     this.n_req = n_req;
-    next_addr  = 64'h0080_0000_0000 + 64'h0010_0000_0000 * c;
+    next_addr  = REGION0 + (longint'(c) << REGION_LSB);
   endfunction
 
   function mem_req_t new_req();
@@ -88,6 +93,13 @@ class tb_axi_wr_client;
     foreach (img[a]) begin
       if (!mem.mem.exists(a) || (mem.mem[a] != img[a])) begin
         mem.fail($sformatf("client %0d: memory byte %h differs from the written data", c, a));
+      end
+    end
+    // A byte whose strobe was low is not written (AXI4 write strobes): in this client's
+    // region the model holds no byte that the image does not.
+    foreach (mem.mem[a]) begin
+      if ((a >= REGION0) && (((a - REGION0) >> REGION_LSB) == longint'(c)) && !img.exists(a)) begin
+        mem.fail($sformatf("client %0d: memory byte %h written without its strobe", c, a));
       end
     end
   endfunction

@@ -25,5 +25,6 @@ package rec_tb_pkg;
 
   `include "rec_env.svh"
   `include "rec_test.svh"
+  `include "rec_test_cbits.svh"
 
 endpackage

@@ -30,6 +30,7 @@ package idn_sched_tb_pkg;
   localparam int unsigned T_OWN = (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) * (ERASE_MAX + CH_OP);
   localparam int unsigned LIVE_BOUND = NUM_DIES * CFG.DIE_Q_DEPTH * T_GRANT + T_OWN;
   typedef class sched_rtdir;
+  typedef class sched_mw;
   `include "sched_cfg.svh"
   `include "sched_sb.svh"
   `include "sched_mem.svh"
@@ -38,4 +39,5 @@ package idn_sched_tb_pkg;
   `include "sched_rec.svh"
   `include "sched_test.svh"
   `include "sched_rtdir.svh"
+  `include "sched_mw.svh"
 endpackage

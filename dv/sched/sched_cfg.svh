@@ -16,6 +16,7 @@ class sched_cfg;
   int unsigned dl        = 0;  // directed liveness scenario (1: cache and quota, 2: die-wide)
   int unsigned land_tmo  = 0;  // per mille of read data outputs that end just after a timeout
   int unsigned rtdir     = 0;  // directed retry phase (restore per request, port wait)
+  int unsigned mw        = 0;  // directed two-plane program merge phase
   int unsigned watchdog  = 3000000;
   string       name      = "sched";
 
@@ -36,6 +37,7 @@ class sched_cfg;
     void'($value$plusargs("dl=%d", dl));
     void'($value$plusargs("land_tmo=%d", land_tmo));
     void'($value$plusargs("rtdir=%d", rtdir));
+    void'($value$plusargs("mw=%d", mw));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("name=%s", name));
   endfunction

@@ -218,6 +218,10 @@ class sched_test;
       sched_rtdir rd = new(this);
       rd.run();
     end
+    if (cfg.mw != 0) begin
+      sched_mw m = new(this);
+      m.run();
+    end
     while (fe.sent < cfg.ncmd) begin
       cycle();
       if (cfg.rst_mid != 0 && !rst_done && fe.sent >= cfg.rst_mid) begin

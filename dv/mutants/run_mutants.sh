@@ -1,0 +1,137 @@
+#!/usr/bin/env bash
+# run_mutants.sh [BUILD_DIR [JOBS]]    run every mutant of dv/mutants/mutants.txt
+# run_mutants.sh --candidates          list the candidate lines the mutants were drawn from
+# The mutants are deliberate test bugs (see the header of mutants.txt). Each is applied to a
+# copy of the repository's files (tracked and not ignored) in BUILD_DIR/<id>/src, never to the
+# product: its old text must occur exactly once in its file. The copy builds the mutant's test
+# bench and runs its test through dv/scripts/run_tests.sh (the same build line as make test),
+# JOBS mutants at a time. The Verilator run-time objects are compiled once for all mutants
+# (one objcache folder shared by every copy, as dv/scripts/objcache.sh does for make test).
+# Verdicts: killed = the test built and then failed by its own check, an assertion or its
+# cycle watchdog; survived = the test passed; build error = the mutant did not build;
+# no verdict = the wall-clock limit (IDN_MUTANT_TIMEOUT, default 900 s per test) or an exit
+# without a failure message (a crash). The run fails unless every mutant is killed or is a
+# survivor on a waived row; at most two rows may be waived.
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.txt
+
+candidates() {  # FILE:LINE:TEXT of every logic line of rtl/ (see the header of mutants.txt)
+  cd "$root" || exit 1
+  git ls-files 'rtl/*.sv' 'rtl/*.svh' |
+    grep -v -e '^rtl/codec/tables/' -e '^rtl/codec/gen/' -e '/idn_pkg.sv$' | sort |
+    xargs awk '
+    FNR == 1 { depth = 0; ports = 0; enm = 0 }
+    {
+      raw = $0; line = $0
+      sub(/\/\/.*/, "", line)
+      # Conditional text (simulation-only checks, synthesis-only or macro variants) is out.
+      if (line ~ /^[ \t]*`(ifdef|ifndef)/) { depth++; next }
+      if (line ~ /^[ \t]*`endif/) { depth--; next }
+      if (line ~ /^[ \t]*`/ || depth > 0) next
+      # Parameter and port lists, from "module" to the first line opening with ");".
+      if (line ~ /^[ \t]*module[ \t]/) ports = 1
+      if (ports) { if (line ~ /^[ \t]*\);/) ports = 0; next }
+      if (line ~ /^[ \t]*$/) next
+      # Enumerations and structures: declarations.
+      if (enm) { if (line ~ /}/) enm = 0; next }
+      if (line ~ /^[ \t]*typedef[ \t]+(enum|struct)/ && line !~ /}/) { enm = 1; next }
+      if (line ~ /^[ \t]*(localparam|parameter|typedef|input|output|inout|logic|wire|reg|bit|int|integer|genvar|module|endmodule|import|package|endpackage|function|endfunction|task|endtask|initial|end|begin|endcase|endgenerate|default:[ \t]*;)([^A-Za-z0-9_$]|$)/) next
+      # Instance connections and closing brackets; elaboration checks.
+      if (line ~ /^[ \t]*[.)]/) next
+      if (line ~ /\$(error|fatal|info|warning|display)|g_check/) next
+      if (line ~ /(assign[ \t]|<=|[^=!<>]=[^=]|==|!=|&&|\|\||[?]|[^A-Za-z0-9_]if[ \t]*\(|^[ \t]*if[ \t]*\(|case[ \t]*\(|for[ \t]*\(|[-+^~!&|<>])/) {
+        gsub(/\t/, " ", raw)
+        print FILENAME ":" FNR ":" raw
+      }
+    }'
+}
+if [ "${1:-}" = --candidates ]; then candidates; exit; fi
+
+work=${1:-$root/build/mutants}
+jobs=${2:-2}
+limit=${IDN_MUTANT_TIMEOUT:-900}
+mkdir -p "$work"; work=$(cd "$work" && pwd)
+mkdir -p "$work/objcache"
+
+# Table records: "key: value" lines, one blank line between records.
+ids=(); declare -A mfile mold mnew mtest mwaive
+id=
+while IFS= read -r l; do
+  case $l in
+    \#*) continue;;
+    id:*) id=$(sed -e 's/^id:[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$l"); ids+=("$id");;
+    file:*) mfile[$id]=$(sed -e 's/^file:[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$l");;
+    old:*) mold[$id]=${l#old: };;
+    new:*) mnew[$id]=${l#new: };;
+    test:*) mtest[$id]=$(sed -e 's/^test:[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$l");;
+    waive:*) mwaive[$id]=${l#waive: };;
+  esac
+done <"$table"
+[ ${#ids[@]} -gt 0 ] || { echo "no mutants in $table"; exit 1; }
+[ ${#mwaive[@]} -le 2 ] || { echo "${#mwaive[@]} waived rows: at most two are allowed"; exit 1; }
+
+run_mutant() {  # id: writes $work/<id>/verdict (one line) and cpu (CPU-seconds)
+  local id=$1 dir=$work/$1 f=${mfile[$1]} t=${mtest[$1]} res log cpu=0
+  rm -rf "$dir"; mkdir -p "$dir/src" "$dir/build"
+  (cd "$root" && git ls-files -z -co --exclude-standard | xargs -0 cp --parents -t "$dir/src")
+  local n
+  n=$(OLD=${mold[$id]} NEW=${mnew[$id]} python3 -c '
+import os, sys
+p = sys.argv[1]; s = open(p).read(); o = os.environ["OLD"]; w = os.environ["NEW"]
+n = s.count(o) if o and o != w else 0
+if n == 1:
+    open(p, "w").write(s.replace(o, w))
+print(n)' "$dir/src/$f" 2>&1)
+  if [ "$n" != 1 ]; then
+    echo "build error  $id: the old text occurs $n times in $f" >"$dir/verdict"; return
+  fi
+  grep "^$t " "$dir/src/dv/tests.txt" >"$dir/src/list.txt"
+  [ -s "$dir/src/list.txt" ] || { echo "build error  $id: no test $t" >"$dir/verdict"; return; }
+  ln -s "$work/objcache" "$dir/build/objcache"
+  (cd "$dir/src" && : >dv/known_issues.txt &&
+    IDN_TEST_TIMEOUT=$limit bash dv/scripts/run_tests.sh list.txt "$dir/build" 1 >"$dir/run.log" 2>&1)
+  log=$dir/build/logs/$t.log
+  res=$(cat "$log.res" 2>/dev/null || echo "no result")
+  cpu=$(cat "$dir"/build/*/build.time "$log.cpu" 2>/dev/null |
+    awk 'NF == 3 {s += $2 + $3} NF == 2 {s += $1 + $2} END {print int(s)}')
+  echo "$cpu" >"$dir/cpu"
+  local why
+  why=$(grep -m1 -E 'IDN-TEST FAIL|Assertion failed|%Error|%Fatal' "$log" 2>/dev/null | cut -c1-110)
+  case $res in
+    PASS*) if [ -n "${mwaive[$id]:-}" ]; then
+             echo "survived     $id ($t, cpu $cpu s) waived: ${mwaive[$id]}"
+           else echo "survived     $id ($t, cpu $cpu s)"; fi;;
+    *"(build)"*) echo "build error  $id ($t): see $dir/build";;
+    *"wall-clock limit"*) echo "no verdict   $id ($t): wall-clock limit of $limit s";;
+    *"(exit"*) if [ -n "$why" ]; then echo "killed       $id by $t (cpu $cpu s): $why"
+               else echo "no verdict   $id ($t): $res without a failure message"; fi;;
+    *) echo "no verdict   $id ($t): $res";;
+  esac >"$dir/verdict"
+  # Keep the logs, drop the models (about 100 MB a bench).
+  find "$dir/build" -mindepth 1 -maxdepth 1 -type d ! -name logs ! -name objcache \
+    -exec rm -rf {} +
+}
+
+t0=$(date +%s)
+running=0
+for id in "${ids[@]}"; do
+  if [ "$running" -ge "$jobs" ]; then wait -n; running=$((running - 1)); fi
+  run_mutant "$id" &
+  running=$((running + 1))
+done
+wait
+bad=0; killed=0; waived=0; cpu=0
+for id in "${ids[@]}"; do
+  v=$(cat "$work/$id/verdict" 2>/dev/null || echo "no verdict   $id: no result")
+  echo "$v"
+  case $v in
+    killed*) killed=$((killed + 1));;
+    survived*waived:*) waived=$((waived + 1));;
+    *) bad=$((bad + 1));;
+  esac
+  cpu=$((cpu + $(cat "$work/$id/cpu" 2>/dev/null || echo 0)))
+done
+echo "mutants: ${#ids[@]}, killed $killed, waived survivors $waived, failing $bad;" \
+  "wall $(($(date +%s) - t0)) s at $jobs jobs, cpu $cpu s (builds and tests)"
+[ $bad -eq 0 ]
