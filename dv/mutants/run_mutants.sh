@@ -10,8 +10,10 @@
 # Verdicts: killed = the test built and then failed by its own check, an assertion or its
 # cycle watchdog; survived = the test passed; build error = the mutant did not build;
 # no verdict = the wall-clock limit (IDN_MUTANT_TIMEOUT, default 900 s per test) or an exit
-# without a failure message (a crash). The run fails unless every mutant is killed or is a
-# survivor on a waived row; at most two rows may be waived.
+# without a failure message (a crash). A row with "proof: eqy FILE TOP" runs no test: eqy
+# compares TOP (FILE, over rtl/rtl.f) of the product with that of the copy, and the mutant is
+# equivalent only when eqy proves it. The run fails unless every mutant is killed, proved
+# equivalent or is a survivor on a waived row; at most two rows may be waived.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.txt
@@ -36,11 +38,17 @@ candidates() {  # FILE:LINE:TEXT of every logic line of rtl/ (see the header of 
       # Enumerations and structures: declarations.
       if (enm) { if (line ~ /}/) enm = 0; next }
       if (line ~ /^[ \t]*typedef[ \t]+(enum|struct)/ && line !~ /}/) { enm = 1; next }
-      if (line ~ /^[ \t]*(localparam|parameter|typedef|input|output|inout|logic|wire|reg|bit|int|integer|genvar|module|endmodule|import|package|endpackage|function|endfunction|task|endtask|initial|end|begin|endcase|endgenerate|default:[ \t]*;)([^A-Za-z0-9_$]|$)/) next
+      decl = "^[ \t]*(localparam|parameter|typedef|input|output|inout|logic|wire|reg|bit|int|"
+      decl = decl "integer|genvar|module|endmodule|import|package|endpackage|function|endfunction|"
+      decl = decl "task|endtask|initial|end|begin|endcase|endgenerate|default:[ \t]*;)"
+      decl = decl "([^A-Za-z0-9_$]|$)"
+      if (line ~ decl) next
       # Instance connections and closing brackets; elaboration checks.
       if (line ~ /^[ \t]*[.)]/) next
       if (line ~ /\$(error|fatal|info|warning|display)|g_check/) next
-      if (line ~ /(assign[ \t]|<=|[^=!<>]=[^=]|==|!=|&&|\|\||[?]|[^A-Za-z0-9_]if[ \t]*\(|^[ \t]*if[ \t]*\(|case[ \t]*\(|for[ \t]*\(|[-+^~!&|<>])/) {
+      ops = "(assign[ \t]|<=|[^=!<>]=[^=]|==|!=|&&|\\|\\||[?]|[^A-Za-z0-9_]if[ \t]*\\(|"
+      ops = ops "^[ \t]*if[ \t]*\\(|case[ \t]*\\(|for[ \t]*\\(|[-+^~!&|<>])"
+      if (line ~ ops) {
         gsub(/\t/, " ", raw)
         print FILENAME ":" FNR ":" raw
       }
@@ -55,7 +63,7 @@ mkdir -p "$work"; work=$(cd "$work" && pwd)
 mkdir -p "$work/objcache"
 
 # Table records: "key: value" lines, one blank line between records.
-ids=(); declare -A mfile mold mnew mtest mwaive
+ids=(); declare -A mfile mold mnew mtest mwaive mproof
 id=
 while IFS= read -r l; do
   case $l in
@@ -66,6 +74,7 @@ while IFS= read -r l; do
     new:*) mnew[$id]=${l#new: };;
     test:*) mtest[$id]=$(sed -e 's/^test:[[:space:]]*//' -e 's/[[:space:]]*$//' <<<"$l");;
     waive:*) mwaive[$id]=${l#waive: };;
+    proof:*) mproof[$id]=${l#proof: };;
   esac
 done <"$table"
 [ ${#ids[@]} -gt 0 ] || { echo "no mutants in $table"; exit 1; }
@@ -86,11 +95,13 @@ print(n)' "$dir/src/$f" 2>&1)
   if [ "$n" != 1 ]; then
     echo "build error  $id: the old text occurs $n times in $f" >"$dir/verdict"; return
   fi
+  if [ -n "${mproof[$id]:-}" ]; then prove "$id"; return; fi
   grep "^$t " "$dir/src/dv/tests.txt" >"$dir/src/list.txt"
   [ -s "$dir/src/list.txt" ] || { echo "build error  $id: no test $t" >"$dir/verdict"; return; }
   ln -s "$work/objcache" "$dir/build/objcache"
   (cd "$dir/src" && : >dv/known_issues.txt &&
-    IDN_TEST_TIMEOUT=$limit bash dv/scripts/run_tests.sh list.txt "$dir/build" 1 >"$dir/run.log" 2>&1)
+    IDN_TEST_TIMEOUT=$limit bash dv/scripts/run_tests.sh list.txt "$dir/build" 1 \
+      >"$dir/run.log" 2>&1)
   log=$dir/build/logs/$t.log
   res=$(cat "$log.res" 2>/dev/null || echo "no result")
   cpu=$(cat "$dir"/build/*/build.time "$log.cpu" 2>/dev/null |
@@ -100,7 +111,7 @@ print(n)' "$dir/src/$f" 2>&1)
   why=$(grep -m1 -E 'IDN-TEST FAIL|Assertion failed|%Error|%Fatal' "$log" 2>/dev/null | cut -c1-110)
   case $res in
     PASS*) if [ -n "${mwaive[$id]:-}" ]; then
-             echo "survived     $id ($t, cpu $cpu s) waived: ${mwaive[$id]}"
+             echo "survived     $id ($t, cpu $cpu s) waived: reason in the table"
            else echo "survived     $id ($t, cpu $cpu s)"; fi;;
     *"(build)"*) echo "build error  $id ($t): see $dir/build";;
     *"wall-clock limit"*) echo "no verdict   $id ($t): wall-clock limit of $limit s";;
@@ -113,6 +124,41 @@ print(n)' "$dir/src/$f" 2>&1)
     -exec rm -rf {} +
 }
 
+flist() {  # ROOT: the files and include folders of rtl/rtl.f, with absolute paths
+  python3 -c '
+import os, sys
+def expand(root, f, out):
+    for l in open(os.path.join(root, f)):
+        l = l.split("//")[0].strip()
+        if l.startswith("-f "): expand(root, l[3:].strip(), out)
+        elif l.startswith("+incdir+"): out.append("-I" + os.path.join(root, l[8:]))
+        elif l: out.append(os.path.join(root, l))
+out = []; expand(sys.argv[1], "rtl/rtl.f", out); print(" ".join(out))' "$1"
+}
+
+prove() {  # id: eqy of the product (gold) against the copy (gate)
+  local id=$1 dir=$work/$1 wrap top rc cpu side
+  read -r _ wrap top <<<"${mproof[$id]}"
+  for side in gold gate; do
+    local r=$root; [ $side = gate ] && r=$dir/src
+    printf '[%s]\nread_slang %s %s --top %s\nprep -flatten -top %s\nmemory_map\n\n' \
+      "$side" "$(flist "$r")" "$r/$wrap" "$top" "$top"
+  done >"$dir/eq.eqy"
+  # Induction of depth 2 per partition (yosys sat): a partition that it cannot prove fails.
+  printf '[strategy sat]\nuse sat\ndepth 2\n' >>"$dir/eq.eqy"
+  local TIMEFORMAT='%U %S'
+  { time (cd "$dir" && TMPDIR=/tmp timeout "$limit" eqy -f -j 1 eq.eqy >eqy.log 2>&1); } \
+    2>"$dir/eqy.time"
+  rc=$?
+  cpu=$(awk '{print int($1 + $2)}' "$dir/eqy.time"); echo "$cpu" >"$dir/cpu"
+  if [ $rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$dir/eqy.log"; then
+    echo "equivalent   $id (eqy $top, cpu $cpu s)"
+  elif [ $rc -eq 124 ]; then echo "no verdict   $id (eqy $top): wall-clock limit of $limit s"
+  else echo "survived     $id (eqy $top: not proved equivalent, see $dir/eqy.log)"
+  fi >"$dir/verdict"
+  rm -rf "$dir/eq"
+}
+
 t0=$(date +%s)
 running=0
 for id in "${ids[@]}"; do
@@ -121,17 +167,19 @@ for id in "${ids[@]}"; do
   running=$((running + 1))
 done
 wait
-bad=0; killed=0; waived=0; cpu=0
+bad=0; killed=0; equiv=0; waived=0; cpu=0
 for id in "${ids[@]}"; do
   v=$(cat "$work/$id/verdict" 2>/dev/null || echo "no verdict   $id: no result")
   echo "$v"
   case $v in
     killed*) killed=$((killed + 1));;
+    equivalent*) equiv=$((equiv + 1));;
     survived*waived:*) waived=$((waived + 1));;
     *) bad=$((bad + 1));;
   esac
   cpu=$((cpu + $(cat "$work/$id/cpu" 2>/dev/null || echo 0)))
 done
-echo "mutants: ${#ids[@]}, killed $killed, waived survivors $waived, failing $bad;" \
+echo "mutants: ${#ids[@]}, killed $killed, equivalent $equiv, waived survivors $waived," \
+  "failing $bad;" \
   "wall $(($(date +%s) - t0)) s at $jobs jobs, cpu $cpu s (builds and tests)"
 [ $bad -eq 0 ]
