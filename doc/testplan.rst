@@ -96,3 +96,60 @@ it; the README gives each figure with the make target that measured it.
    result, at most 400; a clean sector at most 24.
 4. Sequential two-plane programs, tPROG 12,000 cycles: bytes read from AXI divided by the
    cycles of the measurement window, at least 24 bytes per cycle.
+
+Mutants
+-------
+
+``make mutants`` runs 30 one-line RTL faults: deliberate test bugs, each applied to a copy of
+the repository's files in the build folder, never to the product, which has no switch for
+them. ``dv/mutants/mutants.txt`` holds them, one record each: the file, the old text (which
+must occur exactly once in it), the new text and the unit test that must catch it; its header
+gives the draw and the lines drawn but not used. ``dv/mutants/run_mutants.sh`` applies each
+fault to its copy, builds the test's bench with the build line of ``make test`` (boot
+configuration for every row: each drawn line exists there), and runs the test, JOBS mutants
+at a time (``MUTANT_JOBS``, default all cores), with one cache of the Verilator run-time
+objects for all copies.
+
+Draw. The candidates are the logic lines of ``rtl/`` (``run_mutants.sh --candidates``: no
+generated table, no ``idn_pkg.sv``, no comment, declaration, parameter or port list,
+instance connection, elaboration check, and nothing under an ``ifdef``/``ifndef``, which
+excludes the simulation-only assertion blocks), 5,455 lines when drawn. 80 were drawn once
+with ``shuf -n 80 --random-source=<(yes 20261219)`` and taken in draw order until 15 control
+lines (state machines, handshakes, counters, arbitration, selection) and 15 others had a
+fault: draws 1 to 41 were used, 11 of them skipped (seven lines whose text occurs more than
+once in their file, so that no unique text match places a fault on them; a declaration that
+the filter let through; a case selector with no one-line fault; a default assignment masked
+by the field assignments after it; a line of the flat top wrapper, which no bench
+instantiates). Each fault is a plausible slip: an inverted condition, an off-by-one, a wrong
+index, state or pipeline stage, a dropped term, swapped operands or a wrong reset value.
+
+Verdicts. Killed: the test built and then failed by its own check, an assertion or its cycle
+watchdog. A build error, a crash without a failure message or the wall-clock limit
+(``IDN_MUTANT_TIMEOUT``, 900 s a test) is no kill and fails the target. A survivor gets a
+stronger test, or an eqy proof (a row with ``proof:`` runs eqy, gold the product, gate the
+copy, instead of a test), or is one of at most two waived rows with the reason in the table.
+
+Tests added for survivors, written from the specification:
+
+* ``rec_cbits_boot``, ``rec_cbits_dc``: a completion's corrected-bit total and maximum over
+  several sectors of two interleaved reads, and zero again for the next command of the tag
+  (the interface chapter's completion fields). The existing tests had at most one corrected
+  sector per command.
+* ``sched_mw_boot``, ``sched_mw_dc``: eight rounds of two single-plane programs of one die on
+  the two planes of one page; the first whose data is ready must wait for the other while its
+  data is still being fetched, and each round must issue one merged program (the scheduler
+  chapter's dispatch rule).
+* The AXI write client of the AXI benches now also checks that no byte of its region was
+  written with its strobe low (it compared only the strobed bytes).
+
+Two survivors were caught by other tests already in the list (``axi_master_pool_boot``,
+``buf_banks_boot``), which their rows name. One mutant (m01, a decode job's slot field for the
+word's, which the receive path drives from the same value) is proved equivalent by eqy on
+``idn_eqy_phy``, the PHY adapter with the boot configuration's types and every port brought
+out. Two are waived, each with its reason: m11 (the read-modify-write hazard term of the
+correction unit) and m28 (a retry condition of the recovery engine); both differ from the
+product only on inputs that the interface rules exclude, which no test may drive and eqy
+cannot rule out, and neither is proved.
+
+The four planted faults of ``dv/faults`` stay there with their own runner: two are bits of
+generated tables, which the draw excludes, and one needs a datacenter bench.
