@@ -153,3 +153,10 @@ cannot rule out, and neither is proved.
 
 The four planted faults of ``dv/faults`` stay there with their own runner: two are bits of
 generated tables, which the draw excludes, and one needs a datacenter bench.
+
+Last run of ``make mutants MUTANT_JOBS=2`` on this version, on a shared 8-core machine: 27
+killed, m01 proved equivalent, m11 and m28 waived, none failing (the target passes); 339 s
+wall, 548 CPU-seconds (user and system: the 29 bench builds with their tests, about 5 to 21
+CPU-seconds each, and the eqy proof, about 120). At 8 jobs the estimate is the larger of a
+quarter of the 2-job wall time and the eqy proof's wall time, about 2.5 minutes; it was not
+run at 8 jobs.
