@@ -122,6 +122,16 @@ Test (``_dc``/``_boot``)  What it does
                          six bursts without and six with back-pressure. With more
                          than one solver, sectors with errors must overtake an earlier
                          ``T_MAX`` sector (result first) at least once per burst
+``codec_switch``         lane job switches (lane probe on the job queue and the unit
+                         stream): the read latency ``L0`` of a lone sector; (a) one
+                         sector arriving at every offset from ``L0`` plus three words
+                         of units down to none before the ends of all lanes: first
+                         unit at ``max(e + 1, p + L0)``, no gap at offsets of at
+                         least ``L0 - 1``; (b) one lane 1 to 4 cycles from its end,
+                         the others half a sector from theirs: no gap; (c) one lane 1
+                         to 4 cycles from the end of its only sector, every other lane
+                         streaming one sector with one queued: no gap (it goes to a
+                         lane with a queued job); (b) and (c) with more than one lane
 =======================  =========================================================
 
 Measurements, in cycles, printed as ``IDN-MEAS`` lines. Cycle ``c`` is the clock period

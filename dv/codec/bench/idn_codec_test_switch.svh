@@ -12,6 +12,13 @@
 // (b) Lane choice (more than one lane): one lane a few cycles from the end of its sector,
 //     the others about half a sector from theirs when a sector arrives. Check: its gap is
 //     zero (it goes to a lane that reads its words before its previous job's last unit).
+// (c) Lane choice behind a queued job (more than one lane): one lane a few cycles from the
+//     end of its only sector, whose words are all requested; every other lane streams one
+//     sector (about half a sector from its end) with a second one queued behind it, taken
+//     while their read sides still read their only job. One more sector arrives 1 to 4
+//     cycles before the first lane's end. Check: every gap is zero (the sector goes to a
+//     lane with a job queued, whose queue has room for a third: a whole sector of units
+//     ahead of it).
 // Printed: the largest gap at offsets below L0 - 1, where no lane was left that could read
 // the words in time (the remaining gap, L0 - 1 - o).
 class idn_codec_test_switch extends idn_codec_test;
@@ -180,6 +187,30 @@ class idn_codec_test_switch extends idn_codec_test;
         env.drain(MAX_WAIT, "lane choice");
       end
       eval("lane choice", 1'b1);
+    end
+    // (c) lane choice behind a queued job
+    if (NL > 1) begin
+      int unsigned uw;
+      uw = CFG.AXI_DW / CFG.LANE_W;
+      idn_codec_lane_probe::clear();
+      for (int i = 0; i < NB; i++) begin
+        int unsigned ta;
+        ta = t_of(i);
+        for (int l = 0; l < NL; l++) nf0[l] = idn_codec_lane_probe::first_cyc[l].size();
+        job(ta);
+        wait_first(idn_codec_lane_probe::n_first() + 1);
+        e = first_end(nf0, sec_units(ta));
+        wait_until(e - longint'(sec_units(CFG.T_MAX) / 2));
+        for (int l = 1; l < NL; l++) job(CFG.T_MAX);
+        // Taken when fewer than two words of units are left on the first lane: its last
+        // word is requested (at full rate the word FIFO holds the rest).
+        wait_until(e - longint'(uw) - 5);
+        for (int l = 1; l < NL; l++) job(CFG.T_MAX);
+        wait_until(e - longint'(i % 4) - 1);
+        job(t_of(i + 1));
+        env.drain(MAX_WAIT, "lane choice behind a queued job");
+      end
+      eval("queued", 1'b1);
     end
     $display("IDN-MEAS %s lane switch: %0d switches, %0d without gap; %s %0d cycles %s", name, nsw,
              nzero, "gap 0 when the job is taken at least L0 - 1 =", l0 - 1,
