@@ -219,7 +219,11 @@ and random from job to job in every part. The same test on an earlier version (w
 lane had nothing outstanding, the dispatcher chose the lowest lane with room; the word
 FIFO did not fall through) measured ``L0 = 6`` and failed part (b): each of the eight
 sectors went behind the ending lane, with gaps of 4, 3, 2 and 1 cycles (``L0 - 1 - o``).
-RESULT_C
+Part (c) on this version: every arriving sector went to lane 1, behind its queued job,
+with no gap (``codec_switch_dc``: 70 switches, 67 without a gap, the three with a gap all
+in part (a) at offsets 1 to 3). The same test on the two-entry queue failed part (c): each
+sector taken 1, 2 or 3 cycles before the end went behind the ending lane (the others were
+full), with gaps of 3, 2 and 1 cycles.
 
 In the top (``top_codec_tput_dc``: datacenter, all channels reading, t = 40 with 20
 errors, 2,048 sectors) every lane streams 64.00 bits per cycle while it has work: lanes 0
