@@ -206,6 +206,10 @@ module tb_idn_chan;
         idn_chan_test_bus_reset t = new(env);
         return t;
       end
+      "chan_bus_poll": begin
+        idn_chan_test_bus_poll t = new(env);
+        return t;
+      end
       "chan_prog_free": begin
         idn_chan_test_prog_free t = new(env);
         return t;

@@ -13,7 +13,11 @@
 // after a change read column, data in after a change write column), T_RR and T_WB against
 // the programmed values. Counts DQ-busy cycles (any we or re beat). With log_en set it
 // keeps a bus log: every command cycle, and the first data-out cycle of each burst of page
-// data (a burst ends with any other beat or a chip enable change).
+// data (a burst ends with any other beat or a chip enable change). Poll latency monitor
+// (always on): for each R/B# rise of a die (its RDY going high) while another die's page
+// data output is open, a record of the die's next bus event (a status command or not,
+// its cycle) and whether that other die output page data after the rise before any other
+// command of its own (the busy period ended during its data output).
 class idn_nand_phy;
   typedef struct {
     longint due;
@@ -25,6 +29,7 @@ class idn_nand_phy;
     int die;
     bit dout;  // 1: start of a page data-out burst, 0: command cycle (code)
     logic [7:0] code;
+    longint nb;  // page data-out bytes of the channel before this cycle (n_pgb)
   } blog_t;
 
   string name;
@@ -55,6 +60,28 @@ class idn_nand_phy;
   bit log_en;
   blog_t blog[$];
   bit dout_run;  // the last beat was page data out of the selected die
+
+  // Poll latency monitor records.
+  typedef struct {
+    int die;
+    longint rise;  // cycle RDY went high
+    longint busy;  // cycles from the command or data beat that made the die busy
+    logic [7:0] conf;  // that beat's command (the last command before the busy phase)
+    int xdie;  // die whose page data output was open at the rise
+    longint nb_rise;  // page data-out bytes of the channel at the rise (n_pgb)
+    longint poll;  // cycle of the die's next bus event after the rise
+    longint nb_poll;
+    bit polled;  // that event was a status command
+    bit during;  // xdie output page data after the rise, before another command of its own
+    bit fin_p, fin_x;
+  } plat_t;
+  plat_t plat[$];  // finished records
+  plat_t plat_pend[ND];
+  bit plat_pv[ND];
+  longint n_pgb;  // page data-out bytes of the channel (every die)
+  longint pdout_last[ND];  // last page data-out beat of each die
+  bit pdout_open[ND];  // no command other than a column change since that beat
+  logic [7:0] last_cmd[ND];
 
   function new(string name, virtual idn_phy_if vif, int unsigned page_size, int unsigned ch);
     this.name = name;
@@ -113,6 +140,70 @@ class idn_nand_phy;
     if (conf_valid[d]) conf_d[d] = cyc;
   endfunction
 
+  function bit is_colchg(logic [7:0] b);
+    return (ctl.opt[IDN_OPT_CHG_COL_1].en && b == ctl.opt[IDN_OPT_CHG_COL_1].code) ||
+           (ctl.opt[IDN_OPT_CHG_COL_EN].en && b == ctl.opt[IDN_OPT_CHG_COL_EN].code) ||
+           (ctl.opt[IDN_OPT_CHG_COL_2].en && b == ctl.opt[IDN_OPT_CHG_COL_2].code);
+  endfunction
+
+  function void plat_done(int d);
+    if (plat_pv[d] && plat_pend[d].fin_p && plat_pend[d].fin_x) begin
+      plat.push_back(plat_pend[d]);
+      plat_pv[d] = 0;
+    end
+  endfunction
+
+  // RDY of die d went high: open a record when another die's page data output is open.
+  function void plat_rise(int d);
+    int x = -1;
+    plat_pv[d] = 0;
+    for (int e = 0; e < ND; e++)
+    if (e != d && pdout_open[e] && (x < 0 || pdout_last[e] > pdout_last[x])) x = e;
+    if (x < 0) return;
+    plat_pend[d] = '{
+        die: d,
+        rise: cyc,
+        busy: cyc - wb_d[d],
+        conf: last_cmd[d],
+        xdie: x,
+        nb_rise: n_pgb,
+        poll: 0,
+        nb_poll: 0,
+        polled: 0,
+        during: 0,
+        fin_p: 0,
+        fin_x: 0
+    };
+    plat_pv[d] = 1;
+  endfunction
+
+  // A bus event of die d: a command (cmd set, code b) or a data-out beat (page data if pg).
+  function void plat_event(int d, bit cmd, logic [7:0] b, bit pg);
+    if (plat_pv[d] && !plat_pend[d].fin_p) begin
+      plat_pend[d].fin_p = 1;
+      plat_pend[d].poll = cyc;
+      plat_pend[d].nb_poll = n_pgb;
+      plat_pend[d].polled = cmd && is_status(b);
+      plat_done(d);
+    end
+    for (int e = 0; e < ND; e++) begin
+      if (e == d || !plat_pv[e] || plat_pend[e].fin_x || plat_pend[e].xdie != d) continue;
+      if (!cmd && pg) begin
+        plat_pend[e].during = 1;
+        plat_pend[e].fin_x  = 1;
+      end else if (cmd && !is_colchg(b)) begin
+        plat_pend[e].fin_x = 1;
+      end
+      plat_done(e);
+    end
+    if (cmd) last_cmd[d] = b;
+    if (cmd && !is_colchg(b)) pdout_open[d] = 0;
+    if (!cmd && pg) begin
+      pdout_open[d] = 1;
+      pdout_last[d] = cyc;
+    end
+  endfunction
+
   // One line naming every opcode seen on the bus and how often.
   function void report();
     string s = "";
@@ -139,6 +230,8 @@ class idn_nand_phy;
       wb_valid[d] = 0;
       conf_valid[d] = 0;
       last_ca_d[d] = -1000000;
+      plat_pv[d] = 0;
+      pdout_open[d] = 0;
     end
   endfunction
 
@@ -194,7 +287,10 @@ class idn_nand_phy;
     // Dies advance; remember when each became ready (T_RR).
     for (int d = 0; d < ND; d++) begin
       die[d].tick(cyc);
-      if (die[d].ready() && !prev_rdy[d]) rdy_d[d] = cyc;
+      if (die[d].ready() && !prev_rdy[d]) begin
+        rdy_d[d] = cyc;
+        plat_rise(d);
+      end
       prev_rdy[d] = die[d].ready();
     end
     if (!vif.rst_n) begin
@@ -316,8 +412,9 @@ class idn_nand_phy;
         was_rdy = die[sel].ready();
         if (trace) idn_nand_log::info(name, $sformatf("die %0d command %02Xh", sel, b));
         check_poll(sel, b);
+        plat_event(sel, 1'b1, b, 1'b0);
         n_opcode[b]++;
-        if (log_en) blog.push_back('{cyc: cyc, die: sel, dout: 1'b0, code: b});
+        if (log_en) blog.push_back('{cyc: cyc, die: sel, dout: 1'b0, code: b, nb: n_pgb});
         die[sel].cmd(b, cyc);
         if (was_rdy && !die[sel].ready()) begin
           wb_valid[sel] = 1;
@@ -400,9 +497,12 @@ class idn_nand_phy;
       for (int i = 0; i < NB; i++) begin
         if (r.re[i]) begin
           e.d[i] = die[sel].dout(cyc, data_out);
+          plat_event(sel, 1'b0, 8'h00, data_out && die[sel].out_mode == idn_nand_die::O_DATA);
+          if (data_out && die[sel].out_mode == idn_nand_die::O_DATA) n_pgb++;
           if (data_out && die[sel].out_mode == idn_nand_die::O_DATA && !dout_run) begin
             dout_run = 1;
-            if (log_en) blog.push_back('{cyc: cyc, die: sel, dout: 1'b1, code: 8'h00});
+            if (log_en)
+              blog.push_back('{cyc: cyc, die: sel, dout: 1'b1, code: 8'h00, nb: n_pgb});
           end
           if (data_out && cyc - rdy_d[sel] < tim(IDN_TIM_RR))
             err($sformatf(

@@ -1,6 +1,6 @@
 // idn_chan_pkg: definitions shared by the channel sequencer and the PHY adapter of a channel.
 // Function: the sequencer's operation context, bus job request and result (with the plain
-//   read start predicate), the read and program sector descriptors passed to the PHY
+//   read start, short start and insertable job predicates), the read and program sector descriptors passed to the PHY
 //   adapter, the sector area size (a constant-coefficient multiply: shifts and adds) and
 //   the scrambler step matrices.
 // Latency, handshakes: none (definitions only).
@@ -51,6 +51,22 @@ package idn_chan_pkg;
   // begin at the read body; the bus engine may insert it into another die's data output.
   function automatic logic idn_chan_plain_rd_start(idn_chan_job_t j);
     return (j.jk == CH_JOB_START) && (j.cop.op.kind == IDN_NOP_READ) && !j.cop.op.retry && !j.c3f;
+  endfunction
+
+  // A short start: block erase, reset of one die, get or set features. Command and address
+  // cycles (set features: one data-in cycle of its four parameter bytes), no walker, no
+  // receive credit; the bus engine may insert it into another die's data output.
+  function automatic logic idn_chan_short_start(idn_chan_job_t j);
+    return (j.jk == CH_JOB_START) && !j.c3f &&
+        ((j.cop.op.kind == IDN_NOP_ERASE) || (j.cop.op.kind == IDN_NOP_RESET) ||
+         (j.cop.op.kind == IDN_NOP_GET_FEAT) || (j.cop.op.kind == IDN_NOP_SET_FEAT));
+  endfunction
+
+  // A job the bus engine may insert into another die's data output at a sector boundary:
+  // a status poll (70h, or 78h with a plane's row; one status byte on the short return
+  // path), a plain read start or a short start.
+  function automatic logic idn_chan_ins_job(idn_chan_job_t j);
+    return (j.jk == CH_JOB_POLL) || idn_chan_plain_rd_start(j) || idn_chan_short_start(j);
   endfunction
 
   // Bus job result (bus engine -> die context), one cycle.

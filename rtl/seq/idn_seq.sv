@@ -162,7 +162,9 @@ module idn_seq #(
   logic                    flush;
   logic                    bus_idle;
   logic                    bus_ins_open;
+  logic                    bus_out_run;
   logic           [ D-1:0] req_ins;
+  logic           [ D-1:0] req_poll;
   logic           [ D-1:0] data_ev;
   logic           [ D-1:0] fl_cur;
   logic           [ D-1:0] fl_pend;
@@ -186,6 +188,7 @@ module idn_seq #(
         .jres_valid_i (jres_valid && (jres.ldie == IDN_LDIE_W'(d)) && (jres.jk != CH_JOB_RESET)),
         .jres_i       (jres),
         .rb_i         (rb_i[d]),
+        .watch_i      (bus_out_run),
         .abort_valid_i(abort_valid_i),
         .abort_tag_i  (abort_tag_i),
         .ev_o         (dev[d]),
@@ -200,10 +203,12 @@ module idn_seq #(
     );
     assign req_long[d] = (req[d].jk == CH_JOB_XFER);
     // Jobs the bus engine may insert between two sectors of another die's data output:
-    // read starts (also 31h of a cache read) without the set features prefix of a retry,
-    // command and address cycles only. Not the cache read end 3Fh: its die can output only
-    // after the running output anyway, and its cache move is short.
-    assign req_ins[d]  = idn_chan_plain_rd_start(req[d]);
+    // status polls, read starts (also 31h of a cache read) without the set features prefix
+    // of a retry, and the short starts (erase, reset, get and set features). Not the cache
+    // read end 3Fh: its die can output only after the running output anyway, and its cache
+    // move is short. Not a program start: its data input holds the bus for a page.
+    assign req_ins[d]  = idn_chan_ins_job(req[d]);
+    assign req_poll[d] = (req[d].jk == CH_JOB_POLL);
   end
 
   // After a read's data output, the die usually receives its next operation within a few
@@ -216,6 +221,9 @@ module idn_seq #(
   logic [        D-1:0] arb_short;
   logic [        D-1:0] arb_in;
   logic                 arb_en;
+  logic [        D-1:0] ins_all;
+  logic [        D-1:0] ins_first;
+  logic [        D-1:0] ins_rep_q;  // die whose poll was the last inserted job
 
   assign hold    = (hold_q != '0);
   assign arb_req = req_valid & ~(req_long & {D{hold}});
@@ -224,14 +232,32 @@ module idn_seq #(
   // (dies start their array operations early and fill the bus with data later); within a
   // class the dies take turns. The arbiter sees requests only while a grant can be taken
   // at once (the bus engine accepts in the grant cycle), so no grant is ever held.
-  // At a sector boundary of a data output (bus_ins_open) the arbiter sees only the read
-  // starts: the outputting die requests nothing while its job runs.
+  // At a sector boundary of a data output (bus_ins_open) the arbiter sees only the jobs
+  // that may be inserted (the outputting die requests nothing while its job runs), status
+  // polls first: a poll is short and ends a finished die's busy phase, so its die gets its
+  // next operation (and its operation's OP_DONE reaches the scheduler) one sector after
+  // R/B# instead of after the whole output; a start that waits one more boundary adds one
+  // sector to an array time of thousands of cycles. A die that polls again right after its
+  // inserted poll (a cache program waiting for ARDY polls every POLL_INT with R/B# high)
+  // goes after a waiting start, so repeated polls of one die cannot take every boundary.
   assign arb_en    = bus_idle && !rc_busy;
   assign arb_short = arb_req & ~req_long;
+  assign ins_all   = arb_req & req_ins;
+  assign ins_first = ins_all & req_poll & ~ins_rep_q;
   always_comb begin
     if (arb_en) arb_in = (arb_short != '0) ? arb_short : arb_req;
-    else if (bus_ins_open && !rc_busy) arb_in = arb_req & req_ins;
+    else if (bus_ins_open && !rc_busy) arb_in = (ins_first != '0) ? ins_first : ins_all;
     else arb_in = '0;
+  end
+
+  // Poll order at a boundary: the die of the last inserted job when it was a poll; cleared by
+  // an inserted start and by each job taken while the bus engine is idle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ins_rep_q <= '0;
+    end else if (|grant) begin
+      ins_rep_q <= bus_idle ? '0 : (grant & req_poll);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -405,7 +431,8 @@ module idn_seq #(
       .jres_valid_o  (jres_valid),
       .idle_o        (bus_idle),
       .ins_open_o    (bus_ins_open),
-      .ins_req_i     ((|(arb_req & req_ins)) && !rc_busy),
+      .out_run_o     (bus_out_run),
+      .ins_req_i     ((ins_all != '0) && !rc_busy),
       .wk_start_o    (bwk_start),
       .wk_prog_o     (bwk_prog),
       .wk_cop_o      (bwk_cop),
@@ -734,10 +761,16 @@ module idn_seq #(
       !wk_busy && (32'(rel_q) == 32'(fq_cnt)) && (chk_rd_q == chk_cf_q));
   a_job_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> job_ready);
-  // Every job inserted into a data output is a read start its die asks for.
+  // Every job inserted into a data output is one that may be inserted and its die asks for;
+  // while a poll of the first order class waits, the inserted job is such a poll.
   a_ins_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid && !bus_idle |-> (rc_q != RC_FF) && req_valid[sel] && req_ins[sel] && grant[sel]);
+  a_ins_poll_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid && !bus_idle && (ins_first != '0) |-> req_poll[sel] && !ins_rep_q[sel]);
+  a_ins_grant_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
   a_reset_wait_jres :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     jres_valid && (jres.jk == CH_JOB_RESET) |-> (rc_q == RC_FF_RUN));

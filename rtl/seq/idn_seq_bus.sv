@@ -8,13 +8,14 @@
 //   remaining bytes), with one column change per run of contiguous selected sectors; an
 //   abort of the plane's tag cuts it at the next cycle. Data input drains the PHY adapter's
 //   transmit FIFO, with a change write column (85h col col) before a sector after a hole.
-//   At a sector boundary of a data output one read start of another die may run
-//   (ins_open_o): CE# switches to that die, the job runs and reports, CE# switches back and
-//   the output resumes with a column change. Timing counters: idn_seq_tim; data output of
+//   At a sector boundary of a data output one short job of another die may run
+//   (ins_open_o): a status poll, a read start, or an erase, reset or features start. CE#
+//   switches to that die, the job runs and reports, CE# switches back and the output
+//   resumes with a column change. Timing counters: idn_seq_tim; data output of
 //   a read (step ST_RUNS): idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
-// Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for a read
-//   start of another die); results are one-cycle pulses; walker descriptors valid/ready;
+// Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for a job of
+//   another die that may be inserted); results are one-cycle pulses; walker descriptors valid/ready;
 //   receive descriptors pushed with the sector's first data-out cycle (the PHY adapter's
 //   queue always has room); transmit FIFO valid/ready.
 module idn_seq_bus #(
@@ -33,6 +34,8 @@ module idn_seq_bus #(
     output logic                                                        jres_valid_o,
     output logic                                                        idle_o,
     output logic                                                        ins_open_o,
+    // A read's data output job runs or is paused (the dies check R/B# every cycle)
+    output logic                                                        out_run_o,
     input  logic                                                        ins_req_i,
     // Sector walker
     output logic                                                        wk_start_o,
@@ -95,9 +98,9 @@ module idn_seq_bus #(
   end
 
   localparam logic [1:0] WC_DONE = 2'd3;  // 85h and both column bytes issued
-  // A read start is inserted into a data output only with at least this many sectors of
-  // the output left: with one left the start waits less than a sector's output, which is
-  // about what the pause costs in bus time.
+  // A job is inserted into a data output only with at least this many sectors of the
+  // output left: with one left the job waits less than a sector's output, which is about
+  // what the pause costs in bus time.
   localparam int unsigned INS_MIN_LEFT = 2;
 
   typedef enum logic [2:0] {
@@ -129,7 +132,7 @@ module idn_seq_bus #(
   idn_tag_t abort_tag_q;
   logic accept;
   logic acc_new;  // job accepted in the idle state
-  logic acc_ins;  // read start of another die accepted at a boundary of a data output
+  logic acc_ins;  // job of another die accepted at a boundary of a data output
   // Inserted job: while it runs, the data output job waits in xjob_q.
   logic paused_q;
   idn_chan_job_t xjob_q;
@@ -140,7 +143,7 @@ module idn_seq_bus #(
   logic resume_cc_q;  // output resumed: a column change goes before the next request
   logic resume;
   logic rn_bound;
-  logic ins_take;  // a read start is taken at this boundary (ins_open_o with a request)
+  logic ins_take;  // a job is inserted at this boundary (ins_open_o with a request)
   logic [IDN_SECT_W+1:0] left_q;  // sectors of the data output whose descriptor is not taken
 
   idn_chan_step_t stp;
@@ -437,18 +440,20 @@ module idn_seq_bus #(
   logic bus_beat;
 
   // A job is inserted only at a sector boundary of a data output, once per boundary; the
-  // arbiter offers only read starts of other dies then.
+  // arbiter offers only the insertable jobs of other dies then (polls, read starts, short
+  // starts: command, address, one data-in cycle or one status byte, no walker, no credit).
   assign ins_open_o = (bst_q == B_STEP) && (stp.st == ST_RUNS) && !paused_q && rn_bound &&
       !ins_used_q && (left_q >= (IDN_SECT_W + 2)'(INS_MIN_LEFT));
   assign job_ready_o = (bst_q == B_IDLE) || ins_open_o;
   assign accept = job_valid_i && job_ready_o;
   assign acc_new = accept && (bst_q == B_IDLE);
   assign acc_ins = accept && (bst_q != B_IDLE);
-  // The output holds in the boundary cycle when a read start waits for it; this takes the
+  // The output holds in the boundary cycle when an insertable job waits; this takes the
   // request flags of the die contexts, not the arbiter's grant, in front of the data path.
   assign ins_take = ins_open_o && ins_req_i;
   assign resume = (bst_q == B_DONE) && paused_q;
   assign idle_o = (bst_q == B_IDLE);
+  assign out_run_o = xrd && (bst_q != B_IDLE);
   assign bus_beat = beat_ca || beat_din || beat_re;
   assign jres_valid_o = (bst_q == B_DONE);
   assign jres_o = '{ldie: job_q.ldie, jk: job_q.jk, bytes: res_q};
@@ -667,9 +672,14 @@ module idn_seq_bus #(
       ce_die_q
   ));
   a_ins_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_ins |-> idn_chan_plain_rd_start(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_ins |-> idn_chan_ins_job(
       job_i
   ) && (job_i.ldie != job_q.ldie) && (job_q.jk == CH_JOB_XFER));
+  // An inserted job takes no receive credit and no descriptor, starts no walk, and its short
+  // return (a status byte) comes while it waits for it.
+  a_ins_no_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    paused_q |-> !cr_take_o && !rxd_valid_o && !wk_start_o && !txq_ready_o);
   a_ins_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ins_take == acc_ins);
   a_resume_cc :

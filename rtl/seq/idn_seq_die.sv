@@ -3,7 +3,8 @@
 //   die is busy, so the channel's operation port never waits behind one die) and one
 //   suspended program or erase. Requests bus jobs (start, status poll, data output), tracks
 //   the array busy time: the first check POLL_FIRST (read, program, erase; T_FEAT for
-//   features, T_RST for reset) after the confirm, then every POLL_INT; a check with the
+//   features, T_RST for reset) after the confirm, then every POLL_INT (every cycle while
+//   a data output runs, when a status poll follows, watch_i); a check with the
 //   synchronized R/B# low costs no bus time, with R/B# high it issues a status read
 //   (program, erase, reset, features, suspend) or goes straight to data output (reads,
 //   get features). Cache programs (15h) are pipelined: once R/B# shows the cache register
@@ -36,6 +37,8 @@ module idn_seq_die #(
     input  idn_chan_pkg::idn_chan_jres_t jres_i,
     // Synchronized R/B# of this die (1: ready)
     input  logic                         rb_i,
+    // A data output runs on the bus (running or paused): R/B# is checked every cycle
+    input  logic                         watch_i,
     // Abort by tag
     input  logic                         abort_valid_i,
     input  idn_pkg::idn_tag_t            abort_tag_i,
@@ -148,6 +151,8 @@ module idn_seq_die #(
   logic          [            7:0] st_byte;
   logic                            st_rdy;
   logic                            poll_due;
+  logic                            bchk;  // R/B# check in the busy phase this cycle
+  logic                            armed_q;  // first check of the busy phase past
   logic                            tmo_exp;
   logic          [            1:0] abort_hit;
   logic          [            1:0] pend_abort_hit;
@@ -162,6 +167,11 @@ module idn_seq_die #(
   assign st_byte = jres_i.bytes[7:0];
   assign st_rdy = st_byte[IDN_NST_RDY];
   assign poll_due = (poll_q == '0);
+  // While a data output runs, a die that waits for a status poll checks its R/B# in every
+  // cycle once its first check is past (a check costs no bus time): the poll can run only
+  // at a sector boundary, and a request raised at once is up for the first boundary after
+  // R/B# instead of up to POLL_INT later. Outside data outputs the checks keep POLL_INT.
+  assign bchk = poll_due || (watch_i && armed_q && need_stat_q);
   assign poll_int_m1 = (poll_int == '0) ? '0 : poll_int - IDN_TIM_W'(1);
   // Only between bus jobs: a job in flight for this die always completes first.
   assign tmo_exp = busy_q && (tmo_q == '0) &&
@@ -209,7 +219,7 @@ module idn_seq_die #(
 
   assign take_fol = (st_q == S_CWAIT) && pend_v_q && !pend_st_q && !susp_v_q &&
       (pend_q.op.kind == IDN_NOP_PROGRAM) && !flush_i && !tmo_exp;
-  assign cw_from_busy = (st_q == S_BUSY) && !swap_susp && poll_due && rb_i && cprog && !prev_v_q;
+  assign cw_from_busy = (st_q == S_BUSY) && !swap_susp && bchk && rb_i && cprog && !prev_v_q;
   assign cw_from_poll = (st_q == S_RUN) && jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy &&
       !round_more && !prev_v_q && cprog && !ardy_all;
   assign cw_from_prev = (st_q == S_EV_PREV) && ev_ready_i && cprog && !cdone_q;
@@ -347,7 +357,7 @@ module idn_seq_die #(
         busy_q <= 1'b1;
       end else if ((st_q == S_CBUSY) && poll_due && rb_i) begin
         busy_q <= 1'b0;
-      end else if (swap_susp || poll_end || ((st_q == S_BUSY) && poll_due && rb_i && !need_stat_q))
+      end else if (swap_susp || poll_end || ((st_q == S_BUSY) && bchk && rb_i && !need_stat_q))
         busy_q <= 1'b0;
       // Operation state
       if (tmo_exp) begin
@@ -387,7 +397,7 @@ module idn_seq_die #(
           end
           S_BUSY: begin
             if (swap_susp) st_q <= S_START;
-            else if (poll_due && rb_i) begin
+            else if (bchk && rb_i) begin
               if (cw_from_busy) st_q <= S_CWAIT;
               else if (need_stat_q) st_q <= S_POLL;
               else if (cache_next) st_q <= S_CSTART;
@@ -437,6 +447,7 @@ module idn_seq_die #(
       poll_q      <= '0;
       tmo_q       <= '0;
       need_stat_q <= 1'b0;
+      armed_q     <= 1'b0;
     end else begin
       if (take_pend || swap_susp || promote || take_fol) begin
         cop_q   <= pend_q;
@@ -477,7 +488,7 @@ module idn_seq_die #(
         runp_q <= (st_q == S_CSTART);
         cend_q <= (st_q == S_CEND);
       end
-      if ((st_q == S_BUSY) && poll_due && rb_i) begin
+      if ((st_q == S_BUSY) && bchk && rb_i) begin
         nofast_q <= 1'b0;
       end else if (st_q == S_CBUSY) begin
         nofast_q <= 1'b1;
@@ -515,6 +526,13 @@ module idn_seq_die #(
         poll_q <= poll_int;
       end else if (!poll_due) begin
         poll_q <= poll_q - IDN_TIM_W'(1);
+      end
+      // Every-cycle R/B# checks during data outputs begin after the first timed check.
+      if (busy_start || restore || promote || (jres_valid_i && (runp_q || cend_q)) || cw_enter)
+      begin
+        armed_q <= 1'b0;
+      end else if ((st_q == S_BUSY) && poll_due) begin
+        armed_q <= 1'b1;
       end
       // Timeout counter of the busy phase
       if (busy_start) begin

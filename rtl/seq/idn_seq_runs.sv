@@ -9,8 +9,9 @@
 //   adapter as a drop descriptor (disc_o, taken with drop_ready_i) so that its slot gets a
 //   dropped decode job. Done when the walker is idle and no descriptor is left. bound_o
 //   marks a sector boundary, where the bus engine may pause the output for a job of
-//   another die; after resume_i the next sector starts with a column change (06h form for
-//   a two-plane read).
+//   another die (between sectors, before a column change's first beat, or after its last
+//   beat before the sector's first request); after resume_i the next sector starts with a
+//   column change (06h form for a two-plane read).
 // Latency: combinational beats from registers; one beat per cycle.
 // Handshakes: descriptors valid/ready (taken with their sector's first request, or on
 //   discard); disc_o valid (not depending on drop_ready_i) until drop_ready_i; active_i
@@ -89,6 +90,7 @@ module idn_seq_runs #(
   logic                    r_discard;
   logic    [          7:0] cc_byte;
   logic                    cc_last;
+  logic                    cc_enh;  // this column change has the 06h form
 
   assign sec_start = (rem_q == '0);
   assign rem_use   = sec_start ? area_i : rem_q;
@@ -99,22 +101,29 @@ module idn_seq_runs #(
     end
   end
 
-  // No request is open and the next sector has no column change under way. Right after a
-  // column change (run_open_q) the boundary is not offered: the change would be lost.
-  assign bound_o = ((rst_q == R_NEXT) || ((rst_q == R_DATA) && sec_start && !run_open_q)) &&
-      (wd_valid_i || wk_busy_i);
+  // No request is open and no column change beat is under way: between two sectors, before
+  // the first beat of a column change, or after a column change before its sector's first
+  // request (the change is then issued again after the resume, as after any pause). So the
+  // only cycles of a data output without a boundary are the sector data and the column
+  // change beats themselves, not their T_RHW and T_CCS waits.
+  assign bound_o = ((rst_q == R_NEXT) || ((rst_q == R_CHG) && (cc_q == '0)) ||
+                    ((rst_q == R_DATA) && sec_start)) && (wd_valid_i || wk_busy_i);
 
   assign rx_first_o = sec_start;
   assign rx_last_o = (rem_use <= BEATS_A);
 
+  // A change paused before its first beat (need_cc_q still set in R_CHG) is issued after
+  // the resume in the 06h form when the read has two planes: the die selects its plane again.
+  assign cc_enh = cc_enh_q || (need_cc_q && two_plane_i);
+
   // Column change bytes: 06h col col row row row E0h, or 05h col col E0h.
   always_comb begin
-    cc_last = cc_enh_q ? (cc_q == 3'd6) : (cc_q == 3'd3);
+    cc_last = cc_enh ? (cc_q == 3'd6) : (cc_q == 3'd3);
     unique case (cc_q)
-      3'd0: cc_byte = ctl_i.opt[cc_enh_q?IDN_OPT_CHG_COL_EN : IDN_OPT_CHG_COL_1].code;
+      3'd0: cc_byte = ctl_i.opt[cc_enh?IDN_OPT_CHG_COL_EN : IDN_OPT_CHG_COL_1].code;
       3'd1: cc_byte = cc_col_q[7:0];
       3'd2: cc_byte = cc_col_q[15:8];
-      3'd3: cc_byte = cc_enh_q ? row_i[cc_plane_q][7:0] : ctl_i.opt[IDN_OPT_CHG_COL_2].code;
+      3'd3: cc_byte = cc_enh ? row_i[cc_plane_q][7:0] : ctl_i.opt[IDN_OPT_CHG_COL_2].code;
       3'd4: cc_byte = row_i[cc_plane_q][15:8];
       3'd5: cc_byte = row_i[cc_plane_q][23:16];
       default: cc_byte = ctl_i.opt[IDN_OPT_CHG_COL_2].code;
@@ -188,8 +197,9 @@ module idn_seq_runs #(
       rem_q      <= '0;
       need_cc_q  <= 1'b0;
     end else begin
+      // A pause before the first beat of a column change resumes with that change whole.
       if (resume_i) need_cc_q <= 1'b1;
-      else if (r_to_chg) need_cc_q <= 1'b0;
+      else if (r_to_chg || ccs_set_o) need_cc_q <= 1'b0;
       if (r_to_chg) begin
         rst_q <= R_CHG;
         cc_q  <= '0;
