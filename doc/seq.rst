@@ -22,7 +22,7 @@ Module              Function
                     busy-time tracking; timeout; events of the die
 ``idn_seq_bus``     bus engine: runs one job (a list of steps), CE# selection, data input
                     from the transmit FIFO, the PHY bus cycle; pauses a data output for
-                    one read start of another die at a sector boundary
+                    one short job of another die at a sector boundary
 ``idn_seq_tim``     the bus engine's NAND timing counters and their comparisons
 ``idn_seq_runs``    the bus engine's data output of a read: column changes, requests
                     against credits, abort cut
@@ -62,7 +62,8 @@ Bus jobs
 
 A die context requests one of four jobs; the bus engine runs one job at a time and the
 channel bus carries only that job's die, except that a data output may pause at a sector
-boundary for one read start of another die (see below):
+boundary for one short job of another die (a status poll, a read start, or an erase, reset
+or features start; see below):
 
 ==========  ==========================================================================
 Job         Content
@@ -83,46 +84,83 @@ held back (the bus cannot carry a write beat sooner in any case): the die that j
 finished usually receives its next operation within that window, and its start commands
 then go first, so its tR overlaps the following data outputs.
 
-Read starts between data output sectors
----------------------------------------
+Jobs between data output sectors
+--------------------------------
 
 A data output job holds the bus for up to a page of data (a 4 KiB read is about 1,160
-cycles, a two-plane 16 KiB page about four times that). A read start of another die that
-waited for it would add that time to the read's latency and leave its tR unoverlapped, so
-the bus engine lets read starts run between the sectors of a data output:
+cycles, a two-plane 16 KiB page about four times that). A job of another die that waited
+for it would add that time to its operation: a read start would leave its tR
+unoverlapped, and a status poll would see a die's end of busy that much later (and the die
+would sit idle). So the bus engine runs short jobs of other dies between the sectors of a
+data output. Insertable jobs (``idn_chan_ins_job``):
 
-* Offer: while step ``ST_RUNS`` of a data output job is at a sector boundary (no request
-  of a sector open, no column change under way, a descriptor left or still coming from
-  the walker), the bus engine raises ``ins_open``; the arbiter then sees only the read
-  start requests (``START`` of a read, no retry prefix: command and address cycles only,
-  the cache read commands 31h and 3Fh included) and grants one in the same cycle. The
-  outputting die requests nothing while its job runs, so the granted die is always
-  another one. No request is issued in the grant cycle.
+* status polls (``POLL``: 70h, or 78h with the row of the plane polled, and one status
+  byte, per die and plane as in the busy tracking below);
+* read starts (``START`` of a read, no retry prefix: command and address cycles only, the
+  cache read command 31h included; for a two-plane read the wait for R/B# after 32h);
+* short starts (``idn_chan_short_start``): block erase (60h row [60h row] D0h), reset of
+  one die (FFh), get features (EEh addr) and set features (EFh addr and one data-in cycle
+  of P1..P4).
+
+None of them takes a receive credit, a read descriptor, the sector walker or the transmit
+FIFO. Not inserted: program starts (their data input holds the bus for a page), the cache
+read end 3Fh (its die outputs only after the running output anyway), retry reads (their set
+features prefix waits ``T_FEAT``), data outputs of any kind (also the four bytes of get
+features), suspend, resume, read ID and read status operations, and no job is inserted
+into an inserted job.
+
+* Offer: while step ``ST_RUNS`` of a data output job is at a sector boundary and a
+  descriptor is left or still coming from the walker, the bus engine raises ``ins_open``.
+  A boundary is every cycle in which no request of a sector is open and no column change
+  beat is under way: between two sectors, while a column change waits for its first beat
+  (``T_RHW`` after the last data-out byte), and after the change's last beat until the
+  sector's first request (``T_WHR``, ``T_CCS``). Only the data cycles of a sector and the
+  four or seven beats of a column change are no boundary. The arbiter then sees only the
+  insertable requests and grants one in the same cycle. The outputting die requests
+  nothing while its job runs, so the granted die is always another one. No request is
+  issued in the grant cycle.
+* Order at one boundary: status polls first, then the starts (read and short starts
+  together), round robin within each class. A poll is short (four command and address
+  beats, ``T_WHR``, one byte, about 100 cycles with the CE# switches) and ends a finished
+  die's busy phase: the die's operation completes (its ``OP_DONE`` reaches the scheduler)
+  and its next operation can start; a read start that waits one more boundary adds one
+  sector's output (about 290 cycles) to a tR of thousands. Exception: a die whose poll was
+  the last job inserted goes after a waiting start with its next poll (a cache program
+  waiting for ARDY polls every ``POLL_INT`` with R/B# high, and would otherwise take every
+  boundary of the output).
 * Pause: the data output job is kept aside (its job register, the output state in
   ``idn_seq_runs`` and the walker's descriptors stay as they are). CE# of the outputting
   die goes high under the usual rule (every requested byte returned, ``T_CH`` since the
   last beat), CE# of the other die goes low and ``T_CS`` counts; ``T_RHW`` applies to the
-  first command as after any data output. The inserted job runs its steps (for a
-  two-plane read the wait for R/B# after 32h included) and its result goes to its die
-  context, which counts its tR from there.
+  first command as after any data output. The inserted job runs its steps and its result
+  goes to its die context (a poll's status byte comes on the short return path while the
+  job waits for it), which counts its busy time or ends its operation from there.
 * Resume: CE# switches back under the same rule. The next sector of the output starts
   with a column change, 05h col col E0h, or for a two-plane read the plane-select form
   06h col col row row row E0h; ``T_CA`` applies to its first beat, ``T_WHR`` and ``T_CCS``
   to the next data-out request (ONFI random data output: the die keeps its data output
-  state while CE# is high and another die is addressed).
+  state while CE# is high and another die is addressed). A pause taken while a column
+  change waited for its first beat resumes with that change (06h form for two planes); a
+  pause taken after a change's last beat issues the change again.
 * Bound: at most one job is inserted per boundary; after a resume another insert waits
   until the first request of the next sector has been issued, so the outputting die
-  moves on at least one sector per inserted job.
-* Not paused: data input of a program (its transmit FIFO and the die's data input
-  sequence), short data outputs (status, ID, features), and no job is inserted into an
-  inserted job. Status polls and other starts wait for the end of the data output as
-  before.
+  moves on at least one sector per inserted job. Jobs are inserted only while at least
+  two sectors of the output are left; a job that misses the last boundary runs right
+  after the output (short jobs go first in the idle arbitration).
+* R/B# checks during a data output: a die that waits for a status poll checks its
+  synchronized R/B# every cycle while a data output runs (running or paused), once the
+  first check of its busy phase (``POLL_FIRST_x``) is past; a check costs no bus time.
+  Its poll request is then up for the first boundary after R/B# instead of up to
+  ``POLL_INT`` later. Outside data outputs the checks keep the ``POLL_INT`` spacing, and
+  status reads that find RDY clear are repeated every ``POLL_INT`` as before.
 
 Hazards and how they are kept:
 
 * Receive order: CE# of the outputting die goes high only after every requested byte
-  has returned and the inserted job requests no data, so the PHY adapter receives the
-  sectors, and their descriptors, in the walker's order.
+  has returned; an inserted job requests at most one status byte, which the PHY adapter
+  hands to the sequencer (its request tag marks it) and which has returned before CE#
+  switches back, so the adapter receives the sectors, and their descriptors, in the
+  walker's order.
 * Credits and drops: an inserted job takes no receive credit; a cut plane's descriptors
   are discarded only while the output runs, after the resume.
 * Abort: an abort by a tag of the paused read cuts it while it is paused (the bus engine
@@ -130,23 +168,32 @@ Hazards and how they are kept:
   complete at the pause, so the resumed output discards the plane's remaining
   descriptors without a column change.
 * Channel reset: it is not started while a job runs; the arbiter offers no insert once a
-  timeout is being handled, and the flush waits for the paused output to resume and
-  finish (its ``DATA_DONE`` queued), as for any running job.
+  timeout is being handled (a die's poll is withdrawn when its timeout expires), and the
+  flush waits for the paused output to resume and finish (its ``DATA_DONE`` queued), as
+  for any running job.
 
 The extra bus time of one insert is the CE# switch twice (``T_CH``, one cycle,
-``T_CS``), ``T_RHW``, the read start (seven command and address beats, ``T_CA`` apart;
-with two planes the wait for R/B# after 32h and seven more beats) and the column change
-(four or seven beats, then ``max(T_WHR, T_CCS)``), about 150 cycles at the reset timings
-against a sector's data output of about 280 (t = 40, datacenter).
+``T_CS``), ``T_RHW``, the inserted job (a read start: seven command and address beats,
+``T_CA`` apart, with two planes the wait for R/B# after 32h and seven more beats; a poll:
+one or four beats, ``T_WHR`` and one byte; an erase: five or nine beats; set features:
+two beats, ``T_ADL`` and one data-in cycle) and the column change (four or seven beats,
+then ``max(T_WHR, T_CCS)``), about 150 cycles for a read start at the reset timings
+against a sector's data output of about 290 (t = 72, datacenter).
 
-Measured on this RTL at the datacenter top level: random 4 KiB reads, one per die
-(``top_acc_dq_dc``), keep every channel's DQ bus between 81.0 % and 82.9 % busy over
-20,000 cycles (the specification asks for 80 %); two-plane 16 KiB cache reads across 32
-dies (``top_acc_read_dc``) deliver 28.02 bytes per cycle in the steady window (middle half
-of the data) and 26.28 over the whole run (the specification asks for 26). In both, a
-die's next read arrives while another die's output runs, and its tR now overlaps that
-output. In the channel bench, where every die's next read is already queued
-(``chan_dq_busy``), the inserts cost bus time instead (see Interleaving).
+R/B#-to-poll time. With the R/B# checks above, a busy period that ends during another
+die's data output is polled after: the R/B# latency (``CH_RB_LAT``, four cycles), the wait
+for the next boundary (at most one sector's data cycles, ``ceil(A(t) / PHY_BEATS)``), and
+the CE# switch with ``T_RHW`` (about 50 cycles at the reset timings). The requirement set
+for it is one sector's output time plus ``POLL_INT``: 290 + 64 = 354 cycles (datacenter,
+t = 72) and 134 + 64 = 198 (boot, t = 8). It holds when the poll is the only job waiting
+for that boundary. It does not hold, by design, when another job takes the boundary first
+(another die's poll that became ready in the same sector, or an insert under way at the
+R/B# edge): each such job adds its own insert and the next sector, since at most one job
+runs per boundary; a poll then waits at most one boundary per other die of the channel.
+Measured (PHY model poll records, R/B# high or the first check if later, to the 70h/78h
+command): ``chan_bus_poll`` worst 282 cycles (datacenter) and 163 (boot), each poll at
+the first boundary after R/B#; top-level figures in the top-level test plan
+(``top_poll_lat``).
 
 CE# and timing rules
 --------------------
@@ -366,7 +413,9 @@ Busy tracking and polling policy
 After a confirm the die is checked first ``max(POLL_FIRST_x, T_WB + 4)`` cycles later
 (``T_FEAT`` for features, ``T_RST`` for reset, ``POLL_INT`` for suspend, for an
 operation resumed or taken over in a cache read, for a cache program and for the program
-that follows one), then every ``POLL_INT`` cycles. A check costs no bus time while the
+that follows one), then every ``POLL_INT`` cycles; while a data output runs, a die whose
+busy phase ends with a status read checks in every cycle once its first check is past
+(see Jobs between data output sectors). A check costs no bus time while the
 die's synchronized R/B# is low. With R/B# high:
 
 * read, get features: the die is ready; its data output job follows (no status command,
@@ -393,8 +442,8 @@ Interleaving
 ------------
 
 While a die is in tR, tPROG or tBERS, its context holds no bus request, so the other dies'
-jobs run, and a read start may run between the sectors of another die's data output (see
-above). With random 4 KiB reads, one stream per die and the next read of each die already
+jobs run, and a status poll, a read start or a short start may run between the sectors of
+another die's data output (see above). With random 4 KiB reads, one stream per die and the next read of each die already
 queued (four dies, datacenter, t = 40, tR = 4,000 cycles, ``chan_dq_busy_dc``), the
 channel bench measures the DQ bus busy 83.6 % of 20,000 cycles after the first data: each
 read costs its 1,102 data-out cycles plus the command and gap time. In that bench every
@@ -501,11 +550,13 @@ Assertions
 
 Bus engine: beats only with CE# low; credits before data-out; descriptor queue room and
 receive descriptors stable; walker idle at start; short returns only while waiting for
-them; job handshake; CE# die changes only while every CE# is high; an inserted job is a
-read start of another die taken during a data output; no request, discard, descriptor
-take or cut while a data output is paused; a resumed output issues a column change
-before its next data-out request. Sequencer: an inserted job is a read start that its
-die requests and is granted. Timing counters: one beat kind per cycle, column change (E0h, or the
+them; job handshake; CE# die changes only while every CE# is high; an inserted job is an
+insertable job (poll, read start, short start) of another die taken during a data output;
+no request, discard, descriptor take or cut while a data output is paused, and no credit,
+descriptor, walker start or transmit FIFO read by the inserted job; a resumed output
+issues a column change before its next data-out request. Sequencer: an inserted job is
+an insertable job that its die requests and is granted; while a poll of the first order
+class waits, the inserted job is such a poll; one grant at most. Timing counters: one beat kind per cycle, column change (E0h, or the
 last column beat of 85h) only on a command or address beat. Data output: descriptors taken
 only when offered, no request together with a command or address beat. Die context:
 pending register push only when empty; grants only with a request; job requests stable
@@ -540,9 +591,11 @@ Choices where the specification leaves room
 * Cache programs are pipelined one page deep: the next program's data input overlaps the
   previous page's array time; the previous page's status is FAILC of the first status read
   with RDY after the next confirm. A suspend is not taken during a cache program.
-* A read start of another die runs between two sectors of a data output (one per sector
-  boundary, with at least two sectors of the output left), and the output resumes with a
-  column change; status polls, other starts and data input are not inserted.
+* A status poll, a read start or a short start (erase, reset of one die, get or set
+  features) of another die runs between two sectors of a data output (one per sector
+  boundary, with at least two sectors of the output left; polls first), and the output
+  resumes with a column change; program data input and data outputs are not inserted.
+  During a data output a die that waits for a status poll checks R/B# every cycle.
 * Program slots are freed one by one as the PHY adapter has read each sector's last word
   from the buffer, before the plane's confirm (the data goes to the die from the
   adapter's staging and transmit FIFOs).

@@ -273,6 +273,34 @@ what it covers, then the requirement or specification item it measures.
   and times out during die 0's resumed output. Die 0's read completes whole and right, every
   die gets one reset command, RESET_DONE follows, the flushed read gets no event, and reads
   on every die work afterwards. Channel reset during a paused output.
+``chan_bus_poll``
+  Die 0 reads whole two-plane pages at T_MAX; the other dies program one sector, erase and
+  read with busy times that end during die 0's output, and during later outputs get a set
+  features, a get features and a reset of one die (with two dies, one after the other).
+  From the PHY model's bus log and poll latency records: every short start (EFh, EEh, FFh)
+  comes within one sector area of die 0's data after it was issued and die 0 outputs data
+  after it (inserted at the next boundary); the status poll of every busy period that ends
+  during die 0's output (program, erase, set features, reset) comes within one sector area
+  of data after R/B# high (or the first check, when later), and its time from R/B# is below
+  one sector's output time plus ``POLL_INT`` (the requirement; worst printed). CE# and
+  timing rules by the PHY model, data and results by the scoreboard. Polls and short
+  starts between the sectors of a data output.
+``chan_bus_poll_rand``
+  Random variant on fixed seeds: random timings, back-pressure on every port and a slow
+  buffer port (data-out waits for credits inside sectors), six rounds of a two-plane read
+  of a random die at a random t with programs, erases and reads of the other dies ending
+  during it and set features, get features and resets at random sector points, in some
+  rounds an abort of one of the read's tags while its output is paused for an inserted
+  job. Each poll of a busy end during the output, and each short start issued during it,
+  comes within ``ND - 1`` sector areas of data (one boundary per other die); the R/B#-to-
+  poll time is reported only (credit waits lengthen sectors). Then a channel reset while
+  the output is paused with an inserted poll: a cache program waiting for ARDY is polled
+  at every boundary while another die's erase hangs and times out (three dies or more;
+  tries with the timeout moved until the TIMEOUT comes with the poll's CE# low); with two
+  dies the cache program itself times out between its inserted polls (a die's timeout is
+  not taken while its own job runs). RESET_DONE follows, the output's read completes whole
+  and right, every die works afterwards. Inserted polls with back-pressure, aborts and a
+  channel reset.
 ``chan_abort``
   Abort by tag of a program past its confirm (it finishes and reports its status) and of a
   two-plane read during its data output (it is cut: fewer data-out bytes than the whole

@@ -116,6 +116,11 @@ top_raw_*                   raw program and raw read of a two-plane page at T_MA
 top_random_s{1,2}_*         random mixed traffic on all dies and rings with back-pressure
 top_random_f{1..4}_*        random traffic with status failures, die timeouts and aborts
 top_reset_traffic_*         reset with commands in flight, then normal operation
+top_poll_lat_{dc,boot}      mixed program, read-back and erase streams on every die at
+                            t = T_MAX: for every program or erase busy period that ends
+                            during another die's data output, R/B# high (or the first check)
+                            to the status poll below one sector's output time plus POLL_INT;
+                            data checked by the scoreboard
 top_acc_read_dc             acceptance 1: read throughput in bytes per core cycle
 top_acc_dq_dc               acceptance 2: DQ-busy fraction per channel over 20,000 cycles
 top_acc_codec_dc            acceptance 3: codec latency at t = 72 (72 errors and clean),
@@ -443,6 +448,12 @@ datacenter top; a family's forms run the same test class.
        | ``top_timing_dc``: datacenter, make test-long
      - Every timing register at two non-reset sets, checked on the bus by the PHY model; first
        status poll and poll interval from the command log.
+
+   * - | ``top_poll_lat_boot``: boot, make test
+       | ``top_poll_lat_dc``: datacenter, make test-long
+     - Mixed program, read and erase load on every die: R/B#-to-poll time of every busy
+       period that ends during another die's data output, from the PHY models' poll
+       records (requirement: below one sector's output time plus POLL_INT).
 
    * - | ``top_acc_read_dc``: datacenter, make test-long
      - Acceptance 1: two-plane 16 KiB cache reads on all 32 dies, tR 4,000, 20 errors per

@@ -44,6 +44,7 @@ package idn_chan_tb_pkg;
   `include "idn_chan_test_bus_abort.svh"
   `include "idn_chan_test_bus_reset.svh"
   `include "idn_chan_test_bus_poll.svh"
+  `include "idn_chan_test_bus_poll_rand.svh"
   `include "idn_chan_test_prog_free.svh"
   `include "idn_chan_test_reset_prog.svh"
   `include "idn_chan_test_reset_pend.svh"

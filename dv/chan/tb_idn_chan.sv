@@ -210,6 +210,10 @@ module tb_idn_chan;
         idn_chan_test_bus_poll t = new(env);
         return t;
       end
+      "chan_bus_poll_rand": begin
+        idn_chan_test_bus_poll_rand t = new(env);
+        return t;
+      end
       "chan_prog_free": begin
         idn_chan_test_prog_free t = new(env);
         return t;

@@ -68,9 +68,11 @@ class idn_nand_phy;
     longint busy;  // cycles from the command or data beat that made the die busy
     logic [7:0] conf;  // that beat's command (the last command before the busy phase)
     int xdie;  // die whose page data output was open at the rise
+    longint nb_x0;  // n_pgb at the first page data-out beat of that output
     longint nb_rise;  // page data-out bytes of the channel at the rise (n_pgb)
     longint poll;  // cycle of the die's next bus event after the rise
     longint nb_poll;
+    longint last_pd;  // last page data-out beat (any die) before that event
     bit polled;  // that event was a status command
     bit during;  // xdie output page data after the rise, before another command of its own
     bit fin_p, fin_x;
@@ -80,6 +82,8 @@ class idn_nand_phy;
   bit plat_pv[ND];
   longint n_pgb;  // page data-out bytes of the channel (every die)
   longint pdout_last[ND];  // last page data-out beat of each die
+  longint pdout_nb0[ND];  // n_pgb at the first page data-out beat of its open output
+  longint pdout_any;  // last page data-out beat of any die
   bit pdout_open[ND];  // no command other than a column change since that beat
   logic [7:0] last_cmd[ND];
 
@@ -166,9 +170,11 @@ class idn_nand_phy;
         busy: cyc - wb_d[d],
         conf: last_cmd[d],
         xdie: x,
+        nb_x0: pdout_nb0[x],
         nb_rise: n_pgb,
         poll: 0,
         nb_poll: 0,
+        last_pd: 0,
         polled: 0,
         during: 0,
         fin_p: 0,
@@ -183,6 +189,7 @@ class idn_nand_phy;
       plat_pend[d].fin_p = 1;
       plat_pend[d].poll = cyc;
       plat_pend[d].nb_poll = n_pgb;
+      plat_pend[d].last_pd = pdout_any;
       plat_pend[d].polled = cmd && is_status(b);
       plat_done(d);
     end
@@ -199,8 +206,10 @@ class idn_nand_phy;
     if (cmd) last_cmd[d] = b;
     if (cmd && !is_colchg(b)) pdout_open[d] = 0;
     if (!cmd && pg) begin
+      if (!pdout_open[d]) pdout_nb0[d] = n_pgb;
       pdout_open[d] = 1;
       pdout_last[d] = cyc;
+      pdout_any = cyc;
     end
   endfunction
 

@@ -39,6 +39,7 @@ package idn_top_test_pkg;
   `include "idn_test_retry_faddr.svh"
   `include "idn_test_prog_reset.svh"
   `include "idn_test_read_tmo_data.svh"
+  `include "idn_test_poll_lat.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -96,6 +97,10 @@ package idn_top_test_pkg;
       end
       "acc_read": begin
         idn_test_acc_read x = new(env);
+        return x;
+      end
+      "poll_lat": begin
+        idn_test_poll_lat x = new(env);
         return x;
       end
       "acc_dq": begin

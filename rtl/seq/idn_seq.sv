@@ -163,6 +163,7 @@ module idn_seq #(
   logic                    bus_idle;
   logic                    bus_ins_open;
   logic                    bus_out_run;
+  logic                    bus_ins_poll_only;
   logic           [ D-1:0] req_ins;
   logic           [ D-1:0] req_poll;
   logic           [ D-1:0] data_ev;
@@ -219,6 +220,7 @@ module idn_seq #(
   logic                 hold;
   logic [        D-1:0] arb_req;
   logic [        D-1:0] arb_short;
+  logic [        D-1:0] arb_poll;
   logic [        D-1:0] arb_in;
   logic                 arb_en;
   logic [        D-1:0] ins_all;
@@ -228,9 +230,10 @@ module idn_seq #(
   assign hold    = (hold_q != '0);
   assign arb_req = req_valid & ~(req_long & {D{hold}});
 
-  // Job arbitration while the bus engine is idle: start and poll jobs go before data output
-  // (dies start their array operations early and fill the bus with data later); within a
-  // class the dies take turns. The arbiter sees requests only while a grant can be taken
+  // Job arbitration while the bus engine is idle: status polls first (short, and each ends
+  // a finished die's busy phase: a poll is never held behind a program's data input), then
+  // start jobs, then data output (dies start their array operations early and fill the bus
+  // with data later); within a class the dies take turns. The arbiter sees requests only while a grant can be taken
   // at once (the bus engine accepts in the grant cycle), so no grant is ever held.
   // At a sector boundary of a data output (bus_ins_open) the arbiter sees only the jobs
   // that may be inserted (the outputting die requests nothing while its job runs), status
@@ -240,13 +243,17 @@ module idn_seq #(
   // sector to an array time of thousands of cycles. A die that polls again right after its
   // inserted poll (a cache program waiting for ARDY polls every POLL_INT with R/B# high)
   // goes after a waiting start, so repeated polls of one die cannot take every boundary.
+  // At the boundary before an output's last sector only polls are offered (the bus engine
+  // inserts a start only with two sectors or more left).
   assign arb_en    = bus_idle && !rc_busy;
   assign arb_short = arb_req & ~req_long;
+  assign arb_poll  = arb_req & req_poll;
   assign ins_all   = arb_req & req_ins;
   assign ins_first = ins_all & req_poll & ~ins_rep_q;
   always_comb begin
-    if (arb_en) arb_in = (arb_short != '0) ? arb_short : arb_req;
-    else if (bus_ins_open && !rc_busy) arb_in = (ins_first != '0) ? ins_first : ins_all;
+    if (arb_en) arb_in = (arb_poll != '0) ? arb_poll : ((arb_short != '0) ? arb_short : arb_req);
+    else if (bus_ins_open && !rc_busy)
+      arb_in = (ins_first != '0) ? ins_first : (bus_ins_poll_only ? ins_all & req_poll : ins_all);
     else arb_in = '0;
   end
 
@@ -421,57 +428,59 @@ module idn_seq #(
   idn_seq_bus #(
       .CFG(CFG)
   ) u_bus (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ctl_i         (ctl_i),
-      .job_i         (job),
-      .job_valid_i   (job_valid),
-      .job_ready_o   (job_ready),
-      .jres_o        (jres),
-      .jres_valid_o  (jres_valid),
-      .idle_o        (bus_idle),
-      .ins_open_o    (bus_ins_open),
-      .out_run_o     (bus_out_run),
-      .ins_req_i     ((ins_all != '0) && !rc_busy),
-      .wk_start_o    (bwk_start),
-      .wk_prog_o     (bwk_prog),
-      .wk_cop_o      (bwk_cop),
-      .wk_busy_i     (wk_busy),
-      .wd_i          (wd),
-      .wd_valid_i    (wd_valid),
-      .wd_ready_o    (wd_ready),
-      .release_o     (release_v),
-      .release_cnt_o (release_cnt),
-      .bus_ce_en_o   (bus_ce_en_o),
-      .bus_ce_die_o  (bus_ce_die_o),
-      .bus_cle_o     (bus_cle_o),
-      .bus_ale_o     (bus_ale_o),
-      .bus_we_o      (bus_we_o),
-      .bus_re_o      (bus_re_o),
-      .bus_dq_o      (bus_dq_o),
-      .bus_dqs_oe_o  (bus_dqs_oe_o),
-      .bus_rx_seq_o  (bus_rx_seq_o),
-      .bus_rx_first_o(bus_rx_first_o),
-      .bus_rx_last_o (bus_rx_last_o),
-      .rxd_o         (rxd_o),
-      .rxd_valid_o   (rxd_valid_o),
-      .rxd_ready_i   (rxd_ready_i),
-      .rxs_valid_i   (rxs_valid_i),
-      .rxs_dq_i      (rxs_dq_i),
-      .rx_busy_i     (rx_busy_i),
-      .cut_o         (cut_o),
-      .cr_avail_i    (cr_avail),
-      .cr_take_o     (cr_take),
-      .txq_valid_i   (txq_valid_i),
-      .txq_ready_o   (txq_ready_o),
-      .txq_dq_i      (txq_dq_i),
-      .txq_be_i      (txq_be_i),
-      .txq_last_i    (txq_last_i),
-      .txq_jump_i    (txq_jump_i),
-      .txq_col_i     (txq_col_i),
-      .rb_i          (rb_i),
-      .abort_valid_i (abort_valid_i),
-      .abort_tag_i   (abort_tag_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctl_i          (ctl_i),
+      .job_i          (job),
+      .job_valid_i    (job_valid),
+      .job_ready_o    (job_ready),
+      .jres_o         (jres),
+      .jres_valid_o   (jres_valid),
+      .idle_o         (bus_idle),
+      .ins_open_o     (bus_ins_open),
+      .out_run_o      (bus_out_run),
+      .ins_poll_only_o(bus_ins_poll_only),
+      .ins_req_i      ((ins_all != '0) && !rc_busy),
+      .ins_poll_i     (((ins_all & req_poll) != '0) && !rc_busy),
+      .wk_start_o     (bwk_start),
+      .wk_prog_o      (bwk_prog),
+      .wk_cop_o       (bwk_cop),
+      .wk_busy_i      (wk_busy),
+      .wd_i           (wd),
+      .wd_valid_i     (wd_valid),
+      .wd_ready_o     (wd_ready),
+      .release_o      (release_v),
+      .release_cnt_o  (release_cnt),
+      .bus_ce_en_o    (bus_ce_en_o),
+      .bus_ce_die_o   (bus_ce_die_o),
+      .bus_cle_o      (bus_cle_o),
+      .bus_ale_o      (bus_ale_o),
+      .bus_we_o       (bus_we_o),
+      .bus_re_o       (bus_re_o),
+      .bus_dq_o       (bus_dq_o),
+      .bus_dqs_oe_o   (bus_dqs_oe_o),
+      .bus_rx_seq_o   (bus_rx_seq_o),
+      .bus_rx_first_o (bus_rx_first_o),
+      .bus_rx_last_o  (bus_rx_last_o),
+      .rxd_o          (rxd_o),
+      .rxd_valid_o    (rxd_valid_o),
+      .rxd_ready_i    (rxd_ready_i),
+      .rxs_valid_i    (rxs_valid_i),
+      .rxs_dq_i       (rxs_dq_i),
+      .rx_busy_i      (rx_busy_i),
+      .cut_o          (cut_o),
+      .cr_avail_i     (cr_avail),
+      .cr_take_o      (cr_take),
+      .txq_valid_i    (txq_valid_i),
+      .txq_ready_o    (txq_ready_o),
+      .txq_dq_i       (txq_dq_i),
+      .txq_be_i       (txq_be_i),
+      .txq_last_i     (txq_last_i),
+      .txq_jump_i     (txq_jump_i),
+      .txq_col_i      (txq_col_i),
+      .rb_i           (rb_i),
+      .abort_valid_i  (abort_valid_i),
+      .abort_tag_i    (abort_tag_i)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -34,9 +34,12 @@ module idn_seq_bus #(
     output logic                                                        jres_valid_o,
     output logic                                                        idle_o,
     output logic                                                        ins_open_o,
+    // At this boundary only a status poll may be inserted (one sector of the output left)
+    output logic                                                        ins_poll_only_o,
     // A read's data output job runs or is paused (the dies check R/B# every cycle)
     output logic                                                        out_run_o,
     input  logic                                                        ins_req_i,
+    input  logic                                                        ins_poll_i,
     // Sector walker
     output logic                                                        wk_start_o,
     output logic                                                        wk_prog_o,
@@ -98,9 +101,10 @@ module idn_seq_bus #(
   end
 
   localparam logic [1:0] WC_DONE = 2'd3;  // 85h and both column bytes issued
-  // A job is inserted into a data output only with at least this many sectors of the
-  // output left: with one left the job waits less than a sector's output, which is about
-  // what the pause costs in bus time.
+  // A start is inserted into a data output only with at least this many sectors of the
+  // output left: with one left the start waits less than a sector's output, which is about
+  // what the pause costs in bus time. A status poll is inserted also at the boundary before
+  // the last sector: its die's end of busy is bounded by one sector's output.
   localparam int unsigned INS_MIN_LEFT = 2;
 
   typedef enum logic [2:0] {
@@ -143,7 +147,7 @@ module idn_seq_bus #(
   logic resume_cc_q;  // output resumed: a column change goes before the next request
   logic resume;
   logic rn_bound;
-  logic ins_take;  // a job is inserted at this boundary (ins_open_o with a request)
+  logic ins_take;  // a job is inserted at this boundary (ins_open_o with a request it takes)
   logic [IDN_SECT_W+1:0] left_q;  // sectors of the data output whose descriptor is not taken
 
   idn_chan_step_t stp;
@@ -443,14 +447,15 @@ module idn_seq_bus #(
   // arbiter offers only the insertable jobs of other dies then (polls, read starts, short
   // starts: command, address, one data-in cycle or one status byte, no walker, no credit).
   assign ins_open_o = (bst_q == B_STEP) && (stp.st == ST_RUNS) && !paused_q && rn_bound &&
-      !ins_used_q && (left_q >= (IDN_SECT_W + 2)'(INS_MIN_LEFT));
+      !ins_used_q && (left_q != '0);
+  assign ins_poll_only_o = (left_q < (IDN_SECT_W + 2)'(INS_MIN_LEFT));
   assign job_ready_o = (bst_q == B_IDLE) || ins_open_o;
   assign accept = job_valid_i && job_ready_o;
   assign acc_new = accept && (bst_q == B_IDLE);
   assign acc_ins = accept && (bst_q != B_IDLE);
   // The output holds in the boundary cycle when an insertable job waits; this takes the
   // request flags of the die contexts, not the arbiter's grant, in front of the data path.
-  assign ins_take = ins_open_o && ins_req_i;
+  assign ins_take = ins_open_o && (ins_poll_only_o ? ins_poll_i : ins_req_i);
   assign resume = (bst_q == B_DONE) && paused_q;
   assign idle_o = (bst_q == B_IDLE);
   assign out_run_o = xrd && (bst_q != B_IDLE);
@@ -674,7 +679,8 @@ module idn_seq_bus #(
   a_ins_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acc_ins |-> idn_chan_ins_job(
       job_i
-  ) && (job_i.ldie != job_q.ldie) && (job_q.jk == CH_JOB_XFER));
+  ) && (job_i.ldie != job_q.ldie) && (job_q.jk == CH_JOB_XFER) &&
+      (!ins_poll_only_o || (job_i.jk == CH_JOB_POLL)));
   // An inserted job takes no receive credit and no descriptor, starts no walk, and its short
   // return (a status byte) comes while it waits for it.
   a_ins_no_data :

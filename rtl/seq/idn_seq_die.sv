@@ -619,10 +619,11 @@ module idn_seq_die #(
   a_jres_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jres_valid_i |-> (st_q == S_RUN));
   // A job request waits for its grant with its job unchanged; only the cut planes of a read
-  // may grow (abort), and a timeout withdraws a waiting poll.
+  // may grow (abort), and a timeout withdraws a waiting poll (in the cycle it expires,
+  // tmo_exp, the cycle before tmo_o).
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    req_valid_o && !grant_i |=> tmo_o || (req_valid_o && $stable(
+    req_valid_o && !grant_i |=> tmo_o || tmo_exp || (req_valid_o && $stable(
       {req_o.jk, req_o.ldie, req_o.use78, req_o.pp, req_o.c31, req_o.c3f, req_o.nofast, req_o.cop}
   ) && ((req_o.cut & $past(
       req_o.cut
