@@ -75,9 +75,11 @@ XFER        data output after ready (reads, get features)
 RESET       FFh to one die (channel reset)
 ==========  ==========================================================================
 
-Arbitration (``idn_rr_arb`` in ``idn_seq``): while the bus engine is idle, START and POLL
-requests go before XFER requests (the arbiter sees only the short requests when there is
-one); within a class the dies take turns (round robin from the die after the last grant).
+Arbitration (``idn_rr_arb`` in ``idn_seq``): while the bus engine is idle, POLL requests
+go first, then START requests, then XFER requests (the arbiter sees only the requests of
+the first class that has one); within a class the dies take turns (round robin from the
+die after the last grant). Polls go first because each is short and ends a finished die's
+busy phase, and a START may be a program's data input of a page.
 The arbiter sees requests only while the bus engine can take the job in the grant cycle,
 so a grant is never held. For ``T_RHW`` cycles after a read's data output another die's XFER is
 held back (the bus cannot carry a write beat sooner in any case): the die that just
@@ -144,9 +146,11 @@ into an inserted job.
   pause taken after a change's last beat issues the change again.
 * Bound: at most one job is inserted per boundary; after a resume another insert waits
   until the first request of the next sector has been issued, so the outputting die
-  moves on at least one sector per inserted job. Jobs are inserted only while at least
-  two sectors of the output are left; a job that misses the last boundary runs right
-  after the output (short jobs go first in the idle arbitration).
+  moves on at least one sector per inserted job. Starts are inserted only while at least
+  two sectors of the output are left (with one left a start waits less than a sector,
+  about what the pause costs in bus time); a status poll is inserted also at the boundary
+  before the last sector, so that a die's end of busy waits at most one sector. A start
+  that misses the last boundary runs right after the output.
 * R/B# checks during a data output: a die that waits for a status poll checks its
   synchronized R/B# every cycle while a data output runs (running or paused), once the
   first check of its busy phase (``POLL_FIRST_x``) is past; a check costs no bus time.
@@ -194,6 +198,16 @@ Measured (PHY model poll records, R/B# high or the first check if later, to the 
 command): ``chan_bus_poll`` worst 282 cycles (datacenter) and 163 (boot), each poll at
 the first boundary after R/B#; top-level figures in the top-level test plan
 (``top_poll_lat``).
+
+Top-level figures of the read start inserts, measured before status polls and short
+starts were inserted (not run again on this RTL unless named below): random 4 KiB reads,
+one per die (``top_acc_dq_dc``), kept every channel's DQ bus between 81.0 % and 82.9 %
+busy over 20,000 cycles (the specification asks for 80 %); two-plane 16 KiB cache reads
+across 32 dies (``top_acc_read_dc``) delivered 28.02 bytes per cycle in the steady window
+(middle half of the data) and 26.28 over the whole run (the specification asks for 26).
+In both, a die's next read arrives while another die's output runs, and its tR overlaps
+that output. In the channel bench, where every die's next read is already queued
+(``chan_dq_busy``), the inserts cost bus time instead (see Interleaving).
 
 CE# and timing rules
 --------------------
@@ -379,8 +393,8 @@ Chain                transfer  array   sum     time per page  test
 ===================  ========  ======  ======  =============  ===========================
 program, one plane   4,417     11,020  15,437  11,043.0       ``chan_cache_prog_pipe_dc``
 program, two planes  8,834     11,020  19,854  11,070.0       ``chan_cache_prog_pipe_dc``
-read, one plane      4,416     11,020  15,436  11,023.2       ``chan_cache_read_pipe_dc``
-read, two planes     8,832     11,020  19,852  11,020.5       ``chan_cache_read_pipe_dc``
+read, one plane      4,416     11,020  15,436  11,021.5       ``chan_cache_read_pipe_dc``
+read, two planes     8,832     11,020  19,852  11,026.0       ``chan_cache_read_pipe_dc``
 ===================  ========  ======  ======  =============  ===========================
 
 Transfer is the PHY model's count of data-in (program) or data-out (read) cycles per page;
@@ -445,7 +459,7 @@ While a die is in tR, tPROG or tBERS, its context holds no bus request, so the o
 jobs run, and a status poll, a read start or a short start may run between the sectors of
 another die's data output (see above). With random 4 KiB reads, one stream per die and the next read of each die already
 queued (four dies, datacenter, t = 40, tR = 4,000 cycles, ``chan_dq_busy_dc``), the
-channel bench measures the DQ bus busy 83.6 % of 20,000 cycles after the first data: each
+channel bench measures the DQ bus busy 84.3 % of 20,000 cycles after the first data: each
 read costs its 1,102 data-out cycles plus the command and gap time. In that bench every
 die's tR already overlaps the other dies' outputs, so an inserted start only moves the
 start earlier and its pause costs bus time; inserts pay where a die's next read arrives
@@ -593,9 +607,10 @@ Choices where the specification leaves room
   with RDY after the next confirm. A suspend is not taken during a cache program.
 * A status poll, a read start or a short start (erase, reset of one die, get or set
   features) of another die runs between two sectors of a data output (one per sector
-  boundary, with at least two sectors of the output left; polls first), and the output
-  resumes with a column change; program data input and data outputs are not inserted.
-  During a data output a die that waits for a status poll checks R/B# every cycle.
+  boundary; starts with at least two sectors of the output left, polls with at least one;
+  polls first), and the output resumes with a column change; program data input and data
+  outputs are not inserted. During a data output a die that waits for a status poll
+  checks R/B# every cycle. Polls also go first while the bus engine is idle.
 * Program slots are freed one by one as the PHY adapter has read each sector's last word
   from the buffer, before the plane's confirm (the data goes to the die from the
   adapter's staging and transmit FIFOs).

@@ -360,12 +360,12 @@ Test                           chain                transfer  array  sum    time
 =============================  ===================  ========  =====  =====  =============
 ``chan_cache_prog_pipe_dc``    program, one plane   4417      11020  15437  11043.0
 ``chan_cache_prog_pipe_dc``    program, two planes  8834      11020  19854  11070.0
-``chan_cache_read_pipe_dc``    read, one plane      4416      11020  15436  11023.2
-``chan_cache_read_pipe_dc``    read, two planes     8832      11020  19852  11020.5
+``chan_cache_read_pipe_dc``    read, one plane      4416      11020  15436  11021.5
+``chan_cache_read_pipe_dc``    read, two planes     8832      11020  19852  11026.0
 ``chan_cache_prog_pipe_boot``  program, one plane   537       2132   2669   2156.0
 ``chan_cache_prog_pipe_boot``  program, two planes  1074      2132   3206   2176.0
-``chan_cache_read_pipe_boot``  read, one plane      536       2132   2668   2138.2
-``chan_cache_read_pipe_boot``  read, two planes     1072      2132   3204   2125.0
+``chan_cache_read_pipe_boot``  read, one plane      536       2132   2668   2133.5
+``chan_cache_read_pipe_boot``  read, two planes     1072      2132   3204   2132.0
 =============================  ===================  ========  =====  =====  =============
 
 Limit checked: 1.10 x max(transfer, array) (12,122 datacenter, 2,345 boot). In
