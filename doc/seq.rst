@@ -565,7 +565,8 @@ Assertions
 Bus engine: beats only with CE# low; credits before data-out; descriptor queue room and
 receive descriptors stable; walker idle at start; short returns only while waiting for
 them; job handshake; CE# die changes only while every CE# is high; an inserted job is an
-insertable job (poll, read start, short start) of another die taken during a data output;
+insertable job (poll, read start, short start) of another die taken during a data output,
+a poll when only one sector is left;
 no request, discard, descriptor take or cut while a data output is paused, and no credit,
 descriptor, walker start or transmit FIFO read by the inserted job; a resumed output
 issues a column change before its next data-out request. Sequencer: an inserted job is

@@ -9,9 +9,10 @@
 //   abort of the plane's tag cuts it at the next cycle. Data input drains the PHY adapter's
 //   transmit FIFO, with a change write column (85h col col) before a sector after a hole.
 //   At a sector boundary of a data output one short job of another die may run
-//   (ins_open_o): a status poll, a read start, or an erase, reset or features start. CE#
-//   switches to that die, the job runs and reports, CE# switches back and the output
-//   resumes with a column change. Timing counters: idn_seq_tim; data output of
+//   (ins_open_o): a status poll, a read start, or an erase, reset or features start (at
+//   the boundary before the last sector only a poll, ins_poll_only_o). CE# switches to
+//   that die, the job runs and reports, CE# switches back and the output resumes with a
+//   column change. Timing counters: idn_seq_tim; data output of
 //   a read (step ST_RUNS): idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
 // Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for a job of
