@@ -1,8 +1,8 @@
 // idn_chan_pkg: definitions shared by the channel sequencer and the PHY adapter of a channel.
 // Function: the sequencer's operation context, bus job request and result (with the plain
-//   read start, short start and insertable job predicates), the read and program sector descriptors passed to the PHY
-//   adapter, the sector area size (a constant-coefficient multiply: shifts and adds) and
-//   the scrambler step matrices.
+//   read start, short start and insertable job predicates), the read and program sector
+//   descriptors passed to the PHY adapter, the sector area size (a constant-coefficient
+//   multiply: shifts and adds) and the scrambler step matrices.
 // Latency, handshakes: none (definitions only).
 package idn_chan_pkg;
 

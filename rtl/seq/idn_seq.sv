@@ -233,8 +233,9 @@ module idn_seq #(
   // Job arbitration while the bus engine is idle: status polls first (short, and each ends
   // a finished die's busy phase: a poll is never held behind a program's data input), then
   // start jobs, then data output (dies start their array operations early and fill the bus
-  // with data later); within a class the dies take turns. The arbiter sees requests only while a grant can be taken
-  // at once (the bus engine accepts in the grant cycle), so no grant is ever held.
+  // with data later); within a class the dies take turns. The arbiter sees requests only
+  // while a grant can be taken at once (the bus engine accepts in the grant cycle), so no
+  // grant is ever held.
   // At a sector boundary of a data output (bus_ins_open) the arbiter sees only the jobs
   // that may be inserted (the outputting die requests nothing while its job runs), status
   // polls first: a poll is short and ends a finished die's busy phase, so its die gets its

@@ -8,17 +8,15 @@
 //   remaining bytes), with one column change per run of contiguous selected sectors; an
 //   abort of the plane's tag cuts it at the next cycle. Data input drains the PHY adapter's
 //   transmit FIFO, with a change write column (85h col col) before a sector after a hole.
-//   At a sector boundary of a data output one short job of another die may run
-//   (ins_open_o): a status poll, a read start, or an erase, reset or features start (at
-//   the boundary before the last sector only a poll, ins_poll_only_o). CE# switches to
-//   that die, the job runs and reports, CE# switches back and the output resumes with a
-//   column change. Timing counters: idn_seq_tim; data output of
-//   a read (step ST_RUNS): idn_seq_runs.
+//   At a sector boundary of a data output (ins_open_o) one poll, read start or erase,
+//   reset or features start of another die may run (before the last sector only a poll):
+//   CE# switches to that die, the job runs, CE# switches back, the output resumes with a
+//   column change. Timing counters: idn_seq_tim; read data output (ST_RUNS): idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
-// Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for a job of
-//   another die that may be inserted); results are one-cycle pulses; walker descriptors valid/ready;
-//   receive descriptors pushed with the sector's first data-out cycle (the PHY adapter's
-//   queue always has room); transmit FIFO valid/ready.
+// Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for an
+//   insertable job of another die); results are one-cycle pulses; walker descriptors
+//   valid/ready; receive descriptors pushed with the sector's first data-out cycle (the PHY
+//   adapter's queue always has room); transmit FIFO valid/ready.
 module idn_seq_bus #(
     parameter  idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
     localparam int unsigned       B   = CFG.PHY_BEATS,

@@ -56,7 +56,7 @@ class idn_chan_test_bus_poll extends idn_chan_test;
       lat = p.poll - ready;
       if (d < 0)
         $display(
-            "IDN-INFO poll: die %0d after %02Xh: R/B# %0d, ready %0d, poll %0d: %0d cycles, %0d bytes",
+            "IDN-INFO poll: die %0d after %02Xh: R/B# %0d ready %0d poll %0d: %0d cyc, %0d bytes",
             p.die,
             p.conf,
             p.rise,
@@ -260,9 +260,10 @@ class idn_chan_test_bus_poll extends idn_chan_test;
     if (check_polls("", 1, 1, rd, ctl.opt[IDN_OPT_RESET].code) != 1)
       env.err("reset: no status poll during die 0's output");
     $display(
-        "IDN-MEASURE chan_bus_poll: %0d polls during another die's output, R/B# to poll worst %0d cycles (requirement below %0d: sector %0d + POLL_INT %0d), %0d above",
-        n_chk, worst_lat, sec_cyc + ctl.tim[IDN_TIM_POLL_I], sec_cyc, ctl.tim[IDN_TIM_POLL_I],
-        n_over);
+        "IDN-MEASURE chan_bus_poll: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0d",
+        n_chk, worst_lat, n_over, sec_cyc + ctl.tim[IDN_TIM_POLL_I]);
+    $display("IDN-INFO chan_bus_poll: requirement one sector (%0d cycles) + POLL_INT (%0d)",
+             sec_cyc, ctl.tim[IDN_TIM_POLL_I]);
     env.phy.log_en = 0;
   endtask
 endclass

@@ -249,9 +249,9 @@ class idn_chan_test_bus_poll_rand extends idn_chan_test_bus_poll;
     if (!hit)
       env.err($sformatf("no TIMEOUT came while the output was paused for a poll in %0d tries", tries
               ));
-    $display(
-        "IDN-MEASURE chan_bus_poll_rand: %0d polls during another die's output, R/B# to poll worst %0d cycles, %0d above the requirement (credit waits inside sectors); reset during a paused poll after %0d tries",
-        n_chk, worst_lat, n_over, tries);
+    $display("IDN-MEASURE chan_bus_poll_rand: %0d polls, R/B# to poll worst %0d cycles, %0d above",
+             n_chk, worst_lat, n_over);
+    $display("IDN-INFO chan_bus_poll_rand: reset during a paused poll after %0d tries", tries);
     env.phy.log_en = 0;
     // Every die works afterwards.
     for (int d = 0; d < ND; d++) begin

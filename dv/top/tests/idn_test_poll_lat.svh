@@ -96,7 +96,7 @@ class idn_test_poll_lat extends idn_test_base;
           // receive path waited for credits.
           n_nom++;
           $display(
-              "IDN-INFO poll_lat ch%0d die %0d: %0d cycles from R/B#, %0d bytes of data output in the %0d cycles to the last data beat before the poll",
+              "IDN-INFO poll_lat ch%0d die %0d: %0d cycles, %0d data bytes in %0d cycles before it",
               ch, env.phy[ch].plat[i].die, lat,
               env.phy[ch].plat[i].nb_poll - env.phy[ch].plat[i].nb_rise,
               env.phy[ch].plat[i].last_pd - ready);
@@ -110,7 +110,7 @@ class idn_test_poll_lat extends idn_test_base;
             next_b += a_bytes;
           if (env.phy[ch].plat[i].nb_poll > next_b)
             idn_env_log::err("poll_lat", $sformatf(
-                             "ch%0d die %0d (after %02Xh, R/B# at %0d): polled after %0d bytes of data output, the sector boundary came after %0d",
+                             "ch%0d die %0d (%02Xh, R/B# at %0d): poll after %0d data bytes, boundary at %0d",
                              ch,
                              env.phy[ch].plat[i].die,
                              env.phy[ch].plat[i].conf,
@@ -124,7 +124,7 @@ class idn_test_poll_lat extends idn_test_base;
             env.phy[ch].plat[i].last_pd : ready);
         if (tail >= longint'(t.tim[IDN_TIM_POLL_I]))
           idn_env_log::err("poll_lat", $sformatf(
-                           "ch%0d die %0d (after %02Xh, R/B# at %0d): polled %0d cycles after the last data-out beat, POLL_INT %0d",
+                           "ch%0d die %0d (%02Xh, R/B# at %0d): poll %0d cycles after the data, POLL_INT %0d",
                            ch,
                            env.phy[ch].plat[i].die,
                            env.phy[ch].plat[i].conf,
@@ -134,14 +134,14 @@ class idn_test_poll_lat extends idn_test_base;
                            ));
       end
       $display(
-          "IDN-MEASURE poll_lat ch%0d: %0d busy ends during another die's output, R/B# to poll worst %0d cycles, %0d of them not below %0d (one sector at full rate %0d + POLL_INT %0d)",
-          ch, n, worst, n_nom, nominal, sec_cyc, t.tim[IDN_TIM_POLL_I]);
+          "IDN-MEASURE poll_lat ch%0d: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0d",
+          ch, n, worst, n_nom, nominal);
       if (worst > worst_all) worst_all = worst;
       n_all += n;
       n_nom_all += n_nom;
     end
     $display(
-        "IDN-MEASURE poll_lat: %0d busy ends during another die's output, R/B# to poll worst %0d cycles, %0d not below one sector at full rate (%0d) + POLL_INT",
+        "IDN-MEASURE poll_lat: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0d + POLL_INT",
         n_all, worst_all, n_nom_all, sec_cyc);
     if (n_all == 0) idn_env_log::err("poll_lat", "no busy period ended during a data output");
   endtask
