@@ -73,6 +73,8 @@ class idn_nand_phy;
     longint poll;  // cycle of the die's next bus event after the rise
     longint nb_poll;
     longint last_pd;  // last page data-out beat (any die) before that event
+    int unsigned st_rise;  // status commands of the other dies (not die, not xdie) so far
+    int unsigned st_poll;
     bit polled;  // that event was a status command
     bit during;  // xdie output page data after the rise, before another command of its own
     bit fin_p, fin_x;
@@ -84,6 +86,7 @@ class idn_nand_phy;
   longint pdout_last[ND];  // last page data-out beat of each die
   longint pdout_nb0[ND];  // n_pgb at the first page data-out beat of its open output
   longint pdout_any;  // last page data-out beat of any die
+  int unsigned n_stat[ND];  // status commands per die
   bit pdout_open[ND];  // no command other than a column change since that beat
   logic [7:0] last_cmd[ND];
 
@@ -157,6 +160,13 @@ class idn_nand_phy;
     end
   endfunction
 
+  // Status commands so far of the dies other than d and x.
+  function int unsigned stat_other(int d, int x);
+    int unsigned n = 0;
+    for (int e = 0; e < ND; e++) if (e != d && e != x) n += n_stat[e];
+    return n;
+  endfunction
+
   // RDY of die d went high: open a record when another die's page data output is open.
   function void plat_rise(int d);
     int x = -1;
@@ -175,6 +185,8 @@ class idn_nand_phy;
         poll: 0,
         nb_poll: 0,
         last_pd: 0,
+        st_rise: stat_other(d, x),
+        st_poll: 0,
         polled: 0,
         during: 0,
         fin_p: 0,
@@ -190,6 +202,7 @@ class idn_nand_phy;
       plat_pend[d].poll = cyc;
       plat_pend[d].nb_poll = n_pgb;
       plat_pend[d].last_pd = pdout_any;
+      plat_pend[d].st_poll = stat_other(d, plat_pend[d].xdie);
       plat_pend[d].polled = cmd && is_status(b);
       plat_done(d);
     end
@@ -204,6 +217,7 @@ class idn_nand_phy;
       plat_done(e);
     end
     if (cmd) last_cmd[d] = b;
+    if (cmd && is_status(b)) n_stat[d]++;
     if (cmd && !is_colchg(b)) pdout_open[d] = 0;
     if (!cmd && pg) begin
       if (!pdout_open[d]) pdout_nb0[d] = n_pgb;

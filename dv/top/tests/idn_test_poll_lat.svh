@@ -10,8 +10,10 @@
 // receive path waits for the buffer (data-out waits for credits): (i) the poll comes at
 // the first sector boundary after ready (no more data output before it than the rest of
 // that sector), and (ii) within POLL_INT of that boundary (the last data-out beat before
-// it). The R/B#-to-poll time is printed, worst per channel, with the number of polls not
-// below one sector at the full rate plus POLL_INT.
+// it). Exception to (i): each status poll of a third die between R/B# and the poll may
+// take one boundary first (one job per boundary, polls first, as the sequencer chapter
+// states); such polls are counted. The R/B#-to-poll time is printed, worst per channel,
+// with the number of polls not below one sector at the full rate plus POLL_INT.
 class idn_test_poll_lat extends idn_test_base;
   // Boot pages are short against the busy times: more operations for as many busy ends
   // during data outputs.
@@ -79,9 +81,10 @@ class idn_test_poll_lat extends idn_test_base;
       idn_pkg::idn_ctl_t t = env.phy[ch].ctl;
       longint nominal = longint'(sec_cyc) + longint'(t.tim[IDN_TIM_POLL_I]);
       longint worst = 0;
-      int unsigned n = 0, n_nom = 0;
+      int unsigned n = 0, n_nom = 0, n_del = 0;
       foreach (env.phy[ch].plat[i]) begin
         longint ready, lat, off, next_b, tail;
+        int unsigned n_other;
         if (!env.phy[ch].plat[i].polled || !env.phy[ch].plat[i].during ||
             env.phy[ch].plat[i].conf == t.opt[IDN_OPT_CACHE_PROG].code)
           continue;
@@ -108,9 +111,14 @@ class idn_test_poll_lat extends idn_test_base;
           next_b = env.phy[ch].plat[i].nb_x0 + (off / a_bytes + 1) * a_bytes;
           if (next_b - env.phy[ch].plat[i].nb_rise <= longint'(8 * CFG.PHY_BEATS))
             next_b += a_bytes;
+          // A status poll of a third die may take a boundary first (polls first, one job
+          // per boundary): one more sector per such poll, counted as delayed.
+          n_other = env.phy[ch].plat[i].st_poll - env.phy[ch].plat[i].st_rise;
+          if (n_other != 0) n_del++;
+          next_b += longint'(n_other) * a_bytes;
           if (env.phy[ch].plat[i].nb_poll > next_b)
             idn_env_log::err("poll_lat", $sformatf(
-                             "ch%0d die %0d (%02Xh, R/B# at %0d): poll after %0d data bytes, boundary at %0d",
+                             "ch%0d die %0d (%02Xh, R/B# %0d): poll after %0d bytes, boundary %0d",
                              ch,
                              env.phy[ch].plat[i].die,
                              env.phy[ch].plat[i].conf,
@@ -124,7 +132,7 @@ class idn_test_poll_lat extends idn_test_base;
             env.phy[ch].plat[i].last_pd : ready);
         if (tail >= longint'(t.tim[IDN_TIM_POLL_I]))
           idn_env_log::err("poll_lat", $sformatf(
-                           "ch%0d die %0d (%02Xh, R/B# at %0d): poll %0d cycles after the data, POLL_INT %0d",
+                           "ch%0d die %0d (%02Xh, R/B# %0d): poll %0d after the data, POLL_INT %0d",
                            ch,
                            env.phy[ch].plat[i].die,
                            env.phy[ch].plat[i].conf,
@@ -136,12 +144,14 @@ class idn_test_poll_lat extends idn_test_base;
       $display(
           "IDN-MEASURE poll_lat ch%0d: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0d",
           ch, n, worst, n_nom, nominal);
+      $display("IDN-INFO poll_lat ch%0d: %0d polls after a third die's poll at a boundary", ch,
+               n_del);
       if (worst > worst_all) worst_all = worst;
       n_all += n;
       n_nom_all += n_nom;
     end
     $display(
-        "IDN-MEASURE poll_lat: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0d + POLL_INT",
+        "IDN-MEASURE poll_lat: %0d polls, R/B# to poll worst %0d, %0d not below %0d + POLL_INT",
         n_all, worst_all, n_nom_all, sec_cyc);
     if (n_all == 0) idn_env_log::err("poll_lat", "no busy period ended during a data output");
   endtask
