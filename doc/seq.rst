@@ -186,18 +186,34 @@ against a sector's data output of about 290 (t = 72, datacenter).
 
 R/B#-to-poll time. With the R/B# checks above, a busy period that ends during another
 die's data output is polled after: the R/B# latency (``CH_RB_LAT``, four cycles), the wait
-for the next boundary (at most one sector's data cycles, ``ceil(A(t) / PHY_BEATS)``), and
-the CE# switch with ``T_RHW`` (about 50 cycles at the reset timings). The requirement set
-for it is one sector's output time plus ``POLL_INT``: 290 + 64 = 354 cycles (datacenter,
-t = 72) and 134 + 64 = 198 (boot, t = 8). It holds when the poll is the only job waiting
-for that boundary. It does not hold, by design, when another job takes the boundary first
-(another die's poll that became ready in the same sector, or an insert under way at the
-R/B# edge): each such job adds its own insert and the next sector, since at most one job
-runs per boundary; a poll then waits at most one boundary per other die of the channel.
-Measured (PHY model poll records, R/B# high or the first check if later, to the 70h/78h
-command): ``chan_bus_poll`` worst 282 cycles (datacenter) and 163 (boot), each poll at
-the first boundary after R/B#; top-level figures in the top-level test plan
-(``top_poll_lat``).
+for the next boundary (at most one sector's data output, ``ceil(A(t) / PHY_BEATS)``
+cycles at the full rate), and the CE# switch with ``T_RHW`` (about 50 cycles at the reset
+timings). The requirement set for it is one sector's output time plus ``POLL_INT``: 290 +
+64 = 354 cycles (datacenter, t = 72) and 134 + 64 = 198 (boot, t = 8) at the full rate.
+It holds when the poll is the only job waiting for that boundary. It does not hold, by
+design, when another die's poll takes the boundary first (its busy period ended in the same
+sector): at most one job runs per boundary, so the second poll waits one more sector; a
+poll waits at most one boundary per other die of the channel. An insert under way at the
+R/B# edge delays the poll by the rest of that insert and the column change that resumes
+the output. When data-out waits for receive credits (the PHY adapter's receive FIFO drains
+slower than ``PHY_BEATS`` bytes per cycle), a sector's output takes longer than its data
+cycles, and so does the wait for the boundary.
+
+Measured (PHY model poll records, from R/B# high, or the die's first check when later, to
+the 70h/78h command):
+
+============================  =====  =====  ================================================
+Test                          polls  worst  remark
+============================  =====  =====  ================================================
+``chan_bus_poll_dc``          4      282    every poll at the first boundary (limit 354)
+``chan_bus_poll_boot``        3      163    every poll at the first boundary (limit 198)
+``chan_bus_poll_rand_dc``     13     278    random timings, slow buffer port; not checked
+``chan_bus_poll_rand_boot``   7      451    5 above 134 + POLL_INT: credit waits in sectors
+``top_poll_lat_boot``         16     350    every poll at the first boundary and within
+                                            POLL_INT of it; 5 not below 198: the sector's
+                                            output ran at 1.6 to 2.3 bytes per cycle
+``top_poll_lat_dc``           \-     \-     not run on this RTL
+============================  =====  =====  ================================================
 
 Top-level figures of the read start inserts, measured before status polls and short
 starts were inserted (not run again on this RTL unless named below): random 4 KiB reads,

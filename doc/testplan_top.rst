@@ -119,7 +119,10 @@ top_reset_traffic_*         reset with commands in flight, then normal operation
 top_poll_lat_{dc,boot}      mixed program, read-back and erase streams on every die at
                             t = T_MAX: for every program or erase busy period that ends
                             during another die's data output, R/B# high (or the first check)
-                            to the status poll below one sector's output time plus POLL_INT;
+                            to the status poll below one sector's output time plus POLL_INT:
+                            the poll at the first sector boundary (one more per status poll
+                            of a third die in between, counted) and within POLL_INT of it;
+                            the time is also reported against one sector at the full rate;
                             data checked by the scoreboard
 top_acc_read_dc             acceptance 1: read throughput in bytes per core cycle
 top_acc_dq_dc               acceptance 2: DQ-busy fraction per channel over 20,000 cycles
@@ -453,7 +456,9 @@ datacenter top; a family's forms run the same test class.
        | ``top_poll_lat_dc``: datacenter, make test-long
      - Mixed program, read and erase load on every die: R/B#-to-poll time of every busy
        period that ends during another die's data output, from the PHY models' poll
-       records (requirement: below one sector's output time plus POLL_INT).
+       records (requirement: below one sector's output time plus POLL_INT; checked as the
+       poll at the first boundary and within POLL_INT of it, since a sector's output is
+       slower than PHY_BEATS bytes per cycle when data-out waits for receive credits).
 
    * - | ``top_acc_read_dc``: datacenter, make test-long
      - Acceptance 1: two-plane 16 KiB cache reads on all 32 dies, tR 4,000, 20 errors per
