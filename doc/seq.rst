@@ -194,8 +194,8 @@ It holds when the poll is the only job waiting for that boundary. It does not ho
 design, when another die's poll takes the boundary first (its busy period ended in the same
 sector): at most one job runs per boundary, so the second poll waits one more sector; a
 poll waits at most one boundary per other die of the channel. An insert under way at the
-R/B# edge delays the poll by the rest of that insert and the column change that resumes
-the output. When data-out waits for receive credits (the PHY adapter's receive FIFO drains
+R/B# edge delays the poll by the rest of that insert, the column change that resumes the
+output and the sector after it (the next boundary after a resume is that sector's end). When data-out waits for receive credits (the PHY adapter's receive FIFO drains
 slower than ``PHY_BEATS`` bytes per cycle), a sector's output takes longer than its data
 cycles, and so does the wait for the boundary.
 
