@@ -212,17 +212,19 @@ Test                          polls  worst  remark
 ``top_poll_lat_boot``         16     350    every poll at the first boundary and within
                                             POLL_INT of it; 5 not below 198: the sector's
                                             output ran at 1.6 to 2.3 bytes per cycle
-``top_poll_lat_dc``           \-     \-     not run on this RTL
+``top_poll_lat_dc``           150    764    3 not below 354: one after a third die's poll
+                                            took its boundary (764); two with R/B# high
+                                            within its latency before a boundary and
+                                            credit waits in the next sector (375)
 ============================  =====  =====  ================================================
 
-Top-level figures of the read start inserts, measured before status polls and short
-starts were inserted (not run again on this RTL unless named below): random 4 KiB reads,
-one per die (``top_acc_dq_dc``), kept every channel's DQ bus between 81.0 % and 82.9 %
-busy over 20,000 cycles (the specification asks for 80 %); two-plane 16 KiB cache reads
-across 32 dies (``top_acc_read_dc``) delivered 28.02 bytes per cycle in the steady window
-(middle half of the data) and 26.28 over the whole run (the specification asks for 26).
-In both, a die's next read arrives while another die's output runs, and its tR overlaps
-that output. In the channel bench, where every die's next read is already queued
+Top-level figures of the inserts: random 4 KiB reads, one per die (``top_acc_dq_dc``, run
+on this RTL), keep every channel's DQ bus between 81.2 % and 82.0 % busy over 20,000
+cycles (the specification asks for 80 %); two-plane 16 KiB cache reads across 32 dies
+(``top_acc_read_dc``, measured before status polls and short starts were inserted, not
+run again) delivered 28.02 bytes per cycle in the steady window (middle half of the data)
+and 26.28 over the whole run (the specification asks for 26). In both, a die's next read
+arrives while another die's output runs, and its tR overlaps that output. In the channel bench, where every die's next read is already queued
 (``chan_dq_busy``), the inserts cost bus time instead (see Interleaving).
 
 CE# and timing rules
