@@ -190,7 +190,9 @@ for the next boundary (at most one sector's data output, ``ceil(A(t) / PHY_BEATS
 cycles at the full rate), and the CE# switch with ``T_RHW`` (about 50 cycles at the reset
 timings). The requirement set for it is one sector's output time plus ``POLL_INT``: 290 +
 64 = 354 cycles (datacenter, t = 72) and 134 + 64 = 198 (boot, t = 8) at the full rate.
-It holds when the poll is the only job waiting for that boundary. It does not hold, by
+At the full rate it holds when the poll is the only job waiting for that boundary: the
+worst case, R/B# high just within the latency before a boundary, is about 4 + 290 + 50 =
+344 cycles (datacenter) and 4 + 134 + 50 = 188 (boot). It does not hold, by
 design, when another die's poll takes the boundary first (its busy period ended in the same
 sector): at most one job runs per boundary, so the second poll waits one more sector; a
 poll waits at most one boundary per other die of the channel. An insert under way at the
