@@ -9,6 +9,7 @@ QUARTER    := $(shell echo $$(( $(JOBS) / 4 > 0 ? $(JOBS) / 4 : 1 )))
 LINT_JOBS  ?= $(QUARTER)
 ELAB_JOBS  ?= $(QUARTER)
 TEST_JOBS  ?= $(JOBS)
+FORMAL_JOBS ?= 2
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab formal \
@@ -47,9 +48,10 @@ test-long:
 elab:
 	@bash lint/run_checks.sh elab $(BUILD)/lint $(ELAB_JOBS)
 
-# Proofs of the common FIFO, arbiter and credit counter (SymbiYosys); not part of CI yet.
+# SymbiYosys proofs of dv/formal, FORMAL_JOBS at a time: one line per proof; fails on a
+# failed, undecided or timed-out proof or a missing tool.
 formal:
-	@bash dv/formal/run_formal.sh $(BUILD)/formal
+	@bash dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_JOBS)
 
 # Fixed-seed BCH vectors from the galois reference (committed in dv/tests/cases).
 vectors:

@@ -191,6 +191,63 @@ module idn_fifo_async #(
     wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(
       wr_data_i
   ));
+  // Gray pointers: the code of the binary pointer, at most one bit changes per clock of the
+  // domain (what makes sampling it in the far domain safe).
+  a_wr_gray_code :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni) wr_gray_q == bin2gray(wr_bin_q));
+  a_rd_gray_code :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni) rd_gray_q == bin2gray(rd_bin_q));
+  a_wr_gray_step :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni) $countones(
+      wr_gray_q ^ $past(wr_gray_q)
+  ) <= 1);
+  a_rd_gray_step :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni) $countones(
+      rd_gray_q ^ $past(rd_gray_q)
+  ) <= 1);
+
+  // Occupancy (write minus read binary pointer, sampled across the domains, exact in
+  // simulation): at most DEPTH; a push only below DEPTH entries, a pop only above zero.
+  logic          sva_rst_n;
+  logic [PW-1:0] sva_occ;
+  assign sva_rst_n = wr_rst_ni && rd_rst_ni;
+  assign sva_occ   = wr_bin_q - rd_bin_q;
+  a_occ_max :
+  assert property (@(posedge wr_clk_i) disable iff (!sva_rst_n) sva_occ <= PW'(DEPTH));
+  a_push_room :
+  assert property (@(posedge wr_clk_i) disable iff (!sva_rst_n) wr_push |-> sva_occ < PW'(DEPTH));
+  a_pop_avail :
+  assert property (@(posedge rd_clk_i) disable iff (!sva_rst_n) rd_pop |-> sva_occ != '0);
+
+  // Flags: full and empty are the compares with the far pointer seen at the last clock of
+  // their domain; computed from the far side's current pointer they are exact (DEPTH and
+  // zero entries), so never both set. With the far pointer in flight both are pessimistic.
+  logic [PW-1:0] sva_wr_far_q;
+  logic [PW-1:0] sva_rd_far_q;
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      sva_wr_far_q <= '0;
+    end else begin
+      sva_wr_far_q <= rd_gray_wsync;
+    end
+  end
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      sva_rd_far_q <= '0;
+    end else begin
+      sva_rd_far_q <= wr_gray_rsync;
+    end
+  end
+  a_wr_flag_exact :
+  assert property (@(posedge wr_clk_i) disable iff (!sva_rst_n)
+    (sva_wr_far_q == rd_gray_q) |-> wr_full_q == (sva_occ == PW'(DEPTH)));
+  a_rd_flag_exact :
+  assert property (@(posedge rd_clk_i) disable iff (!sva_rst_n)
+    (sva_rd_far_q == wr_gray_q) |-> rd_empty_q == (sva_occ == '0));
+  a_not_full_and_empty :
+  assert property (@(posedge wr_clk_i) disable iff (!sva_rst_n)
+    (sva_wr_far_q == rd_gray_q) && (sva_rd_far_q == wr_gray_q) |-> !(wr_full_q && rd_empty_q));
+
   // Read side: no pop when empty; the output holds until it is taken.
   a_rd_no_pop_empty :
   assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni) rd_pop |-> !rd_empty_q);

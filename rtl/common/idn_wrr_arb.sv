@@ -146,6 +146,26 @@ module idn_wrr_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_i |-> held && !ack_i);
   a_owner_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(owner_q));
+  // An unacknowledged grant is held; a locked grant stays with its owner; a cancel frees the
+  // arbiter and leaves the turn state as it was (no transfer counted).
+  a_gnt_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (gnt_o != '0) && !ack_i && !cancel_i |=> gnt_o == $past(
+      gnt_o
+  ));
+  a_gnt_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lock_q && !cancel_i |-> (gnt_o & ~gnt_q) == '0);
+  a_cancel_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_i |=> !held);
+  a_cancel_no_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cancel_i |=> $stable(
+      prio_mask_q
+  ) && $stable(
+      owner_q
+  ) && $stable(
+      used_q
+  ));
 
   // Fairness: while a requester keeps its request up, at most FAIR_MAX transfers of others.
   for (genvar i = 0; i < N; i++) begin : g_fair
@@ -161,6 +181,88 @@ module idn_wrr_arb #(
     end
     a_fair :
     assert property (@(posedge clk_i) disable iff (!rst_ni) others_q <= FAIR_MAX);
+  end
+
+  // Weights honoured (a weight of 0 counts as 1). While no weight changes, a waiting
+  // requester sees at most the sum of the others' weights in transfers (a_fair_weights);
+  // while j waits, i has at most weight_i[i] transfers (a_turn_max); and within its turn (its
+  // transfers since the last transfer of another, modulo its weight) the free arbiter
+  // grants the turn owner while it requests (a_turn_kept). A count starts again after a
+  // change of the weights it depends on; in the cycle of the change it refers to the
+  // former weight and is not checked.
+  logic [N-1:0][WEIGHT_W-1:0] sva_weight_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_weight_q <= '0;
+    end else begin
+      sva_weight_q <= weight_i;
+    end
+  end
+
+  logic        [N-1:0] sva_w_chg;
+  logic                sva_any_w_chg;
+  int unsigned         sva_wt        [N];
+  int unsigned         sva_wsum;
+  always_comb begin
+    sva_any_w_chg = 1'b0;
+    sva_wsum      = 0;
+    for (int unsigned i = 0; i < N; i++) begin
+      sva_w_chg[i] = weight_i[i] != sva_weight_q[i];
+      sva_any_w_chg |= sva_w_chg[i];
+      sva_wt[i] = (weight_i[i] == '0) ? 1 : 32'(weight_i[i]);
+      sva_wsum += sva_wt[i];
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_turn
+    int unsigned ow_q;
+    int unsigned run_q;
+    logic        run_ok_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ow_q     <= 0;
+        run_q    <= 0;
+        run_ok_q <= 1'b1;
+      end else begin
+        if (!req_i[i] || gnt_o[i] || sva_any_w_chg) begin
+          ow_q <= 0;
+        end else if (xfer_end) begin
+          ow_q <= ow_q + 1;
+        end
+        if (xfer_end && !gnt_o[i]) begin
+          run_q    <= 0;
+          run_ok_q <= !sva_w_chg[i];
+        end else if (sva_w_chg[i]) begin
+          run_ok_q <= 1'b0;
+        end else if (xfer_end && gnt_o[i]) begin
+          run_q <= (run_q + 1 >= sva_wt[i]) ? 0 : run_q + 1;
+        end
+      end
+    end
+    a_fair_weights :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !sva_any_w_chg |-> ow_q <= sva_wsum - sva_wt[i]);
+    a_turn_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_ok_q && (run_q != 0) && !sva_w_chg[i] && req_i[i] && !held |-> gnt_o[i]);
+
+    for (genvar j = 0; j < N; j++) begin : g_pair
+      if (j != i) begin : g_other
+        int unsigned pair_q;
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            pair_q <= 0;
+          end else if (!req_i[j] || gnt_o[j] || sva_w_chg[i]) begin
+            pair_q <= 0;
+          end else if (xfer_end && gnt_o[i]) begin
+            pair_q <= pair_q + 1;
+          end
+        end
+        a_turn_max :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !sva_w_chg[i] |-> pair_q <= sva_wt[i]);
+      end
+    end
   end
 `endif
 
