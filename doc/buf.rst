@@ -119,7 +119,38 @@ never above ``BUF_SECTORS`` and no program free with no program slot held; progr
 count within ``BUF_SECTORS - MAX_RD``; release requests stable and in range; with a
 simulation-only ownership bitmap, no slot popped that is not in the free list and no slot
 pushed that is already in it (double free); no reservation or free accepted before the
-free list is initialized, and the free count complete when it is.
+free list is initialized, and the free count complete when it is. Against simulation-only
+reference counts of the slots reserved and not yet freed: the free count is conserved
+(``BUF_SECTORS`` minus the slots reserved minus the free granted in the last cycle, not yet
+counted) and the program-held count likewise; the request at the port is granted exactly
+when it fits (initialized, no reservation in progress, the count within the free slots and,
+for a program, within the quota in force), so a fitting head is never held and grants follow
+the arrival order; ``count`` pops, one per cycle from the grant, and the response
+``count + 1`` cycles after it; the free-list pointers span the free count plus the pops
+still to issue, and the free-list RAM never reads the word it writes.
+
+Formal proof
+------------
+
+``dv/formal/idn_buf_alloc.sby`` (``make formal``; a wrapper that instantiates the allocator
+in a small configuration: the boot configuration with ``BUF_SECTORS`` of 4 and of 5, one
+plane of two sectors, so ``MAX_RD = 2``; two free ports, one lookup port). Lookups and chain
+releases are idle in the proof (the release walker is covered by ``buf_release`` only). The
+environment keeps the port rules: a waiting request or free holds its value, counts are 1 to
+``BUF_SECTORS``, the quota register is free and may change in any cycle.
+
+* ``s4`` and ``s5`` (full proofs, property-directed reachability): the environment frees any
+  slot index, no more at the ports than the slots it holds (programs likewise). Proved: the
+  conservation of the free and program-held counts, the grant exactly when the request fits
+  (all its slots free, quota), the pops and the response time, the free-list pointers
+  against the counts and no read of the word being written, nothing accepted before the
+  free list is initialized, the program-held count within ``BUF_SECTORS - MAX_RD``. The
+  same properties are the assertions above.
+* ``s4_slots``: the environment frees the very slots it was given (a slot reserved, its
+  response taken, not yet freed, one port at a time, ``prog`` as reserved), and the slot
+  checks are added: every popped slot is in the free list (reference bitmap), the response
+  names the first slot popped, the slots in the free list number the free count plus the
+  pops due.
 
 Verification
 ------------

@@ -339,12 +339,54 @@ models or plain reference loops:
   acknowledges without a grant, weight changes, and a fairness count.
 * ``cells_credit_cnt``, ``cells_clk_gate``, ``cells_bits``.
 
-Formal proofs (``dv/formal``, ``run_formal.sh``; SymbiYosys, about 8 seconds in all):
-``idn_fifo`` (flop depth 4 and 3, fall-through depth 3, RAM-backed depth 5: count,
-ready, valid, stability and data order against a reference queue), ``idn_rr_arb``
-(``N = 4``: one-hot, grant to a requester, work conservation, fairness, grant hold and
-lock) and ``idn_credit_cnt`` (``MAX = 5``, one and two returns per cycle: bounds, reference
-count, step). The FIFO and arbiter proofs use property-directed reachability (``abc pdr``),
-the credit counter k-induction (``smtbmc yices``). The properties are one-expression
-assertions with explicit previous-cycle registers in a wrapper per block; the same
-properties are concurrent assertions in the RTL and run in every simulation.
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run_formal.sh``, SymbiYosys, two proofs at a time) runs every
+task of every ``.sby`` file in ``dv/formal`` and prints one line per proof with its result,
+engine, depth and times; it fails on a failed, undecided or timed-out proof and on a missing
+tool. Each block has a wrapper (``<module>_props.sv``) that instantiates it with free inputs
+under the environment rules the block's own assertions state (assumed there), with reset in
+the first cycle, and one-expression assertions with explicit previous-cycle registers (the
+form Yosys reads); the same properties are concurrent assertions at the end of the RTL
+module and run in every simulation. Every proof is a full proof (property-directed
+reachability, ``abc pdr``, or k-induction, ``smtbmc yices``) unless marked bounded. Small
+parameter values keep them fast:
+
+* ``idn_fifo`` (flop depth 4 and 3, fall-through depth 3, RAM-backed depth 5; PDR): count,
+  ready, valid, stability and data order against a reference queue.
+* ``idn_rr_arb`` (``N = 4``; PDR): one-hot, grant to a requester, work conservation,
+  fairness, grant hold and lock.
+* ``idn_credit_cnt`` (``MAX = 5``, one and two returns per cycle; k-induction): bounds,
+  reference count, step.
+* ``idn_wrr_arb`` (``N = 4`` with ``WEIGHT_W = 2``, ``N = 3`` with ``WEIGHT_W = 3``;
+  weights free and changing at any time; PDR): one-hot grant only to a requester, a grant
+  whenever the arbiter is free and someone requests, one turn owner, an unacknowledged grant
+  held, a locked grant only to its owner; ``cancel_i`` frees the arbiter and leaves the turn
+  state as it was (no transfer counted); fairness: a waiting requester sees at most
+  ``(N - 1) * (2^WEIGHT_W - 1)`` transfers of others, and, while no weight changes, at most
+  the sum of the others' weights (0 counting as 1); weights honoured per turn: while ``j``
+  waits, ``i`` has at most ``max(weight_i[i], 1)`` transfers, and within its turn the free
+  arbiter grants the turn owner while it requests; the index output.
+* ``idn_onehot_to_bin`` (``N = 1, 5, 8, 16``; k-induction, combinational): for every one-hot
+  input the output is the index of its set bit, zero for a zero input.
+* ``idn_fifo_async`` (flop storage; depth 4 and 2 with two synchronizer stages, depth 8
+  with three; PDR): both clocks are free inputs of the solver's global step (SymbiYosys
+  ``multiclock on``), so in each step either clock, both or neither rises: every
+  interleaving and ratio of the two domains, simultaneous edges included. The synchronizers
+  are ideal flop chains; a sample taken while a Gray pointer changes one bit gives the old
+  or the new pointer, which the one-bit step property makes safe. Both resets are asserted
+  in the first step only. Proved: each Gray pointer is the code of its binary pointer and
+  changes at most one bit per clock of its domain; the occupancy (write minus read binary
+  pointer) stays within ``DEPTH``; a push is accepted only below ``DEPTH`` entries and a pop
+  only above zero; each side's level against the synchronized far pointer stays within
+  ``DEPTH``; full and empty are the compares with the far pointer seen at the last clock of
+  their domain, so when each was computed from the far side's current pointer they mean
+  exactly ``DEPTH`` and zero entries and are never set at once. With a far pointer still in
+  flight the flags are only pessimistic, and both can be set together (a FIFO filled by a
+  fast writer before the reader has seen the first word); that is intended. The RAM-backed
+  storage (``USE_RAM = 1``) shares the pointer and flag logic and is not in the proof.
+* ``idn_buf_alloc`` and ``idn_sched_rtq``: see the buffer manager and die scheduler
+  chapters (Formal proof).
+
+Measured with ``make formal`` (two at a time):

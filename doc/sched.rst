@@ -315,7 +315,13 @@ response only when outstanding; program take only of an allowed head; credit bou
 ``rec_ev_o``, ``res_req_o``, ``res_rel_o``, ``prog_fetch_o`` and the fetch queue; the retry
 request port: always ready, a tag at most once in the per-die lists (so no list overflows),
 the hand-over only to a die whose request register is free, one-hot hand-over, the command
-store request held until granted; a read's ``DATA_DONE`` never after its own ``TIMEOUT`` and
+store request held until granted, no read of the next-pointer or request RAM whose data is
+used meeting a write of its word, and against a simulation-only reference (per die its
+listed requests in arrival order and its counted done requests): every hand-over is the
+die's oldest listed request, whole, or one of its counted done requests (in order per die,
+nothing lost, duplicated or invented), and a ready die with a request waiting gets one
+within ``2 * NUM_DIES + 8`` cycles not counting the cycles the command store holds the
+port's read; a read's ``DATA_DONE`` never after its own ``TIMEOUT`` and
 its ``TIMEOUT`` never after its own ``DATA_DONE`` (per channel); one-hot builder take; the
 request at the port fits the free count; the reach matrix holds the dependency matrix; in
 the selection (``idn_sched_sel``): one-hot oldest choices, nothing offered while a build is
@@ -324,6 +330,26 @@ a die owing a follower offers only that kind, the in-flight bound of what is off
 reservation names an eligible queued read with at most two reads reserved ahead, a program
 allowed to reserve reaches no read without slots; the liveness bound per entry (see
 Liveness).
+
+Formal proof
+------------
+
+``dv/formal/idn_sched_rtq.sby`` (``make formal``; a wrapper that instantiates the retry
+request port in a small configuration: the boot configuration with two tags and two dies)
+proves by property-directed reachability, for any input sequence under the port's rules, the
+properties of the retry request port above: hand-over to one ready die, per-die order of the
+listed requests with their fields (one bit of each request field besides the tag and the
+flags is compared, since every bit takes the same RAM word and register; the command fields
+are checked through the page field, which the command store model fills with the tag),
+counted done requests, the wait bound, no RAM read meeting a write of its word, done counts
+within range, the command store request held. Environment: a request names a tag with a
+command and not in the cycle of a command of that tag; a tag has at most one listed request
+outstanding (from the port until its die takes it) and a command reuses a tag only without
+one; done requests without restore may come at any time, fewer than ``NUM_TAGS`` waiting;
+a die's ready falls only when it takes a request; the command store grants only a request,
+within two cycles. Two tags on three dies also passes (about 190 CPU-seconds, not run by
+``make formal``); four tags on two dies does not close within ten minutes, so lists longer
+than two tags are checked in simulation only.
 
 Test
 ----

@@ -19,9 +19,13 @@ Levels
 
 * Common cells: one bench per cell (FIFOs with back-pressure and reset in mid-traffic,
   asynchronous FIFO at a 2.0/2.5 ns clock ratio in both directions, synchronizers,
-  arbiters with fairness checks, credit counter, RAM wrappers). SymbiYosys proves the
-  synchronous FIFO, the round-robin arbiter and the credit counter; the same properties
-  are concurrent assertions run in Verilator.
+  arbiters with fairness checks, credit counter, RAM wrappers).
+* Formal (``make formal``, part of CI): SymbiYosys proves the synchronous FIFO, the
+  round-robin and weighted round-robin arbiters, the credit counter, the one-hot encoder,
+  the asynchronous FIFO's pointers and flags, the buffer manager's reservation grant and
+  free-list counts and the retry request port's per-die queues, in small configurations
+  (common cells chapter, buffer manager and die scheduler chapters: Formal proof); the same
+  properties are concurrent assertions run in Verilator in every test.
 * Codec (the hardest unit, with its own bench): encoder parity, CRC and address tag bit for
   bit against galois at t = 4, 17, 40, 72 over GF(2^14) and t = 4, 8 over GF(2^13);
   syndromes, locators, error positions, corrected output and failure verdicts; t changing

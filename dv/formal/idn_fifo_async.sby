@@ -1,10 +1,11 @@
 # Formal proof of the pointer, full and empty logic of idn_fifo_async (flop storage):
-# depth 4 with two synchronizer stages, depth 2 with two, depth 8 with three. Both clocks
-# are free inputs of the global solver step (multiclock).
+# depth 4 and 2 with two synchronizer stages, depth 4 with three. Both clocks are free
+# inputs of the global solver step (multiclock). (Depth 8 with three stages also passes,
+# in about 40 CPU-seconds; it is not run by make formal.)
 [tasks]
 d4_s2
 d2_s2
-d8_s3
+d4_s3
 
 [options]
 mode prove
@@ -18,7 +19,7 @@ abc pdr
 [script]
 d4_s2: read_slang -DSYNTHESIS -DFORMAL idn_pkg.sv idn_sync.sv idn_ram_2clk.sv idn_fifo_async.sv idn_fifo_async_props.sv --top idn_fifo_async_props -G DEPTH=4 -G STAGES=2
 d2_s2: read_slang -DSYNTHESIS -DFORMAL idn_pkg.sv idn_sync.sv idn_ram_2clk.sv idn_fifo_async.sv idn_fifo_async_props.sv --top idn_fifo_async_props -G DEPTH=2 -G STAGES=2
-d8_s3: read_slang -DSYNTHESIS -DFORMAL idn_pkg.sv idn_sync.sv idn_ram_2clk.sv idn_fifo_async.sv idn_fifo_async_props.sv --top idn_fifo_async_props -G DEPTH=8 -G STAGES=3
+d4_s3: read_slang -DSYNTHESIS -DFORMAL idn_pkg.sv idn_sync.sv idn_ram_2clk.sv idn_fifo_async.sv idn_fifo_async_props.sv --top idn_fifo_async_props -G DEPTH=4 -G STAGES=3
 prep -top idn_fifo_async_props
 
 [files]

@@ -13,8 +13,8 @@
 //   hand-over goes to one die (a_give_onehot) whose ready is high (a_give_ready); it is that
 //   die's oldest listed request, whole, with the fields of its tag's command, or one of its
 //   counted done requests (a_give_order: in order, nothing duplicated or invented); while a
-//   die is ready and has a request waiting it gets one within WAIT_MAX cycles
-//   (a_give_bound: nothing lost or stuck); no read of a tag-indexed RAM whose data is used
+//   die is ready and has a request waiting it gets one within WAIT_MAX cycles, not counting
+//   command store stalls (a_give_bound: nothing lost or stuck); no read of a tag-indexed RAM whose data is used
 //   meets a write of the same word (a_ram_no_collide); the done counts do not wrap
 //   (a_dn_no_wrap); the command store request is held until granted (a_ram_req_held).
 // Latency, handshakes: none (verification only).
@@ -54,10 +54,10 @@ module idn_sched_rtq_props
   localparam int unsigned DW = (ND > 1) ? $clog2(ND) : 1;
   localparam int unsigned TW = $clog2(NUM_TAGS);
   localparam int unsigned LW = TW + 1;  // list length, 0..NUM_TAGS
-  // Longest wait of a ready die with a request: every other die chosen once before it
-  // (each holds the choice for at most GNT_WAIT + 1 cycles), then its own three stages and
-  // the command store wait, plus the cycles from the port into the list.
-  localparam int unsigned WAIT_MAX = (ND + 1) * (GNT_WAIT + 1) + 6;
+  // Longest wait of a ready die with a request, in cycles without a command store stall
+  // (its read requested and not granted): every other die chosen once before it, then its
+  // own three stages and the two cycles from the port into the list (ND + 6), with margin.
+  localparam int unsigned WAIT_MAX = 2 * ND + 8;
   localparam int unsigned WAIT_W = $clog2(WAIT_MAX + 2);
 
   // The request bits compared: the tag, the flags and one bit of each other field. Every
@@ -257,7 +257,7 @@ module idn_sched_rtq_props
         wait_q[d] <= '0;
       end else if (((len_q[d] == '0) && (dn_q[d] == '0)) || !rt_ready[d] || rt_valid[d]) begin
         wait_q[d] <= '0;
-      end else if (32'(wait_q[d]) <= WAIT_MAX) begin
+      end else if ((32'(wait_q[d]) <= WAIT_MAX) && !(ram_req && !ram_gnt_i)) begin
         wait_q[d] <= wait_q[d] + WAIT_W'(1);
       end
     end

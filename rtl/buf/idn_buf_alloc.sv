@@ -503,6 +503,93 @@ module idn_buf_alloc #(
   a_push_not_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_v_q |-> !in_list_q[push_slot_q])
   else $error("idn_buf_alloc: slot %0d freed twice", push_slot_q);
+  // Reference counts, for the checks below only: slots reserved and not yet freed (all and
+  // programs), the frees granted in the last cycle (the release walker's included), the
+  // reservation in progress (its count, cycles since the grant up to the count, pops still to
+  // issue).
+  cnt_t                 sva_out_q;
+  cnt_t                 sva_out_prog_q;
+  logic                 sva_prev_free_q;
+  logic                 sva_prev_free_prog_q;
+  logic                 sva_busy_q;
+  logic [REQ_CNT_W-1:0] sva_cnt_q;
+  logic [REQ_CNT_W-1:0] sva_issue_q;
+  logic [REQ_CNT_W+1:0] sva_age_q;
+  logic                 sva_free_any;
+  logic                 sva_fits;
+  cnt_t                 sva_due;
+  cnt_t                 sva_ptr_occ;
+  assign sva_free_any = free_gnt != '0;
+  assign sva_fits = (cnt_t'(res_req_i.count) <= cnt_t'(N) - sva_out_q - cnt_t'(sva_prev_free_q))
+                    && (!res_req_i.prog
+                        || ((CNT_W + 1)'(sva_out_prog_q) + (CNT_W + 1)'(sva_prev_free_prog_q)
+                            + (CNT_W + 1)'(res_req_i.count) <= (CNT_W + 1)'(quota_eff)));
+  assign sva_due = free_cnt_q + (sva_busy_q ? cnt_t'(sva_issue_q) : '0);
+  assign sva_ptr_occ = (wr_ptr_q >= rd_ptr_q) ? cnt_t'(sidx_t'(wr_ptr_q - rd_ptr_q)) :
+                                                cnt_t'(N) + cnt_t'(wr_ptr_q) - cnt_t'(rd_ptr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_out_q            <= '0;
+      sva_out_prog_q       <= '0;
+      sva_prev_free_q      <= 1'b0;
+      sva_prev_free_prog_q <= 1'b0;
+      sva_busy_q           <= 1'b0;
+      sva_cnt_q            <= '0;
+      sva_issue_q          <= '0;
+      sva_age_q            <= '0;
+    end else begin
+      sva_out_q <= sva_out_q + (res_grant ? cnt_t'(res_req_i.count) : '0) - cnt_t'(sva_free_any);
+      sva_out_prog_q <= sva_out_prog_q + ((res_grant && res_req_i.prog) ?
+                                          cnt_t'(res_req_i.count) : '0)
+                        - cnt_t'(sva_free_any && free_sel.prog);
+      sva_prev_free_q <= sva_free_any;
+      sva_prev_free_prog_q <= sva_free_any && free_sel.prog;
+      if (res_grant) begin
+        sva_busy_q  <= 1'b1;
+        sva_cnt_q   <= res_req_i.count;
+        sva_issue_q <= res_req_i.count - REQ_CNT_W'(1);
+        sva_age_q   <= '0;
+      end else begin
+        if (rsp_v_q && res_rsp_ready_i) sva_busy_q <= 1'b0;
+        if (sva_busy_q && (sva_age_q < (REQ_CNT_W + 2)'(sva_cnt_q))) begin
+          sva_age_q <= sva_age_q + 1'b1;
+        end
+        if (pop) sva_issue_q <= sva_issue_q - REQ_CNT_W'(1);
+      end
+    end
+  end
+
+  // The free count is conserved: every slot is free, reserved, or freed in the last cycle
+  // (not yet counted); the program-held count likewise.
+  a_free_cnt_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !init_q |-> free_cnt_q == cnt_t'(N) - sva_out_q - cnt_t'(sva_prev_free_q));
+  a_prog_held_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prog_held_q == sva_out_prog_q + cnt_t'(sva_prev_free_prog_q));
+  // All or nothing, in arrival order: the request at the port is granted exactly when it
+  // fits (initialized, no reservation in progress, count within the free slots and, for a
+  // program, within the quota in force), so a fitting head is never held.
+  a_res_grant_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_req_valid_i |-> res_req_ready_o == (!init_q && !sva_busy_q && sva_fits));
+  // count pops, one per cycle from the grant; the response count + 1 cycles after it.
+  a_res_pops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop == (res_grant || (sva_busy_q && (sva_issue_q != '0))));
+  a_res_rsp_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_rsp_valid_o == (sva_busy_q && (sva_age_q >= (REQ_CNT_W + 2)'(sva_cnt_q))));
+  // The free-list pointers span the free count plus the pops still to issue; the RAM never
+  // reads the word it writes.
+  a_list_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sva_due == cnt_t'(N)) ? (wr_ptr_q == rd_ptr_q) : (sva_ptr_occ == sva_due));
+  a_fl_no_collide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(pop && fl_wr_en && (rd_ptr_q == wr_ptr_q)));
+
   for (genvar i = 0; i < N_FREE; i++) begin : g_sva_free
     a_free_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -325,6 +325,95 @@ module idn_sched_rtq
   a_dn_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_v_q && b_dn_q |-> (dn_q[b_die] < (TW + 1)'(CFG.NUM_TAGS)));
+  // The RAM reads whose data is used never meet a write of the same word: the next word of
+  // a tag leaving G1, and its request word.
+  a_ram_no_collide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    g1_go && !g1_dn_q |-> !(nx_wr && (tail_q[b_die] == g1_tag_q)) &&
+                          !(a_in && (TW'(retry_i.tag) == g1_tag_q)));
+
+  localparam int unsigned WAIT_MAX = 2 * NUM_DIES + 8;
+  localparam int unsigned WAIT_W = $clog2(WAIT_MAX + 2);
+
+  // Reference of the port, for the checks below only: per die its listed requests in
+  // arrival order (a ring of NUM_TAGS words, a tag being listed at most once) and its counted
+  // done requests; the die of each tag as its command was accepted.
+  logic           [    DW-1:0] sva_die_of  [CFG.NUM_TAGS];
+  idn_retry_req_t              sva_ring    [    NUM_DIES] [CFG.NUM_TAGS];
+  logic           [    TW-1:0] sva_head    [    NUM_DIES];
+  logic           [      TW:0] sva_len     [    NUM_DIES];
+  logic           [      TW:0] sva_dn      [    NUM_DIES];
+  logic           [    DW-1:0] sva_in_die;
+  logic                        sva_in_dn;
+  logic           [    DW-1:0] sva_out_die;
+  logic                        sva_out_dn;
+  logic                        sva_give_ok;
+  logic           [WAIT_W-1:0] sva_wait_q  [    NUM_DIES];
+
+  assign sva_in_die = sva_die_of[TW'(retry_i.tag)];
+  assign sva_in_dn  = retry_i.done && !retry_i.restore;
+  assign sva_out_dn = rt_o.req.done && !rt_o.req.restore;
+
+  always_comb begin
+    sva_out_die = '0;
+    for (int d = 0; d < NUM_DIES; d++) begin
+      if (rt_valid_o[d]) sva_out_die = DW'(d);
+    end
+    sva_give_ok = sva_out_dn ? ((sva_dn[sva_out_die] != '0) && (rt_o.req == SCH_RT_DONE)) :
+                  ((sva_len[sva_out_die] != '0) &&
+                   (rt_o.req == sva_ring[sva_out_die][sva_head[sva_out_die]]));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i) begin
+      sva_die_of[cmd_tag_i] <= cmd_die_i;
+    end
+  end
+
+  for (genvar d = 0; d < NUM_DIES; d++) begin : g_sva_die
+    logic in_list;
+    logic in_cnt;
+    logic out_list;
+    logic out_cnt;
+    assign in_list  = a_in && !sva_in_dn && (sva_in_die == DW'(d));
+    assign in_cnt   = a_in && sva_in_dn && (sva_in_die == DW'(d));
+    assign out_list = rt_valid_o[d] && !sva_out_dn;
+    assign out_cnt  = rt_valid_o[d] && sva_out_dn;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sva_head[d]   <= '0;
+        sva_len[d]    <= '0;
+        sva_dn[d]     <= '0;
+        sva_wait_q[d] <= '0;
+      end else begin
+        sva_head[d] <= sva_head[d] + TW'(out_list);
+        sva_len[d]  <= sva_len[d] + (TW + 1)'(in_list) - (TW + 1)'(out_list);
+        sva_dn[d]   <= sva_dn[d] + (TW + 1)'(in_cnt) - (TW + 1)'(out_cnt);
+        if (((sva_len[d] == '0) && (sva_dn[d] == '0)) || !rt_ready_i[d] || rt_valid_o[d]) begin
+          sva_wait_q[d] <= '0;
+        end else if ((32'(sva_wait_q[d]) <= WAIT_MAX) && !(ram_req_o && !ram_gnt_i)) begin
+          sva_wait_q[d] <= sva_wait_q[d] + WAIT_W'(1);
+        end
+      end
+    end
+    always_ff @(posedge clk_i) begin
+      if (in_list) begin
+        sva_ring[d][TW'(sva_head[d]+TW'(sva_len[d]))] <= retry_i;
+      end
+    end
+    // A ready die with a request waiting gets one within WAIT_MAX cycles, not counting the
+    // cycles the command store holds this port's read (every other die chosen once first,
+    // then the three stages and the two cycles from the port into the list).
+    a_give_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(sva_wait_q[d]) <= WAIT_MAX)
+    else $error("idn_sched_rtq: die %0d ready with a request waiting too long", d);
+  end
+
+  // Every hand-over is the die's oldest listed request, whole, or one of its counted done
+  // requests: in order per die, nothing lost, duplicated or invented.
+  a_give_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rt_valid_o != '0) |-> sva_give_ok)
+  else $error("idn_sched_rtq: hand-over to die %0d out of order or unknown", sva_out_die);
 `endif
 
 endmodule
