@@ -148,9 +148,10 @@ environment keeps the port rules: a waiting request or free holds its value, cou
   same properties are the assertions above.
 * ``s4_slots``: the environment frees the very slots it was given (a slot reserved, its
   response taken, not yet freed, one port at a time, ``prog`` as reserved), and the slot
-  checks are added: every popped slot is in the free list (reference bitmap), the response
-  names the first slot popped, the slots in the free list number the free count plus the
-  pops due.
+  checks run (full proof, PDR): every popped slot is in the free list (reference bitmap),
+  the response names the first slot popped, the slots in the free list number the free
+  count plus the pops due. The count checks are not repeated there: the environment of
+  ``s4`` includes every behaviour of this one.
 
 Verification
 ------------

@@ -28,9 +28,9 @@ module idn_buf_alloc_props
     parameter int unsigned SLOTS    = 4,
     parameter int unsigned PLANES   = 1,
     parameter int unsigned SPP      = 2,
-    // 1: the environment frees the very slots it was given and the slot checks run; 0: it
-    //   frees any slot index, as many as it holds, and only the count and pointer checks run
-    //   (the RAM contents then do not matter, so the proof closes by induction)
+    // 1: the environment frees the very slots it was given and only the slot checks run; 0:
+    //   it frees any slot index, as many as it holds, and the count and pointer checks run
+    //   (the RAM contents then do not matter; this environment includes the other one)
     parameter bit          SLOT_ENV = 1'b0
 ) (
     input logic                           clk_i,
@@ -299,24 +299,28 @@ module idn_buf_alloc_props
 
   always @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
-      // a_init
-      assert (init_done || (!res_req_ready && (free_ready == '0) && (out_q == '0)));
-      assert (!init_done || (free_count == u_dut.free_cnt_q));
-      // a_free_cnt_conserved, a_prog_held_conserved
-      assert (!init_done || (u_dut.free_cnt_q == n_free_ref));
-      assert (u_dut.prog_held_q == out_prog_q + prev_acc_prog_q);
-      // a_res_grant_fits
-      assert (!res_req_valid_i || (res_req_ready == (init_done && !busy_q && fits)));
-      // a_res_rsp_time: the response count + 1 cycles after the grant, one per grant
-      assert (res_rsp_valid == (busy_q && (age_q >= (CW + 2)'(cnt_q))));
-      assert (!pop_v || (busy_q && (left_q != '0)));
-      assert (!(busy_q && (age_q >= (CW + 2)'(cnt_q))) || (left_q == '0));
-      // The pops: one per cycle from the grant, count in all
-      assert (u_dut.pop == (grant || (busy_q && (issue_q != '0))));
-      // a_list_conserved: the free-list pointers hold the free count plus the pops due
-      assert ((n_due == CW'(N)) ? (u_dut.wr_ptr_q == u_dut.rd_ptr_q) : (n_ptr == n_due));
-      // a_fl_no_collide
-      assert (!(u_dut.pop && u_dut.fl_wr_en && (u_dut.rd_ptr_q == u_dut.wr_ptr_q)));
+      // The count and pointer checks run with the wider environment only: it includes every
+      // behaviour of the slot environment, so they hold there too.
+      if (!SLOT_ENV) begin
+        // a_init
+        assert (init_done || (!res_req_ready && (free_ready == '0) && (out_q == '0)));
+        assert (!init_done || (free_count == u_dut.free_cnt_q));
+        // a_free_cnt_conserved, a_prog_held_conserved
+        assert (!init_done || (u_dut.free_cnt_q == n_free_ref));
+        assert (u_dut.prog_held_q == out_prog_q + prev_acc_prog_q);
+        // a_res_grant_fits
+        assert (!res_req_valid_i || (res_req_ready == (init_done && !busy_q && fits)));
+        // a_res_rsp_time: the response count + 1 cycles after the grant, one per grant
+        assert (res_rsp_valid == (busy_q && (age_q >= (CW + 2)'(cnt_q))));
+        assert (!pop_v || (busy_q && (left_q != '0)));
+        assert (!(busy_q && (age_q >= (CW + 2)'(cnt_q))) || (left_q == '0));
+        // The pops: one per cycle from the grant, count in all
+        assert (u_dut.pop == (grant || (busy_q && (issue_q != '0))));
+        // a_list_conserved: the free-list pointers hold the free count plus the pops due
+        assert ((n_due == CW'(N)) ? (u_dut.wr_ptr_q == u_dut.rd_ptr_q) : (n_ptr == n_due));
+        // a_fl_no_collide
+        assert (!(u_dut.pop && u_dut.fl_wr_en && (u_dut.rd_ptr_q == u_dut.wr_ptr_q)));
+      end
       if (SLOT_ENV) begin
         // a_pop_owned
         assert (!pop_v || in_list_q[pop_slot]);

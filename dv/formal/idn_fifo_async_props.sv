@@ -16,7 +16,8 @@
 //   empty likewise), so full and empty both computed from the far side's current pointer
 //   mean exactly DEPTH and zero entries and are never set at once (a_flags_exact,
 //   a_not_full_and_empty). With the far pointer still in flight both flags are only
-//   pessimistic, and both can be set (a full FIFO not yet seen by the reader).
+//   pessimistic, and both can be set (a full FIFO not yet seen by the reader): the cover
+//   statements, run by idn_fifo_async_cover.sby, reach both flags set and full with no entry.
 // Latency, handshakes: none (verification only).
 module idn_fifo_async_props #(
     parameter int unsigned DEPTH  = 4,
@@ -148,6 +149,10 @@ module idn_fifo_async_props #(
       assert (!rd_exact || (u_dut.rd_empty_q == (occ == '0)));
       // a_not_full_and_empty
       assert (!(wr_exact && rd_exact && u_dut.wr_full_q && u_dut.rd_empty_q));
+      // Reachable (idn_fifo_async_cover.sby): both flags set with a far pointer in flight,
+      // full with no entry left.
+      cover (u_dut.wr_full_q && u_dut.rd_empty_q);
+      cover (u_dut.wr_full_q && (occ == '0));
     end
   end
 

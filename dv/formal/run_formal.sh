@@ -5,8 +5,8 @@
 # timed-out (IDN_FORMAL_TIMEOUT seconds of wall clock, default 600) or crashed proof, or a
 # missing tool, fails the run. One line per task: PASS or FAIL, the engine, its depth (PDR:
 # the highest frame reached before the invariant closed; k-induction: the induction length
-# k and the base case depth; a bounded check: its depth, marked bounded) and the wall-clock
-# and CPU seconds. Work directories go under WORK_DIR (default build/formal).
+# k and the base case depth; a bounded check: its depth, marked bounded; a cover run: its
+# depth, every cover statement reached) and the wall-clock and CPU seconds. Work directories go under WORK_DIR (default build/formal).
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 work=${1:-build/formal}
@@ -51,7 +51,10 @@ one() {  # file task
         sort -n | tail -1)
       depth="frame ${depth:-?}";;
     smtbmc*)
-      if [ "$mode" = prove ]; then
+      if [ "$mode" = cover ]; then
+        depth="cover, all reached within depth $(awk '$1 == "depth" {print $2; exit}' \
+          "$here/$file")"
+      elif [ "$mode" = prove ]; then
         local d s
         d=$(grep -oE 'Trying induction in step [0-9]+' "$log" | head -1 | grep -oE '[0-9]+$')
         s=$(grep -oE 'Trying induction in step [0-9]+' "$log" | tail -1 | grep -oE '[0-9]+$')
