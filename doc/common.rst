@@ -390,20 +390,22 @@ parameter values keep them fast:
   chapters (Formal proof).
 
 Measured with ``make formal`` (two proofs at a time, on a shared 8-core machine under a
-load of about 10): 21 proofs, 129 s wall clock, 226 CPU-seconds in all. Per proof, engine,
-depth (PDR: highest frame reached; k-induction: induction length) and CPU-seconds:
+load of about 10): 21 proofs, 109 s wall clock, 213 CPU-seconds in all (an earlier run of
+the same proofs: 129 s, 226 CPU-seconds; the frames and times of a PDR run move with small
+changes of the netlist and with the load). Per proof, engine, depth (PDR: highest frame
+reached; k-induction: induction length) and CPU-seconds:
 
 ==========================================  ==================  ==================  =====
 Proof (task)                                Engine              Depth               CPU s
 ==========================================  ==================  ==================  =====
-``idn_buf_alloc`` s4, s5, s4_slots          PDR                 frames 97, 132, 28  19, 61, 81
+``idn_buf_alloc`` s4, s5, s4_slots          PDR                 frames 40, 94, 28   8, 35, 89
 ``idn_credit_cnt`` max5_ret1, max5_ret2     k-induction         k = 2 (base 20)     0, 0
 ``idn_fifo`` d4, d3, d3_ft, d5_ram          PDR                 frames 13 to 16     1 in all
-``idn_fifo_async`` d4_s2, d2_s2, d4_s3      PDR                 frames 42, 38, 55   4, 0, 10
+``idn_fifo_async`` d4_s2, d2_s2, d4_s3      PDR                 frames 40, 38, 54   2, 0, 10
 ``idn_fifo_async_cover`` d4_s2              cover (smtbmc)      depth 24            0
 ``idn_onehot_to_bin`` n1, n5, n8, n16       k-induction         k = 1               0
 ``idn_rr_arb`` n4                           PDR                 frame 7             0
-``idn_sched_rtq`` t2_d2                     PDR                 frame 20            33
+``idn_sched_rtq`` t2_d2                     PDR                 frame 32            50
 ``idn_wrr_arb`` n4_w2, n3_w3                PDR                 frames 15, 18       4, 5
 ==========================================  ==================  ==================  =====
 

@@ -1,26 +1,21 @@
 // idn_buf_alloc_props: formal wrapper of idn_buf_alloc (reservations, free list, frees).
 // Function: a small configuration (BUF_SECTORS slots, MAX_RD = PLANES x sectors per page,
-//   otherwise the boot configuration), two free ports, free reservation requests, response
-//   ready and program quota under the environment rules of the allocator, assumed here and
-//   asserted there: a waiting request, or free, holds its value (a_res_req_stable,
-//   a_free_stable), counts are 1..BUF_SECTORS (a_res_count_range), a free names a slot the
-//   environment holds (given by a reservation whose response was taken, not yet freed, at
-//   most one port at a time, prog as reserved: a_push_not_owned, a_prog_held_range). The
-//   lookup and release ports are idle (not covered by this proof). A reference keeps the
-//   slots reserved and not yet freed (all and programs), the reservation in progress and a
-//   bitmap of the slots in the free list. One-expression assertions: the free count is
-//   conserved: BUF_SECTORS minus the slots reserved minus the free accepted in the last
-//   cycle (a_free_cnt_conserved), the program-held count likewise (a_prog_held_conserved);
-//   the request is granted exactly when it fits: initialized, no reservation in progress,
-//   count within the free slots and, for a program, within the quota in force
-//   (a_res_grant_fits: all its slots are free, and a fitting head is never held, so grants
-//   follow the arrival order at the port); each grant pops exactly count distinct slots of
-//   the free list, one per cycle, and answers count + 1 cycles after the grant with the
-//   first (a_res_rsp_time, a_pop_owned, a_rsp_head); the slots in the free list number the
-//   free count plus the pops still due (a_list_conserved); the free-list RAM never reads
-//   the word it writes (a_fl_no_collide); nothing is accepted before the free list is
-//   initialized, and then the free count is BUF_SECTORS (a_init); the program-held count
-//   stays within BUF_SECTORS - MAX_RD (a_quota_room).
+//   else the boot configuration), two free ports, lookups and releases idle (not covered),
+//   free requests, response ready and quota under the allocator's rules, assumed here and
+//   asserted there: a waiting request or free holds its value (a_res_req_stable,
+//   a_free_stable), counts 1..BUF_SECTORS (a_res_count_range); a free names a held slot
+//   (SLOT_ENV: one given by a reservation whose response was taken, not yet freed, one port
+//   at a time, prog as reserved; else any index, no more frees than slots held). Against
+//   reference counts, one-expression assertions as in idn_buf_alloc: the free and
+//   program-held counts conserved (a_free_cnt_conserved, a_prog_held_conserved); the
+//   request granted exactly when it fits, so all its slots are free and a fitting head is
+//   never held (a_res_grant_fits); count pops, one per cycle, and the response count + 1
+//   cycles after the grant (a_res_pops, a_res_rsp_time); the free-list pointers span the
+//   free count plus the pops due (a_list_conserved) and the RAM never reads the word it
+//   writes (a_fl_no_collide); nothing accepted before initialization (a_init); the quota
+//   room (a_quota_room). SLOT_ENV, against a bitmap of the slots in the free list: every
+//   popped slot is in it (a_pop_owned), the response names the first popped (a_rsp_head),
+//   the bitmap holds the free count plus the pops due.
 // Latency, handshakes: none (verification only).
 module idn_buf_alloc_props
   import idn_pkg::*;
@@ -282,8 +277,9 @@ module idn_buf_alloc_props
   logic [CW-1:0] n_due;  // entries between the free-list pointers
   logic [CW-1:0] n_ptr;
   assign n_due = u_dut.free_cnt_q + (busy_q ? issue_q : '0);
-  assign n_ptr = (u_dut.wr_ptr_q >= u_dut.rd_ptr_q) ? CW'(u_dut.wr_ptr_q - u_dut.rd_ptr_q) :
-                                                     CW'(N) + CW'(u_dut.wr_ptr_q) - CW'(u_dut.rd_ptr_q);
+  assign n_ptr = (u_dut.wr_ptr_q >= u_dut.rd_ptr_q) ?
+      CW'(u_dut.wr_ptr_q - u_dut.rd_ptr_q) :
+      CW'(N) + CW'(u_dut.wr_ptr_q) - CW'(u_dut.rd_ptr_q);
   logic [CW-1:0] n_list;
   logic [CW-1:0] n_free_ref;
   logic          fits;

@@ -1,23 +1,20 @@
 // idn_fifo_async_props: formal wrapper of idn_fifo_async (flop storage).
 // Function: both clocks are free inputs of the solver's global step (SymbiYosys multiclock):
 //   in each step either clock, both or neither may rise, so every interleaving and ratio of
-//   the two domains is covered, simultaneous edges included. The synchronizers are ideal
-//   (a flop chain); a sample taken while a Gray pointer changes one bit gives the old or the
-//   new pointer, which the one-bit-step assertions make safe. Both resets are asserted in
-//   the first step and released together. Free write valid, data and read ready.
-//   Assertions (immediate, checked in every global step; the previous values are registers
-//   in the pointer's own domain); their concurrent SVA in idn_fifo_async: each Gray pointer
-//   is the Gray code of its binary pointer (a_gray_code) and changes at most one bit per
-//   clock of its domain (a_wr_gray_step, a_rd_gray_step); the occupancy (write minus read
-//   binary pointer) never exceeds DEPTH (a_occ_max); a push is accepted only below DEPTH
-//   entries and a pop only above zero (a_push_room, a_pop_avail); each side's level against
-//   the synchronized far pointer stays within DEPTH (a_wr_level, a_rd_level); full is the
-//   compare of the write pointer with the far pointer seen at the last write clock (and
-//   empty likewise), so full and empty both computed from the far side's current pointer
-//   mean exactly DEPTH and zero entries and are never set at once (a_flags_exact,
-//   a_not_full_and_empty). With the far pointer still in flight both flags are only
-//   pessimistic, and both can be set (a full FIFO not yet seen by the reader): the cover
-//   statements, run by idn_fifo_async_cover.sby, reach both flags set and full with no entry.
+//   the domains is covered, simultaneous edges included. The synchronizers are ideal flop
+//   chains; a sample taken while a Gray pointer changes one bit gives the old or the new
+//   pointer, which the one-bit-step assertions make safe. Both resets are asserted in the
+//   first step only. Free write valid, data and read ready. Immediate assertions, checked
+//   in every step (previous values registered in the pointer's own domain), and their SVA
+//   in idn_fifo_async: Gray code of the binary pointers (a_wr_gray_code, a_rd_gray_code),
+//   one bit per clock (a_wr_gray_step, a_rd_gray_step); occupancy within DEPTH (a_occ_max);
+//   a push only below DEPTH entries, a pop only above zero (a_push_room, a_pop_avail);
+//   levels against the synchronized far pointers (a_wr_level, a_rd_level); full and empty
+//   are the compares with the far pointer seen at the last clock of their domain, so
+//   computed from the far side's current pointer they are exact (a_wr_flag_exact,
+//   a_rd_flag_exact) and never both set (a_not_full_and_empty). With a far pointer in flight
+//   they are only pessimistic: the cover statements (idn_fifo_async_cover.sby) reach both
+//   set, and full with no entry.
 // Latency, handshakes: none (verification only).
 module idn_fifo_async_props #(
     parameter int unsigned DEPTH  = 4,
@@ -124,7 +121,7 @@ module idn_fifo_async_props #(
 
   always @(*) begin
     if (rst_ni) begin
-      // a_gray_code
+      // a_wr_gray_code, a_rd_gray_code
       assert ((u_dut.wr_gray_q == bin2gray(
           u_dut.wr_bin_q
       )) && (u_dut.rd_gray_q == bin2gray(
@@ -141,10 +138,11 @@ module idn_fifo_async_props #(
       // a_wr_level, a_rd_level
       assert ((u_dut.wr_bin_q - gray2bin(u_dut.rd_gray_wsync)) <= PW'(DEPTH));
       assert ((gray2bin(u_dut.wr_gray_rsync) - u_dut.rd_bin_q) <= PW'(DEPTH));
-      // a_flags_exact: the flags are the compares of the last clock of their domain ...
+      // The flags are the compares of the last clock of their domain ...
       assert (u_dut.wr_full_q == (u_dut.wr_gray_q == (wr_far_q ^ FULL_XOR)));
       assert (u_dut.rd_empty_q == (u_dut.rd_gray_q == rd_far_q));
-      // ... so with the far side's current pointer they are exact
+      // ... so with the far side's current pointer they are exact (a_wr_flag_exact,
+      // a_rd_flag_exact)
       assert (!wr_exact || (u_dut.wr_full_q == (occ == PW'(DEPTH))));
       assert (!rd_exact || (u_dut.rd_empty_q == (occ == '0)));
       // a_not_full_and_empty

@@ -1,22 +1,20 @@
 // idn_sched_rtq_props: formal wrapper of idn_sched_rtq.
-// Function: a small configuration (NUM_TAGS tags, NUM_CH x DIES_PER_CH dies, otherwise the
-//   boot configuration); free commands, retry requests, command store grants and die
-//   readiness under the environment rules of the retry port: a request names a tag with a
-//   command, in range, and not accepted in the same cycle as a command of that tag
-//   (a_tag_range, a_no_cmd_same_tag); a tag has at most one listed request outstanding
-//   (from the port until its die takes it), and a command reuses a tag only without one; a
-//   done request without restore (counted, not listed) may come at any time, fewer than
-//   NUM_TAGS of them waiting in all (a_dn_no_wrap); a die's ready falls only when it takes
-//   a request; the command store grants only a request and answers the cycle after, here
-//   with the tag in the page field. A reference model keeps per die the listed requests in
-//   arrival order and the counted done requests. One-expression assertions: every
-//   hand-over goes to one die (a_give_onehot) whose ready is high (a_give_ready); it is that
-//   die's oldest listed request, whole, with the fields of its tag's command, or one of its
-//   counted done requests (a_give_order: in order, nothing duplicated or invented); while a
-//   die is ready and has a request waiting it gets one within WAIT_MAX cycles, not counting
-//   command store stalls (a_give_bound: nothing lost or stuck); no read of a tag-indexed RAM whose data is used
-//   meets a write of the same word (a_ram_no_collide); the done counts do not wrap
-//   (a_dn_no_wrap); the command store request is held until granted (a_ram_req_held).
+// Function: a small configuration (NUM_TAGS tags, NUM_CH x DIES_PER_CH dies, else the boot
+//   configuration); free commands, retry requests, command store grants and die readiness
+//   under the retry port's rules: a request names a tag with a command, in range, not in
+//   the cycle of a command of that tag (a_tag_range, a_no_cmd_same_tag); a tag has at most
+//   one listed request outstanding (port to hand-over) and a command reuses a tag only
+//   without one; done requests without restore (counted, not listed) come at any time,
+//   fewer than NUM_TAGS waiting (a_dn_no_wrap); a die's ready falls only when it takes a
+//   request; the command store grants only a request, within GNT_WAIT cycles, and answers
+//   the cycle after with the tag in the page field. A reference keeps per die the listed
+//   requests in arrival order and the counted ones. One-expression assertions, as in
+//   idn_sched_rtq: hand-over to one ready die (a_give_onehot, a_give_ready); it is the die's
+//   oldest listed request with its command's fields, or a counted one (a_give_order: in
+//   order, nothing duplicated or invented); a ready die with a request waiting gets one
+//   within WAIT_MAX cycles without command store stalls (a_give_bound: nothing lost); no
+//   used RAM read meets a write of its word (a_ram_no_collide); done counts within range
+//   (a_dn_no_wrap); the command store request held (a_ram_req_held).
 // Latency, handshakes: none (verification only).
 module idn_sched_rtq_props
   import idn_pkg::*;
