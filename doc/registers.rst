@@ -34,9 +34,12 @@ Offset    Name               Acc   Reset         Fields
                                                  is erased
 0x002C    PROG_QUOTA         RW    BUF/2         [9:0] slots that programs may hold, at
                                                  most BUF - PLANES x SPP (a full-page read
-                                                 always fits: 352 datacenter, 8 boot); a
-                                                 larger value is refused (the register
-                                                 keeps its value) and sets QUOTA_ERR
+                                                 always fits: 352 datacenter, 8 boot) and
+                                                 at least PLANES x SPP (a two-plane
+                                                 full-page program fits: 32 datacenter, 8
+                                                 boot); a value outside these bounds is
+                                                 refused (the register keeps its value)
+                                                 and sets QUOTA_ERR
 0x0030    ADDR_FMT           RW    00000008      [3:0] PB: page bits of the row address
 0x0034    SUSP_CTRL          RW    040003E8      [23:0] minimum run time of a program or
                                                  erase before a suspend (cycles, 1000);

@@ -28,9 +28,6 @@ class dma_dlv_src;
       if (!vif.rst_n) begin
         flush();
       end else if (on && vif.deliver_ready) begin
-        // An unstop in the cycle of the accept ends the stop first (DMA chapter, Stop state
-        // and release); the event sink reports it again after the edge, which changes nothing.
-        if (vif.unstop_valid) sb.unstop(vif.unstop_tag, vif.cycle);
         if (q[0] < 0) sb.rel_accept(idn_tag_t'(-1 - q[0]), vif.cycle);
         else sb.dlv_accept(q[0], vif.cycle);
         void'(q.pop_front());

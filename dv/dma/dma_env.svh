@@ -76,8 +76,8 @@ class dma_env;
   function void idle_inputs();
     vif.abort_valid      = 1'b0;
     vif.abort_tag        = '0;
-    vif.unstop_valid     = 1'b0;
-    vif.unstop_tag       = '0;
+    vif.cmd_valid        = 1'b0;
+    vif.cmd_tag          = '0;
     vif.prog_fetch_valid = 1'b0;
     vif.deliver_valid    = 1'b0;
     vif.rd_dat_valid     = 1'b0;
@@ -123,13 +123,13 @@ class dma_env;
     vif.abort_valid = 1'b0;
   endtask
 
-  // The recovery engine's unstop pulse (an abort that found no command of the tag).
-  task unstop(idn_tag_t tag);
+  // The front end's acceptance of a new command of the tag.
+  task accept(idn_tag_t tag);
     @(negedge vif.clk);
-    vif.unstop_valid = 1'b1;
-    vif.unstop_tag   = tag;
+    vif.cmd_valid = 1'b1;
+    vif.cmd_tag   = tag;
     @(negedge vif.clk);
-    vif.unstop_valid = 1'b0;
+    vif.cmd_valid = 1'b0;
   endtask
 
   function void flush_sources();

@@ -1,6 +1,6 @@
 // dma_ev_sink: the recovery engine's DMA event input and the scheduler's prog_ready input.
-// Function: random ready on dma_ev; every event and every prog_ready pulse (no
-//   back-pressure) goes to the scoreboard.
+// Function: random ready on dma_ev; every event, every prog_ready pulse (no back-pressure),
+//   every abort and every command acceptance snoop goes to the scoreboard.
 class dma_ev_sink;
   virtual idn_dma_if                  vif;
   dma_sb                              sb;
@@ -17,8 +17,8 @@ class dma_ev_sink;
     forever begin
       bit rst, ev, er, pv, pe, av;
       idn_dma_ev_t e;
-      idn_tag_t pt, at, ut;
-      bit uv;
+      idn_tag_t pt, at, ct;
+      bit cv;
       @(posedge vif.clk);
       rst = vif.rst_n;
       ev  = vif.dma_ev_valid;
@@ -29,8 +29,8 @@ class dma_ev_sink;
       pe  = vif.prog_ready_err;
       av  = vif.abort_valid;
       at  = vif.abort_tag;
-      uv  = vif.unstop_valid;
-      ut  = vif.unstop_tag;
+      cv  = vif.cmd_valid;
+      ct  = vif.cmd_tag;
       // Phase 2: after every free, response and encode done of the same edge.
       #2;
       if (!rst) begin
@@ -40,7 +40,7 @@ class dma_ev_sink;
         if (pv) sb.prog_ready(pt, pe, vif.cycle);
         if (ev && er) sb.dma_ev(e, vif.cycle);
         if (av) sb.abort(at, vif.cycle);
-        if (uv) sb.unstop(ut, vif.cycle);
+        if (cv) sb.accept(ct, vif.cycle);
       end
       @(negedge vif.clk);
       vif.dma_ev_ready = vif.rst_n && ($urandom_range(99) >= bp);

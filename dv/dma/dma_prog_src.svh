@@ -28,9 +28,6 @@ class dma_prog_src;
       if (!vif.rst_n) begin
         flush();
       end else if (on && vif.prog_fetch_ready) begin
-        // An unstop in the cycle of the accept ends the stop first (DMA chapter, Stop state
-        // and release); the event sink reports it again after the edge, which changes nothing.
-        if (vif.unstop_valid) sb.unstop(vif.unstop_tag, vif.cycle);
         sb.prog_accept(q[0], vif.cycle);
         void'(q.pop_front());
         on = 1'b0;

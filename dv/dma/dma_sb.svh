@@ -28,7 +28,7 @@ class dma_sb;
   longint unsigned tag_stop[int];
   longint unsigned rel_pend[int];
   bit need_rel[int];
-  longint unsigned unstop_cyc;  // cycle of the last unstop pulse
+  longint unsigned accept_cyc;  // cycle of the last command acceptance
   int released_q[$];
   int chain_busy;
   // presented, not yet accepted memory requests (set by the AXI models every cycle)
@@ -181,12 +181,15 @@ class dma_sb;
     end
   endfunction
 
-  // An unstop of a tag (its abort found no command): the stop state ends with no answer.
-  function void unstop(idn_tag_t tag, longint unsigned cyc);
-    log($sformatf("unstop: tag %0d", tag));
-    unstop_cyc = cyc;
-    if (tag_stop.exists(tag) && (tag_stop[tag] < cyc)) tag_stop.delete(tag);
-    need_rel.delete(tag);
+  // The acceptance of a new command of a tag: a stop of the tag before it (an abort of the
+  // idle tag) ends with no answer; an abort in the same cycle applies to the new command.
+  function void accept(idn_tag_t tag, longint unsigned cyc);
+    log($sformatf("command accepted: tag %0d", tag));
+    accept_cyc = cyc;
+    if (tag_stop.exists(tag) && (tag_stop[tag] < cyc)) begin
+      tag_stop.delete(tag);
+      need_rel.delete(tag);
+    end
   endfunction
 
   // A release of a tag: the tag's stop state ends (an abort in the same cycle keeps it).

@@ -11,7 +11,8 @@
 //   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput), dma_stop
 //   (an abort before a program's fetch; a delivery queued after its tag's error drained),
 //   dma_relq (a release waiting for its tag's entries does not hold other deliveries),
-//   dma_unstop (a fetch of an aborted idle tag taken in the cycle of its unstop).
+//   dma_accept (a fetch of an aborted idle tag taken in the cycle after the acceptance of
+//   its new command; an abort in the acceptance cycle).
 class dma_test;
   typedef enum int {
     SGL_SIMPLE,
@@ -609,9 +610,9 @@ class dma_test;
         env.set_bp(0, 0);
         run_relq();
       end
-      "dma_unstop": begin
+      "dma_accept": begin
         env.set_bp(20, 20);
-        run_unstop();
+        run_accept();
       end
       "dma_tput": run_tput_dlv();
       "dma_tput_prog": run_tput_prog();
@@ -676,7 +677,7 @@ class dma_test;
   // waits for its slots (before the fetch) fetches nothing, frees its chain and ends with
   // prog_ready_err and DRAINED; after the release a new program of that tag is fetched. A
   // delivery of a tag whose write error has already drained is not written. A program of a
-  // tag whose abort found no command is fetched normally right after the unstop.
+  // tag whose abort found no command is fetched normally once its new command is accepted.
   task run_stop();
     int idx;
     int idx2;
@@ -746,75 +747,94 @@ class dma_test;
                 ));
       end
     end
-    // An abort of a tag with no command, ended by the recovery engine's unstop pulse two
-    // cycles later: a program of the tag presented right after it is fetched normally.
+    // An abort of a tag with no command, then the acceptance of a new command of the tag:
+    // a program of the tag presented right after it is fetched normally.
     wait_all();
     get_tag(tag);
     abort_lock.get();
     env.abort(tag);
     abort_lock.put();
-    env.unstop(tag);
+    env.accept(tag);
     tag_pool.push_front(tag);
     new_prog(1'b0, rand_t(), rand_mask(1'b0, CFG.T_MAX), SGL_RAND, 1'b0, idx);
     wait_all();
-    if (sb.progs[idx].f.tag != tag) sb.fail("bench: the unstopped tag was not reused");
+    if (sb.progs[idx].f.tag != tag) sb.fail("bench: the aborted idle tag was not reused");
     if (sb.progs[idx].pulse_ok != 1) begin
       sb.fail($sformatf(
-              "%s after an abort of its idle tag and the unstop did not %s",
+              "%s after an abort of its idle tag and a new acceptance did not %s",
               sb.progs[idx].name(),
               "complete normally"
               ));
     end
   endtask
 
-  // Directed (DMA chapter, Stop state and release): an abort of a tag with no command, then
-  // a program fetch of that tag presented and taken in the very cycle of the recovery
-  // engine's unstop pulse. The DMA takes the unstop first, so the program is fetched
-  // normally (before, the fetch read the stop bit still set and started in error). Then the
-  // same with the fetch two cycles after the unstop.
-  task run_unstop();
+  // Directed (DMA chapter, Stop state and release): an abort of a tag with no command, the
+  // front end's acceptance of a new command of the tag in the next cycle, and the program
+  // fetch of that command presented in the cycle after the acceptance (the earliest a
+  // scheduler could present it) and taken then: the acceptance ended the stop, so the
+  // program is fetched normally (k = 0). Then an abort in the very cycle of the acceptance
+  // (k = 1): the stop applies to the new command, so its fetch, presented in the next cycle,
+  // starts in error (nothing fetched, the chain freed, prog_ready_err and DRAINED); the tag is
+  // released before it is used again.
+  task run_accept();
     int idx;
     idn_tag_t tag;
     for (int k = 0; k < 2; k++) begin
       wait_all();
       get_tag(tag);
-      abort_lock.get();
-      env.abort(tag);
-      abort_lock.put();
-      env.psrc.gap_pct = 100;  // hold the fetch until the unstop's cycle
+      env.psrc.gap_pct = 100;  // hold the fetch until the cycle after the acceptance
       tag_pool.push_front(tag);
       new_prog(1'b0, rand_t(), rand_mask(1'b0, CFG.T_MAX), SGL_RAND, 1'b0, idx);
       if (sb.progs[idx].f.tag != tag) sb.fail("bench: the aborted idle tag was not reused");
       idle(4);
       #1;
-      // The source presents at the next falling edge, the same one that raises the unstop;
-      // the DMA has a free program entry, so the fetch is taken in the unstop's cycle (k =
-      // 0), or two cycles later (k = 1).
-      if (k == 0) begin
-        env.psrc.gap_pct = 0;
-        env.unstop(tag);
-      end else begin
-        env.unstop(tag);
-        idle(1);
-        #1;
-        env.psrc.gap_pct = 0;
-      end
+      abort_lock.get();
+      // Abort at the next falling edge; the acceptance one edge later (k = 0) or at the same
+      // edge (k = 1); the source presents one edge after the acceptance.
+      fork
+        env.abort(tag);
+        begin
+          if (k == 0) @(negedge vif.clk);
+          #1;
+          env.accept(tag);
+        end
+        begin
+          @(negedge vif.clk);
+          if (k == 0) @(negedge vif.clk);
+          #1;
+          env.psrc.gap_pct = 0;
+        end
+      join
+      abort_lock.put();
       wait_all();
-      if (sb.progs[idx].pulse_ok != 1) begin
-        sb.fail($sformatf(
-                "%s fetched %s the unstop of its idle tag did not complete normally",
-                sb.progs[idx].name(),
-                (k == 0) ? "in the cycle of" : "two cycles after"
-                ));
-      end
       if (k == 0) begin
-        if (sb.progs[idx].acc_cycle != sb.unstop_cyc) begin
+        if (sb.progs[idx].pulse_ok != 1) begin
           sb.fail($sformatf(
-                  "bench: the fetch was taken in cycle %0d, the unstop was in cycle %0d",
-                  sb.progs[idx].acc_cycle,
-                  sb.unstop_cyc
+                  "%s fetched in the cycle after the acceptance of its command (its tag's %s",
+                  sb.progs[idx].name(),
+                  "abort found no command) did not complete normally"
                   ));
         end
+      end else begin
+        if ((sb.progs[idx].pulse_err != 1) || (sb.progs[idx].ev_drained != 1) ||
+            (sb.progs[idx].frees != sb.progs[idx].nsec)) begin
+          sb.fail($sformatf(
+                  "%s aborted in the cycle of its acceptance: pulse_err %0d, DRAINED %0d, %0d %s",
+                  sb.progs[idx].name(),
+                  sb.progs[idx].pulse_err,
+                  sb.progs[idx].ev_drained,
+                  sb.progs[idx].frees,
+                  "frees"
+                  ));
+        end
+        while (!(tag inside {tag_pool})) idle(1);
+      end
+      if (sb.progs[idx].acc_cycle != sb.accept_cyc + 1) begin
+        sb.fail($sformatf(
+                "bench: the fetch was taken in cycle %0d, the acceptance was in cycle %0d",
+                sb.progs[idx].acc_cycle,
+                sb.accept_cyc
+                ));
       end
     end
   endtask

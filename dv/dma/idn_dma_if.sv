@@ -77,9 +77,9 @@ interface idn_dma_if (
   // Abort
   logic                     abort_valid;
   idn_pkg::idn_tag_t        abort_tag;
-  // Unstop pulse of the recovery engine (abort of a tag with no command)
-  logic                     unstop_valid;
-  idn_pkg::idn_tag_t        unstop_tag;
+  // Command accepted by the front end (snoop; ends the stop state of its tag)
+  logic                     cmd_valid;
+  idn_pkg::idn_tag_t        cmd_tag;
   // Bench cycle counter (incremented at every rising edge)
   longint unsigned          cycle;
   bit                       test_done;  // the test printed its verdict

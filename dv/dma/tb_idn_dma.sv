@@ -98,8 +98,8 @@ module tb_idn_dma;
       .sgl_valid_i       (dif.sgl_rsp_valid),
       .abort_valid_i     (dif.abort_valid),
       .abort_tag_i       (dif.abort_tag),
-      .unstop_valid_i    (dif.unstop_valid),
-      .unstop_tag_i      (dif.unstop_tag)
+      .cmd_valid_i       (dif.cmd_valid),
+      .cmd_tag_i         (dif.cmd_tag)
   );
 
   // Last-resort watchdog, above the test's own (which names what is pending).

@@ -4,7 +4,9 @@
 // descriptors, rings the tail doorbell, and reaps completions by phase bit: on the
 // completion interrupt (coalescing count and timeout, status cleared by write-one) or by
 // polling. Each reaped entry goes to the scoreboard; the head doorbell follows. Also: abort
-// by tag, error interrupt handling (logged and checked against what the test expects).
+// by tag, error interrupt handling (logged and checked against what the test expects), and
+// an immediate repost (arm_repost): a command armed for a tag is submitted on that tag as
+// soon as the reaper finds the tag's completion, before the next entry is reaped.
 class idn_fw;
   string name = "fw";
   idn_env_cfg cfg;
@@ -32,6 +34,8 @@ class idn_fw;
   int unsigned n_err_irq;
   semaphore sub_lock;
   bit stop_reaper = 0;
+  idn_cmd repost_cmd[int];  // tag -> command submitted on that tag when its completion lands
+  int unsigned repost_ring[int];
 
   function new(idn_env_cfg cfg, idn_reg_model regs, idn_axi_mem mem, idn_scoreboard sb,
                idn_ref_model refm, virtual idn_env_if evif);
@@ -187,6 +191,12 @@ class idn_fw;
     regs.write(regs.sq(r, idn_reg_model::SQ_TAIL), sq_tail[r]);
   endtask
 
+  // Arm an immediate repost of tag on ring r (the tag must be outstanding, not free).
+  function void arm_repost(int unsigned tag, idn_cmd c, int unsigned r);
+    repost_cmd[tag]  = c;
+    repost_ring[tag] = r;
+  endfunction
+
   task abort(int unsigned tag);
     regs.write(idn_reg_model::ABORT, tag);
   endtask
@@ -210,7 +220,17 @@ class idn_fw;
         c.cpl_cyc = evif.ccyc;
         if (c.ring != r) err($sformatf("%s: completion on CQ%0d", c.str(), r));
         sb.check_cpl(c, e);
-        tag_free.push_back(c.tag);
+        if (repost_cmd.exists(c.tag)) begin
+          // Tag reuse at once: the tag goes straight to its next command. With polling every
+          // cycle this is the first host cycle the completion is in memory.
+          idn_cmd nc = repost_cmd[c.tag];
+          int unsigned nr = repost_ring[c.tag];
+          repost_cmd.delete(c.tag);
+          repost_ring.delete(c.tag);
+          submit(nc, nr, c.tag);
+        end else begin
+          tag_free.push_back(c.tag);
+        end
         n_outstanding--;
         n_reaped++;
       end

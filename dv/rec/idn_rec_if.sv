@@ -38,8 +38,6 @@ interface idn_rec_if (
   logic                             cpl_ready;
   idn_err_ev_t                      err_ev;
   logic                             err_ev_valid;
-  idn_tag_t                         unstop_tag;
-  logic                             unstop_valid;
   idn_ctl_t                         ctl;
   logic                             abort_valid;
   idn_tag_t                         abort_tag;

@@ -5,7 +5,9 @@
 //   (deliveries, frees, retry requests, completions) that record every transfer with its
 //   cycle, and a count of error log events. Output readies take random back-pressure (bp_pct); the
 //   delivery ready is also gated by dlv_allow (-1: open; n >= 0: n more transfers), which
-//   models a DMA that cannot take deliveries.
+//   models a DMA that cannot take deliveries, and the retry ready by rtr_allow (likewise: a
+//   scheduler port that does not take a request). Every cycle with a completion presented
+//   is recorded (cpl_seen) with its tag.
 class rec_env;
   virtual idn_rec_if vif;
   idn_sec_res_t sec_q[$];
@@ -13,12 +15,13 @@ class rec_env;
   idn_dma_ev_t dev_q[$];
   rec_xfer #(idn_deliver_t) dlv_log[$];
   rec_xfer #(idn_free_req_t) free_log[$];
-  rec_xfer #(idn_tag_t) unstop_log[$];
+  rec_xfer #(idn_tag_t) cpl_seen[$];  // completions presented (valid), each cycle
   rec_xfer #(idn_retry_req_t) rtr_log[$];
   rec_xfer #(idn_cpl_req_t) cpl_log[$];
   int unsigned bp_pct;
   int unsigned gap_pct;
   int dlv_allow;
+  int rtr_allow;
   int n_err;  // error log events
 
   function new(virtual idn_rec_if vif);
@@ -26,6 +29,7 @@ class rec_env;
     bp_pct    = 30;
     gap_pct   = 30;
     dlv_allow = -1;
+    rtr_allow = -1;
     n_err     = 0;
   endfunction
 
@@ -116,11 +120,12 @@ class rec_env;
         if (vif.retry_valid && vif.retry_ready) begin
           rec_xfer #(idn_retry_req_t) x = new(vif.retry, vif.cycle);
           rtr_log.push_back(x);
+          if (rtr_allow > 0) rtr_allow--;
         end
         if (vif.err_ev_valid) n_err++;
-        if (vif.unstop_valid) begin
-          rec_xfer #(idn_tag_t) x = new(vif.unstop_tag, vif.cycle);
-          unstop_log.push_back(x);
+        if (vif.cpl_valid) begin
+          rec_xfer #(idn_tag_t) x = new(vif.cpl.tag, vif.cycle);
+          cpl_seen.push_back(x);
         end
         if (vif.cpl_valid && vif.cpl_ready) begin
           rec_xfer #(idn_cpl_req_t) x = new(vif.cpl, vif.cycle);
@@ -130,7 +135,7 @@ class rec_env;
       @(negedge vif.clk);
       vif.deliver_ready = (dlv_allow != 0) && rnd_ready();
       vif.free_ready    = rnd_ready();
-      vif.retry_ready   = rnd_ready();
+      vif.retry_ready   = (rtr_allow != 0) && rnd_ready();
       vif.cpl_ready     = rnd_ready();
     end
   endtask

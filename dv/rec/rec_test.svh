@@ -14,7 +14,9 @@
 //   rec_tmo_data (a read times out after its data output began: completion after its last
 //   sector result), rec_tmo_abort (the same with an abort, and with an AXI error whose
 //   delivery is still queued when DRAINED arrives), rec_tmo_nodata (a timeout before any
-//   data, of a first read and of a retry attempt: completion at once).
+//   data, of a first read and of a retry attempt: completion at once), rec_tag_reuse (the
+//   next command of a tag in the first possible cycle: after a done request without restore
+//   that the scheduler's port holds, and after an abort of the idle tag).
 class rec_test;
   virtual idn_rec_if vif;
   string name;
@@ -436,8 +438,8 @@ class rec_test;
 
   // A program aborted while it waits for its slots: the DMA fetches nothing and reports
   // DRAINED, the scheduler cuts it; the engine releases the tag and completes ABORTED after
-  // RELEASED. An abort of a tag with no command ends the DMA's stop state with one unstop
-  // pulse, not a release (which would wait behind the deliveries of other tags).
+  // RELEASED. An abort of a tag with no command owes nothing: no release, no completion (the
+  // DMA's stop state of the tag ends when the tag's next command is accepted).
   task t_abort_prog();
     rec_xfer #(idn_cpl_req_t) x;
     idn_tag_t tag;
@@ -458,11 +460,6 @@ class rec_test;
     env.abort(tag);
     settle();
     no_cpl(tag, 40, "without a command");
-    check(env.unstop_log.size() == 1, $sformatf(
-          "%0d unstop pulses for the abort of an idle tag, expected 1", env.unstop_log.size()));
-    if (env.unstop_log.size() != 0) begin
-      check(env.unstop_log[0].d == tag, "unstop of the wrong tag");
-    end
     check(n_dlv(tag, 1'b1) == 0, "a release for the abort of an idle tag (it needs none)");
   endtask
 
@@ -818,6 +815,167 @@ class rec_test;
     reuse(tag, 9, 84);
   endtask
 
+  // Drives the command snoop in the first cycle after the tag's next completion is taken
+  // (the completion is logged at the clock edge of its handshake; the command is driven
+  // before the next edge). Returns the cycle of that handshake.
+  task repost_at_cpl(idn_tag_t tag, int c0, idn_cmd_t c, output longint unsigned cyc);
+    int n;
+    n = 0;
+    while ((n_cpl(
+        tag
+    ) == c0) && (n < WAIT_MAX)) begin
+      @(negedge vif.clk);
+      n++;
+    end
+    cyc = 0;
+    if (n_cpl(tag) == c0) begin
+      fail($sformatf("no completion of tag %0d to repost at", tag));
+      return;
+    end
+    foreach (env.cpl_log[i]) if (env.cpl_log[i].d.tag == tag) cyc = env.cpl_log[i].cyc;
+    vif.cmd       = c;
+    vif.cmd_valid = 1'b1;
+    @(negedge vif.clk);
+    vif.cmd_valid = 1'b0;
+  endtask
+
+  // Recovery engine chapter, Completion order. Part 1, three times on one tag (dies 1, 2, 3):
+  // a read fails, is retried, the retry feature address is disabled before the attempt's set
+  // features, and the re-read fails: the done request has no restore and the command's
+  // outcome is decided in the same pass. The scheduler's port does not take the done request
+  // for 40 cycles: the completion must not be presented in that time, nor before the port
+  // takes the request. The next read of the tag (next die) is snooped in the cycle after the
+  // completion's handshake. Each completes UNCORR with its own failed mask and one retry;
+  // a last read, snooped at once too, completes OK. Part 2, abort order: an abort of an idle
+  // tag in the cycle of a command of another tag, and a read of the idle tag snooped in the
+  // next cycle (behind the other command, ahead of nothing): the abort is taken first, so
+  // the read is not aborted (delivered, no release, OK). A read snooped in the cycle of an
+  // abort of its tag is aborted by it: no delivery, release, ABORTED after RELEASED.
+  task t_tag_reuse();
+    rec_xfer #(idn_cpl_req_t) x;
+    idn_retry_req_t r;
+    idn_tag_t tag, ta, tu, tb;
+    idn_cmd_t c;
+    longint unsigned rcyc, ccyc;
+    int c0, i0;
+    // Tags and dies within the boot configuration (16 tags, 4 dies).
+    tag = 4;
+    c   = mk_cmd(IDN_NOP_READ, tag, 1, 'h1, 1'b1, 3, 0);
+    env.cmd(c);
+    for (int k = 0; k < 3; k++) begin
+      int sl = 100 + 4 * k;
+      set_faddr(1'b1);
+      sec(tag, 0, sl, IDN_SR_UNC_CRC, 0);
+      ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+      wait_rtr(tag, 2 * k + 1, r);
+      check(!r.done && (r.sect_mask == 'h1), $sformatf("retry request %0d of tag %0d", k, tag));
+      set_faddr(1'b0);
+      env.rtr_allow = 0;
+      i0 = env.cpl_seen.size();
+      c0 = n_cpl(tag);
+      sec(tag, 0, sl + 1, IDN_SR_UNC_DEG, 0);
+      ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b1, 0);
+      idle(40);
+      check(n_rtr(tag) == 2 * k + 1, "done request taken while the port was held");
+      for (int i = i0; i < env.cpl_seen.size(); i++) begin
+        check(env.cpl_seen[i].d != tag, $sformatf(
+              "completion of tag %0d presented at cycle %0d before the port took its done request",
+              tag,
+              env.cpl_seen[i].cyc
+              ));
+      end
+      i0 = env.cpl_seen.size();
+      env.rtr_allow = -1;
+      wait_rtr(tag, 2 * k + 2, r);
+      check(r.done && !r.restore, $sformatf(
+            "done request %0d: done %0d restore %0d, expected 1, 0", k, r.done, r.restore));
+      rcyc = env.rtr_log[$].cyc;
+      foreach (env.rtr_log[i]) if (env.rtr_log[i].d.tag == tag) rcyc = env.rtr_log[i].cyc;
+      // The next command of the tag at once: another die, or a last read without a retry.
+      c = (k < 2) ? mk_cmd(IDN_NOP_READ, tag, 2 + k, 'h1, 1'b1, 3, 0) :
+          mk_cmd(IDN_NOP_READ, tag, 0, 'h1, 1'b0, 0, 0);
+      repost_at_cpl(tag, c0, c, ccyc);
+      for (int i = i0; i < env.cpl_seen.size(); i++) begin
+        if ((env.cpl_seen[i].d == tag) && (env.cpl_seen[i].cyc <= rcyc)) begin
+          fail($sformatf(
+               "completion of tag %0d presented at cycle %0d, its done request %s %0d",
+               tag,
+               env.cpl_seen[i].cyc,
+               "was taken at cycle",
+               rcyc
+               ));
+        end
+      end
+      check(ccyc > rcyc, "completion taken before the done request");
+      x = env.cpl_log[$];
+      foreach (env.cpl_log[i]) if (env.cpl_log[i].d.tag == tag) x = env.cpl_log[i];
+      check_cpl(x, IDN_ST_UNCORR, 'h1, 1);
+      check(freed(sl) && freed(sl + 1), "slots of the failed sectors not freed");
+    end
+    set_faddr(1'b1);
+    c0 = n_cpl(tag);
+    sec(tag, 0, 120, IDN_SR_CLEAN, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    check(n_dlv(tag, 1'b0) == 1, "the reposted read's sector not delivered");
+    dev(IDN_DEV_DELIVERED, tag, 0);
+    settle();
+    check(n_cpl(tag) == c0 + 1, "no completion of the last reposted read");
+    x = env.cpl_log[$];
+    check_cpl(x, IDN_ST_OK, '0, 0);
+    check(n_rtr(tag) == 6, $sformatf("%0d retry requests, expected 6", n_rtr(tag)));
+    // Part 2.
+    ta = 5;
+    tu = 6;
+    tb = 7;
+    @(negedge vif.clk);
+    vif.cmd         = mk_cmd(IDN_NOP_PROGRAM, tu, 1, 'h1, 1'b0, 0, 0);
+    vif.cmd_valid   = 1'b1;
+    vif.abort_valid = 1'b1;
+    vif.abort_tag   = ta;
+    @(negedge vif.clk);
+    vif.cmd         = mk_cmd(IDN_NOP_READ, ta, 2, 'h3, 1'b0, 0, 0);
+    vif.abort_valid = 1'b0;
+    @(negedge vif.clk);
+    vif.cmd_valid = 1'b0;
+    sec(ta, 0, 121, IDN_SR_CLEAN, 0);
+    sec(ta, 1, 122, IDN_SR_CORRECTED, 1);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, ta, 1'b0, 0);
+    ev(IDN_EV_OP_DONE, IDN_NOP_PROGRAM, tu, 1'b0, 0);
+    settle();
+    check(
+        n_dlv(ta, 1'b0) == 2, $sformatf(
+        "read snooped after the abort of its idle tag: %0d deliveries, expected 2", n_dlv(ta, 1'b0)
+        ));
+    check(n_dlv(ta, 1'b1) == 0, "a release of the read snooped after the abort");
+    dev(IDN_DEV_DELIVERED, ta, 0);
+    dev(IDN_DEV_DELIVERED, ta, 1);
+    wait_cpl(ta, x);
+    check_cpl(x, IDN_ST_OK, '0, 0);
+    wait_cpl(tu, x);
+    check_cpl(x, IDN_ST_OK, '0, 0);
+    // The same cycle: the abort applies to the command.
+    @(negedge vif.clk);
+    vif.cmd         = mk_cmd(IDN_NOP_READ, tb, 3, 'h1, 1'b0, 0, 0);
+    vif.cmd_valid   = 1'b1;
+    vif.abort_valid = 1'b1;
+    vif.abort_tag   = tb;
+    @(negedge vif.clk);
+    vif.cmd_valid   = 1'b0;
+    vif.abort_valid = 1'b0;
+    sec(tb, 0, 123, IDN_SR_CLEAN, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tb, 1'b0, 0);
+    wait_rel(tb, 1);
+    check(n_dlv(tb, 1'b0) == 0, "a delivery of a read aborted in its snoop cycle");
+    check(freed(123), "slot of the aborted read not freed");
+    no_cpl(tb, 30, "before RELEASED");
+    dev(IDN_DEV_RELEASED, tb, 0);
+    wait_cpl(tb, x);
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    idle(10);
+    check_after_cpl(tb);
+  endtask
+
   // ---------------------------------------------------------------------------------------
   task run();
     idn_ctl_t c;
@@ -841,6 +999,7 @@ class rec_test;
       "rec_tmo_data": t_tmo_data();
       "rec_tmo_abort": t_tmo_abort();
       "rec_tmo_nodata": t_tmo_nodata();
+      "rec_tag_reuse": t_tag_reuse();
       default: fail($sformatf("unknown test %s", test));
     endcase
     idle(50);

@@ -62,8 +62,6 @@ module tb_idn_rec;
       .cpl_req_ready_i(rif.cpl_ready),
       .err_ev_o       (rif.err_ev),
       .err_ev_valid_o (rif.err_ev_valid),
-      .unstop_tag_o   (rif.unstop_tag),
-      .unstop_valid_o (rif.unstop_valid),
       .ctl_i          (rif.ctl),
       .abort_valid_i  (rif.abort_valid),
       .abort_tag_i    (rif.abort_tag)

@@ -134,8 +134,8 @@ module idn_lint_dma;
       .sgl_valid_i(stim_q[54]),
       .abort_valid_i(stim_q[55]),
       .abort_tag_i(idn_pkg::idn_tag_t'(stim_q[56+:idn_pkg::IDN_TAG_W])),
-      .unstop_valid_i(stim_q[20]),
-      .unstop_tag_i(idn_pkg::idn_tag_t'(stim_q[21+:idn_pkg::IDN_TAG_W]))
+      .cmd_valid_i(stim_q[20]),
+      .cmd_tag_i(idn_pkg::idn_tag_t'(stim_q[21+:idn_pkg::IDN_TAG_W]))
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

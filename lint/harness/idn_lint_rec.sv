@@ -63,8 +63,6 @@ module idn_lint_rec (
   logic                    cpl_req_valid;
   idn_pkg::idn_err_ev_t    err_ev;
   logic                    err_ev_valid;
-  idn_pkg::idn_tag_t       unstop_tag;
-  logic                    unstop_valid;
 
   idn_rec #(
       .CFG(CFG)
@@ -98,8 +96,6 @@ module idn_lint_rec (
       .cpl_req_ready_i(s.cpl_req_ready),
       .err_ev_o       (err_ev),
       .err_ev_valid_o (err_ev_valid),
-      .unstop_tag_o   (unstop_tag),
-      .unstop_valid_o (unstop_valid),
       .ctl_i          (s.ctl),
       .abort_valid_i  (s.abort_valid),
       .abort_tag_i    (s.abort_tag)
@@ -110,8 +106,7 @@ module idn_lint_rec (
       out_o <= 1'b0;
     end else begin
       out_o <= ^{sec_res_ready, ev_ready, dma_ev_ready, deliver, deliver_valid, free,
-                 free_valid, retry, retry_valid, cpl_req, cpl_req_valid, err_ev, err_ev_valid,
-                 unstop_tag, unstop_valid};
+                 free_valid, retry, retry_valid, cpl_req, cpl_req_valid, err_ev, err_ev_valid};
     end
   end
 

@@ -6,7 +6,8 @@
 //   responses return in request order and are routed by a two-entry FIFO of requester
 //   indices) and merges their events and their slot frees (round-robin, grant held).
 //   idn_dma_stop keeps the per-tag stop state (abort or first write error until the tag's
-//   release or unstop), read by both paths when they accept a fetch or a delivery.
+//   release or the acceptance of its next command), read by both paths when they accept a
+//   fetch or a delivery.
 // Latency: see the two paths; one cycle of arbitration on the shared ports, none added on
 //   the AXI, buffer, free and codec ports.
 // Handshakes: valid/ready on every port; sgl_i/sgl_valid_i, bufr_rsp_i and nxt_rsp_i have
@@ -93,9 +94,9 @@ module idn_dma #(
     // Abort by tag
     input  logic                     abort_valid_i,
     input  idn_pkg::idn_tag_t        abort_tag_i,
-    // Recovery engine: end of the stop state of a tag aborted with no command (pulse)
-    input  logic                     unstop_valid_i,
-    input  idn_pkg::idn_tag_t        unstop_tag_i
+    // Front end: command accepted (snoop; ends the stop state of its tag)
+    input  logic                     cmd_valid_i,
+    input  idn_pkg::idn_tag_t        cmd_tag_i
 );
 
   import idn_pkg::*;
@@ -145,22 +146,22 @@ module idn_dma #(
   idn_dma_stop #(
       .CFG(CFG)
   ) u_stop (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .abort_valid_i (abort_valid_i),
-      .abort_tag_i   (abort_tag_i),
-      .err_valid_i   (wr_err_valid),
-      .err_tag_i     (wr_err_tag),
-      .rel_valid_i   (rel_valid),
-      .rel_tag_i     (rel_tag),
-      .unstop_valid_i(unstop_valid_i),
-      .unstop_tag_i  (unstop_tag_i),
-      .fetch_tag_i   (prog_fetch_i.tag),
-      .fetch_stop_o  (fetch_stop),
-      .fetch_take_i  (prog_fetch_valid_i && prog_fetch_ready_o),
-      .dlv_tag_i     (deliver_i.tag),
-      .dlv_stop_o    (dlv_stop),
-      .dlv_take_i    (deliver_valid_i && deliver_ready_o && !deliver_i.stop_end)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .abort_valid_i(abort_valid_i),
+      .abort_tag_i  (abort_tag_i),
+      .err_valid_i  (wr_err_valid),
+      .err_tag_i    (wr_err_tag),
+      .rel_valid_i  (rel_valid),
+      .rel_tag_i    (rel_tag),
+      .cmd_valid_i  (cmd_valid_i),
+      .cmd_tag_i    (cmd_tag_i),
+      .fetch_tag_i  (prog_fetch_i.tag),
+      .fetch_stop_o (fetch_stop),
+      .fetch_take_i (prog_fetch_valid_i && prog_fetch_ready_o),
+      .dlv_tag_i    (deliver_i.tag),
+      .dlv_stop_o   (dlv_stop),
+      .dlv_take_i   (deliver_valid_i && deliver_ready_o && !deliver_i.stop_end)
   );
 
   idn_dma_prog #(

@@ -1,17 +1,17 @@
 // idn_dma_stop: per-tag stop state of the DMA.
 // Function: one bit per tag, set by an abort of the tag or by the first write error of one
 //   of its deliveries, cleared by the tag's release from the recovery engine (sent once the
-//   stopped command sends nothing more) or by its unstop pulse (the abort found no command
-//   of the tag: nothing of it is in the DMA). A program fetch or a delivery accepted while its tag
-//   is stopped starts in error, so an abort that comes before a program's fetch, or a
-//   delivery still queued in the recovery engine when its tag failed, moves no data. A set
+//   stopped command sends nothing more) or when the front end accepts a new command of the
+//   tag. A program fetch or a delivery accepted while its tag is stopped starts in error, so
+//   an abort that comes before a program's fetch, or a delivery still queued in the recovery
+//   engine when its tag failed, moves no data. A stop applies only to the command of the tag
+//   accepted before it: the acceptance of the next command clears it, so an abort of an idle
+//   tag cannot stop a later command of the tag (its fetch comes after its acceptance). A set
 //   and a clear of one tag in the same cycle leave it set (the recovery engine sees the
-//   abort or error and releases again). An unstop ends the stop for a query of the same
-//   tag in its own cycle already, so the DMA takes an unstop before any fetch or delivery
-//   of the tag in the same or a later cycle; an assertion checks that no unstop comes for
-//   a tag whose fetch or delivery was taken as stopped. Tags at or above NUM_TAGS are ignored.
-// Latency: a set or release is seen by the queries the next cycle (the paths add the
-//   same-cycle abort and error terms themselves), an unstop in its own cycle.
+//   abort or error and releases again; an abort in the acceptance cycle applies to the new
+//   command, as in the recovery engine). Tags at or above NUM_TAGS are ignored.
+// Latency: a set or clear is seen by the queries the next cycle (the paths add the
+//   same-cycle abort and error terms themselves).
 // Handshakes: none; set, clear and query inputs are qualified by their valid; fetch_take_i
 //   and dlv_take_i (a fetch or delivery accepted) are read by the assertions only.
 module idn_dma_stop #(
@@ -25,14 +25,14 @@ module idn_dma_stop #(
     input  idn_pkg::idn_tag_t err_tag_i,
     input  logic              rel_valid_i,
     input  idn_pkg::idn_tag_t rel_tag_i,
-    input  logic              unstop_valid_i,
-    input  idn_pkg::idn_tag_t unstop_tag_i,
+    input  logic              cmd_valid_i,    // a command accepted by the front end
+    input  idn_pkg::idn_tag_t cmd_tag_i,
     input  idn_pkg::idn_tag_t fetch_tag_i,
     output logic              fetch_stop_o,
-    input  logic              fetch_take_i,    // assertions only
+    input  logic              fetch_take_i,   // assertions only
     input  idn_pkg::idn_tag_t dlv_tag_i,
     output logic              dlv_stop_o,
-    input  logic              dlv_take_i       // assertions only
+    input  logic              dlv_take_i      // assertions only
 );
 
   import idn_pkg::*;
@@ -52,11 +52,11 @@ module idn_dma_stop #(
     return 32'(t) < NT;
   endfunction
 
-  logic abort_ok, err_ok, rel_ok, unstop_ok;
+  logic abort_ok, err_ok, rel_ok, cmd_ok;
   assign abort_ok = abort_valid_i && in_range(abort_tag_i);
-  assign err_ok = err_valid_i && in_range(err_tag_i);
-  assign rel_ok = rel_valid_i && in_range(rel_tag_i);
-  assign unstop_ok = unstop_valid_i && in_range(unstop_tag_i);
+  assign err_ok   = err_valid_i && in_range(err_tag_i);
+  assign rel_ok   = rel_valid_i && in_range(rel_tag_i);
+  assign cmd_ok   = cmd_valid_i && in_range(cmd_tag_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,28 +67,25 @@ module idn_dma_stop #(
         begin
           stop_q[i] <= 1'b1;
         end else if ((rel_ok && (TW'(rel_tag_i) == TW'(i))) ||
-                     (unstop_ok && (TW'(unstop_tag_i) == TW'(i)))) begin
+                     (cmd_ok && (TW'(cmd_tag_i) == TW'(i)))) begin
           stop_q[i] <= 1'b0;
         end
       end
     end
   end
 
-  // The unstop pulse says the abort found no command of the tag, so a fetch or delivery of
-  // the tag in the unstop's cycle belongs to a later command: it is not stopped.
-  logic fetch_unstop, dlv_unstop;
-  assign fetch_unstop = unstop_ok && (unstop_tag_i == fetch_tag_i);
-  assign dlv_unstop   = unstop_ok && (unstop_tag_i == dlv_tag_i);
-  assign fetch_stop_o = in_range(fetch_tag_i) && stop_q[TW'(fetch_tag_i)] && !fetch_unstop;
-  assign dlv_stop_o   = in_range(dlv_tag_i) && stop_q[TW'(dlv_tag_i)] && !dlv_unstop;
+  assign fetch_stop_o = in_range(fetch_tag_i) && stop_q[TW'(fetch_tag_i)];
+  assign dlv_stop_o   = in_range(dlv_tag_i) && stop_q[TW'(dlv_tag_i)];
 
 `ifndef SYNTHESIS
-  // Order of the unstop against a later command of the tag. The recovery engine sends an
-  // unstop only for an abort that found no command of the tag; a command snooped after that
-  // abort has its program fetched (or a read delivered) no earlier than the unstop's cycle,
-  // which the recovery engine argues from its latency. A fetch or delivery taken as stopped
-  // is marked until the tag's release; an unstop for a marked tag means a command's fetch
-  // or delivery was stopped by an abort that was not its own.
+  // Order of a command's acceptance against the DMA's state of its tag. The front end
+  // accepts a tag again only after the completion of its previous command, which the
+  // recovery engine pushes only after every release of that command has been answered; so
+  // nothing of the previous command is in the DMA then. A fetch or delivery taken as stopped
+  // marks its tag until the tag's release: a marked tag must not be accepted (a stopped
+  // command completed before its release), and a tag is not written by a delivery (write
+  // error) in the cycle its next command is accepted. A fetch or delivery of a command
+  // comes after its acceptance, never in the same cycle.
   logic [NT-1:0] stop_take_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,10 +103,34 @@ module idn_dma_stop #(
     end
   end
 
-  a_unstop_order :
+  a_accept_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_ok |-> !stop_take_q[TW'(cmd_tag_i)])
+  else
+    $error(
+        "idn_dma_stop: tag %0d accepted again before the release of its stopped command", cmd_tag_i
+    );
+  a_accept_no_err :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    unstop_ok |-> !stop_take_q[TW'(unstop_tag_i)])
-  else $error("idn_dma_stop: unstop of a tag whose fetch or delivery was taken as stopped");
+    cmd_ok && err_ok |-> (cmd_tag_i != err_tag_i))
+  else
+    $error(
+        "idn_dma_stop: write error of tag %0d in the cycle its next command is accepted", cmd_tag_i
+    );
+  a_accept_no_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_ok |-> !(fetch_take_i && (fetch_tag_i == cmd_tag_i)) &&
+               !(dlv_take_i && (dlv_tag_i == cmd_tag_i)))
+  else
+    $error(
+        "idn_dma_stop: fetch or delivery of tag %0d in the cycle its command is accepted", cmd_tag_i
+    );
+  // The acceptance ends the stop state unless an abort of the tag comes with it.
+  a_accept_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_ok && !(abort_ok && (abort_tag_i == cmd_tag_i)) |=> !stop_q[TW'($past(
+      cmd_tag_i
+  ))])
+  else $error("idn_dma_stop: acceptance did not end the stop state");
   // A release ends the stop state unless an abort or error of the same tag comes with it.
   a_release_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,13 +8,13 @@
 //   failed sectors with attempts left become a retry request, and a done request restores
 //   the read level at the end. A read that times out after a sector of it landed (decode-job
 //   snoop, one flop per tag) completes after its last sector result. A completion waits for
-//   the write responses of its deliveries; a command stopped by an abort or an AXI error
-//   sends a release behind its last delivery and completes after RELEASED. An abort of a tag
-//   with no command sends an unstop pulse two cycles after it leaves the input queue.
+//   the write responses of its deliveries and for the scheduler's port to take the tag's
+//   retry requests; a stopped command sends a release behind its last delivery and completes
+//   after RELEASED. Command snoop and aborts are taken in arrival order.
 // Latency: 2 cycles from an input to its outputs (a landing: 2 cycles to stage 1).
 //   Throughput one input per cycle.
 // Handshakes: cmd_i and dec_land_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i,
-//   deliver_o, free_o, retry_o, cpl_req_o valid/ready; err_ev_o, unstop_* and abort_* pulses.
+//   deliver_o, free_o, retry_o, cpl_req_o valid/ready; err_ev_o and abort_* pulses.
 module idn_rec
   import idn_pkg::*;
   import idn_rec_pkg::*;
@@ -60,9 +60,6 @@ module idn_rec
     // Error log events
     output idn_err_ev_t                     err_ev_o,
     output logic                            err_ev_valid_o,
-    // End of the DMA's stop state of a tag aborted while it had no command (pulse)
-    output idn_tag_t                        unstop_tag_o,
-    output logic                            unstop_valid_o,
     // Control
     input  idn_ctl_t                        ctl_i,
     input  logic                            abort_valid_i,
@@ -81,8 +78,18 @@ module idn_rec
   // ---------------------------------------------------------------------------------------
   idn_cmd_t cq_data;
   logic cq_valid, cq_pop, cq_ready;
-  idn_tag_t aq_data;
+  // An abort carries the count of commands snooped up to its cycle (a command in the same
+  // cycle counts): it is taken once the count of commands taken reaches it, before any later
+  // command, so the engine sees commands and aborts in arrival order.
+  localparam int unsigned MARK_W = 3;  // wraps at 8, above the command queue depth + 1
+  typedef struct packed {
+    idn_tag_t          tag;
+    logic [MARK_W-1:0] mark;
+  } rec_abort_t;
+  rec_abort_t aq_in, aq_data;
   logic aq_valid, aq_pop, aq_ready;
+  logic [MARK_W-1:0] cin_q, cout_q;  // commands snooped, commands taken (wrapping)
+  logic ab_first;  // the queued abort is older than every queued command
   logic [$clog2(5)-1:0] cq_cnt;
   logic [$clog2(3)-1:0] aq_cnt;
 
@@ -101,20 +108,35 @@ module idn_rec
       .count_o    (cq_cnt)
   );
 
+  assign aq_in.tag  = abort_tag_i;
+  assign aq_in.mark = cin_q + MARK_W'(cmd_valid_i);
+
   idn_fifo #(
-      .T    (idn_tag_t),
+      .T    (rec_abort_t),
       .DEPTH(2)
   ) u_abort_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (abort_valid_i),
       .in_ready_o (aq_ready),
-      .in_data_i  (abort_tag_i),
+      .in_data_i  (aq_in),
       .out_valid_o(aq_valid),
       .out_ready_i(aq_pop),
       .out_data_o (aq_data),
       .count_o    (aq_cnt)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cin_q  <= '0;
+      cout_q <= '0;
+    end else begin
+      cin_q  <= cin_q + MARK_W'(cmd_valid_i);
+      cout_q <= cout_q + MARK_W'(cq_pop);
+    end
+  end
+
+  assign ab_first = aq_valid && (aq_data.mark == cout_q);
 
   // ---------------------------------------------------------------------------------------
   // Stage 0: input choice and state read
@@ -129,7 +151,9 @@ module idn_rec
   // sector result pushes a delivery or a free, so the other inputs never wait for the DMA to
   // take deliveries: the DMA's events must flow for its entries to retire and take more.
   // Sector results also wait while a release is requested or presented, so the deliveries
-  // ahead of it drain and none is pushed behind it.
+  // ahead of it drain and none is pushed behind it. An abort pass pushes no retry request
+  // and no completion (it only marks the command stopped; asserted), so an abort needs no
+  // room and is never held behind a command snooped after it.
   assign room = (32'(rq_cnt) + 2 <= OQ) && (32'(pq_cnt) + 2 <= OQ);
   assign room_sec = room && (32'(dq_cnt) + 2 <= OQ) && (32'(fq_cnt) + 2 <= OQ) && !rel_hold;
   assign ev_two = ev_i.tag[0] != ev_i.tag[1];
@@ -141,14 +165,14 @@ module idn_rec
   always_comb begin
     s0_op  = REC_OP_NONE;
     s0_tag = cq_data.tag;
-    if (cq_valid) begin
+    if (ab_first) begin
+      s0_op  = REC_OP_ABORT;
+      s0_tag = aq_data.tag;
+    end else if (cq_valid) begin
       s0_op  = REC_OP_CMD;
       s0_tag = cq_data.tag;
     end else if (!room) begin
       s0_op = REC_OP_NONE;
-    end else if (aq_valid) begin
-      s0_op  = REC_OP_ABORT;
-      s0_tag = aq_data;
     end else if (ev_valid_i && !ev_skip) begin
       s0_op  = REC_OP_EV;
       s0_tag = ev_half_q ? ev_i.tag[1] : ev_i.tag[0];
@@ -163,7 +187,7 @@ module idn_rec
 
   assign cq_pop = s0_op == REC_OP_CMD;
   assign aq_pop = s0_op == REC_OP_ABORT;
-  assign ev_ready_o      = (ev_valid_i && ev_skip && !cq_valid) ||
+  assign ev_ready_o      = (ev_valid_i && ev_skip && !cq_valid && !ab_first) ||
                            ((s0_op == REC_OP_EV) && (ev_half_q || !ev_two));
   assign dma_ev_ready_o = s0_op == REC_OP_DMA;
   assign sec_res_ready_o = s0_op == REC_OP_SEC;
@@ -264,7 +288,7 @@ module idn_rec
   idn_free_req_t  fre;
   idn_retry_req_t rtr;
   idn_cpl_req_t   cpl;
-  logic dlv_push, fre_push, rtr_push, cpl_push, err_push, unstop_push;
+  logic dlv_push, fre_push, rtr_push, cpl_push, err_push;
   logic rel_set, rel_pend;
   logic landed_s1;  // the tag in stage 1 has a landed sector (see Landed sectors)
   rec_st_t nx;
@@ -289,7 +313,6 @@ module idn_rec
       .dlv_o     (dlv),
       .dlv_push_o(dlv_push),
       .rel_set_o (rel_set),
-      .unstop_o  (unstop_push),
       .fre_o     (fre),
       .fre_push_o(fre_push),
       .rtr_o     (rtr),
@@ -364,6 +387,8 @@ module idn_rec
   // Outputs
   // ---------------------------------------------------------------------------------------
   logic dq_ready, fq_ready, rq_ready, pq_ready;
+  idn_cpl_req_t pq_data;
+  logic pq_valid;
   idn_deliver_t dq_data;
   logic dq_valid, dq_pop;
 
@@ -479,11 +504,39 @@ module idn_rec
       .in_valid_i (cpl_push),
       .in_ready_o (pq_ready),
       .in_data_i  (cpl),
-      .out_valid_o(cpl_req_valid_o),
-      .out_ready_i(cpl_req_ready_i),
-      .out_data_o (cpl_req_o),
+      .out_valid_o(pq_valid),
+      .out_ready_i(cpl_req_valid_o && cpl_req_ready_i),
+      .out_data_o (pq_data),
       .count_o    (pq_cnt)
   );
+
+  // Retry requests not yet taken by the scheduler's port, one bit per tag: set when one is
+  // pushed, cleared when the port takes it (a push of the tag in the same cycle wins; a tag
+  // has at most one request in the FIFO). A done request without restore is pushed in the
+  // same pass as its command's completion, and the port reads the die of the request when it
+  // takes it: the completion is presented only once that bit is clear, so the tag cannot be
+  // reused (through the front end) before the port has read the die of its done request.
+  // The port is always ready, so a completion waits at most the FIFO's depth in cycles. The
+  // bit of a presented completion's tag cannot be set again before it is taken: the tag has
+  // no command until its completion has been written.
+  logic [CFG.NUM_TAGS-1:0] rt_wait_q;
+  logic [CFG.NUM_TAGS-1:0] rt_set_vec;
+  logic [CFG.NUM_TAGS-1:0] rt_clr_vec;
+
+  assign rt_set_vec = rtr_push ? (CFG.NUM_TAGS'(1) << TW'(s1_tag_q)) : '0;
+  assign rt_clr_vec = (retry_valid_o && retry_ready_i) ?
+                      (CFG.NUM_TAGS'(1) << TW'(retry_o.tag)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_wait_q <= '0;
+    end else begin
+      rt_wait_q <= (rt_wait_q & ~rt_clr_vec) | rt_set_vec;
+    end
+  end
+
+  assign cpl_req_o       = pq_data;
+  assign cpl_req_valid_o = pq_valid && !rt_wait_q[TW'(pq_data.tag)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -499,26 +552,6 @@ module idn_rec
       err_ev_o.code <= IDN_ERR_DIE_TMO;
       err_ev_o.tag  <= s1_tag_q;
       err_ev_o.die  <= cur.die;
-    end
-  end
-
-  // Unstop of an idle tag. A command of the tag snooped before the abort is taken first
-  // (the snoop has priority), so the abort then applies to it; a command snooped after the
-  // abort reached stage 0 left the front end no earlier than that cycle, and the
-  // scheduler needs more than three cycles (die queue, reservation request and response,
-  // fetch FIFO) to present its program fetch, while the DMA sees the stop cleared three
-  // cycles after stage 0. So no program of a reused tag is fetched as stopped.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unstop_valid_o <= 1'b0;
-    end else begin
-      unstop_valid_o <= unstop_push;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (unstop_push) begin
-      unstop_tag_o <= s1_tag_q;
     end
   end
 
@@ -561,6 +594,53 @@ module idn_rec
                     ((s1_op_q == REC_OP_CMD) && (TW'(s1_tag_q) == TW'(land_tag_q[c]))))
     else $error("idn_rec: a sector landed for a tag with no command");
   end
+  // Arrival order of the pulse inputs: an abort waits only for commands snooped before it.
+  a_abort_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aq_valid && !ab_first |-> cq_valid)
+  else $error("idn_rec: an abort waits with no older command queued");
+  // An abort needs no room in the output FIFOs: its pass pushes no retry or completion.
+  a_abort_pushes_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (s1_op_q == REC_OP_ABORT) |-> !rtr_push && !cpl_push)
+  else $error("idn_rec: an abort pass pushed a retry request or a completion");
+  // Completion order, checked against a record kept apart from the gate: the tag of every
+  // done request without restore, from its push to its handshake at the scheduler's port.
+  // No completion of such a tag is presented in between.
+  logic [CFG.NUM_TAGS-1:0] dn_out_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dn_out_q <= '0;
+    end else begin
+      if (retry_valid_o && retry_ready_i) dn_out_q[TW'(retry_o.tag)] <= 1'b0;
+      if (rtr_push && rtr.done && !rtr.restore) dn_out_q[TW'(s1_tag_q)] <= 1'b1;
+    end
+  end
+  a_cpl_after_done_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_req_valid_o |-> !dn_out_q[TW'(cpl_req_o.tag)])
+  else
+    $error(
+        "idn_rec: completion of tag %0d presented before the port took its done request",
+        cpl_req_o.tag
+    );
+  // A tag's next command is snooped only after its completion was taken and its retry
+  // requests were taken by the port: every unit has then dropped the tag's previous command.
+  logic [CFG.NUM_TAGS-1:0] cpl_out_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_out_q <= '0;
+    end else begin
+      if (cpl_req_valid_o && cpl_req_ready_i) cpl_out_q[TW'(cpl_req_o.tag)] <= 1'b0;
+      if (cpl_push) cpl_out_q[TW'(s1_tag_q)] <= 1'b1;
+    end
+  end
+  a_cmd_tag_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i |-> !cpl_out_q[TW'(cmd_i.tag)] && !rt_wait_q[TW'(cmd_i.tag)])
+  else
+    $error(
+        "idn_rec: command of tag %0d snooped before its previous completion was taken", cmd_i.tag
+    );
   a_retry_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_valid_o && !retry_ready_i |=> retry_valid_o && $stable(

@@ -33,7 +33,6 @@ module idn_rec_upd
     output idn_deliver_t   dlv_o,
     output logic           dlv_push_o,
     output logic           rel_set_o,   // request a release of tag_i
-    output logic           unstop_o,    // abort of tag_i with no command: end its DMA stop
     output idn_free_req_t  fre_o,
     output logic           fre_push_o,
     output idn_retry_req_t rtr_o,
@@ -111,7 +110,6 @@ module idn_rec_upd
     cpl_o        = '0;
     dlv_push_o   = 1'b0;
     rel_set_o    = 1'b0;
-    unstop_o     = 1'b0;
     fre_push_o   = 1'b0;
     rtr_push_o   = 1'b0;
     cpl_push_o   = 1'b0;
@@ -134,16 +132,13 @@ module idn_rec_upd
         nx.status = IDN_ST_OK;
       end
       REC_OP_ABORT: begin
+        // The DMA holds the tag stopped from the abort pulse on; the release sent before
+        // the completion ends that (again, if an earlier release may have passed it). With
+        // no command nothing is owed: the DMA's stop state of the tag ends when the front
+        // end accepts the tag's next command.
         if (cur.valid) begin
-          // The DMA holds the tag stopped from the abort pulse on; the release sent before
-          // the completion ends that (again, if an earlier release may have passed it).
           nx.aborted  = 1'b1;
           nx.rel_need = 1'b1;
-        end else begin
-          // No command: end the DMA's stop state of the tag at once, on its own pulse (not a
-          // release behind the queued deliveries of other tags), before a new program of
-          // the tag can reach the DMA (see idn_rec).
-          unstop_o = 1'b1;
         end
       end
       REC_OP_SEC: begin
@@ -314,7 +309,7 @@ module idn_rec_upd
       // A request that finds a release of the tag not yet sent is merged with it (one
       // release after both stops suffices, and one RELEASED answers it); it is counted
       // unless this command counted it already (a pending release of the tag is always
-      // this command's own: an abort of an idle tag sends an unstop, not a release).
+      // this command's own: an abort of an idle tag owes none).
       if (nx.fin && stopped && nx.rel_need) begin
         rel_set_o   = 1'b1;
         nx.rel_need = 1'b0;

@@ -5,7 +5,8 @@
 //   interrupt, error log, abort by tag, per-class command counters and per-channel DQ-busy
 //   counters (the interrupt, error-log and counter registers are idn_regs_irq). Static
 //   controls leave on ctl_o and ring_regs_o. A PROG_QUOTA write that would leave less than
-//   a full-page read (PLANES x sectors per page) of the buffer is refused and flagged.
+//   a full-page read (PLANES x sectors per page) of the buffer, or that is below one
+//   full-page program (the same count), is refused and flagged.
 // Latency: a request is answered on reg_rsp_o one cycle after it is accepted.
 // Handshakes: reg_req valid/ready (always ready); reg_rsp_valid_o is a one-cycle pulse;
 //   event inputs and abort_valid_o are pulses; irq outputs are registered levels.
@@ -124,9 +125,17 @@ module idn_regs #(
   // the rest of the buffer, so a read can always reserve its slots.
   localparam int unsigned READ_RSV_MAX = CFG.PLANES * idn_spp(CFG);
   localparam logic [IDN_SLOT_W-1:0] QUOTA_MAX = IDN_SLOT_W'(CFG.BUF_SECTORS - READ_RSV_MAX);
+  // The largest program reservation: a full-page program on every plane. A quota below it
+  // would hold such a program at the reservation port for ever (and every program behind
+  // it, since programs reserve in command order).
+  localparam int unsigned PROG_RSV_MAX = CFG.PLANES * idn_spp(CFG);
+  localparam logic [IDN_SLOT_W-1:0] QUOTA_MIN = IDN_SLOT_W'(PROG_RSV_MAX);
 
   if (32'(QUOTA_RESET) > CFG.BUF_SECTORS - READ_RSV_MAX) begin : g_check_quota
     $fatal(1, "idn_regs: program quota reset value leaves no room for a full-page read");
+  end
+  if (32'(QUOTA_RESET) < PROG_RSV_MAX) begin : g_check_quota_min
+    $fatal(1, "idn_regs: program quota reset value below one full-page program");
   end
 
   // ---------------------------------------------------------------------------------------
@@ -357,12 +366,12 @@ module idn_regs #(
   // ---------------------------------------------------------------------------------------
   logic        wr_ok;
   logic [31:0] wval;  // byte-merged write value
-  logic        quota_ok;  // the value written to PROG_QUOTA leaves room for a full read
+  logic        quota_ok;  // the value written to PROG_QUOTA is within its two bounds
   logic        quota_err;  // a PROG_QUOTA write refused
 
   assign wr_ok     = wr && hit && !ro_hit;
   assign wval      = merge(cur, reg_req_i.wdata, wmask);
-  assign quota_ok  = (wval[IDN_SLOT_W-1:0] <= QUOTA_MAX);
+  assign quota_ok  = (wval[IDN_SLOT_W-1:0] <= QUOTA_MAX) && (wval[IDN_SLOT_W-1:0] >= QUOTA_MIN);
   assign quota_err = wr_ok && (addr == A_QUOTA) && !quota_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -548,9 +557,12 @@ module idn_regs #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) reg_rsp_valid_o |-> $past(
       reg_req_valid_i
   ));
-  // The program quota never leaves less than a full-page read of the buffer.
+  // The program quota never leaves less than a full-page read of the buffer and always
+  // takes a full-page program.
   a_quota_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quota_q <= QUOTA_MAX);
+  a_quota_min :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quota_q >= QUOTA_MIN);
   // A refused quota write leaves the register unchanged.
   a_quota_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quota_err |=> $stable(quota_q));

@@ -204,8 +204,6 @@ module idn_top #(
   logic                            sec_res_valid;
   logic                            sec_res_ready;
   idn_deliver_t                    deliver;
-  idn_tag_t                        unstop_tag;
-  logic                            unstop_valid;
   logic                            deliver_valid;
   logic                            deliver_ready;
   idn_dma_ev_t                     dma_ev;
@@ -454,8 +452,6 @@ module idn_top #(
       .cpl_req_ready_i(cpl_req_ready),
       .err_ev_o       (err_ev[ERR_REC]),
       .err_ev_valid_o (err_ev_valid[ERR_REC]),
-      .unstop_tag_o   (unstop_tag),
-      .unstop_valid_o (unstop_valid),
       .ctl_i          (ctl),
       .abort_valid_i  (abort_valid),
       .abort_tag_i    (abort_tag)
@@ -650,8 +646,8 @@ module idn_top #(
       .sgl_valid_i       (sgl_rsp_valid),
       .abort_valid_i     (abort_valid),
       .abort_tag_i       (abort_tag),
-      .unstop_valid_i    (unstop_valid),
-      .unstop_tag_i      (unstop_tag)
+      .cmd_valid_i       (cmd_valid),
+      .cmd_tag_i         (cmd.tag)
   );
 
   // ---------------------------------------------------------------------------------------

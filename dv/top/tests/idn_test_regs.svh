@@ -2,6 +2,9 @@
 // readback, reset values of the tables and control registers (after the firmware's ring
 // setup), write and readback of RW registers, byte strobes, PSLVERR on a write to a
 // read-only register and on unmapped addresses, and a doorbell register that reads back.
+// PROG_QUOTA: writes below, at and above both bounds (at least one two-plane full-page
+// program, at most the buffer less one two-plane full-page read); a refused write keeps the
+// value and sets IRQ_STATUS.QUOTA_ERR, an accepted one does not.
 class idn_test_regs extends idn_test_base;
   function new(idn_env env);
     super.new(env);
@@ -46,6 +49,7 @@ class idn_test_regs extends idn_test_base;
     chk_err(0, 16'h3000);
     chk_err(1, 16'h3000);
     chk(idn_reg_model::ID, idn_reg_model::ID_VALUE);
+    chk_quota();
     // Idle with no command in the block.
     chk(idn_reg_model::STATUS, 32'h1, 32'h1);
     chk_desc_layout();
@@ -81,6 +85,39 @@ class idn_test_regs extends idn_test_base;
         s.seg[1].len != 3 || s.seg[1].addr != 41'(64'h1040 >> 6) || s.seg[2].len != 0)
       idn_env_log::err("regs", "descriptor segment packing differs from idn_desc_t");
   endfunction
+
+  // Bounds from the register chapter, not from the design: the smallest quota takes one
+  // program of every plane of a full page, the largest leaves one such read.
+  localparam int unsigned QUOTA_ERR = 12;
+  localparam int unsigned Q_MIN = CFG.PLANES * SPP;
+  localparam int unsigned Q_MAX = CFG.BUF_SECTORS - CFG.PLANES * SPP;
+
+  task chk_quota();
+    logic [31:0] old = env.regs.get(idn_reg_model::PROG_QUOTA);
+    logic [31:0] cur = old;
+    int unsigned vals[$];
+    vals = {0, Q_MIN - 1, Q_MIN, Q_MIN + 1, Q_MAX - 1, Q_MAX, Q_MAX + 1, 1023};
+    foreach (vals[i]) begin
+      logic [31:0] st;
+      bit ok = (vals[i] >= Q_MIN) && (vals[i] <= Q_MAX);
+      env.apb.write(idn_reg_model::IRQ_STATUS, 32'(1 << QUOTA_ERR));
+      env.apb.write(idn_reg_model::PROG_QUOTA, 32'(vals[i]));
+      if (ok) cur = 32'(vals[i]);
+      chk(idn_reg_model::PROG_QUOTA, cur);
+      env.regs.read(idn_reg_model::IRQ_STATUS, st);
+      if (st[QUOTA_ERR] == ok)
+        idn_env_log::err("regs", $sformatf(
+                         "PROG_QUOTA write of %0d (bounds %0d..%0d): QUOTA_ERR %0d",
+                         vals[i],
+                         Q_MIN,
+                         Q_MAX,
+                         st[QUOTA_ERR]
+                         ));
+    end
+    env.apb.write(idn_reg_model::IRQ_STATUS, 32'(1 << QUOTA_ERR));
+    env.regs.write(idn_reg_model::PROG_QUOTA, old);
+    chk(idn_reg_model::PROG_QUOTA, old);
+  endtask
 
   task chk_rw(logic [15:0] a, logic [31:0] v, logic [31:0] mask);
     logic [31:0] old = env.regs.get(a);
