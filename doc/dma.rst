@@ -141,21 +141,24 @@ Stop state and release
 ----------------------
 
 ``idn_dma_stop`` keeps one bit per tag (``NUM_TAGS`` flops), set by an abort of the tag and by
-the first write error of one of its deliveries, and cleared by the tag's release or by the
-recovery engine's unstop pulse (``unstop_valid_i``, ``unstop_tag_i``: the abort found no
-command of the tag, so nothing of it is in the DMA and no answer is due); a set and a clear
-of one tag in the same cycle leave it set. The paths read the bit of the fetch
-and of the delivery being presented (plus the same-cycle abort and error terms): a fetch or
-delivery of a stopped tag starts in error. An unstop counts already in its own cycle: a
-fetch or delivery of the unstopped tag presented in that cycle reads the bit as clear (it
-belongs to a command that came after the abort, since the abort found none), so the DMA
-takes the unstop before any fetch of the same tag in the same or a later cycle. A fetch
-earlier than the unstop's cycle would be stopped wrongly; the recovery engine rules it out
-by latency (recovery engine chapter, Unstop) and the assertion ``a_unstop_order`` checks
-it: a fetch or delivery taken as stopped marks its tag (simulation-only flops, one per tag)
-until the tag's release, and an unstop for a marked tag fails. This covers what the entry
-flags cannot: a program fetched after its abort, and a delivery that was still queued in
-the recovery engine when its tag's error episode had already drained.
+the first write error of one of its deliveries, and cleared by the tag's release or when the
+front end accepts a new command of the tag (``cmd_valid_i``, ``cmd_tag_i``: a snoop of the
+front end's command output); a set and a clear of one tag in the same cycle leave it set. The
+paths read the bit of the fetch and of the delivery being presented (plus the same-cycle
+abort and error terms): a fetch or delivery of a stopped tag starts in error. A stop so
+applies only to the command of the tag accepted up to the stop's cycle, the rule the
+recovery engine follows for aborts (recovery engine chapter, Abort order): an abort that
+finds the tag without a command (idle, or its completion already pushed) leaves the bit set
+with nothing of the tag in the DMA and no answer due, and the acceptance of the tag's next
+command clears it before that command's first fetch or delivery, which follow the
+acceptance (the scheduler registers the command first). This holds by construction. The
+assertions check the order it relies on: no fetch or delivery of a tag in the cycle its
+command is accepted, no write error of a tag in that cycle, and no acceptance of a tag whose
+fetch or delivery was taken as stopped and not yet released (simulation-only flops, one per
+tag, set at such a take and cleared by the release: a stopped command completes only after
+its release). The stop covers what the entry flags cannot: a program fetched after its abort,
+and a delivery that was still queued in the recovery engine when its tag's error episode had
+already drained.
 
 A release is an ``idn_deliver_t`` with ``stop_end`` set (no sector). The recovery engine
 sends it for a stopped command (aborted or with an AXI error) once it sends nothing more of
@@ -228,8 +231,9 @@ Assertions
 Valid/ready stability of the fetch, delivery, read and write requests, write data, encode
 jobs, buffer reads and writes, lookups, frees, events and scatter-list requests (at each
 issuer and at the shared port); releases taken only with room in the release queue; tags
-of the stop state in range; no unstop for a tag whose fetch or delivery was taken as stopped
-(Stop state and release); in ``idn_dma_sgl``: prefix sums non-decreasing, segment ends a
+of the stop state in range; no acceptance of a tag whose fetch or delivery was taken as
+stopped and not released, and no fetch, delivery or write error of a tag in its acceptance
+cycle (Stop state and release); in ``idn_dma_sgl``: prefix sums non-decreasing, segment ends a
 thermometer code, a
 lookup inside its segment, ready two cycles after a load, total length within eight
 segments; every sector inside the scatter
@@ -251,7 +255,7 @@ configurations (20 tests, ``bash dv/scripts/run_tests.sh`` on their lines of
 ``dv/tests.txt``), with the same throughput figures. It measured 60.00 bytes per cycle
 delivered (262,144 bytes in 4,369 cycles; the eight-channel figure is 29.74, the requirement
 26) and 55.45 bytes per cycle of program data fetched (393,216 bytes in 7,091 cycles; the
-requirement 24). With the release queue and the unstop input it passes these and
+requirement 24). With the release queue it passes these and
 ``dma_relq`` in both configurations (22 tests, ``bash dv/scripts/run_tests.sh`` on the
 ``dma_*`` lines of ``dv/tests.txt``), with the same two figures. Its first run found that
 a delivery piece prepared before its tag's write error or abort was still presented after
@@ -277,14 +281,14 @@ before it has its responses and outcome, with no program of the tag open. ``dma_
 (any read request fails the test), frees its chain and ends with ``prog_ready_err`` and
 ``DRAINED``; after the release a new program of the same tag completes normally; a delivery
 accepted after its tag's write error has drained is not written; an abort of an idle tag
-followed two cycles later by the unstop pulse leaves a program of that tag presented right
-after it to complete normally. ``dma_relq`` (directed): a read of three sectors is aborted
+followed by the acceptance of a new command of the tag leaves a program of that tag
+presented right after it to complete normally. ``dma_relq`` (directed): a read of three sectors is aborted
 while its writes are throttled and its release is sent at once, before its entries have
 drained; a second command's delivery queued behind the release must be taken while the
 release still waits for its ``RELEASED`` (before the release queue, the DMA took nothing
-while a release was pending). ``dma_unstop`` (directed): an abort of an idle tag, then a
-program fetch of that tag taken in the very cycle of its unstop pulse must complete
-normally (before the same-cycle unstop it started in error), and again with the fetch two
-cycles after the unstop. With it the bench has 24 tests (``dma_*`` lines of
-``dv/tests.txt``), all passing. A copy of the DMA without the same-cycle unstop fails
-``dma_unstop`` in both configurations (the fetch starts in error and its chain is freed).
+while a release was pending). ``dma_accept`` (directed): an abort of an idle tag, the
+acceptance of a new command of the tag in the next cycle and its program fetch taken in the
+cycle after the acceptance must complete normally; an abort in the very cycle of the
+acceptance applies to the new command, whose fetch (taken in the next cycle) starts in
+error, fetches nothing, frees its chain and reports ``prog_ready_err`` and ``DRAINED``. With
+it the bench has 24 tests (``dma_*`` lines of ``dv/tests.txt``), all passing.

@@ -380,9 +380,9 @@ the recovery engine sends an ``idn_deliver_t`` with ``stop_end`` set, and the DM
 ``IDN_DEV_RELEASED`` once nothing of that tag is in flight. The completion waits for that
 answer, so no host write of the command follows its completion. While a tag is stopped, the
 DMA starts every fetch or delivery of it in error and frees its slots. An abort of a tag
-with no command needs no release: the recovery engine ends the DMA's stop state of the tag
-with an unstop pulse (``unstop_valid``, ``unstop_tag``), no answer, before a program of a
-reused tag can reach the DMA.
+with no command needs no release: the DMA's stop state of the tag ends when the front end
+accepts the tag's next command (the DMA snoops the command output), before any fetch or
+delivery of that command can reach the DMA.
 
 Every selected sector of a read attempt has exactly one sector result: an aborted read's
 sectors that the channel cut or discarded, or whose decode job came after the abort, are
@@ -500,8 +500,8 @@ broadcast by the register file to every unit that holds commands.
   ``prog_fetch_i/valid_i/ready_o``; ``enc_job_o/valid_o/ready_i``,
   ``enc_done_i/valid_i/ready_o``; ``prog_ready_tag_o/valid_o/err_o`` (pulse to the scheduler);
   ``deliver_i/valid_i/ready_o``; ``dma_ev_o/valid_o/ready_i`` (to the recovery engine);
-  ``sgl_tag_o/valid_o/ready_i``, ``sgl_i/valid_i``; ``abort_*``; ``unstop_valid_i``,
-  ``unstop_tag_i`` (pulse from the recovery engine).
+  ``sgl_tag_o/valid_o/ready_i``, ``sgl_i/valid_i``; ``abort_*``; ``cmd_valid_i``,
+  ``cmd_tag_i`` (snoop of the front end's command output).
 
 ``idn_rec`` (recovery engine)
   ``cmd_i/cmd_valid_i`` (snoop, always accepted); ``dec_job_i/dec_land_i`` (snoop of the
@@ -509,5 +509,4 @@ broadcast by the register file to every unit that holds commands.
   ``sec_res_i/valid_i/ready_o``;
   ``ev_i/valid_i/ready_o`` (from the scheduler); ``dma_ev_i/valid_i/ready_o``;
   ``deliver_o/valid_o/ready_i``; ``free_o/valid_o/ready_i``; ``retry_o/valid_o/ready_i``;
-  ``cpl_req_o/valid_o/ready_i``; ``err_ev_o/valid_o``; ``unstop_tag_o/valid_o`` (pulse to
-  the DMA); ``ctl_i``, ``abort_*``.
+  ``cpl_req_o/valid_o/ready_i``; ``err_ev_o/valid_o``; ``ctl_i``, ``abort_*``.

@@ -28,10 +28,14 @@ state and are consumed directly.
 
 Output FIFOs (four entries) hold deliveries, slot frees, retry requests and completions.
 Only a sector result pushes a delivery or a free, so only sector results wait for room in
-those two FIFOs; every input waits while the retry or completion FIFO could not take two more
-entries. The DMA's events therefore never wait for the DMA to take deliveries (its entries
-retire only when their events are taken). The command snoop never stalls (it pushes
-nothing), so its four-entry queue cannot overflow.
+those two FIFOs; every input but the command snoop and the aborts waits while the retry or
+completion FIFO could not take two more entries. The DMA's events therefore never wait for
+the DMA to take deliveries (its entries retire only when their events are taken). The
+command snoop and the aborts never wait for room: the snoop pushes nothing, and an abort pass
+only marks its command stopped (it pushes no retry request and no completion: the pass that
+last changed the command already pushed what it decided; asserted). They wait only for each
+other (Abort order), so the snoop's four-entry queue and the abort's two-entry queue cannot
+overflow.
 
 *Releases.* A release request sets the tag's bit in a ``NUM_TAGS``-bit vector. The lowest
 requested tag is sent on the delivery port (``idn_deliver_t`` with ``stop_end``) once the
@@ -43,23 +47,43 @@ bit is still set merges with it (one release, one ``RELEASED``). The DMA queues 
 (four) and takes them whatever its delivery entries hold, so a release is taken one cycle
 after it is presented and the sector results wait only for the delivery FIFO to drain.
 
-*Unstop.* An abort of a tag with no command needs no release (nothing of the tag is in the
-DMA): stage 1 of the abort pass pushes an unstop pulse (``unstop_valid_o``,
-``unstop_tag_o``, registered), which ends the DMA's stop state of the tag without an
-answer. It is ordered against a new command of the tag: a command snooped before the abort
-is taken first (the snoop has priority), so the abort applies to it; a command snooped
-later left the front end no earlier than the abort's stage 0 cycle, and the scheduler needs
-more than three cycles (die queue, reservation request and response, fetch FIFO) before the
-DMA accepts its program fetch, while the unstop reaches the DMA three cycles after stage 0.
-Two parts of this order are held by construction in the DMA and one by latency, checked:
+*Abort order.* The command snoop and the aborts are taken in the order they arrived, a
+command snooped in the abort's own cycle first: each abort carries the count of commands
+snooped up to its cycle (a three-bit wrapping count; at most four are ever queued ahead of
+it), and stage 0 takes the abort, before any command, once the count of commands taken
+reaches it. So an abort applies to exactly the commands of its tag accepted by the front end
+up to the abort's cycle, the rule the DMA's stop state uses (DMA chapter, Stop state and
+release): an abort that finds the tag without a command owes nothing (no release, no
+answer), and a command of the tag accepted after it is neither aborted here nor stopped in
+the DMA, whatever the engine's input queues held. This holds by construction, not by the
+latency of the front end, the scheduler or the DMA. ``a_abort_order`` checks that a queued
+abort waits only while an older command is queued.
 
-* same cycle and later: the DMA takes an unstop before a fetch or delivery of the same tag in
-  the unstop's own cycle (the stop query of that tag reads the bit as clear), and the bit
-  stays clear after it, so a fetch taken in or after the unstop's cycle is not stopped;
-* earlier: a fetch of the reused tag before the unstop's cycle would be stopped wrongly; the
-  latency above rules it out, and the DMA's assertion ``a_unstop_order`` (stop state) checks
-  it: a fetch or delivery taken as stopped marks its tag until the tag's release, and no
-  unstop may come for a marked tag. It runs in every DMA-bench and top-level simulation.
+*Completion order.* A tag is accepted again by the front end only after its completion has
+been written (front end chapter, Dispatch), and the completion is presented only once every
+unit that holds state of the tag's command has dropped it:
+
+* the DMA: the completion waits for every delivery's ``DELIVERED`` or, for a stopped
+  command, for ``RELEASED`` (Rules); a stop of the DMA that outlives the command (an abort
+  after the completion was pushed, or of an idle tag) ends when the tag's next command is
+  accepted, before its first fetch or delivery can reach the DMA;
+* the scheduler's retry request port, which reads the die of a request (a tag-indexed RAM
+  written at command acceptance) in the cycle it takes the request: a done request without
+  ``restore`` is pushed in the same pass as its command's completion, so the engine keeps one
+  bit per tag, set when a retry request of the tag is pushed and cleared when the port takes
+  it (``retry_valid_o`` and ``retry_ready_i``), and presents the completion at the head of
+  its FIFO only while its tag's bit is clear. The port is always ready, so this costs at most
+  the retry FIFO's depth in cycles. The bit of a presented completion's tag cannot be set
+  again before the completion is taken (the tag has no command until then), so the
+  completion's valid/ready stays stable. A done request with ``restore`` needs no such wait:
+  the completion waits for the restore's end, an event of the die after it took the request;
+* the scheduler's die engines and the channels: the completion waits for the operation's
+  ``OP_DONE``, ``TIMEOUT`` or ``CUT`` and for every sector result (Rules).
+
+``a_cpl_after_done_taken`` checks the port order against a record kept apart from the gate
+(the tag of every done request without restore from its push to its handshake), and
+``a_cmd_tag_free`` checks that a command is snooped only for a tag whose completion was taken
+and whose retry requests were taken by the port.
 
 Attempts
 --------
@@ -167,8 +191,7 @@ Rules
   so every slot of the read is freed exactly once, after nothing can write it (a dropped
   job is queued after the last write of its slot), and no result of the command can reach
   a later command of the tag. An aborted program reports its real status (or ``ABORTED``
-  after a ``CUT``). An abort of a tag with no command pushes an unstop pulse (see
-  Releases).
+  after a ``CUT``). An abort of a tag with no command changes nothing (see Abort order).
 * Stopped commands: an abort or an AXI error marks a release owed. Once the outcome is
   decided, the release is requested; every later abort or AXI error of the command owes
   another (the DMA may have stopped the tag again after an earlier release). The command
@@ -180,7 +203,8 @@ Rules
   command with a delivery not acknowledged completes ``ABORTED`` (an ``AXI_ERR`` is kept).
 * A completion is pushed only when the outcome is decided, every delivery sent has been
   acknowledged (``DELIVERED``; for a stopped command: every release answered), and no retry
-  restore is owed or running.
+  restore is owed or running; it is presented only once the scheduler's port has taken the
+  tag's retry requests (Completion order).
 
 Assertions
 ----------
@@ -188,8 +212,12 @@ Assertions
 Input queues never overflow; outputs never pushed without room; valid/ready stability of
 deliveries (and releases), frees, completions and retry requests; a release presented only
 while no delivery is queued; a delivery only of a running command and only from a sector
-result; a done request carries no sectors; the release count never overflows. The order of
-the unstop pulse against a fetch of the reused tag is checked in the DMA (Unstop).
+result; a done request carries no sectors; the release count never overflows; an abort pass
+pushes no retry request or completion, and a queued abort waits only for older commands
+(Abort order); no completion presented before the port took its tag's done request without
+restore, and no command snooped for a tag whose completion or retry request is still in the
+engine (Completion order). The DMA checks that a tag is not accepted again while a fetch or
+delivery of it taken as stopped has not been released (DMA chapter).
 
 Verification status
 -------------------
@@ -197,7 +225,7 @@ Verification status
 Lint (Verilator ``-Wall``) of ``lint/harness/idn_lint_rec.sv`` in both configurations.
 The unit bench ``dv/rec/tb_idn_rec`` (class-based: queued sources with random gaps for the
 codec's results and the scheduler's and DMA's events, pulses for the snoop and aborts,
-monitors with random ready back-pressure, a cycle watchdog, fixed seeds) has nine directed
+monitors with random ready back-pressure, a cycle watchdog, fixed seeds) has ten directed
 tests, each in both configurations; expected values are written out per case from this
 chapter:
 
@@ -218,8 +246,7 @@ chapter:
   the next command of the die then completes ``OK``.
 * ``rec_abort_prog``: a program aborted while it waits for its slots (the DMA model reports
   ``DRAINED``, the scheduler model ``CUT``): release, completion ``ABORTED`` after
-  ``RELEASED``; an abort of a tag with no command: one unstop pulse of that tag, no release
-  and no completion.
+  ``RELEASED``; an abort of a tag with no command: no release and no completion.
 * ``rec_abort_read``: a read aborted at the three points of the abort rule. While the
   channel streams the page out (one sector delivered, the abort, ``DATA_DONE``, three
   ``DROPPED`` results): no release and no completion before the last result, completion
@@ -248,7 +275,18 @@ chapter:
   landed: the first attempt's landings do not count, completion ``TIMEOUT`` (one retry, no
   done request) once the first read's delivery is acknowledged.
 
-All eighteen pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines).
+* ``rec_tag_reuse``: the next command of a tag in the first possible cycle. Three times on
+  one tag: a read fails, is retried, the retry feature address is disabled before the
+  attempt's set features, the re-read fails, and the scheduler model does not take the done
+  request (no ``restore``) for 40 cycles: no completion of the tag may be presented then, nor
+  before the port takes the request; the next read of the tag (another die) is snooped in the
+  cycle after the completion's handshake; each completes ``UNCORR`` with its failed mask and
+  one retry, a last one ``OK``. Then an abort of an idle tag in the cycle of a command of
+  another tag, with a read of the idle tag snooped in the next cycle: the read is not aborted
+  (two deliveries, no release, ``OK``); a read snooped in the cycle of an abort of its tag is
+  aborted (no delivery, its slot freed, release, ``ABORTED`` after ``RELEASED``).
+
+All twenty pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines).
 A copy of the engine with the earlier rule (a timed-out read completes at once) fails
 ``rec_tmo_data`` and ``rec_tmo_abort``. With the timeout rule, the landing snoop and its
 assertions (a timed-out read completes with no result pending and delivers nothing after

@@ -65,8 +65,8 @@ The rules that keep each wait pointing down the list:
   a linked list of tags, and a tag has at most one request outstanding (the recovery engine
   sends a tag's next request only after events of its previous attempt, which the die
   produces only after taking that request), so it is in at most one list once; a done
-  request without restore, whose tag completes at once and may be in use again before the
-  die takes the request, is only counted per die. So a request of one die never waits for
+  request without restore, whose tag completes once the port has taken it and may be in use
+  again before the die takes the request, is only counted per die. So a request of one die never waits for
   another die, and the retry requests of several dies go forward together; a request waits
   only for its own die's earlier requests, each of which ends (its attempt is bounded like
   any operation, and its done request restores or ends the sequence).
@@ -95,10 +95,14 @@ Structure
   pipeline pops one request per cycle; the request is completed from the command store and
   handed to the die three cycles after the choice plus the command store's wait. A die's
   counted done requests go before its list. The die of a request is read in the cycle the
-  port takes it: a done request without ``restore`` reaches the port (always ready) a few
-  cycles after the recovery engine's decision (its output queue drains one request per
-  cycle), long before the completion of its command can bring a new command with the same
-  tag through the host and the front end (ordered by latency, not checked by an assertion).
+  port takes it, and a done request without ``restore`` is counted for that die. Its tag
+  cannot have a new command yet: the recovery engine presents the command's completion only
+  after the port has taken the tag's retry requests (recovery engine chapter, Completion
+  order), and the front end accepts the tag again only after that completion was written.
+  So the die RAM still holds the die of the request's own command when the port reads it,
+  by construction; the engine asserts the order (``a_cpl_after_done_taken``,
+  ``a_cmd_tag_free``), and the port asserts that no command of the tag is accepted in the
+  cycle it takes the request (``a_no_cmd_same_tag``).
 * **Die engine**: ``DIE_Q_DEPTH + 4`` entries. The extra four hold operations that left the
   queue (credit already returned) but are still on the die: an operation of up to two tags
   and its cache follower, or a read run while a program is suspended. An operation is

@@ -157,6 +157,10 @@ top_prog_reset_{dc,boot}    die timeout during another die's two-plane program d
                             RESET_ABORT when interrupted, no slot leak, dies usable after
 top_read_tmo_data_boot      die timeout while other reads are in data output and in the codec:
                             re-issued reads deliver their data, TIMEOUT, no slot leak
+top_tag_reuse_{dc,boot}     a tag reposted in the first cycle its completion is visible (zero AXI
+                            latency, polling every cycle): after a retry whose done request has
+                            no restore (same die), after an abort of the idle tag, after an
+                            abort of a queued read; data checked, no slot leak
 top_abort_mid_{dc,boot}     abort while the page streams out, while the codec holds the
                             sectors, while the DMA writes: one ABORTED completion, no write
                             after it, slots freed, the page reads back after
@@ -343,6 +347,19 @@ datacenter top; a family's forms run the same test class.
        data input on the same channel: the read TIMEOUT, the program RESET_ABORT when the
        reset interrupted it (OK otherwise), CH_RESET, every buffer slot free after each round,
        then programs and reads on both dies.
+
+   * - | ``top_tag_reuse_boot``: boot, make test
+       | ``top_tag_reuse_dc``: datacenter, make test-long
+     - The firmware reposts a tag as soon as it reaps the tag's completion, with the AXI
+       memory at zero latency and no back-pressure and the completion rings polled every host
+       cycle. Three reads of one die, each failing with one attempt while an erase keeps the
+       die busy, the retry feature address disabled once the first result failed (no set
+       features operation of the scheduler, a done request without restore; at least one
+       round must show no RETRY_DEFAULT written before the completion), each tag reposted at
+       once with a read of a clean page of the same die. An
+       abort of an idle tag followed at once by a program and then a read on that tag; an
+       abort of a read queued behind an erase, its tag reposted at once. Model status and
+       data for every command, every buffer slot free after each part.
 
    * - | ``top_read_tmo_data_boot``: boot, make test
      - A read's die timeout calibrated to expire while reads of the other dies of the channel

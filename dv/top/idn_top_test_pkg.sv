@@ -39,6 +39,7 @@ package idn_top_test_pkg;
   `include "idn_test_retry_faddr.svh"
   `include "idn_test_prog_reset.svh"
   `include "idn_test_read_tmo_data.svh"
+  `include "idn_test_tag_reuse.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -180,6 +181,10 @@ package idn_top_test_pkg;
       end
       "read_tmo_data": begin
         idn_test_read_tmo_data x = new(env);
+        return x;
+      end
+      "tag_reuse": begin
+        idn_test_tag_reuse x = new(env);
         return x;
       end
       default: return null;
