@@ -282,11 +282,11 @@ before it has its responses and outcome, with no program of the tag open. ``dma_
 ``DRAINED``; after the release a new program of the same tag completes normally; a delivery
 accepted after its tag's write error has drained is not written; an abort of an idle tag
 followed by the acceptance of a new command of the tag leaves a program of that tag
-presented right after it to complete normally. ``dma_relq`` (directed): a read of three sectors is aborted
-while its writes are throttled and its release is sent at once, before its entries have
-drained; a second command's delivery queued behind the release must be taken while the
-release still waits for its ``RELEASED`` (before the release queue, the DMA took nothing
-while a release was pending). ``dma_accept`` (directed): an abort of an idle tag, the
+presented right after it to complete normally. ``dma_relq`` (directed): a read of three
+sectors is aborted while its writes are throttled and its release is sent at once, before
+its entries have drained; a second command's delivery queued behind the release must be
+taken while the release still waits for its ``RELEASED`` (before the release queue, the
+DMA took nothing while a release was pending). ``dma_accept`` (directed): an abort of an idle tag, the
 acceptance of a new command of the tag in the next cycle and its program fetch taken in the
 cycle after the acceptance must complete normally; an abort in the very cycle of the
 acceptance applies to the new command, whose fetch (taken in the next cycle) starts in

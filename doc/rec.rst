@@ -286,7 +286,12 @@ chapter:
   (two deliveries, no release, ``OK``); a read snooped in the cycle of an abort of its tag is
   aborted (no delivery, its slot freed, release, ``ABORTED`` after ``RELEASED``).
 
-All twenty pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines).
+All twenty pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines). Copies
+of the engine with a planted bug (deliberate test bugs, not in the product) were run on
+``rec_tag_reuse`` in both configurations: one that presents a completion without waiting for
+the port fails (``a_cpl_after_done_taken`` fires at the held done request), one that takes
+the command snoop before an older abort fails (the read snooped after the abort of its idle
+tag is aborted: no delivery).
 A copy of the engine with the earlier rule (a timed-out read completes at once) fails
 ``rec_tmo_data`` and ``rec_tmo_abort``. With the timeout rule, the landing snoop and its
 assertions (a timed-out read completes with no result pending and delivers nothing after

@@ -66,10 +66,10 @@ The rules that keep each wait pointing down the list:
   sends a tag's next request only after events of its previous attempt, which the die
   produces only after taking that request), so it is in at most one list once; a done
   request without restore, whose tag completes once the port has taken it and may be in use
-  again before the die takes the request, is only counted per die. So a request of one die never waits for
-  another die, and the retry requests of several dies go forward together; a request waits
-  only for its own die's earlier requests, each of which ends (its attempt is bounded like
-  any operation, and its done request restores or ends the sequence).
+  again before the die takes the request, is only counted per die. So a request of one die
+  never waits for another die, and the retry requests of several dies go forward together; a
+  request waits only for its own die's earlier requests, each of which ends (its attempt is
+  bounded like any operation, and its done request restores or ends the sequence).
 * Every other wait of a die is bounded: reads first (255 cycles), a program for its partner
   (255 cycles), reads per suspend (four), suspends per operation (``susp_max``).
 

@@ -183,11 +183,11 @@ class idn_test_tag_reuse extends idn_test_base;
             l, $sformatf(" %02h=%08h@%0d", x.feat_log[j].addr, x.feat_log[j].val, x.feat_log[j].cyc)
           };
         idn_env_log::info("test", $sformatf(
-                          "round %0d: read submitted %0d, erase submitted %0d, failed result %s %0d%s",
+                          "round %0d: read submitted %0d, erase submitted %0d, %s %0d%s",
                           i,
                           r.submit_cyc,
                           e.submit_cyc,
-                          "and disable at",
+                          "failed result and disable at",
                           dis,
                           (l == "") ? "" : {", features:", l}
                           ));
