@@ -271,24 +271,24 @@ a write request counted as issued while its data job had no room, plane-1 sector
 the boot configuration taken as mask bits, and an abort or first error in the cycle an entry
 is taken being missed.
 
-The bench models the recovery engine's releases: a tag that was aborted or had a write
-error is released before it is used again and goes back to the pool on ``RELEASED``; the
-scoreboard tracks the stop state of each tag (a delivery or fetch accepted more than three
-cycles after the tag's stop must be in error; within three cycles either way) and checks
-that ``RELEASED`` follows a release and comes only when every delivery of the tag accepted
-before it has its responses and outcome, with no program of the tag open. ``dma_stop``
-(directed): a program whose tag is aborted before its fetch is presented fetches nothing
-(any read request fails the test), frees its chain and ends with ``prog_ready_err`` and
-``DRAINED``; after the release a new program of the same tag completes normally; a delivery
-accepted after its tag's write error has drained is not written; an abort of an idle tag
-followed by the acceptance of a new command of the tag leaves a program of that tag
-presented right after it to complete normally. ``dma_relq`` (directed): a read of three
-sectors is aborted while its writes are throttled and its release is sent at once, before
-its entries have drained; a second command's delivery queued behind the release must be
-taken while the release still waits for its ``RELEASED`` (before the release queue, the
-DMA took nothing while a release was pending). ``dma_accept`` (directed): an abort of an idle tag, the
-acceptance of a new command of the tag in the next cycle and its program fetch taken in the
-cycle after the acceptance must complete normally; an abort in the very cycle of the
-acceptance applies to the new command, whose fetch (taken in the next cycle) starts in
-error, fetches nothing, frees its chain and reports ``prog_ready_err`` and ``DRAINED``. With
-it the bench has 24 tests (``dma_*`` lines of ``dv/tests.txt``), all passing.
+The bench models the recovery engine's releases: a tag that was aborted or had a write error is
+released before it is used again and goes back to the pool on ``RELEASED``; the scoreboard
+tracks the stop state of each tag (a delivery or fetch accepted more than three cycles after
+the tag's stop must be in error; within three cycles either way) and checks that ``RELEASED``
+follows a release and comes only when every delivery of the tag accepted before it has its
+responses and outcome, with no program of the tag open. ``dma_stop`` (directed): a program
+whose tag is aborted before its fetch is presented fetches nothing (any read request fails the
+test), frees its chain and ends with ``prog_ready_err`` and ``DRAINED``; after the release a
+new program of the same tag completes normally; a delivery accepted after its tag's write error
+has drained is not written; an abort of an idle tag followed by the acceptance of a new command
+of the tag leaves a program of that tag presented right after it to complete normally.
+``dma_relq`` (directed): a read of three sectors is aborted while its writes are throttled and
+its release is sent at once, before its entries have drained; a second command's delivery
+queued behind the release must be taken while the release still waits for its ``RELEASED``
+(before the release queue, the DMA took nothing while a release was pending). ``dma_accept``
+(directed): an abort of an idle tag, the acceptance of a new command of the tag in the next
+cycle and its program fetch taken in the cycle after the acceptance must complete normally; an
+abort in the very cycle of the acceptance applies to the new command, whose fetch (taken in the
+next cycle) starts in error, fetches nothing, frees its chain and reports ``prog_ready_err``
+and ``DRAINED``. With it the bench has 24 tests (``dma_*`` lines of ``dv/tests.txt``), all
+passing.
