@@ -291,7 +291,10 @@ of the engine with a planted bug (deliberate test bugs, not in the product) were
 ``rec_tag_reuse`` in both configurations: one that presents a completion without waiting for
 the port fails (``a_cpl_after_done_taken`` fires at the held done request), one that takes
 the command snoop before an older abort fails (the read snooped after the abort of its idle
-tag is aborted: no delivery).
+tag is aborted: no delivery). The top-level test ``top_tag_reuse_boot`` (testplan) reposts tags in the
+first cycle their completion is visible, after done requests without restore and after
+aborts of an idle and of a queued tag; it passes, and so do the other 47 boot top-level tests
+of ``dv/tests.txt`` on this version.
 A copy of the engine with the earlier rule (a timed-out read completes at once) fails
 ``rec_tmo_data`` and ``rec_tmo_abort``. With the timeout rule, the landing snoop and its
 assertions (a timed-out read completes with no result pending and delivers nothing after
