@@ -294,7 +294,10 @@ the command snoop before an older abort fails (the read snooped after the abort 
 tag is aborted: no delivery). The top-level test ``top_tag_reuse_boot`` (testplan) reposts tags in the
 first cycle their completion is visible, after done requests without restore and after
 aborts of an idle and of a queued tag; it passes, and so do the other 47 boot top-level tests
-of ``dv/tests.txt`` on this version.
+of ``dv/tests.txt`` on this version; ``top_tag_reuse_dc`` passes with ``top_retry_many_dc``,
+``top_abort_mid_dc``, ``top_random_f1_dc`` and ``top_regs_dc`` in one datacenter run. In
+each of its three retry rounds (both configurations) the done request had no restore and
+the reposted read was submitted in the core cycle its tag's completion was reaped.
 A copy of the engine with the earlier rule (a timed-out read completes at once) fails
 ``rec_tmo_data`` and ``rec_tmo_abort``. With the timeout rule, the landing snoop and its
 assertions (a timed-out read completes with no result pending and delivers nothing after
