@@ -9,10 +9,12 @@ QUARTER    := $(shell echo $$(( $(JOBS) / 4 > 0 ? $(JOBS) / 4 : 1 )))
 LINT_JOBS  ?= $(QUARTER)
 ELAB_JOBS  ?= $(QUARTER)
 TEST_JOBS  ?= $(JOBS)
+# make coverage: the target, in percent of the RTL's lines and of its branches.
+COV_MIN    ?= 90
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab formal \
-        vectors clean synth
+        vectors clean synth coverage
 
 all: lint test elab
 
@@ -37,6 +39,13 @@ format:
 # Self-checking unit and top-level tests listed in dv/tests.txt.
 test:
 	@bash dv/scripts/run_tests.sh dv/tests.txt $(BUILD)/sim $(TEST_JOBS)
+
+# Line and branch coverage of rtl/ per unit and in total, and the covergroup bins not hit with
+# their reasons, from the data files of the last make test in $(BUILD)/sim (make test builds
+# its benches with coverage): merges and reports only; run it after make test. Fails when a
+# data file is missing or COV_MIN is missed (dv/scripts/coverage.sh).
+coverage:
+	@bash dv/scripts/coverage.sh $(BUILD)/sim $(COV_MIN) dv/tests.txt
 
 # The long datacenter top-level tests (not part of CI: see dv/tests_long.txt).
 test-long:

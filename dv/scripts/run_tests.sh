@@ -6,8 +6,14 @@
 # line or the wall-clock limit is a failure. Tests listed in dv/known_issues.txt run and are
 # reported, but their failure does not fail the run; a known issue that passes is reported.
 # LIST lines: name config top filelist [plusargs...]   (config: DATACENTER or BOOT)
+# Coverage (IDN_COVERAGE, default 1): every bench is built once with Verilator's line and
+# branch coverage of the RTL (--coverage-line; dv/scripts/cov_scope.vlt turns it off for the
+# testbench and the Verilator library) and the covergroups (--coverage-user), and every test
+# writes logs/<name>.cov.dat; dv/scripts/coverage.sh merges and reports them. IDN_COVERAGE=0
+# builds without instrumentation and writes no data (coverage.sh then fails).
 set -u
 list=$1; build=$2; jobs=${3:-2}
+export IDN_COVERAGE=${IDN_COVERAGE:-1}
 limit=${IDN_TEST_TIMEOUT:-1800}
 known=dv/known_issues.txt
 mkdir -p "$build/logs"
@@ -26,14 +32,18 @@ build_one() {  # top cfg filelist
   # The other benches compile their evaluation code at -O1 too instead of Verilator's -Os:
   # measured (user CPU-seconds of the build), 65 against 54 on the channel smoke bench, 30
   # against 23 on the boot Chien bench, 67 for both on the boot channel bench; the channel
-  # smoke test runs in the same 0.4 CPU-seconds. The boot top bench also writes the
-  # environment's covergroups (cov_summary.sh).
+  # smoke test runs in the same 0.4 CPU-seconds.
   case "$top.$cfg" in
     tb_idn_top.DATACENTER)
       copt=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");;
-    tb_idn_top.BOOT) copt=(--coverage-user -MAKEFLAGS "OPT_FAST=-O1");;
     *) copt=(-MAKEFLAGS "OPT_FAST=-O1");;
   esac
+  # The options are written to the build folder: coverage.sh reads which builds are
+  # instrumented.
+  local cov=()
+  [ "$IDN_COVERAGE" = 1 ] && cov=(--coverage-line --coverage-user dv/scripts/cov_scope.vlt)
+  echo "${cov[*]}" >"$dir/coverage"
+  copt+=("${cov[@]}")
   local TIMEFORMAT='%R %U %S' rc
   { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -Irtl/common -f rtl/rtl.f -f "$fl" \
@@ -59,7 +69,7 @@ run_one() {  # name cfg top filelist plusargs...
   case " $* " in *" +verilator+rand+reset+"*) ;; *) vargs+=(+verilator+rand+reset+2);; esac
   case " $* " in *" +verilator+seed+"*) ;; *) vargs+=(+verilator+seed+$((seed % 1000 + 1)));; esac
   rm -f "$build/logs/$name.cov.dat"
-  [ "$top.$cfg" = tb_idn_top.BOOT ] && vargs+=(+verilator+coverage+file+"$build/logs/$name.cov.dat")
+  [ -s "$dir/coverage" ] && vargs+=(+verilator+coverage+file+"$build/logs/$name.cov.dat")
   local t0; t0=$(date +%s)
   local TIMEFORMAT='%U %S'
   { time timeout "$limit" "$dir/V$top" "${vargs[@]}" "$@" >"$log" 2>&1; } 2>"$log.cpu"
