@@ -5,7 +5,8 @@
 # and each test wrote logs/<name>.cov.dat; this script only merges and reports, it builds
 # and runs nothing. Scope: the sources under rtl/ (dv/scripts/cov_scope.vlt keeps the
 # testbench out of the instrumentation; points outside rtl/ are dropped here too), less the
-# exclusions of dv/coverage_exclusions.txt, each with its reason.
+# exclusions of dv/coverage_exclusions.txt, each with its reason (kinds file, guard, match
+# and func).
 #
 # Metrics, per unit (rtl/<unit>) and in total, over both configurations and all benches (a
 # source point counts once: hit when any bench, instance or parameter specialization of its
@@ -68,15 +69,15 @@ verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log" 2>&
   { echo "coverage: FAIL merge (see $out/merge.log)"; exit 1; }
 
 # Exclusions: kind file (a source glob), guard (the lines between `ifndef MACRO and its
-# `else or `endif), match (a source glob and a line regular expression); bin lines are read
-# by cov_summary.sh.
+# `else or `endif), match (a source glob and a line regular expression), func (a source glob
+# and a function name: its body); bin lines are read by cov_summary.sh.
 LC_ALL=C awk -v excl="$excl" -v min="$min" -v misses="$out/misses.txt" -F"'" '
   function glob2re(g) { gsub(/[.+^$(){}|]/, "\\\\&", g); gsub(/\*/, "[^ ]*", g);
     gsub(/\?/, ".", g); return "^" g "$" }
   function bad(msg) { print "coverage: FAIL " msg; badn++ }
   # Lines of FILE inside a guard of macro M: guarded[FILE, line] = 1
   function scan(f,   ln, n, txt, d, st, i, m) {
-    scanned[f] = 1; ln = 0; d = 0
+    scanned[f] = 1; ln = 0; d = 0; inf = 0
     while ((getline txt < f) > 0) {
       ln++
       if (match(txt, /^[ \t]*`(ifdef|ifndef)[ \t]+[A-Za-z_0-9]+/)) {
@@ -90,6 +91,12 @@ LC_ALL=C awk -v excl="$excl" -v min="$min" -v misses="$out/misses.txt" -F"'" '
       if (in_g) guarded[f, ln] = 1
       for (i = 1; i <= nmatch; i++)
         if (f ~ mfile[i] && txt ~ mre[i]) { matched[f, ln] = i }
+      # The body of an excluded function, from its header to endfunction
+      if (!inf) for (i = 1; i <= nfunc; i++)
+        if (f ~ ffile[i] && txt ~ ("function[ \t].*[ \t]" fname[i] "[ \t]*\\(")) {
+          inf = 1; fused[i] = 1 }
+      if (inf) infunc[f, ln] = 1
+      if (inf && txt ~ /endfunction/) inf = 0
     }
     close(f)
   }
@@ -105,8 +112,11 @@ LC_ALL=C awk -v excl="$excl" -v min="$min" -v misses="$out/misses.txt" -F"'" '
         if (!match(rx, /\/[^\/]+\//)) { bad(excl ":" el ": match needs /REGEX/"); continue }
         mre[nmatch] = substr(rx, RSTART + 1, RLENGTH - 2)
       }
+      else if (k == "func" && n >= 4 + off) {
+        nfunc++; ffile[nfunc] = glob2re(w[2 + off]); fname[nfunc] = w[3 + off]
+        fline[nfunc] = el }
       else if (k == "bin" && n >= 4 + off) ;
-      else bad(excl ":" el ": not an exclusion line (kind file, guard, match or bin)")
+      else bad(excl ":" el ": not an exclusion line (kind file, guard, match, func or bin)")
     }
   }
   /^#/ { next }
@@ -124,6 +134,7 @@ LC_ALL=C awk -v excl="$excl" -v min="$min" -v misses="$out/misses.txt" -F"'" '
     for (i = 1; i <= nfile; i++) if (f ~ fre[i]) ex = 1
     if (guarded[f, l]) ex = 2
     if ((f, l) in matched) ex = 3
+    if ((f, l) in infunc) ex = 4
     if (ex) { exn[ex]++; next }
     # Branch points: keyed by source position and kind (merged over specializations)
     if (t == "branch" || o == "case") {
@@ -137,7 +148,7 @@ LC_ALL=C awk -v excl="$excl" -v min="$min" -v misses="$out/misses.txt" -F"'" '
     m = split(s, r, ","); for (j = 1; j <= m; j++) {
       lo = r[j]; hi = r[j]; if (r[j] ~ /-/) { split(r[j], q, "-"); lo = q[1]; hi = q[2] }
       for (L = lo + 0; L <= hi + 0; L++) {
-        if (guarded[f, L]) continue
+        if (guarded[f, L] || ((f, L) in infunc)) continue
         k = f SUBSEP L
         if (!(k in lt)) { lt[k] = unit; lu[unit]++ }
         if (cnt > 0 && !(k in lh)) { lh[k] = 1; lhu[unit]++ }
@@ -156,8 +167,11 @@ LC_ALL=C awk -v excl="$excl" -v min="$min" -v misses="$out/misses.txt" -F"'" '
       LH += lhu[x]; LT += lu[x]; BH += bhu[x]; BT += bu[x] }
     printf "%-11s %7d/%-7d %6.1f%% %8d/%-8d %6.1f%%\n", "total", LH, LT, pct(LH, LT), BH, BT,
       pct(BH, BT)
-    printf "excluded points: %d in excluded files, %d in guarded blocks, %d on matched lines\n",
-      exn[1], exn[2], exn[3]
+    printf "excluded points: %d in excluded files, %d in guarded blocks, %d on matched lines," \
+      " %d in excluded functions\n", exn[1], exn[2], exn[3], exn[4]
+    # An exclusion that excludes nothing is stale: its source moved or went
+    for (i = 1; i <= nfunc; i++) if (!fused[i])
+      printf "note: exclusion %s:%d matches no function of the data\n", excl, fline[i]
     lm = (pct(LH, LT) >= min) ? "MET" : "MISSED"; bm = (pct(BH, BT) >= min) ? "MET" : "MISSED"
     printf "target %s%% lines: %.1f%% %s\n", min, pct(LH, LT), lm
     printf "target %s%% branches: %.1f%% %s\n", min, pct(BH, BT), bm
