@@ -76,9 +76,45 @@ status codes (all nine); retry depth (0, 1, exhausted); abort points (queued, da
 codec, delivery); AXI responses (OKAY, SLVERR, DECERR on read and write); completion ring
 wrap; buffer quota reached.
 
-``make test`` prints a cover summary of the top-level covergroups sampled by the boot
-top-level tests (the top-level test plan, environment); the datacenter tests sample them
-too but are not reported, and the unit benches have no covergroups.
+The top-level covergroups (the top-level test plan, environment) are sampled by the
+top-level tests of both configurations. ``make test`` prints a cover summary per
+configuration, and ``make coverage`` names every bin not hit with its reason; the unit
+benches have no covergroups.
+
+Code coverage
+-------------
+
+Target: 90% of the RTL's lines and 90% of its branches (``COV_MIN``, default 90, of
+``make coverage``), with every exclusion and its reason in ``dv/coverage_exclusions.txt``.
+
+* Instrumentation: ``make test`` builds every bench once with Verilator's
+  ``--coverage-line`` and ``--coverage-user``; ``dv/scripts/cov_scope.vlt`` turns the line
+  coverage off for the testbench and the Verilator library, so only ``rtl/`` carries
+  points. Each test writes its data file (``logs/<name>.cov.dat`` in the run folder).
+  ``IDN_COVERAGE=0`` builds without instrumentation (``make coverage`` then fails).
+* ``make coverage`` (run after ``make test``) builds and runs nothing: it merges the data
+  files of the ``make test`` run (``verilator_coverage --write``) and reports lines and
+  branches per unit (``rtl/<unit>``) and in total, each against the target with MET or
+  MISSED, then the covergroup bins per configuration. It writes ``coverage/merged.dat``,
+  ``coverage/report.txt`` and ``coverage/misses.txt`` (every line and branch not hit) in
+  the run folder. It fails when a test of ``dv/tests.txt`` did not run, a test has no data
+  file, a bench was built without instrumentation, a record or exclusion does not parse, a
+  bin not hit has no reason, or a target is missed (after printing the whole report).
+* A source point counts once over both configurations and all benches: it is hit when any
+  bench, instance or parameter specialization of its module executed it.
+* Line: an RTL source line that Verilator attributes to a coverage point (the statements of
+  a process or function body, of an if, else or else-if arm, of a case item, or the line of
+  a ``?:``); hit when at least one point attributed to it executed.
+* Branch: one arm of a decision: the if arm and the else arm of every procedural ``if``
+  (the else arm also when none is written), each case item (a missing default has no
+  point), and both arms of every ``?:`` in a procedural or continuous assignment; hit when
+  executed at least once. Expression (condition), toggle and FSM coverage are not measured.
+* Exclusions (``dv/coverage_exclusions.txt``): the simulation-only blocks inside
+  ```ifndef SYNTHESIS`` (assertions, their helper registers, RAM macro models), and the
+  constant functions that are called only in ``localparam`` initializers (the compiler
+  evaluates them; no run-time code executes them). The generated constant tables are
+  ``localparam`` values and carry no point. Nothing else is excluded: an unreachable
+  ``default`` or a saturation arm stays in the figures as a miss.
 
 Acceptance measurements
 -----------------------

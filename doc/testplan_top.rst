@@ -75,14 +75,26 @@ Environment
   miscorrection caught, SLVERR in a retry, interrupt by count and by timeout, tag reuse,
   every die busy). The buffer quota cover point is not visible at the top and stays with
   the buffer bench.
-* Cover report: ``make test`` builds the boot top bench with Verilator's
-  ``--coverage-user``; each boot top-level test writes its covergroup samples to
-  ``logs/<name>.cov.dat`` in the runner's build folder, and ``dv/scripts/cov_summary.sh``
-  (called by the runner at the end of every run that has boot top-level tests) merges them
-  with ``verilator_coverage``, prints its covergroup summary and, per cover point, the bins
-  hit out of those defined and the names of the bins not hit. A passing boot top-level test
-  without its data file fails the run. The datacenter top bench is built without coverage
-  (its build time); its tests sample the same covergroups, which are not reported.
+* Cover report: ``make test`` builds both top benches with Verilator's ``--coverage-user``
+  (and the RTL's line coverage, test plan); each top-level test writes its covergroup
+  samples to ``logs/<name>.cov.dat`` in the runner's build folder, and
+  ``dv/scripts/cov_summary.sh`` (called by the runner at the end of every run that has
+  top-level tests) merges them per configuration into ``cov_top_boot.dat`` and
+  ``cov_top_datacenter.dat`` and prints, per cover point, the bins hit out of those
+  defined, then every bin not hit with its reason from ``dv/coverage_exclusions.txt``
+  (outside the configuration's range, or the test to add). A top-level test that ran
+  without its data file fails the run; under ``make coverage`` a bin not hit without a
+  reason fails too. The datacenter configuration's scenario bins (merges, cache chains,
+  suspend, timeouts, interrupts, ring wraps) are hit by datacenter variants that are in
+  ``make test-long`` only, so in ``make test`` their reason is the variant to add.
+* ``top_regs_ctl_*``: the control registers and ring error paths that no other top-level
+  test writes: PROG_QUOTA in range, at the maximum and refused (QUOTA_ERR, write 1 to
+  clear), ADDR_FMT and SQ_WEIGHT readback, DQ_BUSY counting a read and cleared by a write
+  to its first word (a write to another word is refused), a DECERR on a submission ring
+  fetch (ring stopped in SQ_CTRL and STATUS, SQ_FETCH_ERR, ERR_LOG0/1; restarted by writing
+  SQ_CTRL 0, then the command completes), a SLVERR on a completion write (CQ_CTRL,
+  CQ_WRITE_ERR, ERR_LOG1; restarted by CQ_CTRL), and a read with read-retry enabled that
+  needs no attempt.
 
 Same-block order is checked through the data (a read after a program returns the
 programmed data; a program after an erase finds an erased page, which the die model

@@ -39,11 +39,16 @@ package idn_top_test_pkg;
   `include "idn_test_retry_faddr.svh"
   `include "idn_test_prog_reset.svh"
   `include "idn_test_read_tmo_data.svh"
+  `include "idn_test_regs_ctl.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
       "smoke": begin
         idn_test_smoke x = new(env);
+        return x;
+      end
+      "regs_ctl": begin
+        idn_test_regs_ctl x = new(env);
         return x;
       end
       "regs": begin
