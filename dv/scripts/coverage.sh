@@ -65,6 +65,11 @@ for t in "${tests[@]}"; do
   else echo "coverage: FAIL no coverage data from $name ($res)"; nmiss=$((nmiss + 1)); fail=1; fi
 done
 [ ${#files[@]} -gt 0 ] || { echo "coverage: FAIL no coverage data file"; exit 1; }
+# Every line of every data file is a header comment or a point record (the merge skips
+# what it cannot read).
+LC_ALL=C awk '!/^#/ && !/^C '\''.*'\'' [0-9]+$/ {
+    printf "coverage: FAIL unparsed line %d of %s\n", FNR, FILENAME; bad = 1; nextfile }
+  END { exit bad }' "${files[@]}" || fail=1
 verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log" 2>&1 ||
   { echo "coverage: FAIL merge (see $out/merge.log)"; exit 1; }
 

@@ -10,7 +10,8 @@
 # branch coverage of the RTL (--coverage-line; dv/scripts/cov_scope.vlt turns it off for the
 # testbench and the Verilator library) and the covergroups (--coverage-user), and every test
 # writes logs/<name>.cov.dat; dv/scripts/coverage.sh merges and reports them. IDN_COVERAGE=0
-# builds without instrumentation and writes no data (coverage.sh then fails).
+# builds without instrumentation and writes no data, to measure its cost: the run's cover
+# summary and coverage.sh then fail.
 set -u
 list=$1; build=$2; jobs=${3:-2}
 export IDN_COVERAGE=${IDN_COVERAGE:-1}
