@@ -89,12 +89,12 @@ Environment
   ``make test-long`` only, so in ``make test`` their reason is the variant to add.
 * ``top_regs_ctl_*``: the control registers and ring error paths that no other top-level
   test writes: PROG_QUOTA in range, at the maximum and refused (QUOTA_ERR, write 1 to
-  clear), ADDR_FMT and SQ_WEIGHT readback, DQ_BUSY counting a read and cleared by a write
-  to its first word (a write to another word is refused), a DECERR on a submission ring
-  fetch (ring stopped in SQ_CTRL and STATUS, SQ_FETCH_ERR, ERR_LOG0/1; restarted by writing
-  SQ_CTRL 0, then the command completes), a SLVERR on a completion write (CQ_CTRL,
-  CQ_WRITE_ERR, ERR_LOG1; restarted by CQ_CTRL), and a read with read-retry enabled that
-  needs no attempt.
+  clear), ADDR_FMT and SQ_WEIGHT readback, PSLVERR past a ring's last register, DQ_BUSY
+  counting a read and cleared by a write to its first word (a write to another word is
+  refused), a DECERR on a submission ring fetch (ring stopped in SQ_CTRL and STATUS,
+  SQ_FETCH_ERR, ERR_LOG0/1; restarted by writing SQ_CTRL 0, then the command completes), a
+  SLVERR on a completion write (CQ_CTRL, CQ_WRITE_ERR, ERR_LOG1; restarted by CQ_CTRL), and
+  a read with read-retry enabled that needs no attempt.
 
 Same-block order is checked through the data (a read after a program returns the
 programmed data; a program after an erase finds an erased page, which the die model
@@ -169,6 +169,9 @@ top_prog_reset_{dc,boot}    die timeout during another die's two-plane program d
                             RESET_ABORT when interrupted, no slot leak, dies usable after
 top_read_tmo_data_boot      die timeout while other reads are in data output and in the codec:
                             re-issued reads deliver their data, TIMEOUT, no slot leak
+top_regs_ctl_{dc,boot}      control registers no other test writes (PROG_QUOTA refused,
+                            ADDR_FMT, SQ_WEIGHT, DQ_BUSY clear), ring stop and restart after a
+                            fetch DECERR and a completion write SLVERR, read-retry unneeded
 top_abort_mid_{dc,boot}     abort while the page streams out, while the codec holds the
                             sectors, while the DMA writes: one ABORTED completion, no write
                             after it, slots freed, the page reads back after
@@ -361,6 +364,18 @@ datacenter top; a family's forms run the same test class.
        are in data output and in the codec: the timed-out read TIMEOUT, the interrupted reads
        re-issued after the channel reset and delivered with their data, none taken again after
        its data output, every buffer slot free after each round.
+
+   * - | ``top_regs_ctl_boot``: boot, make test
+       | ``top_regs_ctl_dc``: datacenter, make test
+     - PROG_QUOTA at a value in range, at BUF - PLANES x SPP and above it (refused: the value
+       stays, QUOTA_ERR set, cleared by writing 1); ADDR_FMT readback; SQ_WEIGHT written 0
+       reads back in 1..255; PSLVERR past a ring's last register; DQ_BUSY non-zero after a
+       read, cleared on every channel by a write to its first word, PSLVERR on a write to
+       another word; a DECERR on a submission ring fetch: SQ_CTRL and STATUS stopped,
+       SQ_FETCH_ERR, ERR_LOG0 ring and ERR_LOG1 code 2, the command waits and completes after
+       SQ_CTRL is written 0; a SLVERR on a completion write: CQ_CTRL and STATUS stopped,
+       CQ_WRITE_ERR, ERR_LOG1 code 3, the completion arrives after CQ_CTRL is written 0; a
+       clean read with read-retry enabled completes OK.
 
    * - | ``top_raw_boot``: boot, make test
        | ``top_raw_dc``: datacenter, make test-long

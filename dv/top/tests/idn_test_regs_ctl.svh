@@ -1,13 +1,14 @@
 // idn_test_regs_ctl: control registers and ring errors against the register chapter:
 // PROG_QUOTA accepts a value up to BUF - PLANES x SPP and refuses a larger one (the register
 // keeps its value, QUOTA_ERR is set and clears by writing 1); ADDR_FMT and SQ_WEIGHT read
-// back (a weight stays in 1..255); DQ_BUSY counts a read's bus cycles, a write to its first
-// word clears every channel's counter and a write to another word is refused; a DECERR on a
-// submission ring fetch stops that ring (SQ_CTRL, STATUS, SQ_FETCH_ERR, ERR_LOG1 code 2)
-// until SQ_CTRL is written 0, and the command then completes; a SLVERR on a completion write
-// stops that completion ring (CQ_CTRL, STATUS, CQ_WRITE_ERR, ERR_LOG1 code 3) until CQ_CTRL
-// is written 0, and the completion then arrives; a read with read-retry enabled that needs
-// no retry completes OK.
+// back (a weight stays in 1..255); an offset past a ring's last register is unmapped
+// (PSLVERR); DQ_BUSY counts a read's bus cycles, a write to its first word clears every
+// channel's counter and a write to another word is refused; a DECERR on a submission ring
+// fetch stops that ring (SQ_CTRL, STATUS, SQ_FETCH_ERR, ERR_LOG1 code 2) until SQ_CTRL is
+// written 0, and the command then completes; a SLVERR on a completion write stops that
+// completion ring (CQ_CTRL, STATUS, CQ_WRITE_ERR, ERR_LOG1 code 3) until CQ_CTRL is written
+// 0, and the completion then arrives; a read with read-retry enabled that needs no retry
+// completes OK.
 class idn_test_regs_ctl extends idn_test_base;
   localparam int unsigned QUOTA_MAX = CFG.BUF_SECTORS - CFG.PLANES * SPP;
   localparam int unsigned ST_SQ_STOP = 8;  // STATUS: first SQ stopped bit
@@ -80,6 +81,14 @@ class idn_test_regs_ctl extends idn_test_base;
     env.regs.read(env.regs.sq(1, idn_reg_model::SQ_WEIGHT), w);
     if (w[7:0] == 8'd0) idn_env_log::err("regs_ctl", "SQ_WEIGHT reads 0 (range 1..255)");
     env.regs.write(env.regs.sq(1, idn_reg_model::SQ_WEIGHT), v);
+
+    // Offsets past the last register of a ring's window are unmapped: PSLVERR.
+    env.apb.xfer(0, env.regs.sq(0, 16'h1C), 32'h0, 4'hF, v, e);
+    if (!e) idn_env_log::err("regs_ctl", "read of SQ0 offset 1C: no PSLVERR");
+    env.apb.xfer(0, env.regs.cq(1, 16'h18), 32'h0, 4'hF, v, e);
+    if (!e) idn_env_log::err("regs_ctl", "read of CQ1 offset 18: no PSLVERR");
+    env.apb.xfer(1, env.regs.cq(1, 16'h1C), 32'h0, 4'hF, v, e);
+    if (!e) idn_env_log::err("regs_ctl", "write of CQ1 offset 1C: no PSLVERR");
 
     // DQ_BUSY: a read drives the bus; a write to the first word clears all channels.
     c = mk(IDN_OPC_PROGRAM, 0, 2'b01, 2, 0);
