@@ -31,7 +31,8 @@ for cfg in BOOT DATACENTER; do
   [ ${#files[@]} -gt 0 ] || { echo "cover: FAIL no coverage data file ($cfg)"; rc=1; continue; }
   lc=$(echo $cfg | tr 'A-Z' 'a-z')
   out=$build/cov_top_$lc.dat
-  verilator_coverage --write "$out" "${files[@]}" || { echo "cover: FAIL merge ($cfg)"; rc=1; continue; }
+  verilator_coverage --write "$out" "${files[@]}" ||
+    { echo "cover: FAIL merge ($cfg)"; rc=1; continue; }
   echo "cover ($cfg): ${#files[@]} top-level tests merged into $out"
   # Records: C '<\001key\002value ...>' count. The h key names group.point.bin.
   LC_ALL=C awk -F"'" -v cfg=$cfg -v excl="$excl" -v strict="$strict" '

@@ -35,8 +35,10 @@ build=$1; min=${2:-90}; list=${3:-}
 excl=dv/coverage_exclusions.txt
 out=$build/coverage
 fail=0
-command -v verilator_coverage >/dev/null || { echo "coverage: FAIL verilator_coverage not found"; exit 1; }
-[ -f "$build/tests.lst" ] || { echo "coverage: FAIL no run in $build (run make test first)"; exit 1; }
+command -v verilator_coverage >/dev/null ||
+  { echo "coverage: FAIL verilator_coverage not found"; exit 1; }
+[ -f "$build/tests.lst" ] ||
+  { echo "coverage: FAIL no run in $build (run make test first)"; exit 1; }
 [ -f "$excl" ] || { echo "coverage: FAIL $excl not found"; exit 1; }
 case $min in ''|*[!0-9.]*) echo "coverage: FAIL COV_MIN '$min' is not a number"; exit 1;; esac
 mkdir -p "$out"
@@ -149,7 +151,8 @@ LC_ALL=C awk -v excl="$excl" -v min="$min" -v misses="$out/misses.txt" -F"'" '
     }
     # Lines: the S line set (ranges a-b separated by commas)
     s = a["S"]; if (s == "") next
-    if (s !~ /^[0-9]+(-[0-9]+)?(,[0-9]+(-[0-9]+)?)*$/) { bad("unparsed line set " f ":" l " " s); next }
+    if (s !~ /^[0-9]+(-[0-9]+)?(,[0-9]+(-[0-9]+)?)*$/) {
+      bad("unparsed line set " f ":" l " " s); next }
     m = split(s, r, ","); for (j = 1; j <= m; j++) {
       lo = r[j]; hi = r[j]; if (r[j] ~ /-/) { split(r[j], q, "-"); lo = q[1]; hi = q[2] }
       for (L = lo + 0; L <= hi + 0; L++) {
