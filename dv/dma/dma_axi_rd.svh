@@ -23,6 +23,7 @@ class dma_axi_rd;
   int                     beat_req;
   mem_rdat_t              beat;
   int                     n_beats;
+  int unsigned            max_out;  // most requests outstanding at once
 
   function new(virtual idn_dma_if vif, dma_sb sb);
     this.vif = vif;
@@ -61,6 +62,7 @@ class dma_axi_rd;
           r.next = 0;
           r.due  = vif.cycle + $urandom_range(lat_max, lat_min);
           reqs.push_back(r);
+          if (reqs.size() > max_out) max_out = reqs.size();
         end
         sb.rd_pres_on   = chk.wait_q;
         sb.rd_pres_addr = rq.addr;

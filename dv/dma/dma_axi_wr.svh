@@ -22,9 +22,10 @@ class dma_axi_wr;
   int unsigned             rsp_bp;
   int unsigned             lat_min;
   int unsigned             lat_max;
-  wreq_t                   reqs    [$];
+  wreq_t                   reqs                                          [$];
   bit                      rsp_on;
   int                      rsp_req;
+  int unsigned             max_out;  // most requests outstanding at once
 
   function new(virtual idn_dma_if vif, dma_sb sb);
     this.vif = vif;
@@ -95,6 +96,7 @@ class dma_axi_wr;
           r.err = 1'b0;
           for (int i = 0; i < r.q.beats; i++) if (sb.hm.is_err(r.q.addr + i * WB)) r.err = 1'b1;
           reqs.push_back(r);
+          if (reqs.size() > max_out) max_out = reqs.size();
         end
         sb.wr_pres_on   = chk_req.wait_q;
         sb.wr_pres_addr = q.addr;

@@ -8,7 +8,8 @@
 //   A tag that was aborted or had a write error is released (stop_end) before it is used
 //   again, as the recovery engine does, and goes back to the pool on RELEASED.
 //   Tests: dma_prog, dma_dlv, dma_sgl, dma_err, dma_abort, dma_random, dma_reset,
-//   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput), dma_stop
+//   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput; both with
+//   +lat=N for the host latency and +chk_out=1 for the outstanding limit), dma_stop
 //   (an abort before a program's fetch; a delivery queued after its tag's error drained),
 //   dma_relq (a release waiting for its tag's entries does not hold other deliveries),
 //   dma_unstop (a fetch of an aborted idle tag taken in the cycle of its unstop).
@@ -904,14 +905,35 @@ class dma_test;
     batch(8, 8);
   endtask
 
-  // Delivery throughput, datacenter: fixed 100-cycle write latency, no back-pressure,
-  // eight reads (two-plane 16 KiB pages) delivered interleaved as by eight channels.
+  // Host latency of the throughput tests (fixed, read data and write responses):
+  // +lat=N, 100 cycles unless given. +chk_out=1 also requires the outstanding requests to
+  // reach the master's limit (DMA chapter, Throughput: one entry per AXI ID, so whole pages
+  // keep every ID busy when the latency is long).
+  function int unsigned tput_lat();
+    int unsigned lat = 100;
+    void'($value$plusargs("lat=%d", lat));
+    return lat;
+  endfunction
+
+  function void chk_out(string what, int unsigned got, int unsigned lim);
+    int unsigned on = 0;
+    void'($value$plusargs("chk_out=%d", on));
+    $display("IDN-MEASURE %s %s: at most %0d outstanding (limit %0d)", name, what, got, lim);
+    if (on != 0 && got != lim) begin
+      sb.fail($sformatf("%0d %s outstanding at most, %0d expected", got, what, lim));
+    end
+  endfunction
+
+  // Delivery throughput, datacenter: fixed write latency (100 cycles, or +lat), no
+  // back-pressure, eight reads (two-plane 16 KiB pages) delivered interleaved as by eight
+  // channels.
   task run_tput_dlv();
     real bpc;
     real target;
     longint unsigned cyc;
+    int unsigned lat = tput_lat();
     env.set_bp(0, 0);
-    env.set_lat(100, 100);
+    env.set_lat(lat, lat);
     max_reads = 8;
     full_pct  = 100;
     plane_sel = 3;
@@ -928,21 +950,23 @@ class dma_test;
     // Eight channels at PHY_BEATS bytes per cycle of sector areas, of which S / A(40) is
     // data: the delivery rate the DMA must not limit.
     target = real'(CFG.NUM_CH * CFG.PHY_BEATS) * real'(SB) / real'(area_bytes(40));
-    $display("IDN-MEASURE %s delivery: %0d bytes in %0d cycles = %.2f bytes/cycle %s %.2f %s",
+    $display("IDN-MEASURE %s delivery: %0d bytes in %0d cycles = %.2f bytes/cycle %s %.2f %s%0d",
              name, sb.dlv_bytes, cyc, bpc, "(target", target,
-             "= 8 channels x 4 B/cycle x S/A(40); requirement 26)");
+             "= 8 channels x 4 B/cycle x S/A(40); requirement 26); write latency ", lat);
     if (bpc < target) begin
       sb.fail($sformatf("delivery throughput %.2f bytes/cycle below the target %.2f", bpc, target));
     end
+    chk_out("writes", env.wr.max_out, MAX_WR_OUT);
   endtask
 
-  // Program fetch throughput, datacenter: fixed 100-cycle read latency, two-plane 16 KiB
-  // programs, encode done 140 cycles after the job (one sector at 8 bytes per cycle).
+  // Program fetch throughput, datacenter: fixed read latency (100 cycles, or +lat), two-plane
+  // 16 KiB programs, encode done 140 cycles after the job (one sector at 8 bytes per cycle).
   task run_tput_prog();
     real bpc;
     longint unsigned cyc;
+    int unsigned lat = tput_lat();
     env.set_bp(0, 0);
-    env.set_lat(100, 100);
+    env.set_lat(lat, lat);
     env.codec.lat_min = 140;
     env.codec.lat_max = 140;
     chan_free_pct     = 100;
@@ -958,8 +982,9 @@ class dma_test;
     wait_all();
     cyc = sb.last_prog_beat - sb.first_prog_beat + 1;
     bpc = real'(sb.prog_beats * WB) / real'(cyc);
-    $display("IDN-MEASURE %s program fetch: %0d bytes in %0d cycles = %.2f bytes/cycle %s", name,
-             sb.prog_beats * WB, cyc, bpc, "(target 24, the requirement)");
+    $display("IDN-MEASURE %s program fetch: %0d bytes in %0d cycles = %.2f bytes/cycle %s%0d", name,
+             sb.prog_beats * WB, cyc, bpc, "(target 24, the requirement); read latency ", lat);
     if (bpc < 24.0) sb.fail($sformatf("program fetch throughput %.2f bytes/cycle below 24", bpc));
+    chk_out("reads", env.rd.max_out, MAX_RD_OUT);
   endtask
 endclass

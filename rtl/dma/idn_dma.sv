@@ -108,6 +108,16 @@ module idn_dma #(
   localparam int unsigned REQ_DLV = 1;
   localparam int unsigned NREQ = 2;
 
+  // Entry counts (DMA chapter, Throughput): one program-sector entry per AXI read ID and one
+  // delivery entry per write ID, so that whole-page host buffers (one or two bursts per
+  // sector) keep the master's ID pools busy over a long host latency; at most half the
+  // buffer's slots per direction, since an entry holds one slot while its sector is in
+  // flight (datacenter: 32 and 16; boot, 16 slots: 8 and 8).
+  localparam int unsigned HALF_BUF = CFG.BUF_SECTORS / 2;
+  localparam int unsigned NPROG = 4;
+  localparam int unsigned NSEC = (CFG.AXI_MAX_RD < HALF_BUF) ? CFG.AXI_MAX_RD : HALF_BUF;
+  localparam int unsigned NDLV = (CFG.AXI_MAX_WR < HALF_BUF) ? CFG.AXI_MAX_WR : HALF_BUF;
+
   if (!idn_cfg_ok(CFG)) begin : g_cfg_check
     $fatal(1, "idn_dma: illegal configuration");
   end
@@ -167,7 +177,9 @@ module idn_dma #(
       .CFG       (CFG),
       .mem_req_t (mem_req_t),
       .mem_rdat_t(mem_rdat_t),
-      .buf_req_t (buf_req_t)
+      .buf_req_t (buf_req_t),
+      .NPROG     (NPROG),
+      .NSEC      (NSEC)
   ) u_prog (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -221,7 +233,8 @@ module idn_dma #(
       .mem_wdat_t(mem_wdat_t),
       .mem_wrsp_t(mem_wrsp_t),
       .buf_req_t (buf_req_t),
-      .buf_rsp_t (buf_rsp_t)
+      .buf_rsp_t (buf_rsp_t),
+      .NDLV      (NDLV)
   ) u_dlv (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

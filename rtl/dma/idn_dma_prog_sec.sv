@@ -1,15 +1,16 @@
 // idn_dma_prog_sec: sector entries of the DMA program path (read data into slots, encode jobs).
 // Function: NSEC sector entries, each taken by the issuer for one sector (slot, program entry,
-//   dense sector index, last word and its strobes). A returned read beat names its entry and
-//   the slot word of its request's first beat in the context; it goes to word
-//   context word + beat index of the entry's slot through a two-entry FIFO into the buffer
+//   dense sector index; its last word and strobes go to a RAM word of the entry). A returned
+//   read beat names its entry and the slot word of its request's first beat in the context;
+//   it is registered while the entry's RAM word is read, then goes to word
+//   context word + beat index of the entry's slot through a three-entry FIFO into the buffer
 //   write port, so data of different requests may return in any order (no reorder buffer).
 //   Bytes of a raw area's last word beyond A(t) are cleared. An entry counts words requested
 //   and written; when all are written and its issue ended, the sector is complete (one per
 //   cycle, lowest entry first): a raw sector, a sector cut short by an error and a sector of a
 //   program in error are done at once (done_o), any other waits for the encode job register
 //   (idn_enc_job_t, atag from the program entry) and is freed when loaded into it.
-// Latency: read beat to buffer write request 1 cycle; last word written to encode job 3.
+// Latency: read beat to buffer write request 2 cycles; last word written to encode job 3.
 // Handshakes: rd_dat, bufw_req and enc_job valid/ready; issuer inputs are pulses.
 module idn_dma_prog_sec #(
     parameter  idn_pkg::idn_cfg_t CFG        = idn_pkg::IDN_CFG_DATACENTER,
@@ -68,8 +69,7 @@ module idn_dma_prog_sec #(
   typedef logic [WB-1:0] bmask_t;
 
   // A read beat's last flag is implied by the word count.
-  logic       unused_rd_last;
-  logic [1:0] unused_land_count;
+  logic unused_rd_last;
   assign unused_rd_last = rd_dat_i.last;
 
   logic      [NSEC-1:0] s_busy_q;
@@ -82,8 +82,6 @@ module idn_dma_prog_sec #(
   word_t     [NSEC-1:0] s_land_w_q;
   logic      [NSEC-1:0] s_full_q;  // every word of the sector was requested
   logic      [NSEC-1:0] s_err_q;
-  word_t     [NSEC-1:0] s_last_w_q;
-  bmask_t    [NSEC-1:0] s_tail_q;
 
   idn_lzc #(
       .WIDTH(NSEC)
@@ -94,8 +92,22 @@ module idn_dma_prog_sec #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Landing: read beats through a two-entry FIFO into the buffer write port
+  // Landing: a read beat is registered while the last word and strobes of its sector entry
+  // are read from a RAM (one word per entry, written when the issuer takes the entry), then
+  // goes through a three-entry FIFO into the buffer write port.
   // ---------------------------------------------------------------------------------------
+  typedef struct packed {
+    word_t  last_w;
+    bmask_t tail;
+  } shape_t;
+
+  typedef struct packed {
+    sidx_t sidx;
+    word_t word;
+    logic  err;
+    data_t data;
+  } beat_t;
+
   typedef struct packed {
     idn_slot_t slot;
     word_t     word;
@@ -104,45 +116,92 @@ module idn_dma_prog_sec #(
     data_t     data;
   } land_t;
 
-  land_t land_in;
-  land_t land_out;
-  logic  land_valid;
-  logic  land_fire;
-  sidx_t beat_sidx;
-  word_t beat_woff;
-  data_t beat_mask;
+  localparam int unsigned LAND_DEPTH = 3;
 
-  assign beat_sidx = sidx_t'(rd_dat_i.ctx[WW+:SW_]);
-  assign beat_woff = word_t'(rd_dat_i.ctx[WW-1:0]);
+  logic                              rd_fire;
+  beat_t                             beat_d;
+  beat_t                             beat_q;
+  logic                              beat_v_q;
+  shape_t                            shape_wr;
+  shape_t                            shape_rd;
+  land_t                             land_in;
+  land_t                             land_out;
+  logic                              land_valid;
+  logic                              land_fire;
+  logic                              unused_land_ready;
+  logic   [$clog2(LAND_DEPTH+1)-1:0] land_count;
+  data_t                             beat_mask;
+
+  assign shape_wr.last_w = last_word_i;
+  assign shape_wr.tail   = tail_i;
+
+  // The entry written is free and the entry read has a request outstanding: never the same
+  // word in one cycle.
+  idn_ram_tp #(
+      .WIDTH($bits(shape_t)),
+      .DEPTH(NSEC)
+  ) u_shape (
+      .clk_i    (clk_i),
+      .wr_en_i  (sect_start_i),
+      .wr_addr_i(s_alloc_o),
+      .wr_data_i(shape_wr),
+      .rd_en_i  (rd_fire),
+      .rd_addr_i(beat_d.sidx),
+      .rd_data_o(shape_rd)
+  );
+
+  // A beat is taken only while the FIFO has room for it and for the beat in the register,
+  // so the register never waits.
+  assign rd_dat_ready_o = (32'(land_count) + 32'(beat_v_q)) < LAND_DEPTH;
+  assign rd_fire        = rd_dat_valid_i && rd_dat_ready_o;
+
+  assign beat_d.sidx    = sidx_t'(rd_dat_i.ctx[WW+:SW_]);
+  assign beat_d.word    = word_t'(rd_dat_i.ctx[WW-1:0]) + word_t'(rd_dat_i.beat);
+  assign beat_d.err     = rd_dat_i.err;
+  assign beat_d.data    = rd_dat_i.data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_v_q <= 1'b0;
+    end else begin
+      beat_v_q <= rd_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_fire) begin
+      beat_q <= beat_d;
+    end
+  end
 
   // The last word of a raw area is padded with zero bytes.
   always_comb begin
-    land_in.slot = s_slot_q[beat_sidx];
-    land_in.word = beat_woff + word_t'(rd_dat_i.beat);
-    land_in.sidx = beat_sidx;
-    land_in.err  = rd_dat_i.err;
+    land_in.slot = s_slot_q[beat_q.sidx];
+    land_in.word = beat_q.word;
+    land_in.sidx = beat_q.sidx;
+    land_in.err  = beat_q.err;
     beat_mask    = '1;
-    if (land_in.word == s_last_w_q[beat_sidx]) begin
+    if (beat_q.word == shape_rd.last_w) begin
       for (int b = 0; b < WB; b++) begin
-        beat_mask[8*b+:8] = {8{s_tail_q[beat_sidx][b]}};
+        beat_mask[8*b+:8] = {8{shape_rd.tail[b]}};
       end
     end
-    land_in.data = rd_dat_i.data & beat_mask;
+    land_in.data = beat_q.data & beat_mask;
   end
 
   idn_fifo #(
       .T    (land_t),
-      .DEPTH(2)
+      .DEPTH(LAND_DEPTH)
   ) u_land (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rd_dat_valid_i),
-      .in_ready_o (rd_dat_ready_o),
+      .in_valid_i (beat_v_q),
+      .in_ready_o (unused_land_ready),
       .in_data_i  (land_in),
       .out_valid_o(land_valid),
       .out_ready_i(bufw_req_ready_i),
       .out_data_o (land_out),
-      .count_o    (unused_land_count)
+      .count_o    (land_count)
   );
 
   assign bufw_req_valid_o = land_valid;
@@ -159,6 +218,7 @@ module idn_dma_prog_sec #(
   // Sector completion: one per cycle, lowest entry first
   // ---------------------------------------------------------------------------------------
   logic  [NSEC-1:0] s_cmpl;
+  logic  [NSEC-1:0] s_nojob;
   sidx_t            cmpl_idx;
   logic             cmpl_none;
   logic             cmpl_nojob;
@@ -168,6 +228,9 @@ module idn_dma_prog_sec #(
     for (int i = 0; i < NSEC; i++) begin
       s_cmpl[i] = s_busy_q[i] && s_issue_end_q[i] && !s_landed_q[i]
                   && (s_req_w_q[i] == s_land_w_q[i]);
+      // Discarded (error beat, cut short, program in error) or raw: no encode job. Formed
+      // per entry beside the completion pick, not after it.
+      s_nojob[i] = s_err_q[i] || !s_full_q[i] || p_err_i[s_prog_q[i]] || p_fetch_i[s_prog_q[i]].raw;
     end
   end
 
@@ -179,10 +242,8 @@ module idn_dma_prog_sec #(
       .empty_o(cmpl_none)
   );
 
-  assign cmpl_prog = s_prog_q[cmpl_idx];
-  // Discarded (error beat, cut short, program in error) or raw: no encode job.
-  assign cmpl_nojob = s_err_q[cmpl_idx] || !s_full_q[cmpl_idx] || p_err_i[cmpl_prog]
-                      || p_fetch_i[cmpl_prog].raw;
+  assign cmpl_prog  = s_prog_q[cmpl_idx];
+  assign cmpl_nojob = s_nojob[cmpl_idx];
 
   always_comb begin
     for (int p = 0; p < NPROG; p++) begin
@@ -279,8 +340,6 @@ module idn_dma_prog_sec #(
       s_land_w_q[s_alloc_o] <= '0;
       s_full_q[s_alloc_o]   <= 1'b0;
       s_err_q[s_alloc_o]    <= 1'b0;
-      s_last_w_q[s_alloc_o] <= last_word_i;
-      s_tail_q[s_alloc_o]   <= tail_i;
     end
     if (piece_fire_i) begin
       s_req_w_q[sidx_i] <= s_req_w_q[sidx_i] + piece_beats_i;
@@ -311,14 +370,21 @@ module idn_dma_prog_sec #(
   else $error("idn_dma_prog_sec: buffer write not held");
   a_beat_entry_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_dat_valid_i |-> s_busy_q[beat_sidx]
-                       && (!s_issue_end_q[beat_sidx]
-                           || (s_land_w_q[beat_sidx] != s_req_w_q[beat_sidx])))
+    rd_dat_valid_i |-> s_busy_q[beat_d.sidx]
+                       && (!s_issue_end_q[beat_d.sidx]
+                           || (s_land_w_q[beat_d.sidx] != s_req_w_q[beat_d.sidx])))
   else $error("idn_dma_prog_sec: read beat for a sector entry with nothing outstanding");
   a_beat_in_sector :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_dat_valid_i |-> (land_in.word <= s_last_w_q[beat_sidx]))
+    beat_v_q |-> (beat_q.word <= shape_rd.last_w))
   else $error("idn_dma_prog_sec: read beat beyond the sector");
+  a_land_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_v_q |-> unused_land_ready)
+  else $error("idn_dma_prog_sec: landing FIFO full with a beat in the register");
+  a_shape_no_collide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sect_start_i && rd_fire |-> (s_alloc_o != beat_d.sidx))
+  else $error("idn_dma_prog_sec: read beat for the sector entry being taken");
   a_start_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sect_start_i |-> !s_alloc_none_o)
   else $error("idn_dma_prog_sec: sector started without a free entry");

@@ -1,13 +1,15 @@
 // idn_test_acc_prog: acceptance measurement 4 of the test plan. Datacenter, t = 40:
-// sequential two-plane programs (PAGES pages on each of the 32 dies), die tPROG 12,000
-// cycles, no AXI back-pressure. Figure: bytes read from AXI (the memory model's count)
-// divided by the core cycles from the first doorbell to the last completion; target at
-// least 24 bytes/cycle. Steady window: from the last completion of page 0 (every die has
-// programmed a page, every channel's pipeline is running) to the last beat read from AXI,
-// the bytes read in between over its cycles; it leaves out the ramp-up and the drain (the
-// last data input and tPROG, when no more data is taken). The target applies to both.
+// sequential two-plane programs (PAGES pages on each of the 32 dies, a sustained run), die
+// tPROG 12,000 cycles, no AXI back-pressure; AXI latency random 2 to 30 host cycles, or a
+// fixed +axi_lat=N core cycles. Figure (whole run): bytes read from AXI (the memory model's
+// count) divided by the core cycles from the first doorbell to the last program data beat
+// read from AXI (after it no data is taken, so the last data inputs and tPROG are not part
+// of the window). Steady window: from the last completion of page 0 (every die has
+// programmed a page, every channel's pipeline is running) to the same last beat, the bytes
+// read in between over its cycles; it also leaves out the ramp-up. Target: at least 24
+// bytes/cycle for both.
 class idn_test_acc_prog extends idn_test_base;
-  localparam int unsigned PAGES = 6;
+  localparam int unsigned PAGES = 12;
   localparam real TARGET = 24.0;
   localparam int unsigned SAMPLE = 16;  // core cycles between two reads of the byte count
 
@@ -16,15 +18,22 @@ class idn_test_acc_prog extends idn_test_base;
   endfunction
 
   virtual function void configure();
+    int unsigned lat;
     env.cfg.sq_log2 = 7;
-    env.set_watchdog(4_000_000);
+    env.set_watchdog(6_000_000);
+    // Fixed AXI latency in core cycles (the memory model counts host cycles, 2.0 ns against
+    // the core's 2.5 ns).
+    if ($value$plusargs("axi_lat=%d", lat)) begin
+      env.cfg.fixed_lat     = 1;
+      env.cfg.fixed_lat_cyc = lat * 5 / 4;
+    end
   endfunction
 
   task body();
     int unsigned t = (CFG.T_MAX >= 40) ? 40 : CFG.T_MAX;
     idn_cmd c;
     idn_cmd pg0[$];
-    longint t0, t1, b0, ts, bs, tl, bl;
+    longint t0, b0, ts, bs, tl, bl;
     bit done;
     real fig, fig_st;
     int unsigned quota = CFG.BUF_SECTORS - CFG.PLANES * SPP;
@@ -48,7 +57,7 @@ class idn_test_acc_prog extends idn_test_base;
     done = 0;
     for (int r = 0; r < 4; r++) env.fw.doorbell(r);
     fork
-      env.fw.wait_idle(4_000_000);
+      env.fw.wait_idle(6_000_000);
       // Steady-window sampler: start at the last completion of page 0, end at the last
       // change of the AXI read byte count.
       while (!done) begin
@@ -68,10 +77,13 @@ class idn_test_acc_prog extends idn_test_base;
       end
     join_any
     done = 1;
-    t1   = env.evif.ccyc;
-    fig  = real'(env.mem.n_rd_bytes - b0) / real'(t1 - t0);
-    $display("%s", $sformatf("IDN-MEASURE acc_prog_bw: %0d bytes read from AXI in %0d %s",
-                             env.mem.n_rd_bytes - b0, t1 - t0,
+    if (tl <= t0) begin
+      idn_env_log::err("acc", "no program data read from AXI");
+      return;
+    end
+    fig = real'(bl - b0) / real'(tl - t0);
+    $display("%s", $sformatf("IDN-MEASURE acc_prog_bw whole run: %0d bytes read from AXI in %0d %s",
+                             bl - b0, tl - t0,
                              $sformatf("core cycles = %0.2f bytes/cycle (target >= %0.1f)", fig,
                                        TARGET)));
     if (ts == 0 || tl <= ts) begin

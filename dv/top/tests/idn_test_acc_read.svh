@@ -1,9 +1,10 @@
 // idn_test_acc_read: acceptance measurement 1 of the test plan. Datacenter, t = 40:
 // two-plane 16 KiB reads, PAGES sequential pages on each of the 32 dies (back-to-back reads
 // of a die, which the scheduler turns into cache reads), die tR 4,000 cycles, 20 random
-// bit errors per sector, fixed 100-core-cycle AXI latency. The pages are programmed first
-// (with a short tPROG). Figure: corrected bytes written to host memory divided by the core
-// cycles from the first doorbell to the last completion (whole run, printed). Steady window
+// bit errors per sector, fixed AXI latency of 100 core cycles (+axi_lat=N: N core cycles).
+// The pages are programmed first (with a short tPROG). Figure: corrected bytes written to
+// host memory divided by the core cycles from the first doorbell to the last completion
+// (whole run, printed). Steady window
 // (the figure checked against the target of at least 26 bytes/cycle): the host-write bytes
 // (memory model's count, sampled every SAMPLE cycles) between the samples at which a quarter
 // and three quarters of the run's data had been written, over the cycles between them; it
@@ -19,8 +20,11 @@ class idn_test_acc_read extends idn_test_base;
   endfunction
 
   virtual function void configure();
+    int unsigned lat;
     env.cfg.fixed_lat = 1;
     env.cfg.sq_log2   = 7;
+    // The memory model counts host cycles (2.0 ns against the core's 2.5 ns).
+    if ($value$plusargs("axi_lat=%d", lat)) env.cfg.fixed_lat_cyc = lat * 5 / 4;
     env.set_watchdog(3_000_000);
   endfunction
 

@@ -13,11 +13,15 @@
 //   reach both limits (the DMA chapter: reads stay outstanding up to the master's limit).
 //   A 1 KiB sector (datacenter) is eight pieces of two 64-byte units, each split by the AXI
 //   master at its 4 KiB boundary: 16 bursts; a 512-byte sector (boot) is eight one-unit
-//   pieces: 8 bursts. The DMA holds eight program sectors and eight delivery sectors at a
-//   time (NSEC, NDLV in the DMA chapter), so with whole pages, whose sectors are one or two
-//   bursts each, the workload offers at most about eight data reads (plus the four rings'
-//   descriptor fetches) and eight to sixteen data writes: the limits cannot be reached with
-//   that layout, whatever the latency.
+//   pieces: 8 bursts.
+// * Whole-page buffers: with a longer fixed AXI latency (800 core cycles), two-plane
+//   programs and then reads of every die with the firmware's own scatter lists (at most
+//   eight segments of up to 4 KiB at random 64-byte offsets, so one or two bursts per
+//   sector). The DMA holds one program sector per read ID and one delivery per write ID, up
+//   to half the buffer's slots (DMA chapter, Throughput), so in the datacenter configuration
+//   the memory model's maxima must reach AXI_MAX_RD reads and AXI_MAX_WR writes with these
+//   buffers too. The boot DMA holds eight of each (its buffer has 16 slots), fewer than its
+//   ID pools: its maxima are printed, not checked.
 // Random AXI latency, out-of-order and interleaved read responses and back-pressure on the
 // five channels throughout the first phases.
 class idn_test_host extends idn_test_base;
@@ -233,11 +237,66 @@ class idn_test_host extends idn_test_base;
     env.cfg.fixed_lat = 0;
   endtask
 
+  task page_phase();
+    int unsigned t = CFG.T_MIN;
+    logic [1:0] planes = CFG.PLANES > 1 ? 2'b11 : 2'b01;
+    int unsigned npg = (NUM_DIES >= 8) ? 1 : 4;
+    bit dc = (CFG.BUF_SECTORS / 2 >= CFG.AXI_MAX_RD);
+    idn_cmd c;
+    env.cfg.backpressure(100);
+    env.cfg.interleave = 0;
+    env.cfg.fixed_lat = 1;
+    env.cfg.fixed_lat_cyc = 1000;  // 800 core cycles
+    env.mem.max_rd_out = 0;
+    env.mem.max_wr_out = 0;
+    for (int g = 0; g < npg; g++) begin
+      for (int d = 0; d < NUM_DIES; d++) begin
+        c = mk(IDN_OPC_PROGRAM, d, planes, 145, g, '0, t);
+        env.fw.submit(c, d % 4, -1, 0);
+      end
+    end
+    for (int q = 0; q < 4; q++) env.fw.doorbell(q);
+    env.fw.wait_idle(4_000_000);
+    for (int g = 0; g < npg; g++) begin
+      for (int d = 0; d < NUM_DIES; d++) begin
+        c = mk(IDN_OPC_READ, d, planes, 145, g, '0, t);
+        env.fw.submit(c, d % 4, -1, 0);
+      end
+    end
+    for (int q = 0; q < 4; q++) env.fw.doorbell(q);
+    env.fw.wait_idle(4_000_000);
+    idn_env_log::info("test", $sformatf(
+                      "whole pages: at most %0d reads and %0d writes outstanding (limits %0d, %0d)",
+                      env.mem.max_rd_out,
+                      env.mem.max_wr_out,
+                      CFG.AXI_MAX_RD,
+                      CFG.AXI_MAX_WR
+                      ));
+    if (dc && env.mem.max_rd_out != CFG.AXI_MAX_RD)
+      idn_env_log::err("test", $sformatf(
+                       "whole pages: %0d reads outstanding at most, %0d expected",
+                       env.mem.max_rd_out,
+                       CFG.AXI_MAX_RD
+                       ));
+    if (dc && env.mem.max_wr_out != CFG.AXI_MAX_WR)
+      idn_env_log::err("test", $sformatf(
+                       "whole pages: %0d writes outstanding at most, %0d expected",
+                       env.mem.max_wr_out,
+                       CFG.AXI_MAX_WR
+                       ));
+    begin
+      longint t0 = env.evif.ccyc;
+      while (env.mem.outstanding() != 0 && env.evif.ccyc - t0 < 5000) @(negedge env.evif.clk_core);
+    end
+    env.cfg.fixed_lat = 0;
+  endtask
+
   task body();
     fast_nand();
     sgl_phase();
     mask_phase();
     scr_phase();
     outstanding_phase();
+    page_phase();
   endtask
 endclass
