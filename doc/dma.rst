@@ -57,8 +57,8 @@ Program fetch
 done. A fetch accepted in the cycle of an abort of its tag starts in error; the flags of a
 retired entry are all rewritten when the entry is taken again. An issuer serves entries in
 arrival order: scatter-list request and response, prefix sums, then per selected sector
-(lowest index first, a priority encoder over the remaining mask): one of ``NSEC = 8``
-sector entries, the sector's slot, the ordinal and offset, and the pieces. The issue takes
+(lowest index first, a priority encoder over the remaining mask): one of ``NSEC``
+sector entries (32 in the datacenter configuration, 8 in boot; Entry counts), the sector's slot, the ordinal and offset, and the pieces. The issue takes
 about six cycles per sector and three per further piece; reads stay outstanding up to the
 master's limit of 32, so data return never waits on a round trip per sector.
 
@@ -68,8 +68,13 @@ its grant in the buffer manager) while the current sector's pieces are issued.
 
 *Data.* The read context names the sector entry and the slot word of the request's first
 beat; a returned beat goes to word ``context word + beat index`` of the entry's slot, so
-read data of different requests may return in any order. Beats pass a two-entry FIFO into
-the buffer write port. For a raw sector the bytes of the last word beyond ``A(t)`` are
+read data of different requests may return in any order. The sector entry's last word and
+its strobes are kept in a RAM word of the entry (``idn_ram_tp``, written when the issuer
+takes the entry); a beat is registered while that word is read, then passes a three-entry
+FIFO into the buffer write port (two cycles from beat to buffer write). A beat is taken only
+while the FIFO has room for it and for the registered one, so the register never waits; the
+entry read has a request outstanding and the entry written is free, so the RAM never reads
+and writes one word in a cycle. For a raw sector the bytes of the last word beyond ``A(t)`` are
 cleared. Each sector entry counts words requested and words written; when all requested
 words are written and the issue of the sector is complete, the sector is done: a raw
 sector counts as done at once, otherwise it waits for the encode job register
@@ -103,7 +108,8 @@ goes into error still gets its encode job (it is counted back like the jobs alre
 Read delivery
 -------------
 
-*Entries.* An accepted ``idn_deliver_t`` takes one of ``NDLV = 8`` delivery entries
+*Entries.* An accepted ``idn_deliver_t`` takes one of ``NDLV`` delivery entries (16 in the
+datacenter configuration, 8 in boot; Entry counts)
 (``deliver_ready_o`` is high while one is free and no release is pending). The issuer serves
 them in arrival order: scatter-list request, prefix sums, ordinal and offset, then one write
 request per piece (``mem_req_t`` with the entry index as context), each with a write-data
@@ -198,20 +204,53 @@ cycle, 29.7 at ``t = 40`` (``A = 1102``). The argument, per path (datacenter, 64
   request: about 10 cycles plus the front end's lookup latency, 3 more per further piece.
   The issuer works on the next sector while the data of earlier ones streams, so its rate
   (about 100 bytes per cycle) is above the data rate.
-* *Delivery in flight.* ``NDLV = 8`` entries each hold one sector from acceptance to its
-  last write response: about 10 cycles of issue, 16 beats and the write round trip (100
-  cycles of AXI latency plus about 10 in the master and bridge), about 140 cycles, so
-  ``8 * 1024 / 140`` = 58 bytes per cycle, above the 29.7 that eight channels can deliver.
-  The master's 16 write IDs cover the one or two pieces per sector of eight entries.
-* *Program fetch.* ``NSEC = 8`` sector entries each hold one sector from its read request
-  until it is loaded into the encode job register (the encode itself does not hold it):
-  issue, 100 cycles of latency plus the master's and bridge's, 16 beats, about 135 cycles,
-  so ``8 * 1024 / 135`` = 60 bytes per cycle against the 24 required; the 32 read IDs are
-  not the limit. The issuer moves from one program to the next without waiting for the
+* *Delivery in flight.* ``NDLV`` entries each hold one sector from acceptance to its last
+  write response: about 10 cycles of issue, 16 beats and the write round trip (the AXI
+  latency ``L`` plus about 10 cycles in the master and bridge), about ``L + 40`` cycles.
+  With ``NDLV = 16``: ``16 * 1024 / 140`` = 117 bytes per cycle at ``L = 100`` and
+  ``16 * 1024 / 440`` = 37 at ``L = 400``, above the 29.7 that eight channels can deliver.
+* *Program fetch.* ``NSEC`` sector entries each hold one sector from its read request until
+  it is loaded into the encode job register (the encode itself does not hold it): issue,
+  the latency ``L`` plus the master's and bridge's, 16 beats, about ``L + 35`` cycles. With
+  ``NSEC = 32``: ``32 * 1024 / 435`` = 75 bytes per cycle at ``L = 400`` against the 24
+  required. The issuer moves from one program to the next without waiting for the
   first one's data (entries in arrival order, up to ``NPROG = 4`` programs queued), so the
   fetch of one program overlaps the encode of the previous one and the reads.
 * The two paths share only the scatter-list port (one lookup per sector per path) and the
   event and free ports (one transfer per sector), each able to take one request per cycle.
+
+*Entry counts.* The sectors a path must hold in flight are its rate times the time one
+sector stays in its entry (Little's law). A flash back end behind PCIe sees about 1 us of
+host memory latency, 400 core cycles. Program fetch: 24 bytes per cycle times about 435
+cycles is 10,440 bytes, eleven 1 KiB sectors; delivery: 29.7 bytes per cycle (eight
+channels at ``t = 40``) times about 440 cycles is 13,070 bytes, thirteen sectors. Eight
+entries per direction covered this at 100 cycles of latency (about 140 cycles per sector)
+but not at 400: with whole-page host buffers, whose sectors are one or two bursts each, the
+eight entries, not the master's ID pools, bounded the transfers in flight. The counts are
+therefore derived from the configuration in ``idn_dma``: one program-sector entry per AXI
+read ID and one delivery entry per write ID, ``NSEC = min(AXI_MAX_RD, BUF_SECTORS / 2)``
+and ``NDLV = min(AXI_MAX_WR, BUF_SECTORS / 2)``, so that even when every sector is a single
+burst the paths can keep every ID of the master busy, and the ID pools stay the bound the
+interface chapter names. The cap at half the buffer's slots scales the boot configuration
+down: an entry holds one slot while its sector is in flight, and its 16 slots cannot have
+more than eight sectors of one direction in flight; it keeps ``NSEC = NDLV = 8``. The
+datacenter configuration has ``NSEC = 32`` and ``NDLV = 16`` (``NPROG = 4`` program entries
+in both: four programs hold up to 128 sectors, more than the 32 sector entries). At 400
+cycles this gives 75 and 37 bytes per cycle (above), about three and 1.25 times the
+figures required.
+
+*Timing at 400 MHz.* Per-entry state that is compared in parallel (word counts, busy and
+end flags, tags of the delivery entries) stays in flops; the wide per-entry words that are
+only read by index sit in the RAM wrapper: the last word and the 64 strobes of a program
+sector entry, read by the returned beat's entry index, are read in the cycle the beat is
+registered, so the data path of a beat is a compare with one registered word and the
+strobe mask, not a 32-way multiplexer of 71 bits. The completion pick forms the no-job term
+of each entry beside the priority encoder, not behind it. What remains indexed in one cycle
+is narrow: the 10-bit slot and 5-bit sector of the entry picked for the encode job register
+(a 32-way multiplexer behind a 32-bit priority encoder), the slot of the beat's entry, the
+2-bit program index of a landing beat, and in the delivery path the tag of the entry a write
+response names (a 16-way multiplexer of 8 bits before sixteen tag comparators). No synthesis
+of the new counts was run here.
 
 Measured in a scratch bench of the DMA alone (outside the repository and not part of the
 test suite; models of the AXI master, buffer, front end and codec; no back-pressure; a
@@ -288,3 +327,18 @@ normally (before the same-cycle unstop it started in error), and again with the 
 cycles after the unstop. With it the bench has 24 tests (``dma_*`` lines of
 ``dv/tests.txt``), all passing. A copy of the DMA without the same-cycle unstop fails
 ``dma_unstop`` in both configurations (the fetch starts in error and its chain is freed).
+
+With the entry counts from the configuration (``NSEC = 32``, ``NDLV = 16`` in the datacenter
+configuration; Throughput, Entry counts) the throughput tests take ``+lat=N`` (fixed host
+latency of read data and write responses, 100 cycles unless given) and ``+chk_out=1``
+(the outstanding requests of the bench's AXI port models must reach ``AXI_MAX_RD`` or
+``AXI_MAX_WR``); ``dma_tput_lat400_dc`` and ``dma_tput_prog_lat400_dc`` run them at 400
+cycles. The 26 ``dma_*`` lines of ``dv/tests.txt`` pass (``bash dv/scripts/run_tests.sh``).
+Measured: ``dma_tput_dc`` 62.21 bytes per cycle delivered (262,144 bytes in 4,214 cycles, at
+most 11 writes outstanding), ``dma_tput_prog_dc`` 64.00 bytes per cycle fetched (393,216 in
+6,144 cycles, 32 reads outstanding), ``dma_tput_lat400_dc`` 35.54 bytes per cycle delivered
+(231,424 bytes in 6,512 cycles; 16 writes outstanding; target 29.74) and
+``dma_tput_prog_lat400_dc`` 60.04 bytes per cycle fetched (393,216 in 6,549 cycles; 32
+reads outstanding; target 24). The previous DMA (eight entries per direction), built in a
+scratch copy with the same bench, fails both 400-cycle tests: 18.40 and 19.48 bytes per
+cycle, at most eight writes and eight reads outstanding.

@@ -117,14 +117,17 @@ top_random_s{1,2}_*         random mixed traffic on all dies and rings with back
 top_random_f{1..4}_*        random traffic with status failures, die timeouts and aborts
 top_reset_traffic_*         reset with commands in flight, then normal operation
 top_acc_read_dc             acceptance 1: read throughput in bytes per core cycle
+top_acc_read_lat400_dc      acceptance 1 at 400 core cycles of AXI latency (same target)
 top_acc_dq_dc               acceptance 2: DQ-busy fraction per channel over 20,000 cycles
 top_acc_codec_dc            acceptance 3: codec latency at t = 72 (72 errors and clean),
                             measured at the codec's decode-job and sector-result boundary
                             minus the lane streaming time
 top_acc_prog_dc             acceptance 4: program throughput in bytes read from AXI per cycle,
-                            six sequential two-plane pages per die, program quota at its
-                            largest value: whole run (first doorbell to last completion) and
-                            steady window (last completion of page 0 to the last AXI read)
+                            twelve sequential two-plane pages per die, program quota at its
+                            largest value: whole run (first doorbell to the last program data
+                            beat read from AXI) and steady window (last completion of page 0
+                            to the same beat)
+top_acc_prog_lat400_dc      acceptance 4 at 400 core cycles of AXI latency (same target)
 top_tplus1_t{4,17,40,72}    t and t+1 errors anywhere, in the parity, in the last partial lane
 _dc, top_tplus1_t{4,8}      beat (rest in the parity), in parity and last lane block, on both
 _boot                       planes of two dies read at once; at t = 4 also t+1 patterns that
@@ -170,7 +173,8 @@ top_multi_{dc,boot}         every die programming at once, two-plane merge of pr
 top_host_{dc,boot}          scatter lists of 1..8 odd-length segments across 4 KiB, sector
                             mask subsets, scrambler seed per page, AXI_MAX_RD reads and
                             AXI_MAX_WR writes outstanding at once (one-sector commands
-                            whose buffers cut each sector into 8 or 16 bursts)
+                            whose buffers cut each sector into 8 or 16 bursts; datacenter:
+                            also whole-page buffers at 800 cycles of AXI latency)
 top_fe_{dc,boot}            prefetch burst size, tag reuse, dispatch order of pre-filled rings
                             against the weights, busy tag with mask, status, logs and clear,
                             completion interrupt by count and by timeout, small rings that
@@ -420,7 +424,12 @@ datacenter top; a family's forms run the same test class.
    * - | ``top_host_boot``: boot, make test
        | ``top_host_dc``: datacenter, make test-long
      - Scatter lists of one to eight odd-length segments across 4 KiB, sector-mask subsets, the
-       scrambler seed per page, AXI_MAX_RD reads and AXI_MAX_WR writes outstanding at once.
+       scrambler seed per page, AXI_MAX_RD reads and AXI_MAX_WR writes outstanding at once
+       with buffers that cut each sector into many bursts; in the datacenter configuration
+       also with whole-page buffers (one or two bursts per sector) at 800 core cycles of AXI
+       latency, two-plane programs and reads on every die (the DMA holds one sector per AXI
+       ID; the boot DMA holds eight per direction, fewer than its ID pools, and the test prints
+       its maxima).
 
    * - | ``top_fe_boot``: boot, make test
        | ``top_fe_dc``: datacenter, make test-long
@@ -448,6 +457,10 @@ datacenter top; a family's forms run the same test class.
      - Acceptance 1: two-plane 16 KiB cache reads on all 32 dies, tR 4,000, 20 errors per
        sector at t = 40, 100-cycle AXI latency: bytes per core cycle (target 26).
 
+   * - | ``top_acc_read_lat400_dc``: datacenter, make test-long
+     - Acceptance 1 with a fixed AXI latency of 400 core cycles (1 us, a flash back end behind
+       PCIe): same workload and target (26 bytes per core cycle in the steady window).
+
    * - | ``top_acc_dq_dc``: datacenter, make test-long
      - Acceptance 2: random 4 KiB reads, one outstanding per die: DQ-busy fraction of every
        channel over 20,000 cycles (target 80%), DQ_BUSY against the PHY models' count.
@@ -457,8 +470,15 @@ datacenter top; a family's forms run the same test class.
        codeword beat to the sector result (targets 400 and 24 cycles).
 
    * - | ``top_acc_prog_dc``: datacenter, make test-long
-     - Acceptance 4: sequential two-plane programs, tPROG 12,000: bytes read from AXI per core
-       cycle (target 24).
+     - Acceptance 4: sequential two-plane programs, tPROG 12,000, twelve pages per die (a
+       sustained run): bytes read from AXI per core cycle from the first doorbell to the last
+       program data beat read from AXI (after it no data is taken, so the last tPROG is not
+       part of the window), and in the steady window from the last completion of page 0 to
+       that beat (target 24 for both).
+
+   * - | ``top_acc_prog_lat400_dc``: datacenter, make test-long
+     - Acceptance 4 with a fixed AXI latency of 400 core cycles: same workload, windows and
+       target.
 
    * - | ``top_codec_tput_dc``: datacenter, make test-long
      - Codec decode rate inside the top at t = 40 with 20 errors while all channels read: bits
