@@ -33,6 +33,8 @@ class idn_test_acc_prog extends idn_test_base;
     int unsigned t = (CFG.T_MAX >= 40) ? 40 : CFG.T_MAX;
     idn_cmd c;
     idn_cmd pg0[$];
+    idn_cmd pre[$];
+    idn_cmd rest[$];
     longint t0, b0, ts, bs, tl, bl;
     bit done;
     real fig, fig_st;
@@ -42,12 +44,17 @@ class idn_test_acc_prog extends idn_test_base;
     void'($value$plusargs("prog_quota=%d", quota));
     env.regs.write(idn_reg_model::PROG_QUOTA, 32'(quota));
     fast_nand(4000, 12000, 4000);
+    // The run has more commands than tags: the first NUM_TAGS (in page order) are queued
+    // before the doorbells, the rest are submitted as tags come back (each with its doorbell;
+    // every die has pages queued ahead of them).
     for (int pg = 0; pg < PAGES; pg++)
       for (int d = 0; d < NUM_DIES; d++) begin
         c = mk(IDN_OPC_PROGRAM, d, 2'b11, 60, pg, '0, t);
-        env.fw.submit(c, d % 4, -1, 0);
         if (pg == 0) pg0.push_back(c);
+        if (pre.size() < CFG.NUM_TAGS) pre.push_back(c);
+        else rest.push_back(c);
       end
+    foreach (pre[i]) env.fw.submit(pre[i], pre[i].die % 4, -1, 0);
     b0   = env.mem.n_rd_bytes;
     t0   = env.evif.ccyc;
     ts   = 0;
@@ -57,7 +64,10 @@ class idn_test_acc_prog extends idn_test_base;
     done = 0;
     for (int r = 0; r < 4; r++) env.fw.doorbell(r);
     fork
-      env.fw.wait_idle(6_000_000);
+      begin
+        foreach (rest[i]) env.fw.submit(rest[i], rest[i].die % 4);
+        env.fw.wait_idle(6_000_000);
+      end
       // Steady-window sampler: start at the last completion of page 0, end at the last
       // change of the AXI read byte count.
       while (!done) begin
