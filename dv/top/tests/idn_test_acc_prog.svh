@@ -36,6 +36,9 @@ class idn_test_acc_prog extends idn_test_base;
     idn_cmd pre[$];
     idn_cmd rest[$];
     longint t0, b0, ts, bs, tl, bl;
+    // Reads outstanding summed over the samples from ts on, and the sums at the last change
+    // of the byte count (the steady window's end)
+    longint rd_sum = 0, rd_n = 0, rd_sum_l = 0, rd_n_l = 0;
     bit done;
     real fig, fig_st;
     int unsigned quota = CFG.BUF_SECTORS - CFG.PLANES * SPP;
@@ -80,9 +83,15 @@ class idn_test_acc_prog extends idn_test_base;
             bs = env.mem.n_rd_bytes;
           end
         end
+        if (ts != 0) begin
+          rd_sum += env.mem.rq.size();
+          rd_n++;
+        end
         if (env.mem.n_rd_bytes != bl) begin
-          bl = env.mem.n_rd_bytes;
-          tl = env.evif.ccyc;
+          bl       = env.mem.n_rd_bytes;
+          tl       = env.evif.ccyc;
+          rd_sum_l = rd_sum;
+          rd_n_l   = rd_n;
         end
       end
     join_any
@@ -105,6 +114,12 @@ class idn_test_acc_prog extends idn_test_base;
                              bl - bs, tl - ts,
                              $sformatf("core cycles (cycles %0d..%0d) = %0.2f bytes/cycle",
                                        ts - t0, tl - t0, fig_st)));
+    // Printed, not checked: whether the AXI read IDs were the bound in the steady window.
+    $display("%s", $sformatf("IDN-MEASURE acc_prog reads outstanding: at most %0d, %s %0d)",
+                             env.mem.max_rd_out,
+                             $sformatf("mean %0.1f over the steady window (limit",
+                                       real'(rd_sum_l) / real'(rd_n_l > 0 ? rd_n_l : 1)),
+                             CFG.AXI_MAX_RD));
     if (fig < TARGET)
       idn_env_log::err("acc", $sformatf(
                        "program throughput %0.2f bytes/cycle below %0.1f", fig, TARGET));
