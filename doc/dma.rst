@@ -342,3 +342,7 @@ most 11 writes outstanding), ``dma_tput_prog_dc`` 64.00 bytes per cycle fetched 
 reads outstanding; target 24). The previous DMA (eight entries per direction), built in a
 scratch copy with the same bench, fails both 400-cycle tests: 18.40 and 19.48 bytes per
 cycle, at most eight writes and eight reads outstanding.
+In the top, the whole-page phase of ``top_host_dc`` (two-plane programs and reads on every
+die with the firmware's scatter lists, 800 core cycles of AXI latency) reached 32 reads and
+16 writes outstanding (eight-entry DMA: 12 and 12); ``top_host_boot`` reached 15 and 14 in
+the same phase (eight entries per direction, not checked against the ID pools).
