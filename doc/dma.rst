@@ -344,5 +344,5 @@ scratch copy with the same bench, fails both 400-cycle tests: 18.40 and 19.48 by
 cycle, at most eight writes and eight reads outstanding.
 In the top, the whole-page phase of ``top_host_dc`` (two-plane programs and reads on every
 die with the firmware's scatter lists, 800 core cycles of AXI latency) reached 32 reads and
-16 writes outstanding (eight-entry DMA: 12 and 12); ``top_host_boot`` reached 15 and 14 in
+16 writes outstanding; ``top_host_boot`` reached 15 and 14 in
 the same phase (eight entries per direction, not checked against the ID pools).
