@@ -98,16 +98,17 @@ data output. Insertable jobs (``idn_chan_ins_job``):
 
 * status polls (``POLL``: 70h, or 78h with the row of the plane polled, and one status
   byte, per die and plane as in the busy tracking below);
-* read starts (``START`` of a read, no retry prefix: command and address cycles only, the
-  cache read command 31h included; for a two-plane read the wait for R/B# after 32h);
+* read starts (``START`` of a read that is not a retry re-read: command and address cycles
+  only, the cache read command 31h included; for a two-plane read the wait for R/B# after
+  32h);
 * short starts (``idn_chan_short_start``): block erase (60h row [60h row] D0h), reset of
   one die (FFh), get features (EEh addr) and set features (EFh addr and one data-in cycle
   of P1..P4).
 
 None of them takes a receive credit, a read descriptor, the sector walker or the transmit
 FIFO. Not inserted: program starts (their data input holds the bus for a page), the cache
-read end 3Fh (its die outputs only after the running output anyway), retry reads (their set
-features prefix waits ``T_FEAT``), data outputs of any kind (also the four bytes of get
+read end 3Fh (its die outputs only after the running output anyway), retry re-reads (the
+die's exclusive retry sequence keeps its own order on the bus), data outputs of any kind (also the four bytes of get
 features), suspend, resume, read ID and read status operations, and no job is inserted
 into an inserted job.
 
@@ -256,7 +257,7 @@ T_CS          CE# low to the first beat
 T_CH          last beat (and last returned byte) to CE# high
 T_WB          last command beat to R/B# trusted: every R/B# check waits ``T_WB + 4``
               cycles (PHY input flop, two-flop synchronizer, one cycle margin)
-T_FEAT        set features before a retry read: feature bytes to the read command
+T_FEAT        set features and get features: first busy check after the operation
 T_RST         reset operation: first check after FFh; channel reset: wait after the last FFh
 POLL_FIRST_*  first busy check after a read, program or erase confirm
 POLL_INT      interval between busy checks
@@ -434,8 +435,8 @@ Other operations::
    get features      C EEh A feat_addr | busy T_FEAT, R/B# high | DO P1..P4 (T_RR)
    suspend / resume  C SUSPEND / C RESUME (table entries 20, 21)
    status poll       C 78h A row0 A row1 A row2 | DO 1 byte   (or C 70h | DO 1 byte)
-   retry read        C EFh A RETRY_FADDR | DI retry_tab[retry_idx] | wait T_FEAT, T_WB+4,
-                     R/B# high | page read as above
+   retry re-read     page read as above (the read level is set before it by the die
+                     scheduler's own set features operation)
 
 Two-plane erase uses the 60h-row-60h-row-D0h form (the opcode table has one erase
 confirm). Suspend runs only with ``CTRL.SUSP_EN`` and both the suspend and resume entries
@@ -644,7 +645,10 @@ Choices where the specification leaves room
   tag[1]``) has one chain per plane; plane 1's chain starts at ``head_slot_p1``.
 * Raw reads queue decode jobs like other reads (``t`` as given, no descrambling) with the
   job's ``raw`` flag set, so the codec reports them without decoding.
-* A retry read (``op.retry``) is preceded on the bus by set features of the read-retry
-  feature address with ``retry_tab[retry_idx]`` (the bus is held for ``T_FEAT``), as the
-  operation's field description asks; the die scheduler also issues that set features as
-  an operation of its own, so one of the two is redundant.
+* A retry re-read (``op.retry``) runs as a plain page read of its failed sectors; the
+  channel issues no set features for it. The read level is set only by the die scheduler's
+  set features operation of the attempt (issued while the retry feature address is
+  enabled), whose events the recovery engine sees, so every level written to a die is one
+  that the done request restores. (An earlier form also wrote ``retry_tab[retry_idx]`` in a
+  set features prefix of the re-read itself, even with the retry feature address disabled,
+  which left a die at a retry level that nothing restored.)

@@ -217,8 +217,10 @@ what it covers, then the requirement or specification item it measures.
 ``chan_credits``
   Decode-job sink ready in 3% of cycles, buffer grants 15%: nothing lost. Credited FIFOs.
 ``chan_read_retry``
-  A retry re-read sets the retry feature to its table entry; bit errors tied to that level
-  disappear. Read retry through feature writes.
+  The retry sequence as the scheduler issues it: set features of the retry feature address
+  to a table entry, then the retry re-read; bit errors tied to that level disappear. A
+  second retry re-read with the retry feature address disabled leaves the die's level as it
+  was (the channel issues no set features for a re-read). Read retry through feature writes.
 ``chan_cache``
   Chains of one-sector reads and programs flagged as cache operations, tR and tPROG 4,000:
   at least half of the bytes cross the bus while the array is busy. Cache read pipelining,

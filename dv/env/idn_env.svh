@@ -152,6 +152,26 @@ class idn_env;
                        "%0d AXI transactions still open at the end", mem.outstanding()));
     if (fw.n_outstanding != 0)
       idn_env_log::err(name, $sformatf("%0d commands never completed", fw.n_outstanding));
+    // Every retry sequence ends with the die at its default read level: the read-retry
+    // feature of every die holds RETRY_DEFAULT (or was never written) once all commands are
+    // done, whether or not the retry feature address is enabled now.
+    begin
+      idn_pkg::idn_ctl_t ctl = regs.ctl();
+      logic [7:0] fa = ctl.opt[idn_pkg::IDN_OPT_RETRY_FADDR].code;
+      if (fa != '0)
+        foreach (phy[c])
+        foreach (phy[c].die[d])
+        if (phy[c].die[d].feat.exists(int'(fa)) && (phy[c].die[d].feature(fa) != ctl.retry_default))
+          idn_env_log::err(name, $sformatf(
+                           "channel %0d die %0d left at read-retry level %08X (default %08X)",
+                           c,
+                           d,
+                           phy[c].die[d].feature(
+                               fa
+                           ),
+                           ctl.retry_default
+                           ));
+    end
     if (refm.n_parity_skipped != 0)
       $display(
           "IDN-ENV NOTICE: BCH parity check skipped for %0d programmed sectors",

@@ -480,7 +480,7 @@ package idn_pkg;
     logic                   raw;
     logic                   cache;         // read: cache read follows; program: cache program
     logic                   retry;         // read-retry re-read (only failed sectors selected)
-    logic [IDN_RETRY_W-1:0] retry_idx;     // retry table entry to set before the re-read
+    logic [IDN_RETRY_W-1:0] retry_idx;     // retry table entry of the attempt (echoed)
     logic [IDN_LDIE_W-1:0]  ldie;          // die within the channel
     logic [1:0]             plane_mask;
     logic [IDN_BLOCK_W-1:0] block;

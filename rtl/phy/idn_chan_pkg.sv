@@ -46,9 +46,12 @@ package idn_chan_pkg;
     idn_chan_op_t          cop;
   } idn_chan_job_t;
 
-  // A read start in its plain form: command and address cycles only, without the set
-  // features prefix of a retry, and not the one-command cache read end (3Fh). Its steps
-  // begin at the read body; the bus engine may insert it into another die's data output.
+  // A read start in its plain form: command and address cycles of a read that is not a
+  // retry re-read and not the one-command cache read end (3Fh); the bus engine may insert
+  // it into another die's data output. (A retry re-read has the same cycles: its read level
+  // is set by the scheduler's own set features operation before it, which the recovery
+  // engine sees; it is not inserted, so the die's exclusive retry sequence keeps its order
+  // on the bus.)
   function automatic logic idn_chan_plain_rd_start(idn_chan_job_t j);
     return (j.jk == CH_JOB_START) && (j.cop.op.kind == IDN_NOP_READ) && !j.cop.op.retry && !j.c3f;
   endfunction
@@ -127,11 +130,8 @@ package idn_chan_pkg;
     ST_ROW1,
     ST_ROW2,
     ST_FADDR,
-    ST_RFADDR,
     ST_DIN_TX,
     ST_DIN_FEAT,
-    ST_DIN_RETRY,
-    ST_WAIT_FEAT,
     ST_DOUT_SEQ,
     ST_RUNS,
     ST_PLANE,
@@ -142,9 +142,6 @@ package idn_chan_pkg;
     idn_chan_step_e    st;
     idn_opt_e opt;
   } idn_chan_step_t;
-
-  // First step of a read start without the read-retry prefix (steps 0..3).
-  localparam logic [4:0] CH_READ_BODY = 5'd4;
 
   // Sector area bytes A(t) = S + 8 + ceil(m*t/8). m*t is a constant-coefficient multiply:
   // one shifted copy of t per set bit of m.

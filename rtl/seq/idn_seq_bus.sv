@@ -160,7 +160,6 @@ module idn_seq_bus #(
   logic ok_dout;
   logic ok_ce_off;
   logic ok_twb;
-  logic ok_feat;
   logic fast_first;
   logic [1:0] abort_hit;
   logic [7:0] bytes_n;
@@ -308,20 +307,19 @@ module idn_seq_bus #(
             step_done = 1'b1;
           end
         end
-        ST_COL0, ST_COL1, ST_ROW0, ST_ROW1, ST_ROW2, ST_FADDR, ST_RFADDR: begin
+        ST_COL0, ST_COL1, ST_ROW0, ST_ROW1, ST_ROW2, ST_FADDR: begin
           if ((job_q.jk == CH_JOB_POLL) && !job_q.use78) begin
             step_done = 1'b1;  // read status (70h) has no address
           end else if (ok_ca) begin
             beat_ca   = 1'b1;
             step_done = 1'b1;
             unique case (stp.st)
-              ST_COL0:  ca_byte = col_q[7:0];
-              ST_COL1:  ca_byte = col_q[15:8];
-              ST_ROW0:  ca_byte = row[7:0];
-              ST_ROW1:  ca_byte = row[15:8];
-              ST_ROW2:  ca_byte = row[23:16];
-              ST_FADDR: ca_byte = job_q.cop.op.feat_addr;
-              default:  ca_byte = ctl_i.opt[IDN_OPT_RETRY_FADDR].code;
+              ST_COL0: ca_byte = col_q[7:0];
+              ST_COL1: ca_byte = col_q[15:8];
+              ST_ROW0: ca_byte = row[7:0];
+              ST_ROW1: ca_byte = row[15:8];
+              ST_ROW2: ca_byte = row[23:16];
+              default: ca_byte = job_q.cop.op.feat_addr;
             endcase
           end
         end
@@ -347,14 +345,11 @@ module idn_seq_bus #(
             step_done   = txq_last_i;
           end
         end
-        ST_DIN_FEAT, ST_DIN_RETRY: begin
+        ST_DIN_FEAT: begin
           if (ok_din) begin
             beat_din  = 1'b1;
             step_done = 1'b1;
           end
-        end
-        ST_WAIT_FEAT: begin
-          step_done = ok_feat && rb_i[job_q.ldie[IW-1:0]];
         end
         ST_DOUT_SEQ: begin
           if (dseq_wait_q) begin
@@ -368,7 +363,7 @@ module idn_seq_bus #(
             step_done = 1'b1;
           end else if ((stp.st == ST_PLANE_NW) || (ok_twb && rb_i[job_q.ldie[IW-1:0]])) begin
             step_jump = 1'b1;
-            jump_to   = (job_q.cop.op.kind == IDN_NOP_READ) ? CH_READ_BODY : 5'd0;
+            jump_to   = 5'd0;
           end
         end
         ST_RUNS: begin
@@ -417,9 +412,7 @@ module idn_seq_bus #(
       end else begin
         bus_we_o[3:0] = 4'hF;
         for (int unsigned j = 0; j < 4; j++) begin
-          bus_dq_o[j] = (stp.st == ST_DIN_FEAT) ?
-              job_q.cop.op.feat_data[8*j+:8] :
-              ctl_i.retry_tab[job_q.cop.op.retry_idx][8*j+:8];
+          bus_dq_o[j] = job_q.cop.op.feat_data[8*j+:8];
         end
       end
     end
@@ -552,7 +545,7 @@ module idn_seq_bus #(
         step_q  <= '0;
         plane_q <= !xjob_q.cop.op.plane_mask[0];
       end else begin
-        step_q  <= idn_chan_plain_rd_start(job_i) ? CH_READ_BODY : 5'd0;
+        step_q  <= 5'd0;
         plane_q <= !job_i.cop.op.plane_mask[0];
       end
       // The cut planes belong to the data output job and keep growing while it is paused.
@@ -633,8 +626,7 @@ module idn_seq_bus #(
       .ok_din_o   (ok_din),
       .ok_dout_o  (ok_dout),
       .ok_ce_off_o(ok_ce_off),
-      .ok_twb_o   (ok_twb),
-      .ok_feat_o  (ok_feat)
+      .ok_twb_o   (ok_twb)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

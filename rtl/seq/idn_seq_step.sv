@@ -1,8 +1,7 @@
 // idn_seq_step: step lists of the channel sequencer's bus jobs.
 // Function: gives the step (kind and opcode table entry) at a step index of a bus job:
-//   operation start per operation kind (the read start has a read-retry prefix of set
-//   features, steps 0..3, skipped unless the read is a retry), status poll, data output,
-//   channel reset, and the one-command cache read end (3Fh). Plane loops jump back to the
+//   operation start per operation kind, status poll, data output, channel reset, and the
+//   one-command cache read end (3Fh). Plane loops jump back to the
 //   plane body; the bus engine chooses the plane and cache confirm opcodes.
 // Latency: combinational.
 // Handshakes: none.
@@ -26,19 +25,15 @@ module idn_seq_step (
         unique case (kind)
           IDN_NOP_READ: begin
             unique case (s)
-              5'd0:    r = '{st: ST_CMD, opt: IDN_OPT_SET_FEAT};
-              5'd1:    r = '{st: ST_RFADDR, opt: IDN_OPT_RETRY_FADDR};
-              5'd2:    r = '{st: ST_DIN_RETRY, opt: IDN_OPT_SET_FEAT};
-              5'd3:    r = '{st: ST_WAIT_FEAT, opt: IDN_OPT_SET_FEAT};
-              5'd4:    r = '{st: ST_SCAN, opt: IDN_OPT_READ_1};
-              5'd5:    r = '{st: ST_CMD, opt: IDN_OPT_READ_1};
-              5'd6:    r = '{st: ST_COL0, opt: IDN_OPT_READ_1};
-              5'd7:    r = '{st: ST_COL1, opt: IDN_OPT_READ_1};
-              5'd8:    r = '{st: ST_ROW0, opt: IDN_OPT_READ_1};
-              5'd9:    r = '{st: ST_ROW1, opt: IDN_OPT_READ_1};
-              5'd10:   r = '{st: ST_ROW2, opt: IDN_OPT_READ_1};
-              5'd11:   r = '{st: ST_CONFIRM, opt: IDN_OPT_READ_2};
-              5'd12:   r = '{st: ST_PLANE, opt: IDN_OPT_READ_1};
+              5'd0:    r = '{st: ST_SCAN, opt: IDN_OPT_READ_1};
+              5'd1:    r = '{st: ST_CMD, opt: IDN_OPT_READ_1};
+              5'd2:    r = '{st: ST_COL0, opt: IDN_OPT_READ_1};
+              5'd3:    r = '{st: ST_COL1, opt: IDN_OPT_READ_1};
+              5'd4:    r = '{st: ST_ROW0, opt: IDN_OPT_READ_1};
+              5'd5:    r = '{st: ST_ROW1, opt: IDN_OPT_READ_1};
+              5'd6:    r = '{st: ST_ROW2, opt: IDN_OPT_READ_1};
+              5'd7:    r = '{st: ST_CONFIRM, opt: IDN_OPT_READ_2};
+              5'd8:    r = '{st: ST_PLANE, opt: IDN_OPT_READ_1};
               default: r = '{st: ST_END, opt: IDN_OPT_READ_1};
             endcase
           end

@@ -29,8 +29,7 @@ module idn_seq_tim (
     output logic              ok_din_o,     // the first data-in beat may go
     output logic              ok_dout_o,    // a data-out request may go
     output logic              ok_ce_off_o,  // CE# may go high
-    output logic              ok_twb_o,     // R/B# is trusted after the last write beat
-    output logic              ok_feat_o     // T_FEAT and T_WB have passed since the last write
+    output logic              ok_twb_o      // R/B# is trusted after the last write beat
 );
 
   import idn_pkg::*;
@@ -55,7 +54,7 @@ module idn_seq_tim (
   logic          rx_busy_eff;
   logic          rhw_ok;
 
-  logic [TW-1:0] t_ca, t_adl, t_whr, t_rhw, t_ccs, t_rr, t_cs, t_ch, t_feat;
+  logic [TW-1:0] t_ca, t_adl, t_whr, t_rhw, t_ccs, t_rr, t_cs, t_ch;
   assign t_ca = ctl_i.tim[IDN_TIM_CA];
   assign t_adl = ctl_i.tim[IDN_TIM_ADL];
   assign t_whr = ctl_i.tim[IDN_TIM_WHR];
@@ -64,7 +63,6 @@ module idn_seq_tim (
   assign t_rr = ctl_i.tim[IDN_TIM_RR];
   assign t_cs = ctl_i.tim[IDN_TIM_CS];
   assign t_ch = ctl_i.tim[IDN_TIM_CH];
-  assign t_feat = ctl_i.tim[IDN_TIM_FEAT];
 
   assign any_we = beat_ca_i || beat_din_i;
   assign bus_beat = any_we || beat_re_i;
@@ -79,7 +77,6 @@ module idn_seq_tim (
       (since_ce_q >= t_cs) && (!xfer_i || (since_start_q >= t_rr));
   assign ok_ce_off_o = !rx_busy_eff && (since_beat_q >= t_ch);
   assign ok_twb_o = (since_we_q >= twb_lat_q);
-  assign ok_feat_o = (since_we_q >= t_feat) && ok_twb_o;
 
   function automatic logic [TW-1:0] sat_inc(logic [TW-1:0] v);
     return (v == TSAT) ? v : v + TW'(1);
