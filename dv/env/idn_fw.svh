@@ -32,6 +32,17 @@ class idn_fw;
   int unsigned n_err_irq;
   semaphore sub_lock;
   bit stop_reaper = 0;
+  // Submission rings stopped by a descriptor fetch error: restarted by the error interrupt
+  // handler when sq_restart is set (SQ_CTRL.STOPPED written 0, register chapter); each
+  // stop is recorded with the ring's head at the stop and the logged ring index.
+  typedef struct {
+    int unsigned ring;
+    int unsigned head;
+    int          log_idx;  // ERR_LOG0 ring index when the log names this ring, else -1
+    longint      cyc;
+  } sq_stop_t;
+  bit sq_restart = 0;
+  sq_stop_t sq_stops[$];
 
   function new(idn_env_cfg cfg, idn_reg_model regs, idn_axi_mem mem, idn_scoreboard sb,
                idn_ref_model refm, virtual idn_env_if evif);
@@ -269,6 +280,26 @@ class idn_fw;
                       "error interrupt: IRQ_STATUS %08h ERR_LOG0 %08h ERR_LOG1 %08h", st, l0, l1));
     if (sb.expect_err_irq == 0) err($sformatf("unexpected error interrupt, IRQ_STATUS %08h", st));
     regs.write(idn_reg_model::IRQ_STATUS, st & 32'h0000_0F00);
+    if (sq_restart && st[idn_reg_model::IRQ_SQ_FETCH_ERR]) restart_rings(l0, l1);
+  endtask
+
+  // Every stopped submission ring (STATUS [11:8]) is restarted at the head the block kept:
+  // the head is read before the restart, and the block fetches the failed burst again.
+  task restart_rings(logic [31:0] l0, logic [31:0] l1);
+    logic [31:0] s, h;
+    regs.read(idn_reg_model::STATUS, s);
+    for (int r = 0; r < 4; r++) begin
+      sq_stop_t e;
+      if (!s[8+r]) continue;
+      regs.read(regs.sq(r, idn_reg_model::SQ_HEAD), h);
+      e.ring = r;
+      e.head = h[15:0];
+      e.log_idx = (l1[7:0] == 8'd2 && l0[9:8] == 2'(r)) ? int'(l0[31:16]) : -1;
+      e.cyc = evif.ccyc;
+      sq_stops.push_back(e);
+      idn_env_log::info(name, $sformatf("SQ%0d stopped at head %0d: restart", r, e.head));
+      regs.write(regs.sq(r, idn_reg_model::SQ_CTRL), 32'h0);
+    end
   endtask
 
   // Wait until every submitted command completed (or the limit in core cycles passes).

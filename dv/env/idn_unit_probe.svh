@@ -6,6 +6,10 @@
 // work. The testbench top feeds it from the handshakes of the interface chapter and the
 // lanes' job queues; tests read it (a t+1 sector never has a clean or corrected result; a
 // suspend and a die timeout in the same cycle; abort points; the lane rate) and clear it.
+// Decode jobs carry their t and slot; the solvers and Chien engines of the codec's back half
+// report each sector they take and release (engine kind and index, tag, sector, slot, t), so
+// a test sees which t are in flight in them at once and that a sector's result comes from
+// the job of its slot.
 class idn_unit_probe;
   typedef struct {
     int unsigned tag;
@@ -13,7 +17,20 @@ class idn_unit_probe;
     idn_sres_e   res;
     int unsigned cbits;
     longint      cyc;
+    int unsigned t;      // decode jobs: strength of the job
+    int unsigned slot;   // decode jobs: buffer slot
   } sres_t;
+  // A sector in a back-half engine: kind 0 key equation solver, 1 Chien engine.
+  typedef struct {
+    int unsigned kind;
+    int unsigned idx;
+    int unsigned tag;
+    int unsigned sect;
+    int unsigned slot;
+    int unsigned t;
+    longint      cyc_in;
+    longint      cyc_out;  // -1 while in flight
+  } bjob_t;
   typedef struct {
     int unsigned ch;
     int unsigned what;   // 0 op taken by the channel, 1 channel event, 2 command accepted by
@@ -43,13 +60,16 @@ class idn_unit_probe;
     if (sres.size() > max_keep) void'(sres.pop_front());
   endfunction
 
-  static function void put_djob(int unsigned tag, int unsigned sect, longint cyc);
+  static function void put_djob(int unsigned tag, int unsigned sect, longint cyc,
+                                int unsigned t = 0, int unsigned slot = 0);
     sres_t s;
     s.tag   = tag;
     s.sect  = sect;
     s.res   = IDN_SR_CLEAN;
     s.cbits = 0;
     s.cyc   = cyc;
+    s.t     = t;
+    s.slot  = slot;
     djob.push_back(s);
     if (djob.size() > max_keep) void'(djob.pop_front());
   endfunction
@@ -74,6 +94,89 @@ class idn_unit_probe;
     e.cyc = cyc;
     chev.push_back(e);
     if (chev.size() > max_keep) void'(chev.pop_front());
+  endfunction
+
+  // Back-half engines. bjob holds every sector taken (in order of taking); binfl the ones in
+  // flight per engine kind (index into bjob by slot). After each cycle's takes and releases
+  // (bcycle), the distinct t in flight per kind and over both kinds are counted: bmix[k] are
+  // the cycles with two or more distinct t in flight in kind k (k = 2: solvers and Chien
+  // engines together), bmix_ex[k] one such moment (tag/t pairs) for the report.
+  static bjob_t bjob[$];
+  static int unsigned binfl[2][int];  // kind -> slot -> bjob index
+  static longint bmix[3];
+  static string bmix_ex[3];
+  static int unsigned n_bjob_err;
+
+  static function void bjob_take(int unsigned kind, int unsigned idx, int unsigned tag,
+                                 int unsigned sect, int unsigned slot, int unsigned t, longint cyc);
+    bjob_t b;
+    b.kind = kind;
+    b.idx = idx;
+    b.tag = tag;
+    b.sect = sect;
+    b.slot = slot;
+    b.t = t;
+    b.cyc_in = cyc;
+    b.cyc_out = -1;
+    if (binfl[kind].exists(slot)) n_bjob_err++;  // a slot twice in one kind of engine
+    bjob.push_back(b);
+    binfl[kind][slot] = bjob.size() - 1;
+  endfunction
+
+  static function void bjob_release(int unsigned kind, int unsigned slot, longint cyc);
+    if (!binfl[kind].exists(slot)) begin
+      n_bjob_err++;  // a release without a take
+      return;
+    end
+    bjob[binfl[kind][slot]].cyc_out = cyc;
+    binfl[kind].delete(slot);
+  endfunction
+
+  static function void bcycle(longint cyc);
+    int unsigned seen[3][int];
+    for (int k = 0; k < 2; k++)
+    foreach (binfl[k][s]) begin
+      seen[k][bjob[binfl[k][s]].t] = 1;
+      seen[2][bjob[binfl[k][s]].t] = 1;
+    end
+    for (int k = 0; k < 3; k++) begin
+      if (seen[k].size() < 2) continue;
+      bmix[k]++;
+      if (bmix_ex[k] == "") begin
+        string x = $sformatf("cycle %0d:", cyc);
+        for (int q = 0; q < 2; q++) begin
+          if (k != 2 && q != k) continue;
+          foreach (binfl[q][s])
+          x = {
+            x,
+            $sformatf(
+                " %s%0d tag %0d sect %0d t %0d",
+                q ? "chien" : "kes",
+                bjob[binfl[q][s]].idx,
+                bjob[binfl[q][s]].tag,
+                bjob[binfl[q][s]].sect,
+                bjob[binfl[q][s]].t
+            )
+          };
+        end
+        bmix_ex[k] = x;
+      end
+    end
+  endfunction
+
+  // Reset: nothing stays in flight.
+  static function void breset();
+    for (int k = 0; k < 2; k++) binfl[k].delete();
+  endfunction
+
+  static function void bclear();
+    bjob.delete();
+    for (int k = 0; k < 2; k++) binfl[k].delete();
+    for (int k = 0; k < 3; k++) begin
+      bmix[k] = 0;
+      bmix_ex[k] = "";
+    end
+    n_bjob_err = 0;
   endfunction
 
   // Codec lanes: per lane, decode units taken (LANE_W bits each) and the cycles counted while

@@ -39,6 +39,8 @@ package idn_top_test_pkg;
   `include "idn_test_retry_faddr.svh"
   `include "idn_test_prog_reset.svh"
   `include "idn_test_read_tmo_data.svh"
+  `include "idn_test_sq_restart.svh"
+  `include "idn_test_wrr_spread.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -180,6 +182,14 @@ package idn_top_test_pkg;
       end
       "read_tmo_data": begin
         idn_test_read_tmo_data x = new(env);
+        return x;
+      end
+      "sq_restart": begin
+        idn_test_sq_restart x = new(env);
+        return x;
+      end
+      "wrr_spread": begin
+        idn_test_wrr_spread x = new(env);
         return x;
       end
       default: return null;

@@ -143,8 +143,8 @@ module tb_idn_top;
                                  env_if.ccyc);
       for (int c = 0; c < TB_CFG.NUM_CH; c++) begin
         if (dut.dec_job_valid[c] && dut.dec_job_ready[c])
-          idn_unit_probe::put_djob(int'(dut.dec_job[c].tag), int'(dut.dec_job[c].sect),
-                                   env_if.ccyc);
+          idn_unit_probe::put_djob(int'(dut.dec_job[c].tag), int'(dut.dec_job[c].sect), env_if.ccyc,
+                                   int'(dut.dec_job[c].t), int'(dut.dec_job[c].slot));
         if (dut.op_valid[c] && dut.op_ready[c])
           idn_unit_probe::put_chev(c, 0, int'(dut.op[c].kind), int'(dut.op[c].ldie),
                                    int'(dut.op[c].tag[0]), int'(dut.op[c].tag[1]), env_if.ccyc,
@@ -154,6 +154,35 @@ module tb_idn_top;
                                    int'(dut.op_ev[c].tag[0]), int'(dut.op_ev[c].tag[1]),
                                    env_if.ccyc);
       end
+    end
+  end
+
+  // Back half of the codec: sectors taken and released by each key equation solver (its
+  // input and output handshakes) and each Chien engine (locator taken, end-of-sector report
+  // taken), with their t and slot, then the per-cycle count of distinct t in flight.
+  always @(posedge clk_core) begin
+    if (!env_if.rst_core_n) idn_unit_probe::breset();
+    else begin
+      for (int k = 0; k < TB_CFG.NUM_SOLVERS; k++) begin
+        if (dut.u_codec.u_pool.res_valid[k] && dut.u_codec.u_pool.res_ready[k])
+          idn_unit_probe::bjob_release(0, int'(dut.u_codec.u_pool.res[k].ctx.job.slot),
+                                       env_if.ccyc);
+        if (dut.u_codec.u_pool.syn_valid_i && dut.u_codec.u_pool.disp[k] &&
+            dut.u_codec.u_pool.idle[k])
+          idn_unit_probe::bjob_take(0, k, int'(dut.u_codec.u_pool.syn_i.ctx.job.tag),
+                                    int'(dut.u_codec.u_pool.syn_i.ctx.job.sect),
+                                    int'(dut.u_codec.u_pool.syn_i.ctx.job.slot),
+                                    int'(dut.u_codec.u_pool.syn_i.ctx.job.t), env_if.ccyc);
+      end
+      for (int l = 0; l < TB_CFG.NUM_LANES; l++) begin
+        if (dut.u_codec.cdone_valid[l] && dut.u_codec.cdone_ready[l])
+          idn_unit_probe::bjob_release(1, int'(dut.u_codec.cdone[l].ctx.job.slot), env_if.ccyc);
+        if (dut.u_codec.chien_valid[l] && dut.u_codec.chien_ready[l])
+          idn_unit_probe::bjob_take(
+              1, l, int'(dut.u_codec.loc.ctx.job.tag), int'(dut.u_codec.loc.ctx.job.sect),
+              int'(dut.u_codec.loc.ctx.job.slot), int'(dut.u_codec.loc.ctx.job.t), env_if.ccyc);
+      end
+      idn_unit_probe::bcycle(env_if.ccyc);
     end
   end
 

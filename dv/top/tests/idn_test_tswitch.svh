@@ -6,6 +6,11 @@
 // the next on one die and across dies, so decode jobs of different t follow each other into
 // the codec. A second batch repeats it with single-sector reads (t changes every sector).
 // Expected completions, corrected-bit counts and host data from the reference model.
+// Back half (unit probe): sectors of different t must be in flight at once among the key
+// equation solvers and among the Chien engines where the configuration has more than one of
+// them, and in the solvers and Chien engines together in any case (at least one cycle with
+// two distinct t); every sector a solver or Chien engine takes carries the tag, sector and
+// t of the decode job accepted for its slot, and every take has its release.
 class idn_test_tswitch extends idn_test_base;
   function new(idn_env env);
     super.new(env);
@@ -13,6 +18,74 @@ class idn_test_tswitch extends idn_test_base;
 
   virtual function void configure();
     env.cfg.backpressure(80);
+  endfunction
+
+  function void check_back_half();
+    string kn[3] = '{"key equation solvers", "Chien engines", "solvers and Chien engines"};
+    int unsigned neng[2] = '{CFG.NUM_SOLVERS, CFG.NUM_LANES};
+    int unsigned nbad = 0, nk[2];
+    foreach (idn_unit_probe::bjob[i]) begin
+      idn_unit_probe::bjob_t b = idn_unit_probe::bjob[i];
+      int j;
+      nk[b.kind]++;
+      if (b.cyc_out < 0 && nbad++ < 5)
+        idn_env_log::err("test", $sformatf(
+                         "%s %0d: tag %0d sector %0d (slot %0d) never left",
+                         b.kind ? "Chien engine" : "solver",
+                         b.idx,
+                         b.tag,
+                         b.sect,
+                         b.slot
+                         ));
+      // The decode job accepted last for this slot before the take.
+      for (j = idn_unit_probe::djob.size() - 1; j >= 0; j--)
+      if (idn_unit_probe::djob[j].slot == b.slot && idn_unit_probe::djob[j].cyc <= b.cyc_in) break;
+      if (j < 0) begin
+        if (nbad++ < 5)
+          idn_env_log::err("test", $sformatf(
+                           "slot %0d in the back half without a decode job", b.slot));
+      end else if (idn_unit_probe::djob[j].tag != b.tag || idn_unit_probe::djob[j].sect != b.sect ||
+                   idn_unit_probe::djob[j].t != b.t) begin
+        if (nbad++ < 5)
+          idn_env_log::err("test", $sformatf(
+                           "slot %0d: %s %0d has tag %0d sector %0d t %0d, its job tag %0d %s",
+                           b.slot,
+                           b.kind ? "Chien engine" : "solver",
+                           b.idx,
+                           b.tag,
+                           b.sect,
+                           b.t,
+                           idn_unit_probe::djob[j].tag,
+                           $sformatf(
+                               "sector %0d t %0d",
+                               idn_unit_probe::djob[j].sect,
+                               idn_unit_probe::djob[j].t
+                           )
+                           ));
+      end
+    end
+    if (idn_unit_probe::n_bjob_err != 0)
+      idn_env_log::err("test", $sformatf(
+                       "%0d back-half takes of a slot already in flight or releases without take",
+                       idn_unit_probe::n_bjob_err
+                       ));
+    idn_env_log::info("test", $sformatf(
+                      "back half: %0d solver and %0d Chien sectors; cycles with two or more t %s",
+                      nk[0],
+                      nk[1],
+                      $sformatf(
+                          "in flight: %0d in the solvers, %0d in the Chien engines, %0d in both",
+                          idn_unit_probe::bmix[0],
+                          idn_unit_probe::bmix[1],
+                          idn_unit_probe::bmix[2]
+                      )
+                      ));
+    for (int k = 0; k < 3; k++) begin
+      if (k < 2 && neng[k] < 2) continue;
+      if (idn_unit_probe::bmix[k] == 0)
+        idn_env_log::err("test", $sformatf("never two different t in flight in the %s", kn[k]));
+      else idn_env_log::info("test", $sformatf("%s, first: %s", kn[k], idn_unit_probe::bmix_ex[k]));
+    end
   endfunction
 
   function int unsigned t_of(int unsigned j);
@@ -33,6 +106,9 @@ class idn_test_tswitch extends idn_test_base;
     logic [1:0] planes = CFG.PLANES > 1 ? 2'b11 : 2'b01;
     int unsigned k = 0;
     fast_nand();
+    idn_unit_probe::max_keep = 1_000_000;
+    idn_unit_probe::djob.delete();
+    idn_unit_probe::bclear();
     // Dies spread over the channels: d * NUM_DIES / ndie.
     for (int d = 0; d < ndie; d++) die_of.push_back(d * (NUM_DIES / ndie));
     foreach (die_of[d]) begin
@@ -83,5 +159,7 @@ class idn_test_tswitch extends idn_test_base;
       end
       for (int q = 0; q < 4; q++) env.fw.doorbell(q);
     end
+    env.fw.wait_idle();
+    check_back_half();
   endtask
 endclass
