@@ -180,6 +180,103 @@ class idn_ref_model;
     pos.delete();
     return 0;
   endfunction
+
+  // Faster search for t+1 bit errors anywhere in sector i that the BCH decoder of strength t
+  // miscorrects, on the code alone (the decoder is linear: the syndromes of the received
+  // area are those of the error pattern). Per try: syndromes of the t+1 positions,
+  // Berlekamp-Massey, then a splitting test (a locator of degree L has L distinct roots in
+  // GF(2^m) only if it divides z^(2^m) - z: m squarings modulo the locator) before the Chien
+  // search over the stored positions. Returns 1 with the positions (area bit indices) when
+  // found; tried counts the patterns tried.
+  function bit search_tplus1(int unsigned t, int unsigned max_tries, output int unsigned pos[$],
+                             output int unsigned tried);
+    idn_ref_pkg::idn_ref_bch c;
+    idn_ref_pkg::idn_ref_gf  gf;
+    if (bch == null) bch = new(CFG.GF_M, S);
+    c = bch.code(t);
+    gf = c.gf;
+    tried = 0;
+    for (int unsigned tr = 0; tr < max_tries; tr++) begin
+      int unsigned syn[], sigma[], j[$], roots[$];
+      int unsigned len;
+      tried++;
+      j.delete();
+      while (j.size() < t + 1) begin
+        int unsigned k = $urandom_range(c.n_st - 1, 0);
+        bit dup = 0;
+        foreach (j[q]) if (j[q] == k) dup = 1;
+        if (!dup) j.push_back(k);
+      end
+      syn = new[2 * t];
+      foreach (syn[q]) syn[q] = 0;
+      foreach (j[q])
+      for (int unsigned r = 0; r < 2 * t; r++) syn[r] ^= gf.alpha(longint'(j[q]) * (r + 1));
+      len = c.berlekamp_massey(syn, sigma);
+      if (len > t || len == 0 || sigma[len] == 0) continue;
+      if (!splits(gf, sigma, len)) continue;
+      c.chien(sigma, len, roots);
+      if (roots.size() != len) continue;
+      pos.delete();
+      foreach (j[q]) pos.push_back(c.pos_to_bit(j[q]));
+      return 1;
+    end
+    pos.delete();
+    return 0;
+  endfunction
+
+  // z^(2^m) == z modulo sigma (degree len, sigma[len] != 0)?
+  static function bit splits(idn_ref_pkg::idn_ref_gf gf, const ref int unsigned sigma[],
+                             input int unsigned len);
+    int unsigned a[], sq[], mon[];
+    int unsigned li;
+    if (len == 1) return 1;
+    mon = new[len + 1];
+    li  = gf.inv(sigma[len]);
+    for (int unsigned k = 0; k <= len; k++) mon[k] = gf.mul(sigma[k], li);
+    a = new[len];
+    foreach (a[k]) a[k] = 0;
+    a[1] = 1;
+    for (int unsigned it = 0; it < gf.m; it++) begin
+      sq = new[2 * len - 1];
+      foreach (sq[k]) sq[k] = 0;
+      for (int unsigned k = 0; k < len; k++) sq[2*k] = gf.mul(a[k], a[k]);
+      for (int k = 2 * len - 2; k >= int'(len); k--) begin
+        int unsigned f = sq[k];
+        if (f == 0) continue;
+        for (int unsigned q = 0; q <= len; q++) sq[k-len+q] ^= gf.mul(f, mon[q]);
+      end
+      for (int unsigned k = 0; k < len; k++) a[k] = sq[k];
+    end
+    for (int unsigned k = 0; k < len; k++) if (a[k] != ((k == 1) ? 1 : 0)) return 0;
+    return 1;
+  endfunction
+
+  // A pattern the decoder of strength t takes for exactly t errors away from another
+  // codeword whose CRC field no longer matches its data: the BCH codeword w of a message
+  // with one data bit set (every other message bit zero, the CRC field too) less t of its
+  // parity bits. The received area is then t bits from (stored codeword + w), whose data
+  // differ in that bit and whose CRC is the stored one: the decoder corrects t bits and
+  // only the CRC can catch it. Weight: wt(w) - t (about m t / 2 + 1 - t). Positions are area
+  // bit indices.
+  function void codeword_pattern(int unsigned t, output int unsigned pos[$]);
+    idn_ref_pkg::idn_ref_bch c;
+    byte unsigned msg[], area[];
+    int unsigned par[$];
+    if (bch == null) bch = new(CFG.GF_M, S);
+    c   = bch.code(t);
+    msg = new[c.msg_bytes];
+    foreach (msg[q]) msg[q] = 8'h00;
+    idn_ref_pkg::idn_ref_bch::flip_bit(msg, $urandom_range(8 * S - 1, 0));
+    c.encode(msg, area);
+    pos.delete();
+    for (int unsigned k = 0; k < 8 * c.area_bytes; k++) begin
+      if (!idn_ref_pkg::idn_ref_bch::get_bit(area, k)) continue;
+      if (k >= 8 * c.msg_bytes) par.push_back(k);
+      else pos.push_back(k);
+    end
+    par.shuffle();
+    for (int unsigned q = t; q < par.size(); q++) pos.push_back(par[q]);
+  endfunction
 `endif
 
   // Codec outcome of a programmed sector read at a level with n active bit errors: 1 when

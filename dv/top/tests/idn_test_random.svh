@@ -17,6 +17,15 @@
 // writes no host data after its completion; a read that still completes normally has its
 // buffer checked. Pages and blocks whose program or erase did not complete OK are not read
 // and are erased again before reuse. At the end all buffer slots are free (free-count probe).
+// +tmo_multi: die timeouts on different channels may be open at once (one per channel);
+// while only one is open the next command that can take a hang on another channel takes it,
+// until two were open together (checked at the end).
+// +abort_fault: commands that carry an injected fault are aborted too (one in two, after a
+// random delay): a read with t+1 bit errors in one sector that the read at retry entry 3
+// clears (read retry enabled, three attempts from entry 2: OK after a retry, or ABORTED), a
+// program or erase with a status failure (its failure status or ABORTED) and a timed-out
+// read (TIMEOUT or ABORTED); an injection that an aborted command did not consume (the die
+// never saw it) is withdrawn from the die model. At least one of each kind per run.
 // Plusargs: +ncmd=<n> (default 160), +bp=<ready percent> (default 70).
 class idn_test_random extends idn_test_base;
   localparam int unsigned BLKS = 3;  // blocks used per die
@@ -44,12 +53,17 @@ class idn_test_random extends idn_test_base;
   watch_t watch[$];
   bit saved_chk[int][];  // by command id
   int unsigned sfail_pm, tmo_pm, abort_pm;
-  // The open die timeout: its command and die (hung: -1 when none), and the core cycle until
+  // The open die timeout of a channel: its command, and the core cycle until
   // which the channel reset may still cut operations of that channel.
-  idn_cmd hung;
-  int hung_die = -1;
-  longint win_end = -1;
+  // Per channel (several with +tmo_multi).
+  idn_cmd hung[int];
+  longint win_end[int];
   int unsigned n_sfail, n_tmo, n_abort, n_aborted, n_cut;
+  bit tmo_multi, abort_fault;
+  int unsigned max_open;  // die timeouts open at once, most seen
+  int unsigned n_abf[3];  // faulted commands aborted: retry read, status failure, timeout
+  idn_cmd abf[$];  // faulted commands aborted, not yet completed
+  logic [31:0] retry_level;  // level of retry entry 3, which clears the retry-read errors
 
   function new(idn_env env);
     super.new(env);
@@ -135,14 +149,47 @@ class idn_test_random extends idn_test_base;
   endfunction
 
   function bit win_open(int unsigned d);
-    if (hung_die < 0) return 0;
-    return (!hung.done || win_end < 0 || env.evif.ccyc < win_end) && d / DPC == hung_die / DPC;
+    int unsigned ch = d / DPC;
+    if (!hung.exists(ch)) return 0;
+    return !hung[ch].done || win_end[ch] < 0 || env.evif.ccyc < win_end[ch];
+  endfunction
+
+  function bit ch_closed(int unsigned ch);
+    if (!hung.exists(ch)) return 1;
+    return hung[ch].done && win_end[ch] >= 0 && env.evif.ccyc >= win_end[ch];
+  endfunction
+
+  function int unsigned n_open();
+    int unsigned n = 0;
+    foreach (hung[ch]) if (!hung[ch].done) n++;
+    return n;
   endfunction
 
   // One die timeout at a time: the previous one completed and its channel reset is over.
-  function bit can_hang();
-    if (hung_die < 0) return 1;
-    return hung.done && win_end >= 0 && env.evif.ccyc >= win_end;
+  // +tmo_multi: one at a time per channel.
+  function bit can_hang(int unsigned d);
+    if (tmo_multi) return ch_closed(d / DPC);
+    foreach (hung[ch]) if (!ch_closed(ch)) return 0;
+    return 1;
+  endfunction
+
+  // +tmo_multi: a second timeout while one is open, until two were open together.
+  function bit want_multi();
+    return tmo_multi && max_open < 2 && n_open() == 1;
+  endfunction
+
+  // An injection that an aborted command did not consume is withdrawn.
+  function void disarm(idn_cmd c);
+    idn_nand_pkg::idn_nand_die dm = env.refm.die[c.die];
+    if (c.is_rd()) dm.hang_read = 0;
+    if (c.is_pg()) begin
+      dm.hang_prog = 0;
+      dm.fail_prog = '{0, 0};
+    end
+    if (c.opc == IDN_OPC_ERASE) begin
+      dm.hang_erase = 0;
+      dm.fail_erase = '{0, 0};
+    end
   endfunction
 
   function void add_watch(idn_cmd c, int unsigned bi, bit late, bit fail);
@@ -199,7 +246,12 @@ class idn_test_random extends idn_test_base;
   // Bookkeeping of completed commands.
   function void reap();
     // The channel reset of a timeout is over some time after its completion was seen.
-    if (hung != null && hung.done && win_end < 0) win_end = env.evif.ccyc + 5000;
+    foreach (hung[ch]) if (hung[ch].done && win_end[ch] < 0) win_end[ch] = env.evif.ccyc + 5000;
+    for (int i = abf.size() - 1; i >= 0; i--) begin
+      if (!abf[i].done) continue;
+      if (idn_status_e'(abf[i].cpl[1]) == IDN_ST_ABORTED) disarm(abf[i]);
+      abf.delete(i);
+    end
     for (int i = reads.size() - 1; i >= 0; i--) begin
       int unsigned rd = reads[i].die, rb = reads[i].block - 16, rp = reads[i].page;
       if (!reads[i].done) continue;
@@ -252,9 +304,8 @@ class idn_test_random extends idn_test_base;
   // Opens a die timeout window on the channel of c's die: what is outstanding there may be
   // cut by the channel reset.
   function void open_window(idn_cmd c);
-    hung = c;
-    hung_die = c.die;
-    win_end = -1;
+    hung[c.die/DPC] = c;
+    win_end[c.die/DPC] = -1;
     foreach (outs[i]) begin
       idn_cmd o = outs[i];
       if (o == c || !on_ch(o, c.die)) continue;
@@ -329,6 +380,17 @@ class idn_test_random extends idn_test_base;
     if (!$value$plusargs("tmo_pm=%d", tmo_pm)) tmo_pm = 0;
     if (!$value$plusargs("abort_pm=%d", abort_pm)) abort_pm = 0;
     fast_nand();
+    tmo_multi   = $test$plusargs("tmo_multi");
+    abort_fault = $test$plusargs("abort_fault");
+    if (abort_fault) begin
+      // Read retry: feature address and distinct levels; entry 3 clears the planted errors.
+      env.regs.write(idn_reg_model::OPT0 + 16'(4 * IDN_OPT_RETRY_FADDR), {23'd0, 1'b1, 8'h89});
+      for (int i = 0; i < 16; i++)
+      env.regs.write(idn_reg_model::RETRY0 + 16'(4 * i), 32'h1000_0000 + 32'(i * 32'h0101));
+      env.regs.write(idn_reg_model::RETRY_DEFAULT, 32'h0000_0000);
+      env.sync_ctl();
+      retry_level = env.regs.get(idn_reg_model::RETRY0 + 16'(4 * 3));
+    end
     if (tmo_pm != 0) begin
       idn_unit_probe::max_keep = 1_000_000;  // the issue check looks back over the whole test
       env.sb.expect_err_irq = 1000;  // CH_RESET after each timeout
@@ -354,7 +416,7 @@ class idn_test_random extends idn_test_base;
       idn_cmd c;
       reap();
       // No command to the die of an open timeout, none to a block whose erase may be cut.
-      if (hung != null && !hung.done && d == hung_die) continue;
+      if (hung.exists(d / DPC) && !hung[d/DPC].done && d == hung[d/DPC].die) continue;
       if (blk_unc[d][bi]) continue;
       if (kind < 30) begin
         int unsigned pg = next_page[d][bi];
@@ -419,11 +481,30 @@ class idn_test_random extends idn_test_base;
         endcase
       end
       c.flags[IDN_FLAG_IRQ] = $urandom_range(3, 0) != 0;
-      if (!fail && kind < 80 && c.t <= CFG.T_MAX && can_hang() && draw(tmo_pm))
+      if (!fail && kind < 80 && c.t <= CFG.T_MAX && can_hang(d) && (want_multi() || draw(tmo_pm)))
         tmo = !fail_on_ch(d);
       if (!fail && !tmo && draw(abort_pm)) abrt = 1;
-      if (tmo) hang(c, ring, bell, bi);
-      else begin
+      // +abort_fault: a read that needs a retry, a status failure or a timed-out read.
+      if (abort_fault && !tmo && c.is_rd() && c.chk_result && c.t <= CFG.T_MAX &&
+          pages[d][bi].exists(
+              c.page
+          ) && c.opc == IDN_OPC_READ && retry_read(
+              c
+          ))
+        abrt = 1;
+      if (abort_fault && fail && (n_abf[1] == 0 || $urandom_range(1, 0))) abrt = 1;
+      if (abrt && (fail || c.retry_ctl != 0)) n_abf[fail?1 : 0]++;
+      if (abrt && fail) abf.push_back(c);
+      if (tmo) begin
+        hang(c, ring, bell, bi);
+        if (n_open() > max_open) max_open = n_open();
+        if (abort_fault && c.is_rd() && $urandom_range(1, 0)) begin
+          n_abf[2]++;
+          allow(c, IDN_ST_ABORTED);
+          abf.push_back(c);
+          abort_later(c, $urandom_range(30000, 500));
+        end
+      end else begin
         env.fw.submit(c, ring, -1, bell);
         outs.push_back(c);
         if (c.opc == IDN_OPC_READ_STATUS) c.chk_result = 0;  // the die may be busy
@@ -467,6 +548,25 @@ class idn_test_random extends idn_test_base;
     if (sfail_pm != 0 && n_sfail == 0) idn_env_log::err("test", "no status failure injected");
     if (abort_pm != 0 && n_abort == 0) idn_env_log::err("test", "no abort injected");
     if (tmo_pm != 0 && n_tmo == 0) idn_env_log::err("test", "no die timeout injected");
+    if (tmo_multi && max_open < 2)
+      idn_env_log::err("test", $sformatf(
+                       "+tmo_multi: at most %0d die timeout open at once", max_open));
+    if (abort_fault) begin
+      string what[3] = '{"read that needs a retry", "status failure", "timed-out read"};
+      for (int k = 0; k < 3; k++)
+      if (n_abf[k] == 0) idn_env_log::err("test", {"+abort_fault: no aborted ", what[k]});
+    end
+    if (tmo_multi || abort_fault)
+      idn_env_log::info("test", $sformatf(
+                        "%0d die timeouts open at once at most; aborted with a fault: %s",
+                        max_open,
+                        $sformatf(
+                            "%0d retry reads, %0d status failures, %0d timed-out reads",
+                            n_abf[0],
+                            n_abf[1],
+                            n_abf[2]
+                        )
+                        ));
     if (n_tmo != 0) begin
       if (!env.fw.err_irq_seen[idn_reg_model::IRQ_CH_RESET])
         idn_env_log::err("test", "die timeouts without an error interrupt with CH_RESET");
@@ -482,6 +582,28 @@ class idn_test_random extends idn_test_base;
                       "RESET_ABORT"
                       ));
   endtask
+
+  // +abort_fault, one read in two (of a page with no read outstanding, after its program
+  // completed): the first selected sector not yet above t gets t+1 errors that the level
+  // of retry entry 3 clears, and the read runs with retry (three attempts from entry 2).
+  function bit retry_read(idn_cmd c);
+    pinfo_t pi = pages[c.die][c.block-16][c.page];
+    if (!pi.prog.done || pi.reads_out != 1 || $urandom_range(1, 0)) return 0;
+    for (int b = 0; b < 32; b++) begin
+      idn_ref_page r;
+      int unsigned have;
+      if (!c.sect_mask[b]) continue;
+      r = env.refm.pg(c.die, b / IDN_SPP_MAX, c.block, c.page);
+      have = r.nerr(b % IDN_SPP_MAX, 0);
+      if (have > c.t) continue;
+      env.refm.inject_errors(c.die, b / IDN_SPP_MAX, c.block, c.page, b % IDN_SPP_MAX,
+                             c.t + 1 - have, c.t, 0, 1, retry_level);
+      c.retry_ctl   = 8'h83;
+      c.retry_first = 8'h02;
+      return 1;
+    end
+    return 0;
+  endfunction
 
   // Random errors in the selected sectors, keeping each sector at or below t, except now
   // and then one sector at t+1.

@@ -8,9 +8,21 @@
 // mask and is not written to host memory, its codec result (unit probe) is never clean or
 // corrected and equals the reference decoder's reason. A second read of only the t sectors
 // completes OK with their corrected-bit counts.
+// Above t = 4 the same sectors (pattern 6) take a t+1 pattern from a fixed-seed search with
+// the reference decoder (idn_ref_model::search_tplus1, +mis_tries=<n> patterns in all,
+// default 4000, at most 1000 per sector); random t+1 patterns are miscorrected with a
+// probability of about (n'/2^m)^t / t! (the locator must split into t roots among the n'
+// stored positions), far too small to find one at t = 17 and above, so a sector where the
+// search found none takes a codeword pattern instead (idn_ref_model::codeword_pattern: a
+// BCH codeword less t of its bits, which the decoder corrects by t bits into a codeword
+// whose CRC field does not match its data). Either is a miscorrection of the BCH decoder that
+// only the CRC can catch; the test plants at least one and reports the t+1 patterns tried
+// and found.
 class idn_test_tplus1 extends idn_test_base;
   int unsigned t;
   int unsigned n_miscorr_planted;
+  int unsigned mis_budget = 4000;
+  int unsigned n_tried, n_found, n_cw;
 
   function new(idn_env env);
     super.new(env);
@@ -51,7 +63,35 @@ class idn_test_tplus1 extends idn_test_base;
           tries = env.refm.find_miscorrection(
               p.die, pl, p.block, p.page, i, n, 0, 8 * a, 6000, pos
           );
-        if (tries != 0) begin
+        if (t > 4) begin
+          int unsigned tried, nt = (mis_budget > 1000) ? 1000 : mis_budget;
+          bit found = 0;
+          if (nt != 0) found = env.refm.search_tplus1(t, nt, pos, tried);
+          else tried = 0;
+          mis_budget -= tried;
+          n_tried += tried;
+          if (found) begin
+            n_found++;
+            idn_env_log::info(
+                "test", $sformatf(
+                "t %0d sector %0d: miscorrecting t+1 pattern found in %0d tries", t, b, tried));
+          end else begin
+            env.refm.codeword_pattern(t, pos);
+            n = pos.size();
+            n_cw++;
+            idn_env_log::info("test", $sformatf(
+                              "t %0d sector %0d: no t+1 pattern in %0d tries; codeword pattern %s",
+                              t,
+                              b,
+                              tried,
+                              $sformatf(
+                                  "of %0d bit errors", n
+                              )
+                              ));
+          end
+          env.refm.inject_at(p.die, pl, p.block, p.page, i, pos, t);
+          n_miscorr_planted++;
+        end else if (tries != 0) begin
           env.refm.inject_at(p.die, pl, p.block, p.page, i, pos, t);
           n_miscorr_planted++;
           idn_env_log::info(
@@ -75,6 +115,7 @@ class idn_test_tplus1 extends idn_test_base;
     int unsigned k = 0;
     int unsigned dies[2] = '{0, NUM_DIES - 1};
     if (!$value$plusargs("t=%d", t)) t = CFG.T_MAX;
+    if ($value$plusargs("mis_tries=%d", mis_budget));
     foreach (p[j]) begin
       p[j] = mk(IDN_OPC_PROGRAM, dies[j], planes, 12 + j, 3, '0, t);
       env.fw.submit(p[j], j);
@@ -110,6 +151,17 @@ class idn_test_tplus1 extends idn_test_base;
                           "(%0d miscorrecting patterns planted)", n_miscorr_planted
                       )
                       ));
+    if (t > 4) begin
+      idn_env_log::info("test", $sformatf(
+                        "t %0d: %0d t+1 patterns tried, %0d miscorrecting found; %0d %s",
+                        t,
+                        n_tried,
+                        n_found,
+                        n_cw,
+                        "codeword patterns planted"
+                        ));
+      if (n_miscorr_planted == 0) idn_env_log::err("test", "no miscorrecting pattern planted");
+    end
     if (env.sb.n_tplus_checked == 0)
       idn_env_log::err("test", "no codec result of a sector above t was checked");
     if (n_miscorr_planted != 0 && env.sb.n_miscorr_caught < n_miscorr_planted)
