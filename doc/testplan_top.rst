@@ -115,6 +115,13 @@ top_raw_*                   raw program and raw read of a two-plane page at T_MA
                             of 16 per plane in the datacenter configuration)
 top_random_s{1,2}_*         random mixed traffic on all dies and rings with back-pressure
 top_random_f{1..4}_*        random traffic with status failures, die timeouts and aborts
+top_random_m{1,2}_*         the same with die timeouts open on several channels at once and
+                            aborts of commands that carry a fault (retry read, status
+                            failure, timed-out read)
+top_sq_restart_{dc,boot}    SLVERR and DECERR on descriptor fetches of every ring (once,
+                            twice in a row, before the wrap): ring stopped at the failed
+                            burst's head, logged index, firmware restart, every descriptor
+                            dispatched exactly once and in ring order
 top_reset_traffic_*         reset with commands in flight, then normal operation
 top_acc_read_dc             acceptance 1: read throughput in bytes per core cycle
 top_acc_dq_dc               acceptance 2: DQ-busy fraction per channel over 20,000 cycles
@@ -128,14 +135,17 @@ top_acc_prog_dc             acceptance 4: program throughput in bytes read from 
 top_tplus1_t{4,17,40,72}    t and t+1 errors anywhere, in the parity, in the last partial lane
 _dc, top_tplus1_t{4,8}      beat (rest in the parity), in parity and last lane block, on both
 _boot                       planes of two dies read at once; at t = 4 also t+1 patterns that
-                            the BCH decoder miscorrects (found with the reference decoder): a
-                            t+1 sector completes uncorrectable and unwritten, its codec result
+                            the BCH decoder miscorrects (found with the reference decoder),
+                            above t = 4 a fixed-seed t+1 search and, where it finds none,
+                            codeword patterns the decoder miscorrects by t bits: a t+1
+                            sector completes uncorrectable and unwritten, its codec result
                             is never clean or corrected and equals the reference verdict (CRC
                             or address tag for a miscorrection)
 top_tswitch_{dc,boot}       pages at four t values on one die and on dies of every channel,
                             all with errors; whole-page and single-sector reads in batches so
                             that t changes from one command (and sector) to the next in the
-                            codec
+                            codec; two t in flight at once in the solvers and Chien engines
+                            (unit probe), every back-half sector from its slot's decode job
 top_timeout_{dc,boot}       read and program die timeouts: TIMEOUT, CH_RESET interrupt,
                             ERR_LOG0/1, a queued read of the other die issued again, a program
                             in flight OK or RESET_ABORT; no slot leak (free count)
@@ -177,6 +187,8 @@ top_fe_{dc,boot}            prefetch burst size, tag reuse, dispatch order of pr
                             wrap
 top_timing_{dc,boot}        every timing register at two non-reset sets checked by the PHY
                             model; first status poll and poll interval from the command log
+top_wrr_spread_dc           weighted round-robin with single-sector reads spread over all dies
+                            in batches that no die queue limits: window shares per batch
 top_codec_tput_dc           codec throughput inside the top at t = 40 with 20 errors, all
                             channels reading: per lane, decode bits streamed per cycle while
                             the lane has a job (queued or streaming, from its first unit),
@@ -238,13 +250,26 @@ datacenter top; a family's forms run the same test class.
        and half in the last lane block, on both planes of two dies read at once; at t = 4 also
        t+1 patterns that the BCH decoder miscorrects (found with the reference decoder). A t+1
        sector completes uncorrectable and unwritten, its codec result is never clean or
-       corrected and equals the reference decoder's verdict.
+       corrected and equals the reference decoder's verdict. Above t = 4 a fixed-seed search
+       (+mis_tries, 4,000 patterns by default) tries random t+1 patterns with the reference
+       decoder (syndromes of the pattern, Berlekamp-Massey, a splitting test of the locator,
+       Chien search over the stored positions) and reports the patterns tried and found; such
+       a pattern is miscorrected with a probability of about (n'/2^m)^t / t!, so the search
+       finds none at t = 8 and above, and each such sector takes a codeword pattern instead:
+       the BCH codeword of a one-bit message (CRC field zero) less t of its parity bits, which
+       the decoder corrects by t bits into a codeword whose CRC does not match its data. The
+       CRC must catch every one (codec result UNC_CRC, command UNCORR).
 
    * - | ``top_tswitch_boot``: boot, make test
        | ``top_tswitch_dc``: datacenter, make test-long
      - Pages at four t values on one die and on dies of every channel, all with errors;
        whole-page and single-sector reads in batches so that t changes from one command, and
-       one sector, to the next in the codec while earlier sectors are in the solvers.
+       one sector, to the next in the codec while earlier sectors are in the solvers. The unit
+       probe records t and slot of every decode job and every sector each key equation solver
+       and Chien engine takes and releases: at least one cycle with two different t in flight
+       among the solvers and among the Chien engines where there are two or more of them
+       (datacenter), and among solvers and Chien engines together (both); every back-half
+       sector carries the tag, sector and t of its slot's decode job, every take is released.
 
    * - | ``top_prog_fail_boot``: boot, make test
        | ``top_prog_fail_dc``: datacenter, make test
@@ -369,6 +394,8 @@ datacenter top; a family's forms run the same test class.
        | ``top_random_s2_dc_x2``: datacenter, make test-long
        | ``top_random_f1_boot`` .. ``top_random_f4_boot``: boot, make test
        | ``top_random_f1_dc``, ``top_random_f2_dc``: datacenter, make test-long
+       | ``top_random_m1_boot``, ``top_random_m2_boot``: boot, make test
+       | ``top_random_m1_dc``, ``top_random_m2_dc``: datacenter, make test-long
      - Random mixed traffic on a fixed seed over all dies and rings: one- and two-plane
        programs at random t, reads of random sector subsets with errors up to t and sometimes
        t+1, erased pages, erases, small commands, invalid descriptors; random AXI latency,
@@ -384,7 +411,12 @@ datacenter top; a family's forms run the same test class.
        that completes OK is checked; at the end all buffer slots are free. A page or block
        whose program or erase may have been cut is not read until its completion shows OK.
        RESET_ABORT is accepted only for a program or erase that the scheduler had offered to
-       the channel (unit probe); one still queued completes normally.
+       the channel (unit probe); one still queued completes normally. The _m forms also give
+       +tmo_multi (one die timeout open per channel, several channels at once; at least two
+       open together) and +abort_fault (aborts of a read with t+1 errors that retry entry 3
+       clears, read retry on; of a program or erase with a status failure; of a timed-out
+       read: ABORTED or the fault's own status; an injection the aborted command never reached
+       is withdrawn; at least one of each).
 
    * - | ``top_reset_traffic_boot``: boot, make test
        | ``top_reset_traffic_dc``: datacenter, make test
@@ -438,6 +470,25 @@ datacenter top; a family's forms run the same test class.
        descriptor at every dispatch; dispatch shares within w_r of N w_r / 15 (turn
        granularity) and fetch shares within w_r + PREFETCH (prefetch depth and burst
        granularity), bounds derived in the test's header.
+
+   * - | ``top_wrr_spread_dc``: datacenter, make test-long
+     - Weighted round-robin with the rings' commands spread over all dies: weights 8, 4, 2, 1;
+       eight batches of single-sector reads (62, 42, 32 and 27 per ring, dies in turn over all
+       dies, at most DIE_Q_DEPTH per die, so no descriptor waits for a die credit), all four
+       doorbells rung together. Window of a batch: dispatches 17 to 91 (5 periods of 15); every
+       ring holds a fetched descriptor at every dispatch in it; dispatch shares within w_r of
+       75 w_r / 15 per batch and within 8 w_r over the 600 window dispatches, bounds derived in
+       the test's header.
+
+   * - | ``top_sq_restart_boot``: boot, make test
+       | ``top_sq_restart_dc``: datacenter, make test-long
+     - Descriptor fetch errors and ring restart: SLVERR or DECERR on the fetch of three entries
+       of every ring (one early, one failing twice in a row, one just before the wrap), traffic
+       of programs and reads on dies of every channel in batches, 76 descriptors per ring (each
+       wraps). The firmware restarts every stopped ring from its error interrupt (SQ_CTRL
+       written 0). Each stop's head holds a planted error within PREFETCH entries, the error
+       log names that head, every ring stops as often as its errors fire, every descriptor is
+       dispatched exactly once between submission and completion and in ring order.
 
    * - | ``top_timing_boot``: boot, make test
        | ``top_timing_dc``: datacenter, make test-long

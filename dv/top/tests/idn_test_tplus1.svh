@@ -115,7 +115,7 @@ class idn_test_tplus1 extends idn_test_base;
     int unsigned k = 0;
     int unsigned dies[2] = '{0, NUM_DIES - 1};
     if (!$value$plusargs("t=%d", t)) t = CFG.T_MAX;
-    if ($value$plusargs("mis_tries=%d", mis_budget));
+    void'($value$plusargs("mis_tries=%d", mis_budget));
     foreach (p[j]) begin
       p[j] = mk(IDN_OPC_PROGRAM, dies[j], planes, 12 + j, 3, '0, t);
       env.fw.submit(p[j], j);
