@@ -25,7 +25,9 @@
 // clears (read retry enabled, three attempts from entry 2: OK after a retry, or ABORTED), a
 // program or erase with a status failure (its failure status or ABORTED) and a timed-out
 // read (TIMEOUT or ABORTED); an injection that an aborted command did not consume (the die
-// never saw it) is withdrawn from the die model. At least one of each kind per run.
+// never saw it) is withdrawn from the die model. At least one of each kind per run (the
+// first status failure is always aborted; without a retry read by the middle of the run,
+// the next read that can take one does).
 // Plusargs: +ncmd=<n> (default 160), +bp=<ready percent> (default 70).
 class idn_test_random extends idn_test_base;
   localparam int unsigned BLKS = 3;  // blocks used per die
@@ -485,13 +487,10 @@ class idn_test_random extends idn_test_base;
         tmo = !fail_on_ch(d);
       if (!fail && !tmo && draw(abort_pm)) abrt = 1;
       // +abort_fault: a read that needs a retry, a status failure or a timed-out read.
-      if (abort_fault && !tmo && c.is_rd() && c.chk_result && c.t <= CFG.T_MAX &&
-          pages[d][bi].exists(
-              c.page
-          ) && c.opc == IDN_OPC_READ && retry_read(
-              c
-          ))
-        abrt = 1;
+      if (abort_fault && !tmo && c.opc == IDN_OPC_READ && c.chk_result && c.t <= CFG.T_MAX) begin
+        bit pgd = pages[d][bi].exists(c.page);
+        if (pgd && retry_read(c, n_abf[0] == 0 && n >= ncmd / 2)) abrt = 1;
+      end
       if (abort_fault && fail && (n_abf[1] == 0 || $urandom_range(1, 0))) abrt = 1;
       if (abrt && (fail || c.retry_ctl != 0)) n_abf[fail?1 : 0]++;
       if (abrt && fail) abf.push_back(c);
@@ -584,11 +583,13 @@ class idn_test_random extends idn_test_base;
   endtask
 
   // +abort_fault, one read in two (of a page with no read outstanding, after its program
-  // completed): the first selected sector not yet above t gets t+1 errors that the level
+  // completed; every such read once none was taken by the middle of the run): the first selected sector not yet above t gets t+1 errors that the level
   // of retry entry 3 clears, and the read runs with retry (three attempts from entry 2).
-  function bit retry_read(idn_cmd c);
+  // now: none yet by the middle of the run, take the next one that can.
+  function bit retry_read(idn_cmd c, bit now);
     pinfo_t pi = pages[c.die][c.block-16][c.page];
-    if (!pi.prog.done || pi.reads_out != 1 || $urandom_range(1, 0)) return 0;
+    if (!pi.prog.done || pi.reads_out != 1) return 0;
+    if (!now && $urandom_range(1, 0)) return 0;
     for (int b = 0; b < 32; b++) begin
       idn_ref_page r;
       int unsigned have;
