@@ -358,6 +358,15 @@ class idn_test_random extends idn_test_base;
     idn_env_log::info("test", $sformatf("die timeout injected: %s", c.str()));
   endtask
 
+  task wait_page(int unsigned d, int unsigned bi, int unsigned pg);
+    longint t0 = env.evif.ccyc;
+    while (!(pages[d][bi][pg].prog.done && pages[d][bi][pg].reads_out == 0) &&
+           env.evif.ccyc - t0 < 400_000) begin
+      env.wait_core(200);
+      reap();
+    end
+  endtask
+
   task abort_later(idn_cmd c, int unsigned dly);
     fork
       begin
@@ -455,8 +464,14 @@ class idn_test_random extends idn_test_base;
       end else if (kind < 80) begin
         int unsigned pg = $urandom_range(PAGES - 1, 0);
         if (pages[d][bi].exists(pg)) begin
-          pinfo_t pi = pages[d][bi][pg];
-          logic [1:0] pl = pi.planes;
+          pinfo_t pi;
+          logic [1:0] pl;
+          // +abort_fault without a retry read by the middle of the run: this read waits until
+          // its page can take one (program completed, no read of it outstanding).
+          if (abort_fault && n_abf[0] == 0 && n >= ncmd / 2 && !pages[d][bi][pg].unc)
+            wait_page(d, bi, pg);
+          pi = pages[d][bi][pg];
+          pl = pi.planes;
           if (pi.unc) continue;
           if (pl == 2'b11 && $urandom_range(1, 0)) pl = 2'($urandom_range(2, 1));
           c = mk(IDN_OPC_READ, d, pl, blk, pg, rnd_mask(pl), pi.t);
