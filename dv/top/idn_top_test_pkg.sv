@@ -42,6 +42,8 @@ package idn_top_test_pkg;
   `include "idn_test_poll_lat.svh"
   `include "idn_test_tag_reuse.svh"
   `include "idn_test_regs_ctl.svh"
+  `include "idn_test_sq_restart.svh"
+  `include "idn_test_wrr_spread.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -195,6 +197,12 @@ package idn_top_test_pkg;
       end
       "tag_reuse": begin
         idn_test_tag_reuse x = new(env);
+      "sq_restart": begin
+        idn_test_sq_restart x = new(env);
+        return x;
+      end
+      "wrr_spread": begin
+        idn_test_wrr_spread x = new(env);
         return x;
       end
       default: return null;
