@@ -51,12 +51,14 @@ class idn_test_timing extends idn_test_base;
     rem = (ts - tc - first) % pi;
     n_poll_checked++;
     idn_env_log::info("test", $sformatf(
-                      "%s: status read %0d cycles after the confirm (first %0d, interval %0d, %s)",
+                      {
+                        "%s: status read %0d cycles after the confirm ",
+                        "(first %0d, interval %0d, busy %0d)"
+                      },
                       what,
                       ts - tc,
                       first,
                       pi,
-                      "die busy",
                       busy
                       ));
     if (ts - tc < first || rem > LAT)
