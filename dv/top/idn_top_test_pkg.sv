@@ -197,6 +197,8 @@ package idn_top_test_pkg;
       end
       "tag_reuse": begin
         idn_test_tag_reuse x = new(env);
+        return x;
+      end
       "sq_restart": begin
         idn_test_sq_restart x = new(env);
         return x;
