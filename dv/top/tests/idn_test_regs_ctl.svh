@@ -1,6 +1,6 @@
 // idn_test_regs_ctl: control registers and ring errors against the register chapter:
-// PROG_QUOTA accepts a value up to BUF - PLANES x SPP and refuses a larger one (the register
-// keeps its value, QUOTA_ERR is set and clears by writing 1); ADDR_FMT and SQ_WEIGHT read
+// PROG_QUOTA accepts a value from PLANES x SPP up to BUF - PLANES x SPP and refuses a larger
+// one (the register keeps its value, QUOTA_ERR is set and clears by writing 1); ADDR_FMT and SQ_WEIGHT read
 // back (a weight stays in 1..255); an offset past a ring's last register is unmapped
 // (PSLVERR); DQ_BUSY counts a read's bus cycles, a write to its first word clears every
 // channel's counter and a write to another word is refused; a DECERR on a submission ring
@@ -11,6 +11,8 @@
 // completes OK.
 class idn_test_regs_ctl extends idn_test_base;
   localparam int unsigned QUOTA_MAX = CFG.BUF_SECTORS - CFG.PLANES * SPP;
+  localparam int unsigned QUOTA_MIN = CFG.PLANES * SPP;  // one two-plane full-page program
+  localparam int unsigned QUOTA_MID = QUOTA_MIN + (QUOTA_MAX - QUOTA_MIN) / 2;
   localparam int unsigned ST_SQ_STOP = 8;  // STATUS: first SQ stopped bit
   localparam int unsigned ST_CQ_STOP = 12;  // STATUS: first CQ stopped bit
   localparam int unsigned IRQ_QUOTA_ERR = 12;
@@ -59,11 +61,11 @@ class idn_test_regs_ctl extends idn_test_base;
     longint a;
 
     // PROG_QUOTA: a value in range is taken, one above the maximum is refused.
-    env.regs.write(idn_reg_model::PROG_QUOTA, 32'(QUOTA_MAX - 2));
-    chk(idn_reg_model::PROG_QUOTA, 32'(QUOTA_MAX - 2), 32'h3FF, "quota in range");
+    env.regs.write(idn_reg_model::PROG_QUOTA, 32'(QUOTA_MID));
+    chk(idn_reg_model::PROG_QUOTA, 32'(QUOTA_MID), 32'h3FF, "quota in range");
     chk(idn_reg_model::IRQ_STATUS, 32'h0, 32'(1) << IRQ_QUOTA_ERR, "no QUOTA_ERR");
     env.apb.write(idn_reg_model::PROG_QUOTA, 32'(QUOTA_MAX + 1));
-    chk(idn_reg_model::PROG_QUOTA, 32'(QUOTA_MAX - 2), 32'h3FF, "quota refused");
+    chk(idn_reg_model::PROG_QUOTA, 32'(QUOTA_MID), 32'h3FF, "quota refused");
     chk(idn_reg_model::IRQ_STATUS, 32'(1) << IRQ_QUOTA_ERR, 32'(1) << IRQ_QUOTA_ERR, "QUOTA_ERR");
     env.apb.write(idn_reg_model::IRQ_STATUS, 32'(1) << IRQ_QUOTA_ERR);
     chk(idn_reg_model::IRQ_STATUS, 32'h0, 32'(1) << IRQ_QUOTA_ERR, "QUOTA_ERR cleared");
