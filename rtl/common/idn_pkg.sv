@@ -727,17 +727,32 @@ package idn_pkg;
     logic [IDN_FEAT_W-1:0]                 retry_default;
   } idn_ctl_t;
 
+  // Bandwidth regulator fields: rate in bytes per cycle with IDN_BKT_FRAC_W fraction bits,
+  // burst limit in bytes, the charge of a command without data in bytes.
+  localparam int unsigned IDN_BKT_FRAC_W = 16;
+  localparam int unsigned IDN_BKT_RATE_W = 24;
+  localparam int unsigned IDN_BKT_BURST_W = 24;
+  localparam int unsigned IDN_BKT_CHG_W = 16;
+
   // Ring registers (register file -> front end), one per ring.
   typedef struct packed {
-    logic [IDN_ADDR_W-1:0] sq_base;
-    logic [4:0]            sq_size;     // log2 entries, 0 disabled
-    logic [IDN_RIDX_W-1:0] sq_tail;
-    logic [7:0]            sq_weight;
-    logic                  sq_restart;  // pulse: firmware cleared SQ_CTRL.STOPPED
-    logic [IDN_ADDR_W-1:0] cq_base;
-    logic [4:0]            cq_size;
-    logic [IDN_RIDX_W-1:0] cq_head;
-    logic                  cq_restart;  // pulse: firmware cleared CQ_CTRL.STOPPED
+    logic [IDN_ADDR_W-1:0]      sq_base;
+    logic [4:0]                 sq_size;        // log2 entries, 0 disabled
+    logic [IDN_RIDX_W-1:0]      sq_tail;
+    logic [7:0]                 sq_weight;
+    logic                       sq_restart;     // pulse: firmware cleared SQ_CTRL.STOPPED
+    logic [IDN_ADDR_W-1:0]      cq_base;
+    logic [4:0]                 cq_size;
+    logic [IDN_RIDX_W-1:0]      cq_head;
+    logic                       cq_restart;     // pulse: firmware cleared CQ_CTRL.STOPPED
+    // Bandwidth regulator of the ring: a read and a program token bucket.
+    logic                       rd_bkt_en;
+    logic [IDN_BKT_RATE_W-1:0]  rd_rate;        // bytes per cycle, IDN_BKT_FRAC_W fraction bits
+    logic [IDN_BKT_BURST_W-1:0] rd_burst;       // bytes
+    logic                       wr_bkt_en;
+    logic [IDN_BKT_RATE_W-1:0]  wr_rate;
+    logic [IDN_BKT_BURST_W-1:0] wr_burst;
+    logic [IDN_BKT_CHG_W-1:0]   nodata_charge;  // bytes per command without data (global)
   } idn_ring_regs_t;
 
   // Ring status (front end -> register file), one per ring.

@@ -1,4 +1,5 @@
 rtl/fe/idn_fe_check.sv
+rtl/fe/idn_fe_bkt.sv
 rtl/fe/idn_fe_fetch.sv
 rtl/fe/idn_fe_disp.sv
 rtl/fe/idn_fe_tags.sv

@@ -11,6 +11,10 @@
 //   about to be free (firmware may have read the entry before the block has the write
 //   response): that ring waits for the tag instead of reporting TAG_BUSY. Per die a
 //   credit counter starts at DIE_Q_DEPTH and gets one credit back per cmd_credit_i pulse.
+//   Bandwidth regulator: per ring a read and a program token bucket (idn_fe_bkt); a valid
+//   descriptor whose bucket is below zero waits like one without a die credit (its ring
+//   is passed over until the bucket's registered eligible flag is set again); an issued
+//   command charges its bucket (sectors x sector size, or NODATA_CHARGE).
 // Latency: one descriptor per BPD + 4 cycles (5 at 512 bits); cmd_o is registered.
 // Handshakes: cmd_o and tag writes are pulses; the error event is valid/ready; the
 //   invalid completion push is a pulse into a slot known to be free.
@@ -94,6 +98,13 @@ module idn_fe_disp #(
   logic [NDIES-1:0] has_credit;
   logic [NDIES-1:0] take;
   logic [NDIES-1:0][$clog2(CFG.DIE_Q_DEPTH + 1)-1:0] unused_avail;
+  logic [NSQ-1:0] bblk_q;  // ring waits for its bucket bblk_wr_q (0 read, 1 program)
+  logic [NSQ-1:0] bblk_wr_q;
+  logic [NSQ-1:0] rd_elig;  // registered eligible flags of the buckets
+  logic [NSQ-1:0] wr_elig;
+  logic chg_wr_q;  // the checked descriptor charges the program bucket
+  logic [IDN_BKT_CHG_W-1:0] chg_amt_q;  // and this many bytes
+  logic bkt_ok;
 
   // Check results
   logic chk_valid;
@@ -123,12 +134,14 @@ module idn_fe_disp #(
   logic act_tag_wait;
   logic act_invalid;
   logic act_wait;
+  logic act_bwait;  // valid, its bucket below zero
   logic act_issue;
 
   always_comb begin
     for (int unsigned r = 0; r < NSQ; r++) begin
       sel_req[r] = (state_q == S_IDLE) && dsc_avail_i[r] && inv_free_i[r] &&
-          (!blk_q[r] || has_credit[blk_die_q[r]]) && (!tblk_q[r] || !tag_busy_i[tblk_tag_q[r]]);
+          (!blk_q[r] || has_credit[blk_die_q[r]]) && (!tblk_q[r] || !tag_busy_i[tblk_tag_q[r]]) &&
+          (!bblk_q[r] || (bblk_wr_q[r] ? wr_elig[r] : rd_elig[r]));
       weight[r] = ring_regs_i[r].sq_weight;
     end
   end
@@ -141,7 +154,7 @@ module idn_fe_disp #(
   assign arb_req = (state_q == S_IDLE) ? sel_req : NSQ'(1) << ring_q;
   assign select = (state_q == S_IDLE) && (gnt != '0);
   assign arb_ack = select || act_invalid || act_issue || ((state_q == S_ERR) && err_ready_i);
-  assign arb_cancel = act_wait || act_tag_wait;
+  assign arb_cancel = act_wait || act_tag_wait || act_bwait;
 
   idn_wrr_arb #(
       .N       (NSQ),
@@ -210,8 +223,9 @@ module idn_fe_disp #(
   assign act_busy     = act && tag_busy && !tag_closing;
   assign act_tag_wait = act && tag_closing;
   assign act_invalid  = act && !tag_busy && chk_invalid;
-  assign act_wait     = act && !tag_busy && !chk_invalid && !die_credit;
-  assign act_issue    = act && !tag_busy && !chk_invalid && die_credit;
+  assign act_bwait    = act && !tag_busy && !chk_invalid && !bkt_ok;
+  assign act_wait     = act && !tag_busy && !chk_invalid && bkt_ok && !die_credit;
+  assign act_issue    = act && !tag_busy && !chk_invalid && bkt_ok && die_credit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,6 +280,8 @@ module idn_fe_disp #(
       blk_die_q  <= '0;
       tblk_q     <= '0;
       tblk_tag_q <= '0;
+      bblk_q     <= '0;
+      bblk_wr_q  <= '0;
     end else begin
       for (int unsigned r = 0; r < NSQ; r++) begin
         if (act && (ring_q == 2'(r))) begin
@@ -273,6 +289,8 @@ module idn_fe_disp #(
           blk_die_q[r]  <= chk_cmd.die[DIE_W-1:0];
           tblk_q[r]     <= act_tag_wait;
           tblk_tag_q[r] <= chk_cmd.tag[TW-1:0];
+          bblk_q[r]     <= act_bwait;
+          bblk_wr_q[r]  <= chg_wr_q;
         end
       end
     end
@@ -280,6 +298,70 @@ module idn_fe_disp #(
 
   assign dsc_pop_o      = act_invalid || act_issue || ((state_q == S_ERR) && err_ready_i);
   assign dsc_pop_ring_o = ring_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Bandwidth regulator: charge of the checked descriptor, buckets
+  // ---------------------------------------------------------------------------------------
+  // Read and raw read charge the read bucket; program, raw program and erase the program
+  // bucket; every other command the read bucket. Data commands are charged their selected
+  // sectors times the sector size, commands without data NODATA_CHARGE. The command is
+  // registered by the check at its start, two cycles before its result: the charge is
+  // registered in the first cycle of S_ACT and ready when the result is.
+  localparam int unsigned SEC_SH = $clog2(CFG.SECTOR_BYTES);
+  localparam int unsigned NSEC_W = $clog2(IDN_SMASK_W + 1);
+
+  if (((1 << SEC_SH) != CFG.SECTOR_BYTES) ||
+      (IDN_SMASK_W * CFG.SECTOR_BYTES >= (1 << IDN_BKT_CHG_W))) begin : g_check_charge
+    $fatal(1, "idn_fe_disp: sector size not a power of two or a page charge too wide");
+  end
+
+  logic [NSEC_W-1:0] chk_nsec;
+  logic chk_data;
+  logic chk_wr;
+
+  idn_popcount #(
+      .WIDTH(IDN_SMASK_W)
+  ) u_nsec (
+      .in_i (chk_cmd.sect_mask),
+      .cnt_o(chk_nsec)
+  );
+
+  assign chk_data = ((chk_cls == 2'd0) || (chk_cls == 2'd1)) &&
+      ((chk_cmd.kind == IDN_NOP_READ) || (chk_cmd.kind == IDN_NOP_PROGRAM));
+  assign chk_wr = (chk_cls == 2'd1) || (chk_cls == 2'd2);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_ACT) begin
+      chg_wr_q <= chk_wr;
+      chg_amt_q <= chk_data ? (IDN_BKT_CHG_W'(chk_nsec) << SEC_SH) :
+          ring_regs_i[ring_q].nodata_charge;
+    end
+  end
+
+  assign bkt_ok = chg_wr_q ? wr_elig[ring_q] : rd_elig[ring_q];
+
+  for (genvar r = 0; r < NSQ; r++) begin : g_bkt
+    idn_fe_bkt u_rd (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .en_i       (ring_regs_i[r].rd_bkt_en),
+        .rate_i     (ring_regs_i[r].rd_rate),
+        .burst_i    (ring_regs_i[r].rd_burst),
+        .chg_valid_i(act_issue && (ring_q == 2'(r)) && !chg_wr_q),
+        .chg_i      (chg_amt_q),
+        .elig_o     (rd_elig[r])
+    );
+    idn_fe_bkt u_wr (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .en_i       (ring_regs_i[r].wr_bkt_en),
+        .rate_i     (ring_regs_i[r].wr_rate),
+        .burst_i    (ring_regs_i[r].wr_burst),
+        .chg_valid_i(act_issue && (ring_q == 2'(r)) && chg_wr_q),
+        .chg_i      (chg_amt_q),
+        .elig_o     (wr_elig[r])
+    );
+  end
 
   // ---------------------------------------------------------------------------------------
   // Die credits
@@ -363,6 +445,9 @@ module idn_fe_disp #(
   ) && $stable(
       err_ridx_o
   ));
+  // The charge is registered in the first cycle of S_ACT, before the check result.
+  a_charge_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) act |-> $past(state_q) == S_ACT);
   a_select_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));
 `endif

@@ -71,6 +71,8 @@ module idn_regs #(
   localparam logic [15:0] A_DQ_BUSY = 16'h0080;  // eight words
   localparam logic [15:0] A_SQ = 16'h0100;  // ring r at + 0x20 * r
   localparam logic [15:0] A_CQ = 16'h0200;
+  localparam logic [15:0] A_BKT = 16'h0300;  // regulator of ring r at + 0x20 * r
+  localparam logic [15:0] A_NODATA_CHG = 16'h0380;
   localparam logic [15:0] A_OPT = 16'h0400;
   localparam logic [15:0] A_TIM = 16'h0500;
   localparam logic [15:0] A_TMO = 16'h0540;
@@ -235,6 +237,48 @@ module idn_regs #(
   assign idx_dq     = 3'((addr - A_DQ_BUSY) >> 2);
 
   // ---------------------------------------------------------------------------------------
+  // Bandwidth regulators: per ring BKT_CTRL (read and program bucket enables), RD_RATE,
+  // RD_BURST, WR_RATE, WR_BURST; one NODATA_CHARGE. All reset to zero (disabled).
+  // ---------------------------------------------------------------------------------------
+  localparam logic [4:0] B_CTRL = 5'h00;
+  localparam logic [4:0] B_RD_RATE = 5'h04;
+  localparam logic [4:0] B_RD_BURST = 5'h08;
+  localparam logic [4:0] B_WR_RATE = 5'h0C;
+  localparam logic [4:0] B_WR_BURST = 5'h10;
+
+  logic [    NUM_RINGS-1:0]                      rd_bkt_en_q;
+  logic [    NUM_RINGS-1:0]                      wr_bkt_en_q;
+  logic [    NUM_RINGS-1:0][ IDN_BKT_RATE_W-1:0] rd_rate_q;
+  logic [    NUM_RINGS-1:0][IDN_BKT_BURST_W-1:0] rd_burst_q;
+  logic [    NUM_RINGS-1:0][ IDN_BKT_RATE_W-1:0] wr_rate_q;
+  logic [    NUM_RINGS-1:0][IDN_BKT_BURST_W-1:0] wr_burst_q;
+  logic [IDN_BKT_CHG_W-1:0]                      nodata_chg_q;
+  logic [              6:0]                      off_bkt;
+  logic [              1:0]                      ring_bkt;
+  logic [              4:0]                      roff_bkt;
+  logic                                          in_bkt;
+  logic [             31:0]                      bkt_cur;
+  logic                                          bkt_hit;
+
+  assign off_bkt  = 7'(addr - A_BKT);
+  assign ring_bkt = off_bkt[6:5];
+  assign roff_bkt = off_bkt[4:0];
+  assign in_bkt   = in_win(addr, A_BKT, 8 * NUM_RINGS);
+
+  always_comb begin
+    bkt_cur = '0;
+    bkt_hit = 1'b1;
+    case (roff_bkt)
+      B_CTRL:     bkt_cur = {30'h0, wr_bkt_en_q[ring_bkt], rd_bkt_en_q[ring_bkt]};
+      B_RD_RATE:  bkt_cur = 32'(rd_rate_q[ring_bkt]);
+      B_RD_BURST: bkt_cur = 32'(rd_burst_q[ring_bkt]);
+      B_WR_RATE:  bkt_cur = 32'(wr_rate_q[ring_bkt]);
+      B_WR_BURST: bkt_cur = 32'(wr_burst_q[ring_bkt]);
+      default:    bkt_hit = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Read multiplexer: also gives the current value for byte-masked writes.
   // ---------------------------------------------------------------------------------------
   always_comb begin
@@ -268,6 +312,9 @@ module idn_regs #(
         R_CQ_CTRL: cur = {31'h0, ring_stat_i[ring_cq].cq_stopped};
         default:   hit = 1'b0;
       endcase
+    end else if (in_bkt) begin
+      cur = bkt_cur;
+      hit = bkt_hit;
     end else if (in_opt) begin
       cur = {23'h0, opt_q[idx_opt].en, opt_q[idx_opt].code};
     end else if (in_tim) begin
@@ -332,6 +379,7 @@ module idn_regs #(
         end
         A_ABORT:      cur = '0;
         A_RETRY_DEF:  cur = retry_def_q;
+        A_NODATA_CHG: cur = {16'h0, nodata_chg_q};
         default:      hit = 1'b0;
       endcase
     end
@@ -458,6 +506,46 @@ module idn_regs #(
         endcase
       end
     end
+  end
+
+  // Bandwidth regulator registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bkt_en_q  <= '0;
+      wr_bkt_en_q  <= '0;
+      rd_rate_q    <= '0;
+      rd_burst_q   <= '0;
+      wr_rate_q    <= '0;
+      wr_burst_q   <= '0;
+      nodata_chg_q <= '0;
+    end else if (wr_ok) begin
+      if (in_bkt) begin
+        case (roff_bkt)
+          B_CTRL: begin
+            rd_bkt_en_q[ring_bkt] <= wval[0];
+            wr_bkt_en_q[ring_bkt] <= wval[1];
+          end
+          B_RD_RATE:  rd_rate_q[ring_bkt] <= wval[IDN_BKT_RATE_W-1:0];
+          B_RD_BURST: rd_burst_q[ring_bkt] <= wval[IDN_BKT_BURST_W-1:0];
+          B_WR_RATE:  wr_rate_q[ring_bkt] <= wval[IDN_BKT_RATE_W-1:0];
+          B_WR_BURST: wr_burst_q[ring_bkt] <= wval[IDN_BKT_BURST_W-1:0];
+          default:    ;
+        endcase
+      end
+      if (addr == A_NODATA_CHG) begin
+        nodata_chg_q <= wval[IDN_BKT_CHG_W-1:0];
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_bkt_out
+    assign ring_regs_o[r].rd_bkt_en     = rd_bkt_en_q[r];
+    assign ring_regs_o[r].rd_rate       = rd_rate_q[r];
+    assign ring_regs_o[r].rd_burst      = rd_burst_q[r];
+    assign ring_regs_o[r].wr_bkt_en     = wr_bkt_en_q[r];
+    assign ring_regs_o[r].wr_rate       = wr_rate_q[r];
+    assign ring_regs_o[r].wr_burst      = wr_burst_q[r];
+    assign ring_regs_o[r].nodata_charge = nodata_chg_q;
   end
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_out

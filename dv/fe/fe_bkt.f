@@ -1,0 +1,1 @@
+dv/fe/tb_idn_fe_bkt.sv
