@@ -10,7 +10,8 @@
 //   read: it fills and holds only its own completions), fetcherr (SLVERR on a fetch: the
 //   ring stops, restart, nothing lost), cqerr (completion write error: the CQ stops,
 //   restart: the failed entry is written again, nothing lost), reset (reset with traffic
-//   in flight, then clean traffic). Every test ends with all
+//   in flight, then clean traffic), reg (bandwidth regulators: tb_fe_reg_test). Every test
+//   ends with all
 //   descriptors resolved, all tags free, the ring heads at the tails and completion
 //   events matching the completions read.
 // Latency, handshakes: core clock 2.5 ns (time unit 1 ps); watchdog +cycles=.
@@ -213,6 +214,19 @@ module tb_idn_fe;
         fw.invalid_pct = 0;
       end
       "cqfull": cq_l[0] = 2;
+      "reg": begin
+        w = '{1, 1, 1, 1};
+        foreach (sq_l[r]) begin
+          sq_l[r] = 6;
+          cq_l[r] = 6;
+        end
+        host.lat_min   = 2;
+        host.lat_max   = 8;
+        sch.dly_min    = 0;
+        sch.dly_max    = 2;
+        sch.req_pct    = 100;
+        fw.invalid_pct = 0;
+      end
       default:  ;
     endcase
     fw.setup(sq_l, cq_l, w);
@@ -417,6 +431,7 @@ module tb_idn_fe;
         post_n(300, 4'hF);
         wait_quiet();
       end
+      "reg":   test_reg();
       default: tb_fail({"unknown test ", test});
     endcase
     final_checks();
@@ -426,4 +441,6 @@ module tb_idn_fe;
     $display("IDN-TEST PASS %s", name);
     $finish;
   end
+
+  `include "tb_fe_reg_test.svh"
 endmodule
