@@ -75,12 +75,78 @@ Action, in this order:
 3. Invalid: the descriptor is consumed and an ``INVALID`` completion (all other fields zero)
    goes to the completion writer's slot of that ring; a tag in range is marked busy until
    that completion's write response.
-4. Valid, no credit for its die: the ring waits with its head in the buffer until the die
+4. Valid, its regulator bucket below zero (next section): the ring waits with its head in
+   the buffer until the bucket's eligible flag is set again; other rings go on.
+5. Valid, no credit for its die: the ring waits with its head in the buffer until the die
    has a credit again; other rings go on (head-of-line per ring).
-5. Valid: one credit taken, ``cmd_o`` pulses, the tag table entry is written, consumed.
+6. Valid: one credit taken, the command's bucket charged, ``cmd_o`` pulses, the tag table
+   entry is written, consumed.
 
 Per die an ``idn_credit_cnt`` starts at ``DIE_Q_DEPTH`` and gets one credit per
 ``cmd_credit_i`` pulse.
+
+Bandwidth regulators
+--------------------
+
+Each submission ring has two token buckets (``idn_fe_bkt``, instantiated by the dispatch
+unit): one for read data and one for program data, each with a rate, a burst limit and an
+enable (registers ``BKT_CTRL``, ``RD_RATE``, ``RD_BURST``, ``WR_RATE``, ``WR_BURST`` of the
+ring and one ``NODATA_CHARGE``, register chapter). All reset to zero: regulators disabled.
+
+Formats. A rate is unsigned fixed point, bytes per core cycle with 16 fraction bits in
+[23:0] (8 integer bits): resolution 1/65,536 byte per cycle (about 6.1 kB/s at 400 MHz), at
+most 255.99 bytes per cycle. A burst limit is [23:0] bytes (at most 16 MiB - 1 byte). The
+no-data charge is [15:0] bytes. No division anywhere: the rate is added every cycle.
+
+Level. A bucket holds a signed level in bytes with 16 fraction bits, 42 bits wide: 26
+integer bits (sign, 24 burst bits and one bit of margin). Every cycle the level becomes
+``min(BURST, level + RATE - charge)``: it saturates at the burst limit and never wraps.
+A command is charged when it is dispatched (action 6):
+
+* read and raw read: the read bucket, selected sectors times the sector size
+  (``SECTOR_BYTES``: 1 KiB datacenter, 512 B boot; raw commands are charged as their ECC
+  forms, by the same sector count);
+* program and raw program: the program bucket, selected sectors times the sector size;
+* erase: the program bucket, ``NODATA_CHARGE``;
+* reset, read ID, read status, set and get features: the read bucket, ``NODATA_CHARGE``.
+
+The largest charge is 32 KiB datacenter (two planes of 16 sectors of 1 KiB), 4 KiB boot, or
+``NODATA_CHARGE`` (at most 64 KiB - 1), below the 2^24 bytes the level's negative range
+holds, so the level stays above minus one largest charge.
+
+Credit then debt. A descriptor is dispatched when its bucket's level is at least zero
+(sign bit clear); its charge may take the level below zero. A descriptor whose bucket is
+below zero makes its ring wait (action 4): the head descriptor stays in the prefetch buffer
+and the descriptors behind it keep their order, the arbiter's grant is cancelled without a
+count (as for a die-credit wait), and the ring does not request dispatch until its bucket's
+eligible flag is set again, so weighted round robin passes over it and its share goes to
+the other rings. Its buffer drains only through dispatch, so when the buffer is full the
+ring stops fetching. A disabled bucket is always eligible and its level is held at the
+burst limit: a bucket enabled again starts with a full burst; a charge while disabled is
+not recorded.
+
+Bound. Over any window of ``W`` cycles a ring moves through a limited bucket at most
+``RATE * W + BURST + C`` bytes, ``C`` the charge of the last command it dispatched (at
+most one largest charge): the level starts the window at most at ``BURST`` and ends it
+above ``-C``. A ring's burst in the sense of "rate times the window plus the burst" is
+therefore ``BURST`` plus one command; firmware that needs a hard bound of ``RATE * W + B``
+programs ``BURST = B - largest charge``. A backlogged limited ring moves at least
+``RATE * W - BURST - C``. A ring whose level stays at or above zero is never held: the
+gate reads a registered flag in the cycle of the action and adds no cycle to the dispatch
+of an eligible ring, so a ring under its limit is not slowed.
+
+Timing (400 MHz): per bucket three register stages. Stage 0 registers the enable, rate,
+burst and the charge (presented by the dispatch in the action cycle). Stage 1 registers the
+step ``RATE - charge`` and the saturation limit ``BURST - step`` (two adds from registers,
+in parallel). Stage 2 registers the level: one 42-bit adder (``level + step``) in parallel
+with one 42-bit compare (``level > limit``, which is ``level + step > BURST``), then a
+three-way choice (held at the burst while disabled, saturated, or the sum); the eligible
+flag (level at least zero, or disabled) is registered with the level. A charge reaches the
+level three cycles after dispatch; while it is on its way the bucket's flag is held low.
+The next action on the same ring comes at least ``BPD + 4`` cycles after a dispatch, so the
+hold never delays an eligible ring. A rate, burst or enable write takes effect three cycles
+after it reaches the front end; a burst limit lowered below the level sets the level to the
+new limit in one step; a rate change applies from the next step, without a transient.
 
 Tag table
 ---------
@@ -145,12 +211,31 @@ a scheduler, DMA and recovery stub (commands against the reference decode, per-d
 depth, scatter lists, completion requests with random status). Tests in both
 configurations: ``fe_rand``, ``fe_wrr``, ``fe_prefetch``, ``fe_tagbusy``, ``fe_credit``,
 ``fe_cqfull``, ``fe_fetcherr``, ``fe_cqerr``, ``fe_reset`` (reset with traffic in
-flight); each ends with every descriptor resolved, every tag free, heads at the tails and
+flight), ``fe_reg`` (regulators, below); each ends with every descriptor resolved, every tag free, heads at the tails and
 completion events matching the completions read.
 
 Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
 backlogged, fast scheduler): 532, 268, 134 and 66 of 1,000 commands in both configurations
 (weight shares 533, 267, 133, 67); the test accepts 25 % deviation per ring.
+
+Regulator tests. ``tb_idn_fe_bkt`` compares the level and the eligible flag of one bucket
+every cycle with a cycle model written from the formulas above (``fe_bkt_sat``: saturation
+at the burst limit; ``fe_bkt_extreme``: the largest rate, burst and charges, rate zero,
+the deepest debt, no wrap; ``fe_bkt_change``: rate and burst changed while running, the
+burst lowered below the level; ``fe_bkt_enable``: the enable toggled mid-run;
+``fe_bkt_rand``: all at random), each in both configurations. ``fe_reg`` runs four
+backlogged rings of weight 1, ring 1 limited on its read bucket and ring 2 on its program
+bucket (erases at ``NODATA_CHARGE``), rings 0 and 3 unlimited; the bench computes every
+command's charge from its descriptor by the rules above. Checked: over 20,000 cycles each
+limited bucket moves between ``RATE * W - BURST - C`` and ``RATE * W + BURST + C``; every
+ring dispatches in ring order; rings 0 and 3 dispatch at least four times ring 1's commands;
+ring 1 holds at most ``PREFETCH`` fetched descriptors and reaches ``PREFETCH``; ring 1's
+bucket disabled mid-run at least doubles its rate; enabled again at twice the rate, the
+bound holds with the new rate. Measured (``fe_reg_dc``, ``fe_reg_boot``): ring 1 read
+bucket 637,952 bytes against a rate times window of 645,000 (datacenter, 32.25 bytes per
+cycle) and 44,544 against 45,000 (boot, 2.25); ring 2 program bucket 328,704 against
+325,000 (datacenter, burst 8 KiB) and 24,576 against 25,000 (boot); commands in the window
+1,510 / 125 / 84 / 1,509 (datacenter) and 686 / 60 / 52 / 686 (boot) for rings 0 to 3.
 
 Not covered by a test: covergroups (none yet), a ring size or base changed while the ring
 holds descriptors (firmware must quiesce a ring before reprogramming it).

@@ -93,6 +93,32 @@ Offset   Name          Acc   Reset      Fields
                                         write; write 0 to restart
 =======  ============  ====  =========  =================================================
 
+Bandwidth regulators
+--------------------
+
+Regulator of submission ring ``r`` at ``0x0300 + 0x20*r``, and one global word. All reset
+to zero: both buckets of every ring disabled. Formats, charges and the bound are in the
+front-end chapter (bandwidth regulators).
+
+=======  ==============  ====  =========  ==============================================
+Offset   Name            Acc   Reset      Fields
+=======  ==============  ====  =========  ==============================================
++0x00    BKT_CTRL        RW    0          [0] RD_EN: read bucket enabled; [1] WR_EN:
+                                          program bucket enabled
++0x04    RD_RATE         RW    0          [23:0] read bucket rate: bytes per core cycle,
+                                          unsigned, 16 fraction bits ([23:16] integer)
++0x08    RD_BURST        RW    0          [23:0] read bucket burst limit, bytes
++0x0C    WR_RATE         RW    0          [23:0] program bucket rate, as RD_RATE
++0x10    WR_BURST        RW    0          [23:0] program bucket burst limit, bytes
+0x0380   NODATA_CHARGE   RW    0          [15:0] bytes charged to a command without data
+                                          (erase: program bucket; reset, read ID, read
+                                          status, set and get features: read bucket)
+=======  ==============  ====  =========  ==============================================
+
+Offsets +0x14 to +0x1C of a ring's regulator window are unmapped (``PSLVERR``). A write
+takes effect in the front end a few cycles after the register file has it; rates and
+burst limits may be changed while the ring runs.
+
 NAND opcodes and timing
 -----------------------
 

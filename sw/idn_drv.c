@@ -65,3 +65,21 @@ void idn_enable(uint32_t coal_count, uint32_t coal_timeout)
                 IDN_IRQ_TAG_BUSY | IDN_IRQ_CH_RESET | IDN_IRQ_QUOTA_ERR);
   idn_reg_write(IDN_CTRL, IDN_CTRL_EN | IDN_CTRL_SCR_EN);
 }
+
+/* Programs rates and bursts before the enables, so a bucket never runs with stale limits. */
+void idn_regulate(uint32_t index, uint32_t rd_rate, uint32_t rd_burst, uint32_t wr_rate,
+                  uint32_t wr_burst)
+{
+  uint32_t ctrl = 0;
+  idn_reg_write(IDN_BKT(index) + IDN_BKT_RD_RATE, rd_rate & IDN_BKT_FIELD_MASK);
+  idn_reg_write(IDN_BKT(index) + IDN_BKT_RD_BURST, rd_burst & IDN_BKT_FIELD_MASK);
+  idn_reg_write(IDN_BKT(index) + IDN_BKT_WR_RATE, wr_rate & IDN_BKT_FIELD_MASK);
+  idn_reg_write(IDN_BKT(index) + IDN_BKT_WR_BURST, wr_burst & IDN_BKT_FIELD_MASK);
+  if (rd_rate != 0u || rd_burst != 0u) {
+    ctrl |= IDN_BKT_RD_EN;
+  }
+  if (wr_rate != 0u || wr_burst != 0u) {
+    ctrl |= IDN_BKT_WR_EN;
+  }
+  idn_reg_write(IDN_BKT(index) + IDN_BKT_CTRL, ctrl);
+}

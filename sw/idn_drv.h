@@ -27,5 +27,9 @@ int  idn_submit(struct idn_ring *ring, const struct idn_desc *desc);
 int  idn_reap(struct idn_ring *ring, struct idn_cpl *out);
 void idn_set_segment(struct idn_desc *desc, unsigned seg, uint64_t addr, uint32_t bytes);
 void idn_enable(uint32_t coal_count, uint32_t coal_timeout);
+/* Bandwidth regulator of ring index: rates in bytes per core cycle with 16 fraction bits,
+ * bursts in bytes; a rate of zero with a zero burst leaves that bucket disabled. */
+void idn_regulate(uint32_t index, uint32_t rd_rate, uint32_t rd_burst, uint32_t wr_rate,
+                  uint32_t wr_burst);
 
 #endif

@@ -51,6 +51,20 @@
 #define IDN_CQ_CTRL          0x14u
 #define IDN_RING_STOPPED     (1u << 0)
 
+/* Bandwidth regulators: per ring a read and a program token bucket. Rates are bytes per
+ * core cycle with 16 fraction bits in [23:0]; bursts and the no-data charge are bytes. */
+#define IDN_BKT(r)           (0x0300u + 0x20u * (r))
+#define IDN_BKT_CTRL         0x00u
+#define IDN_BKT_RD_EN        (1u << 0)
+#define IDN_BKT_WR_EN        (1u << 1)
+#define IDN_BKT_RD_RATE      0x04u
+#define IDN_BKT_RD_BURST     0x08u
+#define IDN_BKT_WR_RATE      0x0Cu
+#define IDN_BKT_WR_BURST     0x10u
+#define IDN_BKT_RATE_FRAC    16u
+#define IDN_BKT_FIELD_MASK   0x00FFFFFFu
+#define IDN_NODATA_CHARGE    0x0380u
+
 /* Opcode table, timings, timeouts, retry table */
 #define IDN_OPT(i)           (0x0400u + 4u * (i))
 #define IDN_OPT_EN           (1u << 8)

@@ -43,6 +43,14 @@ class idn_reg_model;
   localparam logic [15:0] CQ_TAIL = 16'h10;
   localparam logic [15:0] CQ_CTRL = 16'h14;
   // Tables
+  // Bandwidth regulator of ring r at BKT0 + RING_STRIDE * r; all reset to zero (disabled).
+  localparam logic [15:0] BKT0 = 16'h0300;
+  localparam logic [15:0] BKT_CTRL = 16'h00;  // [0] read bucket enable, [1] program bucket
+  localparam logic [15:0] BKT_RD_RATE = 16'h04;  // [23:0] bytes per cycle, 16 fraction bits
+  localparam logic [15:0] BKT_RD_BURST = 16'h08;  // [23:0] bytes
+  localparam logic [15:0] BKT_WR_RATE = 16'h0C;
+  localparam logic [15:0] BKT_WR_BURST = 16'h10;
+  localparam logic [15:0] NODATA_CHARGE = 16'h0380;  // [15:0] bytes
   localparam logic [15:0] OPT0 = 16'h0400;
   localparam logic [15:0] TIM0 = 16'h0500;
   localparam logic [15:0] TMO0 = 16'h0540;
@@ -113,7 +121,9 @@ class idn_reg_model;
       mirror[cq+CQ_BASE_LO] = 0;
       mirror[cq+CQ_BASE_HI] = 0;
       mirror[cq+CQ_SIZE]    = 0;
+      for (int k = 0; k < 5; k++) mirror[BKT0+16'(r)*RING_STRIDE+16'(4*k)] = 0;
     end
+    mirror[NODATA_CHARGE] = 0;
     for (int i = 0; i < IDN_OPT_NUM; i++) begin
       idn_opt_entry_t e = idn_opt_reset_value(idn_opt_e'(i));
       mirror[OPT0+16'(4*i)] = {23'd0, e.en, e.code};
@@ -135,6 +145,10 @@ class idn_reg_model;
 
   function logic [15:0] sq(int unsigned r, logic [15:0] off);
     return SQ0 + 16'(r) * RING_STRIDE + off;
+  endfunction
+
+  function logic [15:0] bkt(int unsigned r, logic [15:0] off);
+    return BKT0 + RING_STRIDE * 16'(r) + off;
   endfunction
 
   function logic [15:0] cq(int unsigned r, logic [15:0] off);

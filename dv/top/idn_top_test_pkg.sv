@@ -39,9 +39,14 @@ package idn_top_test_pkg;
   `include "idn_test_retry_faddr.svh"
   `include "idn_test_prog_reset.svh"
   `include "idn_test_read_tmo_data.svh"
+  `include "idn_test_regulator.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
+      "regulator": begin
+        idn_test_regulator x = new(env);
+        return x;
+      end
       "smoke": begin
         idn_test_smoke x = new(env);
         return x;

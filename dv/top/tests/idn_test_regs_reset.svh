@@ -4,7 +4,8 @@
 // control, status, interrupt, error log, abort, the command and DQ-busy counters, all four
 // submission and completion rings, the whole ONFI opcode table (entries 20 to 22, suspend,
 // resume and the read-retry feature address, zero with the enable clear), every NAND timing,
-// every timeout, the read-retry table and its default. No read may answer PSLVERR. SUSP_CTRL
+// every timeout, the read-retry table and its default, the bandwidth regulator registers
+// (zero: disabled). No read may answer PSLVERR. SUSP_CTRL
 // is 040003E8h (1000 cycles in [23:0], 4 suspends in [27:24]) and STATUS 00000001h ([0] is
 // set while no command is in the block, as after a reset; the stopped
 // fields are clear). DQ_BUSY is read for the configuration's channels. Then one read status
@@ -125,6 +126,12 @@ class idn_test_regs_reset extends idn_test_base;
     for (int i = 0; i < 16; i++)
       chk(16'h0600 + 16'(4 * i), 32'h0, $sformatf("read-retry entry %0d", i));
     chk(16'h0640, 32'h0, "RETRY_DEFAULT");
+    // Bandwidth regulators: BKT_CTRL, RD_RATE, RD_BURST, WR_RATE, WR_BURST of each ring at
+    // 0x0300 + 0x20 * r, and NODATA_CHARGE at 0x0380, all zero (disabled).
+    for (int r = 0; r < 4; r++)
+      for (int k = 0; k < 5; k++)
+        chk(16'h0300 + 16'(32 * r + 4 * k), 32'h0, $sformatf("regulator %0d word %0d", r, k));
+    chk(16'h0380, 32'h0, "NODATA_CHARGE");
     idn_env_log::info("test", $sformatf("%0d registers read after reset", n_read));
   endtask
 
