@@ -63,6 +63,8 @@ program and erase status fail                     channel test, top level
 a program status failure in the middle of a       channel test, top_multi_*,
 cache program chain                               top_cache_fail_*
 weighted ring shares with every ring backlogged   front-end test, top_wrr_*
+bandwidth regulators: saturation, no wrap,        fe_bkt_*, fe_reg_*, top_regulator_*
+rate, burst and enable changed while running
 register reset values before any write            top_regs_reset_*
 completion ring full                              front-end test
 ================================================  ======================================

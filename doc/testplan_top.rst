@@ -177,6 +177,9 @@ top_fe_{dc,boot}            prefetch burst size, tag reuse, dispatch order of pr
                             wrap
 top_timing_{dc,boot}        every timing register at two non-reset sets checked by the PHY
                             model; first status poll and poll interval from the command log
+top_regulator_{dc,boot}     per-ring bandwidth regulators: an unlimited ring, a read-limited
+                            ring, a program-limited ring and a ring under its limit, the same
+                            traffic with regulators off and on; bytes per ring over a window
 top_codec_tput_dc           codec throughput inside the top at t = 40 with 20 errors, all
                             channels reading: per lane, decode bits streamed per cycle while
                             the lane has a job (queued or streaming, from its first unit),
@@ -212,7 +215,8 @@ datacenter top; a family's forms run the same test class.
        | ``top_regs_reset_dc``: datacenter, make test
      - Reset values before any register write: every register of the register chapter
        (identity, configuration, control, status, interrupt, error log, abort, command and
-       DQ-busy counters, the four submission and completion rings), the whole opcode table with
+       DQ-busy counters, the four submission and completion rings, the bandwidth regulator
+       registers of the four rings and NODATA_CHARGE), the whole opcode table with
        SUSPEND, RESUME and RETRY_FADDR zero and disabled, every NAND timing, every timeout, the
        read-retry table and its default; no PSLVERR. Expected values are the chapter's, written
        out in the test; for SUSP_CTRL and STATUS, whose table entries contradict their own
@@ -438,6 +442,21 @@ datacenter top; a family's forms run the same test class.
        descriptor at every dispatch; dispatch shares within w_r of N w_r / 15 (turn
        granularity) and fetch shares within w_r + PREFETCH (prefetch depth and burst
        granularity), bounds derived in the test's header.
+
+   * - | ``top_regulator_boot``: boot, make test
+       | ``top_regulator_dc``: datacenter, make test-long
+     - Per-ring bandwidth regulators (front-end chapter). Ring 0 reads unlimited, ring 1 reads
+       limited on its read bucket, ring 2 programs limited on its program bucket, ring 3 reads
+       posted at a fixed interval under a read limit of twice its offered rate; one-plane
+       commands over all dies, programs to pages of their own, data checked by the
+       scoreboard. The same traffic runs with the regulators off, then on; bytes of the
+       commands the scheduler accepts are counted per ring over a window of 100,000 cycles
+       (datacenter) or 40,000 cycles (boot: a shorter window of the slower configuration,
+       rates a quarter byte per cycle instead of 2 bytes and ring 3 at 0.5 byte per cycle
+       instead of 8). Checked with the regulators on: each limited ring at most rate x window
+       + burst + one command (credit then debt: the level ends at most one charge below
+       zero); the unlimited ring more than each limited ring; ring 3 within 2 % of its bytes
+       with the regulators off; ring 1 slower than with the regulators off.
 
    * - | ``top_timing_boot``: boot, make test
        | ``top_timing_dc``: datacenter, make test-long
