@@ -4,7 +4,8 @@ Front end
 ``idn_fe`` takes descriptors from the four submission rings, validates them, sends valid
 commands to the die scheduler, keeps the tag table and writes completions to the four
 completion rings. Submodules: ``idn_fe_fetch`` (ring fetch and prefetch buffer),
-``idn_fe_disp`` with ``idn_fe_check`` (dispatch and validation), ``idn_fe_tags`` (tag table)
+``idn_fe_disp`` with ``idn_fe_check`` (dispatch and validation) and ``idn_fe_bkt`` (the
+bandwidth regulators' token buckets), ``idn_fe_tags`` (tag table)
 and ``idn_fe_cpl`` with ``idn_fe_cpl_store`` (completion writer and its store). Besides the
 ports of the interface chapter it takes ``ctl_i`` for the page bits of ``ADDR_FMT``.
 
@@ -199,7 +200,9 @@ of landed descriptors; credits only taken when available and never above ``DIE_Q
 a tag taken only when free, freed only when busy, scatter list and meta reads only for busy
 tags; invalid completions only into free slots; a store pop only of an available head and
 never together with a read by tag; no completion written to a full ring; write responses
-only for busy in-flight slots; one-hot grants.
+only for busy in-flight slots; one-hot grants; a bucket charged only while eligible, its
+level never above the burst limit it was computed with and never below minus one largest
+charge; a dispatch charge registered before the check result.
 
 Tests
 -----
