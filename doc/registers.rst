@@ -8,7 +8,7 @@ The APB bridge carries one transfer at a time to the register file in the core d
 byte enables apply to writes. Access types: RW read/write, RO read-only, W1C write one to
 clear, WO write-only (reads return zero), RWS doorbell (write sets, read returns the
 value). Reset values are in hexadecimal unless noted. The register file is ``idn_regs``
-(decode, read multiplexer, control, ring, table and abort registers) with
+(decode, read multiplexer, control, ring, regulator, table and abort registers) with
 ``idn_regs_irq`` (interrupt status and mask, coalescing, error log, command and DQ-busy
 counters).
 

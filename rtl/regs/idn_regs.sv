@@ -1,6 +1,7 @@
 // idn_regs: register file and interrupts of the block (core domain).
 // Function: the register map of the specification's register chapter: identity and
-//   configuration readback, global control, per-ring registers and doorbells, opcode
+//   configuration readback, global control, per-ring registers and doorbells, per-ring
+//   bandwidth regulator registers (to the front end on ring_regs_o), opcode
 //   table, NAND timings, timeouts, retry table, coalesced completion interrupt, error
 //   interrupt, error log, abort by tag, per-class command counters and per-channel DQ-busy
 //   counters (the interrupt, error-log and counter registers are idn_regs_irq). Static
