@@ -240,5 +240,15 @@ cycle) and 44,544 against 45,000 (boot, 2.25); ring 2 program bucket 328,704 aga
 325,000 (datacenter, burst 8 KiB) and 24,576 against 25,000 (boot); commands in the window
 1,510 / 125 / 84 / 1,509 (datacenter) and 686 / 60 / 52 / 686 (boot) for rings 0 to 3.
 
+At the top level (``top_regulator_dc``, 100,000-cycle window, rings 1 and 2 at 2 bytes per
+cycle with a 32 KiB burst, one-plane commands of 16 KiB): with the regulators off the rings
+moved 524,288 / 557,056 / 524,288 / 819,200 bytes; with them on 1,032,192 / 196,608 /
+196,608 / 819,200 (rate times window plus burst 232,768 for rings 1 and 2; ring 3, under its
+limit, 0.00 % apart). ``top_regulator_boot`` (40,000 cycles, a quarter byte per cycle, 4 KiB
+burst, 2 KiB commands): off 43,008 / 34,816 / 38,912 / 20,480, on 88,064 / 10,240 / 10,240
+/ 20,480 (bound 14,096 for rings 1 and 2; ring 3 0.00 % apart). Ring 3 posts at a fixed
+interval, so one command is 2 % (datacenter) or 10 % (boot) of its window: the 2 % check
+resolves one command.
+
 Not covered by a test: covergroups (none yet), a ring size or base changed while the ring
 holds descriptors (firmware must quiesce a ring before reprogramming it).
