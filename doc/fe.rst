@@ -209,13 +209,13 @@ Tests
 
 ``tb_idn_fe`` drives the unit with a host memory model on the client ports (random latency
 and ready, error injection), a firmware model (descriptors with the reference rules of the
-descriptor section, doorbells, completion rings read by phase and compared field by field) and
-a scheduler, DMA and recovery stub (commands against the reference decode, per-die queue
-depth, scatter lists, completion requests with random status). Tests in both
-configurations: ``fe_rand``, ``fe_wrr``, ``fe_prefetch``, ``fe_tagbusy``, ``fe_credit``,
-``fe_cqfull``, ``fe_fetcherr``, ``fe_cqerr``, ``fe_reset`` (reset with traffic in
-flight), ``fe_reg`` (regulators, below); each ends with every descriptor resolved, every tag free, heads at the tails and
-completion events matching the completions read.
+descriptor section, doorbells, completion rings read by phase and compared field by field)
+and a scheduler, DMA and recovery stub (commands against the reference decode, per-die queue
+depth, scatter lists, completion requests with random status). Tests in both configurations:
+``fe_rand``, ``fe_wrr``, ``fe_prefetch``, ``fe_tagbusy``, ``fe_credit``, ``fe_cqfull``,
+``fe_fetcherr``, ``fe_cqerr``, ``fe_reset`` (reset with traffic in flight), ``fe_reg``
+(regulators, below); each ends with every descriptor resolved, every tag free, heads at the
+tails and completion events matching the completions read.
 
 Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
 backlogged, fast scheduler): 532, 268, 134 and 66 of 1,000 commands in both configurations

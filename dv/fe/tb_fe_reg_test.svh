@@ -14,19 +14,19 @@
 //   bound holds with the new rate.
 // Latency, handshakes: included in tb_idn_fe; uses its models and tasks.
 // Dispatch log: cycle, ring, bucket (1 program), bytes charged.
-longint unsigned reg_t       [$];
-int unsigned     reg_ring    [$];
-bit              reg_wr      [$];
-int unsigned     reg_bytes_q [$];
-int unsigned     reg_ring_n  [NSQ];
+longint unsigned reg_t        [  $];
+int unsigned     reg_ring     [  $];
+bit              reg_wr       [  $];
+int unsigned     reg_bytes_q  [  $];
+int unsigned     reg_ring_n   [NSQ];
 int unsigned     reg_max_held;
 bit              reg_mon_on;
 bit              reg_post_on;
 int unsigned     reg_nodata;
 int unsigned     reg_q1;
 int unsigned     reg_qo;
-int unsigned     reg_prev_idx[NSQ];
-bit              reg_seen    [NSQ];
+int unsigned     reg_prev_idx [NSQ];
+bit              reg_seen     [NSQ];
 
 function automatic void reg_charge(idn_desc_t d, int unsigned nodata, output bit wr,
                                    output int unsigned bytes);
@@ -49,8 +49,7 @@ function automatic longint reg_bytes(int unsigned r, bit wr, longint unsigned t0
   return n;
 endfunction
 
-function automatic int unsigned reg_cmds(int unsigned r, longint unsigned t0,
-                                         longint unsigned t1);
+function automatic int unsigned reg_cmds(int unsigned r, longint unsigned t0, longint unsigned t1);
   int unsigned n;
   n = 0;
   foreach (reg_t[i]) if (reg_ring[i] == r && reg_t[i] >= t0 && reg_t[i] < t1) n++;
@@ -71,10 +70,13 @@ task automatic reg_check_bound(string what, int unsigned r, bit wr, longint unsi
   n  = reg_bytes(r, wr, t0, t1);
   hi = reg_rate(rate) * real'(t1 - t0) + real'(burst) + real'(max_chg);
   lo = reg_rate(rate) * real'(t1 - t0) - real'(burst) - real'(max_chg);
-  $display("fe reg: %s ring %0d %s bucket: %0d bytes in %0d cycles (rate x window %0.0f, burst %0d)",
-           what, r, wr ? "program" : "read", n, t1 - t0, reg_rate(rate) * real'(t1 - t0), burst);
-  if (real'(n) > hi) tb_fail($sformatf("%s: ring %0d moved %0d bytes, bound %0.0f", what, r, n, hi));
-  if (real'(n) < lo) tb_fail($sformatf("%s: ring %0d moved %0d bytes, under %0.0f", what, r, n, lo));
+  $display(
+      "fe reg: %s ring %0d %s bucket: %0d bytes in %0d cycles (rate x window %0.0f, burst %0d)",
+      what, r, wr ? "program" : "read", n, t1 - t0, reg_rate(rate) * real'(t1 - t0), burst);
+  if (real'(n) > hi)
+    tb_fail($sformatf("%s: ring %0d moved %0d bytes, bound %0.0f", what, r, n, hi));
+  if (real'(n) < lo)
+    tb_fail($sformatf("%s: ring %0d moved %0d bytes, under %0.0f", what, r, n, lo));
 endtask
 
 task automatic test_reg();
@@ -94,10 +96,10 @@ task automatic test_reg();
   real             lim_rate;
   real             free_rate;
 
-  q1       = (CFG.NUM_TAGS > 64) ? 40 : 7;
-  qo       = (CFG.NUM_TAGS > 64) ? 64 : 3;
-  nodata   = (CFG.NUM_TAGS > 64) ? 4096 : 1024;
-  max_chg  = IDN_SMASK_W * CFG.SECTOR_BYTES;
+  q1      = (CFG.NUM_TAGS > 64) ? 40 : 7;
+  qo      = (CFG.NUM_TAGS > 64) ? 64 : 3;
+  nodata  = (CFG.NUM_TAGS > 64) ? 4096 : 1024;
+  max_chg = IDN_SMASK_W * CFG.SECTOR_BYTES;
   if (nodata > max_chg) max_chg = nodata;
   // Ring 1: 32 (datacenter) or 2 (boot) bytes per cycle of reads; ring 2: 16 or 1 bytes
   // per cycle of programs and erases (a quarter byte per cycle fraction added to both).
@@ -120,11 +122,11 @@ task automatic test_reg();
 
   // Backlog on every ring for the whole run; the monitor below checks every dispatch.
   vif.fetch_en <= 1'b1;
-  reg_nodata   = nodata;
-  reg_q1       = q1;
-  reg_qo       = qo;
-  reg_mon_on   = 1;
-  reg_post_on  = 1;
+  reg_nodata  = nodata;
+  reg_q1      = q1;
+  reg_qo      = qo;
+  reg_mon_on  = 1;
+  reg_post_on = 1;
 
   // Window 1: limits on. The first cycles fill the rings.
   wait_cycles(500);
@@ -133,13 +135,20 @@ task automatic test_reg();
   t1 = cycle;
   reg_check_bound("limited", 1, 0, t0, t1, r1_rate, r1_burst, max_chg);
   reg_check_bound("limited", 2, 1, t0, t1, r2_rate, r2_burst, max_chg);
-  $display("fe reg: commands in the window: %0d %0d %0d %0d; ring 1 held at most %0d",
-           reg_cmds(0, t0, t1), reg_cmds(1, t0, t1), reg_cmds(2, t0, t1), reg_cmds(3, t0, t1),
-           reg_max_held);
+  $display("fe reg: commands in the window: %0d %0d %0d %0d; ring 1 held at most %0d", reg_cmds(
+           0, t0, t1), reg_cmds(1, t0, t1), reg_cmds(2, t0, t1), reg_cmds(3, t0, t1), reg_max_held);
   for (int r = 0; r < NSQ; r += 3) begin
     if (reg_cmds(r, t0, t1) < 4 * reg_cmds(1, t0, t1)) begin
-      tb_fail($sformatf("unlimited ring %0d: %0d commands, limited ring 1: %0d", r,
-                        reg_cmds(r, t0, t1), reg_cmds(1, t0, t1)));
+      tb_fail($sformatf(
+              "unlimited ring %0d: %0d commands, limited ring 1: %0d",
+              r,
+              reg_cmds(
+                  r, t0, t1
+              ),
+              reg_cmds(
+                  1, t0, t1
+              )
+              ));
     end
   end
   if (reg_max_held != CFG.PREFETCH) begin
@@ -189,8 +198,7 @@ always @(posedge clk) begin
     reg_charge(fw.rec[tag].d, reg_nodata, wr, bytes);
     sz = 1 << fw.sq_log[ring];
     if (reg_seen[ring] && idx != ((reg_prev_idx[ring] + 1) % sz)) begin
-      tb_fail($sformatf("ring %0d: entry %0d dispatched after %0d", ring, idx,
-                        reg_prev_idx[ring]));
+      tb_fail($sformatf("ring %0d: entry %0d dispatched after %0d", ring, idx, reg_prev_idx[ring]));
     end
     reg_seen[ring]     = 1;
     reg_prev_idx[ring] = idx;

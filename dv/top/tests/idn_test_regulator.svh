@@ -162,10 +162,11 @@ class idn_test_regulator extends idn_test_base;
       lim = real'(rate[r]) / FRAC * win + burst[r] + bytes_cmd;
       lit = real'(rate[r]) / FRAC * win + burst[r];
       idn_env_log::info("test", $sformatf(
-                        "ring %0d limited: %0d bytes, rate x window + burst %.0f, with one command %.0f",
+                        "ring %0d limited: %0d bytes, rate x window + burst %.0f, %s %.0f",
                         r,
                         moved[1][r],
                         lit,
+                        "with one command",
                         lim
                         ));
       if (real'(moved[1][r]) > lim)
