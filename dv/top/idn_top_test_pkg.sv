@@ -44,9 +44,14 @@ package idn_top_test_pkg;
   `include "idn_test_regs_ctl.svh"
   `include "idn_test_sq_restart.svh"
   `include "idn_test_wrr_spread.svh"
+  `include "idn_test_regulator.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
+      "regulator": begin
+        idn_test_regulator x = new(env);
+        return x;
+      end
       "smoke": begin
         idn_test_smoke x = new(env);
         return x;
