@@ -96,13 +96,15 @@ for run in "${runs[@]}"; do
   awk -v w="$wns" 'BEGIN {exit !(w < 0)}' && violated=1
   # A hierarchical run's statistics list every kept module with its own cells ("design
   # hierarchy" section); they are summed per unit instance below the shipped top's idn_top
-  # (u_top.u_top.u_sched, g_chan[0], ...) into BUILD_DIR/syn/RUN/units.md.
+  # (u_top.u_top.u_sched, g_chan[0], ...) into BUILD_DIR/syn/RUN/units.md; a unit run (one
+  # unit under its synthesis top) has no such rows.
   awk -v run="$run" '/=== design hierarchy ===/ {h = 1; next}
     h && /Count including submodules/ && seen {h = 0}
     h && $3 ~ /\$/ {seen = 1; p = $3; sub(/^[^$]*\$/, "", p); n = split(p, e, ".")
       u = "(top)"; for (i = 2; i <= n; i++) if (e[i] != "u_top") {u = e[i]; break}
       sub(/\[[0-9]+\]$/, "[*]", u); c[u] += $1; a[u] += $2}
-    END {for (u in c) printf "| %s | %s | %d | %.0f |\n", run, u, c[u], a[u]}' \
+    END {n = 0; for (u in c) n++
+      if (n > 1) for (u in c) printf "| %s | %s | %d | %.0f |\n", run, u, c[u], a[u]}' \
     "$rep/synth_stat.txt" | sort -t'|' -k4,4nr >"$dir/units.md"
   echo "| $run | $top | $cells | $macros | $area | $wns | $(field start) -> $(field end)" \
     "| $(field depth) | $flowrun |" >"$dir/row.md"
