@@ -17,7 +17,9 @@
 // (always on): for each R/B# rise of a die (its RDY going high) while another die's page
 // data output is open, a record of the die's next bus event (a status command or not,
 // its cycle) and whether that other die output page data after the rise before any other
-// command of its own (the busy period ended during its data output).
+// command of its own (the busy period ended during its data output). Sector output times
+// (with sect_bytes set): for every sector area of page data output, the cycles of its first
+// and last data-out request beat.
 class idn_nand_phy;
   typedef struct {
     longint due;
@@ -89,6 +91,17 @@ class idn_nand_phy;
   int unsigned n_stat[ND];  // status commands per die
   bit pdout_open[ND];  // no command other than a column change since that beat
   logic [7:0] last_cmd[ND];
+
+  // Sector output times: the areas counted from the first byte of each page data output.
+  typedef struct {
+    int die;
+    longint first;  // cycle of the area's first data-out request beat
+    longint last;  // cycle of its last one
+  } sect_t;
+  int unsigned sect_bytes;  // sector area of the page data outputs (0: not recorded)
+  sect_t slog[$];
+  int unsigned sect_cnt[ND];  // bytes of the open area
+  longint sect_first[ND];
 
   function new(string name, virtual idn_phy_if vif, int unsigned page_size, int unsigned ch);
     this.name = name;
@@ -220,11 +233,38 @@ class idn_nand_phy;
     if (cmd && is_status(b)) n_stat[d]++;
     if (cmd && !is_colchg(b)) pdout_open[d] = 0;
     if (!cmd && pg) begin
-      if (!pdout_open[d]) pdout_nb0[d] = n_pgb;
+      if (!pdout_open[d]) begin
+        pdout_nb0[d] = n_pgb;
+        sect_cnt[d]  = 0;
+      end
       pdout_open[d] = 1;
       pdout_last[d] = cyc;
       pdout_any = cyc;
     end
+  endfunction
+
+  // A page data-out byte of die d (after plat_event, which opens a new output).
+  function void sect_byte(int d);
+    if (sect_bytes == 0) return;
+    if (sect_cnt[d] == 0) sect_first[d] = cyc;
+    sect_cnt[d]++;
+    if (sect_cnt[d] >= sect_bytes) begin
+      slog.push_back('{die: d, first: sect_first[d], last: cyc});
+      sect_cnt[d] = 0;
+    end
+  endfunction
+
+  // The first sector area of die x's page data output whose last beat is at or after cycle c
+  // (the sector in progress at c, or the next one when c falls between two); 0 when none.
+  function bit sect_at(int x, longint c, output sect_t r);
+    bit found = 0;
+    for (int i = slog.size() - 1; i >= 0 && slog[i].last >= c; i--) begin
+      if (slog[i].die == x) begin
+        r = slog[i];
+        found = 1;
+      end
+    end
+    return found;
   endfunction
 
   // One line naming every opcode seen on the bus and how often.
@@ -255,6 +295,7 @@ class idn_nand_phy;
       last_ca_d[d] = -1000000;
       plat_pv[d] = 0;
       pdout_open[d] = 0;
+      sect_cnt[d] = 0;
     end
   endfunction
 
@@ -521,7 +562,10 @@ class idn_nand_phy;
         if (r.re[i]) begin
           e.d[i] = die[sel].dout(cyc, data_out);
           plat_event(sel, 1'b0, 8'h00, data_out && die[sel].out_mode == idn_nand_die::O_DATA);
-          if (data_out && die[sel].out_mode == idn_nand_die::O_DATA) n_pgb++;
+          if (data_out && die[sel].out_mode == idn_nand_die::O_DATA) begin
+            n_pgb++;
+            sect_byte(sel);
+          end
           if (data_out && die[sel].out_mode == idn_nand_die::O_DATA && !dout_run) begin
             dout_run = 1;
             if (log_en)

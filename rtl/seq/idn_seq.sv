@@ -163,7 +163,8 @@ module idn_seq #(
   logic                    bus_idle;
   logic                    bus_ins_open;
   logic                    bus_out_run;
-  logic                    bus_ins_poll_only;
+  logic                    bus_ins_start_ok;
+  logic           [ D-1:0] bus_ins_pdone;
   logic           [ D-1:0] req_ins;
   logic           [ D-1:0] req_poll;
   logic           [ D-1:0] data_ev;
@@ -224,11 +225,11 @@ module idn_seq #(
   logic [        D-1:0] arb_in;
   logic                 arb_en;
   logic [        D-1:0] ins_all;
-  logic [        D-1:0] ins_first;
-  logic [        D-1:0] ins_rep_q;  // die whose poll was the last inserted job
+  logic [        D-1:0] ins_polls;
+  logic [        D-1:0] ins_starts;
 
-  assign hold    = (hold_q != '0);
-  assign arb_req = req_valid & ~(req_long & {D{hold}});
+  assign hold       = (hold_q != '0);
+  assign arb_req    = req_valid & ~(req_long &{D{hold}});
 
   // Job arbitration while the bus engine is idle: status polls first (short, and each ends
   // a finished die's busy phase: a poll is never held behind a program's data input), then
@@ -236,36 +237,27 @@ module idn_seq #(
   // with data later); within a class the dies take turns. The arbiter sees requests only
   // while a grant can be taken at once (the bus engine accepts in the grant cycle), so no
   // grant is ever held.
-  // At a sector boundary of a data output (bus_ins_open) the arbiter sees only the jobs
-  // that may be inserted (the outputting die requests nothing while its job runs), status
-  // polls first: a poll is short and ends a finished die's busy phase, so its die gets its
-  // next operation (and its operation's OP_DONE reaches the scheduler) one sector after
-  // R/B# instead of after the whole output; a start that waits one more boundary adds one
-  // sector to an array time of thousands of cycles. A die that polls again right after its
-  // inserted poll (a cache program waiting for ARDY polls every POLL_INT with R/B# high)
-  // goes after a waiting start, so repeated polls of one die cannot take every boundary.
-  // At the boundary before an output's last sector only polls are offered (the bus engine
-  // inserts a start only with two sectors or more left).
-  assign arb_en    = bus_idle && !rc_busy;
-  assign arb_short = arb_req & ~req_long;
-  assign arb_poll  = arb_req & req_poll;
-  assign ins_all   = arb_req & req_ins;
-  assign ins_first = ins_all & req_poll & ~ins_rep_q;
+  // At a sector boundary of a data output (bus_ins_open, also in the result cycle of an
+  // inserted job) the arbiter sees only the jobs that may be inserted (the outputting die
+  // requests nothing while its job runs), status polls first: a poll is short and ends a
+  // finished die's busy phase, so its die gets its next operation (and its operation's
+  // OP_DONE reaches the scheduler) one sector after R/B# instead of after the whole output.
+  // The bus engine runs the inserted jobs of one boundary back to back, so every die whose
+  // poll is due is polled there, each die once (bus_ins_pdone: a cache program waiting for
+  // ARDY, which polls every POLL_INT with R/B# high, cannot hold the output), and then at
+  // most one start (bus_ins_start_ok; none before an output's last sector): a start that
+  // waits one more boundary adds one sector to an array time of thousands of cycles.
+  assign arb_en     = bus_idle && !rc_busy;
+  assign arb_short  = arb_req & ~req_long;
+  assign arb_poll   = arb_req & req_poll;
+  assign ins_all    = arb_req & req_ins;
+  assign ins_polls  = ins_all & req_poll & ~bus_ins_pdone;
+  assign ins_starts = ins_all & ~req_poll;
   always_comb begin
     if (arb_en) arb_in = (arb_poll != '0) ? arb_poll : ((arb_short != '0) ? arb_short : arb_req);
     else if (bus_ins_open && !rc_busy)
-      arb_in = (ins_first != '0) ? ins_first : (bus_ins_poll_only ? ins_all & req_poll : ins_all);
+      arb_in = (ins_polls != '0) ? ins_polls : (bus_ins_start_ok ? ins_starts : '0);
     else arb_in = '0;
-  end
-
-  // Poll order at a boundary: the die of the last inserted job when it was a poll; cleared by
-  // an inserted start and by each job taken while the bus engine is idle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ins_rep_q <= '0;
-    end else if (|grant) begin
-      ins_rep_q <= bus_idle ? '0 : (grant & req_poll);
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,59 +421,60 @@ module idn_seq #(
   idn_seq_bus #(
       .CFG(CFG)
   ) u_bus (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ctl_i          (ctl_i),
-      .job_i          (job),
-      .job_valid_i    (job_valid),
-      .job_ready_o    (job_ready),
-      .jres_o         (jres),
-      .jres_valid_o   (jres_valid),
-      .idle_o         (bus_idle),
-      .ins_open_o     (bus_ins_open),
-      .out_run_o      (bus_out_run),
-      .ins_poll_only_o(bus_ins_poll_only),
-      .ins_req_i      ((ins_all != '0) && !rc_busy),
-      .ins_poll_i     (((ins_all & req_poll) != '0) && !rc_busy),
-      .wk_start_o     (bwk_start),
-      .wk_prog_o      (bwk_prog),
-      .wk_cop_o       (bwk_cop),
-      .wk_busy_i      (wk_busy),
-      .wd_i           (wd),
-      .wd_valid_i     (wd_valid),
-      .wd_ready_o     (wd_ready),
-      .release_o      (release_v),
-      .release_cnt_o  (release_cnt),
-      .bus_ce_en_o    (bus_ce_en_o),
-      .bus_ce_die_o   (bus_ce_die_o),
-      .bus_cle_o      (bus_cle_o),
-      .bus_ale_o      (bus_ale_o),
-      .bus_we_o       (bus_we_o),
-      .bus_re_o       (bus_re_o),
-      .bus_dq_o       (bus_dq_o),
-      .bus_dqs_oe_o   (bus_dqs_oe_o),
-      .bus_rx_seq_o   (bus_rx_seq_o),
-      .bus_rx_first_o (bus_rx_first_o),
-      .bus_rx_last_o  (bus_rx_last_o),
-      .rxd_o          (rxd_o),
-      .rxd_valid_o    (rxd_valid_o),
-      .rxd_ready_i    (rxd_ready_i),
-      .rxs_valid_i    (rxs_valid_i),
-      .rxs_dq_i       (rxs_dq_i),
-      .rx_busy_i      (rx_busy_i),
-      .cut_o          (cut_o),
-      .cr_avail_i     (cr_avail),
-      .cr_take_o      (cr_take),
-      .txq_valid_i    (txq_valid_i),
-      .txq_ready_o    (txq_ready_o),
-      .txq_dq_i       (txq_dq_i),
-      .txq_be_i       (txq_be_i),
-      .txq_last_i     (txq_last_i),
-      .txq_jump_i     (txq_jump_i),
-      .txq_col_i      (txq_col_i),
-      .rb_i           (rb_i),
-      .abort_valid_i  (abort_valid_i),
-      .abort_tag_i    (abort_tag_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctl_i         (ctl_i),
+      .job_i         (job),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .jres_o        (jres),
+      .jres_valid_o  (jres_valid),
+      .idle_o        (bus_idle),
+      .ins_open_o    (bus_ins_open),
+      .out_run_o     (bus_out_run),
+      .ins_start_ok_o(bus_ins_start_ok),
+      .ins_pdone_o   (bus_ins_pdone),
+      .ins_req_i     ((ins_starts != '0) && !rc_busy),
+      .ins_poll_i    ((ins_polls != '0) && !rc_busy),
+      .wk_start_o    (bwk_start),
+      .wk_prog_o     (bwk_prog),
+      .wk_cop_o      (bwk_cop),
+      .wk_busy_i     (wk_busy),
+      .wd_i          (wd),
+      .wd_valid_i    (wd_valid),
+      .wd_ready_o    (wd_ready),
+      .release_o     (release_v),
+      .release_cnt_o (release_cnt),
+      .bus_ce_en_o   (bus_ce_en_o),
+      .bus_ce_die_o  (bus_ce_die_o),
+      .bus_cle_o     (bus_cle_o),
+      .bus_ale_o     (bus_ale_o),
+      .bus_we_o      (bus_we_o),
+      .bus_re_o      (bus_re_o),
+      .bus_dq_o      (bus_dq_o),
+      .bus_dqs_oe_o  (bus_dqs_oe_o),
+      .bus_rx_seq_o  (bus_rx_seq_o),
+      .bus_rx_first_o(bus_rx_first_o),
+      .bus_rx_last_o (bus_rx_last_o),
+      .rxd_o         (rxd_o),
+      .rxd_valid_o   (rxd_valid_o),
+      .rxd_ready_i   (rxd_ready_i),
+      .rxs_valid_i   (rxs_valid_i),
+      .rxs_dq_i      (rxs_dq_i),
+      .rx_busy_i     (rx_busy_i),
+      .cut_o         (cut_o),
+      .cr_avail_i    (cr_avail),
+      .cr_take_o     (cr_take),
+      .txq_valid_i   (txq_valid_i),
+      .txq_ready_o   (txq_ready_o),
+      .txq_dq_i      (txq_dq_i),
+      .txq_be_i      (txq_be_i),
+      .txq_last_i    (txq_last_i),
+      .txq_jump_i    (txq_jump_i),
+      .txq_col_i     (txq_col_i),
+      .rb_i          (rb_i),
+      .abort_valid_i (abort_valid_i),
+      .abort_tag_i   (abort_tag_i)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -772,13 +765,13 @@ module idn_seq #(
   a_job_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> job_ready);
   // Every job inserted into a data output is one that may be inserted and its die asks for;
-  // while a poll of the first order class waits, the inserted job is such a poll.
+  // while a poll of a die not yet polled at this boundary waits, the inserted job is one.
   a_ins_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid && !bus_idle |-> (rc_q != RC_FF) && req_valid[sel] && req_ins[sel] && grant[sel]);
   a_ins_poll_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_valid && !bus_idle && (ins_first != '0) |-> req_poll[sel] && !ins_rep_q[sel]);
+    job_valid && !bus_idle && (ins_polls != '0) |-> req_poll[sel] && !bus_ins_pdone[sel]);
   a_ins_grant_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
   a_reset_wait_jres :

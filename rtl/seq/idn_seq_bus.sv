@@ -8,10 +8,11 @@
 //   remaining bytes), with one column change per run of contiguous selected sectors; an
 //   abort of the plane's tag cuts it at the next cycle. Data input drains the PHY adapter's
 //   transmit FIFO, with a change write column (85h col col) before a sector after a hole.
-//   At a sector boundary of a data output (ins_open_o) one poll, read start or erase,
-//   reset or features start of another die may run (before the last sector only a poll):
-//   CE# switches to that die, the job runs, CE# switches back, the output resumes with a
-//   column change. Timing counters: idn_seq_tim; read data output (ST_RUNS): idn_seq_runs.
+//   At a sector boundary of a data output (ins_open_o) status polls of other dies (each die
+//   once per boundary) and at most one read, erase, reset or features start (not before
+//   the last sector) run one after another: CE# switches to each die in turn, then back,
+//   and the output resumes with a column change. Timing counters: idn_seq_tim; read data
+//   output (ST_RUNS): idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
 // Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for an
 //   insertable job of another die); results are one-cycle pulses; walker descriptors
@@ -33,10 +34,13 @@ module idn_seq_bus #(
     output logic                                                        jres_valid_o,
     output logic                                                        idle_o,
     output logic                                                        ins_open_o,
-    // At this boundary only a status poll may be inserted (one sector of the output left)
-    output logic                                                        ins_poll_only_o,
+    // A start may be inserted now (none yet at this boundary, two sectors or more left)
+    output logic                                                        ins_start_ok_o,
+    // Dies whose status poll has been inserted at this boundary (no second one)
+    output logic                         [                  D-1:0]      ins_pdone_o,
     // A read's data output job runs or is paused (the dies check R/B# every cycle)
     output logic                                                        out_run_o,
+    // An insertable start waits; a status poll of a die not in ins_pdone_o waits
     input  logic                                                        ins_req_i,
     input  logic                                                        ins_poll_i,
     // Sector walker
@@ -142,7 +146,11 @@ module idn_seq_bus #(
   logic [1:0] xpmask;  // planes and tags of the data output job, running or paused
   idn_tag_t [1:0] xtag;
   logic xrd;  // the data output job of a read is running or paused
-  logic ins_used_q;  // a job was inserted at this boundary: a sector goes before the next
+  // An output resumed at this boundary: no start before the next sector's first request
+  logic ins_used_q;
+  logic start_used_q;  // a start was inserted at this boundary
+  logic [D-1:0] pdone_q;  // dies polled at this boundary
+  logic chain;  // an inserted job ends: the next insert of the same pause may follow
   logic resume_cc_q;  // output resumed: a column change goes before the next request
   logic resume;
   logic rn_bound;
@@ -442,20 +450,28 @@ module idn_seq_bus #(
   // ---------------------------------------------------------------------------------------
   logic bus_beat;
 
-  // A job is inserted only at a sector boundary of a data output, once per boundary; the
-  // arbiter offers only the insertable jobs of other dies then (polls, read starts, short
-  // starts: command, address, one data-in cycle or one status byte, no walker, no credit).
-  assign ins_open_o = (bst_q == B_STEP) && (stp.st == ST_RUNS) && !paused_q && rn_bound &&
-      !ins_used_q && (left_q != '0);
-  assign ins_poll_only_o = (left_q < (IDN_SECT_W + 2)'(INS_MIN_LEFT));
+  // Jobs are inserted only at a sector boundary of a data output; the arbiter offers only
+  // the insertable jobs of other dies then (polls, read starts, short starts: command,
+  // address, one data-in cycle or one status byte, no walker, no credit). A pause runs
+  // inserted jobs back to back: in the result cycle of one (B_DONE) the next may be taken,
+  // so every die whose poll is due goes at the same boundary, each die once (pdone_q), and
+  // at most one start per boundary. The output moves on by a sector after at most one poll
+  // per other die and one start. After a resume the boundary stays open for polls of the
+  // dies not yet polled (their R/B# rose during the CE# switch back), not for a start.
+  assign chain = (bst_q == B_DONE) && paused_q;
+  assign ins_open_o = (((bst_q == B_STEP) && (stp.st == ST_RUNS) && !paused_q && rn_bound) ||
+      chain) && (left_q != '0);
+  assign ins_start_ok_o = (left_q >= (IDN_SECT_W + 2)'(INS_MIN_LEFT)) && !ins_used_q &&
+      !start_used_q;
+  assign ins_pdone_o = pdone_q;
   assign job_ready_o = (bst_q == B_IDLE) || ins_open_o;
   assign accept = job_valid_i && job_ready_o;
   assign acc_new = accept && (bst_q == B_IDLE);
   assign acc_ins = accept && (bst_q != B_IDLE);
   // The output holds in the boundary cycle when an insertable job waits; this takes the
   // request flags of the die contexts, not the arbiter's grant, in front of the data path.
-  assign ins_take = ins_open_o && (ins_poll_only_o ? ins_poll_i : ins_req_i);
-  assign resume = (bst_q == B_DONE) && paused_q;
+  assign ins_take = ins_open_o && (ins_poll_i || (ins_start_ok_o && ins_req_i));
+  assign resume = chain && !acc_ins;
   assign idle_o = (bst_q == B_IDLE);
   assign out_run_o = xrd && (bst_q != B_IDLE);
   assign bus_beat = beat_ca || beat_din || beat_re;
@@ -495,23 +511,34 @@ module idn_seq_bus #(
           if (acc_ins) bst_q <= B_CE_OFF;
           else if (stp.st == ST_END) bst_q <= B_DONE;
         end
-        // B_DONE: result pulse; after an inserted job CE# switches back to the output.
+        // B_DONE: result pulse; after an inserted job CE# switches to the next inserted
+        // job's die, or back to the output.
         default: bst_q <= paused_q ? B_CE_OFF : B_IDLE;
       endcase
     end
   end
 
-  // Pause and resume of a data output around one inserted job.
+  // Pause and resume of a data output around its inserted jobs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      paused_q    <= 1'b0;
-      ins_used_q  <= 1'b0;
-      resume_cc_q <= 1'b0;
+      paused_q     <= 1'b0;
+      ins_used_q   <= 1'b0;
+      start_used_q <= 1'b0;
+      pdone_q      <= '0;
+      resume_cc_q  <= 1'b0;
     end else begin
       if (acc_ins) paused_q <= 1'b1;
       else if (resume) paused_q <= 1'b0;
-      if (acc_new || (r_issue && rx_first)) ins_used_q <= 1'b0;
-      else if (resume) ins_used_q <= 1'b1;
+      // A boundary ends with the next sector's first request.
+      if (acc_new || (r_issue && rx_first)) begin
+        ins_used_q   <= 1'b0;
+        start_used_q <= 1'b0;
+        pdone_q      <= '0;
+      end else begin
+        if (resume) ins_used_q <= 1'b1;
+        if (acc_ins && (job_i.jk != CH_JOB_POLL)) start_used_q <= 1'b1;
+        if (acc_ins && (job_i.jk == CH_JOB_POLL)) pdone_q[job_i.ldie[IW-1:0]] <= 1'b1;
+      end
       if (acc_new || (ccs_set && (stp.st == ST_RUNS))) resume_cc_q <= 1'b0;
       else if (resume) resume_cc_q <= 1'b1;
     end
@@ -595,7 +622,7 @@ module idn_seq_bus #(
     end else if (resume) begin
       job_q <= xjob_q;
     end
-    if (acc_ins) begin
+    if (acc_ins && !paused_q) begin
       xjob_q <= job_q;
     end
     if (accept) begin
@@ -652,6 +679,8 @@ module idn_seq_bus #(
   end
 
 `ifndef SYNTHESIS
+  idn_chan_job_t ojob;  // the data output job, running or paused
+  assign ojob = paused_q ? xjob_q : job_q;
   a_beat_ce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_beat |-> ce_en_q);
   a_rxd_room :
@@ -678,8 +707,15 @@ module idn_seq_bus #(
   a_ins_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acc_ins |-> idn_chan_ins_job(
       job_i
-  ) && (job_i.ldie != job_q.ldie) && (job_q.jk == CH_JOB_XFER) &&
-      (!ins_poll_only_o || (job_i.jk == CH_JOB_POLL)));
+  ) && (job_i.ldie != ojob.ldie) && (ojob.jk == CH_JOB_XFER) &&
+      (ins_start_ok_o || (job_i.jk == CH_JOB_POLL)));
+  // Each die is polled once per boundary; at most one start per boundary.
+  a_ins_poll_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acc_ins && (job_i.jk == CH_JOB_POLL) |-> !pdone_q[job_i.ldie[IW-1:0]]);
+  a_ins_start_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acc_ins && (job_i.jk != CH_JOB_POLL) |-> !start_used_q && !ins_used_q);
   // An inserted job takes no receive credit and no descriptor, starts no walk, and its short
   // return (a status byte) comes while it waits for it.
   a_ins_no_data :

@@ -8,16 +8,23 @@
 // after it was issued and before die 0's output resumes for its last sector (inserted at
 // the next boundary); every status poll of a busy period that ended during die 0's output
 // comes within one sector area of data after the die's R/B# rise (or its first check, when
-// R/B# rose before it), and its time from R/B# is below one sector's output time plus
-// POLL_INT (the requirement). CE# and timing rules are checked by the PHY model; the
-// scoreboard checks every read, program, erase and features result. The worst R/B#-to-poll
-// time is printed.
+// R/B# rose before it), and its time from then is below one sector's output time plus
+// POLL_INT plus the R/B# synchronizer latency (the requirement; the sector is the one in
+// progress when the sequencer sees R/B# high, its output time measured by the PHY model
+// from its first to its last data-out beat). CE# and timing rules are checked by the PHY
+// model; the scoreboard checks every read, program, erase and features result. The worst
+// R/B#-to-poll time is printed, with the counts above that bound and above the nominal one
+// (ceil(A / PHY_BEATS) cycles per sector).
 class idn_chan_test_bus_poll extends idn_chan_test;
   int unsigned sec_bytes;  // sector area of die 0's reads
   int unsigned sec_cyc;  // its data output time, ceil(A / PHY_BEATS) cycles
   longint worst_lat;
   int unsigned n_chk;
   int unsigned n_over;  // polls later than the requirement
+  int unsigned n_nom;  // polls not below the nominal bound (a sector at the full rate)
+  // R/B# synchronizer latency of the sequencer chapter: the sequencer sees R/B# high four
+  // cycles after the pin.
+  localparam int unsigned RB_SYNC = 4;
   // Short starts issued during an output: die, first opcode, page bytes at the issue
   int st_die[$];
   logic [7:0] st_code[$];
@@ -49,26 +56,35 @@ class idn_chan_test_bus_poll extends idn_chan_test;
     int unsigned n = 0;
     foreach (env.phy.plat[i]) begin
       idn_nand_phy::plat_t p = env.phy.plat[i];
-      longint ready, lat;
+      idn_nand_phy::sect_t sc;
+      longint ready, lat, t_sect, bound;
       if (!p.polled || !p.during || p.conf == ctl.opt[IDN_OPT_CACHE_PROG].code) continue;
       ready = p.rise - p.busy + first_delay(p.conf);
       if (ready < p.rise) ready = p.rise;
       lat = p.poll - ready;
+      // Output time of the sector in progress when the sequencer sees the die ready (the
+      // next one when that falls between two sectors); the nominal time when the poll came
+      // before any further sector ended.
+      t_sect = longint'(sec_cyc);
+      if (env.phy.sect_at(p.xdie, ready + RB_SYNC, sc) && sc.last <= p.poll)
+        t_sect = sc.last - sc.first + 1;
+      bound = t_sect + longint'(ctl.tim[IDN_TIM_POLL_I]) + RB_SYNC;
       if (d < 0)
         $display(
-            "IDN-INFO poll: die %0d after %02Xh: R/B# %0d ready %0d poll %0d: %0d cyc, %0d bytes",
+            "IDN-INFO poll: die %0d after %02Xh: R/B# %0d ready %0d poll %0d: %0d cyc, bound %0d",
             p.die,
             p.conf,
             p.rise,
             ready,
             p.poll,
             lat,
-            p.nb_poll - p.nb_rise
+            bound
         );
       if (d < 0) begin
         n_chk++;
         if (lat > worst_lat) worst_lat = lat;
-        if (lat >= longint'(sec_cyc + ctl.tim[IDN_TIM_POLL_I])) begin
+        if (lat >= longint'(sec_cyc + ctl.tim[IDN_TIM_POLL_I]) + RB_SYNC) n_nom++;
+        if (lat >= bound) begin
           n_over++;
           if (chk_time)
             env.err($sformatf(
@@ -77,7 +93,7 @@ class idn_chan_test_bus_poll extends idn_chan_test;
                     p.die,
                     p.conf,
                     lat,
-                    sec_cyc + ctl.tim[IDN_TIM_POLL_I]
+                    bound
                     ));
         end
         // Page bytes since the ready time (when R/B# rose after the first check).
@@ -199,6 +215,7 @@ class idn_chan_test_bus_poll extends idn_chan_test;
     out_cyc = nsec * sec_cyc;
     env.max_out = 2;
     env.phy.log_en = 1;
+    env.phy.sect_bytes = sec_bytes;
     // Die 0's tR short; the other dies' busy ends fall into die 0's output.
     env.phy.die[0].t_r = 300;
     env.phy.die[1].t_prog = 450 + out_cyc / 3;
@@ -260,10 +277,10 @@ class idn_chan_test_bus_poll extends idn_chan_test;
     if (check_polls("", 1, 1, rd, ctl.opt[IDN_OPT_RESET].code) != 1)
       env.err("reset: no status poll during die 0's output");
     $display(
-        "IDN-MEASURE chan_bus_poll: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0d",
-        n_chk, worst_lat, n_over, sec_cyc + ctl.tim[IDN_TIM_POLL_I]);
-    $display("IDN-INFO chan_bus_poll: requirement one sector (%0d cycles) + POLL_INT (%0d)",
-             sec_cyc, ctl.tim[IDN_TIM_POLL_I]);
+        "IDN-MEASURE chan_bus_poll: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0s",
+        n_chk, worst_lat, n_over, "the measured sector + POLL_INT + 4");
+    $display("IDN-MEASURE chan_bus_poll: %0d polls not below the nominal %0d + %0d + %0d", n_nom,
+             sec_cyc, ctl.tim[IDN_TIM_POLL_I], RB_SYNC);
     env.phy.log_en = 0;
   endtask
 endclass

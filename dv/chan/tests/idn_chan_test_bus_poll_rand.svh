@@ -6,10 +6,11 @@
 // points; in some rounds a tag of the outputting read is aborted while its output is paused
 // for an inserted job. Each round checks, from the PHY model's records, that every status
 // poll of a busy period that ended during the output, and every short start issued during
-// it, came within ND - 1 sector areas of data (one boundary per other die, polls first);
-// the R/B#-to-poll time is reported against the requirement (not checked here: waits for
-// credits lengthen a sector). Last: a channel reset while the output is paused with an
-// inserted poll: a die's erase hangs and times out while another die, whose cache program
+// it, came within ND - 1 sector areas of data, and that every such poll's R/B#-to-poll time
+// is below the output time of the sector in progress when the sequencer saw R/B# high (as
+// the PHY model measured it: waits for credits lengthen a sector) plus POLL_INT plus the
+// R/B# synchronizer latency (the requirement). Last: a channel reset while the output is
+// paused with an inserted poll: a die's erase hangs and times out while another die, whose cache program
 // waits for ARDY, is polled at every boundary; attempts with the timeout moved by a fraction
 // of a sector until the TIMEOUT event comes with the poll's CE# low. The reset must then
 // complete, the outputting read complete whole, and every die work afterwards. The
@@ -40,8 +41,9 @@ class idn_chan_test_bus_poll_rand extends idn_chan_test_bus_poll;
     longint t0;
     bit do_abort = ($urandom_range(2) == 0);
     sec_bytes = idn_area_bytes(CFG, t);
-    sec_cyc   = (sec_bytes + NB - 1) / NB;
-    out_cyc   = nsec * sec_cyc;
+    sec_cyc = (sec_bytes + NB - 1) / NB;
+    env.phy.sect_bytes = sec_bytes;
+    out_cyc = nsec * sec_cyc;
     env.phy.plat.delete();
     st_die.delete();
     st_code.delete();
@@ -105,7 +107,7 @@ class idn_chan_test_bus_poll_rand extends idn_chan_test_bus_poll;
       if (paused) env.abort(ra.op.tag[$urandom_range(1)]);
     end
     env.wait_idle();
-    void'(check_polls($sformatf("chan_bus_poll_rand round %0d", n), ND - 1, 0));
+    void'(check_polls($sformatf("chan_bus_poll_rand round %0d", n), ND - 1, 1));
     // Short starts: within ND - 1 sector areas of data (not necessarily inserted: the
     // output may end or be cut first).
     foreach (st_die[k]) begin
@@ -148,6 +150,7 @@ class idn_chan_test_bus_poll_rand extends idn_chan_test_bus_poll;
     hit = 0;
     sec_bytes = idn_area_bytes(CFG, CFG.T_MAX);
     sec_cyc = (sec_bytes + NB - 1) / NB;
+    env.phy.sect_bytes = sec_bytes;
     out_cyc = 2 * SPP * sec_cyc;
     tmo = 600 + out_cyc / 2 + k * (sec_cyc / 5);
     env.phy.die[a].t_r = 300;
@@ -249,8 +252,11 @@ class idn_chan_test_bus_poll_rand extends idn_chan_test_bus_poll;
     if (!hit)
       env.err($sformatf("no TIMEOUT came while the output was paused for a poll in %0d tries", tries
               ));
-    $display("IDN-MEASURE chan_bus_poll_rand: %0d polls, R/B# to poll worst %0d cycles, %0d above",
-             n_chk, worst_lat, n_over);
+    $display(
+        "IDN-MEASURE chan_bus_poll_rand: %0d polls, R/B# to poll worst %0d cycles, %0d above %0s",
+        n_chk, worst_lat, n_over, "the measured sector + POLL_INT + 4");
+    $display("IDN-MEASURE chan_bus_poll_rand: %0d polls not below the nominal sector + %0s", n_nom,
+             "POLL_INT + 4 (sector per round's t)");
     $display("IDN-INFO chan_bus_poll_rand: reset during a paused poll after %0d tries", tries);
     env.phy.log_en = 0;
     // Every die works afterwards.

@@ -5,15 +5,16 @@
 // scoreboard checks every read. From each channel's PHY model poll latency records, for
 // every busy period of a program or erase that ends during another die's data output
 // (ready: R/B# high, or the die's first check when R/B# rose before it), the requirement
-// "below one sector's output time plus POLL_INT" is checked in two parts, since at the top
-// level a sector's output takes longer than ceil(A / PHY_BEATS) cycles whenever the
-// receive path waits for the buffer (data-out waits for credits): (i) the poll comes at
-// the first sector boundary after ready (no more data output before it than the rest of
-// that sector), and (ii) within POLL_INT of that boundary (the last data-out beat before
-// it). Exception to (i): each status poll of a third die between R/B# and the poll may
-// take one boundary first (one job per boundary, polls first, as the sequencer chapter
-// states); such polls are counted. The R/B#-to-poll time is printed, worst per channel,
-// with the number of polls not below one sector at the full rate plus POLL_INT.
+// "below one sector's output time plus POLL_INT" is checked for every poll in this form:
+// R/B#-to-poll time below the output time of the sector in progress when the sequencer
+// sees the die ready (R/B# plus its synchronizer latency, four cycles; the next sector
+// when that falls between two), plus POLL_INT, plus that latency. The sector's output
+// time is the one the PHY model measured on the bus, from its first to its last data-out
+// beat: at the top level a sector takes longer than ceil(A / PHY_BEATS) cycles whenever
+// the receive path waits for the buffer (data-out waits for credits), and a poll cannot
+// be inserted before the sector's end. The R/B#-to-poll time is printed, worst per
+// channel, with the number of polls above that bound and above the nominal one (a sector
+// at the full rate, ceil(A / PHY_BEATS) cycles, plus POLL_INT plus the latency).
 class idn_test_poll_lat extends idn_test_base;
   // Boot pages are short against the busy times: more operations for as many busy ends
   // during data outputs.
@@ -66,8 +67,12 @@ class idn_test_poll_lat extends idn_test_base;
   task body();
     int unsigned a_bytes = idn_area_bytes(CFG, CFG.T_MAX);
     int unsigned sec_cyc = (a_bytes + CFG.PHY_BEATS - 1) / CFG.PHY_BEATS;
+    // R/B# synchronizer latency of the sequencer chapter (cycles from the pin to the die
+    // context).
+    longint rb_sync = 4;
     longint worst_all = 0;
-    int unsigned n_all = 0, n_nom_all = 0;
+    int unsigned n_all = 0, n_nom_all = 0, n_over_all = 0;
+    foreach (env.phy[ch]) env.phy[ch].sect_bytes = a_bytes;
     fast_nand(1500, 3000, 4000);
     for (int d = 0; d < NUM_DIES; d++) begin
       automatic int unsigned dd = d;
@@ -79,80 +84,58 @@ class idn_test_poll_lat extends idn_test_base;
     env.fw.wait_idle();
     foreach (env.phy[ch]) begin
       idn_pkg::idn_ctl_t t = env.phy[ch].ctl;
-      longint nominal = longint'(sec_cyc) + longint'(t.tim[IDN_TIM_POLL_I]);
-      longint worst = 0;
-      int unsigned n = 0, n_nom = 0, n_del = 0;
+      longint nominal = longint'(sec_cyc) + longint'(t.tim[IDN_TIM_POLL_I]) + rb_sync;
+      longint worst = 0, worst_sect = 0;
+      int unsigned n = 0, n_nom = 0, n_over = 0;
       foreach (env.phy[ch].plat[i]) begin
-        longint ready, lat, off, next_b, tail;
-        int unsigned n_other;
-        if (!env.phy[ch].plat[i].polled || !env.phy[ch].plat[i].during ||
-            env.phy[ch].plat[i].conf == t.opt[IDN_OPT_CACHE_PROG].code)
-          continue;
-        ready = env.phy[ch].plat[i].rise - env.phy[ch].plat[i].busy +
-            first_delay(t, env.phy[ch].plat[i].conf);
-        if (ready < env.phy[ch].plat[i].rise) ready = env.phy[ch].plat[i].rise;
-        lat = env.phy[ch].plat[i].poll - ready;
+        idn_nand_pkg::idn_nand_phy::plat_t p = env.phy[ch].plat[i];
+        idn_nand_pkg::idn_nand_phy::sect_t sc;
+        longint ready, lat, t_sect, bound;
+        if (!p.polled || !p.during || p.conf == t.opt[IDN_OPT_CACHE_PROG].code) continue;
+        ready = p.rise - p.busy + first_delay(t, p.conf);
+        if (ready < p.rise) ready = p.rise;
+        lat = p.poll - ready;
+        // The sector in progress when the die context sees R/B# high; the nominal time when
+        // the poll came before any further sector of that output ended.
+        t_sect = longint'(sec_cyc);
+        if (env.phy[ch].sect_at(p.xdie, ready + rb_sync, sc) && sc.last <= p.poll)
+          t_sect = sc.last - sc.first + 1;
+        bound = t_sect + longint'(t.tim[IDN_TIM_POLL_I]) + rb_sync;
         n++;
         if (lat > worst) worst = lat;
+        if (t_sect > worst_sect) worst_sect = t_sect;
         if (lat >= nominal) begin
-          // Data-out rate while the poll waited: below PHY_BEATS bytes per cycle when the
-          // receive path waited for credits.
           n_nom++;
-          $display(
-              "IDN-INFO poll_lat ch%0d die %0d: %0d cycles, %0d data bytes in %0d cycles before it",
-              ch, env.phy[ch].plat[i].die, lat,
-              env.phy[ch].plat[i].nb_poll - env.phy[ch].plat[i].nb_rise,
-              env.phy[ch].plat[i].last_pd - ready);
+          $display("IDN-INFO poll_lat ch%0d die %0d: %0d cycles, sector %0d cycles, bound %0d", ch,
+                   p.die, lat, t_sect, bound);
         end
-        // (i) At the first sector boundary after R/B# (sector areas counted from the start
-        // of the output; within the R/B# latency of a boundary, the one after it).
-        if (ready == env.phy[ch].plat[i].rise) begin
-          off = env.phy[ch].plat[i].nb_rise - env.phy[ch].plat[i].nb_x0;
-          next_b = env.phy[ch].plat[i].nb_x0 + (off / a_bytes + 1) * a_bytes;
-          if (next_b - env.phy[ch].plat[i].nb_rise <= longint'(8 * CFG.PHY_BEATS))
-            next_b += a_bytes;
-          // A status poll of a third die may take a boundary first (polls first, one job
-          // per boundary): one more sector per such poll, counted as delayed.
-          n_other = env.phy[ch].plat[i].st_poll - env.phy[ch].plat[i].st_rise;
-          if (n_other != 0) n_del++;
-          next_b += longint'(n_other) * a_bytes;
-          if (env.phy[ch].plat[i].nb_poll > next_b)
-            idn_env_log::err("poll_lat", $sformatf(
-                             "ch%0d die %0d (%02Xh, R/B# %0d): poll after %0d bytes, boundary %0d",
-                             ch,
-                             env.phy[ch].plat[i].die,
-                             env.phy[ch].plat[i].conf,
-                             env.phy[ch].plat[i].rise,
-                             env.phy[ch].plat[i].nb_poll - env.phy[ch].plat[i].nb_rise,
-                             next_b - env.phy[ch].plat[i].nb_rise
-                             ));
-        end
-        // (ii) From that boundary (the last data-out beat before the poll) within POLL_INT.
-        tail = env.phy[ch].plat[i].poll - ((env.phy[ch].plat[i].last_pd > ready) ?
-            env.phy[ch].plat[i].last_pd : ready);
-        if (tail >= longint'(t.tim[IDN_TIM_POLL_I]))
+        if (lat >= bound) begin
+          n_over++;
           idn_env_log::err("poll_lat", $sformatf(
-                           "ch%0d die %0d (%02Xh, R/B# %0d): poll %0d after the data, POLL_INT %0d",
+                           "ch%0d die %0d (%02Xh, R/B# %0d): poll %0d cycles after, bound %0d",
                            ch,
-                           env.phy[ch].plat[i].die,
-                           env.phy[ch].plat[i].conf,
-                           env.phy[ch].plat[i].rise,
-                           tail,
-                           t.tim[IDN_TIM_POLL_I]
+                           p.die,
+                           p.conf,
+                           p.rise,
+                           lat,
+                           bound
                            ));
+        end
       end
-      $display(
-          "IDN-MEASURE poll_lat ch%0d: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0d",
-          ch, n, worst, n_nom, nominal);
-      $display("IDN-INFO poll_lat ch%0d: %0d polls after a third die's poll at a boundary", ch,
-               n_del);
+      $display("IDN-MEASURE poll_lat ch%0d: %0d polls, worst %0d cycles, %0d not below %0d", ch, n,
+               worst, n_nom, nominal);
+      $display("IDN-MEASURE poll_lat ch%0d: %0d not below the measured bound, longest sector %0d",
+               ch, n_over, worst_sect);
       if (worst > worst_all) worst_all = worst;
       n_all += n;
       n_nom_all += n_nom;
+      n_over_all += n_over;
     end
     $display(
-        "IDN-MEASURE poll_lat: %0d polls, R/B# to poll worst %0d, %0d not below %0d + POLL_INT",
-        n_all, worst_all, n_nom_all, sec_cyc);
+        "IDN-MEASURE poll_lat: %0d polls, R/B# to poll worst %0d, %0d not below %0d + %0s + %0d",
+        n_all, worst_all, n_nom_all, sec_cyc, "POLL_INT", rb_sync);
+    $display("IDN-MEASURE poll_lat: %0d not below the measured sector + POLL_INT + %0d",
+             n_over_all, rb_sync);
     if (n_all == 0) idn_env_log::err("poll_lat", "no busy period ended during a data output");
   endtask
 endclass
