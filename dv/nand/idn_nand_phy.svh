@@ -256,11 +256,15 @@ class idn_nand_phy;
 
   // The first sector area of die x's page data output whose last beat is at or after cycle c
   // (the sector in progress at c, or the next one when c falls between two); 0 when none.
-  function bit sect_at(int x, longint c, output sect_t r);
+  // first, last: the cycles of its first and last beat.
+  function bit sect_at(int x, longint c, output longint first, output longint last);
     bit found = 0;
+    first = 0;
+    last  = 0;
     for (int i = slog.size() - 1; i >= 0 && slog[i].last >= c; i--) begin
       if (slog[i].die == x) begin
-        r = slog[i];
+        first = slog[i].first;
+        last  = slog[i].last;
         found = 1;
       end
     end

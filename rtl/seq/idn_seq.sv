@@ -217,16 +217,21 @@ module idn_seq #(
   // cycles. For T_RHW cycles (the bus cannot carry a write beat sooner anyway) another die's
   // data output is held back, so the next operation's start commands go first and its tR
   // overlaps the following data outputs.
-  logic [IDN_TIM_W-1:0] hold_q;
-  logic                 hold;
-  logic [        D-1:0] arb_req;
-  logic [        D-1:0] arb_short;
-  logic [        D-1:0] arb_poll;
-  logic [        D-1:0] arb_in;
-  logic                 arb_en;
-  logic [        D-1:0] ins_all;
-  logic [        D-1:0] ins_polls;
-  logic [        D-1:0] ins_starts;
+  logic [IDN_TIM_W-1:0]        hold_q;
+  logic                        hold;
+  logic [        D-1:0]        arb_req;
+  logic [        D-1:0]        arb_short;
+  logic [        D-1:0]        arb_poll;
+  logic [        D-1:0]        arb_in;
+  logic                        arb_en;
+  logic [        D-1:0]        ins_all;
+  logic [        D-1:0]        ins_polls;
+  logic [        D-1:0]        ins_oldest;
+  logic [        D-1:0]        ins_starts;
+  logic [        D-1:0]        pwait;  // poll requests
+  logic [        D-1:0]        pwait_q;
+  logic [        D-1:0]        parr;  // poll requests raised in this cycle
+  logic [        D-1:0][D-1:0] older_q;  // [j][i]: die j's poll request is older than die i's
 
   assign hold       = (hold_q != '0);
   assign arb_req    = req_valid & ~(req_long &{D{hold}});
@@ -247,6 +252,8 @@ module idn_seq #(
   // ARDY, which polls every POLL_INT with R/B# high, cannot hold the output), and then at
   // most one start (bus_ins_start_ok; none before an output's last sector): a start that
   // waits one more boundary adds one sector to an array time of thousands of cycles.
+  // The polls of one boundary go oldest request first: a die that has waited longer since
+  // its R/B# rose has less of its bound left (one sector's output plus POLL_INT).
   assign arb_en     = bus_idle && !rc_busy;
   assign arb_short  = arb_req & ~req_long;
   assign arb_poll   = arb_req & req_poll;
@@ -256,8 +263,38 @@ module idn_seq #(
   always_comb begin
     if (arb_en) arb_in = (arb_poll != '0) ? arb_poll : ((arb_short != '0) ? arb_short : arb_req);
     else if (bus_ins_open && !rc_busy)
-      arb_in = (ins_polls != '0) ? ins_polls : (bus_ins_start_ok ? ins_starts : '0);
+      arb_in = (ins_polls != '0) ? ins_oldest : (bus_ins_start_ok ? ins_starts : '0);
     else arb_in = '0;
+  end
+
+  // Age order of the poll requests (a D x D matrix, updated when a request is raised;
+  // simultaneous ones: the lower die first).
+  assign pwait = req_valid & req_poll;
+  assign parr  = pwait & ~pwait_q;
+  always_comb begin
+    for (int unsigned i = 0; i < D; i++) begin
+      ins_oldest[i] = ins_polls[i];
+      for (int unsigned j = 0; j < D; j++) begin
+        if ((j != i) && ins_polls[j] && older_q[j][i]) ins_oldest[i] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pwait_q <= '0;
+      older_q <= '0;
+    end else begin
+      pwait_q <= pwait;
+      for (int unsigned i = 0; i < D; i++) begin
+        for (int unsigned j = 0; j < D; j++) begin
+          if (j == i) older_q[j][i] <= 1'b0;
+          else if (parr[i] && parr[j]) older_q[j][i] <= (j < i);
+          else if (parr[i]) older_q[j][i] <= 1'b1;
+          else if (parr[j]) older_q[j][i] <= 1'b0;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -772,6 +809,11 @@ module idn_seq #(
   a_ins_poll_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid && !bus_idle && (ins_polls != '0) |-> req_poll[sel] && !bus_ins_pdone[sel]);
+  // The age order is a strict order: the oldest of the waiting polls is one die.
+  a_ins_oldest_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ins_polls != '0) |-> $onehot(
+      ins_oldest
+  ));
   a_ins_grant_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
   a_reset_wait_jres :

@@ -679,8 +679,11 @@ module idn_seq_bus #(
   end
 
 `ifndef SYNTHESIS
-  idn_chan_job_t ojob;  // the data output job, running or paused
-  assign ojob = paused_q ? xjob_q : job_q;
+  // The data output job, running or paused
+  logic [IDN_LDIE_W-1:0] ojob_ldie;
+  idn_chan_job_e ojob_jk;
+  assign ojob_ldie = paused_q ? xjob_q.ldie : job_q.ldie;
+  assign ojob_jk   = paused_q ? xjob_q.jk : job_q.jk;
   a_beat_ce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_beat |-> ce_en_q);
   a_rxd_room :
@@ -707,7 +710,7 @@ module idn_seq_bus #(
   a_ins_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acc_ins |-> idn_chan_ins_job(
       job_i
-  ) && (job_i.ldie != ojob.ldie) && (ojob.jk == CH_JOB_XFER) &&
+  ) && (job_i.ldie != ojob_ldie) && (ojob_jk == CH_JOB_XFER) &&
       (ins_start_ok_o || (job_i.jk == CH_JOB_POLL)));
   // Each die is polled once per boundary; at most one start per boundary.
   a_ins_poll_once :

@@ -1,20 +1,22 @@
-// chan_bus_poll: status polls and short starts of other dies run between the sectors of a
-// die's data output. Die 0 reads whole two-plane pages (t = T_MAX), one after the other.
-// Phase A: before die 0's read, die 1 programs one sector and (three dies or more) die 2
-// erases a block and die 3 reads, with busy times that end during die 0's output. Phases
-// B..: while die 0's output runs, a set features, a get features and a reset of one die
-// are issued to the other dies. Checks, from the PHY model's bus log and its poll latency
-// records: every short start's first command comes within one sector area of die 0's data
-// after it was issued and before die 0's output resumes for its last sector (inserted at
-// the next boundary); every status poll of a busy period that ended during die 0's output
-// comes within one sector area of data after the die's R/B# rise (or its first check, when
-// R/B# rose before it), and its time from then is below one sector's output time plus
-// POLL_INT plus the R/B# synchronizer latency (the requirement; the sector is the one in
-// progress when the sequencer sees R/B# high, its output time measured by the PHY model
-// from its first to its last data-out beat). CE# and timing rules are checked by the PHY
-// model; the scoreboard checks every read, program, erase and features result. The worst
-// R/B#-to-poll time is printed, with the counts above that bound and above the nominal one
-// (ceil(A / PHY_BEATS) cycles per sector).
+// chan_bus_poll: status polls and short starts of other dies run between the sectors of a die's
+// data output. Die 0 reads whole two-plane pages (t = T_MAX), one after the other. Phase A: before
+// die 0's read, die 1 programs one sector and (three dies or more) die 2 erases a block and die 3
+// reads, with busy times that end during die 0's output. Phases B..: while die 0's output runs, a
+// set features, a get features and a reset of one die are issued to the other dies. Last phase
+// (three dies or more): every other die erases a block with busy times that end within a few cycles
+// of each other during die 0's output, so that several polls fall due at one sector boundary.
+// Checks, from the PHY model's bus log and its poll latency records: every short start's first
+// command comes within one sector area of die 0's data after it was issued and before die 0's
+// output resumes for its last sector (inserted at the next boundary); every status poll of a busy
+// period that ended during die 0's output comes within one sector area of data after the die's R/B#
+// rise (or its first check, when R/B# rose before it), and its time from then is below one sector's
+// output time plus POLL_INT plus the R/B# synchronizer latency (the requirement; the sector is the
+// one in progress when the sequencer sees R/B# high, its output time measured by the PHY model from
+// its first to its last data-out beat). CE# and timing rules are checked by the PHY model; the
+// scoreboard checks every read, program, erase and features result. The worst R/B#-to-poll time is
+// printed, with the counts above that bound and above the nominal one (ceil(A / PHY_BEATS) cycles
+// per sector). Polls whose dies the sequencer sees ready in the same sector all run at that
+// sector's end (no page data between them).
 class idn_chan_test_bus_poll extends idn_chan_test;
   int unsigned sec_bytes;  // sector area of die 0's reads
   int unsigned sec_cyc;  // its data output time, ceil(A / PHY_BEATS) cycles
@@ -22,6 +24,7 @@ class idn_chan_test_bus_poll extends idn_chan_test;
   int unsigned n_chk;
   int unsigned n_over;  // polls later than the requirement
   int unsigned n_nom;  // polls not below the nominal bound (a sector at the full rate)
+  int unsigned n_shared;  // polls at a boundary shared with another die's poll
   // R/B# synchronizer latency of the sequencer chapter: the sequencer sees R/B# high four
   // cycles after the pin.
   localparam int unsigned RB_SYNC = 4;
@@ -54,9 +57,10 @@ class idn_chan_test_bus_poll extends idn_chan_test;
   function int unsigned check_polls(string what, int unsigned max_secs, bit chk_time, int d = -1,
                                     logic [7:0] code = 8'h00);
     int unsigned n = 0;
+    longint at_sect[longint];  // page data bytes before the poll, by its sector's first beat
     foreach (env.phy.plat[i]) begin
       idn_nand_phy::plat_t p = env.phy.plat[i];
-      idn_nand_phy::sect_t sc;
+      longint sc_first, sc_last;
       longint ready, lat, t_sect, bound;
       if (!p.polled || !p.during || p.conf == ctl.opt[IDN_OPT_CACHE_PROG].code) continue;
       ready = p.rise - p.busy + first_delay(p.conf);
@@ -66,8 +70,25 @@ class idn_chan_test_bus_poll extends idn_chan_test;
       // next one when that falls between two sectors); the nominal time when the poll came
       // before any further sector ended.
       t_sect = longint'(sec_cyc);
-      if (env.phy.sect_at(p.xdie, ready + RB_SYNC, sc) && sc.last <= p.poll)
-        t_sect = sc.last - sc.first + 1;
+      if (env.phy.sect_at(p.xdie, ready + RB_SYNC, sc_first, sc_last) && sc_last <= p.poll) begin
+        t_sect = sc_last - sc_first + 1;
+        // Every poll due in this sector runs at its end.
+        if (d < 0 && chk_time) begin
+          if (!at_sect.exists(sc_first)) begin
+            at_sect[sc_first] = p.nb_poll;
+          end else if (at_sect[sc_first] != p.nb_poll) begin
+            env.err($sformatf(
+                    "%s: die %0d (after %02Xh) polled %0d bytes away from a poll due in its sector",
+                    what,
+                    p.die,
+                    p.conf,
+                    p.nb_poll - at_sect[sc_first]
+                    ));
+          end else begin
+            n_shared++;
+          end
+        end
+      end
       bound = t_sect + longint'(ctl.tim[IDN_TIM_POLL_I]) + RB_SYNC;
       if (d < 0)
         $display(
@@ -276,6 +297,23 @@ class idn_chan_test_bus_poll extends idn_chan_test;
       env.err("set features: no status poll during die 0's output");
     if (check_polls("", 1, 1, rd, ctl.opt[IDN_OPT_RESET].code) != 1)
       env.err("reset: no status poll during die 0's output");
+    // Last phase: erases of every other die ending together during die 0's output.
+    if (ND >= 3) begin
+      env.phy.plat.delete();
+      n_shared = 0;
+      for (int d = 1; d < ND; d++) begin
+        // Later issue, shorter busy time: the ends come closer together.
+        env.phy.die[d].t_bers = 900 + out_cyc / 2 + (ND - d) * 20;
+        env.issue(mk(IDN_NOP_ERASE, d, 2'b01, 40 + d));
+      end
+      r0 = rd0(4);
+      run_read0(r0);
+      env.wait_idle();
+      void'(check_polls("chan_bus_poll erases", 1, 1));
+      if (n_shared == 0) env.err("erases: no two status polls at one sector boundary");
+      $display("IDN-INFO chan_bus_poll: %0d polls at a boundary shared with another poll",
+               n_shared);
+    end
     $display(
         "IDN-MEASURE chan_bus_poll: %0d polls, R/B# to poll worst %0d cycles, %0d not below %0s",
         n_chk, worst_lat, n_over, "the measured sector + POLL_INT + 4");

@@ -1,20 +1,19 @@
 // chan_bus_poll_rand: random variant of chan_bus_poll on fixed seeds. Random timings, random
-// back-pressure on every port, a slow buffer port (the receive FIFO fills and data-out waits
-// for credits inside sectors). Rounds: a random die reads a whole two-plane page at a random
-// t; before its output the other dies start programs, erases and reads whose busy times end
-// during it; during it they get set features, get features and resets at random sector
-// points; in some rounds a tag of the outputting read is aborted while its output is paused
-// for an inserted job. Each round checks, from the PHY model's records, that every status
-// poll of a busy period that ended during the output, and every short start issued during
-// it, came within ND - 1 sector areas of data, and that every such poll's R/B#-to-poll time
-// is below the output time of the sector in progress when the sequencer saw R/B# high (as
-// the PHY model measured it: waits for credits lengthen a sector) plus POLL_INT plus the
-// R/B# synchronizer latency (the requirement). Last: a channel reset while the output is
-// paused with an inserted poll: a die's erase hangs and times out while another die, whose cache program
-// waits for ARDY, is polled at every boundary; attempts with the timeout moved by a fraction
-// of a sector until the TIMEOUT event comes with the poll's CE# low. The reset must then
-// complete, the outputting read complete whole, and every die work afterwards. The
-// scoreboard checks every operation; the PHY model checks CE# and every timing.
+// back-pressure on every port, a slow buffer port (the receive FIFO fills and data-out waits for
+// credits inside sectors). Rounds: a random die reads a whole two-plane page at a random t; before
+// its output the other dies start programs, erases and reads whose busy times end during it; during
+// it they get set features, get features and resets at random sector points; in some rounds a tag
+// of the outputting read is aborted while its output is paused for an inserted job. Each round
+// checks, from the PHY model's records, that every status poll of a busy period that ended during
+// the output, and every short start issued during it, came within ND - 1 sector areas of data, and
+// that every such poll's R/B#-to-poll time is below the output time of the sector in progress when
+// the sequencer saw R/B# high (as the PHY model measured it: waits for credits lengthen a sector)
+// plus POLL_INT plus the R/B# synchronizer latency (the requirement). Last: a channel reset while
+// the output is paused with an inserted poll: a die's erase hangs and times out while another die,
+// whose cache program waits for ARDY, is polled at every boundary; attempts with the timeout moved
+// by a fraction of a sector until the TIMEOUT event comes with the poll's CE# low. The reset must
+// then complete, the outputting read complete whole, and every die work afterwards. The scoreboard
+// checks every operation; the PHY model checks CE# and every timing.
 class idn_chan_test_bus_poll_rand extends idn_chan_test_bus_poll;
   idn_chan_op_rec busy_rec[ND];
 

@@ -88,18 +88,26 @@ class idn_test_poll_lat extends idn_test_base;
       longint worst = 0, worst_sect = 0;
       int unsigned n = 0, n_nom = 0, n_over = 0;
       foreach (env.phy[ch].plat[i]) begin
-        idn_nand_pkg::idn_nand_phy::plat_t p = env.phy[ch].plat[i];
-        idn_nand_pkg::idn_nand_phy::sect_t sc;
+        longint sc_first, sc_last;
         longint ready, lat, t_sect, bound;
-        if (!p.polled || !p.during || p.conf == t.opt[IDN_OPT_CACHE_PROG].code) continue;
-        ready = p.rise - p.busy + first_delay(t, p.conf);
-        if (ready < p.rise) ready = p.rise;
-        lat = p.poll - ready;
-        // The sector in progress when the die context sees R/B# high; the nominal time when
-        // the poll came before any further sector of that output ended.
+        longint rise = env.phy[ch].plat[i].rise;
+        longint poll = env.phy[ch].plat[i].poll;
+        logic [7:0] conf = env.phy[ch].plat[i].conf;
+        int die = env.phy[ch].plat[i].die;
+        if (!env.phy[ch].plat[i].polled || !env.phy[ch].plat[i].during ||
+            conf == t.opt[IDN_OPT_CACHE_PROG].code)
+          continue;
+        ready = rise - env.phy[ch].plat[i].busy + first_delay(t, conf);
+        if (ready < rise) ready = rise;
+        lat = poll - ready;
+        // The sector in progress when the die context sees R/B# high (the next one when that
+        // falls between two); the nominal time when the poll came before any further sector
+        // of that output ended.
         t_sect = longint'(sec_cyc);
-        if (env.phy[ch].sect_at(p.xdie, ready + rb_sync, sc) && sc.last <= p.poll)
-          t_sect = sc.last - sc.first + 1;
+        if (env.phy[ch].sect_at(
+                env.phy[ch].plat[i].xdie, ready + rb_sync, sc_first, sc_last
+            ) && sc_last <= poll)
+          t_sect = sc_last - sc_first + 1;
         bound = t_sect + longint'(t.tim[IDN_TIM_POLL_I]) + rb_sync;
         n++;
         if (lat > worst) worst = lat;
@@ -107,16 +115,16 @@ class idn_test_poll_lat extends idn_test_base;
         if (lat >= nominal) begin
           n_nom++;
           $display("IDN-INFO poll_lat ch%0d die %0d: %0d cycles, sector %0d cycles, bound %0d", ch,
-                   p.die, lat, t_sect, bound);
+                   die, lat, t_sect, bound);
         end
         if (lat >= bound) begin
           n_over++;
           idn_env_log::err("poll_lat", $sformatf(
                            "ch%0d die %0d (%02Xh, R/B# %0d): poll %0d cycles after, bound %0d",
                            ch,
-                           p.die,
-                           p.conf,
-                           p.rise,
+                           die,
+                           conf,
+                           rise,
                            lat,
                            bound
                            ));
