@@ -62,8 +62,8 @@ Bus jobs
 
 A die context requests one of four jobs; the bus engine runs one job at a time and the
 channel bus carries only that job's die, except that a data output may pause at a sector
-boundary for one short job of another die (a status poll, a read start, or an erase, reset
-or features start; see below):
+boundary for short jobs of other dies (the status polls of every die whose poll is due,
+and at most one read start, or erase, reset or features start; see below):
 
 ==========  ==========================================================================
 Job         Content
@@ -121,15 +121,28 @@ into an inserted job.
   insertable requests and grants one in the same cycle. The outputting die requests
   nothing while its job runs, so the granted die is always another one. No request is
   issued in the grant cycle.
-* Order at one boundary: status polls first, then the starts (read and short starts
-  together), round robin within each class. A poll is short (four command and address
-  beats, ``T_WHR``, one byte, about 100 cycles with the CE# switches) and ends a finished
-  die's busy phase: the die's operation completes (its ``OP_DONE`` reaches the scheduler)
-  and its next operation can start; a read start that waits one more boundary adds one
-  sector's output (about 290 cycles) to a tR of thousands. Exception: a die whose poll was
-  the last job inserted goes after a waiting start with its next poll (a cache program
-  waiting for ARDY polls every ``POLL_INT`` with R/B# high, and would otherwise take every
-  boundary of the output).
+* Several jobs per boundary: the inserted jobs of one boundary run back to back. In the
+  result cycle of an inserted job (``B_DONE``) the bus engine offers the boundary again;
+  a job it takes there gets CE# under the usual rule (the previous inserted die's CE#
+  high, the next one's low), and the output resumes only when no job is taken. Each die
+  is polled at most once per boundary (a mask of the dies polled, ``ins_pdone``), and at
+  most one start (read or short start) runs per boundary (``ins_start_ok``, none before
+  the output's last sector). A boundary ends with the first data-out request of the next
+  sector: the output moves on by a sector after at most one poll per other die and one
+  start. After a resume, while the column change has not begun (or after its last beat),
+  the boundary stays open for the polls of dies not yet polled there (their R/B# was seen
+  during the CE# switch back), not for a start.
+* Order at one boundary: status polls first, oldest request first (an age matrix of the
+  dies' poll requests, set when a request is raised; requests raised in the same cycle:
+  the lower die first), then the start, round robin among the starts. A poll is short
+  (four command and address beats, ``T_WHR``, one byte, about 100 cycles with the CE#
+  switches) and ends a finished die's busy phase: the die's operation completes (its
+  ``OP_DONE`` reaches the scheduler) and its next operation can start; a read start that
+  waits one more boundary adds one sector's output (about 290 cycles) to a tR of
+  thousands. The oldest request goes first because its die has used more of its bound
+  (one sector's output plus ``POLL_INT`` from R/B#). A cache program waiting for ARDY polls
+  every ``POLL_INT`` with R/B# high; the poll mask keeps it to one poll per boundary, so it
+  cannot hold the output, and a start still runs after it at the same boundary.
 * Pause: the data output job is kept aside (its job register, the output state in
   ``idn_seq_runs`` and the walker's descriptors stay as they are). CE# of the outputting
   die goes high under the usual rule (every requested byte returned, ``T_CH`` since the
@@ -144,13 +157,12 @@ into an inserted job.
   state while CE# is high and another die is addressed). A pause taken while a column
   change waited for its first beat resumes with that change (06h form for two planes); a
   pause taken after a change's last beat issues the change again.
-* Bound: at most one job is inserted per boundary; after a resume another insert waits
-  until the first request of the next sector has been issued, so the outputting die
-  moves on at least one sector per inserted job. Starts are inserted only while at least
-  two sectors of the output are left (with one left a start waits less than a sector,
-  about what the pause costs in bus time); a status poll is inserted also at the boundary
-  before the last sector, so that a die's end of busy waits at most one sector. A start
-  that misses the last boundary runs right after the output.
+* Bound: per boundary at most one poll per other die and one start; after a resume no
+  start until the first request of the next sector has been issued. Starts are inserted
+  only while at least two sectors of the output are left (with one left a start waits less
+  than a sector, about what the pause costs in bus time); status polls are inserted also
+  at the boundary before the last sector, so that a die's end of busy waits at most one
+  sector. A start that misses the last boundary runs right after the output.
 * R/B# checks during a data output: a die that waits for a status poll checks its
   synchronized R/B# every cycle while a data output runs (running or paused), once the
   first check of its busy phase (``POLL_FIRST_x``) is past; a check costs no bus time.
@@ -185,49 +197,61 @@ then ``max(T_WHR, T_CCS)``), about 150 cycles for a read start at the reset timi
 against a sector's data output of about 290 (t = 72, datacenter).
 
 R/B#-to-poll time. With the R/B# checks above, a busy period that ends during another
-die's data output is polled after: the R/B# latency (``CH_RB_LAT``, four cycles), the wait
-for the next boundary (at most one sector's data output, ``ceil(A(t) / PHY_BEATS)``
-cycles at the full rate), and the CE# switch with ``T_RHW`` (about 50 cycles at the reset
-timings). The requirement set for it is one sector's output time plus ``POLL_INT``: 290 +
-64 = 354 cycles (datacenter, t = 72) and 134 + 64 = 198 (boot, t = 8) at the full rate.
-At the full rate it holds when the poll is the only job waiting for that boundary: the
-worst case, R/B# high just within the latency before a boundary, is about 4 + 290 + 50 =
-344 cycles (datacenter) and 4 + 134 + 50 = 188 (boot). It does not hold, by
-design, when another die's poll takes the boundary first (its busy period ended in the same
-sector): at most one job runs per boundary, so the second poll waits one more sector; a
-poll waits at most one boundary per other die of the channel. An insert under way at the
-R/B# edge delays the poll by the rest of that insert, the column change that resumes the
-output and the sector after it (the next boundary after a resume is that sector's end). When data-out waits for receive credits (the PHY adapter's receive FIFO drains
-slower than ``PHY_BEATS`` bytes per cycle), a sector's output takes longer than its data
-cycles, and so does the wait for the boundary.
+die's data output is polled after: the R/B# synchronizer latency (``CH_RB_LAT``, four
+cycles from the pin to the die context), the rest of the sector in progress when the die
+context sees R/B# high (a poll cannot go before that sector's end), the CE# switch with
+``T_RHW`` (about 50 cycles at the reset timings), and about 108 cycles for each other
+die's poll that goes first at that boundary (its CE# switch, four beats, ``T_WHR`` and the
+status byte; ``chan_bus_poll_dc``, last phase). An insert under way at the R/B# edge
+delays the poll only by the rest of that insert: the poll runs in the same pause, or at
+the boundary right after the CE# switch back.
+
+The requirement set for it is one sector's output time plus ``POLL_INT``. A sector's
+output time is read as the time its output actually took on the bus, from its first to
+its last data-out request beat (the PHY model measures it): when data-out waits for
+receive credits (the PHY adapter's receive FIFO drains slower than ``PHY_BEATS`` bytes per
+cycle), a sector takes longer than ``ceil(A(t) / PHY_BEATS)`` cycles, and the poll still
+cannot be inserted before its end. The bound checked for every poll is therefore ``T_s +
+POLL_INT + 4``, with ``T_s`` the measured output time of the sector in progress when the
+die context sees R/B# high (R/B# plus the four cycles of the synchronizer; the next sector
+when that moment falls between two sectors or in a pause), and 4 for the synchronizer. From
+R/B# to that sector's end is at most ``T_s + 4``. At the full rate ``T_s`` is 290 cycles
+(datacenter, t = 72) and 134 (boot, t = 8): nominal bounds 358 and 202. The bound holds
+for the first poll at a boundary (it comes about 50 cycles after the sector's end, below
+``POLL_INT``). It does not hold, by design, for a later poll at the same boundary when its
+die was seen ready within about the first 90 cycles of the sector (datacenter, reset
+timings): it comes about 108 cycles after the poll before it. Polls go oldest request
+first, so this hits only dies whose busy periods ended within that window of each other.
 
 Measured (PHY model poll records, from R/B# high, or the die's first check when later, to
-the 70h/78h command):
+the 70h/78h command; bound: measured sector + ``POLL_INT`` + 4, nominal: full-rate sector +
+``POLL_INT`` + 4):
 
 ============================  =====  =====  ================================================
 Test                          polls  worst  remark
 ============================  =====  =====  ================================================
-``chan_bus_poll_dc``          4      282    every poll at the first boundary (limit 354)
-``chan_bus_poll_boot``        3      163    every poll at the first boundary (limit 198)
-``chan_bus_poll_rand_dc``     13     278    random timings, slow buffer port; not checked
-``chan_bus_poll_rand_boot``   7      451    5 above 134 + POLL_INT: credit waits in sectors
-``top_poll_lat_boot``         16     350    every poll at the first boundary and within
-                                            POLL_INT of it; 5 not below 198: the sector's
-                                            output ran at 1.6 to 2.3 bytes per cycle
-``top_poll_lat_dc``           150    764    3 not below 354: one after a third die's poll
-                                            took its boundary (764); two with R/B# high
-                                            within its latency before a boundary and
-                                            credit waits in the next sector (375)
+``chan_bus_poll_dc``          7      302    none above the bound or the nominal 358; three
+                                            polls due in one sector at one boundary: 106,
+                                            204, 302
+``chan_bus_poll_boot``        3      163    none above the bound or the nominal 202
+``chan_bus_poll_rand_dc``     13     278    none above the bound or the nominal
+``chan_bus_poll_rand_boot``   7      451    none above the bound; 5 above the nominal
+                                            (slow buffer port: credit waits in sectors)
+``top_poll_lat_boot``         7      306    none above the bound; 2 above the nominal 202
+                                            (sectors of 386 and 431 cycles)
+``top_poll_lat_dc``           143    337    none above the bound or the nominal 358 (the
+                                            sectors waited for all at the full rate, 290)
 ============================  =====  =====  ================================================
 
 Top-level figures of the inserts: random 4 KiB reads, one per die (``top_acc_dq_dc``, run
-on this RTL), keep every channel's DQ bus between 81.2 % and 82.0 % busy over 20,000
-cycles (the specification asks for 80 %); two-plane 16 KiB cache reads across 32 dies
-(``top_acc_read_dc``, measured before status polls and short starts were inserted, not
-run again) delivered 28.02 bytes per cycle in the steady window (middle half of the data)
-and 26.28 over the whole run (the specification asks for 26). In both, a die's next read
-arrives while another die's output runs, and its tR overlaps that output. In the channel bench, where every die's next read is already queued
-(``chan_dq_busy``), the inserts cost bus time instead (see Interleaving).
+on this RTL, which lets several polls run at one boundary), keep every channel's DQ bus
+between 81.2 % and 82.0 % busy over 20,000 cycles (the specification asks for 80 %);
+two-plane 16 KiB cache reads across 32 dies (``top_acc_read_dc``, measured before status
+polls and short starts were inserted, not run again) delivered 28.02 bytes per cycle in the
+steady window (middle half of the data) and 26.28 over the whole run (the specification
+asks for 26). In both, a die's next read arrives while another die's output runs, and its
+tR overlaps that output. In the channel bench, where every die's next read is already
+queued (``chan_dq_busy``), the inserts cost bus time instead (see Interleaving).
 
 CE# and timing rules
 --------------------
@@ -586,12 +610,13 @@ Bus engine: beats only with CE# low; credits before data-out; descriptor queue r
 receive descriptors stable; walker idle at start; short returns only while waiting for
 them; job handshake; CE# die changes only while every CE# is high; an inserted job is an
 insertable job (poll, read start, short start) of another die taken during a data output,
-a poll when only one sector is left;
+a poll when only one sector is left; at most one poll per die and one start per boundary;
 no request, discard, descriptor take or cut while a data output is paused, and no credit,
 descriptor, walker start or transmit FIFO read by the inserted job; a resumed output
 issues a column change before its next data-out request. Sequencer: an inserted job is
-an insertable job that its die requests and is granted; while a poll of the first order
-class waits, the inserted job is such a poll; one grant at most. Timing counters: one beat kind per cycle, column change (E0h, or the
+an insertable job that its die requests and is granted; while a poll of a die not yet
+polled at the boundary waits, the inserted job is such a poll; the oldest waiting poll is
+one die; one grant at most. Timing counters: one beat kind per cycle, column change (E0h, or the
 last column beat of 85h) only on a command or address beat. Data output: descriptors taken
 only when offered, no request together with a command or address beat. Die context:
 pending register push only when empty; grants only with a request; job requests stable

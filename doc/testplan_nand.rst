@@ -50,7 +50,12 @@ Checks, each reported as an error with the cycle:
 It counts the cycles with any ``we`` or ``re`` beat (DQ busy) and those with data beats.
 ``+nand_trace`` prints every command and address cycle. With ``log_en`` set it keeps a bus
 log for the tests: every command cycle (die, opcode, cycle) and the first cycle of each
-burst of page data out (a burst ends with any write beat or chip enable change).
+burst of page data out (a burst ends with any write beat or chip enable change). With
+``sect_bytes`` set (the sector area of the reads under test) it logs every sector area of
+page data output, counted from the first byte of each output: its die and the cycles of
+its first and last data-out request beat, so that a test can read a sector's actual output
+time on the bus (longer than ``ceil(A / PHY_BEATS)`` cycles when data-out waits for
+receive credits) and find the sector in progress at a given cycle.
 
 A die's state lives in its die model, not in the chip enable: a die whose chip enable goes
 high during its data output keeps its output mode and column, and takes a change read
@@ -277,14 +282,21 @@ what it covers, then the requirement or specification item it measures.
   Die 0 reads whole two-plane pages at T_MAX; the other dies program one sector, erase and
   read with busy times that end during die 0's output, and during later outputs get a set
   features, a get features and a reset of one die (with two dies, one after the other).
-  From the PHY model's bus log and poll latency records: every short start (EFh, EEh, FFh)
-  comes within one sector area of die 0's data after it was issued and die 0 outputs data
-  after it (inserted at the next boundary); the status poll of every busy period that ends
-  during die 0's output (program, erase, set features, reset) comes within one sector area
-  of data after R/B# high (or the first check, when later), and its time from R/B# is below
-  one sector's output time plus ``POLL_INT`` (the requirement; worst printed). CE# and
-  timing rules by the PHY model, data and results by the scoreboard. Polls and short
-  starts between the sectors of a data output.
+  Last phase (three dies or more): every other die erases a block, with busy times that
+  end within a few cycles of each other during die 0's output. From the PHY model's bus
+  log, poll latency records and sector log: every short start (EFh, EEh, FFh) comes within
+  one sector area of die 0's data after it was issued and die 0 outputs data after it
+  (inserted at the next boundary); the status poll of every busy period that ends during
+  die 0's output (program, erase, set features, reset) comes within one sector area of data
+  after R/B# high (or the first check, when later), and its time from then is below the
+  output time of the sector in progress when the sequencer sees R/B# high (measured from
+  its first to its last data-out beat) plus ``POLL_INT`` plus the R/B# synchronizer latency
+  of four cycles (the requirement; worst printed, with the count above the nominal bound of
+  a full-rate sector); the polls whose dies are seen ready in one sector all come at that
+  sector's end, with no page data between them (at least one such shared boundary in the
+  last phase). CE# and timing rules by the PHY model, data and results by the scoreboard.
+  Polls and short starts between the sectors of a data output; several polls at one
+  boundary.
 ``chan_bus_poll_rand``
   Random variant on fixed seeds: random timings, back-pressure on every port and a slow
   buffer port (data-out waits for credits inside sectors), six rounds of a two-plane read
@@ -292,8 +304,9 @@ what it covers, then the requirement or specification item it measures.
   during it and set features, get features and resets at random sector points, in some
   rounds an abort of one of the read's tags while its output is paused for an inserted
   job. Each poll of a busy end during the output, and each short start issued during it,
-  comes within ``ND - 1`` sector areas of data (one boundary per other die); the R/B#-to-
-  poll time is reported only (credit waits lengthen sectors). Then a channel reset while
+  comes within ``ND - 1`` sector areas of data, every poll below the measured bound of
+  ``chan_bus_poll`` (credit waits lengthen sectors, and the bound with them; the count
+  above the nominal bound is printed). Then a channel reset while
   the output is paused with an inserted poll: a cache program waiting for ARDY is polled
   at every boundary while another die's erase hangs and times out (three dies or more;
   tries with the timeout moved until the TIMEOUT comes with the poll's CE# low); with two

@@ -119,11 +119,12 @@ top_reset_traffic_*         reset with commands in flight, then normal operation
 top_poll_lat_{dc,boot}      mixed program, read-back and erase streams on every die at
                             t = T_MAX: for every program or erase busy period that ends
                             during another die's data output, R/B# high (or the first check)
-                            to the status poll below one sector's output time plus POLL_INT:
-                            the poll at the first sector boundary (one more per status poll
-                            of a third die in between, counted) and within POLL_INT of it;
-                            the time is also reported against one sector at the full rate;
-                            data checked by the scoreboard
+                            to the status poll below one sector's output time plus POLL_INT
+                            plus the four-cycle R/B# synchronizer latency, for every poll,
+                            the sector's output time measured on the bus (first to last
+                            data-out beat of the sector in progress when the sequencer sees
+                            R/B# high); the count above the bound with a full-rate sector
+                            is also reported; data checked by the scoreboard
 top_acc_read_dc             acceptance 1: read throughput in bytes per core cycle
 top_acc_dq_dc               acceptance 2: DQ-busy fraction per channel over 20,000 cycles
 top_acc_codec_dc            acceptance 3: codec latency at t = 72 (72 errors and clean),
@@ -456,9 +457,11 @@ datacenter top; a family's forms run the same test class.
        | ``top_poll_lat_dc``: datacenter, make test-long
      - Mixed program, read and erase load on every die: R/B#-to-poll time of every busy
        period that ends during another die's data output, from the PHY models' poll
-       records (requirement: below one sector's output time plus POLL_INT; checked as the
-       poll at the first boundary and within POLL_INT of it, since a sector's output is
-       slower than PHY_BEATS bytes per cycle when data-out waits for receive credits).
+       records (requirement: below one sector's output time plus POLL_INT; checked for
+       every poll against the output time of the sector in progress when the sequencer sees
+       R/B# high, as measured on the bus, plus POLL_INT plus the four-cycle R/B#
+       synchronizer latency, since a sector's output is slower than PHY_BEATS bytes per
+       cycle when data-out waits for receive credits and a poll cannot go before its end).
 
    * - | ``top_acc_read_dc``: datacenter, make test-long
      - Acceptance 1: two-plane 16 KiB cache reads on all 32 dies, tR 4,000, 20 errors per
