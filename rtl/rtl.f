@@ -11,4 +11,5 @@
 -f rtl/rec/rec.f
 -f rtl/axi/axi.f
 -f rtl/fe/fe.f
+-f rtl/xor/xor.f
 

@@ -827,4 +827,71 @@ package idn_pkg;
   localparam logic [1:0] IDN_AXI_DECERR = 2'b11;
   localparam logic [1:0] IDN_AXI_INCR = 2'b01;
 
+  // ---------------------------------------------------------------------------------------
+  // XOR engine (parity across dies): command, stream, poison, read-out and status ports.
+  // The data word of the streams and of the read-out is the buffer word (buf_word_t); these
+  // structs carry the rest, whose widths do not depend on the configuration.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned IDN_XCTX_MAX = 4;  // XOR contexts, at most
+  localparam int unsigned IDN_XCTX_W = 2;  // context index
+  localparam int unsigned IDN_XCNT_W = IDN_TAG_W + 1;  // outstanding accumulates, 0..256
+
+  // XOR contexts of a configuration: four with eight channels (datacenter), one otherwise
+  // (boot). Each context holds one two-plane page of sector data.
+  function automatic int unsigned idn_xor_ctxs(idn_cfg_t c);
+    return (c.NUM_CH >= 8) ? IDN_XCTX_MAX : 1;
+  endfunction
+
+  // Command operations
+  typedef enum logic [1:0] {
+    IDN_XOR_ACC     = 2'd0,  // register an accumulate (count + 1); clear first if clear set
+    IDN_XOR_CLEAR   = 2'd1,  // all words of the context zero, poison and count reset
+    IDN_XOR_READOUT = 2'd2   // the context to the read-out stream (or one poisoned beat)
+  } idn_xor_op_e;
+
+  typedef struct packed {
+    idn_xor_op_e           op;
+    logic [IDN_XCTX_W-1:0] ctx;
+    logic                  clear;  // with IDN_XOR_ACC: the first accumulate of a stripe
+  } idn_xor_cmd_t;
+
+  // One stream word (beside its data word): sector i of the member page into sector i of
+  // the context; last marks the final word of one registered accumulate.
+  typedef struct packed {
+    logic [IDN_XCTX_W-1:0]  ctx;
+    idn_sect_t              sect;  // dense sector index p * SPP + i
+    logic [IDN_BWORD_W-1:0] word;  // data word within the sector
+    logic                   last;
+  } idn_xor_sw_t;
+
+  // Poison input: marks the context poisoned; cancel also ends one registered accumulate
+  // (count - 1) that sends no further word (an abort).
+  typedef struct packed {
+    logic [IDN_XCTX_W-1:0] ctx;
+    logic                  cancel;
+  } idn_xor_poison_t;
+
+  // One read-out beat (beside its data word). A poisoned context answers with one beat,
+  // poison and last set, and no data (the data word is zero).
+  typedef struct packed {
+    idn_sect_t              sect;
+    logic [IDN_BWORD_W-1:0] word;
+    logic                   last;
+    logic                   poison;
+  } idn_xor_ro_t;
+
+  // Per-context state as read in the status vector
+  typedef enum logic [1:0] {
+    IDN_XST_IDLE     = 2'd0,  // count zero, not poisoned
+    IDN_XST_ACC      = 2'd1,  // count non-zero, not poisoned
+    IDN_XST_POISONED = 2'd2   // poisoned (until the next clear)
+  } idn_xor_state_e;
+
+  typedef struct packed {
+    idn_xor_state_e        state;
+    logic                  busy;      // a clear or read-out of this context runs
+    logic                  cnt_zero;  // no outstanding accumulate
+    logic [IDN_XCNT_W-1:0] cnt;       // outstanding accumulates
+  } idn_xor_st_t;
+
 endpackage

@@ -1,0 +1,3 @@
+rtl/xor/idn_xor_ctx.sv
+rtl/xor/idn_xor_sweep.sv
+rtl/xor/idn_xor.sv
