@@ -18,8 +18,10 @@ Idaho-NFC NAND flash controller
    phy
    axi
    fe
+   xor
    integration
    testplan
    testplan_nand
    testplan_codec
    testplan_top
+   testplan_xor

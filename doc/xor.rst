@@ -1,0 +1,227 @@
+XOR engine
+==========
+
+The XOR engine (``idn_xor``) accumulates the sector data of the member pages of a stripe
+into a context, for parity across dies and for the rebuild of a lost page: the XOR of a
+stripe's surviving pages (data and parity) is the lost page. It holds the contexts in
+single-port RAM, takes two accumulate streams, clears and reads out contexts on command
+and keeps per context the count of outstanding accumulates and a poison flag. It is built
+as a unit with its own bench; its connection to the DMA's sector streams, the descriptor
+fields, the registers and the top level is not part of this release of the RTL (see
+Integration, below).
+
+The unit has three modules: ``idn_xor`` (input FIFOs, stream arbitration, the
+read-modify-write pipeline and the two RAM banks), ``idn_xor_ctx`` (command port, counts,
+poison flags, status vector) and ``idn_xor_sweep`` (clear and read-out sweeps, read-out
+FIFO).
+
+Contexts
+--------
+
+A context is one two-plane page of sector data, sector data only (no metadata, CRC or
+parity: a parity page is an ordinary page on flash, encoded with its own address tag, CRC
+and parity). Sector ``i`` of a member page goes into sector ``i`` of the context; sector
+indices are dense, ``p * SPP + i`` for sector ``i`` of plane ``p``, as in the DMA's events.
+The word of the context is the buffer word (``AXI_DW`` bits).
+
+============================  ======================  ======================
+Figure                        datacenter              boot
+============================  ======================  ======================
+contexts (``idn_xor_ctxs``)   4                       1
+sectors per context           32 (2 x 16)             8 (2 x 4)
+words per sector              16 of 512 bits          64 of 64 bits
+words per context ``CW``      512 (32 KiB)            512 (4 KiB)
+RAM                           128 KiB                 4 KiB
+banks                         2 x 1,024 x 512 bits    2 x 256 x 64 bits
+clear                         256 cycles              256 cycles
+============================  ======================  ======================
+
+The context count is a function of the configuration (``idn_xor_ctxs``: four with eight
+channels, one otherwise) until the configuration struct gains a field for it. The
+elaboration checks: a legal configuration, ``word_t`` of ``AXI_DW`` bits, words per sector
+(at least two) and sectors per page powers of two, one, two or four contexts.
+
+Ports
+-----
+
+The port structs are in ``idn_pkg`` (XOR engine block); the data words are the
+``buf_word_t`` of the configuration, passed as the type parameter ``word_t``.
+
+===================  ===========  ============================================================
+Port                 Direction    Content and handshake
+===================  ===========  ============================================================
+``cmd_i``            in           ``idn_xor_cmd_t``: ``op`` (``IDN_XOR_ACC``, ``IDN_XOR_CLEAR``,
+                                  ``IDN_XOR_READOUT``), ``ctx``, ``clear``; valid/ready
+``sw_i[2]``          in           ``idn_xor_sw_t``: ``ctx``, ``sect``, ``word``, ``last``, with
+                                  ``sw_data_i``; valid/ready; stream 0 program data as fetched,
+                                  stream 1 corrected read data as delivered
+``poison_i``         in           ``idn_xor_poison_t``: ``ctx``, ``cancel``; valid only, one per
+                                  cycle, always taken
+``ro_o``             out          ``idn_xor_ro_t``: ``sect``, ``word``, ``last``, ``poison``,
+                                  with ``ro_data_o``; valid/ready
+``st_o[NCTX]``       out          ``idn_xor_st_t``: ``state`` (``IDN_XST_IDLE``,
+                                  ``IDN_XST_ACC``, ``IDN_XST_POISONED``), ``busy``,
+                                  ``cnt_zero``, ``cnt`` (9 bits)
+===================  ===========  ============================================================
+
+Commands
+~~~~~~~~
+
+* ``IDN_XOR_ACC`` registers one accumulate: the count of the context rises by one in the
+  cycle after the handshake. Without ``clear`` it is taken at once, whatever the count.
+  With ``clear`` (the first accumulate of a stripe) the context is cleared first, as by
+  ``IDN_XOR_CLEAR``, then counted.
+* ``IDN_XOR_CLEAR`` writes zero to every word of the context and resets its poison flag.
+* ``IDN_XOR_READOUT`` sends the context to the read-out stream, word 0 of sector 0 first,
+  ``CW`` beats in context order with ``last`` on the final one. A context poisoned at the
+  handshake sends one beat with ``poison`` and ``last`` set and a zero data word, and no
+  data.
+
+A clear, an accumulate with clear and a read-out wait (``cmd_ready_o`` low) until the
+count of their context is zero, that is until every accumulate registered before them has
+written its last word or was cancelled, and until no other clear or read-out runs. The
+command port then holds its head: the integration presents such a command only when the
+context's ``cnt_zero`` is high (the engine reports it per context), so that a waiting
+parity program or read-out holds no other command. ``cmd_ready_o`` depends on the
+presented command (its operation and context), never ``cmd_valid_i`` on ``cmd_ready_o``.
+
+Streams
+~~~~~~~
+
+Each stream word XORs into the context word of the same context, sector and word index.
+The sender registers the accumulate with ``IDN_XOR_ACC`` before its first word and flags
+its final word with ``last``; the count falls by one when that word is written to the RAM.
+Words of one accumulate come on one stream, in any order (the DMA's program data returns
+per request in any order); only the ``last`` word must be the final one of its accumulate.
+The engine keeps each stream's order, so when the count of a context is zero every word of
+its registered accumulates is in the RAM. XOR
+commutes, so the accumulates of one context may complete in any order. The engine never
+drops or reorders a stream's words; both streams may address the same context word in the
+same cycles (Read-modify-write, below).
+
+Poison
+~~~~~~
+
+A poison input marks its context poisoned: an uncorrectable member read, an AXI error on
+an accumulating program's fetch, or the abort of an accumulate. With ``cancel`` set it
+also ends one registered accumulate that sends no further word (count minus one): an abort,
+or a program whose fetch failed before its last word. Poison stays until the next clear
+(or accumulate with clear); a poison in the cycle of that clear's handshake still sets the
+flag. Reset marks every context poisoned, with count zero: the RAM content is undefined
+until the first clear.
+
+State
+~~~~~
+
+``st_o`` is read as a register: per context ``state`` is ``POISONED`` when the flag is
+set, otherwise ``ACC`` while the count is non-zero, otherwise ``IDLE``; ``busy`` is high
+while a clear or read-out of the context runs (from the cycle after the command's
+handshake until the last row is cleared, or the last word read is in the read-out FIFO); ``cnt`` and ``cnt_zero`` are the count. A count over
+``NUM_TAGS`` or below zero is an assertion failure (more accumulates than tags, a last word
+or cancel without an accumulate).
+
+Banking
+-------
+
+A read-modify-write stream at one word per cycle needs one RAM read and one RAM write in
+every cycle: the read of the word entering the pipeline and the write of the word leaving
+it. A single-port macro does one of the two, so the context RAM is two banks: bank ``b``
+holds the context words whose data word index has bit 0 equal to ``b``, at row
+``ctx * CW / 2 + k / 2`` for context word ``k = sect * WORDS + word`` (shifts only: every
+size is a power of two).
+
+The pipeline writes a word three cycles after it reads it (stage S0 reads, S3 writes).
+A stream's words of one sector in order, ``w, w + 1, ...``, are read in S0 while S3 writes
+the word three places earlier, ``w - 3``, whose bit 0 differs: the odd distance puts the
+read and the write of every cycle into different banks, so in-order words never wait. Any
+word whose bank is the one S3 writes in that cycle waits (or the other stream's word goes);
+that happens only for out-of-order words, for a switch between the streams, and for a word
+three places after a word of the same bank. The two streams together therefore move one
+word per cycle at most: four RAM accesses per cycle would need four banks and still collide
+on arbitrary addresses.
+
+Each bank is one ``idn_ram_sp`` of ``NCTX * CW / 2`` rows: 1,024 x 512 bits (datacenter;
+with the ASAP7 macros, ``fakeram7_256x256`` tiles, two columns by four rows per bank) and
+256 x 64 bits (boot; ``fakeram7_256x32`` tiles, two columns).
+
+Read-modify-write
+-----------------
+
+Each stream enters a two-entry FIFO (ready from state only: a stream that sends one word
+per cycle is never stalled by the FIFO while it is drained every cycle). Four stages:
+
+* S0: one head word is chosen and its bank read. A stream goes first for up to 16 words in
+  a row while both have a word that may go, then the other stream goes first: neither waits
+  longer than 16 words. A head waits while a clear or read-out is pending or runs, and while
+  S3 writes its bank.
+* S1: the RAM word is registered (the macro output is not used in the same cycle as the
+  XOR). The forwarding matches for S2 are formed here: the word in S2 will be in S3, the
+  word in S3 in S4, when this word is in S2.
+* S2: the data word XORs into the old word. The RAM read of this word missed the writes of
+  the two words issued just before it (in S3 and S4 now): the old word is the S3 result if
+  that word has the same address, else the S4 result (the word written in the previous
+  cycle) if it matches, else the RAM word. A word three places before has the same bank as
+  a same-address word and so never issues three cycles before it. So two streams on one
+  context word, and one stream repeating a word at any distance, accumulate every word
+  exactly once, in issue order.
+* S3: the result is written; the last word of an accumulate lowers its context's count.
+
+A word taken at cycle ``c`` issues at ``c + 1`` at the earliest and is written at
+``c + 4``; the count falls at ``c + 5``.
+
+Timing at 400 MHz: S0 is a two-way choice from registered FIFO heads and the registered S3
+bank; the RAM data is registered before the XOR; S2 is a 3:1 word mux on registered select
+bits and a 512-bit XOR, then a register; S3 writes from a register.
+
+Sweeps
+------
+
+A clear, accumulate with clear or read-out starts a sweep at its handshake. The sweep first
+waits for the pipeline to empty (stream words are held from the cycle after the handshake
+on, so at most three cycles), then owns both banks:
+
+* A clear writes zero to one row of each bank per cycle: ``CW / 2`` cycles (256 in both
+  configurations); ``xor_clear_dc`` and ``xor_clear_boot`` measure 258 cycles from the
+  command's handshake to the first cycle the bench samples ``busy`` low (the drain, the
+  256 rows and the bench's sampling at the falling edge).
+* A read-out reads one word per cycle, alternating the banks, into a four-entry output
+  FIFO; a word is read only while the FIFO has room for the words held, the word in flight
+  and this one, so the consumer's back-pressure never loses a word. With the consumer
+  always ready ``xor_tput_dc`` and ``xor_tput_boot`` measure the last of the ``CW`` (512)
+  beats 515 cycles after the command's handshake.
+
+Streams of other contexts wait while a sweep runs (both banks are the sweep's): a clear
+holds them ``CW / 2`` cycles, a read-out ``CW`` cycles or longer under back-pressure.
+
+Throughput
+----------
+
+Measured by ``xor_tput_dc`` and ``xor_tput_boot`` (cycles of the bench's handshakes):
+
+* one stream, two member pages back to back (1,024 words): 1,024 cycles from the first to
+  the last handshake, no stall cycle; the other stream alone: 512 words in 512 cycles;
+* both streams at once, one page each (1,024 words): 1,024 cycles (one word per cycle in
+  total; each stream is back-pressured to half its rate);
+* read-out: 512 beats, the last 515 cycles after the command's handshake.
+
+Assertions
+----------
+
+At the end of each module: stream and command words held stable while waiting, context,
+sector and word indices in range, the grant one-hot, the read and the write of one cycle in
+different banks, no stream word in the banks during a sweep, the read-out FIFO never full
+at a returning word, the read-out beat stable under back-pressure, a sweep started only
+while idle, counts neither below zero nor above ``NUM_TAGS``.
+
+Integration
+-----------
+
+Not part of this release of the RTL, and not wired into ``idn_top``: the DMA taps (program
+data as written into its slot, corrected read data as delivered, both as ``idn_xor_sw_t``
+words with the context of the command), the descriptor fields (context index, XOR
+operation, clear flag), the parity program (read-out into the reserved program slots
+instead of the host fetch) and the read-out to host memory through the scatter list, the
+per-context wait of a parity program or read-out on ``cnt_zero`` in the front end or
+scheduler (only that command waits, not its ring), the poison sources, the
+context-poisoned completion status, the registers of ``st_o``, and the top-level rebuild
+tests with their reference-model and scoreboard support.
