@@ -46,6 +46,11 @@ Test               What it checks
 ``xor_tput``       one stream at one word per cycle with no stall (two pages: 1,024 words in
                    1,024 cycles), each stream alone, both streams together (at most 2 ``CW`` + 8
                    cycles), read-out of ``CW`` beats within ``CW + 6`` cycles of the handshake
+``xor_random``     24 random operations on random contexts: accumulates of member pages with
+                   their words in random order (last on the final word sent), with and without
+                   clear, partial accumulates aborted by a cancel, poisons, clears and
+                   read-outs; 10 and 20 % idle cycles on the streams, 30 % read-out
+                   back-pressure; status and read-out of every context at the end
 =================  ===========================================================================
 
 Not in the bench: the engine's connection to the DMA, front end, registers and top level,

@@ -21,6 +21,9 @@
 //               accumulate and read-out again.
 //   xor_tput    one word per cycle on one stream with no stall (measured in cycles), read-out
 //               at one word per cycle, both streams together.
+//   xor_random  random accumulates with their words in random order, with and without
+//               clear, aborts, poisons, clears and read-outs on every context, idle cycles on
+//               the streams and back-pressure on the read-out.
 class xor_test;
   virtual idn_xor_if vif;
   string             name;
@@ -516,6 +519,57 @@ class xor_test;
     readout(0, took);
   endtask
 
+  // A member page with its words in random order; last on the final word sent.
+  function void shuffled_page(int unsigned stream, int unsigned ctx);
+    xor_item_t its[$];
+    for (int s = 0; s < SECTS; s++) begin
+      for (int w = 0; w < DWORDS; w++) its.push_back(item(ctx, s, w, 1'b0));
+    end
+    its.shuffle();
+    its[its.size()-1].last = 1'b1;
+    foreach (its[i]) str[stream].q.push_back(its[i]);
+  endfunction
+
+  task wait_stream(int unsigned i);
+    while (!str[i].empty() || vif.sw_valid[i]) @(negedge vif.clk);
+  endtask
+
+  task t_random();
+    longint unsigned at;
+    longint unsigned took;
+    str[0].idle_pct = 10;
+    str[1].idle_pct = 20;
+    sink.busy_pct   = 30;
+    for (int c = 0; c < NCTX; c++) clear(c, at);
+    for (int n = 0; n < 24; n++) begin
+      int unsigned c = $urandom_range(NCTX - 1);
+      int unsigned i = $urandom_range(1);
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3: begin  // accumulate a member page, words in random order
+          acc(c, $urandom_range(7) == 0);
+          shuffled_page(i, c);
+        end
+        4: begin  // a partial accumulate aborted after its words
+          acc(c);
+          for (int k = 0; k < 1 + $urandom_range(DWORDS); k++) begin
+            str[i].q.push_back(item(c, $urandom_range(SECTS - 1), $urandom_range(DWORDS - 1), 1'b0
+                               ));
+          end
+          wait_stream(i);
+          poison(c, 1'b1);
+        end
+        5: poison(c, 1'b0);
+        6: clear(c, at);
+        default: readout(c, took);
+      endcase
+    end
+    wait_streams();
+    check_status("after the random operations");
+    readout_all();
+  endtask
+
   task run();
     if (!$value$plusargs("test=%s", test)) test = name;
     reset_dut();
@@ -528,6 +582,7 @@ class xor_test;
       "xor_count": t_count();
       "xor_reset": t_reset();
       "xor_tput": t_tput();
+      "xor_random": t_random();
       default: sb.fail($sformatf("unknown test %s", test));
     endcase
     check_status("end of test");
