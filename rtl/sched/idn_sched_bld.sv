@@ -141,10 +141,15 @@ module idn_sched_bld
   assign cancel    = (st_q != B_IDLE) && (chan_tmo_i[ch_of_die] || rst_q[ch_of_die]);
   assign cancel_o  = cancel ? (NUM_DIES'(1) << die_q) : '0;
 
+  // The store request depends on the build state only. Assigned apart from the state
+  // update, so that the synthesis does not merge it into the state's multiplexer, whose
+  // inputs include the candidate taken in this cycle (the store grant reaches the program
+  // fetch and the reservation response, which act on the dies in their own cycle).
+  assign ram_req_o = (st_q == B_RD0) || (st_q == B_RD1);
+  assign ram_tag_o = (st_q == B_RD1) ? c_q.tag[1] : c_q.tag[0];
+
   always_comb begin
-    st_d      = st_q;
-    ram_req_o = 1'b0;
-    ram_tag_o = c_q.tag[0];
+    st_d = st_q;
     case (st_q)
       B_IDLE: begin
         if (take) begin
@@ -152,14 +157,11 @@ module idn_sched_bld
         end
       end
       B_RD0: begin
-        ram_req_o = 1'b1;
         if (ram_gnt_i) begin
           st_d = c_q.merged ? B_RD1 : B_WAIT;
         end
       end
       B_RD1: begin
-        ram_req_o = 1'b1;
-        ram_tag_o = c_q.tag[1];
         if (ram_gnt_i) begin
           st_d = B_WAIT;
         end

@@ -8,7 +8,8 @@
 //   offers one read reservation and one candidate operation at a time to the shared logic.
 // Latency: a command inserted in cycle n is visible to reservation and dispatch in n+1; a
 //   take (reservation, program, candidate) in cycle n acts on the entries in n+1 (no offer
-//   in n+1), so no take pulse reaches the entry array or the CAM in its grant cycle.
+//   in n+1), so no take pulse reaches the entry array or the CAM in its grant cycle. The
+//   read or retry reservation offer is registered: chosen in n, offered in n+1.
 // Handshakes: res_valid_o/cand_valid_o are requests taken by one-cycle take pulses (the
 //   taker takes them in the cycle it grants them); issued_i marks the channel accepting the
 //   operation taken last; cut_valid_o/cut_ready_i a request taken in the cycle it is
@@ -112,6 +113,14 @@ module idn_sched_die
   // the reservation unit and the share, and only decides whether a ready read waits
   // (bounded) to carry cache, so the candidate does not depend on it in the same cycle.
   logic res_defer_q;
+  // The read or retry reservation offer, registered: chosen by the selection in n from the
+  // entries and die state of n, offered to the share and the reservation unit in n+1, so
+  // their choice across the dies starts from registers. The offer is dropped when it is
+  // taken, when an abort names its read, and on a channel timeout or reset done; otherwise
+  // nothing of n changes it (see the offer register below).
+  logic off_v_q, off_rt_q, off_has_p_q;
+  logic [EW-1:0] off_r_q, off_p_q;
+  logic [IDN_SECT_W:0] off_cnt_q;
   logic [CRED_W-1:0] owed_q, owed_d;
 
   // ---------------------------------------------------------------------------------------
@@ -130,7 +139,8 @@ module idn_sched_die
   sch_cand_t rt_cand;
   logic [IDN_SECT_W:0] rt_cnt;
   logic [EW-1:0] res_r, res_p;
-  logic res_has_p, res_rt_want;
+  logic res_has_p, res_rt_want, res_want;
+  logic [IDN_SECT_W:0] res_cnt;
   sch_dst_t dst;
   sch_dst_t dst_v;  // die state as the selection sees it: a take in flight counts as done
   logic quiet_sel;
@@ -194,8 +204,8 @@ module idn_sched_die
       .ent_prog_ok_o  (ent_prog_ok_o),
       .ent_prog_ab_o  (ent_prog_ab_o),
       .ent_rd_hold_o  (ent_rd_hold_o),
-      .res_valid_o    (res_valid_o),
-      .res_cnt_o      (res_cnt_o),
+      .res_valid_o    (res_want),
+      .res_cnt_o      (res_cnt),
       .res_rt_want_o  (res_rt_want),
       .res_r_o        (res_r),
       .res_p_o        (res_p),
@@ -207,8 +217,9 @@ module idn_sched_die
   );
 
   // A take in flight: the candidate is being built, the reservation is outstanding. The
-  // retry sequence sees the die as not quiet while a read reservation is in flight (its
-  // read does not hold slots in the entry array yet).
+  // retry sequence sees the die as not quiet while a read reservation is offered or in
+  // flight (its read does not hold slots in the entry array yet): an offer of the register
+  // may be taken in this cycle.
   always_comb begin
     dst_v      = dst;
     dst_v.pres = dst.pres || cand_tk_q;
@@ -218,7 +229,60 @@ module idn_sched_die
     end
   end
 
-  assign quiet = quiet_sel && !res_tk_q;
+  assign quiet = quiet_sel && !res_tk_q && !off_v_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Reservation offer register. The offer of cycle n is taken in n+1 at the earliest and
+  // acts on the entries in n+2. It stays valid: its reads are queued and not aborted in n
+  // (the selection offers no marked entry, and an abort in n drops the offer), and only
+  // its own take moves a queued read on (a take in flight offers nothing, so no second
+  // offer of the die is taken in between). An abort in the take cycle n+1 marks the read,
+  // which the take then keeps running, as when abort and take fall into one cycle. A
+  // channel timeout or reset done drops the offer; the selection offers no read in reset.
+  // ---------------------------------------------------------------------------------------
+  logic [N_ENT-1:0] ab_hit;
+  logic             off_kill;
+
+  always_comb begin
+    for (int i = 0; i < N_ENT; i++) begin
+      ab_hit[i] = abort_valid_i && (ent_q[i].tag == abort_tag_i);
+    end
+  end
+
+  assign off_kill = chan_tmo_i || chan_rst_done_i ||
+                    (!res_rt_want && (ab_hit[res_r] || (res_has_p && ab_hit[res_p])));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      off_v_q  <= 1'b0;
+      off_rt_q <= 1'b0;
+    end else begin
+      off_v_q  <= res_want && !res_take_i && !off_kill;
+      off_rt_q <= res_rt_want;
+    end
+  end
+
+  // The offered entries index the entry array: reset although only used with off_v_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      off_r_q     <= '0;
+      off_p_q     <= '0;
+      off_has_p_q <= 1'b0;
+    end else if (res_want) begin
+      off_r_q     <= res_r;
+      off_p_q     <= res_p;
+      off_has_p_q <= res_has_p;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_want) begin
+      off_cnt_q <= res_cnt;
+    end
+  end
+
+  assign res_valid_o = off_v_q;
+  assign res_cnt_o   = off_cnt_q;
 
   // ---------------------------------------------------------------------------------------
   // CUT output: the first entry waiting to report its CUT
@@ -582,9 +646,9 @@ module idn_sched_die
   end
 
   assign rel_valid_o = rel_v_q;
-  assign rel_o       = rel_q;
+  assign rel_o = rel_q;
 
-  assign idle_o      = (v_vec == '0) && !rt_act && !dst_v.pres && !dst_v.res_out && !pt_q;
+  assign idle_o = (v_vec == '0) && !rt_act && !dst_v.pres && !dst_v.res_out && !pt_q && !off_v_q;
 
   // ---------------------------------------------------------------------------------------
   // Registers
@@ -633,7 +697,7 @@ module idn_sched_die
         pt_drop_q <= ent_q[prog_take_ent_i].abrt;
       end
       if (res_take_i) begin
-        res_tk_rt_q <= res_rt_want;
+        res_tk_rt_q <= off_rt_q;
       end
     end
   end
@@ -652,10 +716,10 @@ module idn_sched_die
       res_e0_q   <= '0;
       res_e1_q   <= '0;
       res_pair_q <= 1'b0;
-    end else if (res_take_i && !res_rt_want) begin
-      res_e0_q   <= res_r;
-      res_e1_q   <= res_p;
-      res_pair_q <= res_has_p;
+    end else if (res_take_i && !off_rt_q) begin
+      res_e0_q   <= off_r_q;
+      res_e1_q   <= off_p_q;
+      res_pair_q <= off_has_p_q;
     end
   end
 `ifndef SYNTHESIS
@@ -705,7 +769,16 @@ module idn_sched_die
                                                    (ent_q[cand_o.ent0].st != ES_QUEUED));
   a_abrt_not_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    res_valid_o && !res_rt_want |-> !ent_q[res_r].abrt && (!res_has_p || !ent_q[res_p].abrt));
+    res_valid_o && !off_rt_q |-> !ent_q[off_r_q].abrt && (!off_has_p_q || !ent_q[off_p_q].abrt));
+  // The registered offer is still valid when it may be taken: its reads are queued, and a
+  // retry offer is still wanted by the sequence; nothing else of the die is in flight.
+  a_offer_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_valid_o |-> (off_rt_q ? rt_res_want :
+                                ((ent_q[off_r_q].st == ES_QUEUED) &&
+                                 (ent_q[off_r_q].kind == IDN_NOP_READ) &&
+                                 (!off_has_p_q || (ent_q[off_p_q].st == ES_QUEUED)))) &&
+                    !res_tk_q && !dst.res_out && !dst.in_reset);
   a_owed_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q) <= N_ENT);
   a_rel_room :

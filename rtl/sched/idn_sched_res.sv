@@ -181,8 +181,18 @@ module idn_sched_res
   assign pick_rd = free_slot && rd_fit && !pick_prog;
   assign pq_pop = pick_prog || pq_stale || pq_drop;
 
-  assign rd_take_o = pick_rd ? (NUM_DIES'(1) << rdh_die_q) : '0;
-  assign prog_take_o = (pick_prog || pq_drop) ? (NUM_DIES'(1) << pq_head.die) : '0;
+  // The take and done pulses select their die by a compare per die, not by a shift: the
+  // synthesis shares shifters whose uses exclude each other (a take needs a free port, a
+  // done an outstanding request), and one shared shifter would make the done pulses, which
+  // act on the die's entries and block CAM in their own cycle, wait for this cycle's choice
+  // across all dies.
+  for (genvar d = 0; d < NUM_DIES; d++) begin : g_pulse
+    localparam logic [DW-1:0] D = DW'(d);
+    assign rd_take_o[d]   = pick_rd && (rdh_die_q == D);
+    assign prog_take_o[d] = (pick_prog || pq_drop) && (pq_head.die == D);
+    assign rd_done_o[d]   = rsp_take && !cur_prog_q && (cur_die_q == D);
+    assign prog_done_o[d] = rsp_take && cur_prog_q && (cur_die_q == D);
+  end
   assign prog_take_ent_o = pq_head.ent;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -248,8 +258,6 @@ module idn_sched_res
   assign res_rsp_ready_o = wait_q && (!cur_prog_q || fq_ready);
   assign rsp_take        = res_rsp_valid_i && res_rsp_ready_o;
   assign head_o          = res_rsp_i.head_slot;
-  assign rd_done_o       = (rsp_take && !cur_prog_q) ? (NUM_DIES'(1) << cur_die_q) : '0;
-  assign prog_done_o     = (rsp_take && cur_prog_q) ? (NUM_DIES'(1) << cur_die_q) : '0;
   assign prog_done_ent_o = cur_ent_q;
   assign fq_in           = '{tag: cur_tag_q, head: res_rsp_i.head_slot};
 
