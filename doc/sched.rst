@@ -123,6 +123,36 @@ Structure
   cycle. In the cycle after a take the die offers nothing of the kind taken (the take counts
   as a candidate being built or a reservation outstanding), and neither taker could take it
   then (the builder builds one operation at a time, the port holds one request); asserted.
+* **Reservation offers are registered**: a die's read or retry reservation offer (its
+  valid and sector count, which the channel share and the reservation unit read, and the
+  offered read, its partner and whether it is the retry's, which the die keeps) is chosen by
+  the selection in cycle n from the entries and die state of n and held in a register in
+  the die engine; the share and the reservation unit see it in n+1. Their choice across the
+  dies, and with it every take pulse, therefore starts from registers, not from a die's
+  selection logic (whose reservation choice alone is more than half the clock period). An
+  offer registered in n and taken in n+1 is still valid then: its reads were queued,
+  eligible and not aborted in n, and a queued read leaves ``QUEUED`` only by its own take,
+  which acts in n+2. The register drops the offer in the cycle it is taken (in the next
+  cycle the take is in flight and the die offers nothing, as above), in a cycle in which an
+  abort names one of its reads (the read is marked and cut in the next cycle, so it must
+  not be taken then), and on a channel timeout or reset done (the selection offers no read
+  during the reset). An abort in the take cycle marks the read, which the take then keeps
+  running, as when abort and take fall into one cycle. A retry offer is valid while the
+  sequence waits for its reservation, which only the reservation's response or a reset done
+  ends. The retry sequence sees the die as not quiet while an offer is registered (it may be
+  taken in that cycle), so no read is reserved after the sequence took the die. The cost is
+  one cycle from a read becoming eligible to its offer; the reservation port's round trip
+  is unchanged, and the other dies' offers wait in their registers meanwhile. Asserted: a
+  registered offer names queued reads (or a retry reservation the sequence still wants),
+  and is never present while a take of the die is in flight or a reservation of the die is
+  outstanding, nor, as a read offer, while its channel is in reset (the retry's own
+  reservation may be offered then, as before).
+* **Pulses select their die by compares**: the reservation unit decodes the die of a take
+  or done pulse by one compare per die, not by a shift. The synthesis shares shifters whose
+  uses exclude each other, and one shifter shared by the takes (port free) and the done
+  pulses (request outstanding) made the done pulses, which act on the entries and the block
+  CAM in their own cycle, wait for the cycle's reservation choice across all dies. The
+  builder's command store request likewise depends on its state register only.
 * **Block CAM**: in the cycle a command is accepted, its die engine compares it with all of
   its entries (queued and in flight) and records a dependency on every older entry to the same
   block with an overlapping plane mask. Reset, read ID, read status, set and get features are

@@ -262,22 +262,20 @@ module idn_sched_die
     end
   end
 
-  // The offered entries index the entry array: reset although only used with off_v_q.
+  // The offered entries index the entry array, and the share compares the count with its
+  // channel's room whether or not the die offers (its priority is a level): reset although
+  // only used with off_v_q.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       off_r_q     <= '0;
       off_p_q     <= '0;
       off_has_p_q <= 1'b0;
+      off_cnt_q   <= '0;
     end else if (res_want) begin
       off_r_q     <= res_r;
       off_p_q     <= res_p;
       off_has_p_q <= res_has_p;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (res_want) begin
-      off_cnt_q <= res_cnt;
+      off_cnt_q   <= res_cnt;
     end
   end
 
@@ -770,15 +768,17 @@ module idn_sched_die
   a_abrt_not_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_valid_o && !off_rt_q |-> !ent_q[off_r_q].abrt && (!off_has_p_q || !ent_q[off_p_q].abrt));
-  // The registered offer is still valid when it may be taken: its reads are queued, and a
-  // retry offer is still wanted by the sequence; nothing else of the die is in flight.
+  // The registered offer is still valid when it may be taken: its reads are queued (a retry
+  // offer: the sequence still wants it), nothing of the die is in flight or outstanding,
+  // and a read offer is never present in a channel reset (a retry offer may be, as before).
   a_offer_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_valid_o |-> (off_rt_q ? rt_res_want :
                                 ((ent_q[off_r_q].st == ES_QUEUED) &&
                                  (ent_q[off_r_q].kind == IDN_NOP_READ) &&
-                                 (!off_has_p_q || (ent_q[off_p_q].st == ES_QUEUED)))) &&
-                    !res_tk_q && !dst.res_out && !dst.in_reset);
+                                 (!off_has_p_q || (ent_q[off_p_q].st == ES_QUEUED)) &&
+                                 !dst.in_reset)) &&
+                    !res_tk_q && !dst.res_out);
   a_owed_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q) <= N_ENT);
   a_rel_room :
