@@ -129,6 +129,17 @@ module idn_sched_bld
   assign take        = gnt != '0;
   assign cand_take_o = gnt;
 
+  // The candidate taken, selected by the one-hot grant (an AND-OR): the die choice is the
+  // longest path of the builder, and the grant is ready before its index.
+  sch_cand_t cand_gnt;
+
+  always_comb begin
+    cand_gnt = '0;
+    for (int d = 0; d < NUM_DIES; d++) begin
+      cand_gnt |= gnt[d] ? cand_i[d] : '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Build sequence. A channel timeout drops a build for that channel that has not reached
   // the output register: new operations of a channel are held during its reset, and the die
@@ -153,7 +164,7 @@ module idn_sched_bld
     case (st_q)
       B_IDLE: begin
         if (take) begin
-          st_d = cand_i[gnt_idx].use_ram ? B_RD0 : B_WR;
+          st_d = cand_gnt.use_ram ? B_RD0 : B_WR;
         end
       end
       B_RD0: begin
@@ -203,7 +214,7 @@ module idn_sched_bld
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      c_q <= cand_i[gnt_idx];
+      c_q <= cand_gnt;
     end
     if (ram_req_o && ram_gnt_i) begin
       rd_first_q <= (st_q == B_RD0);
