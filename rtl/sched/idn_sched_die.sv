@@ -9,7 +9,8 @@
 // Latency: a command inserted in cycle n is visible to reservation and dispatch in n+1; a
 //   take (reservation, program, candidate) in cycle n acts on the entries in n+1 (no offer
 //   in n+1), so no take pulse reaches the entry array or the CAM in its grant cycle. The
-//   read or retry reservation offer is registered: chosen in n, offered in n+1.
+//   offers are registered: the reservation offer and the candidate chosen in n are offered
+//   in n+1.
 // Handshakes: res_valid_o/cand_valid_o are requests taken by one-cycle take pulses (the
 //   taker takes them in the cycle it grants them); issued_i marks the channel accepting the
 //   operation taken last; cut_valid_o/cut_ready_i a request taken in the cycle it is
@@ -121,6 +122,13 @@ module idn_sched_die
   logic off_v_q, off_rt_q, off_has_p_q;
   logic [EW-1:0] off_r_q, off_p_q;
   logic [IDN_SECT_W:0] off_cnt_q;
+  // The candidate offer, registered likewise: the builder's choice across the dies starts
+  // from registers. Dropped when taken and whenever anything of n may change it (see the
+  // candidate register below).
+  logic cof_v_q, cof_read_q;
+  sch_cand_t cof_q;
+  logic cand_want, cand_want_read;
+  sch_cand_t cand_sel;
   logic [CRED_W-1:0] owed_q, owed_d;
 
   // ---------------------------------------------------------------------------------------
@@ -210,9 +218,9 @@ module idn_sched_die
       .res_r_o        (res_r),
       .res_p_o        (res_p),
       .res_has_p_o    (res_has_p),
-      .cand_valid_o   (cand_valid_o),
-      .cand_read_o    (cand_read_o),
-      .cand_o         (cand_o),
+      .cand_valid_o   (cand_want),
+      .cand_read_o    (cand_want_read),
+      .cand_o         (cand_sel),
       .mw_inc_o       (mw_inc)
   );
 
@@ -281,6 +289,41 @@ module idn_sched_die
 
   assign res_valid_o = off_v_q;
   assign res_cnt_o   = off_cnt_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Candidate offer register. The candidate of cycle n is taken in n+1 at the earliest and
+  // acts on the entries and the die state in n+2. It is dropped when it is taken and in any
+  // cycle with a pulse that changes the entries or the die state it was chosen from: an
+  // event of the die, a channel timeout or reset done, a reservation response, the issue or
+  // cancel of the build in flight, or an abort of one of the die's entries (a marked queued
+  // entry is cut in the next cycle). Otherwise only takes move the entries it names (a take
+  // in flight offers nothing), and inserts, reservation takes and program data only add
+  // entries or make others ready, which a later offer uses.
+  // ---------------------------------------------------------------------------------------
+  logic cof_kill;
+
+  assign cof_kill = cand_take_i || ev_valid_i || chan_tmo_i || chan_rst_done_i || res_done_i ||
+                    issued_i || cancel_i || (ab_hit != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cof_v_q    <= 1'b0;
+      cof_read_q <= 1'b0;
+    end else begin
+      cof_v_q    <= cand_want && !cof_kill;
+      cof_read_q <= cand_want_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cand_want) begin
+      cof_q <= cand_sel;
+    end
+  end
+
+  assign cand_valid_o = cof_v_q;
+  assign cand_read_o  = cof_read_q;
+  assign cand_o       = cof_q;
 
   // ---------------------------------------------------------------------------------------
   // CUT output: the first entry waiting to report its CUT
@@ -646,7 +689,8 @@ module idn_sched_die
   assign rel_valid_o = rel_v_q;
   assign rel_o = rel_q;
 
-  assign idle_o = (v_vec == '0) && !rt_act && !dst_v.pres && !dst_v.res_out && !pt_q && !off_v_q;
+  assign idle_o = (v_vec == '0) && !rt_act && !dst_v.pres && !dst_v.res_out && !pt_q && !off_v_q &&
+                  !cof_v_q;
 
   // ---------------------------------------------------------------------------------------
   // Registers
@@ -765,6 +809,17 @@ module idn_sched_die
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cand_valid_o && (cand_o.ck == CK_NORMAL) |-> !ent_q[cand_o.ent0].abrt ||
                                                    (ent_q[cand_o.ent0].st != ES_QUEUED));
+  // The registered candidate is still valid when it may be taken: its entries are in the
+  // state they were offered in (a read or program ready, any other kind queued), nothing of
+  // the die is in flight and its channel is not in reset.
+  a_cand_offer_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o |-> !dst_v.pres && !dst.in_reset &&
+                     ((cand_o.ck != CK_NORMAL) ||
+                      (((cand_o.kind == IDN_NOP_READ) || (cand_o.kind == IDN_NOP_PROGRAM)) ?
+                         ((ent_q[cand_o.ent0].st == ES_READY) &&
+                          (ent_q[cand_o.ent1].st == ES_READY)) :
+                         (ent_q[cand_o.ent0].st == ES_QUEUED))));
   a_abrt_not_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_valid_o && !off_rt_q |-> !ent_q[off_r_q].abrt && (!off_has_p_q || !ent_q[off_p_q].abrt));
