@@ -123,30 +123,47 @@ Structure
   cycle. In the cycle after a take the die offers nothing of the kind taken (the take counts
   as a candidate being built or a reservation outstanding), and neither taker could take it
   then (the builder builds one operation at a time, the port holds one request); asserted.
-* **Reservation offers are registered**: a die's read or retry reservation offer (its
-  valid and sector count, which the channel share and the reservation unit read, and the
-  offered read, its partner and whether it is the retry's, which the die keeps) is chosen by
-  the selection in cycle n from the entries and die state of n and held in a register in
-  the die engine; the share and the reservation unit see it in n+1. Their choice across the
-  dies, and with it every take pulse, therefore starts from registers, not from a die's
-  selection logic (whose reservation choice alone is more than half the clock period). An
-  offer registered in n and taken in n+1 is still valid then: its reads were queued,
-  eligible and not aborted in n, and a queued read leaves ``QUEUED`` only by its own take,
-  which acts in n+2. The register drops the offer in the cycle it is taken (in the next
-  cycle the take is in flight and the die offers nothing, as above), in a cycle in which an
-  abort names one of its reads (the read is marked and cut in the next cycle, so it must
-  not be taken then), and on a channel timeout or reset done (the selection offers no read
-  during the reset). An abort in the take cycle marks the read, which the take then keeps
-  running, as when abort and take fall into one cycle. A retry offer is valid while the
-  sequence waits for its reservation, which only the reservation's response or a reset done
-  ends. The retry sequence sees the die as not quiet while an offer is registered (it may be
-  taken in that cycle), so no read is reserved after the sequence took the die. The cost is
-  one cycle from a read becoming eligible to its offer; the reservation port's round trip
-  is unchanged, and the other dies' offers wait in their registers meanwhile. Asserted: a
-  registered offer names queued reads (or a retry reservation the sequence still wants),
-  and is never present while a take of the die is in flight or a reservation of the die is
-  outstanding, nor, as a read offer, while its channel is in reset (the retry's own
-  reservation may be offered then, as before).
+* **Offers are registered**: a die's two offers, the read or retry reservation (its valid
+  and sector count, which the channel share and the reservation unit read; the offered read,
+  its partner and whether it is the retry's stay in the die) and the candidate operation
+  (valid, read flag and the candidate record, which the builder reads), are chosen by the
+  selection in cycle n from the entries and die state of n and held in registers of the die
+  engine; the takers see them in n+1. The choices across the dies (the share, the
+  reservation unit, the builder) and with them every take pulse therefore start from
+  registers, not from a die's selection logic, whose choices alone take more than half the
+  clock period (see Timing). An offer registered in n and taken in n+1 acts in n+2, as
+  before one cycle after its take, and it is still valid in n+1:
+
+  - A reservation offer names reads that were queued, eligible and not aborted in n, and a
+    queued read leaves ``QUEUED`` only by its own take. The register drops the offer in the
+    cycle it is taken (in the next cycle the take is in flight and the die offers nothing,
+    as above), in a cycle in which an abort names one of its reads (the read is marked and
+    cut in the next cycle, so it must not be taken then), and on a channel timeout or reset
+    done (the selection offers no read during the reset). An abort in the take cycle marks
+    the read, which the take then keeps running, as when abort and take fall into one cycle.
+    A retry offer is valid while the sequence waits for its reservation, which only the
+    reservation's response or a reset done ends. The retry sequence sees the die as not
+    quiet while an offer is registered (it may be taken in that cycle), so no read is
+    reserved after the sequence took the die.
+  - A candidate names entries that were ready (reads, programs) or queued and eligible
+    (other kinds), or is a ``SUSPEND``, ``RESUME`` or retry operation chosen from the die
+    state. The register drops it in the cycle it is taken and in every cycle with a pulse
+    that changes the entries or the die state it was chosen from: an event of the die, a
+    channel timeout or reset done, a reservation response, the issue or cancel of the
+    operation being built, or an abort naming an entry of the die. The other pulses of a
+    cycle (inserts, reservation and program takes, program data) only add entries or make
+    entries ready, which the next offer uses; a take moves only the entries it names, and
+    a die with a take in flight offers nothing.
+
+  The cost is one cycle from an entry becoming eligible or ready to its offer, and one
+  more after each dropping pulse; the reservation port's round trip and the builder's
+  latency are unchanged, and the other dies' offers wait in their registers meanwhile.
+  Asserted: a registered reservation offer names queued reads (or a retry reservation the
+  sequence still wants) and is never present while a take of the die is in flight or a
+  reservation of the die is outstanding, nor, as a read offer, while its channel is in
+  reset (the retry's own reservation may be offered then, as before); a registered
+  candidate's entries are still in the state they were offered in, with no build of the
+  die in flight and its channel not in reset.
 * **Pulses select their die by compares**: the reservation unit decodes the die of a take
   or done pulse by one compare per die, not by a shift. The synthesis shares shifters whose
   uses exclude each other, and one shifter shared by the takes (port free) and the done
@@ -214,15 +231,15 @@ Reads and programs alternate when both fit. A granted program chain becomes one
 Dispatch
 --------
 
-Each die offers one candidate; the builder picks round-robin over the dies whose channel
-output register is free, whose channel is not in reset and whose sequencer context has room
-(``seq_room_i``: the die's pending register in the sequencer is empty), a read first within a
-channel (among the dies with room). A die's room falls only when an operation of it enters
-the sequencer, and the builder takes a die only while its channel's output register is
-empty and builds one operation at a time, so the room seen at the take still holds when the
-operation reaches the channel: an operation never waits in the output register behind its
-own die (the die holds a running and a pending operation, e.g. a cache read chain) while
-other dies of the channel could run.
+Each die offers one candidate (registered, see Structure); the builder picks round-robin
+over the dies whose channel output register is free, whose channel is not in reset and whose
+sequencer context has room (``seq_room_i``: the die's pending register in the sequencer is
+empty), a read first within a channel (among the dies with room). A die's room falls only
+when an operation of it enters the sequencer, and the builder takes a die only while its
+channel's output register is empty and builds one operation at a time, so the room seen at
+the take still holds when the operation reaches the channel: an operation never waits in the
+output register behind its own die (the die holds a running and a pending operation, e.g. a
+cache read chain) while other dies of the channel could run.
 Per die, in order:
 
 1. Cache follower owed (the last operation had ``cache`` set): only an operation of that kind
@@ -338,9 +355,10 @@ Assertions
 
 Free entry on every insert; in-flight bound; takes only of offered requests; a take in
 flight (registered, acting in the next cycle): nothing of its kind is offered or taken again
-meanwhile, and the entries it names are still in the state they were offered in; an aborted
-queued entry is never offered; reservation
-response only when outstanding; program take only of an allowed head; credit bound per die
+meanwhile, and the entries it names are still in the state they were offered in; a
+registered offer (reservation or candidate) is still valid in every cycle it may be taken
+(see Structure); an aborted queued entry is never offered; reservation response only when
+outstanding; program take only of an allowed head; credit bound per die
 (top); per-channel event queue never overflows; valid/ready stability of ``op_o``,
 ``rec_ev_o``, ``res_req_o``, ``res_rel_o``, ``prog_fetch_o`` and the fetch queue; the retry
 request port: always ready, a tag at most once in the per-die lists (so no list overflows),

@@ -10,8 +10,8 @@
 //   channel 4 to 5 cycles after its die is chosen; events reach rec_ev_o 2 cycles after the
 //   pulse. Timeout and reset-done pulses act on the die state in the next cycle, and so do
 //   the take pulses of the builder and the reservation unit (registered in the die engine);
-//   a die's read or retry reservation offer is registered (offered the cycle after it is
-//   chosen), so the share and the reservation choice across the dies start from flops.
+//   a die's offers (read or retry reservation, candidate operation) are registered (offered
+//   the cycle after they are chosen), so the choices across the dies start from flops.
 // Handshakes: cmd_i credited per die (cmd_credit_o one pulse per freed entry); op_o,
 //   rec_ev_o, retry_i, res_req_o, res_rsp_i, res_rel_o and prog_fetch_o valid/ready;
 //   op_ev_i, prog_ready_* (err: the fetch failed or was aborted, the DMA freed the chain),
