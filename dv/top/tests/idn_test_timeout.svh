@@ -213,17 +213,25 @@ class idn_test_timeout extends idn_test_base;
       return;
     end
     l_susp = ts - td;
-    // Timeout of a program that is not suspended.
-    round(blk++, 20000, tc, td, ts, tt);
-    l_tmo  = tt - tc;
-    target = l_tmo - l_susp;
-    idn_env_log::info(
-        "test", $sformatf(
-        "doorbell to suspend op %0d cycles, confirm to timeout %0d cycles", l_susp, l_tmo));
-    for (int k = 0; k < int'(sweep); k++) begin
-      longint dly = target - longint'(sweep / 2) + k;
-      if (dly < 1) dly = 1;
-      round(blk++, dly, tc, td, ts, tt);
+    // The doorbell crosses from the host clock, so over the sweep the suspend moves by one or
+    // two core cycles per round and can step over the timeout's cycle: the sweep is repeated
+    // with the program timeout one cycle longer (another phase against the host clock), up to
+    // four settings, until a round puts both into one cycle.
+    for (int pass = 0; (pass < 4) && (n_same == 0); pass++) begin
+      set_tmo(IDN_TMO_PROG, 6000 + pass);
+      env.sync_ctl();
+      // Timeout of a program that is not suspended.
+      round(blk++, 20000, tc, td, ts, tt);
+      l_tmo  = tt - tc;
+      target = l_tmo - l_susp;
+      idn_env_log::info(
+          "test", $sformatf(
+          "doorbell to suspend op %0d cycles, confirm to timeout %0d cycles", l_susp, l_tmo));
+      for (int k = 0; k < int'(sweep); k++) begin
+        longint dly = target - longint'(sweep / 2) + k;
+        if (dly < 1) dly = 1;
+        round(blk++, dly, tc, td, ts, tt);
+      end
     end
     idn_env_log::info("test", $sformatf(
                       "%0d rounds, %0d with the suspend and the timeout in the same cycle, %s %0d",
