@@ -400,8 +400,8 @@ cycles at most in the DMA model), the erase that may run on its die (4,500), its
 the die then takes at most an erase and the channel time (4,600, twelve entries). So
 ``LIVE_BOUND`` is 256 * 7,750 + 55,200 = 2,039,200 cycles (datacenter) and 32 * 7,750 +
 55,200 = 303,200 (boot), below the cycle watchdog of 3,000,000. Measured in
-``sched_pool_quota_dc`` (495,063 cycles): the longest wait to a first issue is 110,763
-cycles, behind 108 program grants (about 1,025 cycles each), well within the bound; a
+``sched_pool_quota_dc`` (470,491 cycles): the longest wait to a first issue is 126,319
+cycles, behind 140 program grants (about 900 cycles each), well within the bound; a
 planted stall (a program that never reserves, on a copy) still fires the
 assertion. The channel model fails a cache operation whose follower does not reach it
 within 20,000 cycles; the recovery model fails a retry request held at the port for a
