@@ -373,6 +373,36 @@ reservation names an eligible queued read with at most two reads reserved ahead,
 allowed to reserve reaches no read without slots; the liveness bound per entry (see
 Liveness).
 
+Timing
+------
+
+The core clock period is 2,500 ps. A die's selection logic takes more than half of it at the
+slow corner (its reservation count and its candidate are computed from the entry array), so
+no choice across the dies starts from it in the same cycle: both offers are registered (see
+Structure), and every choice across the dies starts from registers:
+
+* Reservations: the registered offers, the channel share (a request against its channel's
+  registered room), the read head, fit and class choice of the reservation unit, the take
+  pulses, into the dies' take registers and records, the request register and the share's
+  take history. The program head reads its entry's flags, shallow functions of the entry
+  array and the reach matrix, from the head die.
+* Dispatch: the registered candidates, the builder's die choice (a read first within a
+  channel, round-robin), the take pulses, into the build register and the dies' records.
+* CUT events: a die's CUT flag (one OR over its entry states), the event queue's
+  round-robin, the cut take, into that die's entry array and block CAM columns. It is the
+  one choice across the dies that still acts on the entries in its own cycle, and it starts
+  one OR gate from the entry registers.
+* Reservation responses: the done pulses depend on the port and registers only (decoded by
+  compares, see Structure) and act on the entries and the block CAM in their cycle.
+
+Measured with ``make synth RUNS=dc_sched`` (the scheduler alone, hierarchical synthesis,
+slow corner, 30% of the period outside the unit on every port): 915,111 cells, 10 macros,
+area 111,442.6 square micrometers, WNS +311.1 ps, on a path from the event input
+(``op_ev_i``) to a die's chain release register (32 cells). Between registers the worst
+slack is +532.7 ps (a die's entries to its own die state); the paths through the builder's
+take pulses have +874.0 ps and those through the reservation unit's take pulses +1,040.7 ps
+(OpenSTA on the same netlist and constraints).
+
 Test
 ----
 
