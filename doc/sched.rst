@@ -449,8 +449,8 @@ issued, and the command completes at its end); then five failing reads of die 0 
 each of dies 1 and 2, whose seven retry requests reach the port back to back, die 0's
 first: every request must be taken without a cycle's wait, and the requests of dies 1 and
 2 must start on their dies (first ``SET_FEAT``) before die 0's second attempt starts
-(measured: dies 1 and 2 start 17 and 21 cycles after the burst, die 0's second attempt
-after 238, datacenter; 17, 19 and 156, boot; every request's wait at the port is zero).
+(measured: dies 1 and 2 start 18 and 24 cycles after the burst, die 0's second attempt
+after 104, datacenter; 19, 20 and 143, boot; every request's wait at the port is zero).
 Checked on copies with planted bugs: the former restore condition (restore also when the
 address is enabled now) fails ``sched_rtdir_boot`` (an operation issued for a completed
 command), the former port (one request at a time, held while the die's register is full)
