@@ -127,6 +127,53 @@ Structure
   cycle. In the cycle after a take the die offers nothing of the kind taken (the take counts
   as a candidate being built or a reservation outstanding), and neither taker could take it
   then (the builder builds one operation at a time, the port holds one request); asserted.
+* **Offers are registered**: a die's two offers, the read or retry reservation (its valid
+  and sector count, which the channel share and the reservation unit read; the offered read,
+  its partner and whether it is the retry's stay in the die) and the candidate operation
+  (valid, read flag and the candidate record, which the builder reads), are chosen by the
+  selection in cycle n from the entries and die state of n and held in registers of the die
+  engine; the takers see them in n+1. The choices across the dies (the share, the
+  reservation unit, the builder) and with them every take pulse therefore start from
+  registers, not from a die's selection logic, whose choices alone take more than half the
+  clock period (see Timing). An offer registered in n and taken in n+1 acts in n+2, as
+  before one cycle after its take, and it is still valid in n+1:
+
+  - A reservation offer names reads that were queued, eligible and not aborted in n, and a
+    queued read leaves ``QUEUED`` only by its own take. The register drops the offer in the
+    cycle it is taken (in the next cycle the take is in flight and the die offers nothing,
+    as above), in a cycle in which an abort names one of its reads (the read is marked and
+    cut in the next cycle, so it must not be taken then), and on a channel timeout or reset
+    done (the selection offers no read during the reset). An abort in the take cycle marks
+    the read, which the take then keeps running, as when abort and take fall into one cycle.
+    A retry offer is valid while the sequence waits for its reservation, which only the
+    reservation's response or a reset done ends. The retry sequence sees the die as not
+    quiet while an offer is registered (it may be taken in that cycle), so no read is
+    reserved after the sequence took the die.
+  - A candidate names entries that were ready (reads, programs) or queued and eligible
+    (other kinds), or is a ``SUSPEND``, ``RESUME`` or retry operation chosen from the die
+    state. The register drops it in the cycle it is taken and in every cycle with a pulse
+    that changes the entries or the die state it was chosen from: an event of the die, a
+    channel timeout or reset done, a reservation response, the issue or cancel of the
+    operation being built, or an abort naming an entry of the die. The other pulses of a
+    cycle (inserts, reservation and program takes, program data) only add entries or make
+    entries ready, which the next offer uses; a take moves only the entries it names, and
+    a die with a take in flight offers nothing.
+
+  The cost is one cycle from an entry becoming eligible or ready to its offer, and one
+  more after each dropping pulse; the reservation port's round trip and the builder's
+  latency are unchanged, and the other dies' offers wait in their registers meanwhile.
+  Asserted: a registered reservation offer names queued reads (or a retry reservation the
+  sequence still wants) and is never present while a take of the die is in flight or a
+  reservation of the die is outstanding, nor, as a read offer, while its channel is in
+  reset (the retry's own reservation may be offered then, as before); a registered
+  candidate's entries are still in the state they were offered in, with no build of the
+  die in flight and its channel not in reset.
+* **Pulses select their die by compares**: the reservation unit decodes the die of a take
+  or done pulse by one compare per die, not by a shift. The synthesis shares shifters whose
+  uses exclude each other, and one shifter shared by the takes (port free) and the done
+  pulses (request outstanding) made the done pulses, which act on the entries and the block
+  CAM in their own cycle, wait for the cycle's reservation choice across all dies. The
+  builder's command store request likewise depends on its state register only.
 * **Block CAM**: in the cycle a command is accepted, its die engine compares it with all of
   its entries (queued and in flight) and records a dependency on every older entry to the same
   block with an overlapping plane mask. Reset, read ID, read status, set and get features are
@@ -188,15 +235,15 @@ Reads and programs alternate when both fit. A granted program chain becomes one
 Dispatch
 --------
 
-Each die offers one candidate; the builder picks round-robin over the dies whose channel
-output register is free, whose channel is not in reset and whose sequencer context has room
-(``seq_room_i``: the die's pending register in the sequencer is empty), a read first within a
-channel (among the dies with room). A die's room falls only when an operation of it enters
-the sequencer, and the builder takes a die only while its channel's output register is
-empty and builds one operation at a time, so the room seen at the take still holds when the
-operation reaches the channel: an operation never waits in the output register behind its
-own die (the die holds a running and a pending operation, e.g. a cache read chain) while
-other dies of the channel could run.
+Each die offers one candidate (registered, see Structure); the builder picks round-robin
+over the dies whose channel output register is free, whose channel is not in reset and whose
+sequencer context has room (``seq_room_i``: the die's pending register in the sequencer is
+empty), a read first within a channel (among the dies with room). A die's room falls only
+when an operation of it enters the sequencer, and the builder takes a die only while its
+channel's output register is empty and builds one operation at a time, so the room seen at
+the take still holds when the operation reaches the channel: an operation never waits in the
+output register behind its own die (the die holds a running and a pending operation, e.g. a
+cache read chain) while other dies of the channel could run.
 Per die, in order:
 
 1. Cache follower owed (the last operation had ``cache`` set): only an operation of that kind
@@ -312,9 +359,10 @@ Assertions
 
 Free entry on every insert; in-flight bound; takes only of offered requests; a take in
 flight (registered, acting in the next cycle): nothing of its kind is offered or taken again
-meanwhile, and the entries it names are still in the state they were offered in; an aborted
-queued entry is never offered; reservation
-response only when outstanding; program take only of an allowed head; credit bound per die
+meanwhile, and the entries it names are still in the state they were offered in; a
+registered offer (reservation or candidate) is still valid in every cycle it may be taken
+(see Structure); an aborted queued entry is never offered; reservation response only when
+outstanding; program take only of an allowed head; credit bound per die
 (top); per-channel event queue never overflows; valid/ready stability of ``op_o``,
 ``rec_ev_o``, ``res_req_o``, ``res_rel_o``, ``prog_fetch_o`` and the fetch queue; the retry
 request port: always ready, a tag at most once in the per-die lists (so no list overflows),
@@ -355,6 +403,36 @@ within two cycles. Two tags on three dies also passes (about 190 CPU-seconds, no
 ``make formal``); four tags on two dies does not close within ten minutes, so lists longer
 than two tags are checked in simulation only.
 
+Timing
+------
+
+The core clock period is 2,500 ps. A die's selection logic takes more than half of it at the
+slow corner (its reservation count and its candidate are computed from the entry array), so
+no choice across the dies starts from it in the same cycle: both offers are registered (see
+Structure), and every choice across the dies starts from registers:
+
+* Reservations: the registered offers, the channel share (a request against its channel's
+  registered room), the read head, fit and class choice of the reservation unit, the take
+  pulses, into the dies' take registers and records, the request register and the share's
+  take history. The program head reads its entry's flags, shallow functions of the entry
+  array and the reach matrix, from the head die.
+* Dispatch: the registered candidates, the builder's die choice (a read first within a
+  channel, round-robin), the take pulses, into the build register and the dies' records.
+* CUT events: a die's CUT flag (one OR over its entry states), the event queue's
+  round-robin, the cut take, into that die's entry array and block CAM columns. It is the
+  one choice across the dies that still acts on the entries in its own cycle, and it starts
+  one OR gate from the entry registers.
+* Reservation responses: the done pulses depend on the port and registers only (decoded by
+  compares, see Structure) and act on the entries and the block CAM in their cycle.
+
+Measured with ``make synth RUNS=dc_sched`` (the scheduler alone, hierarchical synthesis,
+slow corner, 30% of the period outside the unit on every port): 915,111 cells, 10 macros,
+area 111,442.6 square micrometers, WNS +311.1 ps, on a path from the event input
+(``op_ev_i``) to a die's chain release register (32 cells). Between registers the worst
+slack is +532.7 ps (a die's entries to its own die state); the paths through the builder's
+take pulses have +874.0 ps and those through the reservation unit's take pulses +1,040.7 ps
+(OpenSTA on the same netlist and constraints).
+
 Test
 ----
 
@@ -382,8 +460,8 @@ cycles at most in the DMA model), the erase that may run on its die (4,500), its
 the die then takes at most an erase and the channel time (4,600, twelve entries). So
 ``LIVE_BOUND`` is 256 * 7,750 + 55,200 = 2,039,200 cycles (datacenter) and 32 * 7,750 +
 55,200 = 303,200 (boot), below the cycle watchdog of 3,000,000. Measured in
-``sched_pool_quota_dc`` (495,063 cycles): the longest wait to a first issue is 110,763
-cycles, behind 108 program grants (about 1,025 cycles each), well within the bound; a
+``sched_pool_quota_dc`` (470,491 cycles): the longest wait to a first issue is 126,319
+cycles, behind 140 program grants (about 900 cycles each), well within the bound; a
 planted stall (a program that never reserves, on a copy) still fires the
 assertion. The channel model fails a cache operation whose follower does not reach it
 within 20,000 cycles; the recovery model fails a retry request held at the port for a
@@ -401,8 +479,8 @@ issued, and the command completes at its end); then five failing reads of die 0 
 each of dies 1 and 2, whose seven retry requests reach the port back to back, die 0's
 first: every request must be taken without a cycle's wait, and the requests of dies 1 and
 2 must start on their dies (first ``SET_FEAT``) before die 0's second attempt starts
-(measured: dies 1 and 2 start 17 and 21 cycles after the burst, die 0's second attempt
-after 238, datacenter; 17, 19 and 156, boot; every request's wait at the port is zero).
+(measured: dies 1 and 2 start 18 and 24 cycles after the burst, die 0's second attempt
+after 104, datacenter; 19, 20 and 143, boot; every request's wait at the port is zero).
 Checked on copies with planted bugs: the former restore condition (restore also when the
 address is enabled now) fails ``sched_rtdir_boot`` (an operation issued for a completed
 command), the former port (one request at a time, held while the die's register is full)

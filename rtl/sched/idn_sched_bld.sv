@@ -129,6 +129,17 @@ module idn_sched_bld
   assign take        = gnt != '0;
   assign cand_take_o = gnt;
 
+  // The candidate taken, selected by the one-hot grant (an AND-OR): the die choice is the
+  // longest path of the builder, and the grant is ready before its index.
+  sch_cand_t cand_gnt;
+
+  always_comb begin
+    cand_gnt = '0;
+    for (int d = 0; d < NUM_DIES; d++) begin
+      cand_gnt |= gnt[d] ? cand_i[d] : '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Build sequence. A channel timeout drops a build for that channel that has not reached
   // the output register: new operations of a channel are held during its reset, and the die
@@ -141,25 +152,27 @@ module idn_sched_bld
   assign cancel    = (st_q != B_IDLE) && (chan_tmo_i[ch_of_die] || rst_q[ch_of_die]);
   assign cancel_o  = cancel ? (NUM_DIES'(1) << die_q) : '0;
 
+  // The store request depends on the build state only. Assigned apart from the state
+  // update, so that the synthesis does not merge it into the state's multiplexer, whose
+  // inputs include the candidate taken in this cycle (the store grant reaches the program
+  // fetch and the reservation response, which act on the dies in their own cycle).
+  assign ram_req_o = (st_q == B_RD0) || (st_q == B_RD1);
+  assign ram_tag_o = (st_q == B_RD1) ? c_q.tag[1] : c_q.tag[0];
+
   always_comb begin
-    st_d      = st_q;
-    ram_req_o = 1'b0;
-    ram_tag_o = c_q.tag[0];
+    st_d = st_q;
     case (st_q)
       B_IDLE: begin
         if (take) begin
-          st_d = cand_i[gnt_idx].use_ram ? B_RD0 : B_WR;
+          st_d = cand_gnt.use_ram ? B_RD0 : B_WR;
         end
       end
       B_RD0: begin
-        ram_req_o = 1'b1;
         if (ram_gnt_i) begin
           st_d = c_q.merged ? B_RD1 : B_WAIT;
         end
       end
       B_RD1: begin
-        ram_req_o = 1'b1;
-        ram_tag_o = c_q.tag[1];
         if (ram_gnt_i) begin
           st_d = B_WAIT;
         end
@@ -201,7 +214,7 @@ module idn_sched_bld
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      c_q <= cand_i[gnt_idx];
+      c_q <= cand_gnt;
     end
     if (ram_req_o && ram_gnt_i) begin
       rd_first_q <= (st_q == B_RD0);
