@@ -26,6 +26,9 @@ for cfg in BOOT DATACENTER; do
     [ -f "$build/logs/$n.log.res" ] || continue
     grep -q '(build)' "$build/logs/$n.log.res" && continue
     if [ -s "$build/logs/$n.cov.dat" ]; then files+=("$build/logs/$n.cov.dat")
+    elif grep -q '^FAIL' "$build/logs/$n.log.res" && grep -q "^$n " dv/known_issues.txt; then
+      # A failing simulation stops before it writes its data (a listed known issue).
+      echo "cover: NOTE no data from $n, a listed known issue that failed: not counted"
     else echo "cover: FAIL no coverage data from $n"; rc=1; fi
   done
   [ ${#files[@]} -gt 0 ] || { echo "cover: FAIL no coverage data file ($cfg)"; rc=1; continue; }

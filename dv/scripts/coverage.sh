@@ -50,7 +50,7 @@ if [ -n "$list" ]; then
     echo "coverage: FAIL the run in $build is not the test list $list"; fail=1
   fi
 fi
-files=(); nrun=0; nmiss=0
+files=(); nrun=0; nmiss=0; nknown=0
 for t in "${tests[@]}"; do
   read -r name cfg top <<<"$t"
   res=$(cat "$build/logs/$name.log.res" 2>/dev/null)
@@ -64,6 +64,11 @@ for t in "${tests[@]}"; do
     fail=1; continue
   fi
   if [ -s "$build/logs/$name.cov.dat" ]; then files+=("$build/logs/$name.cov.dat")
+  elif [ "${res%% *}" = FAIL ] && grep -q "^$name " dv/known_issues.txt; then
+    # A failing simulation stops before it writes its data: a test of the known-issues list
+    # that failed adds nothing to the figures (said here, not hidden).
+    echo "coverage: NOTE no data from $name, a listed known issue that failed: not counted"
+    nknown=$((nknown + 1))
   else echo "coverage: FAIL no coverage data from $name ($res)"; nmiss=$((nmiss + 1)); fail=1; fi
 done
 [ ${#files[@]} -gt 0 ] || { echo "coverage: FAIL no coverage data file"; exit 1; }
@@ -193,7 +198,8 @@ LC_ALL=C awk -v excl="$excl" -v min="$min" -v misses="$out/misses.txt" -F"'" '
 rc=$?
 touch "$out/misses.txt"
 sort -t: -k1,1 -k2,2n -o "$out/misses.txt" "$out/misses.txt"
-echo "coverage: $nrun tests run, ${#files[@]} data files merged into $out/merged.dat"
+echo "coverage: $nrun tests run, ${#files[@]} data files merged into $out/merged.dat" \
+  "($nknown failing known issues without data, not counted)"
 cat "$out/report.txt"
 echo "lines and branches not hit: $out/misses.txt ($(wc -l <"$out/misses.txt") entries);" \
   "per file:"
