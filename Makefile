@@ -15,7 +15,7 @@ COV_MIN    ?= 90
 SV_SOURCES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab formal \
-        vectors clean synth mutants coverage
+        vectors clean synth mutants coverage pnr
 
 all: lint test elab
 
@@ -77,6 +77,12 @@ vectors:
 # and each distinct unit of the datacenter configuration (syn/runs.txt, or RUNS="...").
 synth:
 	@bash syn/synth.sh $(BUILD) $(RUNS)
+
+# Layout with the OpenROAD flow in FLOW_HOME, outside CI: each distinct unit of the boot
+# configuration (syn/pnr_runs.txt, or RUNS="..."), from synthesis to the routed design,
+# timed at both corners; fails unless every run routes clean with no negative slack.
+pnr:
+	@bash syn/pnr.sh $(BUILD) $(RUNS)
 
 clean:
 	rm -rf $(BUILD)

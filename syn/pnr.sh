@@ -1,0 +1,129 @@
+#!/usr/bin/env bash
+# pnr.sh BUILD_DIR [RUN...]: layout (make pnr). A run is a folder of syn/ with a config.mk
+# that includes syn/pnr.mk; without RUN arguments every run of syn/pnr_runs.txt, one after
+# the other. Per run: the stock OpenROAD flow ($FLOW_HOME) from synthesis to its final
+# report, in BUILD_DIR/pnr/RUN (skipped with PNR_REPORT_ONLY=1), then the run's row read
+# from the flow's reports. Writes the table to BUILD_DIR/pnr/results.md and stdout; exits
+# non-zero when a run did not finish, a report or section is missing, a figure does not
+# parse, a net is unrouted, the router left a DRC violation, a constraint check has a
+# finding, or a setup or hold slack is negative at either corner.
+set -u
+build=${1:?usage: pnr.sh BUILD_DIR [RUN...]}
+shift
+root=$(pwd)
+runs=("$@")
+if [ ${#runs[@]} -eq 0 ]; then
+  mapfile -t runs < <(sed -e 's/#.*//' -e '/^\s*$/d' syn/pnr_runs.txt)
+fi
+command -v make >/dev/null || { echo "pnr: make not found"; exit 1; }
+[ -f "${FLOW_HOME:-}/Makefile" ] || { echo "pnr: FLOW_HOME is not the OpenROAD flow"; exit 1; }
+out=$build/pnr
+mkdir -p "$out"
+# One table row from a run's reports; FAIL with the figures that could be read when the
+# run did not finish, a report, section or figure is missing, or a check fails.
+row() {
+  local run=$1 dir=$2 nick=$3
+  local rep=$dir/reports/asap7/$nick/base log=$dir/logs/asap7/$nick/base
+  local why=() k v
+  local rc; rc=$(cat "$dir/flow.rc" 2>/dev/null)
+  [ "$rc" = 0 ] || why+=("flow exit ${rc:-none}")
+  [ -s "$log/6_report.log" ] || why+=("no final report")
+  # Figures of the final step's metrics (the flow's 6_report.json).
+  local json=$log/6_report.json cells area util
+  metric() {
+    python3 -c 'import json, sys
+v = json.load(open(sys.argv[1])).get(sys.argv[2])
+sys.exit(1) if v is None else print(v)' "$json" "$1" 2>/dev/null
+  }
+  cells=$(metric finish__design__instance__count__stdcell)
+  area=$(metric finish__design__instance__area)
+  util=$(metric finish__design__instance__utilization)
+  num='^-?[0-9]+(\.[0-9]+)?(e[-+]?[0-9]+)?$'
+  for k in cells area util; do
+    [[ ${!k} =~ $num ]] || { why+=("no $k"); printf -v "$k" '%s' "-"; }
+  done
+  [ "$util" = - ] || util=$(awk -v u="$util" 'BEGIN {printf "%.1f%%", 100 * u}')
+  [ "$area" = - ] || area=$(awk -v a="$area" 'BEGIN {printf "%.0f", a}')
+  # Slacks per corner, routing and constraint checks (syn/pnr_report.tcl).
+  local fig=$rep/6_idn_pnr.txt
+  field() { sed -n "s/^$1 //p" "$fig" 2>/dev/null; }
+  [ "$(field complete)" = 1 ] || why+=("no slack report")
+  local slack=()
+  for k in wns_WC whs_WC wns_BC whs_BC; do
+    v=$(field "$k")
+    if [[ $v =~ $num ]]; then
+      awk -v s="$v" 'BEGIN {exit !(s < 0)}' && why+=("$k negative")
+    else
+      why+=("no $k")
+      v=-
+    fi
+    slack+=("$v")
+  done
+  [ "$(field routed)" = 1 ] || why+=("unrouted nets")
+  [ "$(field checks)" = 0 ] || why+=("constraint check findings $(field checks)")
+  # DRC: violations in the detailed router's report (one "violation type" line each),
+  # which must agree with the router's own count in its metrics.
+  local drc=- drcm
+  if [ -f "$rep/5_route_drc.rpt" ]; then
+    drc=$(grep -c 'violation type' "$rep/5_route_drc.rpt")
+    json=$log/5_2_route.json
+    drcm=$(metric detailedroute__route__drc_errors)
+    [[ $drcm =~ ^[0-9]+$ ]] || why+=("no router DRC count")
+    [[ $drcm =~ ^[0-9]+$ ]] && [ "$drcm" != "$drc" ] && why+=("DRC report $drc, router $drcm")
+    [ "$drc" = 0 ] || why+=("DRC violations")
+  else
+    why+=("no DRC report")
+  fi
+  # Run time and peak memory of the flow (GNU time around the whole flow).
+  local time=-
+  if [ -s "$dir/flow.time" ]; then
+    time=$(awk '/s, .* kB peak/ {printf "%d min, %.1f GB", ($1 + 59) / 60, $3 / 1e6}' \
+      "$dir/flow.time")
+  fi
+  [ -n "$time" ] && [ "$time" != - ] || { why+=("no run time"); time=-; }
+  local status=$run
+  if [ ${#why[@]} -gt 0 ]; then
+    status="$run FAIL: $(IFS=';'; echo "${why[*]}" | sed 's/;/; /g')"
+  fi
+  echo "| $status | $cells | $area | $util | ${slack[0]} | ${slack[1]} | ${slack[2]}" \
+    "| ${slack[3]} | $drc | $time |"
+}
+
+failed=0
+rows=()
+for run in "${runs[@]}"; do
+  cfg=$root/syn/$run/config.mk
+  dir=$root/$out/$run
+  mkdir -p "$dir"
+  if [ ! -f "$cfg" ]; then
+    rows+=("| $run FAIL: no syn/$run/config.mk | - | - | - | - | - | - | - | - | - |")
+    failed=1
+    continue
+  fi
+  flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$cfg" WORK_HOME="$dir" NUM_CORES="${NUM_CORES:-3}")
+  nick=$("${flow[@]}" -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p')
+  if [ "${PNR_REPORT_ONLY:-0}" != 1 ]; then
+    echo "pnr: $run started $(date -u +%H:%M:%S) UTC, log $dir/flow.log"
+    TMPDIR=${TMPDIR:-/tmp} /usr/bin/time -f "%e s, %M kB peak" -o "$dir/flow.time" \
+      "${flow[@]}" finish >"$dir/flow.log" 2>&1
+    echo "$?" >"$dir/flow.rc"
+    echo "pnr: $run ended $(date -u +%H:%M:%S) UTC, exit $(cat "$dir/flow.rc")"
+  fi
+  rows+=("$(row "$run" "$dir" "$nick")")
+  case ${rows[-1]} in *FAIL*) failed=1 ;; esac
+done
+{
+  echo "Written by make pnr (syn/pnr.sh): layout of the boot configuration's units with the"
+  echo "stock OpenROAD flow (asap7). Area in square micrometers (design area of the final"
+  echo "report, macros included); utilization of the core; slacks in ps of the routed"
+  echo "design with its extracted parasitics, setup WNS and hold WHS per corner (reset"
+  echo "recovery and removal included); DRC: violations left by the detailed router; time:"
+  echo "the flow's run time and the peak memory of its largest step."
+  echo
+  echo "| run | cells | area | util | WNS WC | WHS WC | WNS BC | WHS BC | DRC | time |"
+  echo "|-----|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|-----:|"
+  printf '%s\n' "${rows[@]}"
+} >"$out/results.md"
+cat "$out/results.md"
+[ $failed -eq 0 ] || { echo "pnr: a run failed (FAIL rows above)"; exit 1; }
+echo "pnr: every run routed, DRC clean, no negative slack at WC and BC"

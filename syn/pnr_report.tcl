@@ -1,0 +1,19 @@
+# Sourced by the layout flow of make pnr after its final report (routed design, parasitics
+# of the final step loaded): writes REPORTS_DIR/6_idn_pnr.txt, one "key value" line per
+# figure, read by syn/pnr.sh. Slacks in ps, worst over all path groups and clocks,
+# recovery and removal included (they are setup and hold checks of the reset pins).
+set idn_f [open $::env(REPORTS_DIR)/6_idn_pnr.txt w]
+foreach idn_corner $::env(CORNERS) {
+  foreach {idn_key idn_mm} {wns -max whs -min} {
+    set idn_ws [sta::worst_slack $idn_mm -corner $idn_corner]
+    puts $idn_f "${idn_key}_$idn_corner [format %.1f $idn_ws]"
+  }
+}
+# Routing: nets without a route (the flow stops before this step when there are any).
+puts $idn_f "routed [expr {[design_is_routed] ? 1 : 0}]"
+# Constraints: unclocked flops, unconstrained endpoints, ports without an input or output
+# delay, multiple clocks, loops, generated clocks (the same checks as make synth).
+check_setup -verbose > $::env(REPORTS_DIR)/6_idn_check_setup.txt
+puts $idn_f "checks [llength [sta::check_timing_cmd 1 1 1 1 1 1 1]]"
+puts $idn_f "complete 1"
+close $idn_f
