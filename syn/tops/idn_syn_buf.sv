@@ -33,9 +33,14 @@ module idn_syn_buf
     input  idn_pkg::idn_free_req_t [           N_FREE-1:0] free_i,
     input  logic                   [           N_FREE-1:0] free_valid_i,
     output logic                   [           N_FREE-1:0] free_ready_o,
+    // Chain releases from the die scheduler
+    input  idn_pkg::idn_res_rel_t                          rel_i,
+    input  logic                                           rel_valid_i,
+    output logic                                           rel_ready_o,
     // Control and status
     input  idn_pkg::idn_ctl_t                              ctl_i,
-    output logic                   [idn_pkg::IDN_SLOT_W:0] free_count_o
+    output logic                   [idn_pkg::IDN_SLOT_W:0] free_count_o,
+    output logic                   [idn_pkg::IDN_SLOT_W:0] prog_room_o
 );
 
   idn_buf #(
@@ -64,8 +69,12 @@ module idn_syn_buf
       .free_i         (free_i),
       .free_valid_i   (free_valid_i),
       .free_ready_o   (free_ready_o),
+      .rel_i          (rel_i),
+      .rel_valid_i    (rel_valid_i),
+      .rel_ready_o    (rel_ready_o),
       .ctl_i          (ctl_i),
-      .free_count_o   (free_count_o)
+      .free_count_o   (free_count_o),
+      .prog_room_o    (prog_room_o)
   );
 
 endmodule

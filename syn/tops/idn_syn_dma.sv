@@ -75,7 +75,10 @@ module idn_syn_dma
     input  logic                     sgl_valid_i,
     // Abort by tag
     input  logic                     abort_valid_i,
-    input  idn_pkg::idn_tag_t        abort_tag_i
+    input  idn_pkg::idn_tag_t        abort_tag_i,
+    // Front end: command accepted (snoop; ends the stop state of its tag)
+    input  logic                     cmd_valid_i,
+    input  idn_pkg::idn_tag_t        cmd_tag_i
 );
 
   idn_dma #(
@@ -146,7 +149,9 @@ module idn_syn_dma
       .sgl_i             (sgl_i),
       .sgl_valid_i       (sgl_valid_i),
       .abort_valid_i     (abort_valid_i),
-      .abort_tag_i       (abort_tag_i)
+      .abort_tag_i       (abort_tag_i),
+      .cmd_valid_i       (cmd_valid_i),
+      .cmd_tag_i         (cmd_tag_i)
   );
 
 endmodule
