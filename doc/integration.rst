@@ -99,4 +99,70 @@ carry no requirement.
 Results are in ``syn/results.md`` (rows written by ``make synth``, per run).
 Every run that finished meets setup timing at the slow corner. A run that did not finish
 within the session is marked so there, with the time it ran; its timing is unknown.
-Layout (floorplan and placement of the boot top) has not been run.
+The boot top has not been laid out whole (see the layout section below).
+
+Layout
+------
+
+``make pnr`` (``syn/pnr.sh``) lays out the smallest shipped configuration, the boot
+configuration, with the stock OpenROAD flow in ``$FLOW_HOME`` (ASAP7), from synthesis
+through floorplan, placement, clock tree, global and detailed routing to the flow's
+final report. It is not part of the per-landing CI. The boot top synthesizes to about
+454,000 cells (``make synth``, hierarchical), far more than the 40,000 cells above which
+the requirement allows the layout to go unit by unit, so each distinct unit of the boot
+configuration is laid out on its own, a repeated unit once (the two channels are one
+run). The runs are listed in ``syn/pnr_runs.txt``; ``make pnr RUNS="pnr_regs pnr_buf"``
+runs a subset, one after the other, with ``NUM_CORES`` threads (3 when unset).
+
+Configuration. ``syn/pnr.mk`` is the one include of every layout run: it selects the
+boot configuration for the unit tops (define ``IDN_CFG=IDN_CFG_BOOT``, read by
+``idn_syn_pkg``) and includes ``syn/flow.mk``, so sources, synthesis settings, macros,
+corners and the SDC are those of ``make synth``. Each run's ``syn/pnr_<unit>/config.mk``
+only names its unit top (and, for the AXI bridge, the host-clock mapping period and the
+memory limit of its flop FIFOs, as its synthesis run does). The unit tops of
+``syn/tops`` bring every port of the unit out as a top port; the register file has its
+own top, ``idn_syn_regs``, so that it takes the boot configuration. Layout settings:
+``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60`` and, for the macros,
+``MACRO_PLACE_HALO = 2 2`` (2 um on each side, in ``syn/flow.mk``). Corners: the flow
+times and repairs at both ``CORNERS = WC BC`` (WC: SS libraries, BC: FF libraries, each
+with the macros' Liberty).
+
+Constraints. The SDC is ``syn/idn.sdc``, unchanged: the clocks at the stated periods
+(``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that port, as the
+AXI bridge does), an input or output delay of 30% of its clock's period on every other
+port, and the crossing and R/B# exceptions described above. The difference from
+synthesis is the reset checks: ``make synth`` times data pins only, because before
+placement the reset nets have no buffer tree; the layout times the recovery and removal
+checks of the asynchronous reset pins from placement on. ``syn/pnr_stage.tcl``, sourced
+by the flow after each step has loaded its design, switches them off while no standard
+cell is placed (the floorplan) and on from global placement on, through the clock tree,
+routing and the final report. In a unit top the reset port is the released reset of a
+synchronizer outside the unit, so it is timed like any input (30% of the period outside).
+No clock is relaxed and no exception is added for the layout.
+
+Report. After the flow's final report, ``syn/pnr_report.tcl`` writes the worst setup and
+hold slack at each corner (all path groups, recovery and removal included, with the
+parasitics extracted from the routed design), whether every net is routed and the count
+of constraint findings (unclocked flops, unconstrained endpoints, ports without a delay,
+loops). ``syn/pnr.sh`` builds the table (``BUILD/pnr/results.md``, printed at the end):
+per run the standard cells, the area (macros included), the core utilization, WNS and
+WHS at WC and BC, the violations left in the detailed router's report (checked against
+the router's own count) and the flow's run time and peak memory. A run is a FAIL row when
+the flow did not finish, a report, section or figure is missing or does not parse, a net
+is unrouted, the router left a violation, a constraint check has a finding or a slack is
+negative; any FAIL row makes the target fail.
+
+Runs. The table below is as ``make pnr`` printed it (``syn/pnr.sh``), one run at a time
+with ``NUM_CORES=3`` on a machine shared with other work. Cells are the standard cells of
+the final design (tap, tie, clock-tree and repair buffers included, fill cells not);
+the time is the whole flow, the memory that of its largest step (the detailed router).
+
+==============  ======  =====  =====  ======  ======  ======  ======  ===  ==============
+Run             Cells   Area   Util   WNS WC  WHS WC  WNS BC  WHS BC  DRC  Time, memory
+==============  ======  =====  =====  ======  ======  ======  ======  ===  ==============
+``pnr_regs``    21570   2512   46.8%  595.6   80.8    1195.4  33.8    0    24 min, 6.6 GB
+==============  ======  =====  =====  ======  ======  ======  ======  ===  ==============
+
+``pnr_regs`` (the register file, ``u_regs``; 16,196 cells after the flow's synthesis)
+routed every net with no violation left and meets setup and hold at both corners.
+
