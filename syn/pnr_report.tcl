@@ -9,6 +9,20 @@ foreach idn_corner $::env(CORNERS) {
     puts $idn_f "${idn_key}_$idn_corner [format %.1f $idn_ws]"
   }
 }
+# Reset recovery (setup-like) and removal (hold-like) checks alone: the worst path of the
+# asynchronous path group per corner, "none" when the design has no such check.
+foreach idn_corner $::env(CORNERS) {
+  foreach {idn_key idn_mm} {rec max rem min} {
+    set idn_p [find_timing_paths -path_group asynchronous -path_delay $idn_mm \
+      -corner $idn_corner -group_path_count 1]
+    if {[llength $idn_p] == 1} {
+      set idn_ws [format %.1f [get_property [lindex $idn_p 0] slack]]
+    } else {
+      set idn_ws none
+    }
+    puts $idn_f "${idn_key}_$idn_corner $idn_ws"
+  }
+}
 # Routing: nets without a route (the flow stops before this step when there are any).
 puts $idn_f "routed [expr {[design_is_routed] ? 1 : 0}]"
 # Constraints: unclocked flops, unconstrained endpoints, ports without an input or output
