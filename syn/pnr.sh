@@ -59,6 +59,16 @@ sys.exit(1) if v is None else print(v)' "$json" "$1" 2>/dev/null
     fi
     slack+=("$v")
   done
+  # The reset recovery and removal checks alone (already within WNS and WHS): each must be
+  # a figure, or "none" in a unit without an asynchronous reset check.
+  for k in rec_WC rem_WC rec_BC rem_BC; do
+    v=$(field "$k")
+    if [[ $v =~ $num ]]; then
+      awk -v s="$v" 'BEGIN {exit !(s < 0)}' && why+=("$k negative")
+    elif [ "$v" != none ]; then
+      why+=("no $k")
+    fi
+  done
   [ "$(field routed)" = 1 ] || why+=("unrouted nets")
   [ "$(field checks)" = 0 ] || why+=("constraint check findings $(field checks)")
   # DRC: violations in the detailed router's report (one "violation type" line each),
