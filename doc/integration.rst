@@ -161,8 +161,16 @@ the time is the whole flow, the memory that of its largest step (the detailed ro
 Run             Cells   Area   Util   WNS WC  WHS WC  WNS BC  WHS BC  DRC  Time, memory
 ==============  ======  =====  =====  ======  ======  ======  ======  ===  ==============
 ``pnr_regs``    21570   2512   46.8%  595.6   80.8    1195.4  33.8    0    24 min, 6.6 GB
+``pnr_buf``     9572    4671   42.1%  324.4   74.5    697.4   13.3    0    15 min, 5.3 GB
 ==============  ======  =====  =====  ======  ======  ======  ======  ===  ==============
 
 ``pnr_regs`` (the register file, ``u_regs``; 16,196 cells after the flow's synthesis)
 routed every net with no violation left and meets setup and hold at both corners.
+``pnr_buf`` (the buffer manager, ``u_buf``; 6,255 cells and 10 ``fakeram7_128x64``
+macros after synthesis) did the same. The macro placer (``rtl_macro_placer``) took the
+2 um halo on each side and put the ten macros along the edges of the core with at least
+3.98 um between the edges of two macros (two halos, less the placement grid) and 2 um
+from the core boundary; the standard cells fill the middle. Area and utilization
+include the macros (3,612 um2; standard cells alone take 14.1% of the core). Hold at BC
+is the closest figure of the buffer manager, 13.3 ps.
 
