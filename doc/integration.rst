@@ -174,3 +174,20 @@ from the core boundary; the standard cells fill the middle. Area and utilization
 include the macros (3,612 um2; standard cells alone take 14.1% of the core). Hold at BC
 is the closest figure of the buffer manager, 13.3 ps.
 
+Not run. The other units of the boot configuration have not been laid out; their cells
+are those of ``make synth``'s per-unit statistics of the boot top. The DMA (``u_dma``,
+26,821 cells), the AXI bridge (``u_axi_bridge``, 21,693, both clocks) and the front end
+(``u_fe``, 29,175) have runs (``pnr_dma``, ``pnr_axi_bridge``, ``pnr_fe``) that were not
+started for lack of time. A channel (``g_chan[*]``, about 43,500 of 86,968 for the two;
+``pnr_chan``) is above the 30,000 cells a run could take on the shared machine. The
+recovery engine (``u_rec``, 31,292) and the APB bridge take their configuration as a
+parameter without a unit top for the boot configuration, and have no run yet. The codec
+(``u_codec``, 69,462) and the scheduler (``u_sched``, 145,772) are above the about
+60,000 cells (18 GB) one run can take on this machine; they are to be laid out by their
+own units (the codec's lane, solver, Chien search and correction unit, as in the
+datacenter synthesis runs, and the scheduler's per-die units), which have no layout run
+yet. The top-level assembly of the units (reset synchronizers and wiring between the
+units) and a whole-top layout have not been run, and neither has a gate-level
+simulation of a routed netlist. ``make pnr`` therefore does not yet meet the release
+requirement: it lists only the units with a run, and not all of them have passed.
+
