@@ -157,12 +157,13 @@ with ``NUM_CORES=3`` on a machine shared with other work. Cells are the standard
 the final design (tap, tie, clock-tree and repair buffers included, fill cells not);
 the time is the whole flow, the memory that of its largest step (the detailed router).
 
-==============  ======  =====  =====  ======  ======  ======  ======  ===  ==============
-Run             Cells   Area   Util   WNS WC  WHS WC  WNS BC  WHS BC  DRC  Time, memory
-==============  ======  =====  =====  ======  ======  ======  ======  ===  ==============
-``pnr_regs``    21570   2512   46.8%  595.6   80.8    1195.4  33.8    0    24 min, 6.6 GB
-``pnr_buf``     9572    4671   42.1%  324.4   74.5    697.4   13.3    0    15 min, 5.3 GB
-==============  ======  =====  =====  ======  ======  ======  ======  ===  ==============
+==================  =====  ====  =====  ======  ======  ======  ======  ===  ==============
+Run                 Cells  Area  Util   WNS WC  WHS WC  WNS BC  WHS BC  DRC  Time, memory
+==================  =====  ====  =====  ======  ======  ======  ======  ===  ==============
+``pnr_regs``        21570  2512  46.8%  595.6   80.8    1195.4  33.8    0    24 min, 6.6 GB
+``pnr_buf``         9572   4671  42.1%  324.4   74.5    697.4   13.3    0    15 min, 5.3 GB
+``pnr_axi_master``  21897  2953  42.1%  423.2   83.4    738.9   37.1    0    19 min, 7.2 GB
+==================  =====  ====  =====  ======  ======  ======  ======  ===  ==============
 
 ``pnr_regs`` (the register file, ``u_regs``; 16,196 cells after the flow's synthesis)
 routed every net with no violation left and meets setup and hold at both corners.
@@ -173,21 +174,32 @@ macros after synthesis) did the same. The macro placer (``rtl_macro_placer``) to
 from the core boundary; the standard cells fill the middle. Area and utilization
 include the macros (3,612 um2; standard cells alone take 14.1% of the core). Hold at BC
 is the closest figure of the buffer manager, 13.3 ps.
+``pnr_axi_master`` (the AXI master with its two read and two write clients,
+``u_axi_master``; 20,459 cells after synthesis) also routed clean and meets setup and
+hold at both corners.
+
+The reset checks on their own (``syn/pnr_report.tcl``, worst path of the asynchronous
+path group, ps): recovery at WC 1300.2, 1655.5 and 1599.3 and removal at BC 670.7,
+613.6 and 644.1 for ``pnr_regs``, ``pnr_buf`` and ``pnr_axi_master``. The final report
+step of ``pnr_regs`` was run once more after these lines were added to the report
+script (the flow's ``clean_finish`` and ``finish``); its other figures did not change.
+
+``pnr_dma`` (the DMA, ``u_dma``, 26,821 cells) was started last and had not finished
+when this chapter was written; nothing is known of its layout.
 
 Not run. The other units of the boot configuration have not been laid out; their cells
-are those of ``make synth``'s per-unit statistics of the boot top. The DMA (``u_dma``,
-26,821 cells), the AXI bridge (``u_axi_bridge``, 21,693, both clocks) and the front end
-(``u_fe``, 29,175) have runs (``pnr_dma``, ``pnr_axi_bridge``, ``pnr_fe``) that were not
-started for lack of time. A channel (``g_chan[*]``, about 43,500 of 86,968 for the two;
-``pnr_chan``) is above the 30,000 cells a run could take on the shared machine. The
-recovery engine (``u_rec``, 31,292) and the APB bridge take their configuration as a
-parameter without a unit top for the boot configuration, and have no run yet. The codec
-(``u_codec``, 69,462) and the scheduler (``u_sched``, 145,772) are above the about
-60,000 cells (18 GB) one run can take on this machine; they are to be laid out by their
-own units (the codec's lane, solver, Chien search and correction unit, as in the
-datacenter synthesis runs, and the scheduler's per-die units), which have no layout run
-yet. The top-level assembly of the units (reset synchronizers and wiring between the
-units) and a whole-top layout have not been run, and neither has a gate-level
-simulation of a routed netlist. ``make pnr`` therefore does not yet meet the release
-requirement: it lists only the units with a run, and not all of them have passed.
+are those of ``make synth``'s per-unit statistics of the boot top. The AXI bridge
+(``u_axi_bridge``, 21,693 cells, both clocks) and the front end (``u_fe``, 29,175) have
+runs (``pnr_axi_bridge``, ``pnr_fe``) that were not started for lack of time. A channel
+(``g_chan[*]``, about 43,500 of 86,968 for the two; ``pnr_chan``) is above the 30,000
+cells a run could take on the shared machine. The recovery engine (``u_rec``, 31,292)
+and the APB bridge take their configuration as a parameter and have no unit top for the
+boot configuration yet, so no run. The codec (``u_codec``, 69,462) and the scheduler
+(``u_sched``, 145,772) are above the about 60,000 cells (18 GB) one run can take on this
+machine; they are to be laid out by smaller parts (for the codec its lane, solver, Chien
+search and correction unit, as in the datacenter synthesis runs), which have no layout
+run yet. The assembly of the units at the top level (reset synchronizers and the wiring
+between units) has not been laid out, and no gate-level simulation of a routed netlist
+has been run. ``make pnr`` therefore does not yet meet the release requirement: it
+covers only the units with a run, and not all of those have been run.
 
