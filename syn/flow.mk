@@ -1,6 +1,7 @@
 # Idaho-NFC: settings of the stock OpenROAD flow (platform asap7) shared by every run under
 # syn/. Each run's config.mk sets DESIGN_NICKNAME, DESIGN_NAME and IDN_TOP_FILES (its top
-# files after the RTL list) and includes this file. Used by make synth (syn/synth.sh).
+# files after the RTL list) and includes this file. Used by make synth (syn/synth.sh) and,
+# through syn/pnr.mk, by make pnr.
 
 # Repository root: the parent of the folder of this file.
 IDN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)

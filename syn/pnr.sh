@@ -15,7 +15,9 @@ runs=("$@")
 if [ ${#runs[@]} -eq 0 ]; then
   mapfile -t runs < <(sed -e 's/#.*//' -e '/^\s*$/d' syn/pnr_runs.txt)
 fi
-command -v make >/dev/null || { echo "pnr: make not found"; exit 1; }
+for tool in make python3 /usr/bin/time; do
+  command -v "$tool" >/dev/null || { echo "pnr: $tool not found"; exit 1; }
+done
 [ -f "${FLOW_HOME:-}/Makefile" ] || { echo "pnr: FLOW_HOME is not the OpenROAD flow"; exit 1; }
 out=$build/pnr
 mkdir -p "$out"
@@ -103,7 +105,10 @@ failed=0
 rows=()
 for run in "${runs[@]}"; do
   cfg=$root/syn/$run/config.mk
-  dir=$root/$out/$run
+  case $out in
+    /*) dir=$out/$run ;;
+    *) dir=$root/$out/$run ;;
+  esac
   mkdir -p "$dir"
   if [ ! -f "$cfg" ]; then
     rows+=("| $run FAIL: no syn/$run/config.mk | - | - | - | - | - | - | - | - | - |")
