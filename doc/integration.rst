@@ -163,6 +163,7 @@ Run                 Cells  Area  Util   WNS WC  WHS WC  WNS BC  WHS BC  DRC  Tim
 ``pnr_regs``        21570  2512  46.8%  595.6   80.8    1195.4  33.8    0    24 min, 6.6 GB
 ``pnr_buf``         9572   4671  42.1%  324.4   74.5    697.4   13.3    0    15 min, 5.3 GB
 ``pnr_axi_master``  21897  2953  42.1%  423.2   83.4    738.9   37.1    0    19 min, 7.2 GB
+``pnr_dma``         25867  3536  41.9%  779.5   82.0    921.6   36.8    0    23 min, 8.4 GB
 ==================  =====  ====  =====  ======  ======  ======  ======  ===  ==============
 
 ``pnr_regs`` (the register file, ``u_regs``; 16,196 cells after the flow's synthesis)
@@ -184,8 +185,9 @@ path group, ps): recovery at WC 1300.2, 1655.5 and 1599.3 and removal at BC 670.
 step of ``pnr_regs`` was run once more after these lines were added to the report
 script (the flow's ``clean_finish`` and ``finish``); its other figures did not change.
 
-``pnr_dma`` (the DMA, ``u_dma``, 26,821 cells) was started last and had not finished
-when this chapter was written; nothing is known of its layout.
+``pnr_dma`` (the DMA, ``u_dma``; 24,428 cells after synthesis) routed clean and meets
+setup and hold at both corners; its reset checks: recovery at WC 1585.5, removal at BC
+627.3.
 
 Not run. The other units of the boot configuration have not been laid out; their cells
 are those of ``make synth``'s per-unit statistics of the boot top. The AXI bridge
@@ -201,5 +203,6 @@ search and correction unit, as in the datacenter synthesis runs), which have no 
 run yet. The assembly of the units at the top level (reset synchronizers and the wiring
 between units) has not been laid out, and no gate-level simulation of a routed netlist
 has been run. ``make pnr`` therefore does not yet meet the release requirement: it
-covers only the units with a run, and not all of those have been run.
+covers only the units with a run, and three of those (AXI bridge, front end, channel)
+have not been run.
 
