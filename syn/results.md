@@ -13,7 +13,9 @@ dc_kes, dc_corr and dc_lane on earlier versions whose files of those units are t
 (dc_lane: the lane's three-entry job queue was built and reverted in this version); dc_buf
 and dc_chien on the version before those (their unit files are unchanged since; the shared
 package changed by one result encoding, the regulator fields of the ring registers and the
-XOR engine's types).
+XOR engine's types). The synthesis tops of dc_buf, dc_dma and dc_chan left some unit ports
+unconnected until this version, so the logic behind them was dropped: the dc_dma and dc_chan
+rows are from the corrected tops; the dc_buf row is from the old top, not run again.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
@@ -23,10 +25,10 @@ XOR engine's types).
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
 | dc_axi_bridge | idn_syn_axi_bridge | 95104 | 0 | 13987.454220 | 954.7 | m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]$_DFFE_PP_ | 11 | 7 min, 0.5 GB |
 | dc_fe | idn_syn_fe | 52291 | 30 | 13259.648340 | 62.4 | ring_regs_i[396] -> cpl_req_ready_o | 20 | 3 min, 0.4 GB |
-| dc_dma | idn_syn_dma | 75708 | 0 | 10400.365980 | 581.4 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[0] | 21 | 3 min, 0.5 GB |
+| dc_dma | idn_syn_dma | 75960 | 0 | 10432.296180 | 645.4 | u_unit.u_dlv.u_iss.cur_o[0]$_DFFE_PP_ -> sgl_tag_o[5] | 20 | 2 min, 0.5 GB |
 | dc_sched | idn_sched | 915111 | 10 | 111442.645300 | 311.1 | op_ev_i[582] -> g_die[30].u_die/rel_o[5]$_DFFE_PP_ | 32 | 30 min, 2.7 GB |
 | dc_rec | idn_rec | 19023 | 8 | 4685.629820 | 730.4 | ev_i[71] -> sec_res_ready_o | 7 | 2 min, 0.3 GB |
-| dc_chan | idn_syn_chan | 55521 | 0 | 7894.486800 | 478.5 | ctl_i[810] -> u_unit.u_phy.phy_req_o[10]$_SDFFCE_PN0P_ | 31 | 2 min, 0.4 GB |
+| dc_chan | idn_syn_chan | 55620 | 0 | 7878.273840 | 420.2 | ctl_i[810] -> u_unit.u_phy.phy_req_o[11]$_SDFFCE_PN0P_ | 32 | 2 min, 0.4 GB |
 | dc_buf | idn_syn_buf | 176782 | 480 | 186618.693660 | 247.2 | req_i[3700] -> req_ready_o[13] | 14 | 50 min, 0.8 GB |
 | dc_kes | idn_syn_kes | 121662 | 0 | 15205.234140 | 1374.9 | u_unit.hp_q$_DFFE_PN0P_ -> u_unit.acc_b_q[10]$_SDFFE_PP0P_ | 23 | 16 min, 0.6 GB |
 | dc_chien | idn_syn_chien | 157794 | 0 | 24786.845640 | 1054.3 | u_unit.nblk_q[0]$_DFFE_PP_ -> loc_ready_o | 12 | 114 min, 1.3 GB |
