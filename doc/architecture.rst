@@ -14,23 +14,23 @@ Configurations
 One configuration struct, ``idn_cfg_t`` in ``idn_pkg``, carries every size; two values of
 it ship. Every module takes it as ``CFG`` and checks at elaboration what it relies on.
 
-============================  ==============  ==============
-Field                         datacenter      boot
-============================  ==============  ==============
-channels x dies per channel   8 x 4           2 x 2
-AXI data width                512             64
-tags (queued commands)        256             16
-submission / completion rings 4 / 4           4 / 4
-codec lanes x bits per cycle  4 x 64          1 x 16
-key equation solvers          4 (37 PEs)      1 (9 PEs)
-Galois field                  GF(2^14)        GF(2^13)
-sector                        1 KiB           512 B
-t range                       4..72           4..8
-page per plane / planes       16 KiB / 2      2 KiB / 2
-buffer slots                  384             16
-die queue depth               8               8
-PHY beats per core cycle      4               4
-============================  ==============  ==============
+==============================  ==============  ==============
+Field                           datacenter      boot
+==============================  ==============  ==============
+channels x dies per channel     8 x 4           2 x 2
+AXI data width                  512             64
+tags (queued commands)          256             16
+submission / completion rings   4 / 4           4 / 4
+codec lanes x bits per cycle    4 x 64          1 x 16
+key equation solvers            4 (37 PEs)      1 (9 PEs)
+Galois field                    GF(2^14)        GF(2^13)
+sector                          1 KiB           512 B
+t range                         4..72           4..8
+page per plane / planes         16 KiB / 2      2 KiB / 2
+buffer slots                    384             16
+die queue depth                 8               8
+PHY beats per core cycle        4               4
+==============================  ==============  ==============
 
 The parameters leave room for 2 KiB sectors over GF(2^15), eight PHY beats per cycle and
 more buffer clients.

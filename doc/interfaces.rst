@@ -412,12 +412,11 @@ broadcast by the register file to every unit that holds commands.
   AXI4 master port); ``clk_core_i``, ``rst_core_ni``, ``s_axi_req_i``, ``s_axi_rsp_o``
   (core side, from the AXI master). One asynchronous FIFO per AXI channel.
 
-``idn_axi_master`` (``axi_*``, ``mem_req_t``, ``mem_rdat_t``, ``mem_wdat_t``,
-``mem_wrsp_t``; ``N_RD = 2``, ``N_WR = 2``)
-  Read clients ``rd_req_i/valid_i/ready_o``, ``rd_dat_o/valid_o/ready_i`` (client 0 ring
-  fetch, 1 DMA); write clients ``wr_req_i/valid_i/ready_o``, ``wr_dat_i/valid_i/ready_o``,
-  ``wr_rsp_o/valid_o/ready_i`` (client 0 completion writer, 1 DMA); ``axi_req_o``,
-  ``axi_rsp_i``.
+``idn_axi_master``
+  Types ``axi_*``, ``mem_req_t``, ``mem_rdat_t``, ``mem_wdat_t``, ``mem_wrsp_t``; ``N_RD = 2``,
+  ``N_WR = 2``. Read clients ``rd_req_i/valid_i/ready_o``, ``rd_dat_o/valid_o/ready_i`` (client 0
+  ring fetch, 1 DMA); write clients ``wr_req_i/valid_i/ready_o``, ``wr_dat_i/valid_i/ready_o``,
+  ``wr_rsp_o/valid_o/ready_i`` (client 0 completion writer, 1 DMA); ``axi_req_o``, ``axi_rsp_i``.
 
 ``idn_apb_bridge``
   ``clk_host_i``, ``rst_host_ni``, ``apb_req_i`` (``idn_apb_req_t``), ``apb_rsp_o``;
@@ -467,8 +466,9 @@ broadcast by the register file to every unit that holds commands.
   (``idn_retry_req_t.done``) with ``restore`` set makes the scheduler restore the default read
   level even when the retry feature address was disabled in the meantime.
 
-``idn_chan`` (one channel: ``idn_seq`` and ``idn_phy``; ``buf_req_t``, ``buf_rsp_t``,
-``phy_req_t``, ``phy_rsp_t``; parameter ``CH``, the channel index)
+``idn_chan``
+  One channel: ``idn_seq`` and ``idn_phy``; types ``buf_req_t``, ``buf_rsp_t``,
+  ``phy_req_t``, ``phy_rsp_t``; parameter ``CH``, the channel index. Ports
   ``op_i/valid_i/ready_o``, ``die_room_o[DIES_PER_CH]`` (pending register of each die
   empty), ``op_ev_o/valid_o``; ``phy_req_o``, ``phy_rsp_i``; buffer port
   ``buf_req_o/valid_o/ready_i``, ``buf_rsp_i/valid_i``; next-slot lookup
@@ -487,8 +487,8 @@ broadcast by the register file to every unit that holds commands.
   recovery engine); chain releases ``rel_i/valid_i/ready_o`` (``idn_res_rel_t``, from the
   scheduler); ``ctl_i``; ``free_count_o``, ``prog_room_o``.
 
-``idn_codec`` (``buf_req_t``, ``buf_rsp_t``, ``syn_job_t``, ``loc_job_t``,
-``err_blk_t``)
+``idn_codec``
+  Types ``buf_req_t``, ``buf_rsp_t``, ``syn_job_t``, ``loc_job_t``, ``err_blk_t``. Ports
   ``dec_job_i[NUM_CH]/valid_i/ready_o``, ``enc_job_i/valid_i/ready_o``; buffer ports
   ``buf_req_o[NUM_LANES+1]/valid_o/ready_i``, ``buf_rsp_i/valid_i`` (lanes, then the
   correction unit); ``sec_res_o/valid_o/ready_i``, ``enc_done_o/valid_o/ready_i``;

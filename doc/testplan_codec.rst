@@ -86,7 +86,7 @@ the BCH decoder finds a codeword and only the CRC check can reject it. Sectors w
 galois cases does), so these jobs are what exercises that check.
 
 =======================  =========================================================
-Test (``_dc``/``_boot``)  What it does
+Test (dc, boot)          What it does
 =======================  =========================================================
 ``codec_vectors``        every galois case decoded and encoded, one at a time, and
                          CRC-mismatch sectors with 0, 1, t/2 and t errors at every
@@ -130,8 +130,10 @@ Test (``_dc``/``_boot``)  What it does
                          least ``L0 - 1``; (b) one lane 1 to 4 cycles from its end,
                          the others half a sector from theirs: no gap; (c) one lane 1
                          to 4 cycles from the end of its only sector, every other lane
-                         streaming one sector with one queued: no gap (it goes to a
-                         lane with a queued job); (b) and (c) with more than one lane
+                         streaming one sector with one queued: no gap (it would go
+                         to a lane with a queued job; the lane keeps two job entries,
+                         so (c) fails, a listed known issue); (b) and (c) with more
+                         than one lane
 =======================  =========================================================
 
 Measurements, in cycles, printed as ``IDN-MEAS`` lines. Cycle ``c`` is the clock period

@@ -104,6 +104,7 @@ either order.
 Tests
 -----
 
+==========================  ===============================================================
 Test                        What it checks
 ==========================  ===============================================================
 top_smoke_{dc,boot}         one-plane and two-plane program and read end to end, t/2 bit
@@ -230,7 +231,7 @@ top_codec_tput_dc           codec throughput inside the top at t = 40 with 20 er
                             the worst lane against 64; the delivered rate (all decoded bits
                             over first job to last result) printed, not checked
 ==========================  ===============================================================
-=======
+
 Every top-level test, as named in ``dv/tests.txt`` (``make test``) and ``dv/tests_long.txt``
 (``make test-long``), with its configuration. ``_boot`` runs the boot top, ``_dc`` the
 datacenter top; a family's forms run the same test class.

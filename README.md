@@ -156,8 +156,8 @@ slots (default: all cores), lint and elaboration a quarter of JOBS each, formal 
 test runner keeps one pool of JOBS slots for builds and tests, starts the longest chain first
 (costs in `dv/scripts/costs.txt`), compiles the Verilator run-time objects once for all
 benches (`dv/scripts/objcache.sh`) and builds every bench at -O1 with coverage.
-`.ci/run` on a clean clone of this version with an empty HOME, on this 8-core machine (two
-synthesis runs and a layout finishing beside it): passed in 11.2 minutes wall-clock (target
+`.ci/run` on a clean clone of this version with an empty HOME, on this 8-core machine (make test-long and two short
+synthesis runs finishing beside it): passed in 11.2 minutes wall-clock (target
 30), about 68 CPU-minutes (so well inside two hours on two cores); the datacenter top bench
 built in 267 s wall (506 CPU-s); make mutants 209 s of it at 8 jobs (840 CPU-s).
 
