@@ -543,8 +543,7 @@ module idn_sched_die
           !taken_now) begin
         st = ES_CUT;
       end
-      if (abort_valid_i && (ent_q[i].st == ES_QUEUED) && (ent_q[i].tag == abort_tag_i) &&
-          !taken_now) begin
+      if (ab_hit[i] && (ent_q[i].st == ES_QUEUED) && !taken_now) begin
         abrt = 1'b1;
       end
       // CUT reported.
