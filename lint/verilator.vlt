@@ -39,6 +39,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_die.sv" -match "*'pres_c
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_bld.sv" -match "*'ram_data_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_bld.sv" -match "*'c_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_rtq.sv" -match "*'ram_data_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_cam.sv" -match "*'ins_cmd_i'*"
 
 // The lane table package selects the tables of a configuration from the whole configuration
 // struct; its functions read the field degree, lane width and T_MAX only.

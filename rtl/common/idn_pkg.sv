@@ -275,7 +275,10 @@ package idn_pkg;
     IDN_NOP_SET_FEAT    = 4'd6,
     IDN_NOP_GET_FEAT    = 4'd7,
     IDN_NOP_SUSPEND     = 4'd8,  // scheduler-issued: suspend the die's program or erase
-    IDN_NOP_RESUME      = 4'd9   // scheduler-issued: resume it
+    IDN_NOP_RESUME      = 4'd9,  // scheduler-issued: resume it
+    // Front end -> scheduler and the recovery engine's snoop only (never in an idn_op_t):
+    // a copyback, entered by the scheduler as a read entry and a program entry of one tag.
+    IDN_NOP_COPYBACK    = 4'd10
   } idn_nop_e;
 
   // Opcode table entries (register file, one byte and an enable bit each)
@@ -471,6 +474,12 @@ package idn_pkg;
     idn_retry_pol_t         retry;
     logic [7:0]             feat_addr;
     logic [IDN_FEAT_W-1:0]  feat_data;
+    // Copyback destination (kind IDN_NOP_COPYBACK; zero for other kinds). The source is die,
+    // block, page and t above; plane and sector masks are the source's.
+    logic [IDN_DIE_W-1:0]   dst_die;
+    logic [IDN_BLOCK_W-1:0] dst_block;
+    logic [IDN_PAGE_W-1:0]  dst_page;
+    idn_t_t                 dst_t;
   } idn_cmd_t;
 
   // Physical address tag written in each sector's metadata and checked on read.
@@ -574,7 +583,20 @@ package idn_pkg;
     logic [IDN_DIE_W-1:0]   die;
     logic [IDN_BLOCK_W-1:0] block;
     logic [IDN_PAGE_W-1:0]  page;
+    // Copyback: the slots hold corrected source data. reenc: no AXI read, one encode job
+    // per sector with the t and address tag above (the destination's). With reenc, discard:
+    // no encode job, the chain is freed and prog_ready is answered with its error flag.
+    logic                   reenc;
+    logic                   discard;
   } idn_prog_fetch_t;
+
+  // Recovery engine -> die scheduler: the outcome of a copyback's source read. ok: every
+  // selected sector clean or corrected (the program entry's re-encode fetch follows);
+  // otherwise the read failed or was aborted (discard fetch, no program).
+  typedef struct packed {
+    idn_tag_t tag;
+    logic     ok;
+  } idn_cb_done_t;
 
   // Buffer reservation (scheduler -> buffer manager), all-or-nothing, in arrival order.
   typedef struct packed {
