@@ -33,6 +33,9 @@ interface idn_rec_if (
   idn_retry_req_t                   retry;
   logic                             retry_valid;
   logic                             retry_ready;
+  idn_cb_done_t                     cb;
+  logic                             cb_valid;
+  logic                             cb_ready;
   idn_cpl_req_t                     cpl;
   logic                             cpl_valid;
   logic                             cpl_ready;

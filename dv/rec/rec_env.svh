@@ -49,6 +49,7 @@ class rec_env;
     vif.free_ready    = 1'b0;
     vif.retry_ready   = 1'b0;
     vif.cpl_ready     = 1'b0;
+    vif.cb_ready      = 1'b1;  // the scheduler's copyback port is always ready
     vif.abort_valid   = 1'b0;
     vif.abort_tag     = '0;
   endtask

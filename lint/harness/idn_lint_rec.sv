@@ -26,6 +26,7 @@ module idn_lint_rec (
     logic                                   deliver_ready;
     logic                                   free_ready;
     logic                                   retry_ready;
+    logic                                   cb_ready;
     logic                                   cpl_req_ready;
     idn_pkg::idn_ctl_t                      ctl;
     logic                                   abort_valid;
@@ -59,6 +60,8 @@ module idn_lint_rec (
   logic                     free_valid;
   idn_pkg::idn_retry_req_t  retry;
   logic                     retry_valid;
+  idn_pkg::idn_cb_done_t    cb;
+  logic                     cb_valid;
   idn_pkg::idn_cpl_req_t    cpl_req;
   logic                     cpl_req_valid;
   idn_pkg::idn_err_ev_t     err_ev;
@@ -93,6 +96,9 @@ module idn_lint_rec (
       .retry_o        (retry),
       .retry_valid_o  (retry_valid),
       .retry_ready_i  (s.retry_ready),
+      .cb_o           (cb),
+      .cb_valid_o     (cb_valid),
+      .cb_ready_i     (s.cb_ready),
       .cpl_req_o      (cpl_req),
       .cpl_req_valid_o(cpl_req_valid),
       .cpl_req_ready_i(s.cpl_req_ready),
@@ -110,8 +116,8 @@ module idn_lint_rec (
       out_o <= 1'b0;
     end else begin
       out_o <= ^{sec_res_ready, ev_ready, dma_ev_ready, deliver, deliver_valid, free,
-                 free_valid, retry, retry_valid, cpl_req, cpl_req_valid, err_ev, err_ev_valid,
-                 xpoison, xpoison_valid};
+                 free_valid, retry, retry_valid, cb, cb_valid, cpl_req, cpl_req_valid, err_ev,
+                 err_ev_valid, xpoison, xpoison_valid};
     end
   end
 

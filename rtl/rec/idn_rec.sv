@@ -13,11 +13,13 @@
 //   after RELEASED. Command snoop and aborts are taken in arrival order. XOR: a read with
 //   XOR control (byte 15, the command's feat_addr) marks the delivery of its final sector
 //   (xlast) and, completing without it or in error, poisons its context (xpoison_o, with
-//   cancel when the final sector was never sent).
+//   cancel when the final sector was never sent). Copyback: the read half without deliveries
+//   or frees, whole-mask retries, the outcome pushed once to cb_o (four-entry FIFO), and the
+//   completion after the DMA's answer and the program's end.
 // Latency: 2 cycles from an input to its outputs (a landing: 2 cycles to stage 1).
 //   Throughput one input per cycle.
 // Handshakes: cmd_i and dec_land_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i,
-//   deliver_o, free_o, retry_o, cpl_req_o valid/ready; err_ev_o and abort_* pulses.
+//   deliver_o, free_o, retry_o, cb_o, cpl_req_o valid/ready; err_ev_o and abort_* pulses.
 module idn_rec
   import idn_pkg::*;
   import idn_rec_pkg::*;
@@ -56,6 +58,10 @@ module idn_rec
     output idn_retry_req_t                   retry_o,
     output logic                             retry_valid_o,
     input  logic                             retry_ready_i,
+    // Copyback outcomes to the scheduler (its ready is constant high; honoured all the same)
+    output idn_cb_done_t                     cb_o,
+    output logic                             cb_valid_o,
+    input  logic                             cb_ready_i,
     // Completions to the front end
     output idn_cpl_req_t                     cpl_req_o,
     output logic                             cpl_req_valid_o,
@@ -147,7 +153,7 @@ module idn_rec
   // ---------------------------------------------------------------------------------------
   // Stage 0: input choice and state read
   // ---------------------------------------------------------------------------------------
-  logic [OQ_W-1:0] dq_cnt, fq_cnt, rq_cnt, pq_cnt;
+  logic [OQ_W-1:0] dq_cnt, fq_cnt, rq_cnt, pq_cnt, bq_cnt;
   logic room, room_sec, ev_half_q, ev_two, ev_skip;
   logic rel_hold;
   rec_op_e s0_op;
@@ -159,8 +165,9 @@ module idn_rec
   // Sector results also wait while a release is requested or presented, so the deliveries
   // ahead of it drain and none is pushed behind it. An abort pass pushes no retry request
   // and no completion (it only marks the command stopped; asserted), so an abort needs no
-  // room and is never held behind a command snooped after it.
-  assign room = (32'(rq_cnt) + 2 <= OQ) && (32'(pq_cnt) + 2 <= OQ);
+  // room and is never held behind a command snooped after it. A copyback outcome is pushed
+  // only by the passes that may push a completion, so the outcome FIFO joins that check.
+  assign room = (32'(rq_cnt) + 2 <= OQ) && (32'(pq_cnt) + 2 <= OQ) && (32'(bq_cnt) + 2 <= OQ);
   assign room_sec = room && (32'(dq_cnt) + 2 <= OQ) && (32'(fq_cnt) + 2 <= OQ) && !rel_hold;
   assign ev_two = ev_i.tag[0] != ev_i.tag[1];
   // Events that change no command: consumed without a state access.
@@ -295,6 +302,9 @@ module idn_rec
   idn_retry_req_t rtr;
   idn_cpl_req_t   cpl;
   logic dlv_push, fre_push, rtr_push, cpl_push, err_push;
+  idn_err_ev_t     err;
+  idn_cb_done_t    cbo;
+  logic            cb_push;
   idn_xor_poison_t xp;
   logic            xp_push;
   logic rel_set, rel_pend;
@@ -328,6 +338,9 @@ module idn_rec
       .cpl_o     (cpl),
       .cpl_push_o(cpl_push),
       .err_push_o(err_push),
+      .err_o     (err),
+      .cb_o      (cbo),
+      .cb_push_o (cb_push),
       .xp_o      (xp),
       .xp_push_o (xp_push)
   );
@@ -407,7 +420,7 @@ module idn_rec
   // ---------------------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------------------
-  logic dq_ready, fq_ready, rq_ready, pq_ready;
+  logic dq_ready, fq_ready, rq_ready, pq_ready, bq_ready;
   idn_cpl_req_t pq_data;
   logic pq_valid;
   idn_deliver_t dq_data;
@@ -516,6 +529,22 @@ module idn_rec
       .count_o    (rq_cnt)
   );
 
+  // Copyback outcomes: at most one per copyback, pushed in the pass that decides it.
+  idn_fifo #(
+      .T    (idn_cb_done_t),
+      .DEPTH(OQ)
+  ) u_cb_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cb_push),
+      .in_ready_o (bq_ready),
+      .in_data_i  (cbo),
+      .out_valid_o(cb_valid_o),
+      .out_ready_i(cb_ready_i),
+      .out_data_o (cb_o),
+      .count_o    (bq_cnt)
+  );
+
   idn_fifo #(
       .T    (idn_cpl_req_t),
       .DEPTH(OQ)
@@ -569,10 +598,7 @@ module idn_rec
 
   always_ff @(posedge clk_i) begin
     if (err_push) begin
-      err_ev_o      <= '0;
-      err_ev_o.code <= IDN_ERR_DIE_TMO;
-      err_ev_o.tag  <= s1_tag_q;
-      err_ev_o.die  <= cur.die;
+      err_ev_o <= err;
     end
   end
 
@@ -587,7 +613,7 @@ module idn_rec
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(dlv_push && !dq_ready) && !(fre_push && !fq_ready) && !(rtr_push && !rq_ready) &&
-    !(cpl_push && !pq_ready));
+    !(cpl_push && !pq_ready) && !(cb_push && !bq_ready));
   a_deliver_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     deliver_valid_o && !deliver_ready_i |=> deliver_valid_o && $stable(
@@ -622,8 +648,8 @@ module idn_rec
   // An abort needs no room in the output FIFOs: its pass pushes no retry or completion.
   a_abort_pushes_none :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (s1_op_q == REC_OP_ABORT) |-> !rtr_push && !cpl_push)
-  else $error("idn_rec: an abort pass pushed a retry request or a completion");
+    (s1_op_q == REC_OP_ABORT) |-> !rtr_push && !cpl_push && !cb_push)
+  else $error("idn_rec: an abort pass pushed a retry request, an outcome or a completion");
   // Completion order, checked against a record kept apart from the gate: the tag of every
   // done request without restore, from its push to its handshake at the scheduler's port.
   // No completion of such a tag is presented in between.
@@ -662,6 +688,43 @@ module idn_rec
     $error(
         "idn_rec: command of tag %0d snooped before its previous completion was taken", cmd_i.tag
     );
+  a_cb_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cb_valid_o && !cb_ready_i |=> cb_valid_o && $stable(
+      cb_o
+  ));
+  // Copyback, checked against records kept apart from the state word: the tags holding a
+  // copyback (from its snoop to its completion push) and the tags whose outcome was pushed
+  // since their last snoop. The outcome is pushed at most once per copyback and only for a
+  // copyback, never into a full FIFO; no delivery or slot free is pushed for a copyback's
+  // tag. (idn_rec_upd checks that a copyback completes only after its outcome, or with its
+  // read entry cut while queued.)
+  logic [CFG.NUM_TAGS-1:0] cb_tag_q;
+  logic [CFG.NUM_TAGS-1:0] cb_out_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cb_tag_q <= '0;
+      cb_out_q <= '0;
+    end else begin
+      if (cpl_push) cb_tag_q[TW'(s1_tag_q)] <= 1'b0;
+      if (cb_push) cb_out_q[TW'(s1_tag_q)] <= 1'b1;
+      if (s1_op_q == REC_OP_CMD) begin
+        cb_tag_q[TW'(s1_tag_q)] <= s1_cmd_q.kind == IDN_NOP_COPYBACK;
+        cb_out_q[TW'(s1_tag_q)] <= 1'b0;
+      end
+    end
+  end
+  a_cb_outcome_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cb_push |-> cb_tag_q[TW'(s1_tag_q)] && !cb_out_q[TW'(s1_tag_q)] && (cbo.tag == s1_tag_q))
+  else $error("idn_rec: copyback outcome of tag %0d pushed twice or for no copyback", s1_tag_q);
+  a_cb_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cb_push |-> bq_ready)
+  else $error("idn_rec: copyback outcome FIFO overflow");
+  a_cb_no_dlv_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dlv_push || fre_push) |-> !cb_tag_q[TW'(s1_tag_q)])
+  else $error("idn_rec: a delivery or slot free pushed for copyback tag %0d", s1_tag_q);
   a_retry_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_valid_o && !retry_ready_i |=> retry_valid_o && $stable(

@@ -43,6 +43,17 @@ package idn_rec_pkg;
     logic                   xacc;
     logic [IDN_XCTX_W-1:0]  xctx;
     logic                   xdone;
+    // Copyback (kind IDN_NOP_COPYBACK). The read half uses the read fields above, fin being
+    // its outcome decided; the program half is below. smask: the selected sectors, which
+    // every attempt re-reads on the copyback's one chain.
+    idn_smask_t             smask;
+    logic [IDN_DIE_W-1:0]   dst_die;   // destination die (error log of its timeout)
+    logic                   cb_sent;   // outcome pushed to the scheduler (cb_o)
+    logic                   cb_nochn;  // read entry cut while queued: no chain, no outcome
+    logic                   cb_dma;    // DMA answer to the fetch: PROG_READY or DRAINED
+    logic                   pg_end;    // program entry ended: OP_DONE, TIMEOUT or CUT
+    idn_status_e            pg_st;     // the program's status (OK, PROG_FAIL, TIMEOUT, CUT)
+    logic [1:0]             pg_fail;   // failing planes of a PROG_FAIL
   } rec_st_t;
 
   typedef enum logic [2:0] {

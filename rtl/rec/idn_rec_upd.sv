@@ -7,7 +7,10 @@
 //   AXI error requests a release (sent by idn_rec behind its last delivery) and completes
 //   after RELEASED, so no delivery of it can reach the DMA after the completion. A read that
 //   times out after its data output began (landed_i, or its DATA_DONE) decides TIMEOUT and
-//   completes only after its last sector result, as an aborted read does.
+//   completes only after its last sector result, as an aborted read does. A copyback runs
+//   its read half as a read without deliveries or frees (its slots stay in the chain), every
+//   attempt on the whole sector mask, and pushes its outcome once (cb_o: ok or not); its
+//   program half waits for the DMA's answer and the program's end before the completion.
 // Latency: combinational (idn_rec registers the input and the outputs).
 // Handshakes: none; each push is taken by an output FIFO with room (checked by idn_rec).
 module idn_rec_upd
@@ -39,7 +42,12 @@ module idn_rec_upd
     output logic            rtr_push_o,
     output idn_cpl_req_t    cpl_o,
     output logic            cpl_push_o,
+    // Error log event (die timeout): its die (the source, or a copyback's destination)
+    output idn_err_ev_t     err_o,
     output logic            err_push_o,
+    // Copyback outcome to the scheduler
+    output idn_cb_done_t    cb_o,
+    output logic            cb_push_o,
     // XOR: poison of an accumulating read's context at its completion
     output idn_xor_poison_t xp_o,
     output logic            xp_push_o
@@ -78,20 +86,30 @@ module idn_rec_upd
   // late (for instance the OP_DONE of an attempt that ended on DATA_DONE) and changes nothing.
   logic [IDN_RETRY_W-1:0] att_idx;
   logic [IDN_RETRY_W-1:0] def_idx;
-  logic is_read, ev_att, ev_own, ev_setf, ev_restore;
+  logic is_read, is_cb, rd_half, ev_att, ev_rd, ev_pg, ev_own, ev_setf, ev_restore;
 
+  // A copyback's read half follows the read rules (attempts, retry sequence, timeout,
+  // abort) on events of kind read; its program half takes the events of kind program.
+  logic cmd_rd_half;  // the snooped command has a read (a read or a copyback)
+  assign cmd_rd_half = (cmd_i.kind == IDN_NOP_READ) || (cmd_i.kind == IDN_NOP_COPYBACK);
   assign is_read = cur.kind == IDN_NOP_READ;
+  assign is_cb = cur.kind == IDN_NOP_COPYBACK;
+  assign rd_half = is_read || is_cb;
   assign att_idx = cur.pol.first + cur.retries - IDN_RETRY_W'(1);
   assign def_idx = cur.pol.first + cur.retries;
   assign ev_att     = (ev_i.retry == (cur.retries != '0)) &&
                       (!ev_i.retry || (ev_i.retry_idx == att_idx));
-  assign ev_own = (ev_i.kind == cur.kind) && (!is_read || ev_att);
-  assign ev_setf    = is_read && (ev_i.kind == IDN_NOP_SET_FEAT) && cur.in_rt && !ev_i.retry &&
+  assign ev_rd = rd_half && (ev_i.kind == IDN_NOP_READ) && ev_att;
+  assign ev_pg = is_cb && (ev_i.kind == IDN_NOP_PROGRAM);
+  assign ev_own = rd_half ? ev_rd : (ev_i.kind == cur.kind);
+  assign ev_setf    = rd_half && (ev_i.kind == IDN_NOP_SET_FEAT) && cur.in_rt && !ev_i.retry &&
                       (ev_i.retry_idx == att_idx);
-  assign ev_restore = is_read && (ev_i.kind == IDN_NOP_SET_FEAT) && cur.rt_def && !ev_i.retry &&
+  assign ev_restore = rd_half && (ev_i.kind == IDN_NOP_SET_FEAT) && cur.rt_def && !ev_i.retry &&
                       (ev_i.retry_idx == def_idx);
 
   logic                good;
+  logic                sec_ok;  // clean or corrected (a copyback's good sector)
+  logic                cb_end;  // a copyback's program half and DMA answer are in
   logic                plane_fail;
   logic                attempt_done;
   logic                can_retry;
@@ -103,6 +121,7 @@ module idn_rec_upd
 
   assign good     = (sec_i.res == IDN_SR_CLEAN) || (sec_i.res == IDN_SR_CORRECTED) ||
                     (sec_i.res == IDN_SR_ERASED);
+  assign sec_ok = (sec_i.res == IDN_SR_CLEAN) || (sec_i.res == IDN_SR_CORRECTED);
   assign ctot_sum = (IDN_CTOT_W + 1)'(cur.ctot) + (IDN_CTOT_W + 1)'(sec_i.cbits);
   // Planes of this tag in a merged event: tag[p] owns plane p.
   assign my_planes = (ev_i.tag[0] == ev_i.tag[1]) ? 2'b11 : (half_i ? 2'b10 : 2'b01);
@@ -122,6 +141,13 @@ module idn_rec_upd
     xp_o         = '0;
     xp_push_o    = 1'b0;
     err_push_o   = 1'b0;
+    err_o        = '0;
+    err_o.code   = IDN_ERR_DIE_TMO;
+    err_o.tag    = tag_i;
+    err_o.die    = cur.die;
+    cb_o         = '0;
+    cb_push_o    = 1'b0;
+    cb_end       = 1'b1;
     attempt_done = 1'b0;
     can_retry    = 1'b0;
     stopped      = 1'b0;
@@ -129,17 +155,20 @@ module idn_rec_upd
     restore      = 1'b0;
     case (op_i)
       REC_OP_CMD: begin
-        nx        = '0;
-        nx.valid  = 1'b1;
-        nx.kind   = cmd_i.kind;
-        nx.raw    = cmd_i.raw;
-        nx.t      = cmd_i.t;
-        nx.die    = cmd_i.die;
-        nx.pol    = cmd_i.retry;
-        nx.pend   = (cmd_i.kind == IDN_NOP_READ) ? cmd_i.sect_mask : '0;
-        nx.status = IDN_ST_OK;
-        nx.xacc   = (cmd_i.kind == IDN_NOP_READ) && !cmd_i.raw && (cmd_xctl.xop != IDN_XOP_NONE);
-        nx.xctx   = cmd_xctl.ctx;
+        nx         = '0;
+        nx.valid   = 1'b1;
+        nx.kind    = cmd_i.kind;
+        nx.raw     = cmd_i.raw;
+        nx.t       = cmd_i.t;
+        nx.die     = cmd_i.die;
+        nx.pol     = cmd_i.retry;
+        nx.pend    = cmd_rd_half ? cmd_i.sect_mask : '0;
+        nx.status  = IDN_ST_OK;
+        nx.smask   = (cmd_i.kind == IDN_NOP_COPYBACK) ? cmd_i.sect_mask : '0;
+        nx.dst_die = cmd_i.dst_die;
+        nx.pg_st   = IDN_ST_OK;
+        nx.xacc    = (cmd_i.kind == IDN_NOP_READ) && !cmd_i.raw && (cmd_xctl.xop != IDN_XOP_NONE);
+        nx.xctx    = cmd_xctl.ctx;
       end
       REC_OP_ABORT: begin
         // The DMA holds the tag stopped from the abort pulse on; the release sent before
@@ -153,7 +182,22 @@ module idn_rec_upd
       end
       REC_OP_SEC: begin
         fre_o.slot = sec_i.slot;
-        if (cur.valid && is_read && ((cur.pend & sec_bit) != '0)) begin
+        if (cur.valid && is_cb) begin
+          // Every slot of a copyback stays in its chain, whatever the result, until the
+          // destination channel programs it or the DMA discards the chain: no delivery and
+          // no free, also for a sector not pending. An erased sector is a failure (it reads
+          // the same at every level, and copying it would write a valid code of all ones).
+          if ((cur.pend & sec_bit) != '0) begin
+            nx.pend = cur.pend & ~sec_bit;
+            if (sec_ok) begin
+              nx.ctot = ctot_sum[IDN_CTOT_W] ? '1 : ctot_sum[IDN_CTOT_W-1:0];
+              nx.cmax = (sec_i.cbits > cur.cmax) ? sec_i.cbits : cur.cmax;
+            end else begin
+              nx.fail   = cur.fail | sec_bit;
+              nx.erased = cur.erased | ((sec_i.res == IDN_SR_ERASED) ? sec_bit : '0);
+            end
+          end
+        end else if (cur.valid && is_read && ((cur.pend & sec_bit) != '0)) begin
           nx.pend = cur.pend & ~sec_bit;
           if (good && !cur.axi_err && !cur.aborted && !cur.fin && !cur.tmo) begin
             dlv_push_o   = 1'b1;
@@ -190,7 +234,13 @@ module idn_rec_upd
               nx.status   = IDN_ST_AXI_ERR;
             end
           end
-          IDN_DEV_DRAINED: nx.drained = cur.valid;
+          // A copyback's fetch is answered by PROG_READY (re-encoded) or DRAINED (discarded,
+          // or the re-encode was aborted).
+          IDN_DEV_PROG_READY: nx.cb_dma = cur.cb_dma || (cur.valid && is_cb);
+          IDN_DEV_DRAINED: begin
+            nx.drained = cur.valid;
+            nx.cb_dma  = cur.cb_dma || (cur.valid && is_cb);
+          end
           IDN_DEV_RELEASED: begin
             if (cur.valid && (cur.rel_out != '0)) nx.rel_out = cur.rel_out - 1'b1;
           end
@@ -200,10 +250,18 @@ module idn_rec_upd
       REC_OP_EV: begin
         case (ev_i.ev)
           IDN_EV_DATA_DONE: begin
-            if (is_read && ev_own) nx.data_out = 1'b1;
+            if (rd_half && ev_own) nx.data_out = 1'b1;
           end
           IDN_EV_OP_DONE: begin
-            if (is_read) begin
+            if (ev_pg) begin
+              // The copyback's program ended; no retry of a failed program (the source page
+              // still holds the data).
+              if (!cur.pg_end) begin
+                nx.pg_end  = 1'b1;
+                nx.pg_st   = plane_fail ? IDN_ST_PROG_FAIL : IDN_ST_OK;
+                nx.pg_fail = ev_i.fail_planes & my_planes;
+              end
+            end else if (rd_half) begin
               if (ev_own) nx.data_out = 1'b1;
               if (ev_setf) nx.lvl_set = 1'b1;
               if (ev_restore) begin
@@ -221,7 +279,16 @@ module idn_rec_upd
             end
           end
           IDN_EV_TIMEOUT: begin
-            if (ev_restore) begin
+            if (ev_pg) begin
+              // The copyback's program timed out (its channel is reset): logged with the
+              // destination die.
+              if (!cur.pg_end) begin
+                nx.pg_end  = 1'b1;
+                nx.pg_st   = IDN_ST_TIMEOUT;
+                err_push_o = cur.valid;
+                err_o.die  = cur.dst_die;
+              end
+            end else if (ev_restore) begin
               // The restore timed out: the channel reset restores the default level.
               nx.rt_def  = 1'b0;
               nx.lvl_set = 1'b0;
@@ -238,7 +305,7 @@ module idn_rec_upd
               nx.in_rt   = 1'b0;
               nx.lvl_set = 1'b0;
               err_push_o = cur.valid;
-              if (is_read && ev_own && (cur.data_out || landed_i)) begin
+              if (rd_half && ev_own && (cur.data_out || landed_i)) begin
                 nx.tmo = 1'b1;
               end else begin
                 nx.fin = 1'b1;
@@ -249,8 +316,23 @@ module idn_rec_upd
             // A program whose fetch failed is cut by the scheduler after the DMA freed its
             // slots; the DMA's AXI_ERR and DRAINED events may come before or after the CUT.
             // An AXI error keeps its status and completes once both have arrived.
+            // A copyback's program entry is cut after a discard or an aborted re-encode, by
+            // an abort before the grant, or by a reset of its channel after its issue; its
+            // read entry only by an abort before the grant, when no chain exists and no
+            // outcome is owed (the scheduler cuts the program entry with it).
             nx.cut = 1'b1;
-            if (!cur.axi_err && !cur.tmo) begin
+            if (ev_pg) begin
+              if (!cur.pg_end) begin
+                nx.pg_end = 1'b1;
+                nx.pg_st  = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
+              end
+            end else if (is_cb) begin
+              if ((ev_i.kind == IDN_NOP_READ) && !cur.fin) begin
+                nx.fin      = 1'b1;
+                nx.cb_nochn = 1'b1;
+                nx.status   = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
+              end
+            end else if (!cur.axi_err && !cur.tmo) begin
               nx.fin    = 1'b1;
               nx.status = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
             end
@@ -263,15 +345,17 @@ module idn_rec_upd
 
     if ((op_i != REC_OP_NONE) && (op_i != REC_OP_CMD) && nx.valid) begin
       // Read attempt outcome.
-      attempt_done = is_read && !nx.fin && nx.data_out && (nx.pend == '0);
+      attempt_done = rd_half && !nx.fin && nx.data_out && (nx.pend == '0);
+      // A copyback with an erased sector is not retried: it reads erased at every level.
       can_retry = (nx.fail != '0) && nx.pol.en && (nx.retries < nx.pol.attempts) &&
-                  faddr_en_i && !nx.axi_err && !nx.aborted && !nx.tmo;
-      if (is_read && !nx.fin && nx.tmo && (nx.pend == '0)) begin
+                  faddr_en_i && !nx.axi_err && !nx.aborted && !nx.tmo &&
+                  !(is_cb && (nx.erased != '0));
+      if (rd_half && !nx.fin && nx.tmo && (nx.pend == '0)) begin
         // A read that timed out after its data output began: the last result of the attempt
         // is back (its data output never ends: the channel reset flushed it). The status
         // stays TIMEOUT (an AXI error or abort meanwhile adds its release).
         nx.fin = 1'b1;
-      end else if (is_read && !nx.fin && nx.aborted && nx.data_out && (nx.pend == '0)) begin
+      end else if (rd_half && !nx.fin && nx.aborted && nx.data_out && (nx.pend == '0)) begin
         // Aborted reads stop at the next safe point. Every selected sector still has exactly
         // one result (decoded, or DROPPED by the codec when the channel cut or discarded
         // it), whose slot is freed here; the outcome waits for all of them, so no result of
@@ -281,13 +365,20 @@ module idn_rec_upd
       end else if (attempt_done && can_retry) begin
         rtr_push_o      = 1'b1;
         rtr_o.tag       = tag_i;
-        rtr_o.sect_mask = nx.fail;
         rtr_o.retry_idx = nx.pol.first + nx.retries;
+        rtr_o.sect_mask = is_cb ? nx.smask : nx.fail;
         nx.retries      = nx.retries + 1'b1;
-        nx.pend         = nx.fail;
+        nx.pend         = rtr_o.sect_mask;
         nx.fail         = '0;
-        nx.data_out     = 1'b0;
-        nx.in_rt        = 1'b1;
+        if (is_cb) begin
+          // A copyback re-reads its whole selection onto its one chain; the attempt's masks
+          // and corrected-bit figures describe the attempt whose data is programmed.
+          nx.erased = '0;
+          nx.ctot   = '0;
+          nx.cmax   = '0;
+        end
+        nx.data_out = 1'b0;
+        nx.in_rt    = 1'b1;
       end else if (attempt_done) begin
         // Also when the retry feature address was disabled during the sequence: the
         // outcome the command has now.
@@ -299,7 +390,7 @@ module idn_rec_upd
       end
       // A program stopped by an AXI error completes once nothing is in flight (DRAINED) and
       // the scheduler has dropped it (CUT).
-      if (!is_read && nx.axi_err && nx.drained && nx.cut) begin
+      if (!rd_half && nx.axi_err && nx.drained && nx.cut) begin
         nx.fin = 1'b1;
       end
       // The default read level is restored once the sequence ends, whatever the outcome. The
@@ -320,11 +411,25 @@ module idn_rec_upd
       // A stopped command sends its release behind its last delivery (none is pushed once
       // it is stopped); RELEASED then says every delivery of it has retired in the DMA.
       stopped = nx.axi_err || nx.aborted;
+      // Copyback outcome, pushed once when the read half decides it: ok when every sector of
+      // the attempt is clean or corrected and the command is not stopped (a stopped read
+      // decides ABORTED), else the failure, whose fetch discards the chain. None when the
+      // read entry was cut while queued: no chain exists.
+      if (is_cb && nx.fin && !nx.cb_sent && !nx.cb_nochn) begin
+        cb_push_o  = 1'b1;
+        cb_o.tag   = tag_i;
+        cb_o.ok    = nx.status == IDN_ST_OK;
+        nx.cb_sent = 1'b1;
+      end
+      // A copyback ends once its program half has ended and, when an outcome was sent, the
+      // DMA has answered its fetch; an aborted one requests its release only then, so
+      // RELEASED is its last event.
+      cb_end = !is_cb || (nx.pg_end && (!nx.cb_sent || nx.cb_dma));
       // A request that finds a release of the tag not yet sent is merged with it (one
       // release after both stops suffices, and one RELEASED answers it); it is counted
       // unless this command counted it already (a pending release of the tag is always
       // this command's own: an abort of an idle tag owes none).
-      if (nx.fin && stopped && nx.rel_need) begin
+      if (nx.fin && cb_end && stopped && nx.rel_need) begin
         rel_set_o   = 1'b1;
         nx.rel_need = 1'b0;
         if (!rel_pend_i || (nx.rel_out == '0)) nx.rel_out = nx.rel_out + 1'b1;
@@ -332,7 +437,7 @@ module idn_rec_upd
       // Deliveries are resolved when each was acknowledged, or, for a stopped command, when
       // every release was answered (a stopped delivery reports no DELIVERED).
       dlv_done = stopped ? (!nx.rel_need && (nx.rel_out == '0)) : (nx.nsent == nx.nack);
-      if (nx.fin && dlv_done && !nx.in_rt && !nx.rt_def) begin
+      if (nx.fin && cb_end && dlv_done && !nx.in_rt && !nx.rt_def) begin
         cpl_push_o = 1'b1;
         cpl_o.tag = tag_i;
         // An abort that came after the outcome was decided may have cut deliveries in the
@@ -344,6 +449,12 @@ module idn_rec_upd
         cpl_o.tot_cbits = nx.ctot;
         cpl_o.max_cbits = nx.cmax;
         cpl_o.retries = 8'(nx.retries);
+        // Copyback: the read's failure (the program was never issued), else the program's
+        // status (ABORTED or RESET_ABORT after a CUT, TIMEOUT, PROG_FAIL with its planes).
+        if (is_cb && (nx.status == IDN_ST_OK)) begin
+          cpl_o.status = nx.pg_st;
+          cpl_o.result = (nx.pg_st == IDN_ST_PROG_FAIL) ? IDN_SMASK_W'(nx.pg_fail) : '0;
+        end
         nx.valid = 1'b0;
         // XOR: an accumulating read that ends without its final sector's delivery (failed
         // sectors, abort, timeout, AXI error before it) poisons its context and cancels its
@@ -382,6 +493,26 @@ module idn_rec_upd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dlv_push_o && dlv_o.xlast |-> !cur_i.xdone)
   else $error("idn_rec_upd: a second final sector of an accumulate");
+  // Copyback: no delivery and no free of its sector results; the outcome pushed once, only
+  // by a copyback, and before its completion unless its read entry was cut while queued;
+  // the DMA's answer comes only to a fetch, which follows the outcome.
+  a_cb_no_dlv_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dlv_push_o || fre_push_o) |-> !(cur_i.valid && is_cb))
+  else $error("idn_rec_upd: a delivery or free of a copyback's sector");
+  a_cb_push_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cb_push_o |-> cur_i.valid && is_cb && !cur_i.cb_sent && !cur_i.cb_nochn)
+  else $error("idn_rec_upd: a second copyback outcome, or one of another kind");
+  a_cb_cpl_after_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_push_o && is_cb |-> nx_o.cb_sent || nx_o.cb_nochn)
+  else $error("idn_rec_upd: a copyback completed without its outcome");
+  a_cb_dma_after_outcome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (op_i == REC_OP_DMA) && cur_i.valid && is_cb &&
+    ((dma_i.ev == IDN_DEV_PROG_READY) || (dma_i.ev == IDN_DEV_DRAINED)) |-> cur_i.cb_sent)
+  else $error("idn_rec_upd: a DMA answer to a copyback before its outcome was sent");
   a_dlv_only_sec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (dlv_push_o || fre_push_o) |-> (op_i == REC_OP_SEC))

@@ -153,6 +153,9 @@ module idn_top #(
   idn_retry_req_t                  retry;
   logic                            retry_valid;
   logic                            retry_ready;
+  idn_cb_done_t                    cb_done;
+  logic                            cb_done_valid;
+  logic                            cb_done_ready;
 
   // Scheduler <-> buffer manager, DMA
   idn_res_req_t                    res_req;
@@ -593,6 +596,12 @@ module idn_top #(
   assign sgl_rsp_valid = sh_sgl_rsp_valid[0];
   assign cpl_req_ready = sh_cpl_ready[0];
 
+  // The scheduler's copyback outcome port (always ready) is wired at integration; until then
+  // the outcome has no reader.
+  logic unused_cb_done;
+  assign cb_done_ready  = 1'b1;
+  assign unused_cb_done = ^{cb_done, cb_done_valid};
+
   idn_rec #(
       .CFG(CFG)
   ) u_rec (
@@ -620,6 +629,9 @@ module idn_top #(
       .retry_o        (retry),
       .retry_valid_o  (retry_valid),
       .retry_ready_i  (retry_ready),
+      .cb_o           (cb_done),
+      .cb_valid_o     (cb_done_valid),
+      .cb_ready_i     (cb_done_ready),
       .cpl_req_o      (cpl_req),
       .cpl_req_valid_o(cpl_req_valid),
       .cpl_req_ready_i(cpl_req_ready),
