@@ -685,5 +685,17 @@ descrambled with the destination's seed).
 Built in this version
 ---------------------
 
-This chapter only. The front end completes opcode 12 as ``INVALID`` (an undefined opcode);
-no unit acts on a copyback; none of the tests above exists yet.
+The front end completes opcode 12 as ``INVALID`` (an undefined opcode), so no copyback
+reaches the other units at the top level; none of the tests above exists yet.
+
+Recovery engine: built as its section above specifies (state, sector results, attempt end
+and outcome, ``cb_o`` through a four-entry FIFO, completion, error cases), with the rows of
+the Abort and Channel reset tables that concern it; the recovery engine chapter (Copyback)
+says how. Where the section leaves a case open: a ``CUT`` of a copyback's read entry of a
+tag that was not aborted decides ``RESET_ABORT`` (the scheduler cuts a read entry only for
+an abort before the grant, so it is not expected), and only the first end of the program
+half (``OP_DONE``, ``TIMEOUT`` or ``CUT`` of kind program) counts. At the top level the
+port's ready is tied high and its outcome has no reader until the scheduler's ``cb_i`` is
+wired. No test sends a copyback to the engine yet (``rec_cb_{dc,boot}`` are not written);
+the engine's existing unit tests and the boot and datacenter top-level tests run on it
+pass (recovery engine chapter, Verification status).

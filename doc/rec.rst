@@ -14,7 +14,9 @@ die, pending / failed / erased sector masks of the current attempt, deliveries s
 acknowledged, corrected bits total (saturating) and maximum, retries used (the current
 attempt number), retry policy, and the flags data-out, in-retry, restore running, level set,
 AXI error, drained, CUT seen, aborted, release owed, releases outstanding (a 3-bit count),
-outcome decided, timed out with results to come, with status and result. Beside the RAM, one
+outcome decided, timed out with results to come, with status and result; for a copyback
+also its sector mask, its destination die and its program half (Copyback, below). Beside the
+RAM, one
 flop per tag says that a sector of the tag's current read attempt landed (see Timeout of a
 read). Masks use the descriptor's bit ``16p + i``; a
 sector result names the dense index ``p * SPP + i`` and is mapped to its bit (a constant
@@ -26,10 +28,10 @@ cycle when the tags match (one level of forwarding suffices: older writes are in
 merged event (two tags) takes two passes. Suspend, resume and reset-done events need no
 state and are consumed directly.
 
-Output FIFOs (four entries) hold deliveries, slot frees, retry requests and completions.
-Only a sector result pushes a delivery or a free, so only sector results wait for room in
-those two FIFOs; every input but the command snoop and the aborts waits while the retry or
-completion FIFO could not take two more entries. The DMA's events therefore never wait for
+Output FIFOs (four entries) hold deliveries, slot frees, retry requests, copyback outcomes
+and completions. Only a sector result pushes a delivery or a free, so only sector results
+wait for room in those two FIFOs; every input but the command snoop and the aborts waits
+while the retry, outcome or completion FIFO could not take two more entries. The DMA's events therefore never wait for
 the DMA to take deliveries (its entries retire only when their events are taken). The
 command snoop and the aborts never wait for room: the snoop pushes nothing, and an abort pass
 only marks its command stopped (it pushes no retry request and no completion: the pass that
@@ -219,6 +221,41 @@ configurations: the mark on the last delivery, also after a retry; no mark witho
 control; poison with cancel after an uncorrectable end and an abort, without cancel after an
 AXI error on the final sector).
 
+Copyback
+--------
+
+The copyback chapter (Recovery engine) specifies the rules; this is how the engine keeps
+them. A snooped command of kind ``IDN_NOP_COPYBACK`` opens a state word of its own kind with
+the sector mask as pending, the sector mask kept apart (``smask``) and the destination die.
+
+* *Read half.* The read fields and rules apply (attempt matching, retry sequence, done
+  request and restore, landed flop, timeout, abort, stale events) to channel events of kind
+  read and to the set features of its sequence; ``fin`` is the read half's outcome decided.
+  A sector result pushes neither a delivery nor a free, also for a sector not pending: clean
+  and corrected sectors add their corrected bits, any other result marks the sector failed,
+  and an erased one also marks it erased. At the attempt's end a copyback with failed and no
+  erased sectors and a retry allowed (as for a read) sends a retry request with ``smask``
+  and restarts on ``smask``, with the failed and erased masks and the corrected-bit total
+  and maximum cleared; an erased sector ends it without retry. Otherwise the outcome is
+  ``OK`` or ``UNCORR`` (``result``: the failed mask), ``ABORTED`` after an abort or
+  ``TIMEOUT`` as for a read.
+* *Outcome.* In the pass that decides the read half, ``cb_o`` gets the tag and ``ok`` (the
+  outcome is ``OK``) through a four-entry FIFO, once (``cb_sent``). A ``CUT`` of kind read
+  (the read entry cut while queued, by an abort before the grant) decides ``ABORTED`` and
+  sends no outcome: no chain exists and the scheduler cuts the program entry with it.
+* *Program half.* ``PROG_READY`` or ``DRAINED`` is the DMA's answer to the fetch
+  (``cb_dma``); the first ``OP_DONE``, ``TIMEOUT`` or ``CUT`` of kind program ends it
+  (``pg_end``) with its status: ``OK`` or ``PROG_FAIL`` with the failing planes,
+  ``TIMEOUT`` with an error log event naming the destination die, ``ABORTED`` or
+  ``RESET_ABORT`` for a ``CUT`` of an aborted tag or not.
+* *Completion.* Once the read half is decided, the program half has ended and, when an
+  outcome was sent, the DMA has answered, an aborted copyback requests its release; the
+  completion then follows the rules of every command (release answered, retry restore
+  ended, retry requests taken by the port). Its status is the read half's failure, else the
+  program's; ``result`` the failed mask or the failing planes; ``erased_mask`` the erased
+  sectors (only a failed read has any); ``tot_cbits``, ``max_cbits`` and ``retries`` of the
+  read's last attempt.
+
 Assertions
 ----------
 
@@ -229,8 +266,13 @@ result; a done request carries no sectors; the release count never overflows; an
 pushes no retry request or completion, and a queued abort waits only for older commands
 (Abort order); no completion presented before the port took its tag's done request without
 restore, and no command snooped for a tag whose completion or retry request is still in the
-engine (Completion order). The DMA checks that a tag is not accepted again while a fetch or
-delivery of it taken as stopped has not been released (DMA chapter).
+engine (Completion order). Copyback: the outcome pushed at most once per copyback and only
+for a copyback (against a per-tag record apart from the state word), never into a full FIFO
+and never by an abort pass; no delivery or slot free pushed for a copyback's tag (against a
+per-tag record from the snoop to the completion); a copyback completes only after its
+outcome or with its read entry cut while queued; the DMA's answer comes only after the
+outcome; valid/ready stability of ``cb_o``. The DMA checks that a tag is not accepted again
+while a fetch or delivery of it taken as stopped has not been released (DMA chapter).
 
 Verification status
 -------------------
