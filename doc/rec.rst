@@ -31,11 +31,12 @@ state and are consumed directly.
 Output FIFOs (four entries) hold deliveries, slot frees, retry requests, copyback outcomes
 and completions. Only a sector result pushes a delivery or a free, so only sector results
 wait for room in those two FIFOs; every input but the command snoop and the aborts waits
-while the retry, outcome or completion FIFO could not take two more entries. The DMA's events therefore never wait for
-the DMA to take deliveries (its entries retire only when their events are taken). The
-command snoop and the aborts never wait for room: the snoop pushes nothing, and an abort pass
-only marks its command stopped (it pushes no retry request and no completion: the pass that
-last changed the command already pushed what it decided; asserted). They wait only for each
+while the retry, outcome or completion FIFO could not take two more entries. The DMA's
+events therefore never wait for the DMA to take deliveries (its entries retire only when
+their events are taken). The command snoop and the aborts never wait for room: the snoop
+pushes nothing, and an abort pass only marks its command stopped (it pushes no retry
+request, no copyback outcome and no completion: the pass that last changed the command
+already pushed what it decided; asserted). They wait only for each
 other (Abort order), so the snoop's four-entry queue and the abort's two-entry queue cannot
 overflow.
 
@@ -362,6 +363,20 @@ its ``TIMEOUT``; a sector lands only for a tag with a command), the boot top-lev
 the datacenter ``top_abort_dc``, ``top_random_s1_dc`` and ``top_axi_wr_slverr_dc``. No
 top-level test times out a read after its data output began (today's channel cannot), so
 that case is covered by the unit bench only.
+
+Copyback (this version): the bench connects ``cb_o`` with its ready held high, as the
+scheduler's port is; no test of it sends a copyback (``rec_cb_{dc,boot}``, copyback chapter,
+Verification, are not written yet). With the copyback logic in the engine, the 24 ``tb_idn_rec``
+lines of ``dv/tests.txt`` pass, and so do the boot top-level tests ``top_smoke_boot``,
+``top_abort_boot``, ``top_abort_mid_boot``, ``top_retry_boot``, ``top_retry_tab_boot``,
+``top_retry_slverr_boot``, ``top_retry_many_boot``, ``top_retry_faddr_boot`` and
+``top_reset_traffic_boot`` and the datacenter ``top_smoke_dc``, ``top_abort_dc`` and
+``top_reset_traffic_dc`` in one run, none of which posts a copyback (the front end still
+completes opcode 12 as ``INVALID``). Lint (Verilator ``-Wall``, slang) of the engine's
+harness in both configurations and of both shipped tops is clean. ``make synth
+RUNS=dc_rec``: 20,137 cells, 10 macros, 5,386 square micrometers, worst setup slack
++718.0 ps (``sec_res_valid_i`` to ``sec_res_ready_o``); the state word's copyback fields
+(sector mask, destination die, program half) widen the state RAM by two macros.
 
 Known limits:
 
