@@ -685,5 +685,12 @@ descrambled with the destination's seed).
 Built in this version
 ---------------------
 
-This chapter only. The front end completes opcode 12 as ``INVALID`` (an undefined opcode);
-no unit acts on a copyback; none of the tests above exists yet.
+This chapter, and the DMA's part: a program fetch with ``reenc`` (re-encode, no scatter-list
+lookup, no AXI read, one encode job per selected sector with the fetch's ``t`` and address
+tag, ``prog_ready`` after the last ``enc_done``), with ``reenc`` and ``discard`` (taken in
+error: chain freed, ``DRAINED``, ``prog_ready_err``) and an abort during a re-encode (no
+further encode job, chain freed, ``DRAINED``, ``prog_ready_err``), with its assertions (DMA
+chapter, Program fetch and Assertions). No scheduler entry sends such a fetch yet: the
+front end completes opcode 12 as ``INVALID`` (an undefined opcode) and no other unit acts on
+a copyback. None of the tests above exists yet; the DMA's existing unit and top-level tests
+were run on the re-encode change (DMA chapter, Verification status).

@@ -106,6 +106,30 @@ is back (about four cycles per slot). Then the entry retires with ``IDN_DEV_DRAI
 program. A sector that has landed and waits for the encode job register when its program
 goes into error still gets its encode job (it is counted back like the jobs already queued).
 
+*Re-encode (copyback).* A fetch with ``reenc`` (copyback chapter, DMA) carries the
+destination's die, block, page and ``t`` and a chain whose slots already hold the corrected
+source sectors. It takes a program entry like any fetch and is served in arrival order, but
+the issuer goes from the order FIFO straight to the sector loop: no scatter-list lookup, no
+prefix sums, no offset and no AXI read. Each selected sector (lowest index first) takes a
+sector entry with the slot from the chain walk (the next-slot lookup as for a fetch, about
+four cycles per sector) and no words to request: the entry starts with its issue ended and
+its words complete, so it waits at once for the encode job register, which loads
+``idn_enc_job_t`` with the slot, the tag, the dense sector index, the fetch's ``t`` and
+``atag = idn_make_atag(die, block, page, sect)`` of the fetch (the destination's) as for a
+fetched sector. The codec's encode job reads the data words only and rewrites the address
+tag, CRC, parity and pad words of ``A(t)`` (copyback chapter, Codec); the DMA writes no word
+of a re-encoded slot. The entry retires after its last ``enc_done`` with ``prog_ready`` and
+``IDN_DEV_PROG_READY``, as after a fetch. A fetch with ``reenc`` and ``discard`` is taken in
+error, as a fetch accepted while its tag is stopped: the issuer takes no sector for it, the
+chain is freed (``prog = 1``, from the head, ``popcount(sect_mask)`` slots), then
+``IDN_DEV_DRAINED`` and ``prog_ready_err``. An abort of the tag during a re-encode marks the
+entry in error as for a fetch: the issuer takes no further sector, and a re-encode sector
+that waits for the encode job register is done without a job (unlike a fetched sector that
+has landed, which still gets its job); the job already in the register and the jobs the
+codec has accepted are counted back by their ``enc_done``, then the chain is freed and the
+entry retires with ``DRAINED`` and ``prog_ready_err``. A re-encode is never raw and never
+has an AXI error. The XOR taps are not used.
+
 Read delivery
 -------------
 
@@ -311,6 +335,12 @@ segments; every sector inside the scatter
 list; read beats and write responses only for busy entries with transfers outstanding;
 request lengths of 1 beat to 4 KiB; every encode done matching exactly one program entry;
 buffer read data only for a read issued; scatter-list responses only with a request.
+Re-encode: a re-encode entry never makes a scatter-list request, a read piece or a read
+request and the issuer leaves its sector state only to idle while serving it; no read beat
+or piece names a re-encode sector entry; every accepted encode job matches exactly one
+program entry; the encode jobs accepted for a re-encode entry never exceed its selected
+sectors and equal them when it retires with ``PROG_READY``; ``discard`` only with ``reenc``
+and ``reenc`` never with ``raw``.
 
 Verification status
 -------------------

@@ -7,7 +7,9 @@
 //   matched by tag), prog_ready pulses and IDN_DEV_PROG_READY is reported. An AXI read error
 //   (IDN_DEV_AXI_ERR, once) or an abort stops the issue for the tag; once what is outstanding
 //   (reads and encode jobs) has returned, the chain is freed (idn_dma_prog_free), then
-//   prog_ready pulses with prog_ready_err_o and IDN_DEV_DRAINED is reported.
+//   prog_ready pulses with prog_ready_err_o and IDN_DEV_DRAINED is reported. A re-encode
+//   fetch (copyback: reenc) looks up no scatter list and reads nothing: each sector queues its
+//   encode job at once; with discard it is taken in error (chain freed, DRAINED).
 // Latency: about 6 cycles per sector and 3 per further piece to issue; AXI reads run in
 //   parallel up to the master's limit; prog_ready 2 cycles after the last encode done. The
 //   chain free takes about 4 cycles per slot.
@@ -125,6 +127,7 @@ module idn_dma_prog #(
   logic                        p_alloc_none;
   logic                        fetch_fire;
   logic                        fetch_abort;  // the fetch accepted with an abort of its tag
+  logic                        fetch_discard;  // a copyback's discard: taken in error
   logic            [      5:0] fetch_cnt;
 
   idn_lzc #(
@@ -147,6 +150,8 @@ module idn_dma_prog #(
   // A fetch of a stopped tag (aborted while its program waited for slots) fetches nothing:
   // it frees its chain and ends with DRAINED and prog_ready_err.
   assign fetch_abort   = (abort_valid_i && (abort_tag_i == fetch_i.tag)) || fetch_stop_i;
+  // A discard fetch takes the same path: no sector, chain freed, DRAINED and prog_ready_err.
+  assign fetch_discard = fetch_i.reenc && fetch_i.discard;
 
   always_comb begin
     for (int p = 0; p < NPROG; p++) begin
@@ -454,7 +459,7 @@ module idn_dma_prog #(
         if (fetch_fire && (p_alloc == pidx_t'(p))) begin
           p_busy_q[p]      <= 1'b1;
           p_issue_end_q[p] <= 1'b0;
-          p_err_q[p]       <= fetch_abort;
+          p_err_q[p]       <= fetch_abort || fetch_discard;
           p_axi_pend_q[p]  <= 1'b0;
         end else begin
           if (sect_stop && (cur == pidx_t'(p))) begin
@@ -539,6 +544,58 @@ module idn_dma_prog #(
   a_pr_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ev_ret && ev_drn))
   else $error("idn_dma_prog: two program ready pulses at once");
+
+  // Re-encode: encode jobs accepted per entry (matched by tag) never exceed its selected
+  // sectors and equal them when it retires without error; a fetch with discard has reenc,
+  // and a re-encode is never raw.
+  cnt_t [NPROG-1:0] sim_enc_cnt_q;
+  logic [NPROG-1:0] sim_enc_hit;
+  always_comb begin
+    for (int p = 0; p < NPROG; p++) begin
+      sim_enc_hit[p] = enc_job_valid_o && enc_job_ready_i && p_busy_q[p]
+                       && (p_fetch_q[p].tag == enc_job_o.tag);
+    end
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sim_enc_cnt_q <= '0;
+    end else begin
+      for (int p = 0; p < NPROG; p++) begin
+        if (fetch_fire && (p_alloc == pidx_t'(p))) begin
+          sim_enc_cnt_q[p] <= '0;
+        end else if (sim_enc_hit[p]) begin
+          sim_enc_cnt_q[p] <= sim_enc_cnt_q[p] + cnt_t'(1);
+        end
+      end
+    end
+  end
+  logic [NPROG-1:0] sim_enc_over;
+  always_comb begin
+    for (int p = 0; p < NPROG; p++) begin
+      sim_enc_over[p] = sim_enc_hit[p] && p_fetch_q[p].reenc && (sim_enc_cnt_q[p] >= p_total_q[p]);
+    end
+  end
+  a_enc_job_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enc_job_valid_o && enc_job_ready_i |-> $onehot(
+      sim_enc_hit
+  ))
+  else $error("idn_dma_prog: encode job for no program entry or for two");
+  a_reenc_jobs_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sim_enc_over == '0)
+  else $error("idn_dma_prog: more encode jobs than selected sectors for a re-encode");
+  a_reenc_jobs_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ev_ret && p_fetch_q[ret_idx].reenc |-> (sim_enc_cnt_q[ret_idx] == p_total_q[ret_idx]))
+  else $error("idn_dma_prog: re-encode ready without one encode job per selected sector");
+  a_discard_reenc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_valid_i && fetch_i.discard |-> fetch_i.reenc)
+  else $error("idn_dma_prog: discard fetch without reenc");
+  a_reenc_not_raw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_valid_i && fetch_i.reenc |-> !fetch_i.raw)
+  else $error("idn_dma_prog: raw re-encode fetch");
 `endif
 
 endmodule

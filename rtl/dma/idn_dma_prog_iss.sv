@@ -8,6 +8,8 @@
 //   and the slot word of the request's first beat. A program in error (p_err_i) issues no
 //   further piece or sector. lookup_hold_i keeps a new sector (and its lookup) from starting
 //   while the caller uses the next-slot lookup port; lookup_busy_o tells it the port is in use.
+//   A re-encode entry (reenc) skips the scatter list and the pieces: each sector only takes
+//   its slot and a sector entry, which the caller ends at once (no AXI read).
 // Latency: about 6 cycles per sector and 3 per further piece.
 // Handshakes: sgl_o, nxt_* and rd_req_o valid/ready; sgl and lookup responses in order, no
 //   ready; sect_start_o, piece_fire_o, seg_stop_o and sect_stop_o pulses to the caller.
@@ -118,6 +120,10 @@ module idn_dma_prog_iss #(
   assign cur_raw = p_fetch_i[cur_q].raw;
   assign cur_t   = p_fetch_i[cur_q].t;
 
+  // Re-encode: no scatter list, no offset, no piece; the sector entry ends at its start.
+  logic cur_reenc;
+  assign cur_reenc = p_fetch_i[cur_q].reenc;
+
   word_t  size_words;
   unit_t  size_units;
   bmask_t size_tail;
@@ -217,13 +223,13 @@ module idn_dma_prog_iss #(
   always_comb begin
     iss_d = iss_q;
     unique case (iss_q)
-      I_IDLE:     if (ord_pop_o) iss_d = I_SGL_REQ;
+      I_IDLE:     if (ord_pop_o) iss_d = p_fetch_i[ord_idx_i].reenc ? I_SECT : I_SGL_REQ;
       I_SGL_REQ:  if (sgl_ready_i) iss_d = I_SGL_WAIT;
       I_SGL_WAIT: if (sgl_valid_i) iss_d = I_PFX;
       I_PFX:      if (sgl_ready) iss_d = I_SECT;
       I_SECT: begin
         if (sect_stop) iss_d = I_IDLE;
-        else if (sect_start) iss_d = I_OFF;
+        else if (sect_start) iss_d = cur_reenc ? I_SECT : I_OFF;
       end
       I_OFF:      iss_d = I_SEG;
       // An error or abort stops the sector between pieces.
@@ -374,8 +380,17 @@ module idn_dma_prog_iss #(
     rd_req_valid_o |-> (32'(rd_req_o.beats) * WB <= IDN_AXI_4K) && (rd_req_o.beats != '0))
   else $error("idn_dma_prog_iss: read request length out of range");
   a_sect_in_mask :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sect_start |-> cmd_mask[first_sect])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sect_start && !cur_reenc |-> cmd_mask[first_sect])
   else $error("idn_dma_prog_iss: program sector not selected by the command");
+  a_reenc_no_axi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_req_valid_o || sgl_valid_o || piece_fire) |-> !cur_reenc)
+  else $error("idn_dma_prog_iss: re-encode entry with a scatter-list lookup or AXI read");
+  a_reenc_states :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_reenc && (iss_q != I_IDLE) |-> (iss_q == I_SECT))
+  else $error("idn_dma_prog_iss: re-encode entry outside the sector state");
   a_hold_no_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_hold_i |-> !sect_start)
   else $error("idn_dma_prog_iss: sector started while the lookup port is held");

@@ -9,7 +9,10 @@
 //   and written; when all are written and its issue ended, the sector is complete (one per
 //   cycle, lowest entry first): a raw sector, a sector cut short by an error and a sector of a
 //   program in error are done at once (done_o), any other waits for the encode job register
-//   (idn_enc_job_t, atag from the program entry) and is freed when loaded into it.
+//   (idn_enc_job_t, atag from the program entry) and is freed when loaded into it. A sector
+//   of a re-encode entry (reenc: its slot holds corrected data) requests no word and is
+//   complete at its start; once its program is in error (abort) it is done without a job,
+//   also when it already waits for the encode job register.
 // Latency: read beat to buffer write request 2 cycles; last word written to encode job 3.
 // Handshakes: rd_dat, bufw_req and enc_job valid/ready; issuer inputs are pulses.
 module idn_dma_prog_sec #(
@@ -82,6 +85,7 @@ module idn_dma_prog_sec #(
   word_t     [NSEC-1:0] s_land_w_q;
   logic      [NSEC-1:0] s_full_q;  // every word of the sector was requested
   logic      [NSEC-1:0] s_err_q;
+  logic      [NSEC-1:0] s_reenc_q;  // sector of a re-encode entry
 
   idn_lzc #(
       .WIDTH(NSEC)
@@ -219,6 +223,7 @@ module idn_dma_prog_sec #(
   // ---------------------------------------------------------------------------------------
   logic  [NSEC-1:0] s_cmpl;
   logic  [NSEC-1:0] s_nojob;
+  logic  [NSEC-1:0] s_drop;  // re-encode sector waiting for its job, its program in error
   sidx_t            cmpl_idx;
   logic             cmpl_none;
   logic             cmpl_nojob;
@@ -226,8 +231,9 @@ module idn_dma_prog_sec #(
 
   always_comb begin
     for (int i = 0; i < NSEC; i++) begin
-      s_cmpl[i] = s_busy_q[i] && s_issue_end_q[i] && !s_landed_q[i]
-                  && (s_req_w_q[i] == s_land_w_q[i]);
+      s_drop[i] = s_busy_q[i] && s_landed_q[i] && s_reenc_q[i] && p_err_i[s_prog_q[i]];
+      s_cmpl[i] = (s_busy_q[i] && s_issue_end_q[i] && !s_landed_q[i]
+                   && (s_req_w_q[i] == s_land_w_q[i])) || s_drop[i];
       // Discarded (error beat, cut short, program in error) or raw: no encode job. Formed
       // per entry beside the completion pick, not after it.
       s_nojob[i] = s_err_q[i] || !s_full_q[i] || p_err_i[s_prog_q[i]] || p_fetch_i[s_prog_q[i]].raw;
@@ -264,7 +270,7 @@ module idn_dma_prog_sec #(
   idn_lzc #(
       .WIDTH(NSEC)
   ) u_enc_pick (
-      .in_i   (s_busy_q & s_landed_q),
+      .in_i   (s_busy_q & s_landed_q & ~s_drop),
       .cnt_o  (enc_idx),
       .empty_o(enc_none)
   );
@@ -311,7 +317,7 @@ module idn_dma_prog_sec #(
     end else begin
       if (sect_start_i) begin
         s_busy_q[s_alloc_o]      <= 1'b1;
-        s_issue_end_q[s_alloc_o] <= 1'b0;
+        s_issue_end_q[s_alloc_o] <= p_fetch_i[prog_i].reenc;
         s_landed_q[s_alloc_o]    <= 1'b0;
       end
       if ((piece_fire_i && last_piece_i) || seg_stop_i) begin
@@ -338,8 +344,9 @@ module idn_dma_prog_sec #(
       s_sect_q[s_alloc_o]   <= sect_i;
       s_req_w_q[s_alloc_o]  <= '0;
       s_land_w_q[s_alloc_o] <= '0;
-      s_full_q[s_alloc_o]   <= 1'b0;
+      s_full_q[s_alloc_o]   <= p_fetch_i[prog_i].reenc;
       s_err_q[s_alloc_o]    <= 1'b0;
+      s_reenc_q[s_alloc_o]  <= p_fetch_i[prog_i].reenc;
     end
     if (piece_fire_i) begin
       s_req_w_q[sidx_i] <= s_req_w_q[sidx_i] + piece_beats_i;
@@ -388,6 +395,10 @@ module idn_dma_prog_sec #(
   a_start_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sect_start_i |-> !s_alloc_none_o)
   else $error("idn_dma_prog_sec: sector started without a free entry");
+  a_reenc_no_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_dat_valid_i |-> !s_reenc_q[beat_d.sidx]) and (piece_fire_i |-> !s_reenc_q[sidx_i]))
+  else $error("idn_dma_prog_sec: read request or beat for a re-encode sector");
   a_piece_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_fire_i || seg_stop_i |-> s_busy_q[sidx_i] && !s_issue_end_q[sidx_i])
