@@ -408,6 +408,27 @@ most 11 writes outstanding), ``dma_tput_prog_dc`` 64.00 bytes per cycle fetched 
 reads outstanding; target 24). The previous DMA (eight entries per direction), built in a
 scratch copy with the same bench, fails both 400-cycle tests: 18.40 and 19.48 bytes per
 cycle, at most eight writes and eight reads outstanding.
+With the re-encode fetch (Program fetch, Re-encode) the bench has no re-encode test of its
+own yet (``dma_cb_dc`` and ``dma_cb_boot`` are to come); its existing ``dma_*`` lines were
+run on the change: 29 of the 30 pass, and ``dma_xor_err_boot`` fails with "DRAINED for
+delivery tag 8 with no entry of the tag in error" (delivery path, which the change does not
+touch) exactly as it does without the change on the commit that added the copyback fields to
+``idn_pkg`` (wider ``idn_cmd_t`` and ``idn_prog_fetch_t``, no other RTL change); it passes on
+the commit before, so the wider structures moved its random trajectory onto a case of the
+delivery path's error episodes that was not analysed here. A scratch copy of the bench
+outside the repository, whose program source marked a share of the non-raw fetches ``reenc``
+(some with ``discard``), with the scoreboard's word-count check skipped for them and a
+failure on any scatter-list lookup or AXI read of a re-encode, ran ``dma_random`` (two
+seeds), ``dma_abort`` (two seeds), ``dma_prog`` and ``dma_reset`` in both configurations with
+every assertion on: 162 re-encode fetches (20 with ``discard``) and 1,125 re-encode encode
+jobs in the passing runs, each job checked against its fetch's ``t``, address tag and dense
+sector index, and every discard or aborted re-encode ending with ``prog_ready_err``,
+``DRAINED`` and its whole chain freed. One ``dma_abort`` seed failed in that copy on a
+scoreboard rule, not on the RTL: the scoreboard requires the error outcome for an abort up to
+three cycles after the last ``enc_done``, while the entry retires in the cycle after its last
+``enc_done`` (there, ``PROG_READY`` one cycle after an abort that came one cycle after the
+last ``enc_done``); a fetch has the same timing.
+
 In the top, the whole-page phase of ``top_host_dc`` (two-plane programs and reads on every
 die with the firmware's scatter lists, 800 core cycles of AXI latency) reached 32 reads and
 16 writes outstanding; ``top_host_boot`` reached 15 and 14 in
