@@ -215,3 +215,17 @@ shared machine): 34 rows, 30 killed, m01 proved equivalent, m11 and m28 waived, 
 survivor listed as a known issue (the codec lanes' three-entry job queue, back in this
 version, masks it: ``codec_reset_boot`` passes with it; not analysed further), none failing;
 149 s wall, 723 CPU-seconds.
+
+m14 since: with ``run_q`` reset to 1 the codec's dispatcher takes a job offered while the
+reset is applied (the job is lost with the reset), against the codec chapter (Dispatch: no job
+is taken while the reset is applied). ``codec_reset_boot`` offers no job then: its drivers
+lower valid while the reset is applied, so only a job already waiting at the falling edge that
+applies the reset is offered at the first rising edge of it. A probe of the codec's job ports
+in a scratch copy with the mutant saw no job offered at any rising edge while the reset was
+applied, in either configuration: with three job entries per lane no job was waiting for the
+codec at either reset. With ``IDN_LANE_JQ`` set to 2 in that copy, ``codec_reset_boot`` fails
+again: a decode job waiting at the second reset is offered at its first rising edge, taken,
+and never finishes. ``codec_reset_offer`` holds jobs valid through four resets and fails on a ready
+while the reset is applied; row m14 names ``codec_reset_offer_boot``, which kills it
+(``IDN_MUTANTS=m14 make mutants``, 48 s wall at one job, 25 CPU-seconds); the other rows were
+not run again.

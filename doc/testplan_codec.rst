@@ -104,6 +104,11 @@ Test (dc, boot)          What it does
                          tags' traffic completes; the tag is reused afterwards
 ``codec_reset``          reset in the middle of random traffic, twice; a new batch
                          completes afterwards
+``codec_reset_offer``    jobs held valid through a reset (a raw, an erased and one
+                         decoded job per channel port, two encode jobs): no ready
+                         while the reset is applied (codec chapter, Dispatch), then
+                         each completes and checks; four resets of 4 to 20 cycles in
+                         random traffic
 ``codec_latency``        latency figures (below)
 ``codec_tput``           lane throughput figure (below)
 ``codec_unc_roots``      ``t + 1`` errors that fail only at the root count: random

@@ -8,6 +8,9 @@ class idn_codec_dec_driver;
   int unsigned gap_pct;
   idn_codec_job q[$];
   idn_codec_job cur;
+  // Keep offering while the reset is applied (test reset_offer): a ready then is an error,
+  // since the codec takes no job while the reset is applied.
+  bit offer_in_reset;
 
   function new(virtual idn_codec_if vif, idn_codec_sb sb, int unsigned ch);
     this.vif = vif;
@@ -44,7 +47,7 @@ class idn_codec_dec_driver;
   task run();
     forever begin
       @(negedge vif.clk);
-      if (!vif.rst_n) begin
+      if (!vif.rst_n && !offer_in_reset) begin
         cur = null;
         vif.dec_job_valid[ch] <= 1'b0;
         continue;
@@ -53,7 +56,9 @@ class idn_codec_dec_driver;
       vif.dec_job_valid[ch] <= (cur != null);
       vif.dec_job[ch] <= (cur != null) ? payload(cur) : 'x;
       #1;
-      if (cur != null && vif.dec_job_ready[ch]) begin
+      if (cur != null && vif.dec_job_ready[ch] && !vif.rst_n) begin
+        sb.error($sformatf("decode job taken while the reset is applied: %s", cur.str()));
+      end else if (cur != null && vif.dec_job_ready[ch]) begin
         cur.t_accept = vif.cycle;
         sb.accepted(cur);
         cur = null;

@@ -6,6 +6,9 @@ class idn_codec_enc_driver;
   int unsigned gap_pct;
   idn_codec_job q[$];
   idn_codec_job cur;
+  // Keep offering while the reset is applied (test reset_offer): a ready then is an error,
+  // since the codec takes no job while the reset is applied.
+  bit offer_in_reset;
 
   function new(virtual idn_codec_if vif, idn_codec_sb sb);
     this.vif = vif;
@@ -37,7 +40,7 @@ class idn_codec_enc_driver;
   task run();
     forever begin
       @(negedge vif.clk);
-      if (!vif.rst_n) begin
+      if (!vif.rst_n && !offer_in_reset) begin
         cur = null;
         vif.enc_job_valid <= 1'b0;
         continue;
@@ -46,7 +49,9 @@ class idn_codec_enc_driver;
       vif.enc_job_valid <= (cur != null);
       vif.enc_job <= (cur != null) ? payload(cur) : 'x;
       #1;
-      if (cur != null && vif.enc_job_ready) begin
+      if (cur != null && vif.enc_job_ready && !vif.rst_n) begin
+        sb.error($sformatf("encode job taken while the reset is applied: %s", cur.str()));
+      end else if (cur != null && vif.enc_job_ready) begin
         cur.t_accept = vif.cycle;
         sb.accepted(cur);
         cur = null;

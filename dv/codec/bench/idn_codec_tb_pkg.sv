@@ -22,6 +22,7 @@ package idn_codec_tb_pkg;
   `include "idn_codec_test_tswitch.svh"
   `include "idn_codec_test_abort.svh"
   `include "idn_codec_test_reset.svh"
+  `include "idn_codec_test_reset_offer.svh"
   `include "idn_codec_test_latency.svh"
   `include "idn_codec_test_tput.svh"
   `include "idn_codec_test_unc_roots.svh"

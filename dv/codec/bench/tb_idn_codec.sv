@@ -1,6 +1,6 @@
 // tb_idn_codec: whole-codec bench around idn_codec. Clock, reset, the bench interface, the
 // design, the cycle counter and watchdog, handshake assertions on every codec output, and
-// the test chosen by +test=<vectors|random|tswitch|abort|reset|latency|tput|
+// the test chosen by +test=<vectors|random|tswitch|abort|reset|reset_offer|latency|tput|
 // unc_roots|ooo|switch>.
 // Plusargs: +name=<test name> +seed=<n> +max_cycles=<n> (watchdog) and the tests' own.
 // Prints IDN-TEST PASS <name>, or IDN-TEST FAIL <name>: <reason> and stops with $fatal.
@@ -153,6 +153,11 @@ module tb_idn_codec;
       end
       "reset": begin
         idn_codec_test_reset t;
+        t = new(env, name);
+        test = t;
+      end
+      "reset_offer": begin
+        idn_codec_test_reset_offer t;
         t = new(env, name);
         test = t;
       end

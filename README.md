@@ -231,9 +231,12 @@ accumulating programs and the parity program; copyback is specified only. What r
   equivalent by eqy, 2 waived with their reasons in the table (m11, a read-modify-write
   hazard term of the correction unit, and m28, a retry condition of the recovery engine:
   each differs only on inputs the interface rules exclude; argued, not proved), and 1
-  survivor listed as a known issue (m14, below). 149 s wall at 8 jobs on a shared machine,
+  survivor listed as a known issue (m14). 149 s wall at 8 jobs on a shared machine,
   723 CPU-seconds (`.ci/run` rehearsal). Rows m07 and m10 follow their lines through a
-  rename.
+  rename. m14 (`run_q` of the codec dispatcher reset to 1: the dispatcher takes jobs while the
+  reset is applied) now has its own test, `codec_reset_offer_boot` (jobs held valid through a
+  reset), which kills it (`IDN_MUTANTS=m14 make mutants`: killed, 48 s wall at one job, 25
+  CPU-seconds); `make mutants` was not run again over all rows.
 * `make coverage` over `make test`: 99.6% of the RTL's lines (5,764 of 5,789) and 98.2% of its
   branches (2,536 of 2,582), target 90% each (a branch: each arm of an if, with an else that
   is not written, each case item and both arms of every `?:`; a line: an RTL line with a
@@ -386,12 +389,6 @@ their target):
   the program figure with every program accumulating is not measured). Their variants without
   XOR programs (`_ro`, `_state`, the rebuild, accumulating-read and invalid-control tests)
   pass.
-
-A mutant survivor, listed (`make mutants` reports it and does not fail on it):
-
-* m14 (`run_q` of the codec dispatcher reset to 1): killed by `codec_reset_boot` until the
-  lanes' three-entry job queue came back in this version; with it the test passes with the
-  mutant. Why the queue masks the fault was not analysed; no new test or proof yet.
 
 Targets missed:
 
