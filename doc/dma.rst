@@ -300,6 +300,11 @@ is narrow: the 10-bit slot and 5-bit sector of the entry picked for the encode j
 2-bit program index of a landing beat, and in the delivery path the tag of the entry a write
 response names (a 16-way multiplexer of 8 bits before sixteen tag comparators). No synthesis
 of the new counts was run here.
+With the re-encode fetch, ``make synth RUNS=dc_dma`` (slow corner, 2.5 ns) gave 86,764 cells
+and a worst setup slack of +655.7 ps, on the delivery issuer's path from its current entry to
+the scatter-list tag; the worst path ending in a register of the program path has +825.9 ps
+and the worst into the encode job register (through the re-encode drop term of the pick)
++1,255.4 ps (OpenSTA on the same netlist).
 
 Measured in a scratch bench of the DMA alone (outside the repository and not part of the
 test suite; models of the AXI master, buffer, front end and codec; no back-pressure; a
