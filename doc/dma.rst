@@ -419,8 +419,14 @@ run on the change: 29 of the 30 pass, and ``dma_xor_err_boot`` fails with "DRAIN
 delivery tag 8 with no entry of the tag in error" (delivery path, which the change does not
 touch) exactly as it does without the change on the commit that added the copyback fields to
 ``idn_pkg`` (wider ``idn_cmd_t`` and ``idn_prog_fetch_t``, no other RTL change); it passes on
-the commit before, so the wider structures moved its random trajectory onto a case of the
-delivery path's error episodes that was not analysed here. A scratch copy of the bench
+the commit before, so the wider structures moved its random trajectory. A probe in a scratch
+copy shows the case: the last entry in error of tag 8 retires with ``DRAINED``, and in the
+next cycle, before the event sink takes that event, a new delivery of the tag is accepted;
+the tag is stopped, so it starts in error and later reports its own ``DRAINED``, as Read
+delivery, Errors and abort specifies. The scoreboard counts that delivery into the first
+episode (it compares acceptance cycles with the cycle the sink took the event, not the cycle
+of the retire) and then finds no entry for the second ``DRAINED``: a scoreboard boundary
+case, not fixed here. A scratch copy of the bench
 outside the repository, whose program source marked a share of the non-raw fetches ``reenc``
 (some with ``discard``), with the scoreboard's word-count check skipped for them and a
 failure on any scatter-list lookup or AXI read of a re-encode, ran ``dma_random`` (two
