@@ -685,8 +685,8 @@ descrambled with the destination's seed).
 Built in this version
 ---------------------
 
-The front end completes opcode 12 as ``INVALID`` (an undefined opcode), so no copyback
-reaches the other units at the top level; none of the tests above exists yet.
+The units are being built one by one; until the scheduler's part is in, the front end completes
+opcode 12 as ``INVALID`` at the top level.
 
 Recovery engine: built as its section above specifies (state, sector results, attempt end
 and outcome, ``cb_o`` through a four-entry FIFO, completion, error cases), with the rows of
@@ -699,3 +699,13 @@ port's ready is tied high and its outcome has no reader until the scheduler's ``
 wired. No test sends a copyback to the engine yet (``rec_cb_{dc,boot}`` are not written);
 the engine's existing unit tests and the boot and datacenter top-level tests run on it
 pass (recovery engine chapter, Verification status).
+
+DMA: built as its section above specifies: a program fetch with ``reenc`` (re-encode, no scatter-list
+lookup, no AXI read, one encode job per selected sector with the fetch's ``t`` and address
+tag, ``prog_ready`` after the last ``enc_done``), with ``reenc`` and ``discard`` (taken in
+error: chain freed, ``DRAINED``, ``prog_ready_err``) and an abort during a re-encode (no
+further encode job, chain freed, ``DRAINED``, ``prog_ready_err``), with its assertions (DMA
+chapter, Program fetch and Assertions). No scheduler entry sends such a fetch yet: the
+front end completes opcode 12 as ``INVALID`` (an undefined opcode) and no other unit acts on
+a copyback. None of the tests above exists yet; the DMA's existing unit and top-level tests
+were run on the re-encode change (DMA chapter, Verification status).

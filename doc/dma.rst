@@ -106,6 +106,30 @@ is back (about four cycles per slot). Then the entry retires with ``IDN_DEV_DRAI
 program. A sector that has landed and waits for the encode job register when its program
 goes into error still gets its encode job (it is counted back like the jobs already queued).
 
+*Re-encode (copyback).* A fetch with ``reenc`` (copyback chapter, DMA) carries the
+destination's die, block, page and ``t`` and a chain whose slots already hold the corrected
+source sectors. It takes a program entry like any fetch and is served in arrival order, but
+the issuer goes from the order FIFO straight to the sector loop: no scatter-list lookup, no
+prefix sums, no offset and no AXI read. Each selected sector (lowest index first) takes a
+sector entry with the slot from the chain walk (the next-slot lookup as for a fetch, about
+four cycles per sector) and no words to request: the entry starts with its issue ended and
+its words complete, so it waits at once for the encode job register, which loads
+``idn_enc_job_t`` with the slot, the tag, the dense sector index, the fetch's ``t`` and
+``atag = idn_make_atag(die, block, page, sect)`` of the fetch (the destination's) as for a
+fetched sector. The codec's encode job reads the data words only and rewrites the address
+tag, CRC, parity and pad words of ``A(t)`` (copyback chapter, Codec); the DMA writes no word
+of a re-encoded slot. The entry retires after its last ``enc_done`` with ``prog_ready`` and
+``IDN_DEV_PROG_READY``, as after a fetch. A fetch with ``reenc`` and ``discard`` is taken in
+error, as a fetch accepted while its tag is stopped: the issuer takes no sector for it, the
+chain is freed (``prog = 1``, from the head, ``popcount(sect_mask)`` slots), then
+``IDN_DEV_DRAINED`` and ``prog_ready_err``. An abort of the tag during a re-encode marks the
+entry in error as for a fetch: the issuer takes no further sector, and a re-encode sector
+that waits for the encode job register is done without a job (unlike a fetched sector that
+has landed, which still gets its job); the job already in the register and the jobs the
+codec has accepted are counted back by their ``enc_done``, then the chain is freed and the
+entry retires with ``DRAINED`` and ``prog_ready_err``. A re-encode is never raw and never
+has an AXI error. The XOR taps are not used.
+
 Read delivery
 -------------
 
@@ -276,6 +300,11 @@ is narrow: the 10-bit slot and 5-bit sector of the entry picked for the encode j
 2-bit program index of a landing beat, and in the delivery path the tag of the entry a write
 response names (a 16-way multiplexer of 8 bits before sixteen tag comparators). No synthesis
 of the new counts was run here.
+With the re-encode fetch, ``make synth RUNS=dc_dma`` (slow corner, 2.5 ns) gave 86,764 cells
+and a worst setup slack of +655.7 ps, on the delivery issuer's path from its current entry to
+the scatter-list tag; the worst path ending in a register of the program path has +825.9 ps
+and the worst into the encode job register (through the re-encode drop term of the pick)
++1,255.4 ps (OpenSTA on the same netlist).
 
 Measured in a scratch bench of the DMA alone (outside the repository and not part of the
 test suite; models of the AXI master, buffer, front end and codec; no back-pressure; a
@@ -311,6 +340,12 @@ segments; every sector inside the scatter
 list; read beats and write responses only for busy entries with transfers outstanding;
 request lengths of 1 beat to 4 KiB; every encode done matching exactly one program entry;
 buffer read data only for a read issued; scatter-list responses only with a request.
+Re-encode: a re-encode entry never makes a scatter-list request, a read piece or a read
+request and the issuer leaves its sector state only to idle while serving it; no read beat
+or piece names a re-encode sector entry; every accepted encode job matches exactly one
+program entry; the encode jobs accepted for a re-encode entry never exceed its selected
+sectors and equal them when it retires with ``PROG_READY``; ``discard`` only with ``reenc``
+and ``reenc`` never with ``raw``.
 
 Verification status
 -------------------
@@ -378,6 +413,33 @@ most 11 writes outstanding), ``dma_tput_prog_dc`` 64.00 bytes per cycle fetched 
 reads outstanding; target 24). The previous DMA (eight entries per direction), built in a
 scratch copy with the same bench, fails both 400-cycle tests: 18.40 and 19.48 bytes per
 cycle, at most eight writes and eight reads outstanding.
+With the re-encode fetch (Program fetch, Re-encode) the bench has no re-encode test of its
+own yet (``dma_cb_dc`` and ``dma_cb_boot`` are to come); its existing ``dma_*`` lines were
+run on the change: 29 of the 30 pass, and ``dma_xor_err_boot`` fails with "DRAINED for
+delivery tag 8 with no entry of the tag in error" (delivery path, which the change does not
+touch) exactly as it does without the change on the commit that added the copyback fields to
+``idn_pkg`` (wider ``idn_cmd_t`` and ``idn_prog_fetch_t``, no other RTL change); it passes on
+the commit before, so the wider structures moved its random trajectory. A probe in a scratch
+copy shows the case: the last entry in error of tag 8 retires with ``DRAINED``, and in the
+next cycle, before the event sink takes that event, a new delivery of the tag is accepted;
+the tag is stopped, so it starts in error and later reports its own ``DRAINED``, as Read
+delivery, Errors and abort specifies. The scoreboard counts that delivery into the first
+episode (it compares acceptance cycles with the cycle the sink took the event, not the cycle
+of the retire) and then finds no entry for the second ``DRAINED``: a scoreboard boundary
+case, not fixed here. A scratch copy of the bench
+outside the repository, whose program source marked a share of the non-raw fetches ``reenc``
+(some with ``discard``), with the scoreboard's word-count check skipped for them and a
+failure on any scatter-list lookup or AXI read of a re-encode, ran ``dma_random`` (two
+seeds), ``dma_abort`` (two seeds), ``dma_prog`` and ``dma_reset`` in both configurations with
+every assertion on: 162 re-encode fetches (20 with ``discard``) and 1,125 re-encode encode
+jobs in the passing runs, each job checked against its fetch's ``t``, address tag and dense
+sector index, and every discard or aborted re-encode ending with ``prog_ready_err``,
+``DRAINED`` and its whole chain freed. One ``dma_abort`` seed failed in that copy on a
+scoreboard rule, not on the RTL: the scoreboard requires the error outcome for an abort up to
+three cycles after the last ``enc_done``, while the entry retires in the cycle after its last
+``enc_done`` (there, ``PROG_READY`` one cycle after an abort that came one cycle after the
+last ``enc_done``); a fetch has the same timing.
+
 In the top, the whole-page phase of ``top_host_dc`` (two-plane programs and reads on every
 die with the firmware's scatter lists, 800 core cycles of AXI latency) reached 32 reads and
 16 writes outstanding; ``top_host_boot`` reached 15 and 14 in
