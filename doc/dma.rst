@@ -162,8 +162,8 @@ slot images in acceptance order, accumulate-only deliveries with no host write, 
 without an error, 40 % back-pressure on the stream) and ``dma_xor_err`` (the same with write
 errors and aborts: streams of deliveries in error end early, each accumulating delivery that
 retires without ``DELIVERED`` poisons its context, with ``cancel`` when it carried ``xlast``
-and its last word was not streamed; measured 38 poisons, 2 with cancel, datacenter, and 23,
-2, boot).
+and its last word was not streamed; measured 56 poisons, 2 with cancel, datacenter, and 36,
+3, boot).
 
 Stop state and release
 ----------------------
@@ -347,7 +347,17 @@ released before it is used again and goes back to the pool on ``RELEASED``; the 
 tracks the stop state of each tag (a delivery or fetch accepted more than three cycles after
 the tag's stop must be in error; within three cycles either way) and checks that ``RELEASED``
 follows a release and comes only when every delivery of the tag accepted before it has its
-responses and outcome, with no program of the tag open. ``dma_stop`` (directed): a program
+responses and outcome, with no program of the tag open. A delivery ``DRAINED`` names the
+sector of the entry that reports it (the last busy entry of the tag in error); the
+scoreboard counts it for that entry and for the entries of the tag in error whose slot frees
+came before it (free and event leave together and a retire waits for both registers), not
+for an entry still holding its slot: that one was accepted after the reporting entry retired
+(for instance a delivery of the stopped tag taken into the entry the retire left free while
+``DRAINED`` still waited in its register) and reports a ``DRAINED`` of its own. A second
+``DRAINED`` from an entry accepted by the cycle of an earlier reporting entry's retire
+(known from the first cycle its free was presented, when the free port presented nothing or
+a taken delivery free in the cycle before) fails the test: one ``DRAINED`` per error
+episode. ``dma_stop`` (directed): a program
 whose tag is aborted before its fetch is presented fetches nothing (any read request fails the
 test), frees its chain and ends with ``prog_ready_err`` and ``DRAINED``; after the release a
 new program of the same tag completes normally; a delivery accepted after its tag's write error

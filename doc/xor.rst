@@ -424,9 +424,9 @@ Built, with their tests:
 Measured by the unit tests of this version (``bash dv/scripts/run_tests.sh`` on their
 ``dv/tests.txt`` lines): ``fe_xor_dc`` 135 accumulates registered, 52 parity programs and 46
 read-outs released, 98 context reads, 94 ordering holds (``fe_xor_boot``: 215, 60, 67, 127,
-98); ``dma_xor_dc`` 3,376 stream words, 16 final sectors, 97 accumulate-only deliveries
-(``dma_xor_boot``: 3,716, 17, 37); ``dma_xor_err_dc`` 38 poisons, 2 with ``cancel``
-(``dma_xor_err_boot``: 23, 2); ``xor_rdo_dc`` 60 read-outs, 11 poisoned, 27 with a write
+98); ``dma_xor_dc`` 3,296 stream words, 13 final sectors, 51 accumulate-only deliveries
+(``dma_xor_boot``: 3,767, 17, 26); ``dma_xor_err_dc`` 56 poisons, 2 with ``cancel``
+(``dma_xor_err_boot``: 36, 3); ``xor_rdo_dc`` 60 read-outs, 11 poisoned, 27 with a write
 error, 928,768 host bytes checked (``xor_rdo_boot``: 60, 15, 7, 114,176).
 
 Throughput without XOR control: ``top_acc_read_dc`` 28.00 bytes per cycle steady and

@@ -28,6 +28,10 @@ class dma_dlv_rec;
   longint unsigned free_cycle;
   bit              delivered;
   bit              drain_acc;  // covered by a DRAINED of its tag
+  bit              drain_rep;  // reported a DRAINED (the event named its sector)
+  bit              free_pres;  // its free was presented on the free port
+  longint unsigned ret_cycle;  // cycle of its retire, from the free's first presentation
+  bit              ret_exact;  // ret_cycle is the retire cycle (else an upper bound)
   bit              xacc;  // XOR: the sector accumulates (xctl of its scatter list)
   bit              xonly;  // accumulate-only: no host bytes
   int unsigned     rbytes;  // bytes of the slot the DMA reads

@@ -46,6 +46,9 @@ class dma_sb;
   int n_enc;
   int n_free;
   int sgl_count[int];  // lookups per tag
+  // Free port in the previous cycle: a free presented; a delivery's free taken
+  bit fp_prev_v;
+  bit fp_prev_dlv_take;
   bit trace;  // +trace: print every handshake reported
   int fault;  // +fault=N: a model corrupts its answers (checks the checks)
 
@@ -78,17 +81,19 @@ class dma_sb;
     need_rel.delete();
     released_q.delete();
     sgl_count.delete();
-    chain_busy      = -1;
-    rd_pres_on      = 1'b0;
-    wr_pres_on      = 1'b0;
-    prog_beats      = 0;
-    first_prog_beat = 0;
-    last_prog_beat  = 0;
-    dlv_bytes       = 0;
-    first_dlv_acc   = 0;
-    last_dlv_ev     = 0;
-    n_enc           = 0;
-    n_free          = 0;
+    chain_busy       = -1;
+    rd_pres_on       = 1'b0;
+    wr_pres_on       = 1'b0;
+    prog_beats       = 0;
+    first_prog_beat  = 0;
+    last_prog_beat   = 0;
+    dlv_bytes        = 0;
+    first_dlv_acc    = 0;
+    last_dlv_ev      = 0;
+    n_enc            = 0;
+    n_free           = 0;
+    fp_prev_v        = 1'b0;
+    fp_prev_dlv_take = 1'b0;
   endfunction
 
   function void log(string msg);
@@ -923,9 +928,22 @@ class dma_sb;
       end
       IDN_DEV_DRAINED: begin
         int n;
-        n = 0;
-        // Entries of the episode: not delivered, in error (or possibly), responses back.
-        // The free of the last one may still sit in its output register.
+        dma_dlv_rec ep[$];
+        dma_dlv_rec rep;
+        n   = 0;
+        rep = null;
+        // Entries of the episode: not delivered, in error (or possibly), responses back, up
+        // to the entry that reports DRAINED: the last busy entry of the tag in error (DMA
+        // chapter, Read delivery, Errors and abort), which names its sector in the event.
+        // Free and event of a retire are held in two output registers and a retire waits
+        // until both are free (Responses), so every entry that retired before the reporting
+        // one has had its free taken; the reporting entry's own free may still sit in its
+        // register, or have been taken before the event. An entry that still holds its slot
+        // and is not the reporting one was accepted after that entry retired, while the
+        // event waited in its register (for instance a delivery of the stopped tag taken into
+        // the entry the retire left free): it starts in error as the tag is stopped and, as
+        // the last entry of the tag in error, reports a DRAINED of its own (Errors and abort;
+        // recovery engine chapter, DMA counting: a further DRAINED). It stays for that one.
         foreach (dlv_tag_list[tag][i]) begin
           dma_dlv_rec c;
           c = dlvs[dlv_tag_list[tag][i]];
@@ -943,11 +961,44 @@ class dma_sb;
             end
             continue;
           end
-          c.drain_acc = 1'b1;
-          n++;
+          if ((rep == null) && (c.d.sect == e.sect)) rep = c;
+          else if (c.freed) ep.push_back(c);
+        end
+        // One DRAINED per error episode: a delivery accepted by the cycle an earlier
+        // reporting entry of the tag retired was busy and in error at that retire (marked by
+        // the error or abort, inheriting it, or accepted in the retire's cycle), so that
+        // entry was not the last and must not have reported DRAINED.
+        if (rep != null) begin
+          foreach (dlv_tag_list[tag][i]) begin
+            dma_dlv_rec o;
+            o = dlvs[dlv_tag_list[tag][i]];
+            if ((o == rep) || !o.drain_rep || !o.free_pres || !o.ret_exact) continue;
+            if (rep.acc_cycle <= o.ret_cycle) begin
+              fail($sformatf(
+                   "DRAINED for %s, accepted at cycle %0d, after %s reported DRAINED %s %0d %s",
+                   rep.name(),
+                   rep.acc_cycle,
+                   o.name(),
+                   "retiring at cycle",
+                   o.ret_cycle,
+                   "(DMA chapter, Read delivery, Errors and abort: one DRAINED per episode)"
+                   ));
+            end
+          end
+          rep.drain_rep = 1'b1;
+          ep.push_back(rep);
+          foreach (ep[i]) begin
+            ep[i].drain_acc = 1'b1;
+            n++;
+          end
         end
         if (n == 0) begin
-          fail($sformatf("DRAINED for delivery tag %0d with no entry of the tag in error", tag));
+          fail($sformatf(
+               "DRAINED for delivery tag %0d sect %0d with no entry of the tag in error %s",
+               tag,
+               e.sect,
+               "and its responses back that reports it"
+               ));
         end
         if (dlv_errseen.exists(
                 tag
@@ -976,6 +1027,27 @@ class dma_sb;
     end else begin
       fail($sformatf("event %s for tag %0d with no command in the DMA", ev_name(e.ev), e.tag));
     end
+  endfunction
+
+  // Every cycle of the free port, before the handshake's report. A delivery's free and event
+  // are loaded into their output registers when its entry retires (DMA chapter, Read
+  // delivery, Responses), and the port merges the two paths' frees with the grant held until
+  // taken (Shared ports), so the free is first presented the cycle after the retire at the
+  // earliest. It is exactly that cycle when the port presented nothing in the cycle before
+  // (the delivery path's register was empty), or a delivery's free that was taken then (the
+  // register held it until that cycle, and a retire waits for the register).
+  function void free_obs(bit v, bit r, idn_free_req_t q, longint unsigned cyc);
+    bit dlv;
+    dlv = v && slot_own.exists(q.slot) && (slot_own[q.slot].kind == OWN_DLV);
+    if (dlv && !dlvs[slot_own[q.slot].idx].free_pres) begin
+      dma_dlv_rec d;
+      d           = dlvs[slot_own[q.slot].idx];
+      d.free_pres = 1'b1;
+      d.ret_cycle = cyc - 1;
+      d.ret_exact = !fp_prev_v || fp_prev_dlv_take;
+    end
+    fp_prev_v        = v;
+    fp_prev_dlv_take = dlv && r;
   endfunction
 
   function void free(idn_free_req_t q, longint unsigned cyc);
