@@ -478,7 +478,12 @@ datacenter top; a family's forms run the same test class.
        open together) and +abort_fault (aborts of a read with t+1 errors that retry entry 3
        clears, read retry on; of a program or erase with a status failure; of a timed-out
        read: ABORTED or the fault's own status; an injection the aborted command never reached
-       is withdrawn; at least one of each).
+       is withdrawn; at least one of each). A run whose commands left no aborted timed-out
+       read posts one after its last command: a one-sector read to the first die, in die
+       order, that has nothing outstanding, on a channel with no die timeout or channel reset
+       open and no status failure outstanding; the die model hangs it and the abort follows
+       2,000 cycles after the die took it, before the read timeout (TIMEOUT expected, ABORTED
+       allowed). It draws no random value, so the other seeds keep their trajectories.
 
    * - | ``top_reset_traffic_boot``: boot, make test
        | ``top_reset_traffic_dc``: datacenter, make test

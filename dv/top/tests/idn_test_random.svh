@@ -27,7 +27,8 @@
 // read (TIMEOUT or ABORTED); an injection that an aborted command did not consume (the die
 // never saw it) is withdrawn from the die model. At least one of each kind per run (the
 // first status failure is always aborted; without a retry read by the middle of the run,
-// the next read that can take one does).
+// the next read that can take one does; without an aborted timed-out read after the last
+// command, a read posted for it on an idle die, hung and aborted while its die is busy).
 // Plusargs: +ncmd=<n> (default 160), +bp=<ready percent> (default 70).
 class idn_test_random extends idn_test_base;
   localparam int unsigned BLKS = 3;  // blocks used per die
@@ -376,6 +377,71 @@ class idn_test_random extends idn_test_base;
     join_none
   endtask
 
+  // +abort_fault, a run whose commands left no aborted timed-out read: one read is posted
+  // for it after the last command. Sector 0 of block 16, page 0 (the ring of that block), on
+  // the first die in die order whose channel has no die timeout or channel reset open and
+  // no status failure outstanding, once nothing is outstanding on the die; the die model
+  // hangs it. The abort is sent 2,000 cycles after the die took the read (its array stays
+  // busy), well before the read timeout: the timeout and channel reset end the read, TIMEOUT
+  // (no sector came out), ABORTED allowed as for every aborted timed-out read. It consumes
+  // no value of the random sequence, and runs only in a run that would otherwise fail the
+  // check, so no other run's trajectory changes.
+  task post_tmo_read();
+    idn_nand_pkg::idn_nand_die dm;
+    idn_cmd c;
+    longint t0 = env.evif.ccyc;
+    longint t_abort;
+    int d = -1;
+    while (d < 0) begin
+      reap();
+      for (int i = 0; i < NUM_DIES && d < 0; i++)
+      if (can_hang(i) && !fail_on_ch(i) && !die_busy(i, 0, 0)) d = i;
+      if (d >= 0) break;
+      if (env.evif.ccyc - t0 > 1_000_000) begin
+        idn_env_log::err("test", "+abort_fault: no die could take the posted timed-out read");
+        return;
+      end
+      env.wait_core(200);
+    end
+    dm = env.refm.die[d];
+    c = mk(IDN_OPC_READ, d, 2'b01, 16, 0, 32'h1, CFG.T_MIN);
+    c.flags[IDN_FLAG_IRQ] = 1;
+    hang(c, d % 4, 1, 0);
+    if (n_open() > max_open) max_open = n_open();
+    allow(c, IDN_ST_ABORTED);
+    abf.push_back(c);
+    t0 = env.evif.ccyc;
+    while (dm.hang_read && !c.done) begin
+      if (env.evif.ccyc - t0 > 1_000_000) begin
+        idn_env_log::err("test", $sformatf("%s: posted hang never taken by the die", c.str()));
+        return;
+      end
+      env.wait_core(100);
+    end
+    env.wait_core(2000);
+    if (c.done) begin
+      idn_env_log::err("test", $sformatf(
+                       "%s: posted timed-out read completed before its abort", c.str()));
+      return;
+    end
+    t_abort = env.evif.ccyc;
+    env.fw.abort(c.tag);
+    n_abf[2]++;
+    wait_done(c);
+    reap();
+    idn_env_log::info("test", $sformatf(
+                      "posted timed-out read: %s, submitted cycle %0d, abort cycle %0d, %s %0d",
+                      c.str(),
+                      c.submit_cyc,
+                      t_abort,
+                      "completed",
+                      c.cpl_cyc
+                      ));
+    idn_env_log::info(
+        "test", $sformatf(
+        "posted timed-out read: status %s (allowed TIMEOUT, ABORTED)", idn_status_e'(c.cpl[1])));
+  endtask
+
   task chk_free();
     env.wait_core(500);
     if (env.evif.buf_free != 16'(CFG.BUF_SECTORS))
@@ -560,6 +626,7 @@ class idn_test_random extends idn_test_base;
       if ($urandom_range(7, 0) == 0) env.wait_core($urandom_range(3000, 0));
     end
     for (int r = 0; r < 4; r++) env.fw.doorbell(r);
+    if (abort_fault && n_abf[2] == 0) post_tmo_read();
     env.fw.wait_idle();
     reap();
     if (sfail_pm != 0 || tmo_pm != 0 || abort_pm != 0) chk_free();
