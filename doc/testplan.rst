@@ -62,6 +62,10 @@ a read that suspends a program, with a die        scheduler test, top_timeout_su
 timeout landing at the same moment
 SLVERR during a retry                             top_retry_slverr_*
 an abort mid data-out                             channel test, top_abort_mid_*
+a delivery of a stopped tag accepted in the       dma_drain_edge_*
+retire cycle of the tag's last entry in error,
+one cycle before and one after (one DRAINED per
+error episode; write error and abort)
 erased page                                       codec bench, top level
 program and erase status fail                     channel test, top level
 a program status failure in the middle of a       channel test, top_multi_*,

@@ -5,8 +5,7 @@
 //   chains, feeds program fetches and deliveries, injects AXI errors and aborts, frees the
 //   chains of ready programs (the channel's role), resets under traffic, waits for every
 //   command with a cycle watchdog and runs the scoreboard's end checks.
-//   A tag that was aborted or had a write error is released (stop_end) before it is used
-//   again, as the recovery engine does, and goes back to the pool on RELEASED.
+//   A tag aborted or with a write error is released (stop_end) before reuse; back on RELEASED.
 //   Tests: dma_prog, dma_dlv, dma_sgl, dma_err, dma_abort, dma_random, dma_reset,
 //   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput; both with
 //   +lat=N for the host latency and +chk_out=1 for the outstanding limit), dma_stop
@@ -18,6 +17,7 @@
 //   accumulate-only sector, no poison without an error), dma_xor_err (the same with write
 //   errors and aborts: early-ended streams, the poison of each accumulating delivery that
 //   retires without DELIVERED, with cancel when its final word was not streamed).
+//   dma_drain_edge (dma_drain_edge.svh): one DRAINED per error episode at the retire's edge.
 class dma_test;
   typedef enum int {
     SGL_SIMPLE,
@@ -666,6 +666,7 @@ class dma_test;
       end
       "dma_tput": run_tput_dlv();
       "dma_tput_prog": run_tput_prog();
+      "dma_drain_edge": run_drain_edge();
       default: begin
         vif.test_done = 1'b1;
         $display("IDN-TEST FAIL %s: unknown test %s", name, test);
@@ -1056,4 +1057,5 @@ class dma_test;
     if (bpc < 24.0) sb.fail($sformatf("program fetch throughput %.2f bytes/cycle below 24", bpc));
     chk_out("reads", env.rd.max_out, MAX_RD_OUT);
   endtask
+  `include "dma_drain_edge.svh"
 endclass
