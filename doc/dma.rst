@@ -454,17 +454,22 @@ last ``enc_done``); a fetch has the same timing.
 delivery, Errors and abort. In each trial a delivery of another tag fills the free and event
 output registers while both ports are held, the first delivery of a tag goes into error (a
 write error on its sector, or an abort of the tag) and waits for the registers with its
-responses back; then the ports are released and a second delivery of the stopped tag is
-presented at a swept distance from the release (-4 to +6 cycles, the event port released 0,
-+2 or -2 cycles from the free port): 33 trials per stop cause. The first delivery's retire
-cycle is the scoreboard's (from its free's first presentation); the second's acceptance fell
-at offsets -7 to +5 from it with the write error and -6 to +6 with the abort, -1, 0 and +1
-three times each for both causes in both configurations. The test counts the ``DRAINED``
-events of the tag on the event port: one for an offset up to 0 (at 0 reported by the second
-delivery only), two from +1; the test fails unless -1, 0 and +1 each occurred for both causes.
-Both tests pass. With the inherit term of the retire removed in a scratch copy (mutant row
-p5), both fail at the first same-cycle trial, by the scoreboard's one-``DRAINED``-per-episode
-check and by the test's count.
+responses back; then the ports are released and a second delivery is presented at a swept
+distance from the release (-4 to +6 cycles, the event port released 0, +2 or -2 cycles from
+the free port): 33 trials for each of three variants, the second delivery of the stopped tag
+after a write error or after an abort, or of another, clean tag after a write error. The
+first delivery's retire cycle is the scoreboard's (from its free's first presentation); the
+second's acceptance fell at offsets -7 to +5 from it with the write errors and -6 to +6 with
+the abort, -1, 0 and +1 three times each in every variant and both configurations. The test
+counts the tag's ``DRAINED`` events on the event port: for the stopped tag one for an offset up
+to 0 (at 0 reported by the second delivery only), two from +1; with the other tag's delivery
+one at every offset (reported by the first delivery; the other is delivered). It fails unless
+-1, 0 and +1 each occurred in every variant. Both tests pass. In scratch copies, with the
+inherit term of the retire removed (mutant row p5) both fail at the first same-cycle trial,
+by the scoreboard's one-``DRAINED``-per-episode check and by the test's count; with the
+inherit term's tag comparison removed (a delivery of any tag inherits) both fail at the first
+same-cycle trial of the other-tag variant, by the trial's watchdog (no ``DRAINED`` for the
+tag).
 
 In the top, the whole-page phase of ``top_host_dc`` (two-plane programs and reads on every
 die with the firmware's scatter lists, 800 core cycles of AXI latency) reached 32 reads and

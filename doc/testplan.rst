@@ -65,7 +65,8 @@ an abort mid data-out                             channel test, top_abort_mid_*
 a delivery of a stopped tag accepted in the       dma_drain_edge_*
 retire cycle of the tag's last entry in error,
 one cycle before and one after (one DRAINED per
-error episode; write error and abort)
+error episode; write error and abort); another
+tag's delivery in that cycle inherits nothing
 erased page                                       codec bench, top level
 program and erase status fail                     channel test, top level
 a program status failure in the middle of a       channel test, top_multi_*,

@@ -135,12 +135,12 @@ make -j4 lint elab test formal && make mutants coverage
   request queue; each property also runs as concurrent SVA in the simulations. An undecided
   or timed-out proof fails the target.
 * `make mutants`: the 30 one-line RTL faults of `dv/mutants/mutants.txt` (deliberate test
-  bugs, drawn once with shuf; command and seed in the table) and the four planted by hand
-  before the draw (p1 to p4), each applied to a copy of the tree and run against its unit
-  test in the smallest configuration that has the line; prints the verdict of every row and
-  the counts, and fails unless every mutant is killed by its test's own check, assertion or
-  cycle watchdog, proved equivalent by eqy, or one of at most two waived rows (each with its
-  reason).
+  bugs, drawn once with shuf; command and seed in the table), the four planted by hand
+  before the draw (p1 to p4) and one planted for a directed test (p5), each applied to a
+  copy of the tree and run against its unit test in the smallest configuration that has the
+  line; prints the verdict of every row and the counts, and fails unless every mutant is
+  killed by its test's own check, assertion or cycle watchdog, proved equivalent by eqy, or
+  one of at most two waived rows (each with its reason).
 * `make coverage` (after `make test`): line and branch coverage of `rtl/` merged over every
   test of `make test`, per unit and in total, against 90% (`COV_MIN`); exclusions with their
   reasons in `dv/coverage_exclusions.txt`; the covergroup bins of both top benches with the
@@ -250,9 +250,11 @@ accumulating programs and the parity program; copyback is specified only. What r
   test that hits its scenario (`make test-long` hits 74 of 77).
 * Planted faults: the four faults planted by hand before the draw are rows p1 to p4 of the
   mutant table, run by `make mutants` beside the 30 drawn rows: all four killed
-  (`IDN_MUTANTS="p1 p2 p3 p4" bash dv/mutants/run_mutants.sh`, 149 CPU-seconds). Rows still to
-  come are drawn by `dv/mutants/draw.sh` (shuf, and a fixed list of fault operators), never
-  chosen by hand.
+  (`IDN_MUTANTS="p1 p2 p3 p4" bash dv/mutants/run_mutants.sh`, 149 CPU-seconds). Row p5, planted
+  by hand for `dma_drain_edge_boot` (the DMA delivery path's same-cycle inherit term dropped),
+  is killed by it (`IDN_MUTANTS=p5 bash dv/mutants/run_mutants.sh build/mutants 1`, 16 s
+  wall, 18 CPU-seconds); `make mutants` was not run over all rows. Drawn rows still to come are drawn
+  by `dv/mutants/draw.sh` (shuf, and a fixed list of fault operators), never chosen by hand.
 
 ## Measured figures
 
