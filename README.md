@@ -250,11 +250,12 @@ accumulating programs and the parity program; copyback is specified only. What r
   test that hits its scenario (`make test-long` hits 74 of 77).
 * Planted faults: the four faults planted by hand before the draw are rows p1 to p4 of the
   mutant table, run by `make mutants` beside the 30 drawn rows: all four killed
-  (`IDN_MUTANTS="p1 p2 p3 p4" bash dv/mutants/run_mutants.sh`, 149 CPU-seconds). Row p5, planted
-  by hand for `dma_drain_edge_boot` (the DMA delivery path's same-cycle inherit term dropped),
-  is killed by it (`IDN_MUTANTS=p5 bash dv/mutants/run_mutants.sh build/mutants 1`, 19 s
-  wall, 22 CPU-seconds); `make mutants` was not run over all rows. Drawn rows still to come are drawn
-  by `dv/mutants/draw.sh` (shuf, and a fixed list of fault operators), never chosen by hand.
+  (`IDN_MUTANTS="p1 p2 p3 p4" bash dv/mutants/run_mutants.sh`, 149 CPU-seconds). Row p5,
+  planted by hand for `dma_drain_edge_boot` (the DMA delivery path's same-cycle inherit term
+  dropped), is killed by it (`IDN_MUTANTS=p5 bash dv/mutants/run_mutants.sh build/mutants 1`,
+  19 s wall, 22 CPU-seconds); `make mutants` was not run over all rows. Drawn rows still to
+  come are drawn by `dv/mutants/draw.sh` (shuf, and a fixed list of fault operators), never
+  chosen by hand.
 
 ## Measured figures
 
