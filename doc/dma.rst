@@ -436,7 +436,8 @@ the tag is stopped, so it starts in error and later reports its own ``DRAINED``,
 delivery, Errors and abort specifies. The scoreboard counts that delivery into the first
 episode (it compares acceptance cycles with the cycle the sink took the event, not the cycle
 of the retire) and then finds no entry for the second ``DRAINED``: a scoreboard boundary
-case, not fixed here. A scratch copy of the bench
+case, since fixed in the scoreboard (a ``DRAINED`` counts for the entry it names and the
+entries in error freed before it; all ``dma_*`` lines pass). A scratch copy of the bench
 outside the repository, whose program source marked a share of the non-raw fetches ``reenc``
 (some with ``discard``), with the scoreboard's word-count check skipped for them and a
 failure on any scatter-list lookup or AXI read of a re-encode, ran ``dma_random`` (two
