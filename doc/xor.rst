@@ -6,9 +6,10 @@ into a context, for parity across dies and for the rebuild of a lost page: the X
 stripe's surviving pages (data and parity) is the lost page. It holds the contexts in
 single-port RAM, takes two accumulate streams, clears and reads out contexts on command
 and keeps per context the count of outstanding accumulates and a poison flag. It is built
-as a unit with its own bench; of its integration, the front end's part is built, its
-connection to the DMA's sector streams, the registers and the top level is not part of this
-release of the RTL (see Integration, below).
+as a unit with its own bench and integrated at the top level in both shipped configurations:
+the front end registers the accumulates and orders the parity programs and read-outs, the
+DMA feeds both streams and fills parity programs' slots, the read-out unit writes contexts to
+host memory (see Integration, below).
 
 The unit has three modules: ``idn_xor`` (input FIFOs, stream arbitration, the
 read-modify-write pipeline and the two RAM banks), ``idn_xor_ctx`` (command port, counts,
@@ -329,14 +330,45 @@ Where each operation runs:
   an accumulating delivery that ends in error (abort, write error), with ``cancel`` when it
   was the final sector and its last word did not reach the stream; an AXI error on an
   accumulating read therefore poisons its context.
-* Accumulates on programs (not built): the DMA's program fetch copies each sector's data
-  words into stream 0 as they are written into the slot; an AXI error before the last word
-  sends a poison with ``cancel``.
-* Parity program (not built): when the DMA's program path takes the fetch of a parity
-  program (its slots are reserved by then), it sends the read request of the context and
-  writes the read-out words into the slots in place of the host fetch, then raises
-  data-ready as after a fetch; a poisoned beat frees the slots and completes the command
-  with ``XOR_POISONED`` without a NAND operation.
+* Accumulates on programs (built: ``idn_dma_prog_xstr``): the program issuer loads the
+  command's XOR control with the scatter list; each sector of an accumulating program takes
+  one sector of stream-0 credit before its first AXI read is issued (words of pieces not
+  issued return at once). Every word the landing path writes into the slot is copied, one
+  cycle later, into the stream FIFO (context, dense sector index, word index); the
+  program's final word (its words are counted per program entry against sectors times
+  words) carries ``last`` when the program is not in error. The stream FIFO holds eight
+  sectors (the boot configuration's eight sector entries, too), not two: a program sector
+  holds its credit over the AXI read latency, and two sectors would bound an accumulating
+  program fetch to about two sectors per read round trip, below the 24 B per cycle of the
+  program acceptance figure; eight sectors carry 58 B per cycle at 100 cycles of latency.
+  *Decision (the specification names a poison with* ``cancel`` *here):* a program that ends
+  in error without its final word (an AXI error or an abort before it) is held from
+  retiring until it has sent a poison without ``cancel`` and then pushed one zero word with
+  ``last`` behind its other words. XOR with zero changes nothing, and the count of the
+  context falls only when that word is written to the context RAM, so every word of the
+  failed accumulate is in the RAM (and the flag set) before a waiter or a clear can see the
+  count at zero; a ``cancel`` could overtake words still in the two FIFOs and let a clear of
+  the next stripe take them. An accumulating program that the DMA never fetched (cut while
+  queued, by an abort) is cancelled by the recovery engine at its completion (poison with
+  ``cancel``): it saw neither ``PROG_READY`` nor ``DRAINED`` of the tag.
+* Parity program (built: ``idn_dma_prog_xfill``): when the program issuer reaches a parity
+  program (its slots are reserved since the scheduler sent the fetch), it sends the context
+  read (``xrd``, through ``idn_xor_rdsel`` onto the front end's read request port, shared
+  with the read-out unit; the read-out beats go back to the requester in the order the
+  reads were taken) once the previous fill has ended, then walks the program's sectors as
+  for a host fetch (sector entry, chain slot, encode job) but issues no AXI read: each
+  started sector waits until the fill has written its words. The fill takes the read-out
+  beats through a two-entry FIFO (so the engine sees a registered ready); a beat of a
+  selected sector goes into the landing path as a read beat of that sector's entry (the AXI
+  read data and the fill beats alternate there when both wait), a beat of an unselected
+  sector is dropped. When its words have landed, the sector's encode job follows as after a
+  host fetch and data-ready is raised after the last encode. A poisoned beat puts the
+  program in error: it issues nothing more, frees its chain and reports
+  ``IDN_DEV_XOR_POISON`` (in the place of ``AXI_ERR``) and ``DRAINED``; the scheduler cuts it
+  and the recovery engine completes it with ``XOR_POISONED`` once ``DRAINED`` and the cut
+  have arrived, as an AXI error on a fetch, with no NAND operation. A parity program aborted
+  during its fill writes the sector being filled, then stops; the fill drops the rest of
+  the read-out, which always runs to its last beat.
 * XOR read-out (built: ``idn_xor_rdo``): the read-out unit takes the front end's read-out
   request, looks up the scatter list by tag, sends the read request, then takes the
   read-out stream: an unselected sector's words are dropped, the ``k``-th selected sector
@@ -356,9 +388,9 @@ its last word read; it advances only while its consumer takes words. So no consu
 read-out may wait, directly or through a shared resource, on a stream word.
 
 * Stream producers never stall mid-transfer. Each stream producer in the DMA (the delivery
-  path for stream 1, the program fetch for stream 0) feeds its stream through a FIFO of two
-  sectors of words (one fills while the other drains) and takes one sector's credit of it
-  before it starts that sector (before
+  path for stream 1, the program fetch for stream 0) feeds its stream through a FIFO of
+  sectors of words (two for stream 1; eight for stream 0, whose credit is held over the AXI
+  read latency) and takes one sector's credit of it before it starts that sector (before
   the AXI write burst of a delivery or the AXI read of a program sector is issued). A
   sector once started is never held by the engine: its words wait in the FIFO. A producer
   that waits for credit waits at a sector boundary, holding no AXI burst, no W channel and
@@ -368,7 +400,12 @@ read-out may wait, directly or through a shared resource, on a stream word.
   the same W channel behind it.
 * The read-out consumers are the read-out unit (its own AXI write client; the scatter list
   lookup is always ready) and the parity fill (buffer writes of slots already reserved).
-  Neither waits on the streams, the front end's dispatch or a buffer reservation. The AXI
+  Neither waits on the streams, the front end's dispatch or a buffer reservation. The fill's
+  beats share the program landing path with the AXI read data, which never waits on the
+  streams (its words are credited); a fill beat waits only for the issuer to start its
+  sector (a free sector entry, freed when an earlier sector's encode job is taken, and the
+  next slot of the chain from the buffer manager), and the issuer takes no stream credit
+  while it fills. The AXI
   master sends write data in write-request order across its clients, so the read-out
   unit's beats may wait behind the DMA's; those never wait on the engine (previous
   point). The read-out unit presents its first write request only after the engine took

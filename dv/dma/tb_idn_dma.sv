@@ -105,7 +105,19 @@ module tb_idn_dma;
       .xsw1_valid_o      (dif.xsw1_valid),
       .xsw1_ready_i      (dif.xsw1_ready),
       .xpoison_o         (dif.xpoison),
-      .xpoison_valid_o   (dif.xpoison_valid)
+      .xpoison_valid_o   (dif.xpoison_valid),
+      // XOR stream 0 and the parity fill: the bench's programs carry no XOR control
+      .xsw0_o            (),
+      .xsw0_data_o       (),
+      .xsw0_valid_o      (),
+      .xsw0_ready_i      (1'b1),
+      .xrd_ctx_o         (),
+      .xrd_valid_o       (),
+      .xrd_ready_i       (1'b0),
+      .ro_i              ('0),
+      .ro_data_i         ('0),
+      .ro_valid_i        (1'b0),
+      .ro_ready_o        ()
   );
 
   // Last-resort watchdog, above the test's own (which names what is pending).

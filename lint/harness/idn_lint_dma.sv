@@ -30,6 +30,14 @@ module idn_lint_dma;
       lfsr_q <= {lfsr_q[62:0], lfsr_q[63] ^ lfsr_q[62] ^ lfsr_q[60] ^ lfsr_q[59]};
     end
   end
+  // XOR stream 0 and the parity fill
+  idn_pkg::idn_xor_sw_t                           xsw0;
+  logic                 [         CFG.AXI_DW-1:0] xsw0_data;
+  logic                                           xsw0_valid;
+  logic                 [idn_pkg::IDN_XCTX_W-1:0] xrd_ctx;
+  logic                                           xrd_valid;
+  logic                                           ro_ready;
+
   for (genvar i = 0; i < STIM_W / 64; i++) begin : g_stim
     always_ff @(posedge clk_i) begin
       stim_q[i*64+:64] <= lfsr_q ^ {lfsr_q[0+:8], lfsr_q[63:8]} ^ 64'(i);
@@ -147,7 +155,18 @@ module idn_lint_dma;
       .xsw1_valid_o(xsw1_valid),
       .xsw1_ready_i(stim_q[57]),
       .xpoison_o(xpoison),
-      .xpoison_valid_o(xpoison_valid)
+      .xpoison_valid_o(xpoison_valid),
+      .xsw0_o(xsw0),
+      .xsw0_data_o(xsw0_data),
+      .xsw0_valid_o(xsw0_valid),
+      .xsw0_ready_i(stim_q[58]),
+      .xrd_ctx_o(xrd_ctx),
+      .xrd_valid_o(xrd_valid),
+      .xrd_ready_i(stim_q[59]),
+      .ro_i(idn_pkg::idn_xor_ro_t'(stim_q[61+:$bits(idn_pkg::idn_xor_ro_t)])),
+      .ro_data_i(stim_q[300+:CFG.AXI_DW]),
+      .ro_valid_i(stim_q[60]),
+      .ro_ready_o(ro_ready)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,7 +179,8 @@ module idn_lint_dma;
                   enc_job, enc_job_valid, enc_done_ready, prog_ready_tag, prog_ready_valid,
                   prog_ready_err,
                   deliver_ready, dma_ev, dma_ev_valid, sgl_tag, sgl_valid, xsw1, xsw1_data,
-                  xsw1_valid, xpoison, xpoison_valid};
+                  xsw1_valid, xpoison, xpoison_valid, xsw0, xsw0_data, xsw0_valid, xrd_ctx,
+                  xrd_valid, ro_ready};
     end
   end
 

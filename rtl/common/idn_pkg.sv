@@ -706,7 +706,8 @@ package idn_pkg;
     IDN_DEV_PROG_READY = 3'd1,  // all sectors of a program are in the buffer and encoded
     IDN_DEV_AXI_ERR = 3'd2,  // SLVERR or DECERR on a data transfer of the tag
     IDN_DEV_DRAINED = 3'd3,  // after an AXI error or abort: nothing of the tag in flight
-    IDN_DEV_RELEASED = 3'd4  // answer to a release: every delivery of the tag retired
+    IDN_DEV_RELEASED = 3'd4,  // answer to a release: every delivery of the tag retired
+    IDN_DEV_XOR_POISON = 3'd5  // a parity program read a poisoned XOR context: no data moved
   } idn_dma_ev_e;
 
   typedef struct packed {

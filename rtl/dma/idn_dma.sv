@@ -7,8 +7,10 @@
 //   indices) and merges their events and their slot frees (round-robin, grant held).
 //   idn_dma_stop keeps the per-tag stop state (abort or first write error until the tag's
 //   release or the acceptance of its next command), read by both paths when they accept a
-//   fetch or a delivery. The delivery path's XOR stream (stream 1 of the XOR engine) and
-//   its poison leave on xsw1 and xpoison.
+//   fetch or a delivery. The delivery path's XOR stream (stream 1 of the XOR engine) leaves
+//   on xsw1, the program path's (stream 0) on xsw0; their poisons merge onto xpoison (the
+//   delivery path's at once, the program path's in a cycle without one). The program path's
+//   parity fill sends context reads on xrd and takes the read-out beats on ro.
 // Latency: see the two paths; one cycle of arbitration on the shared ports, none added on
 //   the AXI, buffer, free and codec ports.
 // Handshakes: valid/ready on every port; sgl_i/sgl_valid_i, bufr_rsp_i and nxt_rsp_i have
@@ -104,7 +106,21 @@ module idn_dma #(
     output logic                                      xsw1_valid_o,
     input  logic                                      xsw1_ready_i,
     output idn_pkg::idn_xor_poison_t                  xpoison_o,
-    output logic                                      xpoison_valid_o
+    output logic                                      xpoison_valid_o,
+
+    // XOR engine: stream 0 (fetched program data), context reads and read-out beats of
+    // the parity fill
+    output idn_pkg::idn_xor_sw_t                           xsw0_o,
+    output logic                 [         CFG.AXI_DW-1:0] xsw0_data_o,
+    output logic                                           xsw0_valid_o,
+    input  logic                                           xsw0_ready_i,
+    output logic                 [idn_pkg::IDN_XCTX_W-1:0] xrd_ctx_o,
+    output logic                                           xrd_valid_o,
+    input  logic                                           xrd_ready_i,
+    input  idn_pkg::idn_xor_ro_t                           ro_i,
+    input  logic                 [         CFG.AXI_DW-1:0] ro_data_i,
+    input  logic                                           ro_valid_i,
+    output logic                                           ro_ready_o
 );
 
   import idn_pkg::*;
@@ -182,6 +198,16 @@ module idn_dma #(
       .dlv_take_i   (deliver_valid_i && deliver_ready_o && !deliver_i.stop_end)
   );
 
+  // Poisons of the two paths: the delivery path's go at once (valid only), the program
+  // path's waits for a cycle without one.
+  idn_xor_poison_t dlv_xpoison;
+  logic            dlv_xpoison_valid;
+  idn_xor_poison_t prog_xpoison;
+  logic            prog_xpoison_valid;
+
+  assign xpoison_o       = dlv_xpoison_valid ? dlv_xpoison : prog_xpoison;
+  assign xpoison_valid_o = dlv_xpoison_valid || prog_xpoison_valid;
+
   idn_dma_prog #(
       .CFG       (CFG),
       .mem_req_t (mem_req_t),
@@ -233,7 +259,21 @@ module idn_dma #(
       .ev_valid_o        (sub_ev_valid[REQ_PROG]),
       .ev_ready_i        (sub_ev_ready[REQ_PROG]),
       .abort_valid_i     (abort_valid_i),
-      .abort_tag_i       (abort_tag_i)
+      .abort_tag_i       (abort_tag_i),
+      .xsw_o             (xsw0_o),
+      .xsw_data_o        (xsw0_data_o),
+      .xsw_valid_o       (xsw0_valid_o),
+      .xsw_ready_i       (xsw0_ready_i),
+      .xpoison_o         (prog_xpoison),
+      .xpoison_valid_o   (prog_xpoison_valid),
+      .xpoison_ready_i   (!dlv_xpoison_valid),
+      .xrd_ctx_o         (xrd_ctx_o),
+      .xrd_valid_o       (xrd_valid_o),
+      .xrd_ready_i       (xrd_ready_i),
+      .ro_i              (ro_i),
+      .ro_data_i         (ro_data_i),
+      .ro_valid_i        (ro_valid_i),
+      .ro_ready_o        (ro_ready_o)
   );
 
   idn_dma_dlv #(
@@ -288,8 +328,8 @@ module idn_dma #(
       .xsw_data_o      (xsw1_data_o),
       .xsw_valid_o     (xsw1_valid_o),
       .xsw_ready_i     (xsw1_ready_i),
-      .xpoison_o       (xpoison_o),
-      .xpoison_valid_o (xpoison_valid_o)
+      .xpoison_o       (dlv_xpoison),
+      .xpoison_valid_o (dlv_xpoison_valid)
   );
 
   // ---------------------------------------------------------------------------------------

@@ -8,6 +8,11 @@
 //   (IDN_DEV_AXI_ERR, once) or an abort stops the issue for the tag; once what is outstanding
 //   (reads and encode jobs) has returned, the chain is freed (idn_dma_prog_free), then
 //   prog_ready pulses with prog_ready_err_o and IDN_DEV_DRAINED is reported.
+//   XOR (the scatter list's control byte): an accumulating program's words also go to
+//   stream 0 as they are written into the slots (idn_dma_prog_xstr); a parity program's
+//   slots are filled from its context's read-out instead of AXI reads (idn_dma_prog_xfill),
+//   its beats merged with the AXI read data into the landing path; a poisoned context ends
+//   it like a failed fetch, with IDN_DEV_XOR_POISON in the place of IDN_DEV_AXI_ERR.
 // Latency: about 6 cycles per sector and 3 per further piece to issue; AXI reads run in
 //   parallel up to the master's limit; prog_ready 2 cycles after the last encode done. The
 //   chain free takes about 4 cycles per slot.
@@ -75,7 +80,24 @@ module idn_dma_prog #(
     input  logic                     ev_ready_i,
     // Abort by tag
     input  logic                     abort_valid_i,
-    input  idn_pkg::idn_tag_t        abort_tag_i
+    input  idn_pkg::idn_tag_t        abort_tag_i,
+
+    // XOR engine: stream 0, poison (ready: no delivery poison in the cycle), context read
+    // requests and read-out beats of the parity fill
+    output idn_pkg::idn_xor_sw_t                               xsw_o,
+    output logic                     [         CFG.AXI_DW-1:0] xsw_data_o,
+    output logic                                               xsw_valid_o,
+    input  logic                                               xsw_ready_i,
+    output idn_pkg::idn_xor_poison_t                           xpoison_o,
+    output logic                                               xpoison_valid_o,
+    input  logic                                               xpoison_ready_i,
+    output logic                     [idn_pkg::IDN_XCTX_W-1:0] xrd_ctx_o,
+    output logic                                               xrd_valid_o,
+    input  logic                                               xrd_ready_i,
+    input  idn_pkg::idn_xor_ro_t                               ro_i,
+    input  logic                     [         CFG.AXI_DW-1:0] ro_data_i,
+    input  logic                                               ro_valid_i,
+    output logic                                               ro_ready_o
 );
 
   import idn_pkg::*;
@@ -174,6 +196,44 @@ module idn_dma_prog #(
       .count_o    (unused_order_count)
   );
 
+  // XOR: stream 0 and the parity fill
+  logic                     iss_sgl_load;
+  idn_xor_ctl_t             iss_xctl;
+  logic                     x_room;
+  logic                     x_take;
+  logic                     x_ret;
+  word_t                    x_ret_n;
+  logic                     xf_idle;
+  logic                     xf_active;
+  idn_sect_t                xf_sect;
+  logic                     xf_done;
+  logic                     xf_end;
+  logic                     xf_poison;
+  logic                     xf_pois_set;
+  logic                     xf_pois_first;
+  mem_rdat_t                xf_beat;
+  logic                     xf_beat_valid;
+  logic                     xf_beat_ready;
+  mem_rdat_t                sec_rd_dat;
+  logic                     sec_rd_valid;
+  logic                     sec_rd_ready;
+  logic                     xf_first_q;
+  idn_sect_t                land_sect;
+  logic         [NPROG-1:0] x_hold;
+  logic         [NPROG-1:0] x_end_req;
+  idn_xor_ctl_t [NPROG-1:0] p_xctl_q;
+  logic         [NPROG-1:0] p_xacc_q;
+  logic         [NPROG-1:0] p_xpe_q;  // the error event of the entry is IDN_DEV_XOR_POISON
+
+  // AXI read data and fill beats alternate at the landing input when both wait.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xf_first_q <= 1'b0;
+    end else if (rd_dat_valid_i && xf_beat_valid && sec_rd_ready) begin
+      xf_first_q <= !xf_first_q;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Issuer, sector entries, chain free
   // ---------------------------------------------------------------------------------------
@@ -246,7 +306,22 @@ module idn_dma_prog #(
       .piece_fire_o   (piece_fire),
       .piece_beats_o  (piece_beats),
       .last_piece_o   (last_piece),
-      .seg_stop_o     (seg_stop)
+      .seg_stop_o     (seg_stop),
+      .sgl_load_o     (iss_sgl_load),
+      .xctl_o         (iss_xctl),
+      .x_room_i       (x_room),
+      .x_take_o       (x_take),
+      .x_ret_o        (x_ret),
+      .x_ret_n_o      (x_ret_n),
+      .xrd_ctx_o      (xrd_ctx_o),
+      .xrd_valid_o    (xrd_valid_o),
+      .xrd_ready_i    (xrd_ready_i),
+      .xf_idle_i      (xf_idle),
+      .xf_active_o    (xf_active),
+      .xf_sect_o      (xf_sect),
+      .xf_done_i      (xf_done),
+      .xf_end_o       (xf_end),
+      .xf_poison_i    (xf_poison)
   );
 
   idn_dma_prog_sec #(
@@ -273,9 +348,9 @@ module idn_dma_prog #(
       .piece_beats_i   (piece_beats),
       .last_piece_i    (last_piece),
       .seg_stop_i      (seg_stop),
-      .rd_dat_i        (rd_dat_i),
-      .rd_dat_valid_i  (rd_dat_valid_i),
-      .rd_dat_ready_o  (rd_dat_ready_o),
+      .rd_dat_i        (sec_rd_dat),
+      .rd_dat_valid_i  (sec_rd_valid),
+      .rd_dat_ready_o  (sec_rd_ready),
       .bufw_req_o      (bufw_req_o),
       .bufw_req_valid_o(bufw_req_valid_o),
       .bufw_req_ready_i(bufw_req_ready_i),
@@ -284,7 +359,8 @@ module idn_dma_prog #(
       .enc_job_ready_i (enc_job_ready_i),
       .done_o          (sec_done),
       .beat_err_o      (beat_err),
-      .beat_err_prog_o (beat_err_prog)
+      .beat_err_prog_o (beat_err_prog),
+      .land_sect_o     (land_sect)
   );
 
   idn_dma_prog_free #(
@@ -309,6 +385,102 @@ module idn_dma_prog #(
       .done_prog_o    (walk_prog),
       .done_ack_i     (ev_drn)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // XOR: stream 0 of accumulating programs, parity fill merged with the AXI read data
+  // ---------------------------------------------------------------------------------------
+  idn_dma_prog_xstr #(
+      .CFG   (CFG),
+      .NPROG (NPROG),
+      .XSECTS((NSEC < 8) ? NSEC : 8)
+  ) u_xstr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .take_i         (fetch_fire),
+      .take_idx_i     (p_alloc),
+      .p_xacc_i       (p_xacc_q),
+      .p_xctl_i       (p_xctl_q),
+      .p_err_i        (p_err_q),
+      .p_total_i      (p_total_q),
+      .end_req_i      (x_end_req),
+      .hold_o         (x_hold),
+      .x_take_i       (x_take),
+      .x_ret_i        (x_ret),
+      .x_ret_n_i      (x_ret_n),
+      .x_room_o       (x_room),
+      .land_fire_i    (bufw_req_valid_o && bufw_req_ready_i),
+      .land_prog_i    (beat_err_prog),
+      .land_sect_i    (land_sect),
+      .land_word_i    (bufw_req_o.word),
+      .land_err_i     (beat_err),
+      .land_data_i    (bufw_req_o.wdata),
+      .xsw_o          (xsw_o),
+      .xsw_data_o     (xsw_data_o),
+      .xsw_valid_o    (xsw_valid_o),
+      .xsw_ready_i    (xsw_ready_i),
+      .xpoison_o      (xpoison_o),
+      .xpoison_valid_o(xpoison_valid_o),
+      .xpoison_ready_i(xpoison_ready_i)
+  );
+
+  idn_dma_prog_xfill #(
+      .CFG       (CFG),
+      .mem_rdat_t(mem_rdat_t),
+      .NSEC      (NSEC)
+  ) u_xfill (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ro_i         (ro_i),
+      .ro_data_i    (ro_data_i),
+      .ro_valid_i   (ro_valid_i),
+      .ro_ready_o   (ro_ready_o),
+      .xrd_fire_i   (xrd_valid_o && xrd_ready_i),
+      .xf_end_i     (xf_end),
+      .xf_active_i  (xf_active),
+      .xf_sect_i    (xf_sect),
+      .xf_sidx_i    (sidx),
+      .mask_i       (p_fetch_q[cur].sect_mask),
+      .xf_done_o    (xf_done),
+      .xf_poison_o  (xf_poison),
+      .xf_pois_set_o(xf_pois_set),
+      .xf_idle_o    (xf_idle),
+      .beat_o       (xf_beat),
+      .beat_valid_o (xf_beat_valid),
+      .beat_ready_i (xf_beat_ready)
+  );
+
+  // Landing input: AXI read data and fill beats alternate when both wait; neither ready
+  // depends on its own valid.
+  assign xf_beat_ready  = sec_rd_ready && (!rd_dat_valid_i || xf_first_q);
+  assign rd_dat_ready_o = sec_rd_ready && (!xf_beat_valid || !xf_first_q);
+  assign sec_rd_valid   = rd_dat_valid_i || xf_beat_valid;
+  assign sec_rd_dat     = (xf_beat_valid && (!rd_dat_valid_i || xf_first_q)) ? xf_beat : rd_dat_i;
+  assign xf_pois_first  = xf_pois_set && !p_err_q[cur];
+
+  // XOR control per entry, loaded with the scatter list (before any sector is issued).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_xacc_q <= '0;
+      p_xpe_q  <= '0;
+    end else begin
+      if (fetch_fire) begin
+        p_xacc_q[p_alloc] <= 1'b0;
+        p_xpe_q[p_alloc]  <= 1'b0;
+      end
+      if (iss_sgl_load) begin
+        p_xacc_q[cur] <= (iss_xctl.xop == IDN_XOP_ACC);
+      end
+      if (xf_pois_first) begin
+        p_xpe_q[cur] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iss_sgl_load) begin
+      p_xctl_q[cur] <= iss_xctl;
+    end
+  end
 
   // The chain free requests the lookup port only while the issuer has nothing outstanding.
   assign nxt_valid_o = walk_nxt_valid || iss_nxt_valid;
@@ -349,7 +521,8 @@ module idn_dma_prog #(
 
   // A program in error retires through the chain free.
   assign p_ret_ok = p_retire & ~p_err_q;
-  assign p_ret_err = p_retire & p_err_q;
+  assign p_ret_err = p_retire & p_err_q & ~x_hold;
+  assign x_end_req = p_retire & p_err_q;
 
   assign enc_done_ready_o = 1'b1;
 
@@ -388,7 +561,7 @@ module idn_dma_prog #(
 
   always_ff @(posedge clk_i) begin
     if (ev_axi) begin
-      ev_q.ev   <= IDN_DEV_AXI_ERR;
+      ev_q.ev   <= p_xpe_q[axi_idx] ? IDN_DEV_XOR_POISON : IDN_DEV_AXI_ERR;
       ev_q.tag  <= p_fetch_q[axi_idx].tag;
       ev_q.sect <= '0;
     end else if (ev_drn) begin
@@ -468,6 +641,11 @@ module idn_dma_prog #(
           end else if (ev_axi && (axi_idx == pidx_t'(p))) begin
             p_axi_pend_q[p] <= 1'b0;
           end
+          // A parity program's poisoned context read: in error, with its event.
+          if (xf_pois_first && (cur == pidx_t'(p))) begin
+            p_err_q[p]      <= 1'b1;
+            p_axi_pend_q[p] <= 1'b1;
+          end
           if ((ev_drn && (walk_prog == pidx_t'(p))) || (ev_ret && (ret_idx == pidx_t'(p)))) begin
             p_busy_q[p] <= 1'b0;
           end
@@ -536,6 +714,16 @@ module idn_dma_prog #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fetch_fire |-> !(|(p_busy_q & fetch_tag_hit)))
   else $error("idn_dma_prog: program fetch for a tag already fetching");
+  a_xrd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    xrd_valid_o && !xrd_ready_i |=> xrd_valid_o && $stable(
+      xrd_ctx_o
+  ))
+  else $error("idn_dma_prog: context read request not held");
+  a_land_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(rd_dat_valid_i && rd_dat_ready_o && xf_beat_valid && xf_beat_ready))
+  else $error("idn_dma_prog: AXI beat and fill beat taken in one cycle");
   a_pr_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ev_ret && ev_drn))
   else $error("idn_dma_prog: two program ready pulses at once");

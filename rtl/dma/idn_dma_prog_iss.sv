@@ -8,6 +8,11 @@
 //   and the slot word of the request's first beat. A program in error (p_err_i) issues no
 //   further piece or sector. lookup_hold_i keeps a new sector (and its lookup) from starting
 //   while the caller uses the next-slot lookup port; lookup_busy_o tells it the port is in use.
+//   XOR: the scatter list's XOR control goes to the caller (sgl_load_o, xctl_o). A sector of
+//   an accumulating program (xop 1) takes one sector of stream-0 credit (x_room_i) when it
+//   starts and returns the words of pieces not issued. A parity program (xop 2) sends the
+//   context's read request (xrd) once the fill is idle, then per sector issues no AXI read:
+//   it waits in I_XF until the fill wrote the sector (xf_done_i) or the context was poisoned.
 // Latency: about 6 cycles per sector and 3 per further piece.
 // Handshakes: sgl_o, nxt_* and rd_req_o valid/ready; sgl and lookup responses in order, no
 //   ready; sect_start_o, piece_fire_o, seg_stop_o and sect_stop_o pulses to the caller.
@@ -60,7 +65,24 @@ module idn_dma_prog_iss #(
     output logic piece_fire_o,
     output logic [idn_pkg::IDN_BWORD_W-1:0] piece_beats_o,  // with piece_fire_o
     output logic last_piece_o,  // with piece_fire_o
-    output logic seg_stop_o  // sector cut by error
+    output logic seg_stop_o,  // sector cut by error
+
+    // XOR: control of the program being issued, stream-0 credits, parity fill
+    output logic sgl_load_o,  // scatter list (and xctl_o) of cur_o loaded
+    output idn_pkg::idn_xor_ctl_t xctl_o,  // with sgl_load_o
+    input logic x_room_i,  // one sector of stream-0 credit free
+    output logic x_take_o,  // one sector taken (with sect_start_o)
+    output logic x_ret_o,  // words of a cut sector returned
+    output logic [idn_pkg::IDN_BWORD_W-1:0] x_ret_n_o,  // with x_ret_o
+    output logic [idn_pkg::IDN_XCTX_W-1:0] xrd_ctx_o,  // context read of a parity program
+    output logic xrd_valid_o,
+    input logic xrd_ready_i,
+    input logic xf_idle_i,  // no context read of the fill outstanding
+    output logic xf_active_o,  // waiting for the fill of sector xf_sect_o, entry sidx_o
+    output idn_pkg::idn_sect_t xf_sect_o,
+    input logic xf_done_i,  // the fill wrote every word of the sector
+    output logic xf_end_o,  // the parity program's issue ended: the fill drops the rest
+    input logic xf_poison_i  // the context read was poisoned (level)
 );
 
   import idn_pkg::*;
@@ -88,7 +110,9 @@ module idn_dma_prog_iss #(
     I_OFF,
     I_SEG,
     I_ADDR,
-    I_REQ
+    I_REQ,
+    I_XRD,  // parity program: read request of the context
+    I_XF  // parity program: sector filled from the context
   } iss_e;
 
   iss_e                            iss_q;
@@ -181,6 +205,13 @@ module idn_dma_prog_iss #(
   idn_sect_t sect_dense;
   assign sect_dense = idn_bit_to_sect(SPP, first_sect);
 
+  // XOR control of the program being issued
+  logic      [IDN_XCTX_W-1:0] cur_xctx_q;
+  logic                       cur_xacc_q;
+  logic                       cur_xpar_q;
+  idn_sect_t                  xf_sect_q;
+  logic                       xf_stop;
+
   assign below_mask = cmd_mask & ((idn_smask_t'(1) << first_sect) - idn_smask_t'(1));
 
   idn_popcount #(
@@ -200,15 +231,16 @@ module idn_dma_prog_iss #(
 
   assign sect_stop = (iss_q == I_SECT) && (rem_empty || p_err_i[cur_q]);
   assign sect_start = (iss_q == I_SECT) && !sect_stop && slot_ok_q && !s_alloc_none_i &&
-                      !lookup_hold_i;
-  assign piece_fire = (iss_q == I_REQ) && rd_req_ready_i;
+                      !lookup_hold_i && (x_room_i || !cur_xacc_q);
+  assign piece_fire = ((iss_q == I_REQ) && rd_req_ready_i) ||
+                      ((iss_q == I_XF) && xf_done_i && !xf_poison_i);
   // A lookup still outstanding from a program stopped by an error must return first, so
   // its response cannot overwrite the next program's head slot.
   assign ord_pop_o = (iss_q == I_IDLE) && ord_valid_i && !nxt_v_q && !nxt_wait_q;
 
   always_comb begin
     piece_beats = word_t'(32'(piece_units_q) * UW);
-    if (piece_beats > words_left_q) begin
+    if ((piece_beats > words_left_q) || (iss_q == I_XF)) begin
       piece_beats = words_left_q;
     end
   end
@@ -220,12 +252,16 @@ module idn_dma_prog_iss #(
       I_IDLE:     if (ord_pop_o) iss_d = I_SGL_REQ;
       I_SGL_REQ:  if (sgl_ready_i) iss_d = I_SGL_WAIT;
       I_SGL_WAIT: if (sgl_valid_i) iss_d = I_PFX;
-      I_PFX:      if (sgl_ready) iss_d = I_SECT;
+      I_PFX:      if (sgl_ready) iss_d = cur_xpar_q ? I_XRD : I_SECT;
+      I_XRD:      if (xrd_valid_o && xrd_ready_i) iss_d = I_SECT;
       I_SECT: begin
         if (sect_stop) iss_d = I_IDLE;
         else if (sect_start) iss_d = I_OFF;
       end
-      I_OFF:      iss_d = I_SEG;
+      I_OFF:      iss_d = cur_xpar_q ? I_XF : I_SEG;
+      // A started parity sector is filled whole (the read-out runs to its end) unless the
+      // context was poisoned.
+      I_XF:       if (xf_done_i || xf_poison_i) iss_d = I_SECT;
       // An error or abort stops the sector between pieces.
       I_SEG:      iss_d = p_err_i[cur_q] ? I_SECT : I_ADDR;
       I_ADDR:     iss_d = p_err_i[cur_q] ? I_SECT : I_REQ;
@@ -276,6 +312,42 @@ module idn_dma_prog_iss #(
       woff_q       <= woff_q + piece_beats;
     end
   end
+
+  // XOR control of the program being issued
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_xacc_q <= 1'b0;
+      cur_xpar_q <= 1'b0;
+    end else if (ord_pop_o) begin
+      cur_xacc_q <= 1'b0;
+      cur_xpar_q <= 1'b0;
+    end else if (sgl_load) begin
+      cur_xacc_q <= (sgl_i.xctl.xop == IDN_XOP_ACC);
+      cur_xpar_q <= (sgl_i.xctl.xop == IDN_XOP_ONLY);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sgl_load) begin
+      cur_xctx_q <= sgl_i.xctl.ctx;
+    end
+    if (sect_start) begin
+      xf_sect_q <= sect_dense;
+    end
+  end
+
+  assign sgl_load_o  = sgl_load;
+  assign xctl_o      = sgl_i.xctl;
+  assign x_take_o    = sect_start && cur_xacc_q;
+  assign x_ret_o     = seg_stop_o && cur_xacc_q;
+  assign x_ret_n_o   = words_left_q;
+  assign xrd_ctx_o   = cur_xctx_q;
+  assign xrd_valid_o = (iss_q == I_XRD) && xf_idle_i;
+  assign xf_active_o = (iss_q == I_XF);
+  assign xf_sect_o   = xf_sect_q;
+  assign xf_end_o    = sect_stop && cur_xpar_q;
+  // A poisoned context read cuts the parity sector being filled.
+  assign xf_stop     = (iss_q == I_XF) && xf_poison_i;
 
   // Read request register (stable while waiting for ready)
   mem_req_t rd_req_q;
@@ -345,7 +417,7 @@ module idn_dma_prog_iss #(
   assign piece_fire_o  = piece_fire;
   assign piece_beats_o = piece_beats;
   assign last_piece_o  = last_piece;
-  assign seg_stop_o    = ((iss_q == I_SEG) || (iss_q == I_ADDR)) && p_err_i[cur_q];
+  assign seg_stop_o    = (((iss_q == I_SEG) || (iss_q == I_ADDR)) && p_err_i[cur_q]) || xf_stop;
 
 `ifndef SYNTHESIS
   a_sgl_stable :
@@ -376,6 +448,18 @@ module idn_dma_prog_iss #(
   a_sect_in_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sect_start |-> cmd_mask[first_sect])
   else $error("idn_dma_prog_iss: program sector not selected by the command");
+  a_xrd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    xrd_valid_o && !xrd_ready_i |=> xrd_valid_o && $stable(
+      xrd_ctx_o
+  ))
+  else $error("idn_dma_prog_iss: context read request not held");
+  a_x_take_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_take_o |-> x_room_i)
+  else $error("idn_dma_prog_iss: stream-0 sector started without credit");
+  a_xf_no_axi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_xpar_q |-> !rd_req_valid_o)
+  else $error("idn_dma_prog_iss: AXI read issued for a parity program");
   a_hold_no_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_hold_i |-> !sect_start)
   else $error("idn_dma_prog_iss: sector started while the lookup port is held");

@@ -57,7 +57,9 @@ module idn_dma_prog_sec #(
     // To the program entries
     output logic                     [NPROG-1:0] done_o,            // a sector done without a job
     output logic                                 beat_err_o,        // a written beat had err
-    output logic                     [   PW-1:0] beat_err_prog_o    // with beat_err_o
+    output logic                     [   PW-1:0] beat_err_prog_o,   // with beat_err_o
+    // XOR stream 0: dense sector of the word being written (with bufw_req_o)
+    output idn_pkg::idn_sect_t                   land_sect_o
 );
 
   import idn_pkg::*;
@@ -213,6 +215,7 @@ module idn_dma_prog_sec #(
 
   assign beat_err_o       = land_fire && land_out.err;
   assign beat_err_prog_o  = s_prog_q[land_out.sidx];
+  assign land_sect_o      = s_sect_q[land_out.sidx];
 
   // ---------------------------------------------------------------------------------------
   // Sector completion: one per cycle, lowest entry first

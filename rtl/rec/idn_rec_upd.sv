@@ -139,6 +139,8 @@ module idn_rec_upd
         nx.pend   = (cmd_i.kind == IDN_NOP_READ) ? cmd_i.sect_mask : '0;
         nx.status = IDN_ST_OK;
         nx.xacc   = (cmd_i.kind == IDN_NOP_READ) && !cmd_i.raw && (cmd_xctl.xop != IDN_XOP_NONE);
+        // An accumulating program: its fetch streams into the context (the DMA ends it).
+        nx.xacc   = nx.xacc || ((cmd_i.kind == IDN_NOP_PROGRAM) && (cmd_xctl.xop == IDN_XOP_ACC));
         nx.xctx   = cmd_xctl.ctx;
       end
       REC_OP_ABORT: begin
@@ -190,7 +192,21 @@ module idn_rec_upd
               nx.status   = IDN_ST_AXI_ERR;
             end
           end
-          IDN_DEV_DRAINED: nx.drained = cur.valid;
+          IDN_DEV_DRAINED: begin
+            nx.drained = cur.valid;
+            // A program's failed fetch: the DMA ended its accumulate (XOR stream 0).
+            nx.xdone   = cur.xdone || !is_read;
+          end
+          // A program fetched whole has streamed its last word into the context.
+          IDN_DEV_PROG_READY: nx.xdone = cur.xdone || !is_read;
+          // A parity program of a poisoned XOR context: stopped as by an AXI error.
+          IDN_DEV_XOR_POISON: begin
+            if (cur.valid) begin
+              nx.axi_err  = 1'b1;
+              nx.rel_need = 1'b1;
+              nx.status   = IDN_ST_XOR_POISONED;
+            end
+          end
           IDN_DEV_RELEASED: begin
             if (cur.valid && (cur.rel_out != '0)) nx.rel_out = cur.rel_out - 1'b1;
           end
@@ -349,7 +365,8 @@ module idn_rec_upd
         // sectors, abort, timeout, AXI error before it) poisons its context and cancels its
         // accumulate; one that ends in error after it only poisons (the DMA cancels when
         // that delivery ends in error without its last word).
-        xp_push_o = nx.xacc && (!nx.xdone || (cpl_o.status != IDN_ST_OK));
+        // An accumulating program the DMA never fetched (cut while queued) is cancelled here.
+        xp_push_o = nx.xacc && (!nx.xdone || (is_read && (cpl_o.status != IDN_ST_OK)));
         xp_o.ctx = nx.xctx;
         xp_o.cancel = !nx.xdone;
       end

@@ -342,11 +342,11 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // Front end
   // ---------------------------------------------------------------------------------------
-  // XOR engine: the front end registers the accumulates, the DMA's delivery path feeds
-  // stream 1, the DMA and the recovery engine poison, the read-out unit reads contexts out
-  // to host memory, the register file reads the status. Stream 0 (program fetch) and the
-  // parity fill are not built in this version: the front end completes programs with XOR
-  // control as INVALID (XPRG off), so stream 0 stays idle.
+  // XOR engine: the front end registers the accumulates, the DMA's program fetch feeds
+  // stream 0 and its delivery path stream 1, the DMA and the recovery engine poison, the
+  // read-out unit reads contexts out to host memory and the DMA's parity fill into the
+  // slots of parity programs (their context reads shared by idn_xor_rdsel), the register
+  // file reads the status.
   idn_xor_poison_t                  rec_xpoison;
   logic                             rec_xpoison_valid;
   idn_xor_sw_t                      dma_xsw1;
@@ -377,11 +377,23 @@ module idn_top #(
   logic            [           1:0] sh_cpl_ready;
   idn_xro_req_t                     fe_xro;
   logic                             fe_xro_valid;
+  idn_xor_sw_t                      dma_xsw0;
+  logic            [CFG.AXI_DW-1:0] dma_xsw0_data;
+  logic                             dma_xsw0_valid;
+  logic            [IDN_XCTX_W-1:0] dma_xrd_ctx;
+  logic                             dma_xrd_valid;
+  logic                             dma_ro_ready;
+  logic                             rdo_xrd_ready;
+  logic            [           1:0] sel_rd_ready;
+  logic            [IDN_XCTX_W-1:0] sel_xrd_ctx;
+  logic                             sel_xrd_valid;
+  logic            [           1:0] sel_ro_valid;
+  logic                             sel_ro_ready;
 
   idn_fe #(
       .CFG       (CFG),
       .XCTX      (NXCTX),
-      .XPRG      (1'b0),
+      .XPRG      (1'b1),
       .XRO       (1'b1),
       .mem_req_t (mem_req_t),
       .mem_rdat_t(mem_rdat_t),
@@ -431,8 +443,8 @@ module idn_top #(
       .xcmd_valid_o   (fe_xcmd_valid),
       .xcmd_ready_i   (xor_cmd_ready),
       .xst_i          (xor_st),
-      .xrd_ctx_i      (rdo_xrd_ctx),
-      .xrd_valid_i    (rdo_xrd_valid),
+      .xrd_ctx_i      (sel_xrd_ctx),
+      .xrd_valid_i    (sel_xrd_valid),
       .xrd_ready_o    (fe_xrd_ready),
       .xro_o          (fe_xro),
       .xro_valid_o    (fe_xro_valid),
@@ -490,9 +502,9 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // XOR engine
   // ---------------------------------------------------------------------------------------
-  assign xor_sw[0]       = '0;
-  assign xor_sw_data[0]  = '0;
-  assign xor_sw_valid[0] = 1'b0;
+  assign xor_sw[0]       = dma_xsw0;
+  assign xor_sw_data[0]  = dma_xsw0_data;
+  assign xor_sw_valid[0] = dma_xsw0_valid;
   assign xor_sw[1]       = dma_xsw1;
   assign xor_sw_data[1]  = dma_xsw1_data;
   assign xor_sw_valid[1] = dma_xsw1_valid;
@@ -528,9 +540,30 @@ module idn_top #(
       .ro_o          (xor_ro),
       .ro_data_o     (xor_ro_data),
       .ro_valid_o    (xor_ro_valid),
-      .ro_ready_i    (rdo_ro_ready),
+      .ro_ready_i    (sel_ro_ready),
       .st_o          (xor_st)
   );
+
+  // Context reads of the read-out unit (0) and the parity fill (1), read-out beats routed
+  // back in the order the reads were taken.
+  idn_xor_rdsel #(
+      .DEPTH(4)
+  ) u_xor_rdsel (
+      .clk_i     (clk_core_i),
+      .rst_ni    (rst_core_n),
+      .rd_ctx_i  ({dma_xrd_ctx, rdo_xrd_ctx}),
+      .rd_valid_i({dma_xrd_valid, rdo_xrd_valid}),
+      .rd_ready_o(sel_rd_ready),
+      .rd_ctx_o  (sel_xrd_ctx),
+      .rd_valid_o(sel_xrd_valid),
+      .rd_ready_i(fe_xrd_ready),
+      .ro_last_i (xor_ro.last),
+      .ro_valid_i(xor_ro_valid),
+      .ro_ready_o(sel_ro_ready),
+      .ro_valid_o(sel_ro_valid),
+      .ro_ready_i({dma_ro_ready, rdo_ro_ready})
+  );
+  assign rdo_xrd_ready = sel_rd_ready[0];
 
   // XOR read-out unit (opcode 11): scatter-list lookup and completions shared with the DMA
   // and the recovery engine, its own AXI write client.
@@ -552,10 +585,10 @@ module idn_top #(
       .sgl_valid_i   (sh_sgl_rsp_valid[1]),
       .xrd_ctx_o     (rdo_xrd_ctx),
       .xrd_valid_o   (rdo_xrd_valid),
-      .xrd_ready_i   (fe_xrd_ready),
+      .xrd_ready_i   (rdo_xrd_ready),
       .ro_i          (xor_ro),
       .ro_data_i     (xor_ro_data),
-      .ro_valid_i    (xor_ro_valid),
+      .ro_valid_i    (sel_ro_valid[0]),
       .ro_ready_o    (rdo_ro_ready),
       .wr_req_o      (wr_req[WR_XRO]),
       .wr_req_valid_o(wr_req_valid[WR_XRO]),
@@ -828,7 +861,18 @@ module idn_top #(
       .xsw1_valid_o      (dma_xsw1_valid),
       .xsw1_ready_i      (xor_sw_ready[1]),
       .xpoison_o         (dma_xpoison),
-      .xpoison_valid_o   (dma_xpoison_valid)
+      .xpoison_valid_o   (dma_xpoison_valid),
+      .xsw0_o            (dma_xsw0),
+      .xsw0_data_o       (dma_xsw0_data),
+      .xsw0_valid_o      (dma_xsw0_valid),
+      .xsw0_ready_i      (xor_sw_ready[0]),
+      .xrd_ctx_o         (dma_xrd_ctx),
+      .xrd_valid_o       (dma_xrd_valid),
+      .xrd_ready_i       (sel_rd_ready[1]),
+      .ro_i              (xor_ro),
+      .ro_data_i         (xor_ro_data),
+      .ro_valid_i        (sel_ro_valid[1]),
+      .ro_ready_o        (dma_ro_ready)
   );
 
   // ---------------------------------------------------------------------------------------

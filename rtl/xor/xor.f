@@ -4,3 +4,4 @@ rtl/xor/idn_xor.sv
 rtl/xor/idn_xor_pmerge.sv
 rtl/xor/idn_xor_rdo.sv
 rtl/xor/idn_xor_share.sv
+rtl/xor/idn_xor_rdsel.sv
