@@ -17,6 +17,8 @@ Module                     Function
 ``idn_dma_prog_iss``       program issuer: scatter list, chain walk, AXI read pieces
 ``idn_dma_prog_sec``       sector entries: read data into slots, encode job register
 ``idn_dma_prog_free``      chain free of a failed or aborted fetch
+``idn_dma_prog_xstr``      XOR stream 0: copies of accumulating programs' words, credits
+``idn_dma_prog_xfill``     XOR parity fill: context read-out beats into parity slots
 ``idn_dma_dlv``            delivery entries, write responses, errors, slot frees, events
 ``idn_dma_dlv_iss``        delivery issuer: scatter list, AXI write pieces, data jobs
 ``idn_dma_dlv_wdat``       write data: buffer reads (credited) or all-ones beats
@@ -105,6 +107,30 @@ is back (about four cycles per slot). Then the entry retires with ``IDN_DEV_DRAI
 ``prog_ready_tag_o`` pulse with ``prog_ready_err_o`` set, after which the scheduler cuts the
 program. A sector that has landed and waits for the encode job register when its program
 goes into error still gets its encode job (it is counted back like the jobs already queued).
+
+*XOR stream 0 and the parity fill* (XOR engine chapter, Integration; ``idn_dma_prog_xstr``,
+``idn_dma_prog_xfill``). The issuer loads the command's XOR control with the scatter list and
+keeps it per program entry. A sector of an accumulating program (``xop`` 1) starts only with
+one sector of words (``S / WB``) free in the stream FIFO and reserves it (in the sector state,
+before its first AXI read, so it waits holding no request or buffer port); words of pieces
+not issued (the program went into error) return at once. The FIFO holds eight sectors
+(``min(8, NSEC)``), since a program sector holds its reservation over the AXI read latency.
+Each word the landing path writes into a slot of an accumulating program is pushed one cycle
+later (context, dense sector, word index, ``last`` on the program's final word when the
+program is not in error). A program in error whose final word was not pushed retires only
+after it has poisoned its context (``xpoison``, in a cycle without a delivery poison) and
+pushed a zero word with ``last``; new accumulating sectors wait meanwhile, so that word finds
+room. A parity program (``xop`` 2) sends the context read request (``xrd``) when the issuer
+reaches it and the previous fill has ended, then walks its sectors as for a host fetch but
+issues no AXI read: a started sector waits in the issuer until the fill has written its
+``S / WB`` words, then counts as one piece of that many words. The fill takes the engine's
+read-out beats through a two-entry FIFO and presents a beat of a selected sector, once the
+issuer has started that sector, to the landing path as a read beat of the sector's entry
+(context ``{entry, word}``); AXI read data and fill beats alternate there when both wait. Beats
+of unselected sectors, and all beats after the issuer ended the program, are dropped, so
+the read-out always runs to its last beat. A poisoned beat puts the program in error (its
+events ``IDN_DEV_XOR_POISON`` and ``DRAINED``, ``prog_ready_err``), its started sector is cut
+and the chain freed; the recovery engine completes it ``XOR_POISONED``.
 
 Read delivery
 -------------

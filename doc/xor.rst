@@ -447,12 +447,21 @@ Built, with their tests:
   and accumulate-only deliveries, the poison of an accumulating entry that ends in error
   (``dma_xor``, ``dma_xor_err``);
 * the recovery engine's final-sector mark and its poison (``rec_xor``);
+* the DMA's stream 0 producer (``idn_dma_prog_xstr``: the eight-sector stream FIFO and its
+  credits, the copy of accumulating programs' words, the final word's ``last``, the poison
+  and end word of a failed accumulate) and the parity fill (``idn_dma_prog_xfill``: context
+  read, read-out beats into the parity program's slots, the poisoned context ending the
+  program with ``IDN_DEV_XOR_POISON``); the recovery engine's completion of such a program
+  with ``XOR_POISONED`` and its cancel of an accumulating program the DMA never fetched;
+  ``idn_xor_rdsel``, which shares the engine's context reads between the read-out unit and
+  the fill. No unit bench covers these: they are tested at the top only (below);
 * the read-out unit ``idn_xor_rdo`` (``xor_rdo``: random masks and scatter lists,
   back-pressure on every port, poisoned contexts, write errors);
 * ``XOR_CTX[c]`` and ``IRQ_STATUS.XOR_POISON`` in the register file (no unit bench: the
   register file is tested at the top);
 * the top level in both configurations: the engine (``idn_xor``, datacenter four contexts,
-  boot one), its command port on the front end, stream 1 from the DMA, the poisons of the
+  boot one), its command port on the front end (``XPRG`` on: programs with XOR control are
+  served), streams 0 and 1 from the DMA, the poisons of the
   DMA and the recovery engine merged by ``idn_xor_pmerge`` (the DMA's at once, the recovery
   engine's through a 16-entry queue in the cycles without a DMA poison; poisons commute),
   the read-out unit on a third AXI write client with ``idn_xor_share``, the status on the
@@ -473,10 +482,16 @@ figures (one datacenter build of the top bench with the engine in it, also runni
 ``top_regs_ctl_dc``, all passing). The throughput of accumulating reads and programs at
 the top is not measured in this version.
 
-Not built: stream 0 (the program fetch's copy) and the parity fill. The top level
-therefore builds the front end with ``XPRG`` off: a program with a non-zero XOR control
-byte (accumulate or parity program) completes as ``INVALID``. Reads with XOR control
-(accumulate, accumulate-only, with ``clear``) and XOR read-outs run: a rebuild (clear,
-accumulate-only reads of the surviving pages, read-out) works; parity generation on
-programs does not. The top-level tests of the XOR paths are not part of this version's
-runs (the unit tests above and the release-1 top tests are).
+Top-level tests of the XOR paths (``bash dv/scripts/run_tests.sh`` on their lines of
+``dv/tests.txt``): in the boot configuration every ``top_xor_*_boot`` test passes, among them
+the seven that need accumulating programs and parity programs: ``top_xor_parity_boot`` (two
+stripes, two read-outs equal to the XOR of the host data, 64 sectors checked on flash),
+``top_xor_parity_wait_boot`` (303 ``XOR_CTX`` samples, the count at most 3, its limit),
+``top_xor_poison_unc_boot``, ``top_xor_poison_axi_boot`` and ``top_xor_poison_abort_boot``
+(the parity program of the poisoned context completes ``XOR_POISONED`` with its page left
+erased; the clean stripe after it is equal bit for bit), ``top_xor_random_boot`` (8 program
+stripes, 2 read stripes, 2 rebuilds, 3 poison causes, 62 completions) and
+``top_xor_stripe_all_boot`` (a stripe written by accumulating programs and a parity
+program, one page rebuilt from the three survivors bit for bit); with them all 73 boot
+top-level lines of ``dv/tests.txt`` and ``dv/tests_long.txt`` were run: 72 pass and the
+listed known issue ``top_random_m1_boot`` fails as listed.

@@ -84,8 +84,9 @@ Both are values of one configuration struct (`idn_cfg_t` in `rtl/common/idn_pkg.
   accumulating reads, accumulate-only reads, the XOR read-out to host memory (rebuild of a
   lost page by firmware: clear, accumulate-only reads of the survivors, read-out), the
   per-context wait of a read-out on its accumulates, poison with the XOR_POISONED status, the
-  XOR_CTX registers and the XOR_POISON interrupt, in both configurations; accumulating
-  programs and the parity program are not built (such a program completes as INVALID).
+  XOR_CTX registers and the XOR_POISON interrupt, accumulating programs (stream 0 from the
+  program fetch) and parity programs (slots filled from the context), in both
+  configurations.
   Copyback is specified (`doc/copyback.rst`), not built.
 
 ## Layout
@@ -185,8 +186,8 @@ top level in both shipped configurations; release 1.0 is not declared: make pnr 
 only part of the boot configuration (Layout results) and the known issues below remain. The
 next release has begun: the per-ring bandwidth regulators are built and tested at the top in
 both configurations; XOR parity is built and tested at the top in both configurations for
-reads, accumulate-only reads and the XOR read-out (rebuild of a lost page), not yet for
-accumulating programs and the parity program; copyback is specified only. What runs:
+reads, accumulate-only reads, the XOR read-out (rebuild of a lost page), accumulating
+programs and parity programs; copyback is specified only. What runs:
 
 * Unit benches, each written from the specification: common cells, codec lane, key equation
   solver, Chien search, the whole codec against galois vectors, buffer manager, die
@@ -379,13 +380,11 @@ settings and the reset checks, and Gate-level checks.
 Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and do not fail
 their target):
 
-* The XOR tests that need accumulating programs or the parity program, which are not built
-  (such a program completes as INVALID): `top_xor_parity`, `top_xor_parity_wait`,
-  `top_xor_poison_unc`, `top_xor_poison_axi`, `top_xor_poison_abort`, `top_xor_random` and
-  `top_xor_stripe_all` (each `_boot` and `_dc`), and `top_xor_tput_prog_dc` (make test-long;
-  the program figure with every program accumulating is not measured). Their variants without
-  XOR programs (`_ro`, `_state`, the rebuild, accumulating-read and invalid-control tests)
-  pass.
+* The datacenter XOR tests that need accumulating programs or the parity program, listed
+  until they have run on the RTL that builds them: `top_xor_parity_dc`,
+  `top_xor_parity_wait_dc`, `top_xor_poison_unc_dc`, `top_xor_poison_axi_dc`,
+  `top_xor_poison_abort_dc`, `top_xor_random_dc`, `top_xor_stripe_all_dc` and
+  `top_xor_tput_prog_dc` (make test-long). Their boot variants pass.
 
 A mutant survivor, listed (`make mutants` reports it and does not fail on it):
 
