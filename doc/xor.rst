@@ -369,6 +369,13 @@ Where each operation runs:
   have arrived, as an AXI error on a fetch, with no NAND operation. A parity program aborted
   during its fill writes the sector being filled, then stops; the fill drops the rest of
   the read-out, which always runs to its last beat.
+* Timing of the program side at 400 MHz: the engine's read-out FIFO sees the fill's
+  two-entry input FIFO, whose ready is its count (no path from the landing path's ready
+  into the context RAM's read issue); the landing input's choice between an AXI beat and a
+  fill beat is a compare of registered fields (the head's sector against the issuer's, its
+  mask bit) and the landing FIFO's count; a stream-0 word is registered after the slot
+  write and pushed into the stream FIFO (two-port RAM wrapper) the next cycle, and the engine
+  sees that FIFO's registered output and gives a ready from its own FIFO's count.
 * XOR read-out (built: ``idn_xor_rdo``): the read-out unit takes the front end's read-out
   request, looks up the scatter list by tag, sends the read request, then takes the
   read-out stream: an unselected sector's words are dropped, the ``k``-th selected sector
