@@ -486,8 +486,15 @@ Throughput without XOR control: ``top_acc_read_dc`` 28.00 bytes per cycle steady
 26.29 over the run, ``top_acc_prog_dc`` 24.83 over the run and 24.54 steady, the release-1
 figures (one datacenter build of the top bench with the engine in it, also running
 ``top_smoke_dc``, ``top_axi_wr_slverr_dc``, ``top_abort_dc``, ``top_reset_traffic_dc`` and
-``top_regs_ctl_dc``, all passing). The throughput of accumulating reads and programs at
-the top is not measured in this version.
+``top_regs_ctl_dc``, all passing). With the program side built (one datacenter build of the
+top bench running the 24 tests below), ``top_acc_prog_dc`` takes 28.32 bytes per cycle from
+AXI over the run and 28.10 in the steady window (target 24).
+
+Throughput with XOR control: ``top_xor_tput_prog_dc`` (the program acceptance setup with
+every program accumulating into the four contexts, then the four contexts read out and
+checked against the model, 131,072 host bytes) takes 28.28 bytes per cycle from AXI over
+the run and 28.08 in the steady window (target 24 for both; at most 14 reads outstanding);
+``top_xor_tput_read_dc`` measures the read figure (README, measured results).
 
 Top-level tests of the XOR paths (``bash dv/scripts/run_tests.sh`` on their lines of
 ``dv/tests.txt``): in the boot configuration every ``top_xor_*_boot`` test passes, among them
@@ -501,4 +508,14 @@ stripes, 2 read stripes, 2 rebuilds, 3 poison causes, 62 completions) and
 ``top_xor_stripe_all_boot`` (a stripe written by accumulating programs and a parity
 program, one page rebuilt from the three survivors bit for bit); with them all 73 boot
 top-level lines of ``dv/tests.txt`` and ``dv/tests_long.txt`` were run: 72 pass and the
-listed known issue ``top_random_m1_boot`` fails as listed.
+listed known issue ``top_random_m1_boot`` fails as listed. In the datacenter configuration
+(one build, one list) every ``top_xor_*_dc`` line of ``dv/tests.txt`` passes, among them
+``top_xor_parity_dc`` (eight stripes, eight read-outs, 2,048 sectors checked on flash),
+``top_xor_parity_wait_dc`` (362 ``XOR_CTX`` samples, the count at most 7, its limit),
+``top_xor_poison_unc_dc``, ``top_xor_poison_axi_dc``, ``top_xor_poison_abort_dc``,
+``top_xor_random_dc`` (15 program stripes, 12 read stripes, 5 rebuilds, 130 completions) and
+``top_xor_stripe_all_dc`` (one page rebuilt bit for bit); with them ``top_smoke_dc``,
+``top_acc_prog_dc`` and ``top_xor_tput_prog_dc`` (``dv/tests_long.txt``) pass. Not run on this
+version: the other datacenter top-level tests, the ``make test-long`` lines other than these
+and ``top_xor_tput_read_dc`` and its ``_state`` variant (reported with the run, below, when
+they finished), synthesis and layout of the new modules.

@@ -2,14 +2,13 @@
 // Function: every word of an accumulating program (xop 1) written into its slot is copied,
 //   one cycle later, into a FIFO of XSECTS sectors of words towards the XOR engine. A sector
 //   reserves its words before its first AXI read is issued (x_take_i; x_room_o: a sector
-//   free), words of pieces not issued return at once (x_ret_i), so a started sector never
-//   waits on the engine. The reservation is held over the AXI read latency, so the FIFO
-//   holds eight sectors (NSEC if fewer): the sectors in flight at the program rate. The program's final word carries last when the program is not in
-//   error (its words are counted per program entry against sectors times words). A program
-//   that ends in error without that word (AXI error, abort) is held from retiring (hold_o)
-//   until its context is poisoned (xpoison_o) and then a zero word with last has entered the
-//   FIFO: the count of the context falls only after every word of the accumulate is in the
-//   context RAM, behind the poison.
+//   free); words of pieces not issued return at once (x_ret_i), so a started sector never
+//   waits on the engine. The reservation is held over the AXI read latency: the FIFO holds
+//   eight sectors (NSEC if fewer). The program's final word carries last when the program
+//   is not in error (words counted per entry against sectors times words). A program that
+//   ends in error without it (AXI error, abort) is held from retiring (hold_o) until its
+//   context is poisoned (xpoison_o) and a zero word with last is in the FIFO: the count
+//   falls only after every word of the accumulate is in the context RAM, behind the poison.
 // Latency: slot write to FIFO push 1 cycle; FIFO to engine 1 to 3 cycles.
 // Handshakes: land_fire_i and the credit inputs are pulses; xsw and xpoison valid/ready
 //   (the poison's ready is the cycle free of a delivery poison).

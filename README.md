@@ -273,6 +273,7 @@ version (`.ci/run` rehearsal), each test checking its own figure.
 | Top: outstanding AXI transfers on distinct IDs, reads / writes, also with whole-page host buffers | 32 / 16 | 32 / 16 | `top_host_dc` |
 | Top: per-ring regulators, bytes in a 100,000-cycle window, rings 1 and 2 limited to 2 B per cycle with a 32 KiB burst (limit 232,768 + one command), ring 3 under its limit | at most the limit; ring 3 within 2% of its rate unregulated | rings 0..3: 1,081,344 / 196,608 / 196,608 / 819,200 (ring 3: 819,200 unregulated) | `top_regulator_dc` |
 | Top: the read setup of `top_acc_read_dc` with every read accumulating into the four XOR contexts (and the contexts read out and checked): steady / whole run (printed) (specification) | >= 26 B per cycle | 28.06 / 25.72 B per cycle | `top_xor_tput_read_dc` |
+| Top: the program setup of `top_acc_prog_dc` with every program accumulating into the four XOR contexts (and the contexts read out and checked): whole run / steady window (specification) | >= 24 B per cycle | 28.28 / 28.08 B per cycle | `top_xor_tput_prog_dc` |
 | Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 360 / 24 | `codec_latency_dc` |
 | Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 on every lane | `codec_tput_dc` |
 | Codec bench boot: t = 8 with 8 errors / clean sector | (none) | 325 / 15 cycles | `codec_latency_boot` |
@@ -380,11 +381,8 @@ settings and the reset checks, and Gate-level checks.
 Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and do not fail
 their target):
 
-* The datacenter XOR tests that need accumulating programs or the parity program, listed
-  until they have run on the RTL that builds them: `top_xor_parity_dc`,
-  `top_xor_parity_wait_dc`, `top_xor_poison_unc_dc`, `top_xor_poison_axi_dc`,
-  `top_xor_poison_abort_dc`, `top_xor_random_dc`, `top_xor_stripe_all_dc` and
-  `top_xor_tput_prog_dc` (make test-long). Their boot variants pass.
+* `top_random_m1_boot`: the requested faults of its random trajectory do not occur (the
+  test's own check; every data and completion check of the run passes).
 
 A mutant survivor, listed (`make mutants` reports it and does not fail on it):
 
@@ -444,9 +442,10 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   read-out's command was accepted does not stop that read-out; an abort of a read-out tag is
   ignored (the read-out completes); the recovery engine's 16-entry poison queue is bounded by
   an assertion only; an accumulate issues in the cycle the engine's command ready rises (a
-  possible 400 MHz path, not synthesized); accumulating programs and the parity program are
-  not built; not tested at the top: a poison in the cycle of a clear, a timeout or channel
-  reset of an accumulating read, reset during XOR traffic, the busy bit during a sweep.
+  possible 400 MHz path, not synthesized); the program side (stream 0, parity fill) has no
+  unit bench and is tested at the top only; not tested at the top: a poison in the cycle of
+  a clear, a timeout or channel reset of an accumulating read, an abort of an accumulating
+  or parity program, reset during XOR traffic, the busy bit during a sweep.
   Left open by the specification and avoided by the tests: whether an erased sector counts
   as good for an accumulate-only read, whether an AXI error on an accumulating read's host
   write poisons (the RTL poisons), whether die, page and t are checked on a read-out.
