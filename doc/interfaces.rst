@@ -438,7 +438,9 @@ an erased sector), frees the slot after the write response and reports
 ``idn_prog_fetch_t``; the DMA reads the host data into the chain, queues one encode job
 per sector (the lane writes address tag, CRC and parity into the spare words) and reports
 ``IDN_DEV_PROG_READY`` after the last ``idn_enc_done_t`` of the tag; the scheduler then
-issues the program to the channel.
+issues the program to the channel. A parity program (XOR control ``xop`` 2) is filled from its XOR
+context instead of host memory; a poisoned context ends it with ``IDN_DEV_XOR_POISON`` and
+``IDN_DEV_DRAINED`` (no NAND operation, status ``XOR_POISONED``; XOR engine chapter).
 
 A command stopped by an abort or an AXI error ends with a release: after its last delivery
 the recovery engine sends an ``idn_deliver_t`` with ``stop_end`` set, and the DMA answers

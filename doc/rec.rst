@@ -219,6 +219,16 @@ configurations: the mark on the last delivery, also after a retry; no mark witho
 control; poison with cancel after an uncorrectable end and an abort, without cancel after an
 AXI error on the final sector).
 
+A program with ``xop`` 1 (an accumulating program) keeps ``xacc`` too; its accumulate is
+ended by the DMA (stream 0: its last word, or a poison and an end word after a failed
+fetch), so ``PROG_READY`` and ``DRAINED`` set its ``xdone``. One that completes without
+either (cut while queued, by an abort: the DMA never took its fetch) sends a poison with
+``cancel``; a status other than ``OK`` after them sends none. ``IDN_DEV_XOR_POISON`` (a
+parity program whose context was poisoned) is taken like ``AXI_ERR`` with the status
+``XOR_POISONED``: the program completes once ``DRAINED`` and the scheduler's ``CUT`` have
+come and its release is answered. Not covered by ``rec_xor``; tested at the top
+(``top_xor_poison_*``).
+
 Assertions
 ----------
 
