@@ -515,7 +515,7 @@ listed known issue ``top_random_m1_boot`` fails as listed. In the datacenter con
 ``top_xor_poison_unc_dc``, ``top_xor_poison_axi_dc``, ``top_xor_poison_abort_dc``,
 ``top_xor_random_dc`` (15 program stripes, 12 read stripes, 5 rebuilds, 130 completions) and
 ``top_xor_stripe_all_dc`` (one page rebuilt bit for bit); with them ``top_smoke_dc``,
-``top_acc_prog_dc`` and ``top_xor_tput_prog_dc`` (``dv/tests_long.txt``) pass. Not run on this
-version: the other datacenter top-level tests, the ``make test-long`` lines other than these
-and ``top_xor_tput_read_dc`` and its ``_state`` variant (reported with the run, below, when
-they finished), synthesis and layout of the new modules.
+``top_acc_prog_dc``, ``top_xor_tput_prog_dc``, ``top_xor_tput_read_dc`` (28.06 bytes per
+cycle steady, 25.72 over the run, unchanged) and its ``_state`` variant (``dv/tests_long.txt``)
+pass: 24 tests, all passing. Not run on this version: the other datacenter top-level tests
+and ``make test-long`` lines, synthesis and layout of the new modules.
