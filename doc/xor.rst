@@ -6,9 +6,10 @@ into a context, for parity across dies and for the rebuild of a lost page: the X
 stripe's surviving pages (data and parity) is the lost page. It holds the contexts in
 single-port RAM, takes two accumulate streams, clears and reads out contexts on command
 and keeps per context the count of outstanding accumulates and a poison flag. It is built
-as a unit with its own bench; of its integration, the front end's part is built, its
-connection to the DMA's sector streams, the registers and the top level is not part of this
-release of the RTL (see Integration, below).
+as a unit with its own bench and integrated at the top level in both shipped configurations:
+the front end registers the accumulates and orders the parity programs and read-outs, the
+DMA feeds both streams and fills parity programs' slots, the read-out unit writes contexts to
+host memory (see Integration, below).
 
 The unit has three modules: ``idn_xor`` (input FIFOs, stream arbitration, the
 read-modify-write pipeline and the two RAM banks), ``idn_xor_ctx`` (command port, counts,
@@ -329,14 +330,52 @@ Where each operation runs:
   an accumulating delivery that ends in error (abort, write error), with ``cancel`` when it
   was the final sector and its last word did not reach the stream; an AXI error on an
   accumulating read therefore poisons its context.
-* Accumulates on programs (not built): the DMA's program fetch copies each sector's data
-  words into stream 0 as they are written into the slot; an AXI error before the last word
-  sends a poison with ``cancel``.
-* Parity program (not built): when the DMA's program path takes the fetch of a parity
-  program (its slots are reserved by then), it sends the read request of the context and
-  writes the read-out words into the slots in place of the host fetch, then raises
-  data-ready as after a fetch; a poisoned beat frees the slots and completes the command
-  with ``XOR_POISONED`` without a NAND operation.
+* Accumulates on programs (built: ``idn_dma_prog_xstr``): the program issuer loads the
+  command's XOR control with the scatter list; each sector of an accumulating program takes
+  one sector of stream-0 credit before its first AXI read is issued (words of pieces not
+  issued return at once). Every word the landing path writes into the slot is copied, one
+  cycle later, into the stream FIFO (context, dense sector index, word index); the
+  program's final word (its words are counted per program entry against sectors times
+  words) carries ``last`` when the program is not in error. The stream FIFO holds eight
+  sectors (the boot configuration's eight sector entries, too), not two: a program sector
+  holds its credit over the AXI read latency, and two sectors would bound an accumulating
+  program fetch to about two sectors per read round trip, below the 24 B per cycle of the
+  program acceptance figure; eight sectors carry 58 B per cycle at 100 cycles of latency.
+  *Decision (the specification names a poison with* ``cancel`` *here):* a program that ends
+  in error without its final word (an AXI error or an abort before it) is held from
+  retiring until it has sent a poison without ``cancel`` and then pushed one zero word with
+  ``last`` behind its other words. XOR with zero changes nothing, and the count of the
+  context falls only when that word is written to the context RAM, so every word of the
+  failed accumulate is in the RAM (and the flag set) before a waiter or a clear can see the
+  count at zero; a ``cancel`` could overtake words still in the two FIFOs and let a clear of
+  the next stripe take them. An accumulating program that the DMA never fetched (cut while
+  queued, by an abort) is cancelled by the recovery engine at its completion (poison with
+  ``cancel``): it saw neither ``PROG_READY`` nor ``DRAINED`` of the tag.
+* Parity program (built: ``idn_dma_prog_xfill``): when the program issuer reaches a parity
+  program (its slots are reserved since the scheduler sent the fetch), it sends the context
+  read (``xrd``, through ``idn_xor_rdsel`` onto the front end's read request port, shared
+  with the read-out unit; the read-out beats go back to the requester in the order the
+  reads were taken) once the previous fill has ended, then walks the program's sectors as
+  for a host fetch (sector entry, chain slot, encode job) but issues no AXI read: each
+  started sector waits until the fill has written its words. The fill takes the read-out
+  beats through a two-entry FIFO (so the engine sees a registered ready); a beat of a
+  selected sector goes into the landing path as a read beat of that sector's entry (the AXI
+  read data and the fill beats alternate there when both wait), a beat of an unselected
+  sector is dropped. When its words have landed, the sector's encode job follows as after a
+  host fetch and data-ready is raised after the last encode. A poisoned beat puts the
+  program in error: it issues nothing more, frees its chain and reports
+  ``IDN_DEV_XOR_POISON`` (in the place of ``AXI_ERR``) and ``DRAINED``; the scheduler cuts it
+  and the recovery engine completes it with ``XOR_POISONED`` once ``DRAINED`` and the cut
+  have arrived, as an AXI error on a fetch, with no NAND operation. A parity program aborted
+  during its fill writes the sector being filled, then stops; the fill drops the rest of
+  the read-out, which always runs to its last beat.
+* Timing of the program side at 400 MHz: the engine's read-out FIFO sees the fill's
+  two-entry input FIFO, whose ready is its count (no path from the landing path's ready
+  into the context RAM's read issue); the landing input's choice between an AXI beat and a
+  fill beat is a compare of registered fields (the head's sector against the issuer's, its
+  mask bit) and the landing FIFO's count; a stream-0 word is registered after the slot
+  write and pushed into the stream FIFO (two-port RAM wrapper) the next cycle, and the engine
+  sees that FIFO's registered output and gives a ready from its own FIFO's count.
 * XOR read-out (built: ``idn_xor_rdo``): the read-out unit takes the front end's read-out
   request, looks up the scatter list by tag, sends the read request, then takes the
   read-out stream: an unselected sector's words are dropped, the ``k``-th selected sector
@@ -356,9 +395,9 @@ its last word read; it advances only while its consumer takes words. So no consu
 read-out may wait, directly or through a shared resource, on a stream word.
 
 * Stream producers never stall mid-transfer. Each stream producer in the DMA (the delivery
-  path for stream 1, the program fetch for stream 0) feeds its stream through a FIFO of two
-  sectors of words (one fills while the other drains) and takes one sector's credit of it
-  before it starts that sector (before
+  path for stream 1, the program fetch for stream 0) feeds its stream through a FIFO of
+  sectors of words (two for stream 1; eight for stream 0, whose credit is held over the AXI
+  read latency) and takes one sector's credit of it before it starts that sector (before
   the AXI write burst of a delivery or the AXI read of a program sector is issued). A
   sector once started is never held by the engine: its words wait in the FIFO. A producer
   that waits for credit waits at a sector boundary, holding no AXI burst, no W channel and
@@ -368,7 +407,12 @@ read-out may wait, directly or through a shared resource, on a stream word.
   the same W channel behind it.
 * The read-out consumers are the read-out unit (its own AXI write client; the scatter list
   lookup is always ready) and the parity fill (buffer writes of slots already reserved).
-  Neither waits on the streams, the front end's dispatch or a buffer reservation. The AXI
+  Neither waits on the streams, the front end's dispatch or a buffer reservation. The fill's
+  beats share the program landing path with the AXI read data, which never waits on the
+  streams (its words are credited); a fill beat waits only for the issuer to start its
+  sector (a free sector entry, freed when an earlier sector's encode job is taken, and the
+  next slot of the chain from the buffer manager), and the issuer takes no stream credit
+  while it fills. The AXI
   master sends write data in write-request order across its clients, so the read-out
   unit's beats may wait behind the DMA's; those never wait on the engine (previous
   point). The read-out unit presents its first write request only after the engine took
@@ -410,12 +454,21 @@ Built, with their tests:
   and accumulate-only deliveries, the poison of an accumulating entry that ends in error
   (``dma_xor``, ``dma_xor_err``);
 * the recovery engine's final-sector mark and its poison (``rec_xor``);
+* the DMA's stream 0 producer (``idn_dma_prog_xstr``: the eight-sector stream FIFO and its
+  credits, the copy of accumulating programs' words, the final word's ``last``, the poison
+  and end word of a failed accumulate) and the parity fill (``idn_dma_prog_xfill``: context
+  read, read-out beats into the parity program's slots, the poisoned context ending the
+  program with ``IDN_DEV_XOR_POISON``); the recovery engine's completion of such a program
+  with ``XOR_POISONED`` and its cancel of an accumulating program the DMA never fetched;
+  ``idn_xor_rdsel``, which shares the engine's context reads between the read-out unit and
+  the fill. No unit bench covers these: they are tested at the top only (below);
 * the read-out unit ``idn_xor_rdo`` (``xor_rdo``: random masks and scatter lists,
   back-pressure on every port, poisoned contexts, write errors);
 * ``XOR_CTX[c]`` and ``IRQ_STATUS.XOR_POISON`` in the register file (no unit bench: the
   register file is tested at the top);
 * the top level in both configurations: the engine (``idn_xor``, datacenter four contexts,
-  boot one), its command port on the front end, stream 1 from the DMA, the poisons of the
+  boot one), its command port on the front end (``XPRG`` on: programs with XOR control are
+  served), streams 0 and 1 from the DMA, the poisons of the
   DMA and the recovery engine merged by ``idn_xor_pmerge`` (the DMA's at once, the recovery
   engine's through a 16-entry queue in the cycles without a DMA poison; poisons commute),
   the read-out unit on a third AXI write client with ``idn_xor_share``, the status on the
@@ -433,13 +486,36 @@ Throughput without XOR control: ``top_acc_read_dc`` 28.00 bytes per cycle steady
 26.29 over the run, ``top_acc_prog_dc`` 24.83 over the run and 24.54 steady, the release-1
 figures (one datacenter build of the top bench with the engine in it, also running
 ``top_smoke_dc``, ``top_axi_wr_slverr_dc``, ``top_abort_dc``, ``top_reset_traffic_dc`` and
-``top_regs_ctl_dc``, all passing). The throughput of accumulating reads and programs at
-the top is not measured in this version.
+``top_regs_ctl_dc``, all passing). With the program side built (one datacenter build of the
+top bench running the 24 tests below), ``top_acc_prog_dc`` takes 28.32 bytes per cycle from
+AXI over the run and 28.10 in the steady window (target 24).
 
-Not built: stream 0 (the program fetch's copy) and the parity fill. The top level
-therefore builds the front end with ``XPRG`` off: a program with a non-zero XOR control
-byte (accumulate or parity program) completes as ``INVALID``. Reads with XOR control
-(accumulate, accumulate-only, with ``clear``) and XOR read-outs run: a rebuild (clear,
-accumulate-only reads of the surviving pages, read-out) works; parity generation on
-programs does not. The top-level tests of the XOR paths are not part of this version's
-runs (the unit tests above and the release-1 top tests are).
+Throughput with XOR control: ``top_xor_tput_prog_dc`` (the program acceptance setup with
+every program accumulating into the four contexts, then the four contexts read out and
+checked against the model, 131,072 host bytes) takes 28.28 bytes per cycle from AXI over
+the run and 28.08 in the steady window (target 24 for both; at most 14 reads outstanding);
+``top_xor_tput_read_dc`` measures the read figure (README, measured results).
+
+Top-level tests of the XOR paths (``bash dv/scripts/run_tests.sh`` on their lines of
+``dv/tests.txt``): in the boot configuration every ``top_xor_*_boot`` test passes, among them
+the seven that need accumulating programs and parity programs: ``top_xor_parity_boot`` (two
+stripes, two read-outs equal to the XOR of the host data, 64 sectors checked on flash),
+``top_xor_parity_wait_boot`` (303 ``XOR_CTX`` samples, the count at most 3, its limit),
+``top_xor_poison_unc_boot``, ``top_xor_poison_axi_boot`` and ``top_xor_poison_abort_boot``
+(the parity program of the poisoned context completes ``XOR_POISONED`` with its page left
+erased; the clean stripe after it is equal bit for bit), ``top_xor_random_boot`` (8 program
+stripes, 2 read stripes, 2 rebuilds, 3 poison causes, 62 completions) and
+``top_xor_stripe_all_boot`` (a stripe written by accumulating programs and a parity
+program, one page rebuilt from the three survivors bit for bit); with them all 73 boot
+top-level lines of ``dv/tests.txt`` and ``dv/tests_long.txt`` were run: 72 pass and the
+listed known issue ``top_random_m1_boot`` fails as listed. In the datacenter configuration
+(one build, one list) every ``top_xor_*_dc`` line of ``dv/tests.txt`` passes, among them
+``top_xor_parity_dc`` (eight stripes, eight read-outs, 2,048 sectors checked on flash),
+``top_xor_parity_wait_dc`` (362 ``XOR_CTX`` samples, the count at most 7, its limit),
+``top_xor_poison_unc_dc``, ``top_xor_poison_axi_dc``, ``top_xor_poison_abort_dc``,
+``top_xor_random_dc`` (15 program stripes, 12 read stripes, 5 rebuilds, 130 completions) and
+``top_xor_stripe_all_dc`` (one page rebuilt bit for bit); with them ``top_smoke_dc``,
+``top_acc_prog_dc``, ``top_xor_tput_prog_dc``, ``top_xor_tput_read_dc`` (28.06 bytes per
+cycle steady, 25.72 over the run, unchanged) and its ``_state`` variant (``dv/tests_long.txt``)
+pass: 24 tests, all passing. Not run on this version: the other datacenter top-level tests
+and ``make test-long`` lines, synthesis and layout of the new modules.

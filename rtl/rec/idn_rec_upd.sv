@@ -168,6 +168,8 @@ module idn_rec_upd
         nx.dst_die = cmd_i.dst_die;
         nx.pg_st   = IDN_ST_OK;
         nx.xacc    = (cmd_i.kind == IDN_NOP_READ) && !cmd_i.raw && (cmd_xctl.xop != IDN_XOP_NONE);
+        // An accumulating program: its fetch streams into the context (the DMA ends it).
+        nx.xacc    = nx.xacc || ((cmd_i.kind == IDN_NOP_PROGRAM) && (cmd_xctl.xop == IDN_XOP_ACC));
         nx.xctx    = cmd_xctl.ctx;
       end
       REC_OP_ABORT: begin
@@ -235,11 +237,24 @@ module idn_rec_upd
             end
           end
           // A copyback's fetch is answered by PROG_READY (re-encoded) or DRAINED (discarded,
-          // or the re-encode was aborted).
-          IDN_DEV_PROG_READY: nx.cb_dma = cur.cb_dma || (cur.valid && is_cb);
+          // or the re-encode was aborted). A program's PROG_READY or DRAINED also ends its
+          // accumulate (XOR stream 0: fetched whole, or failed).
           IDN_DEV_DRAINED: begin
             nx.drained = cur.valid;
             nx.cb_dma  = cur.cb_dma || (cur.valid && is_cb);
+            nx.xdone   = cur.xdone || !is_read;
+          end
+          IDN_DEV_PROG_READY: begin
+            nx.cb_dma = cur.cb_dma || (cur.valid && is_cb);
+            nx.xdone  = cur.xdone || !is_read;
+          end
+          // A parity program of a poisoned XOR context: stopped as by an AXI error.
+          IDN_DEV_XOR_POISON: begin
+            if (cur.valid) begin
+              nx.axi_err  = 1'b1;
+              nx.rel_need = 1'b1;
+              nx.status   = IDN_ST_XOR_POISONED;
+            end
           end
           IDN_DEV_RELEASED: begin
             if (cur.valid && (cur.rel_out != '0)) nx.rel_out = cur.rel_out - 1'b1;
@@ -460,7 +475,8 @@ module idn_rec_upd
         // sectors, abort, timeout, AXI error before it) poisons its context and cancels its
         // accumulate; one that ends in error after it only poisons (the DMA cancels when
         // that delivery ends in error without its last word).
-        xp_push_o = nx.xacc && (!nx.xdone || (cpl_o.status != IDN_ST_OK));
+        // An accumulating program the DMA never fetched (cut while queued) is cancelled here.
+        xp_push_o = nx.xacc && (!nx.xdone || (is_read && (cpl_o.status != IDN_ST_OK)));
         xp_o.ctx = nx.xctx;
         xp_o.cancel = !nx.xdone;
       end
