@@ -1,5 +1,5 @@
 // idn_dma_prog: program data fetch of the DMA (host memory to buffer slots, encode jobs).
-// Function: each accepted idn_prog_fetch_t takes a program entry (NPROG); the issuer
+// Function: each accepted idn_prog_fetch_t takes a program entry (idn_dma_prog_ent); the issuer
 //   (idn_dma_prog_iss) serves the entries in arrival order and issues the AXI reads, one
 //   sector entry (idn_dma_prog_sec, NSEC) per sector. Returned beats go straight to their slot
 //   word (any order across requests). A sector whose words have all landed queues an encode
@@ -104,10 +104,6 @@ module idn_dma_prog #(
 
   import idn_pkg::*;
 
-  // Only the tag of an encode done is used (programs are matched by tag).
-  idn_enc_done_t unused_enc_done;
-  assign unused_enc_done = enc_done_i;
-
   // Status outputs of a FIFO sized so that it never fills, and its count.
   logic                         unused_order_ready;
   logic [$clog2(NPROG + 1)-1:0] unused_order_count;
@@ -125,60 +121,21 @@ module idn_dma_prog #(
   typedef logic [CNT_W-1:0] cnt_t;
   typedef logic [WB-1:0] bmask_t;
 
+  // ---------------------------------------------------------------------------------------
+  // Program entries (idn_dma_prog_ent): fetch, sector count and error flag of each entry
+  // ---------------------------------------------------------------------------------------
+  idn_prog_fetch_t [NPROG-1:0] p_fetch_q;
+  cnt_t            [NPROG-1:0] p_total_q;
+  logic            [NPROG-1:0] p_err_q;
+  idn_slot_t       [NPROG-1:0] p_head;
+  pidx_t                       p_alloc;
+  logic                        fetch_fire;
+
   if ((WB > IDN_SEG_UNIT) || (S % IDN_SEG_UNIT != 0)) begin : g_unit_check
     $fatal(1, "idn_dma_prog: words wider than 64 bytes or sectors not in 64-byte units");
   end
   if ((NPROG < 2) || (NSEC < 2)) begin : g_entries_check
     $fatal(1, "idn_dma_prog: at least two entries each");
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Program entries
-  // ---------------------------------------------------------------------------------------
-  logic            [NPROG-1:0] p_busy_q;
-  idn_prog_fetch_t [NPROG-1:0] p_fetch_q;
-  cnt_t            [NPROG-1:0] p_total_q;
-  cnt_t            [NPROG-1:0] p_issued_q;
-  cnt_t            [NPROG-1:0] p_done_q;
-  logic            [NPROG-1:0] p_issue_end_q;
-  logic            [NPROG-1:0] p_err_q;
-  logic            [NPROG-1:0] p_axi_pend_q;
-  idn_slot_t       [NPROG-1:0] p_head;
-
-  pidx_t                       p_alloc;
-  logic                        p_alloc_none;
-  logic                        fetch_fire;
-  logic                        fetch_abort;  // the fetch accepted with an abort of its tag
-  logic                        fetch_discard;  // a copyback's discard: taken in error
-  logic            [      5:0] fetch_cnt;
-
-  idn_lzc #(
-      .WIDTH(NPROG)
-  ) u_p_alloc (
-      .in_i   (~p_busy_q),
-      .cnt_o  (p_alloc),
-      .empty_o(p_alloc_none)
-  );
-
-  idn_popcount #(
-      .WIDTH(IDN_SMASK_W)
-  ) u_fetch_cnt (
-      .in_i (fetch_i.sect_mask),
-      .cnt_o(fetch_cnt)
-  );
-
-  assign fetch_ready_o = !p_alloc_none;
-  assign fetch_fire    = fetch_valid_i && fetch_ready_o;
-  // A fetch of a stopped tag (aborted while its program waited for slots) fetches nothing:
-  // it frees its chain and ends with DRAINED and prog_ready_err.
-  assign fetch_abort   = (abort_valid_i && (abort_tag_i == fetch_i.tag)) || fetch_stop_i;
-  // A discard fetch takes the same path: no sector, chain freed, DRAINED and prog_ready_err.
-  assign fetch_discard = fetch_i.reenc && fetch_i.discard;
-
-  always_comb begin
-    for (int p = 0; p < NPROG; p++) begin
-      p_head[p] = p_fetch_q[p].head_slot;
-    end
   end
 
   // Entries in arrival order for the issuer.
@@ -215,7 +172,6 @@ module idn_dma_prog #(
   logic                     xf_end;
   logic                     xf_poison;
   logic                     xf_pois_set;
-  logic                     xf_pois_first;
   mem_rdat_t                xf_beat;
   logic                     xf_beat_valid;
   logic                     xf_beat_ready;
@@ -228,7 +184,6 @@ module idn_dma_prog #(
   logic         [NPROG-1:0] x_end_req;
   idn_xor_ctl_t [NPROG-1:0] p_xctl_q;
   logic         [NPROG-1:0] p_xacc_q;
-  logic         [NPROG-1:0] p_xpe_q;  // the error event of the entry is IDN_DEV_XOR_POISON
 
   // AXI read data and fill beats alternate at the landing input when both wait.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -460,243 +415,66 @@ module idn_dma_prog #(
   assign rd_dat_ready_o = sec_rd_ready && (!xf_beat_valid || !xf_first_q);
   assign sec_rd_valid   = rd_dat_valid_i || xf_beat_valid;
   assign sec_rd_dat     = (xf_beat_valid && (!rd_dat_valid_i || xf_first_q)) ? xf_beat : rd_dat_i;
-  assign xf_pois_first  = xf_pois_set && !p_err_q[cur];
 
-  // XOR control per entry, loaded with the scatter list (before any sector is issued).
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p_xacc_q <= '0;
-      p_xpe_q  <= '0;
-    end else begin
-      if (fetch_fire) begin
-        p_xacc_q[p_alloc] <= 1'b0;
-        p_xpe_q[p_alloc]  <= 1'b0;
-      end
-      if (iss_sgl_load) begin
-        p_xacc_q[cur] <= (iss_xctl.xop == IDN_XOP_ACC);
-      end
-      if (xf_pois_first) begin
-        p_xpe_q[cur] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_sgl_load) begin
-      p_xctl_q[cur] <= iss_xctl;
-    end
-  end
+  // ---------------------------------------------------------------------------------------
+  // Program entry state, completion and events
+  // ---------------------------------------------------------------------------------------
+  idn_dma_prog_ent #(
+      .NPROG(NPROG)
+  ) u_ent (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fetch_i           (fetch_i),
+      .fetch_valid_i     (fetch_valid_i),
+      .fetch_ready_o     (fetch_ready_o),
+      .fetch_stop_i      (fetch_stop_i),
+      .fetch_fire_o      (fetch_fire),
+      .alloc_o           (p_alloc),
+      .rel_tag_i         (rel_tag_i),
+      .rel_hold_o        (rel_hold_o),
+      .abort_valid_i     (abort_valid_i),
+      .abort_tag_i       (abort_tag_i),
+      .p_fetch_o         (p_fetch_q),
+      .p_err_o           (p_err_q),
+      .p_total_o         (p_total_q),
+      .p_head_o          (p_head),
+      .p_xacc_o          (p_xacc_q),
+      .p_xctl_o          (p_xctl_q),
+      .cur_i             (cur),
+      .sect_start_i      (sect_start),
+      .sect_stop_i       (sect_stop),
+      .sgl_load_i        (iss_sgl_load),
+      .xctl_i            (iss_xctl),
+      .pois_set_i        (xf_pois_set),
+      .sec_done_i        (sec_done),
+      .beat_err_i        (beat_err),
+      .beat_err_prog_i   (beat_err_prog),
+      .enc_done_i        (enc_done_i),
+      .enc_done_valid_i  (enc_done_valid_i),
+      .enc_done_ready_o  (enc_done_ready_o),
+      .enc_job_tag_i     (enc_job_o.tag),
+      .enc_job_valid_i   (enc_job_valid_o),
+      .enc_job_ready_i   (enc_job_ready_i),
+      .ret_err_o         (p_ret_err),
+      .walk_done_i       (walk_done),
+      .walk_prog_i       (walk_prog),
+      .drained_o         (ev_drn),
+      .x_end_req_o       (x_end_req),
+      .x_hold_i          (x_hold),
+      .prog_ready_tag_o  (prog_ready_tag_o),
+      .prog_ready_valid_o(prog_ready_valid_o),
+      .prog_ready_err_o  (prog_ready_err_o),
+      .ev_o              (ev_o),
+      .ev_valid_o        (ev_valid_o),
+      .ev_ready_i        (ev_ready_i)
+  );
 
   // The chain free requests the lookup port only while the issuer has nothing outstanding.
   assign nxt_valid_o = walk_nxt_valid || iss_nxt_valid;
   assign nxt_slot_o  = walk_nxt_valid ? walk_nxt_slot : iss_nxt_slot;
 
-  // ---------------------------------------------------------------------------------------
-  // Program entry state, completion and events
-  // ---------------------------------------------------------------------------------------
-  logic        [NPROG-1:0] enc_done_hit;
-  logic        [NPROG-1:0] abort_hit;
-  logic        [NPROG-1:0] p_retire;
-  logic        [NPROG-1:0] p_ret_ok;
-  pidx_t                   ret_idx;
-  logic                    ret_none;
-  pidx_t                   axi_idx;
-  logic                    axi_none;
-  logic                    ev_v_q;
-  idn_dma_ev_t             ev_q;
-  logic                    ev_free;
-  logic                    ev_axi;
-  logic                    ev_ret;
-  logic                    beat_err_first;
-
-  // The first error beat of a program not yet in error queues its AXI error event.
-  assign beat_err_first = beat_err && !p_err_q[beat_err_prog];
-
-  always_comb begin
-    for (int p = 0; p < NPROG; p++) begin
-      enc_done_hit[p] = enc_done_valid_i && p_busy_q[p] && (p_fetch_q[p].tag == enc_done_i.tag);
-      abort_hit[p] = abort_valid_i && p_busy_q[p] && (p_fetch_q[p].tag == abort_tag_i);
-      // Retire when nothing is outstanding: every sector issued (or the issue stopped by an
-      // error or abort) has landed and been encoded or discarded.
-      p_retire[p]     = p_busy_q[p] && p_issue_end_q[p] && !p_axi_pend_q[p]
-                        && (p_done_q[p] == p_issued_q[p])
-                        && (p_err_q[p] || (p_issued_q[p] == p_total_q[p]));
-    end
-  end
-
-  // A program in error retires through the chain free.
-  assign p_ret_ok = p_retire & ~p_err_q;
-  assign p_ret_err = p_retire & p_err_q & ~x_hold;
-  assign x_end_req = p_retire & p_err_q;
-
-  assign enc_done_ready_o = 1'b1;
-
-  idn_lzc #(
-      .WIDTH(NPROG)
-  ) u_ret_pick (
-      .in_i   (p_ret_ok),
-      .cnt_o  (ret_idx),
-      .empty_o(ret_none)
-  );
-
-  idn_lzc #(
-      .WIDTH(NPROG)
-  ) u_axi_pick (
-      .in_i   (p_axi_pend_q),
-      .cnt_o  (axi_idx),
-      .empty_o(axi_none)
-  );
-
-  // Events: AXI error events go first (a retire waits for its entry's error event), then the
-  // end of a chain free, then a program ready.
-  assign ev_free = !ev_v_q || ev_ready_i;
-  assign ev_axi  = ev_free && !axi_none;
-  assign ev_drn  = ev_free && axi_none && walk_done;
-  assign ev_ret  = ev_free && axi_none && !walk_done && !ret_none;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ev_v_q <= 1'b0;
-    end else if (ev_axi || ev_drn || ev_ret) begin
-      ev_v_q <= 1'b1;
-    end else if (ev_ready_i) begin
-      ev_v_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ev_axi) begin
-      ev_q.ev   <= p_xpe_q[axi_idx] ? IDN_DEV_XOR_POISON : IDN_DEV_AXI_ERR;
-      ev_q.tag  <= p_fetch_q[axi_idx].tag;
-      ev_q.sect <= '0;
-    end else if (ev_drn) begin
-      ev_q.ev   <= IDN_DEV_DRAINED;
-      ev_q.tag  <= p_fetch_q[walk_prog].tag;
-      ev_q.sect <= '0;
-    end else if (ev_ret) begin
-      ev_q.ev   <= IDN_DEV_PROG_READY;
-      ev_q.tag  <= p_fetch_q[ret_idx].tag;
-      ev_q.sect <= '0;
-    end
-  end
-
-  assign ev_o       = ev_q;
-  assign ev_valid_o = ev_v_q;
-
-  // A release of a tag is answered only after this path's last event of it.
-  logic [NPROG-1:0] rel_busy;
-  always_comb begin
-    for (int p = 0; p < NPROG; p++) begin
-      rel_busy[p] = p_busy_q[p] && (p_fetch_q[p].tag == rel_tag_i);
-    end
-  end
-  assign rel_hold_o = (rel_busy != '0) || (ev_v_q && (ev_q.tag == rel_tag_i));
-
-  // The scheduler pulse goes with the PROG_READY or DRAINED event.
-  logic     pr_v_q;
-  logic     pr_err_q;
-  idn_tag_t pr_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pr_v_q <= 1'b0;
-    end else begin
-      pr_v_q <= ev_ret || ev_drn;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ev_drn) begin
-      pr_tag_q <= p_fetch_q[walk_prog].tag;
-      pr_err_q <= 1'b1;
-    end else if (ev_ret) begin
-      pr_tag_q <= p_fetch_q[ret_idx].tag;
-      pr_err_q <= 1'b0;
-    end
-  end
-
-  assign prog_ready_tag_o   = pr_tag_q;
-  assign prog_ready_valid_o = pr_v_q;
-  assign prog_ready_err_o   = pr_err_q;
-
-  // Entry flags. An entry taken in this cycle starts clean unless its tag is aborted in the
-  // same cycle; the flags of a retired entry are overwritten when it is taken again.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p_busy_q      <= '0;
-      p_issue_end_q <= '0;
-      p_err_q       <= '0;
-      p_axi_pend_q  <= '0;
-    end else begin
-      for (int p = 0; p < NPROG; p++) begin
-        if (fetch_fire && (p_alloc == pidx_t'(p))) begin
-          p_busy_q[p]      <= 1'b1;
-          p_issue_end_q[p] <= 1'b0;
-          p_err_q[p]       <= fetch_abort || fetch_discard;
-          p_axi_pend_q[p]  <= 1'b0;
-        end else begin
-          if (sect_stop && (cur == pidx_t'(p))) begin
-            p_issue_end_q[p] <= 1'b1;
-          end
-          if (abort_hit[p] || (beat_err_first && (beat_err_prog == pidx_t'(p)))) begin
-            p_err_q[p] <= 1'b1;
-          end
-          if (beat_err_first && (beat_err_prog == pidx_t'(p))) begin
-            p_axi_pend_q[p] <= 1'b1;
-          end else if (ev_axi && (axi_idx == pidx_t'(p))) begin
-            p_axi_pend_q[p] <= 1'b0;
-          end
-          // A parity program's poisoned context read: in error, with its event.
-          if (xf_pois_first && (cur == pidx_t'(p))) begin
-            p_err_q[p]      <= 1'b1;
-            p_axi_pend_q[p] <= 1'b1;
-          end
-          if ((ev_drn && (walk_prog == pidx_t'(p))) || (ev_ret && (ret_idx == pidx_t'(p)))) begin
-            p_busy_q[p] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fetch_fire) begin
-      p_fetch_q[p_alloc]  <= fetch_i;
-      p_total_q[p_alloc]  <= cnt_t'(fetch_cnt);
-      p_issued_q[p_alloc] <= '0;
-      p_done_q[p_alloc]   <= '0;
-    end
-    if (sect_start) begin
-      p_issued_q[cur] <= p_issued_q[cur] + cnt_t'(1);
-    end
-    for (int p = 0; p < NPROG; p++) begin
-      if (enc_done_hit[p] || sec_done[p]) begin
-        p_done_q[p] <= p_done_q[p] + cnt_t'(enc_done_hit[p]) + cnt_t'(sec_done[p]);
-      end
-    end
-  end
 
 `ifndef SYNTHESIS
-  // A tag has one program fetch at a time.
-  logic [NPROG-1:0] fetch_tag_hit;
-  always_comb begin
-    for (int p = 0; p < NPROG; p++) begin
-      fetch_tag_hit[p] = (p_fetch_q[p].tag == fetch_i.tag);
-    end
-  end
-
-  a_fetch_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fetch_valid_i && !fetch_ready_o |=> fetch_valid_i && $stable(
-      fetch_i
-  ))
-  else $error("idn_dma_prog: program fetch dropped or changed while waiting");
-  a_ev_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ev_valid_o && !ev_ready_i |=> ev_valid_o && $stable(
-      ev_o
-  ))
-  else $error("idn_dma_prog: event not held");
   a_nxt_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     nxt_valid_o && !nxt_ready_i |=> nxt_valid_o && $stable(
@@ -706,19 +484,6 @@ module idn_dma_prog #(
   a_nxt_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(walk_nxt_valid && iss_nxt_valid))
   else $error("idn_dma_prog: chain free and issuer on the lookup port at once");
-  a_enc_done_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enc_done_valid_i |-> $onehot(
-      enc_done_hit
-  ))
-  else $error("idn_dma_prog: encode done for no program entry");
-  a_done_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (enc_done_hit | sec_done) != '0 |-> (p_busy_q & (enc_done_hit | sec_done)) != '0)
-  else $error("idn_dma_prog: sector done for an idle program entry");
-  a_fetch_tag_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fetch_fire |-> !(|(p_busy_q & fetch_tag_hit)))
-  else $error("idn_dma_prog: program fetch for a tag already fetching");
   a_xrd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     xrd_valid_o && !xrd_ready_i |=> xrd_valid_o && $stable(
@@ -729,61 +494,6 @@ module idn_dma_prog #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(rd_dat_valid_i && rd_dat_ready_o && xf_beat_valid && xf_beat_ready))
   else $error("idn_dma_prog: AXI beat and fill beat taken in one cycle");
-  a_pr_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ev_ret && ev_drn))
-  else $error("idn_dma_prog: two program ready pulses at once");
-
-  // Re-encode: encode jobs accepted per entry (matched by tag) never exceed its selected
-  // sectors and equal them when it retires without error; a fetch with discard has reenc,
-  // and a re-encode is never raw.
-  cnt_t [NPROG-1:0] sim_enc_cnt_q;
-  logic [NPROG-1:0] sim_enc_hit;
-  always_comb begin
-    for (int p = 0; p < NPROG; p++) begin
-      sim_enc_hit[p] = enc_job_valid_o && enc_job_ready_i && p_busy_q[p]
-                       && (p_fetch_q[p].tag == enc_job_o.tag);
-    end
-  end
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sim_enc_cnt_q <= '0;
-    end else begin
-      for (int p = 0; p < NPROG; p++) begin
-        if (fetch_fire && (p_alloc == pidx_t'(p))) begin
-          sim_enc_cnt_q[p] <= '0;
-        end else if (sim_enc_hit[p]) begin
-          sim_enc_cnt_q[p] <= sim_enc_cnt_q[p] + cnt_t'(1);
-        end
-      end
-    end
-  end
-  logic [NPROG-1:0] sim_enc_over;
-  always_comb begin
-    for (int p = 0; p < NPROG; p++) begin
-      sim_enc_over[p] = sim_enc_hit[p] && p_fetch_q[p].reenc && (sim_enc_cnt_q[p] >= p_total_q[p]);
-    end
-  end
-  a_enc_job_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    enc_job_valid_o && enc_job_ready_i |-> $onehot(
-      sim_enc_hit
-  ))
-  else $error("idn_dma_prog: encode job for no program entry or for two");
-  a_reenc_jobs_max :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sim_enc_over == '0)
-  else $error("idn_dma_prog: more encode jobs than selected sectors for a re-encode");
-  a_reenc_jobs_all :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ev_ret && p_fetch_q[ret_idx].reenc |-> (sim_enc_cnt_q[ret_idx] == p_total_q[ret_idx]))
-  else $error("idn_dma_prog: re-encode ready without one encode job per selected sector");
-  a_discard_reenc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fetch_valid_i && fetch_i.discard |-> fetch_i.reenc)
-  else $error("idn_dma_prog: discard fetch without reenc");
-  a_reenc_not_raw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fetch_valid_i && fetch_i.reenc |-> !fetch_i.raw)
-  else $error("idn_dma_prog: raw re-encode fetch");
 `endif
 
 endmodule
