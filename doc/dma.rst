@@ -13,7 +13,11 @@ Module                     Function
 =========================  ==============================================================
 ``idn_dma``                shared ports: scatter-list arbiter and response routing, event
                            and slot-free arbiters
-``idn_dma_prog``           program entries, completion by tag, events, ``prog_ready``
+``idn_dma_prog``           program path: entry order FIFO, landing input (AXI read data
+                           and fill beats), next-slot lookup port shared by issuer and
+                           chain free
+``idn_dma_prog_ent``       program entries, completion by tag, retire, events,
+                           ``prog_ready``, release hold
 ``idn_dma_prog_iss``       program issuer: scatter list, chain walk, AXI read pieces
 ``idn_dma_prog_sec``       sector entries: read data into slots, encode job register
 ``idn_dma_prog_free``      chain free of a failed or aborted fetch
@@ -57,7 +61,12 @@ Program fetch
 
 *Entries.* An accepted ``idn_prog_fetch_t`` takes one of ``NPROG = 4`` program entries
 (``prog_fetch_ready_o`` is high while one is free); the entry counts sectors issued and
-done. A fetch accepted in the cycle of an abort of its tag starts in error; the flags of a
+done. The entry table (``idn_dma_prog_ent``) holds each entry's fetch, counts and flags, its
+XOR control and whether its error event is ``IDN_DEV_XOR_POISON``; it picks the entries that
+retire and owns the event register and the ``prog_ready`` pulse. ``idn_dma_prog`` connects it
+to the issuer, the sector entries, the chain free and the XOR stream 0 and fill; the entry
+state is passed to them as combinational outputs of its registers, so the split adds no
+cycle. A fetch accepted in the cycle of an abort of its tag starts in error; the flags of a
 retired entry are all rewritten when the entry is taken again. An issuer serves entries in
 arrival order: scatter-list request and response, prefix sums, then per selected sector
 (lowest index first, a priority encoder over the remaining mask): one of ``NSEC``
@@ -364,7 +373,8 @@ thermometer code, a
 lookup inside its segment, ready two cycles after a load, total length within eight
 segments; every sector inside the scatter
 list; read beats and write responses only for busy entries with transfers outstanding;
-request lengths of 1 beat to 4 KiB; every encode done matching exactly one program entry;
+request lengths of 1 beat to 4 KiB; every encode done matching exactly one program entry
+(the entry checks are in ``idn_dma_prog_ent``);
 buffer read data only for a read issued; scatter-list responses only with a request.
 Re-encode: a re-encode entry never makes a scatter-list request, a read piece or a read
 request and the issuer leaves its sector state only to idle while serving it; no read beat
