@@ -1,23 +1,20 @@
 // idn_dma_prog: program data fetch of the DMA (host memory to buffer slots, encode jobs).
-// Function: each accepted idn_prog_fetch_t takes a program entry (idn_dma_prog_ent); the issuer
-//   (idn_dma_prog_iss) serves the entries in arrival order and issues the AXI reads, one
-//   sector entry (idn_dma_prog_sec, NSEC) per sector. Returned beats go straight to their slot
-//   word (any order across requests). A sector whose words have all landed queues an encode
-//   job (raw: done at once). When every sector of the program is encoded (encode dones are
-//   matched by tag), prog_ready pulses and IDN_DEV_PROG_READY is reported. An AXI read error
-//   (IDN_DEV_AXI_ERR, once) or an abort stops the issue for the tag; once what is outstanding
-//   (reads and encode jobs) has returned, the chain is freed (idn_dma_prog_free), then
-//   prog_ready pulses with prog_ready_err_o and IDN_DEV_DRAINED is reported. A re-encode
-//   fetch (copyback: reenc) looks up no scatter list and reads nothing: each sector queues its
-//   encode job at once; with discard it is taken in error (chain freed, DRAINED).
-//   XOR (the scatter list's control byte): an accumulating program's words also go to
-//   stream 0 as they are written into the slots (idn_dma_prog_xstr); a parity program's
-//   slots are filled from its context's read-out instead of AXI reads (idn_dma_prog_xfill),
-//   its beats merged with the AXI read data into the landing path; a poisoned context ends
-//   it like a failed fetch, with IDN_DEV_XOR_POISON in the place of IDN_DEV_AXI_ERR.
+// Function: each accepted idn_prog_fetch_t takes a program entry (idn_dma_prog_ent); the
+//   issuer (idn_dma_prog_iss) serves them in arrival order and issues the AXI reads, one
+//   sector entry (idn_dma_prog_sec) per sector; beats go straight to their slot word. A
+//   landed sector queues an encode job (raw: done at once); after the program's last encode
+//   done prog_ready pulses and IDN_DEV_PROG_READY is reported. An AXI read error (AXI_ERR,
+//   once) or an abort stops the tag's issue; once its reads and encode jobs have returned the
+//   chain is freed (idn_dma_prog_free), prog_ready pulses with its error and DRAINED follows.
+//   Re-encode (copyback, reenc): no scatter list, no AXI read, each sector's encode job at
+//   once; with discard taken in error (chain freed, DRAINED). XOR: an accumulating program's
+//   words also go to stream 0 as they are written (idn_dma_prog_xstr); a parity program's
+//   slots are filled from its context's read-out (idn_dma_prog_xfill) merged with the AXI
+//   read data into the landing path; a poisoned context ends it as a failed fetch, with
+//   IDN_DEV_XOR_POISON in the place of IDN_DEV_AXI_ERR.
 // Latency: about 6 cycles per sector and 3 per further piece to issue; AXI reads run in
-//   parallel up to the master's limit; prog_ready 2 cycles after the last encode done. The
-//   chain free takes about 4 cycles per slot.
+//   parallel up to the master's limit; prog_ready 2 cycles after the last encode done; the
+//   chain free about 4 cycles per slot.
 // Handshakes: valid/ready on every port; sgl responses and lookups are in order, no ready;
 //   prog_ready is a pulse.
 module idn_dma_prog #(
