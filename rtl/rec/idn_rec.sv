@@ -2,22 +2,19 @@
 // Function: per-tag state (idn_rec_pkg::rec_st_t) in an idn_ram_tp of NUM_TAGS words. One
 //   read-modify-write per cycle: stage 0 picks an input (command snoop, abort, scheduler
 //   event, DMA event, sector result) and reads the tag's word; stage 1 (idn_rec_upd) updates
-//   it, forwarding the word written in the previous cycle, writes it back and pushes
-//   deliveries and releases, slot frees, retry requests and completions into output FIFOs.
-//   A read completes once every selected sector is delivered or failed and its data is out;
-//   failed sectors with attempts left become a retry request, and a done request restores
-//   the read level at the end. A read that times out after a sector of it landed (decode-job
-//   snoop, one flop per tag) completes after its last sector result. A completion waits for
-//   the write responses of its deliveries and for the scheduler's port to take the tag's
-//   retry requests; a stopped command sends a release behind its last delivery and completes
-//   after RELEASED. Command snoop and aborts are taken in arrival order. XOR: a read with
-//   XOR control (byte 15, the command's feat_addr) marks the delivery of its final sector
-//   (xlast) and, completing without it or in error, poisons its context (xpoison_o, with
-//   cancel when the final sector was never sent). Copyback: the read half without deliveries
-//   or frees, whole-mask retries, the outcome pushed once to cb_o (four-entry FIFO), and the
-//   completion after the DMA's answer and the program's end.
-// Latency: 2 cycles from an input to its outputs (a landing: 2 cycles to stage 1).
-//   Throughput one input per cycle.
+//   it (forwarding the word written in the previous cycle), writes it back and pushes
+//   deliveries and releases, slot frees, retry requests, copyback outcomes and completions
+//   into output FIFOs. A read completes once every selected sector is delivered or failed
+//   and its data is out; failed sectors with attempts left become a retry request, a done
+//   request restores the read level. A read timed out after a sector landed (decode-job
+//   snoop) completes after its last sector result. A completion waits for its deliveries'
+//   write responses and for the scheduler to take the tag's retry requests; a stopped
+//   command sends a release behind its last delivery and completes after RELEASED. XOR: a
+//   read with XOR control marks its final sector's delivery (xlast) and, completing without
+//   it or in error, poisons its context (xpoison_o). Copyback: read half without deliveries
+//   or frees, whole-mask retries, the outcome once to cb_o, completion after the DMA's answer
+//   and the program's end.
+// Latency: 2 cycles from an input to its outputs. Throughput one input per cycle.
 // Handshakes: cmd_i and dec_land_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i,
 //   deliver_o, free_o, retry_o, cb_o, cpl_req_o valid/ready; err_ev_o and abort_* pulses.
 module idn_rec
