@@ -145,6 +145,28 @@ Test (``_boot``, ``_dc``)       What it checks (list)
 ``top_xor_poison_abort``        the same for an accumulating read (``xop`` 1, then 2) queued on
                                 a die behind a read with a long tR and aborted by tag
                                 (``ABORTED``) (tests.txt)
+``top_xor_abort_acc``           abort by tag of an accumulating program (one member of a
+                                stripe, its parity program and read-out posted behind it) at
+                                four points: queued (its block waits on an erase with a read
+                                of the block ahead, so it may not reserve): ``ABORTED``, no
+                                AXI read of its host data, its accumulate cancelled so the
+                                waiting parity program and read-out complete
+                                ``XOR_POISONED``; at the first read request of its fetch:
+                                ``ABORTED``, the same; after its data is in (its die erasing)
+                                and during its array program: it runs on, ``OK``, the parity
+                                page and the read-out exact. After a poison: ``XOR_CTX``
+                                poisoned with count zero, ``XOR_POISON`` interrupt, the aborted
+                                page and the parity page erased (plain reads); after every
+                                point a stripe with clear exact bit for bit (tests.txt)
+``top_xor_abort_par``           abort by tag of a parity program: waiting in its aside slot
+                                for an accumulate held queued (not yet output by the front
+                                end, so by the abort order rule the abort applies to no
+                                command: ``OK``, exact); during its fill (``XOR_CTX.busy``
+                                seen before and after the abort): ``ABORTED``, its page
+                                erased, the context unchanged (read-out and a second parity
+                                program exact); after its fill (its die erasing) and during
+                                its array program: ``OK``, exact; no poison in any point;
+                                then a stripe with clear exact (tests.txt)
 ``top_xor_invalid``             invalid XOR control bytes complete ``INVALID`` and issue no NAND
                                 command: ``xop`` 3, each reserved bit, clear without an
                                 accumulate, clear on a parity program, ``xop`` or clear on a

@@ -56,6 +56,8 @@ package idn_top_test_pkg;
   `include "idn_test_xor_stripe_all.svh"
   `include "idn_test_xor_tput_prog.svh"
   `include "idn_test_xor_tput_read.svh"
+  `include "idn_xor_ar_watch.svh"
+  `include "idn_test_xor_abort.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -249,6 +251,10 @@ package idn_top_test_pkg;
       end
       "xor_random": begin
         idn_test_xor_random x = new(env);
+        return x;
+      end
+      "xor_abort": begin
+        idn_test_xor_abort x = new(env);
         return x;
       end
       "xor_stripe_all": begin
