@@ -228,4 +228,7 @@ Test (``_boot``, ``_dc``)       What it checks (list)
 Not checked at the top level: a poison in the cycle of a clear's handshake, a timeout or a
 channel reset of an accumulating read, an AXI error on an accumulating read's host write
 (the chapter does not say whether it poisons), reset in the middle of XOR traffic, and the
-``busy`` bit and the count while a sweep runs (sampled only in ``top_xor_parity_wait``).
+``busy`` bit and the count while a sweep runs (sampled only in ``top_xor_parity_wait`` and,
+as the point of an abort, in ``top_xor_abort_par``). Of the aborts: an abort of an XOR
+read-out, an abort in the cycle a program's fetch or the context read is taken, and an abort
+of a parity program whose context is poisoned are not run.

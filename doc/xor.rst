@@ -519,3 +519,13 @@ listed known issue ``top_random_m1_boot`` fails as listed. In the datacenter con
 cycle steady, 25.72 over the run, unchanged) and its ``_state`` variant (``dv/tests_long.txt``)
 pass: 24 tests, all passing. Not run on this version: the other datacenter top-level tests
 and ``make test-long`` lines, synthesis and layout of the new modules.
+
+Aborts of XOR programs at the top (test plan, XOR parity): ``top_xor_abort_acc_boot`` (an
+accumulating program aborted queued before its fetch and at the first read of its fetch
+completes ``ABORTED``, its context poisoned, the waiting parity program and read-out
+``XOR_POISONED``; aborted after its data is in and during its array program it completes
+``OK`` and the stripe is exact) and ``top_xor_abort_par_boot`` (a parity program aborted in
+its aside slot completes ``OK``, the abort applying to no command output by the front end;
+aborted during its fill ``ABORTED`` with the context unchanged; after its fill and during its
+array program ``OK``) pass, and with them every other ``top_xor_*_boot`` line of
+``dv/tests.txt`` and ``dv/tests_long.txt`` (21 tests, all passing).
