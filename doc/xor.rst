@@ -528,4 +528,5 @@ completes ``ABORTED``, its context poisoned, the waiting parity program and read
 its aside slot completes ``OK``, the abort applying to no command output by the front end;
 aborted during its fill ``ABORTED`` with the context unchanged; after its fill and during its
 array program ``OK``) pass, and with them every other ``top_xor_*_boot`` line of
-``dv/tests.txt`` and ``dv/tests_long.txt`` (21 tests, all passing).
+``dv/tests.txt`` and ``dv/tests_long.txt`` (21 tests with the two, all passing; one boot
+build). The datacenter lines were not run on this version.
