@@ -529,4 +529,6 @@ its aside slot completes ``OK``, the abort applying to no command output by the 
 aborted during its fill ``ABORTED`` with the context unchanged; after its fill and during its
 array program ``OK``) pass, and with them every other ``top_xor_*_boot`` line of
 ``dv/tests.txt`` and ``dv/tests_long.txt`` (21 tests with the two, all passing; one boot
-build). The datacenter lines were not run on this version.
+build). In the datacenter configuration (one build, one list of the two)
+``top_xor_abort_acc_dc`` and ``top_xor_abort_par_dc`` pass with the same completions; the
+other datacenter lines were not run with them.
