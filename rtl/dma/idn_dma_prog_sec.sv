@@ -398,10 +398,16 @@ module idn_dma_prog_sec #(
   a_start_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sect_start_i |-> !s_alloc_none_o)
   else $error("idn_dma_prog_sec: sector started without a free entry");
+  // A re-encode sector reads nothing. The flag is a datapath register (set with the entry's
+  // start, not reset), so it counts only while its entry is busy.
   a_reenc_no_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rd_dat_valid_i |-> !s_reenc_q[beat_d.sidx]) and (piece_fire_i |-> !s_reenc_q[sidx_i]))
-  else $error("idn_dma_prog_sec: read request or beat for a re-encode sector");
+    rd_dat_valid_i |-> !(s_busy_q[beat_d.sidx] && s_reenc_q[beat_d.sidx]))
+  else $error("idn_dma_prog_sec: read beat for a re-encode sector");
+  a_reenc_no_piece :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_fire_i |-> !(s_busy_q[sidx_i] && s_reenc_q[sidx_i]))
+  else $error("idn_dma_prog_sec: read request for a re-encode sector");
   a_piece_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_fire_i || seg_stop_i |-> s_busy_q[sidx_i] && !s_issue_end_q[sidx_i])
