@@ -8,8 +8,9 @@
 //   data output before the next write beat, T_CH before CE# high, T_WB plus the R/B#
 //   synchronizer latency before R/B# is trusted, T_FEAT after set features.
 // Latency: the beat flags of a cycle count from the next cycle on (a beat in cycle c and
-//   the next in c + d need d >= T).
-// Handshakes: none (flags in, predicates out, combinational from registers and rx_busy_i).
+//   the next in c + d need d >= T). Each compare is registered from the counter's next value
+//   (a timing register written takes effect one cycle later).
+// Handshakes: none (flags in, predicates out: from registers and rx_busy_i).
 module idn_seq_tim (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -47,7 +48,24 @@ module idn_seq_tim (
   logic          rhw_pend_q;  // data output since the last write beat
   logic          ccs_pend_q;  // column change since the last data beat
   logic          re_q1;
-  logic [TW-1:0] twb_lat_q;
+
+  // Counter compares with the timing registers, registered from the counters' next values
+  logic          ge_we_ca_q;  // since_we >= T_CA
+  logic          ge_ce_cs_q;  // since_ce >= T_CS
+  logic          ge_rx_rhw_q;  // since_rx >= T_RHW
+  logic          ge_ca_adl_q;  // since_ca >= T_ADL
+  logic          ge_ca_ccs_q;  // since_ca >= T_CCS
+  logic          ge_ca_whr_q;  // since_ca >= T_WHR
+  logic          ge_start_rr_q;  // since_start >= T_RR
+  logic          ge_beat_ch_q;  // since_beat >= T_CH
+  logic          ge_we_twb_q;  // since_we >= T_WB plus the R/B# synchronizer latency
+  logic [TW-1:0] since_we_d;
+  logic [TW-1:0] since_ca_d;
+  logic [TW-1:0] since_beat_d;
+  logic [TW-1:0] since_ce_d;
+  logic [TW-1:0] since_rx_d;
+  logic [TW-1:0] since_start_d;
+  logic [TW-1:0] twb_lat_d;
 
   logic          any_we;
   logic          bus_beat;
@@ -69,18 +87,30 @@ module idn_seq_tim (
 
   // A request issued in the last cycle is not yet visible in the PHY adapter's busy flag.
   assign rx_busy_eff = rx_busy_i || re_q1;
-  assign rhw_ok = !rhw_pend_q || (!rx_busy_eff && (since_rx_q >= t_rhw));
-  assign ok_ca_o = (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
-  assign ok_din_o = (since_ca_q >= t_adl) && (!ccs_pend_q || (since_ca_q >= t_ccs)) &&
-      (since_we_q >= t_ca) && (since_ce_q >= t_cs) && rhw_ok;
-  assign ok_dout_o = (since_ca_q >= t_whr) && (!ccs_pend_q || (since_ca_q >= t_ccs)) &&
-      (since_ce_q >= t_cs) && (!xfer_i || (since_start_q >= t_rr));
-  assign ok_ce_off_o = !rx_busy_eff && (since_beat_q >= t_ch);
-  assign ok_twb_o = (since_we_q >= twb_lat_q);
+  assign rhw_ok = !rhw_pend_q || (!rx_busy_eff && ge_rx_rhw_q);
+  assign ok_ca_o = ge_we_ca_q && ge_ce_cs_q && rhw_ok;
+  assign ok_din_o = ge_ca_adl_q && (!ccs_pend_q || ge_ca_ccs_q) && ge_we_ca_q && ge_ce_cs_q &&
+      rhw_ok;
+  assign ok_dout_o = ge_ca_whr_q && (!ccs_pend_q || ge_ca_ccs_q) && ge_ce_cs_q &&
+      (!xfer_i || ge_start_rr_q);
+  assign ok_ce_off_o = !rx_busy_eff && ge_beat_ch_q;
+  assign ok_twb_o = ge_we_twb_q;
 
   function automatic logic [TW-1:0] sat_inc(logic [TW-1:0] v);
     return (v == TSAT) ? v : v + TW'(1);
   endfunction
+
+  // Next counter values
+  always_comb begin
+    since_we_d = any_we ? TW'(1) : sat_inc(since_we_q);
+    since_ca_d = beat_ca_i ? TW'(1) : sat_inc(since_ca_q);
+    since_beat_d = bus_beat ? TW'(1) : sat_inc(since_beat_q);
+    since_ce_d = ce_on_i ? '0 : sat_inc(since_ce_q);
+    since_rx_d = rx_busy_eff ? '0 : sat_inc(since_rx_q);
+    since_start_d = accept_i ? '0 : sat_inc(since_start_q);
+    twb_lat_d     = ({1'b0, ctl_i.tim[IDN_TIM_WB]} + (TW + 1)'(CH_RB_LAT) > (TW + 1)'(TSAT)) ?
+        TSAT : ctl_i.tim[IDN_TIM_WB] + TW'(CH_RB_LAT);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,21 +123,45 @@ module idn_seq_tim (
       rhw_pend_q    <= 1'b0;
       ccs_pend_q    <= 1'b0;
       re_q1         <= 1'b0;
-      twb_lat_q     <= '0;
     end else begin
-      since_we_q    <= any_we ? TW'(1) : sat_inc(since_we_q);
-      since_ca_q    <= beat_ca_i ? TW'(1) : sat_inc(since_ca_q);
-      since_beat_q  <= bus_beat ? TW'(1) : sat_inc(since_beat_q);
-      since_ce_q    <= ce_on_i ? '0 : sat_inc(since_ce_q);
-      since_rx_q    <= rx_busy_eff ? '0 : sat_inc(since_rx_q);
-      since_start_q <= accept_i ? '0 : sat_inc(since_start_q);
+      since_we_q    <= since_we_d;
+      since_ca_q    <= since_ca_d;
+      since_beat_q  <= since_beat_d;
+      since_ce_q    <= since_ce_d;
+      since_rx_q    <= since_rx_d;
+      since_start_q <= since_start_d;
       if (beat_re_i) rhw_pend_q <= 1'b1;
       else if (any_we) rhw_pend_q <= 1'b0;
       if (ccs_set_i) ccs_pend_q <= 1'b1;
       else if (beat_re_i || beat_din_i) ccs_pend_q <= 1'b0;
       re_q1 <= beat_re_i;
-      twb_lat_q <= ({1'b0, ctl_i.tim[IDN_TIM_WB]} + (TW + 1)'(CH_RB_LAT) > (TW + 1)'(TSAT)) ?
-          TSAT : ctl_i.tim[IDN_TIM_WB] + TW'(CH_RB_LAT);
+    end
+  end
+
+  // The compares. Out of reset the saturated counters meet every timing; the counters reset
+  // to zero (CE# low, job start) meet none until their first count (no job runs in the cycle
+  // after the reset release).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ge_we_ca_q    <= 1'b1;
+      ge_ce_cs_q    <= 1'b0;
+      ge_rx_rhw_q   <= 1'b1;
+      ge_ca_adl_q   <= 1'b1;
+      ge_ca_ccs_q   <= 1'b1;
+      ge_ca_whr_q   <= 1'b1;
+      ge_start_rr_q <= 1'b0;
+      ge_beat_ch_q  <= 1'b1;
+      ge_we_twb_q   <= 1'b1;
+    end else begin
+      ge_we_ca_q    <= since_we_d >= t_ca;
+      ge_ce_cs_q    <= since_ce_d >= t_cs;
+      ge_rx_rhw_q   <= since_rx_d >= t_rhw;
+      ge_ca_adl_q   <= since_ca_d >= t_adl;
+      ge_ca_ccs_q   <= since_ca_d >= t_ccs;
+      ge_ca_whr_q   <= since_ca_d >= t_whr;
+      ge_start_rr_q <= since_start_d >= t_rr;
+      ge_beat_ch_q  <= since_beat_d >= t_ch;
+      ge_we_twb_q   <= since_we_d >= twb_lat_d;
     end
   end
 
