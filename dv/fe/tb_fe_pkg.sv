@@ -164,11 +164,11 @@ package tb_fe_pkg;
   endfunction
 
   // Completion class: 0 read, 1 program, 2 erase, 3 other (raw reads and programs count
-  // as reads and programs).
+  // as reads and programs, copybacks as programs).
   function automatic int unsigned ref_cls(int unsigned opc);
     case (opc)
       1, 9, 11: return 0;
-      2, 10: return 1;
+      2, 10, 12: return 1;
       3: return 2;
       default: return 3;
     endcase

@@ -8,7 +8,10 @@
 //   the raw sector stride: A(t) rounded up to 64 bytes). XOR control (byte 15 of a read,
 //   a program with ECC and an XOR read-out) is checked against the XCTX contexts of the
 //   block and classified: an accumulate registers with the XOR engine at dispatch, a parity
-//   program or XOR read-out waits for its context's count to reach zero.
+//   program or XOR read-out waits for its context's count to reach zero. A copyback (opcode
+//   12) is checked as a read without a scatter list plus its destination (idn_cb_dst_t in
+//   bytes 16..23: die, t, page, reserved bytes 17 and 23) and bytes 24..63 zero; its command
+//   carries the destination in the dst_* fields (zero for every other kind).
 // Latency: start_i to valid_o 2 cycles; the result holds until the next start_i.
 // Handshakes: start_i is a pulse with desc_i stable in that cycle.
 module idn_fe_check #(
@@ -35,7 +38,10 @@ module idn_fe_check #(
     // XOR class of the command (with cmd_o)
     output logic                     xacc_o,       // registers an accumulate at dispatch
     output logic                     xwait_o,      // parity program or XOR read-out
-    output logic                     xro_o         // XOR read-out (opcode 11): no die command
+    output logic                     xro_o,        // XOR read-out (opcode 11): no die command
+    // Copyback (opcode 12, with cmd_o): source and destination are one die
+    output logic                     cb_o,
+    output logic                     cb_same_o
 );
 
   import idn_pkg::*;
@@ -50,6 +56,10 @@ module idn_fe_check #(
   localparam int unsigned SU_W = 8;  // sector stride in 64 B units
   localparam int unsigned NEED_W = NSEC_W + SU_W;
   localparam logic [6:0] SEG_LEN_MAX = 7'd64;
+  // Copyback: the destination in bytes 16..23, bytes 24..63 reserved
+  localparam int unsigned CB_DST_LSB = 128;
+  localparam int unsigned CB_RSVD_LSB = CB_DST_LSB + $bits(idn_pkg::idn_cb_dst_t);
+  localparam int unsigned CB_RSVD_W = 512 - CB_RSVD_LSB;
 
   // Completion classes
   localparam logic [1:0] CLS_READ = 2'd0;
@@ -73,8 +83,10 @@ module idn_fe_check #(
 
   idn_desc_hdr_t hdr;
   idn_xor_ctl_t  xctl;
+  idn_cb_dst_t   dst;
   assign hdr  = desc_i.hdr;
   assign xctl = idn_xor_ctl_t'(hdr.feat_addr);
+  assign dst  = idn_cb_dst_t'(desc_i[CB_RSVD_LSB-1:CB_DST_LSB]);
 
   // ---------------------------------------------------------------------------------------
   // Stage 1: field checks, sector count, scatter list length, sector stride
@@ -83,6 +95,8 @@ module idn_fe_check #(
   logic                       is_data;  // read, program, raw read, raw program
   logic                       is_plane;  // data operations and erase
   logic                       is_raw;
+  logic                       is_cb;  // copyback: a read's source checks, no scatter list
+  logic                       cb_bad;  // its destination or reserved bytes
   logic                       bad1;
   logic     [IDN_SMASK_W-1:0] allowed;
   logic     [     NSEC_W-1:0] nsec;
@@ -103,6 +117,7 @@ module idn_fe_check #(
     op_ok    = 1'b1;
     is_data  = 1'b0;
     is_raw   = 1'b0;
+    is_cb    = 1'b0;
     cls      = CLS_OTHER;
     cmd      = '0;
     cmd.kind = IDN_NOP_RESET;
@@ -142,10 +157,15 @@ module idn_fe_check #(
         cmd.kind = IDN_NOP_READ;  // charged as a read; never sent to a die
         cls      = CLS_READ;
       end
+      IDN_OPC_COPYBACK: begin
+        cmd.kind = IDN_NOP_COPYBACK;  // completes as a program
+        is_cb    = 1'b1;
+        cls      = CLS_PROG;
+      end
       default:             op_ok = 1'b0;
     endcase
     is_ro              = (hdr.opcode == IDN_OPC_XOR_READOUT);
-    is_plane           = is_data || (hdr.opcode == IDN_OPC_ERASE);
+    is_plane           = is_data || is_cb || (hdr.opcode == IDN_OPC_ERASE);
     cmd.tag            = hdr.tag;
     cmd.raw            = is_raw;
     cmd.die            = IDN_DIE_W'(hdr.die);
@@ -159,6 +179,22 @@ module idn_fe_check #(
     cmd.retry.first    = hdr.retry_first[IDN_RETRY_W-1:0];
     cmd.feat_addr      = hdr.feat_addr;
     cmd.feat_data      = hdr.sect_mask;  // set features: P1..P4
+    if (is_cb) begin
+      cmd.dst_die   = IDN_DIE_W'(dst.die);
+      cmd.dst_block = dst.block;
+      cmd.dst_page  = dst.page;
+      cmd.dst_t     = IDN_T_W'(dst.t);
+    end
+  end
+
+  // Copyback destination: die and t in range, page within the page bits, reserved bytes 17,
+  // 23 and 24..63 zero. The front end does not compare it with the source.
+  always_comb begin
+    cb_bad = (32'(dst.die) >= NDIES);
+    cb_bad |= (32'(dst.t) < CFG.T_MIN) || (32'(dst.t) > CFG.T_MAX);
+    cb_bad |= ((dst.page >> page_bits_i) != '0);
+    cb_bad |= (dst.rsvd17 != '0) || (dst.rsvd23 != '0);
+    cb_bad |= (desc_i[511:CB_RSVD_LSB] != CB_RSVD_W'(0));
   end
 
   // Sectors that the plane mask allows.
@@ -236,11 +272,14 @@ module idn_fe_check #(
         (hdr.retry_ctl[6:4] != '0) || (hdr.retry_first[7:4] != '0);
     // Planes
     bad1 |= is_plane && ((hdr.plane_mask[1:0] == '0) || ((CFG.PLANES < 2) && hdr.plane_mask[1]));
-    // t and sectors (raw sectors need t too: it sets their stride and size)
-    bad1 |= is_data && ((32'(hdr.t) < CFG.T_MIN) || (32'(hdr.t) > CFG.T_MAX));
-    bad1 |= is_data && ((hdr.sect_mask == '0) || ((hdr.sect_mask & ~allowed) != '0));
+    // t and sectors (raw sectors need t too: it sets their stride and size); a copyback's
+    // source as a read's
+    bad1 |= (is_data || is_cb) && ((32'(hdr.t) < CFG.T_MIN) || (32'(hdr.t) > CFG.T_MAX));
+    bad1 |= (is_data || is_cb) && ((hdr.sect_mask == '0) || ((hdr.sect_mask & ~allowed) != '0));
     // Page within the page bits of the row address
-    bad1 |= is_data && ((hdr.page >> page_bits_i) != '0);
+    bad1 |= (is_data || is_cb) && ((hdr.page >> page_bits_i) != '0);
+    // Copyback destination and reserved bytes (no scatter list: stage 2 passes)
+    bad1 |= is_cb && cb_bad;
     bad1 |= is_data && !x_only && seg_bad;
     // XOR read-out: plane and sector masks as for a read, the scatter list it writes
     bad1 |= is_ro && ((hdr.plane_mask[1:0] == '0) || ((CFG.PLANES < 2) && hdr.plane_mask[1]));
@@ -284,6 +323,8 @@ module idn_fe_check #(
       xacc_o          <= x_acc;
       xwait_o         <= x_wait;
       xro_o           <= is_ro;
+      cb_o            <= is_cb;
+      cb_same_o       <= is_cb && (dst.die == hdr.die);
       sgl_o.seg       <= desc_i.seg;
     end
   end

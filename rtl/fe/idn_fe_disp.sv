@@ -10,7 +10,8 @@
 //   engine takes its IDN_XOR_ACC (one with clear only at its context's count zero); a
 //   parity program or read-out goes into its context's aside slot and leaves it at count
 //   zero (to cmd_o, or to xro_o); from then until its context is read (xrd) the context's
-//   accumulates and second waiters wait.
+//   accumulates and second waiters wait. Copyback: both die credits in one cycle, and the
+//   credit hold (idn_fe_cred) for one waiting copyback; no command in the cycle after it.
 // Latency: one descriptor per BPD + 4 cycles (5 at 512 bits), an accumulate one more cycle
 //   at least (the engine's handshake); cmd_o is registered.
 // Handshakes: cmd_o and tag writes are pulses; the error event is valid/ready; the
@@ -113,9 +114,12 @@ module idn_fe_disp #(
   logic [NSQ-1:0][DIE_W-1:0] blk_die_q;
   logic [NSQ-1:0] tblk_q;  // ring waits for tag tblk_tag_q to be freed
   logic [NSQ-1:0][TW-1:0] tblk_tag_q;
-  logic [NDIES-1:0] has_credit;
-  logic [NDIES-1:0] take;
-  logic [NDIES-1:0][$clog2(CFG.DIE_Q_DEPTH + 1)-1:0] unused_avail;
+  logic [NSQ-1:0] blk_cb_q;  // the waiting descriptor is a copyback (also blk_dst_q)
+  logic [NSQ-1:0][DIE_W-1:0] blk_dst_q;
+  logic [NSQ-1:0] blk_same_q;  // a copyback of one die
+  logic [NSQ-1:0] wake;  // a ring waiting for a credit has the credits it needs
+  logic [NDIES-1:0] rel_ok;  // an aside parity program of the die may take a credit
+  logic cred_ok;  // the checked command may take its credits (registered)
   logic [NSQ-1:0] bblk_q;  // ring waits for its bucket bblk_wr_q (0 read, 1 program)
   logic [NSQ-1:0] bblk_wr_q;
   logic [NSQ-1:0] rd_elig;  // registered eligible flags of the buckets
@@ -134,6 +138,8 @@ module idn_fe_disp #(
   logic chk_xacc;
   logic chk_xwait;
   logic chk_xro;
+  logic chk_cb;
+  logic chk_cb_same;
   logic tag_in_range;
   logic tag_busy;
   logic tag_closing;  // busy, its completion write in flight
@@ -178,7 +184,7 @@ module idn_fe_disp #(
   always_comb begin
     for (int unsigned r = 0; r < NSQ; r++) begin
       sel_req[r] = (state_q == S_IDLE) && dsc_avail_i[r] && inv_free_i[r] &&
-          (!blk_q[r] || has_credit[blk_die_q[r]]) && (!tblk_q[r] || !tag_busy_i[tblk_tag_q[r]]) &&
+          (!blk_q[r] || wake[r]) && (!tblk_q[r] || !tag_busy_i[tblk_tag_q[r]]) &&
           (!bblk_q[r] || (bblk_wr_q[r] ? wr_elig[r] : rd_elig[r])) &&
           (!xblk_q[r] || (!xlock_q[xblk_ctx_q[r]] &&
                           (!xblk_clr_q[r] || xst_i[xblk_ctx_q[r]].cnt_zero))) && !rel_go;
@@ -254,7 +260,9 @@ module idn_fe_disp #(
       .sgl_o      (chk_sgl),
       .xacc_o     (chk_xacc),
       .xwait_o    (chk_xwait),
-      .xro_o      (chk_xro)
+      .xro_o      (chk_xro),
+      .cb_o       (chk_cb),
+      .cb_same_o  (chk_cb_same)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -264,7 +272,7 @@ module idn_fe_disp #(
   assign tag_in_range = (32'(chk_cmd.tag) < CFG.NUM_TAGS);
   assign tag_busy = tag_in_range && tag_busy_i[chk_cmd.tag[TW-1:0]];
   assign tag_closing = tag_busy && tag_cplw_i[chk_cmd.tag[TW-1:0]];
-  assign die_credit = has_credit[chk_cmd.die[DIE_W-1:0]];
+  assign die_credit = cred_ok;
 
   assign act = (state_q == S_ACT) && chk_valid;
   assign act_busy = act && tag_busy && !tag_closing;
@@ -337,6 +345,9 @@ module idn_fe_disp #(
     if (!rst_ni) begin
       blk_q      <= '0;
       blk_die_q  <= '0;
+      blk_cb_q   <= '0;
+      blk_dst_q  <= '0;
+      blk_same_q <= '0;
       tblk_q     <= '0;
       tblk_tag_q <= '0;
       bblk_q     <= '0;
@@ -349,6 +360,9 @@ module idn_fe_disp #(
         if (act && (ring_q == 2'(r))) begin
           blk_q[r]      <= act_wait;
           blk_die_q[r]  <= chk_cmd.die[DIE_W-1:0];
+          blk_cb_q[r]   <= chk_cb;
+          blk_dst_q[r]  <= chk_cmd.dst_die[DIE_W-1:0];
+          blk_same_q[r] <= chk_cb_same;
           tblk_q[r]     <= act_tag_wait;
           tblk_tag_q[r] <= chk_cmd.tag[TW-1:0];
           bblk_q[r]     <= act_bwait;
@@ -457,7 +471,7 @@ module idn_fe_disp #(
       .aside_i     (act_aside),
       .aside_ro_i  (chk_xro),
       .aside_cmd_i (chk_cmd),
-      .has_credit_i(has_credit),
+      .has_credit_i(rel_ok),
       .xlock_o     (xlock_q),
       .rel_go_o    (rel_go),
       .rel_prog_o  (rel_prog),
@@ -476,23 +490,43 @@ module idn_fe_disp #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Die credits
+  // Die credits and the copyback credit hold
   // ---------------------------------------------------------------------------------------
-  for (genvar d = 0; d < NDIES; d++) begin : g_die
-    assign take[d] = (act_issue && (chk_cmd.die[DIE_W-1:0] == DIE_W'(d))) ||
-        (rel_prog && (rel_cmd.die[DIE_W-1:0] == DIE_W'(d)));
-    idn_credit_cnt #(
-        .MAX    (CFG.DIE_Q_DEPTH),
-        .MAX_RET(1)
-    ) u_credit (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .take_i      (take[d]),
-        .has_credit_o(has_credit[d]),
-        .avail_o     (unused_avail[d]),
-        .ret_i       (cmd_credit_i[d])
-    );
+  // A disabled ring's copyback neither records the hold nor keeps it.
+  logic [NSQ-1:0] ring_en;
+  always_comb begin
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      ring_en[r] = (ring_regs_i[r].sq_size != '0);
+    end
   end
+
+  idn_fe_cred #(
+      .CFG(CFG)
+  ) u_cred (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ring_en_i   (ring_en),
+      .cmd_ring_i  (ring_q),
+      .cmd_src_i   (chk_cmd.die[DIE_W-1:0]),
+      .cmd_dst_i   (chk_cmd.dst_die[DIE_W-1:0]),
+      .cmd_cb_i    (chk_cb),
+      .cmd_same_i  (chk_cb_same),
+      .sample_i    (state_q == S_ACT),
+      .cred_ok_o   (cred_ok),
+      .iss_i       (act_issue),
+      .rec_i       (act_wait && ring_en[ring_q]),
+      .blk_cb_i    (blk_cb_q),
+      .blk_same_i  (blk_same_q),
+      .blk_src_i   (blk_die_q),
+      .blk_dst_i   (blk_dst_q),
+      .wake_o      (wake),
+      .rel_ok_o    (rel_ok),
+      .rel_i       (rel_prog),
+      .rel_die_i   (rel_cmd.die[DIE_W-1:0]),
+      .pop_i       (dsc_pop_o),
+      .pop_ring_i  (dsc_pop_ring_o),
+      .cmd_credit_i(cmd_credit_i)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Outputs
@@ -567,6 +601,19 @@ module idn_fe_disp #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_go |-> !act_issue && !select);
   a_select_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));
+  // The scheduler enters a copyback's program entry in the cycle after the copyback.
+  a_no_cmd_after_cb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_o && (cmd_o.kind == IDN_NOP_COPYBACK) |=> !cmd_valid_o);
+  a_dst_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_o && (cmd_o.kind != IDN_NOP_COPYBACK) |->
+      (cmd_o.dst_die == '0) && (cmd_o.dst_block == '0) && (cmd_o.dst_page == '0) &&
+      (cmd_o.dst_t == '0));
+  // Only a checked copyback goes out as one.
+  a_cb_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    act && !chk_invalid |-> (chk_cb == (chk_cmd.kind == IDN_NOP_COPYBACK)));
 `endif
 
 endmodule

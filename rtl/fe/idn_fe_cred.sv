@@ -1,0 +1,273 @@
+// idn_fe_cred: per-die command credits of the dispatch and the copyback credit hold.
+// Function: one counter per die queue (DIE_Q_DEPTH after reset, one credit back per
+//   cmd_credit_i pulse). An issue takes one credit of its die, a copyback one of its source
+//   and one of its destination die in the same cycle (two of one die when they are one die),
+//   an aside parity program one of its die. The credit hold register (ring, source die,
+//   destination die) is recorded by a copyback that found a credit missing while it was
+//   empty, and cleared when its ring's head is consumed, when its ring is disabled, or at
+//   reset. The holder (the copyback of the hold's ring) may take any credit; every other
+//   command only credits beyond those the holder needs. From this rule: cred_ok_o for the
+//   checked command, wake_o for the rings that wait for a credit, rel_ok_o for the aside
+//   parity programs (none in the cycle after a copyback's issue: the scheduler enters the
+//   copyback's program entry then).
+// Latency: per-die flags registered from the next credit count (a credit returned in a
+//   cycle can be taken in the next; after a change of the hold the flags of non-holders are
+//   low for one cycle); cred_ok_o registered at sample_i.
+// Handshakes: takes only against the flags (asserted); returns never above the credits
+//   outstanding (asserted).
+module idn_fe_cred #(
+    parameter  idn_pkg::idn_cfg_t CFG   = idn_pkg::IDN_CFG_DATACENTER,
+    localparam int unsigned       NSQ   = CFG.NUM_SQ,
+    localparam int unsigned       NDIES = idn_pkg::idn_num_dies(CFG),
+    localparam int unsigned       DIE_W = (NDIES > 1) ? $clog2(NDIES) : 1
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Ring enables (SQ size not zero)
+    input  logic [  NSQ-1:0]            ring_en_i,
+    // Checked command: its ring, dies and kind; sampled for cred_ok_o, issued, or recorded
+    // in the hold when it is a copyback that waits (taken only while the hold is empty)
+    input  logic [      1:0]            cmd_ring_i,
+    input  logic [DIE_W-1:0]            cmd_src_i,
+    input  logic [DIE_W-1:0]            cmd_dst_i,
+    input  logic                        cmd_cb_i,
+    input  logic                        cmd_same_i,   // a copyback of one die
+    input  logic                        sample_i,
+    output logic                        cred_ok_o,
+    input  logic                        iss_i,
+    input  logic                        rec_i,
+    // Rings waiting for a credit: the command they wait with
+    input  logic [  NSQ-1:0]            blk_cb_i,
+    input  logic [  NSQ-1:0]            blk_same_i,
+    input  logic [  NSQ-1:0][DIE_W-1:0] blk_src_i,
+    input  logic [  NSQ-1:0][DIE_W-1:0] blk_dst_i,
+    output logic [  NSQ-1:0]            wake_o,
+    // Aside parity program leaving its slot (one credit of its die)
+    output logic [NDIES-1:0]            rel_ok_o,
+    input  logic                        rel_i,
+    input  logic [DIE_W-1:0]            rel_die_i,
+    // Consumption of a ring's head (clears the hold of that ring)
+    input  logic                        pop_i,
+    input  logic [      1:0]            pop_ring_i,
+    // Credit returns of the die scheduler, one per die and cycle
+    input  logic [NDIES-1:0]            cmd_credit_i
+);
+
+  localparam int unsigned MAX = CFG.DIE_Q_DEPTH;
+  localparam int unsigned CNT_W = $clog2(MAX + 1);
+  localparam int unsigned SUM_W = CNT_W + 2;
+  localparam int unsigned NEED_W = 2;  // credits the holder needs of one die, 0..2
+
+  // A copyback takes two credits of one die.
+  if (MAX < 2) begin : g_check_depth
+    $fatal(1, "idn_fe_cred: die queues of fewer than two entries");
+  end
+  if (NSQ > 4) begin : g_check_rings
+    $fatal(1, "idn_fe_cred: ring index of two bits");
+  end
+
+  logic [NDIES-1:0][ CNT_W-1:0] avail_q;
+  logic [NDIES-1:0][ SUM_W-1:0] avail_next;
+  logic [NDIES-1:0][       1:0] take;
+  logic [NDIES-1:0][NEED_W-1:0] need;
+  logic [NDIES-1:0]             a1_q;  // at least one credit
+  logic [NDIES-1:0]             a2_q;  // at least two
+  logic [NDIES-1:0]             f1_q;  // one beyond the holder's need
+  logic [NDIES-1:0]             f2_q;  // two beyond it
+  logic [NDIES-1:0]             f1;
+  logic [NDIES-1:0]             f2;
+  logic                         hold_q;
+  logic [      1:0]             hring_q;
+  logic [DIE_W-1:0]             hsrc_q;
+  logic [DIE_W-1:0]             hdst_q;
+  logic                         hold_set;
+  logic                         hold_clr;
+  logic                         hold_chg_q;  // the hold changed in the last cycle
+  logic                         cb_iss_q;  // a copyback was issued in the last cycle
+
+  // ---------------------------------------------------------------------------------------
+  // Credits taken per die in this cycle (an issue and a release never share a cycle)
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned d = 0; d < NDIES; d++) begin
+      take[d] = 2'(iss_i && (cmd_src_i == DIE_W'(d))) +
+          2'(iss_i && cmd_cb_i && (cmd_dst_i == DIE_W'(d))) + 2'(rel_i && (rel_die_i == DIE_W'(d)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Counters and flags. The holder's need comes from the registered hold, so it lags a
+  // change of the hold by one cycle; hold_chg_q masks f1/f2 in that cycle.
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned d = 0; d < NDIES; d++) begin
+      need[d] = NEED_W'(hold_q && (hsrc_q == DIE_W'(d))) + NEED_W'(hold_q && (hdst_q == DIE_W'(d)));
+      // avail_q + return <= MAX and takes only against the flags: in 0..MAX.
+      avail_next[d] = SUM_W'(avail_q[d]) + SUM_W'(cmd_credit_i[d]) - SUM_W'(take[d]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned d = 0; d < NDIES; d++) begin
+        avail_q[d] <= CNT_W'(MAX);
+      end
+      a1_q <= '1;
+      a2_q <= '1;
+      f1_q <= '1;
+      f2_q <= '1;
+    end else begin
+      for (int unsigned d = 0; d < NDIES; d++) begin
+        avail_q[d] <= CNT_W'(avail_next[d]);
+        a1_q[d]    <= (avail_next[d] >= SUM_W'(1));
+        a2_q[d]    <= (avail_next[d] >= SUM_W'(2));
+        f1_q[d]    <= (avail_next[d] >= SUM_W'(1) + SUM_W'(need[d]));
+        f2_q[d]    <= (avail_next[d] >= SUM_W'(2) + SUM_W'(need[d]));
+      end
+    end
+  end
+
+  assign f1 = f1_q & ~{NDIES{hold_chg_q}};
+  assign f2 = f2_q & ~{NDIES{hold_chg_q}};
+
+  // ---------------------------------------------------------------------------------------
+  // The credits a command needs: one of its die; a copyback one of its source and one of its
+  // destination die, or two of the die when they are one.
+  // ---------------------------------------------------------------------------------------
+  function automatic logic need_met(
+      logic cb, logic same, logic holder, logic [DIE_W-1:0] src, logic [DIE_W-1:0] dst,
+      logic [NDIES-1:0] c1, logic [NDIES-1:0] c2, logic [NDIES-1:0] n1, logic [NDIES-1:0] n2);
+    if (!cb) begin
+      return n1[src];
+    end else if (holder) begin
+      return same ? c2[src] : (c1[src] && c1[dst]);
+    end
+    return same ? n2[src] : (n1[src] && n1[dst]);
+  endfunction
+
+  // A copyback that waits while another one holds wakes also when the hold is empty, so
+  // that it can record it.
+  always_comb begin
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      wake_o[r] = need_met(
+        blk_cb_i[r],
+        blk_same_i[r],
+        hold_q && (hring_q == 2'(r)),
+        blk_src_i[r],
+        blk_dst_i[r],
+        a1_q,
+        a2_q,
+        f1,
+        f2
+      ) || (blk_cb_i[r] && !hold_q);
+    end
+  end
+
+  // Sampled in the cycle before the action. No credit is taken in between (takes happen
+  // only in an action or while the dispatch is idle), so the decision can only be late by
+  // the returns of one cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cred_ok_o <= 1'b0;
+      cb_iss_q  <= 1'b0;
+    end else begin
+      cb_iss_q <= iss_i && cmd_cb_i;
+      if (sample_i) begin
+        cred_ok_o <= need_met(
+            cmd_cb_i,
+            cmd_same_i,
+            hold_q && (hring_q == cmd_ring_i),
+            cmd_src_i,
+            cmd_dst_i,
+            a1_q,
+            a2_q,
+            f1,
+            f2
+        );
+      end
+    end
+  end
+
+  assign rel_ok_o = f1 & ~{NDIES{cb_iss_q}};
+
+  // ---------------------------------------------------------------------------------------
+  // Credit hold register
+  // ---------------------------------------------------------------------------------------
+  assign hold_set = rec_i && cmd_cb_i && !hold_q;
+  assign hold_clr = hold_q && ((pop_i && (pop_ring_i == hring_q)) || !ring_en_i[hring_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q     <= 1'b0;
+      hring_q    <= '0;
+      hsrc_q     <= '0;
+      hdst_q     <= '0;
+      hold_chg_q <= 1'b0;
+    end else begin
+      hold_chg_q <= hold_set || hold_clr;
+      if (hold_set) begin
+        hold_q  <= 1'b1;
+        hring_q <= cmd_ring_i;
+        hsrc_q  <= cmd_src_i;
+        hdst_q  <= cmd_dst_i;
+      end else if (hold_clr) begin
+        hold_q <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic iss_holder;
+  assign iss_holder = iss_i && hold_q && (cmd_ring_i == hring_q);
+
+  for (genvar d = 0; d < NDIES; d++) begin : g_a_die
+    // Never more taken than available, never above the queue depth.
+    a_take_avail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(take[d]) <= 32'(avail_q[d]));
+    a_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(avail_q[d]) + 32'(cmd_credit_i[d]) <= MAX);
+    a_flags :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (a1_q[d] == (avail_q[d] != '0)) && (a2_q[d] == (32'(avail_q[d]) >= 2)));
+    // While the hold is recorded, a take other than the holder's leaves every die the
+    // credits the holder needs of it.
+    a_hold_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_q && (take[d] != '0) && !iss_holder |->
+        32'(avail_q[d]) >= 32'(take[d]) + 32'(need[d]));
+  end
+  // A copyback takes both of its credits in one cycle: one of each die, or two of one die.
+  a_cb_two_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iss_i && cmd_cb_i |-> !rel_i && (take[cmd_src_i] != '0) && (take[cmd_dst_i] != '0) &&
+      (!cmd_same_i || (take[cmd_src_i] == 2'd2)) && (cmd_same_i == (cmd_src_i == cmd_dst_i)));
+  a_iss_rel_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(iss_i && rel_i));
+  // The holder's ring acts on nothing but its copyback; its issue names the held dies and
+  // clears the hold.
+  a_holder_head_cb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (iss_i || rec_i) && hold_q && (cmd_ring_i == hring_q) |-> cmd_cb_i);
+  a_holder_dies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iss_holder |-> (cmd_src_i == hsrc_q) && (cmd_dst_i == hdst_q));
+  a_holder_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iss_holder |=> !hold_q);
+  // The hold is recorded only while empty and kept until it is cleared.
+  a_hold_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q && !hold_clr |=> hold_q && $stable(
+      hring_q
+  ) && $stable(
+      hsrc_q
+  ) && $stable(
+      hdst_q
+  ));
+  a_rec_ring_en :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_i |-> ring_en_i[cmd_ring_i]);
+  // No parity program leaves its slot in the cycle after a copyback.
+  a_no_rel_after_cb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cb_iss_q |-> !rel_i);
+`endif
+
+endmodule
