@@ -8,8 +8,7 @@ pages this way without a round trip through host memory, and without the NAND's 
 copyback, which would carry bit errors over uncorrected. This chapter specifies the
 operation end to end, unit by unit, before its RTL. The descriptor layout (opcode 12, the
 destination ``idn_cb_dst_t`` in bytes 16..23, the invalid rules) is in the interface
-chapter; this version of the RTL completes opcode 12 as ``INVALID`` (see Built in this
-version, at the end).
+chapter; Built in this version, at the end, says which parts this version of the RTL builds.
 
 Operation
 ---------
@@ -77,16 +76,18 @@ Without more, a copyback could wait indefinitely while the other rings keep taki
 a time, the credits of one of its two dies. So the dispatch unit has one *credit hold*
 register (ring, source die, destination die): when a copyback's action finds a credit
 missing and the register is empty, it records the copyback. While the hold is recorded, a
-descriptor of another ring that needs a credit of a held die is dispatched only if the die
-keeps, after its take, the credits the holder needs; otherwise it waits as for a missing
-credit (head-of-line for its ring only; commands to other dies go on). The hold clears
-when the copyback is dispatched, when its ring is disabled, or at reset. The hold cannot
+descriptor of another ring that needs a credit of a held die (and a parity program leaving
+its aside slot) is dispatched only if the die keeps, after its take, the credits the holder
+needs; otherwise it waits as for a missing credit (head-of-line for its ring only; commands
+to other dies go on). The hold clears when the copyback is dispatched (or consumed as a busy
+tag), when its ring is disabled, or at reset. The hold cannot
 deadlock: there is one holder at a time, so there is no cycle of holders, and
 die queues drain without the front end (every queued entry is issued or cut: die
 scheduler chapter, Liveness), so the held dies reach the credits the copyback needs within
 the scheduler's liveness bound and the copyback goes at its ring's next turn of the
-weighted round robin. A second copyback that finds a credit missing while the hold is
-taken waits like a plain descriptor.
+weighted round robin (the front-end chapter gives the bound in cycles). A second copyback
+that finds a credit missing while the hold is taken waits like a plain descriptor, and its
+ring is woken also when the hold clears, so that it can record the hold.
 
 The copyback takes at most two credits of one die (``DIE_Q_DEPTH`` is 8). Its credits come
 back one per entry: the read entry's when the read is issued to the channel or cut, the
@@ -685,5 +686,8 @@ descrambled with the destination's seed).
 Built in this version
 ---------------------
 
-This chapter only. The front end completes opcode 12 as ``INVALID`` (an undefined opcode);
-no unit acts on a copyback; none of the tests above exists yet.
+The front end, as its section above specifies (validation, both credits in one cycle, the
+credit hold, the command with the destination fields, no command in the cycle after it, the
+charge and the completion class). No other unit acts on a copyback yet: a valid opcode 12
+reaches the die scheduler as a command of kind ``COPYBACK``, which this version's scheduler
+does not serve, so firmware must not post one. None of the tests above exists yet.

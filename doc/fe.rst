@@ -4,9 +4,10 @@ Front end
 ``idn_fe`` takes descriptors from the four submission rings, validates them, sends valid
 commands to the die scheduler, keeps the tag table and writes completions to the four
 completion rings. Submodules: ``idn_fe_fetch`` (ring fetch and prefetch buffer),
-``idn_fe_disp`` with ``idn_fe_check`` (dispatch and validation), ``idn_fe_bkt`` (the
-bandwidth regulators' token buckets) and ``idn_fe_xor`` (XOR aside slots, context locks and
-the XOR engine's command port), ``idn_fe_tags`` (tag table)
+``idn_fe_disp`` with ``idn_fe_check`` (dispatch and validation), ``idn_fe_cred`` (die
+credits and the copyback credit hold), ``idn_fe_bkt`` (the bandwidth regulators' token
+buckets) and ``idn_fe_xor`` (XOR aside slots, context locks and the XOR engine's command
+port), ``idn_fe_tags`` (tag table)
 and ``idn_fe_cpl`` with ``idn_fe_cpl_store`` (completion writer and its store). Besides the
 ports of the interface chapter it takes ``ctl_i`` for the page bits of ``ADDR_FMT``.
 
@@ -47,8 +48,10 @@ completion slot and no unresolved wait), read the ``512 / AXI_DW`` words, two va
 stages, act. A turn counts descriptors consumed (issued, completed as invalid, or reported
 as a busy tag): the arbiter's grant is locked from the selection through the check and
 cancelled without a count when the descriptor waits for a die credit or a closing tag, so a
-ring whose new head finds its die queue full loses no share for the attempt. That is ``BPD + 4`` cycles per descriptor (5 at 512 bits, 12 at 64 bits),
-against a command rate of the order of one per hundred cycles at the specified workloads.
+ring whose new head finds its die queue full loses no share for the attempt. That is ``BPD + 4`` cycles
+from the selection to the action and ``BPD + 5`` from one selection to the next (6 at 512
+bits, 13 at 64 bits), against a command rate of the order of one per hundred cycles at the
+specified workloads.
 Since fetches are bounded by each ring's buffer space and buffers drain only through
 dispatch, the dispatch weights set the ring shares when the block is busy (measured below).
 Dispatch does not wait for a ring whose fetch is still in flight: while only some rings have
@@ -59,19 +62,27 @@ descriptors.
 Stage 1 checks every rule of the descriptor section: opcode defined, tag below ``NUM_TAGS``
 (a tag out of range is a field out of range), die below the die count, reserved bits (flags
 [3:1], plane mask [7:2], retry control [6:4], first retry entry [7:4]), a plane mask naming
-only existing planes and not zero for read, program, erase, raw read and raw program; for
-read, program and raw operations ``t`` in ``T_MIN..T_MAX``, a sector mask not zero and inside
-the selected planes and ``SPP``, the page inside ``ADDR_FMT.PB`` page bits, every segment up
-to the first zero length at most 64 units; byte 15 by the XOR control rules (zero on erase,
-reset, read status, raw read and raw program; on a read, a program and an XOR read-out no
+only existing planes and not zero for read, program, erase, raw read, raw program and
+copyback; for read, program, raw operations and copyback ``t`` in ``T_MIN..T_MAX``, a sector
+mask not zero and inside the selected planes and ``SPP``, the page inside ``ADDR_FMT.PB``
+page bits; for read, program and raw operations every segment up to the first zero length at
+most 64 units; byte 15 by the XOR control rules (zero on erase, reset, read status, raw
+read, raw program and copyback; on a read, a program and an XOR read-out no
 reserved bit, no ``xop`` 3, a context below the block's ``XCTX`` contexts when the byte is
 not zero or the opcode is the read-out, ``clear`` only with an accumulate and not on a parity
 program, neither ``xop`` nor ``clear`` on a read-out); an XOR read-out gets the plane and
 sector checks of a read and its scatter list check, not the die, ``t`` or page checks.
-Accumulate-only reads and parity programs get no scatter list checks. Raw operations get the
+Accumulate-only reads and parity programs get no scatter list checks. A copyback (opcode 12)
+gets the source checks of a read, no scatter list check, and the destination checks of the
+descriptor section on ``idn_cb_dst_t`` (bytes 16..23): destination die below the die count,
+destination ``t`` in ``T_MIN..T_MAX``, destination page inside the page bits, bytes 17 and
+23 zero, and bytes 24..63 zero; source and destination are not compared. Its command has
+kind ``IDN_NOP_COPYBACK`` and the destination in ``dst_die``, ``dst_block``, ``dst_page`` and
+``dst_t`` (zero for every other kind). Raw operations get the
 ``t`` and sector checks too: their sector stride ``A(t)`` rounded to 64 bytes depends on
 ``t``. It also counts the selected sectors and the scatter list length (64-byte units). Stage
-2 compares the list length with ``sectors * stride`` (``S`` for ECC operations).
+2 compares the list length with ``sectors * stride`` (``S`` for ECC operations); it passes
+every command without a list (accumulate-only read, parity program, copyback).
 
 Action, in this order:
 
@@ -85,13 +96,72 @@ Action, in this order:
    that completion's write response.
 4. Valid, its regulator bucket below zero (next section): the ring waits with its head in
    the buffer until the bucket's eligible flag is set again; other rings go on.
-5. Valid, no credit for its die: the ring waits with its head in the buffer until the die
-   has a credit again; other rings go on (head-of-line per ring).
-6. Valid: one credit taken, the command's bucket charged, ``cmd_o`` pulses, the tag table
-   entry is written, consumed.
+5. Valid, the credits it needs not there (one of its die; a copyback one of its source and
+   one of its destination die, or two of the die when they are one; under the credit hold,
+   below, only credits beyond the holder's need): the ring waits with its head in the buffer
+   until they are; other rings go on (head-of-line per ring).
+6. Valid: its credits taken (a copyback's both in this cycle), the command's bucket
+   charged, ``cmd_o`` pulses, the tag table entry is written, consumed.
 
-Per die an ``idn_credit_cnt`` starts at ``DIE_Q_DEPTH`` and gets one credit per
-``cmd_credit_i`` pulse.
+The credit decision is registered in the first cycle of ``S_ACT`` from registered per-die
+flags and used in the action cycle: no credit is taken in between (takes happen only in an
+action or in ``S_IDLE``), so it can only miss the returns of one cycle, and it adds no logic
+to the action's path.
+
+Die credits and the copyback credit hold
+----------------------------------------
+
+``idn_fe_cred`` keeps per die a credit counter that starts at ``DIE_Q_DEPTH`` and gets one
+credit per ``cmd_credit_i`` pulse. An issue takes one credit of its die, a copyback one of
+its source die and one of its destination die in the same cycle (two of the die when they
+are one), a parity program leaving its aside slot one of its die. A copyback never holds one
+credit while it waits for the other, so copybacks that wait for each other's dies cannot
+deadlock on credits. Per die four flags are registered from the next count (a credit
+returned in one cycle can be taken in the next): at least one and at least two credits, and
+at least one and two beyond the holder's need (below).
+
+*Credit hold.* One register (ring, source die, destination die). A copyback whose action
+finds its credits missing records itself when the register is empty and its ring is enabled.
+While it is recorded, the holder (the head of the recorded ring, its copyback) may take any
+credit; every other command, and every parity program leaving its aside slot, may take a
+credit of a die only if the die keeps, after the take, the credits the holder needs of it
+(one of each held die, or two of the die when source and destination are one die);
+otherwise it waits as for a missing credit (action 5). The register clears when the
+holder's ring consumes its head (the copyback dispatched, or consumed as a busy tag), when
+the holder's ring is disabled (``SQ_SIZE`` 0), or at reset. The need is computed from the
+registered hold, so in the cycle after a change of the register the non-holder flags are held
+low. A copyback that waits while another copyback holds waits as a plain descriptor and
+wakes also when the register is empty, so that its next action can record it. A holder that
+waits for its bucket (action 4) keeps the hold; the held credits then wait with it.
+
+*Bound.* Let copyback ``C`` of ring ``h`` record the hold in cycle ``t0``, with both its die
+queues full. From ``t0`` no other command takes a credit that ``C`` needs: each held die's
+count only rises towards ``C``'s need. The scheduler returns a die's credit when an entry
+leaves its queue (issued to the channel, or cut), and every entry does so within
+``LIVE_BOUND`` cycles of its insert (die scheduler chapter, Liveness); the entries of a full
+queue were inserted before ``t0``, so ``C``'s credits are all back by ``t1 <= t0 +
+LIVE_BOUND``, whatever the other rings post. From ``t1`` (flags registered in ``t1 + 1``)
+ring ``h`` requests dispatch and is served at its turn of the weighted round robin: at most
+the descriptor in progress and ``SUM(max(W_r, 1))`` descriptors of the other rings
+(``idn_wrr_arb``: the owner of the turn and the rings after it, each for its weight) come
+before it, each ``BPD + 5`` cycles from selection to selection, and up to ``XCTX`` cycles of
+parity program and read-out releases, which go before a selection. So ``cmd_o`` carries
+``C`` at most
+
+``D = 1 + (2 + SUM_{r != h} max(W_r, 1)) * (BPD + 5) + XCTX``
+
+cycles after ``t1``, when every action of another ring in between consumes its descriptor
+and ``C``'s program bucket is eligible (each action of another ring that ends in a wait,
+possible only when that ring was woken by a credit, a bucket, a tag or an XOR condition that
+another action used first, adds ``BPD + 5`` cycles; a bucket below zero adds its refill
+time). With four rings of weight 1: ``D`` = 35 cycles in datacenter (``BPD`` = 1, four XOR
+contexts), 67 in boot (``BPD`` = 8, one context). So ``C`` is dispatched within
+``LIVE_BOUND + 1 + D`` cycles of ``t0``.
+
+*After a copyback.* ``cmd_o`` carries no command in the cycle after a copyback (asserted):
+the scheduler enters the copyback's program entry then. The next action comes at least
+``BPD + 5`` cycles after it, and the parity program release, the only other source of
+``cmd_o``, is held in that cycle.
 
 XOR control (the XOR engine chapter, Integration, gives the ordering and the reasons). The
 parameter ``XCTX`` is the block's XOR contexts (``idn_xor_ctxs`` by default; 0: every XOR
@@ -137,6 +207,8 @@ A command is charged when it is dispatched (action 6):
   forms, by the same sector count);
 * program and raw program: the program bucket, selected sectors times the sector size;
 * erase: the program bucket, ``NODATA_CHARGE``;
+* copyback: the program bucket, ``NODATA_CHARGE`` (it moves no host data and takes a die's
+  program time, as an erase does);
 * reset, read ID, read status, set and get features: the read bucket, ``NODATA_CHARGE``.
 
 The largest charge is 32 KiB datacenter (two planes of 16 sectors of 1 KiB), 4 KiB boot, or
@@ -185,8 +257,11 @@ Busy bits in flops (set by dispatch, cleared by the completion writer) with a bu
 tag: meta data (ring, completion class, interrupt flag) for the completion writer, and the
 scatter list with the sector mask (``idn_sgl_t``, 416 bits) for the DMA. The lookup port is
 always ready and answers in order two cycles after the request (RAM read and an output
-register), with no back-pressure. Abort by tag needs nothing here: an aborted command keeps
-its tag until its completion from the recovery engine has been written.
+register), with no back-pressure. A copyback's meta word records completion class program (it
+counts in ``CMD_COUNT`` programs, an invalid copyback too); its scatter list word is written
+as for any command (bytes 16..63 hold the destination and zeros) and is never read. Abort by
+tag needs nothing here: an aborted command keeps its tag until its completion from the
+recovery engine has been written.
 
 Completion writer
 -----------------
@@ -228,7 +303,13 @@ of landed descriptors; credits only taken when available and never above ``DIE_Q
 a tag taken only when free, freed only when busy, scatter list and meta reads only for busy
 tags; invalid completions only into free slots; a store pop only of an available head and
 never together with a read by tag; no completion written to a full ring; write responses
-only for busy in-flight slots; one-hot grants; a bucket charged only while eligible, its
+only for busy in-flight slots; one-hot grants; per die never more credits taken than
+available (``idn_fe_cred``); a copyback's issue taking one credit of each of its dies, or two
+of its one die, in one cycle; while the hold is recorded, every take other than the holder's
+leaving each die the credits the holder needs; the hold recorded only while empty and with
+its ring enabled, stable until it clears, acted on only with the holder's copyback and
+cleared by its issue; no command in the cycle after a copyback and no parity program release
+then; the destination fields zero on every other kind; a bucket charged only while eligible, its
 level never above the burst limit it was computed with and never below minus one largest
 charge; a dispatch charge registered before the check result.
 
@@ -250,6 +331,13 @@ accumulate of its ring and context finished, no accumulate registered while a wa
 context released or posted before it on its ring has not read the context); each ends with
 every descriptor resolved, every tag free, heads at the tails and completion events matching
 the completions read.
+
+No test of this bench dispatches a copyback in this version. Its reference rules still
+treat opcode 12 as undefined (its completion class as a program); the opcode-12 descriptors
+its generator makes have a zero destination ``t`` or scatter segments in bytes 24..63, so
+they are invalid under the copyback rules too and those tests pass unchanged. Validation,
+both credits, the credit hold and its bound are for ``fe_cb_{dc,boot}`` (copyback chapter,
+Verification), which do not exist yet.
 
 Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
 backlogged, fast scheduler): 532, 268, 134 and 66 of 1,000 commands in both configurations
