@@ -131,7 +131,8 @@ holder's ring consumes its head (the copyback dispatched, or consumed as a busy 
 the holder's ring is disabled (``SQ_SIZE`` 0), or at reset. The need is computed from the
 registered hold, so in the cycle after a change of the register the non-holder flags are held
 low. A copyback that waits while another copyback holds waits as a plain descriptor and
-wakes also when the register is empty, so that its next action can record it. A holder that
+wakes also when the register is empty (its ring enabled), so that its next action can
+record it. A holder that
 waits for its bucket (action 4) keeps the hold; the held credits then wait with it.
 
 *Bound.* Let copyback ``C`` of ring ``h`` record the hold in cycle ``t0``, with both its die

@@ -146,7 +146,8 @@ module idn_fe_cred #(
   endfunction
 
   // A copyback that waits while another one holds wakes also when the hold is empty, so
-  // that it can record it.
+  // that it can record it; not on a disabled ring, which does not record (its copyback
+  // would otherwise be selected again at once, and keep the grant from the other rings).
   always_comb begin
     for (int unsigned r = 0; r < NSQ; r++) begin
       wake_o[r] = need_met(
@@ -159,7 +160,7 @@ module idn_fe_cred #(
         a2_q,
         f1,
         f2
-      ) || (blk_cb_i[r] && !hold_q);
+      ) || (blk_cb_i[r] && !hold_q && ring_en_i[r]);
     end
   end
 
