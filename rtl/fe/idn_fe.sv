@@ -1,7 +1,8 @@
 // idn_fe: front end: ring fetch, descriptor dispatch, tag table and completion writer.
 // Function: fetches descriptors from four submission rings (idn_fe_fetch: weighted round
 //   robin, prefetch bursts), validates and dispatches them (idn_fe_disp: per-die credits,
-//   head-of-line per ring, INVALID and TAG_BUSY handling), holds the tag table
+//   a copyback's two in one cycle under a credit hold, head-of-line per ring, INVALID and
+//   TAG_BUSY handling), holds the tag table
 //   (idn_fe_tags: busy bits, meta data, scatter lists for the DMA) and writes completions
 //   to four completion rings (idn_fe_cpl). Error events of the three sources (SQ fetch,
 //   tag busy, CQ write) are merged, one per cycle, fixed priority in that order. Abort by
