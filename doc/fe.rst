@@ -94,7 +94,7 @@ Action, in this order:
 3. Invalid: the descriptor is consumed and an ``INVALID`` completion (all other fields zero)
    goes to the completion writer's slot of that ring; a tag in range is marked busy until
    that completion's write response.
-4. Valid, its regulator bucket below zero (next section): the ring waits with its head in
+4. Valid, its regulator bucket below zero (Bandwidth regulators, below): the ring waits with its head in
    the buffer until the bucket's eligible flag is set again; other rings go on.
 5. Valid, the credits it needs not there (one of its die; a copyback one of its source and
    one of its destination die, or two of the die when they are one; under the credit hold,
@@ -107,6 +107,27 @@ The credit decision is registered in the first cycle of ``S_ACT`` from registere
 flags and used in the action cycle: no credit is taken in between (takes happen only in an
 action or in ``S_IDLE``), so it can only miss the returns of one cycle, and it adds no logic
 to the action's path.
+
+XOR control (the XOR engine chapter, Integration, gives the ordering and the reasons). The
+parameter ``XCTX`` is the block's XOR contexts (``idn_xor_ctxs`` by default; 0: every XOR
+operation is invalid); with ``XPRG`` off a program with a non-zero XOR control byte is
+invalid, with ``XRO`` off an XOR read-out is (the top level of this version builds ``XPRG``
+off and ``XRO`` on). Between actions 4 and 5:
+
+* an accumulate (read with ``xop`` 1 or 2, program with ``xop`` 1) whose context is locked, or
+  with ``clear`` whose context count (``xst_i[c].cnt_zero``) is not zero, makes its ring wait
+  like a die credit wait until the condition clears;
+* a parity program or XOR read-out whose context is locked makes its ring wait; otherwise it
+  is consumed into its context's aside slot (tag table entry written, bucket charged, no
+  die credit taken) and the context is locked;
+* an accumulate that issues first presents ``IDN_XOR_ACC`` on ``xcmd_o`` (state ``S_XACC``)
+  and issues in the cycle the engine takes it.
+
+In ``S_IDLE`` an aside slot whose context count is zero leaves before any ring is selected
+(lowest context first): a parity program to ``cmd_o`` with a die credit, a read-out into the
+``xro_o`` request register. A reader's read request (``xrd``) goes to ``xcmd_o`` as
+``IDN_XOR_READOUT`` (a presented command stays until taken) and unlocks the context when the
+engine takes it. The XOR control is stored with the scatter list (``idn_sgl_t.xctl``).
 
 Die credits and the copyback credit hold
 ----------------------------------------
@@ -132,12 +153,13 @@ the holder's ring is disabled (``SQ_SIZE`` 0), or at reset. The need is computed
 registered hold, so in the cycle after a change of the register the non-holder flags are held
 low. A copyback that waits while another copyback holds waits as a plain descriptor and
 wakes also when the register is empty (its ring enabled), so that its next action can
-record it. A holder that
-waits for its bucket (action 4) keeps the hold; the held credits then wait with it.
+record it. A holder that waits for its bucket (action 4) keeps the hold; the held credits
+then wait with it.
 
 *Bound.* Let copyback ``C`` of ring ``h`` record the hold in cycle ``t0``, with both its die
-queues full. From ``t0`` no other command takes a credit that ``C`` needs: each held die's
-count only rises towards ``C``'s need. The scheduler returns a die's credit when an entry
+queues full. From ``t0`` no other command takes a credit that ``C`` needs: a take by another
+command leaves each held die at least ``C``'s need of it, so a held die that has reached
+that need keeps it. The scheduler returns a die's credit when an entry
 leaves its queue (issued to the channel, or cut), and every entry does so within
 ``LIVE_BOUND`` cycles of its insert (die scheduler chapter, Liveness); the entries of a full
 queue were inserted before ``t0``, so ``C``'s credits are all back by ``t1 <= t0 +
@@ -163,27 +185,6 @@ contexts), 67 in boot (``BPD`` = 8, one context). So ``C`` is dispatched within
 the scheduler enters the copyback's program entry then. The next action comes at least
 ``BPD + 5`` cycles after it, and the parity program release, the only other source of
 ``cmd_o``, is held in that cycle.
-
-XOR control (the XOR engine chapter, Integration, gives the ordering and the reasons). The
-parameter ``XCTX`` is the block's XOR contexts (``idn_xor_ctxs`` by default; 0: every XOR
-operation is invalid); with ``XPRG`` off a program with a non-zero XOR control byte is
-invalid, with ``XRO`` off an XOR read-out is (the top level of this version builds ``XPRG``
-off and ``XRO`` on). Between actions 4 and 5:
-
-* an accumulate (read with ``xop`` 1 or 2, program with ``xop`` 1) whose context is locked, or
-  with ``clear`` whose context count (``xst_i[c].cnt_zero``) is not zero, makes its ring wait
-  like a die credit wait until the condition clears;
-* a parity program or XOR read-out whose context is locked makes its ring wait; otherwise it
-  is consumed into its context's aside slot (tag table entry written, bucket charged, no
-  die credit taken) and the context is locked;
-* an accumulate that issues first presents ``IDN_XOR_ACC`` on ``xcmd_o`` (state ``S_XACC``)
-  and issues in the cycle the engine takes it.
-
-In ``S_IDLE`` an aside slot whose context count is zero leaves before any ring is selected
-(lowest context first): a parity program to ``cmd_o`` with a die credit, a read-out into the
-``xro_o`` request register. A reader's read request (``xrd``) goes to ``xcmd_o`` as
-``IDN_XOR_READOUT`` (a presented command stays until taken) and unlocks the context when the
-engine takes it. The XOR control is stored with the scatter list (``idn_sgl_t.xctl``).
 
 Bandwidth regulators
 --------------------
