@@ -94,8 +94,9 @@ Action, in this order:
 3. Invalid: the descriptor is consumed and an ``INVALID`` completion (all other fields zero)
    goes to the completion writer's slot of that ring; a tag in range is marked busy until
    that completion's write response.
-4. Valid, its regulator bucket below zero (Bandwidth regulators, below): the ring waits with its head in
-   the buffer until the bucket's eligible flag is set again; other rings go on.
+4. Valid, its regulator bucket below zero (Bandwidth regulators, below): the ring waits
+   with its head in the buffer until the bucket's eligible flag is set again; other rings
+   go on.
 5. Valid, the credits it needs not there (one of its die; a copyback one of its source and
    one of its destination die, or two of the die when they are one; under the credit hold,
    below, only credits beyond the holder's need): the ring waits with its head in the buffer
