@@ -48,10 +48,10 @@ completion slot and no unresolved wait), read the ``512 / AXI_DW`` words, two va
 stages, act. A turn counts descriptors consumed (issued, completed as invalid, or reported
 as a busy tag): the arbiter's grant is locked from the selection through the check and
 cancelled without a count when the descriptor waits for a die credit or a closing tag, so a
-ring whose new head finds its die queue full loses no share for the attempt. That is ``BPD + 4`` cycles
-from the selection to the action and ``BPD + 5`` from one selection to the next (6 at 512
-bits, 13 at 64 bits), against a command rate of the order of one per hundred cycles at the
-specified workloads.
+ring whose new head finds its die queue full loses no share for the attempt. That is
+``BPD + 4`` cycles from the selection to the action and ``BPD + 5`` from one selection to
+the next (6 at 512 bits, 13 at 64 bits), against a command rate of the order of one per
+hundred cycles at the specified workloads.
 Since fetches are bounded by each ring's buffer space and buffers drain only through
 dispatch, the dispatch weights set the ring shares when the block is busy (measured below).
 Dispatch does not wait for a ring whose fetch is still in flight: while only some rings have
