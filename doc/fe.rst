@@ -343,8 +343,9 @@ both credits, the credit hold and its bound are for ``fe_cb_{dc,boot}`` (copybac
 Verification), which do not exist yet.
 
 Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
-backlogged, fast scheduler): 532, 268, 134 and 66 of 1,000 commands in both configurations
-(weight shares 533, 267, 133, 67); the test accepts 25 % deviation per ring.
+backlogged, fast scheduler): 534, 268, 132 and 66 of 1,000 commands (datacenter) and 532,
+268, 134 and 66 (boot) (weight shares 533, 267, 133, 67); the test accepts 25 % deviation
+per ring.
 
 Regulator tests. ``tb_idn_fe_bkt`` compares the level and the eligible flag of one bucket
 every cycle with a cycle model written from the formulas above (``fe_bkt_sat``: saturation
@@ -360,17 +361,17 @@ ring dispatches in ring order; rings 0 and 3 dispatch at least four times ring 1
 ring 1 holds at most ``PREFETCH`` fetched descriptors and reaches ``PREFETCH``; ring 1's
 bucket disabled mid-run at least doubles its rate; enabled again at twice the rate, the
 bound holds with the new rate. Measured (``fe_reg_dc``, ``fe_reg_boot``): ring 1 read
-bucket 637,952 bytes against a rate times window of 645,000 (datacenter, 32.25 bytes per
-cycle) and 44,544 against 45,000 (boot, 2.25); ring 2 program bucket 328,704 against
+bucket 644,096 bytes against a rate times window of 645,000 (datacenter, 32.25 bytes per
+cycle) and 45,568 against 45,000 (boot, 2.25); ring 2 program bucket 336,896 against
 325,000 (datacenter, burst 8 KiB) and 24,576 against 25,000 (boot); commands in the window
-1,510 / 125 / 84 / 1,509 (datacenter) and 686 / 60 / 52 / 686 (boot) for rings 0 to 3.
+1,496 / 120 / 112 / 1,497 (datacenter) and 695 / 63 / 33 / 695 (boot) for rings 0 to 3.
 
 At the top level (``top_regulator_dc``, 100,000-cycle window, rings 1 and 2 at 2 bytes per
 cycle with a 32 KiB burst, one-plane commands of 16 KiB): with the regulators off the rings
-moved 524,288 / 557,056 / 524,288 / 819,200 bytes; with them on 1,032,192 / 196,608 /
+moved 524,288 / 573,440 / 491,520 / 819,200 bytes; with them on 1,081,344 / 196,608 /
 196,608 / 819,200 (rate times window plus burst 232,768 for rings 1 and 2; ring 3, under its
 limit, 0.00 % apart). ``top_regulator_boot`` (40,000 cycles, a quarter byte per cycle, 4 KiB
-burst, 2 KiB commands): off 43,008 / 34,816 / 38,912 / 20,480, on 88,064 / 10,240 / 10,240
+burst, 2 KiB commands): off 75,776 / 73,728 / 8,192 / 20,480, on 90,112 / 10,240 / 10,240
 / 20,480 (bound 14,096 for rings 1 and 2; ring 3 0.00 % apart). Ring 3 posts at a fixed
 interval, so one command is 2 % (datacenter) or 10 % (boot) of its window: the 2 % check
 resolves one command.
