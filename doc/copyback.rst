@@ -126,7 +126,7 @@ Entry states of the two entries:
 ==============  ===========================================================================
 Entry           States
 ==============  ===========================================================================
-read entry      ``QUEUED`` -> (copyback granted) ``RESV`` -> ``READY`` -> ``PRES`` ->
+read entry      ``QUEUED`` -> (copyback granted) ``READY`` -> ``PRES`` ->
                 ``ISSUED`` -> free on ``OP_DONE`` or ``TIMEOUT``; re-issued on its chain
                 after a channel reset that cut it before its ``DATA_DONE``; ``CUT`` when
                 the copyback is aborted before its grant
@@ -165,20 +165,28 @@ Reservation
 ~~~~~~~~~~~
 
 The copyback reserves one chain of ``popcount(sect_mask)`` slots, plane 0's sectors first,
-as a program: ``idn_res_req_t.prog = 1``, counted against the program quota, from the
-program order FIFO in command order with the other programs (a program or copyback fetched
-before it is granted before it, one fetched after it after it). The FIFO entry of a copyback
-names its tag, its source die (the read entry) and its destination die (the program entry).
-Its head may reserve when neither entry reaches (reach matrix) a read without slots (a
-head whose copyback was aborted is cut at its turn instead); the head's flags are read from
-both dies. Reads do not reserve for it: the
+as a program: ``idn_res_req_t.prog = 1``, counted against the program quota, as a program
+of its destination die: that die offers it as its oldest queued program, so it is granted in
+command order with that die's programs (a program of the die posted before it is granted
+before it, one posted after it after it), and across the dies by the program choice (die
+scheduler chapter, Reservations). Correction: an earlier form of this section reserved
+copybacks from a program order FIFO of all dies; the scheduler had already replaced that
+FIFO by the per-die program choice, so the program entry names its read entry (source die
+and entry index) instead of a FIFO entry naming both dies. Its head may reserve when its
+program entry reaches (reach matrix) no read without slots and its read entry reaches
+neither a read nor a program without slots (a head whose copyback was aborted is cut at its
+turn instead); the head's flags are read from both dies. Correction: the read entry's
+condition also excludes programs without slots, since a read entry depending on a queued
+program of its source die (same block) would otherwise hold quota from its grant while that
+program waits for quota (Liveness). Reads do not reserve for it: the
 read entry is skipped by the read class (a die's oldest eligible read, the read head and
 the channel share never offer it, and it does not count among the die's reads reserved
 ahead), and a die that waits for "the oldest eligible read being reserved" (dispatch rule 5)
 never waits for a copyback read.
 
 The grant's response acts on both entries in one cycle: the done pulse names the source
-die as for a read (the read entry takes the head slot and goes to ``RESV``) and the
+die as for a read (the read entry takes the head slot and goes to ``READY``: it has no
+``RESV`` of its own, the copyback's outstanding request being its program entry's) and the
 destination die by a second compare (the program entry takes the head slot and goes to
 ``CB_WAIT``). The head slot is also written into a tag-indexed RAM (``NUM_TAGS`` words of
 ``IDN_SLOT_W`` bits, written at the grant), read by the retry sequence (below).
@@ -211,7 +219,11 @@ program entry in ``CB_WAIT`` goes to ``FETCH`` with a pending fetch flag. A pend
 copyback fetch is sent through the fetch port (``idn_prog_fetch_t`` with ``reenc = 1``,
 and ``discard = !ok``; die, block, page and ``t`` of the destination, the tag's head slot,
 the sector mask) by the fetch sender, which alternates between its queue of granted programs
-and the pending copyback fetches (oldest first) when both wait. The DMA answers with
+and the pending copyback fetches when both wait. The pending copyback fetches leave each
+die oldest first, the dies round-robin (correction: not oldest first across the dies, which
+would need an age order across the dies' entries; each die offers its oldest from an offer
+register, so the choice across the dies starts from registers). The outcome is registered
+at the port and acts on the entries one cycle later. The DMA answers with
 ``prog_ready``: without ``err`` the entry is ``READY`` (data encoded); with ``err`` it is
 ``CUT`` (discarded, or the re-encode was aborted: the DMA has freed the chain). The ``CUT``
 event goes to the recovery engine and the die credit is returned when it is taken, as for
@@ -554,7 +566,8 @@ to ``B`` block ``Y``, then ``B`` block ``Y`` to ``A`` block ``X``) run in comman
 
 *No deadlock against the program quota.* The copyback's read holds program-quota slots
 before its program has data. It is granted, like a program, only when neither entry reaches
-a read without slots, so from its grant on everything it waits for is down the list:
+a read without slots and its read entry reaches no program without slots, so from its grant
+on everything it waits for is down the list:
 
 * the read waits for its die (bounded: reads first, operation times, the suspend limits; a
   copyback read triggers no suspend) and its channel;
@@ -567,8 +580,8 @@ a read without slots, so from its grant on everything it waits for is down the l
 * the program waits for its die and channel, as a program holding quota does.
 
 So its quota drains (slot by slot during its data input, or at once by the discard) in
-bounded time whatever else holds quota. Programs and copybacks reserve in one command order
-and a head that may not reserve blocks only the program class, never a read reservation,
+bounded time whatever else holds quota. Programs and copybacks reserve in each die's command
+order and a head that may not reserve blocks only the program class, never a read reservation,
 which the quota limit keeps room for (``BUF_SECTORS - MAX_RD``). A retry sequence of a host
 read that holds a die while copyback programs for that die wait with their slots does not
 wait for those slots: copyback slots are program-class slots, within the quota, and the
@@ -685,5 +698,14 @@ descrambled with the destination's seed).
 Built in this version
 ---------------------
 
-This chapter only. The front end completes opcode 12 as ``INVALID`` (an undefined opcode);
-no unit acts on a copyback; none of the tests above exists yet.
+The die scheduler (``idn_sched``): the sections Die scheduler and Liveness above, with the
+corrections marked there (reservation in the destination die's program order, the read
+entry's condition on programs without slots, the read entry's state at the grant, the order
+of pending copyback fetches across the dies), the ``CB_BOUND`` parameter and the assertions
+of What the assertion checks (die scheduler chapter, Copyback and Assertions). In the top
+its outcome input is tied off (``cb_valid_i`` low) until the recovery engine drives it. The
+scheduler bench's copyback tests are not part of this change; the scheduler's existing
+tests run with ``cb_valid_i`` low and send no copyback.
+
+The other units: the front end completes opcode 12 as ``INVALID`` (an undefined opcode), so
+no copyback reaches the scheduler in the top; none of the other tests above exists yet.

@@ -3,7 +3,7 @@ Die scheduler
 
 ``idn_sched`` takes validated commands from the front end (credited per die), keeps them per
 die, and hands NAND operations to the channel sequencers. Files: ``idn_sched`` (top, command
-store, retry lookup, program fetch), ``idn_sched_die`` (one per die: the entries and their
+store, copyback insert and head RAM, retry lookup, program and copyback fetches), ``idn_sched_die`` (one per die: the entries and their
 updates, credits, CUT events), inside it ``idn_sched_cam`` (block CAM, dependency, age and
 merge matrices), ``idn_sched_sel`` (entry classification, reservation choice, candidate
 selection), ``idn_sched_dst`` (die state: active program or erase, suspend, cache follower,
@@ -97,8 +97,11 @@ data in ``CB_WAIT``. The argument above extends to it by these rules:
   the read is issued under the die's ordinary rules; on the same channel the program entry
   never takes the output register, the builder or the sequencer's pending register; across
   channels the read depends only on its own die and channel.
-* The copyback reserves its chain in the program class, in command order with the programs,
-  against the quota, and only when neither entry reaches a read without slots. From its
+* The copyback reserves its chain in the program class, as the destination die's program in
+  that die's command order, against the quota, and only when its program entry reaches no
+  read without slots and its read entry reaches neither a read nor a program without slots
+  (a program without slots on the source die would wait for quota the copyback then holds:
+  with the quota full of such copybacks, none would drain). From its
   grant on it waits only further down the list: the source die and channel (a copyback read
   triggers no suspend), the retry sequence, whose re-reads of a copyback run on its own
   chain and reserve nothing, units that never wait for a reservation (the recovery engine's
@@ -494,6 +497,73 @@ cycle (not known to the die in that cycle, see Structure) acts on it then, in wh
 runs on like an entry that holds slots. A marked entry is offered no more. Entries holding or waiting for slots run on (the channel, codec and
 DMA see the abort too); a read owed as a cache follower always holds its slots.
 
+Copyback
+--------
+
+A command of kind ``COPYBACK`` (copyback chapter) is entered as two entries of its tag, both
+with the ``cb`` flag: in the acceptance cycle a *read entry* on the source die (kind read,
+the source block, page, plane mask and ``t``), and in the next cycle, in which the front
+end presents no command (asserted), a *program entry* on the destination die (kind program,
+the destination block, page and ``t``; ``idn_sched`` registers the command and moves its
+destination into those fields). The program entry also stores its read entry's die and
+entry index (``sdie``, ``sent``; the source die's free entry of the acceptance cycle). The
+command store keeps the source and a copyback flag; a tag-indexed head RAM (``NUM_TAGS``
+words of ``IDN_SLOT_W`` bits, written at the copyback's grant) is read with the same address
+and enable as the command store, so the retry request port completes a copyback's retry
+request with its flag and chain head.
+
+*Block CAM.* Both entries are compared with their die's entries at their insert as any
+entry; the program entry's compare excludes the entry of its own tag (its read entry, when
+source and destination are one die), and neither entry has merge bits.
+
+*Entry states.* Read entry: ``QUEUED`` -> ``READY`` at the grant's done pulse (the chain
+head; there is no ``RESV`` of its own: the copyback's outstanding request is its program
+entry's ``RESV``) -> ``PRES`` -> ``ISSUED`` -> free on ``OP_DONE`` or ``TIMEOUT``, ready
+again after a channel reset that cut it before its ``DATA_DONE``, or ``CUT`` at the
+copyback's turn when aborted before the grant. Program entry: ``QUEUED`` -> ``RESV`` (taken
+at its turn) -> ``CB_WAIT`` at the done pulse -> ``FETCH`` (with the pending fetch flag
+``cbf`` and the outcome ``cbok``) on the recovery engine's outcome -> ``READY`` or ``CUT``
+on ``prog_ready`` -> as a program.
+
+*Reservation.* The copyback is a program of its destination die: that die offers it as its
+oldest queued program (``ent_prog_old_o``) with its read entry's die and index
+(``prog_old_sdie_o``, ``prog_old_sent_o``), and the source die flags its read entries that
+may be reserved (``ent_cbr_ok_o``: queued, and aborted or reaching neither a read nor a
+program without slots). The program head keeps the read entry's die and index and is live
+only while that flag holds, so the flags of both dies gate the head; the program choice of
+the reservation unit (ranks, the last die's preference, the fair turn) is unchanged. At
+the response the done pulse goes to the destination die (``prog_done``: the program entry to
+``CB_WAIT``) and, by a compare of the source die, to the source die with the read entry's
+index (``cbr_done``: ``READY`` with the head), and the head is written to the head RAM
+instead of the fetch queue. An aborted copyback head is cut at its turn: the program take
+with its drop flag to the destination die and ``cbr_cut`` (registered in the source die,
+acting in the next cycle like the take) to the source die. The read class never takes a
+copyback read: it is not among the die's queued reads (``rd_queued``), not counted among the
+reads reserved ahead and never waited for by dispatch rule 5.
+
+*Read.* The read entry is dispatched as a read, reads first, and may be a cache read
+leader or follower. It does not trigger a suspend, is not run while the die's program or
+erase is suspended, and does not hold a suspended die from its ``RESUME``. A retry sequence
+waits for it like for any read that holds slots. It counts in its channel's share only while
+issued without ``DATA_DONE``. Its own ``TIMEOUT`` before ``DATA_DONE`` sends no chain
+release: the chain is program class and is freed by the discard fetch.
+
+*Retry.* A retry request of a copyback tag carries the flag and the head from the head RAM:
+the sequence takes the head as already reserved (no ``RT_RES``), re-reads the whole mask of
+the request on that chain with ``retry = 1``, and sends no chain release on a timeout of the
+re-read or of its set features.
+
+*Outcome and fetch.* ``cb_i`` is registered and then compared with every entry of every die
+(one program entry in ``CB_WAIT`` matches, asserted): it goes to ``FETCH`` with ``cbf`` set.
+Each die offers its oldest entry with ``cbf`` from an offer register (index; the fields are
+read from the entry, which does not change while in ``FETCH``); a round-robin over the dies
+loads one offer into the copyback fetch register, and its take, registered in the die,
+clears ``cbf`` in the next cycle (the die offers none in that cycle). The fetch sender
+completes from the command store (tag, raw, sector mask) either the head of the granted
+programs' fetch queue or the copyback fetch register, in turn when both wait. A copyback's
+``idn_prog_fetch_t`` has the destination die, block, page and ``t``, the chain head,
+``reenc = 1`` and ``discard = !ok``. ``prog_ready`` then acts as on any fetch.
+
 Assertions
 ----------
 
@@ -521,7 +591,15 @@ pending or in reset, an offered entry is ready, cache only with a follower that 
 a die owing a follower offers only that kind, the in-flight bound of what is offered, a read
 reservation names an eligible queued read with at most two reads reserved ahead, a program
 allowed to reserve reaches no read without slots; the liveness bound per entry (see
-Liveness).
+Liveness). Copyback: ``cb_ready_o`` high; no command in the cycle after a copyback; every
+outcome finds its program entry in ``CB_WAIT`` (one-hot); a program entry enters ``CB_WAIT``
+only from its copyback's done pulse and in ``RESV``; no candidate entry, merged pair or
+cache follower in ``CB_WAIT``; the read class never offers a copyback read, a suspended die
+never runs one; a read entry is cut or made ready only while queued, cut only when aborted,
+and the reservation unit takes a copyback head only with its read entry's flag; no chain
+release of a copyback (die and retry sequence); the retry sequence of a copyback never
+reserves; the copyback fetch offer is taken only when offered and names an entry with its
+fetch pending; the DMA answers only a fetch sent; ``CB_BOUND`` (see Liveness).
 
 Formal proof
 ------------

@@ -35,6 +35,7 @@ module idn_sched_rtq_props
     input logic                 retry_valid_i,
     input logic                 ram_gnt_i,
     input idn_cmd_t             ram_data_i,
+    input idn_slot_t            ram_head_i,
     input logic           [7:0] rt_ready_i
 );
 
@@ -89,6 +90,7 @@ module idn_sched_rtq_props
       .ram_tag_o    (ram_tag),
       .ram_gnt_i    (ram_gnt_i),
       .ram_data_i   (ram_data_i),
+      .ram_head_i   (ram_head_i),
       .rt_valid_o   (rt_valid),
       .rt_ready_i   (rt_ready),
       .rt_o         (rt)

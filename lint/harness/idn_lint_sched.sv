@@ -34,6 +34,8 @@ module idn_lint_sched (
     idn_pkg::idn_tag_t                    prog_ready_tag;
     logic                                 prog_ready_valid;
     logic                                 prog_ready_err;
+    idn_pkg::idn_cb_done_t                cb;
+    logic                                 cb_valid;
     idn_pkg::idn_ctl_t                    ctl;
     logic                                 abort_valid;
     idn_pkg::idn_tag_t                    abort_tag;
@@ -70,6 +72,7 @@ module idn_lint_sched (
   logic                                      res_rel_valid;
   idn_pkg::idn_prog_fetch_t                  prog_fetch;
   logic                                      prog_fetch_valid;
+  logic                                      cb_ready;
 
   idn_sched #(
       .CFG(CFG)
@@ -109,6 +112,9 @@ module idn_lint_sched (
       .prog_ready_tag_i  (s.prog_ready_tag),
       .prog_ready_valid_i(s.prog_ready_valid),
       .prog_ready_err_i  (s.prog_ready_err),
+      .cb_i              (s.cb),
+      .cb_valid_i        (s.cb_valid),
+      .cb_ready_o        (cb_ready),
       .ctl_i             (s.ctl),
       .abort_valid_i     (s.abort_valid),
       .abort_tag_i       (s.abort_tag)
@@ -120,7 +126,7 @@ module idn_lint_sched (
     end else begin
       out_o <= ^{cmd_credit, op, op_valid, rec_ev, rec_ev_valid, retry_ready, res_req,
                  res_req_valid, res_rsp_ready, prog_fetch, prog_fetch_valid, res_rel,
-                 res_rel_valid};
+                 res_rel_valid, cb_ready};
     end
   end
 

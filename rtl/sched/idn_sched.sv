@@ -6,6 +6,11 @@
 //   building (idn_sched_bld), the channel share of read reservations (idn_sched_share) and
 //   the event path to the recovery engine (idn_sched_evq).
 //   The command store read port serves the builder, then program fetches, then retries.
+//   A copyback (kind COPYBACK) is entered as a read entry on its source die in the cycle it
+//   is accepted and as a program entry on its destination die in the next; its grant's
+//   chain head is kept in a tag-indexed head RAM (read with the command store) for its
+//   retries; its outcome (cb_i) makes its program entry's re-encode or discard fetch, which
+//   the fetch sender alternates with the fetches of granted programs.
 // Latency: a command is eligible the cycle after acceptance; a ready operation reaches its
 //   channel 4 to 5 cycles after its die is chosen; events reach rec_ev_o 2 cycles after the
 //   pulse. Timeout and reset-done pulses act on the die state in the next cycle, and so do
@@ -16,7 +21,8 @@
 //   rec_ev_o, retry_i, res_req_o, res_rsp_i, res_rel_o and prog_fetch_o valid/ready;
 //   op_ev_i, prog_ready_* (err: the fetch failed or was aborted, the DMA freed the chain),
 //   abort_* pulses; buf_free_i and buf_prog_room_i levels from the buffer manager; land_i
-//   one pulse per sector a channel landed (its decode job taken).
+//   one pulse per sector a channel landed (its decode job taken); cb_i valid/ready with
+//   cb_ready_o constant high (registered, acts on the entries one cycle later).
 module idn_sched
   import idn_pkg::*;
   import idn_sched_pkg::*;
@@ -24,6 +30,9 @@ module idn_sched
     parameter idn_cfg_t CFG = IDN_CFG_DATACENTER,
     // Liveness check (simulation): cycles a queue entry may wait while its channel is healthy
     parameter int unsigned LIVE_BOUND = 1000000,
+    // Liveness check (simulation): cycles a copyback's program entry may wait for its read's
+    // outcome while its source channel is healthy (0: not checked)
+    parameter int unsigned CB_BOUND = 0,
     localparam int unsigned NUM_DIES = CFG.NUM_CH * CFG.DIES_PER_CH
 ) (
     input  logic                             clk_i,
@@ -70,6 +79,10 @@ module idn_sched
     input  idn_tag_t                         prog_ready_tag_i,
     input  logic                             prog_ready_valid_i,
     input  logic                             prog_ready_err_i,
+    // Copyback outcomes from the recovery engine
+    input  idn_cb_done_t                     cb_i,
+    input  logic                             cb_valid_i,
+    output logic                             cb_ready_o,
     // Control
     input  idn_ctl_t                         ctl_i,
     input  logic                             abort_valid_i,
@@ -104,9 +117,12 @@ module idn_sched
 
   // A stored command: the fields its readers use (the builder: sector mask and feature
   // bytes; program fetches: raw, die, block, page, sector mask, t; retries: raw, plane mask,
-  // block, page, t), the die at the width of the configuration. The tag is the address of
-  // its word; the kind and the retry policy are not read from the store.
+  // block, page, t), the die at the width of the configuration, and whether the command is
+  // a copyback (retries: a copyback's re-read runs on its own chain). A copyback's word holds
+  // its source; its destination is in its program entry. The tag is the address of its
+  // word; the kind otherwise and the retry policy are not read from the store.
   typedef struct packed {
+    logic                   cb;
     logic                   raw;
     logic [DW-1:0]          die;
     logic [1:0]             plane_mask;
@@ -135,6 +151,7 @@ module idn_sched
   end
 
   always_comb begin
+    st_wr.cb         = cmd_i.kind == IDN_NOP_COPYBACK;
     st_wr.raw        = cmd_i.raw;
     st_wr.die        = DW'(cmd_i.die);
     st_wr.plane_mask = cmd_i.plane_mask;
@@ -169,9 +186,10 @@ module idn_sched
     end
   end
 
-  // The command read, as its readers see it: kind and retry policy zero (not stored).
+  // The command read, as its readers see it: kind COPYBACK or zero, retry policy zero.
   always_comb begin
     ram_data            = '0;
+    ram_data.kind       = st_rd.cb ? IDN_NOP_COPYBACK : idn_nop_e'(0);
     ram_data.tag        = idn_tag_t'(ram_addr_q);
     ram_data.raw        = st_rd.raw;
     ram_data.die        = IDN_DIE_W'(st_rd.die);
@@ -194,11 +212,15 @@ module idn_sched
   logic [NUM_DIES-1:0] res_pri, res_defer;
   logic         [NUM_DIES-1:0][   N_ENT-1:0] ent_rd_hold;
   idn_res_rel_t [NUM_DIES-1:0]               rel;
-  logic         [NUM_DIES-1:0][      EW-1:0] ins_idx;
   logic         [NUM_DIES-1:0][IDN_SECT_W:0] res_cnt;
   idn_tag_t     [NUM_DIES-1:0][   N_ENT-1:0] ent_tag;
   logic [NUM_DIES-1:0][N_ENT-1:0] ent_prog_q, ent_prog_ok, ent_prog_ab;
-  logic [NUM_DIES-1:0][N_ENT-1:0] ent_prog_old, ent_prog_pend;
+  logic [NUM_DIES-1:0][N_ENT-1:0] ent_prog_old, ent_prog_pend, ent_cbr_ok;
+  logic [NUM_DIES-1:0] prog_old_cb, cbr_cut, cbr_done, cb_hit, cbf_valid, cbf_take;
+  logic [NUM_DIES-1:0][IDN_DIE_W-1:0] prog_old_sdie;
+  logic [NUM_DIES-1:0][EW-1:0] prog_old_sent;
+  logic [EW-1:0] cbr_cut_ent, cbr_done_ent;
+  sch_cbf_t [NUM_DIES-1:0] cbf;
   logic [NUM_DIES-1:0] prog_act;
   logic [NUM_DIES-1:0][N_ENT-1:0][IDN_SECT_W:0] ent_cnt;
   sch_cand_t [NUM_DIES-1:0] cand;
@@ -213,23 +235,123 @@ module idn_sched
     assign chan_rst_done[c] = op_ev_valid_i[c] && (op_ev_i[c].ev == IDN_EV_RESET_DONE);
   end
 
+  // Head RAM: the chain of each copyback, written at its grant and read with the command
+  // store (same address and enable), so its word arrives with the command's.
+  logic      cb_head_wr;
+  idn_tag_t  cb_head_tag;
+  idn_slot_t ram_head;
+
+  idn_ram_tp #(
+      .WIDTH(IDN_SLOT_W),
+      .DEPTH(CFG.NUM_TAGS)
+  ) u_cb_head (
+      .clk_i    (clk_i),
+      .wr_en_i  (cb_head_wr),
+      .wr_addr_i(TW'(cb_head_tag)),
+      .wr_data_i(res_head),
+      .rd_en_i  (ram_req != '0),
+      .rd_addr_i(ram_addr),
+      .rd_data_o(ram_head)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Copyback insert: the read entry on the source die in the acceptance cycle, the program
+  // entry (destination block, page and t, kind program) on the destination die in the next
+  // cycle, in which the front end presents no command (asserted). The program entry names
+  // its read entry (source die, entry index) for the reservation of the pair.
+  // ---------------------------------------------------------------------------------------
+  logic cmd_cb, cbi_v_q, ins_cb;
+  idn_cmd_t cbi_cmd_q, ins_cmd, cmd_rd;
+  logic [DW-1:0] cbi_die_q;
+  logic [EW-1:0] cbi_sent_q;
+  logic [NUM_DIES-1:0][EW-1:0] ins_idx;
+
+  assign cmd_cb = cmd_valid_i && (cmd_i.kind == IDN_NOP_COPYBACK);
+
+  always_comb begin
+    cmd_rd = cmd_i;
+    if (cmd_i.kind == IDN_NOP_COPYBACK) begin
+      cmd_rd.kind = IDN_NOP_READ;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbi_v_q    <= 1'b0;
+      cbi_die_q  <= '0;
+      cbi_sent_q <= '0;
+    end else begin
+      cbi_v_q <= cmd_cb;
+      if (cmd_cb) begin
+        cbi_die_q  <= DW'(cmd_i.dst_die);
+        cbi_sent_q <= ins_idx[DW'(cmd_i.die)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_cb) begin
+      cbi_cmd_q       <= cmd_i;
+      cbi_cmd_q.kind  <= IDN_NOP_PROGRAM;
+      cbi_cmd_q.block <= cmd_i.dst_block;
+      cbi_cmd_q.page  <= cmd_i.dst_page;
+      cbi_cmd_q.t     <= cmd_i.dst_t;
+    end
+  end
+
+  assign ins_cmd = cbi_v_q ? cbi_cmd_q : cmd_rd;
+  assign ins_cb  = cbi_v_q || cmd_cb;
+
+  // Copyback outcome, registered: it acts on the entries in the next cycle.
+  logic         cbo_v_q;
+  idn_cb_done_t cbo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbo_v_q <= 1'b0;
+      cbo_q   <= '0;
+    end else begin
+      cbo_v_q <= cb_valid_i;
+      if (cb_valid_i) begin
+        cbo_q <= cb_i;
+      end
+    end
+  end
+
+  assign cb_ready_o = 1'b1;
+
+  // Channels in reset (for the copyback wait check of the die engines' assertions).
+  logic [CFG.NUM_CH-1:0] ch_rst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ch_rst_q <= '0;
+    end else begin
+      ch_rst_q <= (ch_rst_q | chan_tmo) & ~chan_rst_done;
+    end
+  end
+
+
   for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
     localparam int unsigned CH = d / DPC;
     localparam int unsigned LD = d % DPC;
 
-    assign ins_valid[d] = cmd_valid_i && (32'(cmd_i.die) == d);
+    assign ins_valid[d] = cbi_v_q ? (32'(cbi_die_q) == d) : (cmd_valid_i && (32'(cmd_i.die) == d));
     assign ev_valid[d]  = op_ev_valid_i[CH] && (32'(op_ev_i[CH].ldie) == LD) &&
                           (op_ev_i[CH].ev != IDN_EV_RESET_DONE);
 
     idn_sched_die #(
         .CFG       (CFG),
-        .LIVE_BOUND(LIVE_BOUND)
+        .LIVE_BOUND(LIVE_BOUND),
+        .CB_BOUND  (CB_BOUND)
     ) u_die (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .ctl_i             (ctl_i),
         .ins_valid_i       (ins_valid[d]),
-        .ins_cmd_i         (cmd_i),
+        .ins_cmd_i         (ins_cmd),
+        .ins_cb_i          (ins_cb),
+        .ins_sent_i        (cbi_sent_q),
         .ins_idx_o         (ins_idx[d]),
         .credit_o          (credit[d]),
         .ent_tag_o         (ent_tag[d]),
@@ -241,6 +363,14 @@ module idn_sched
         .ent_prog_pend_o   (ent_prog_pend[d]),
         .prog_act_o        (prog_act[d]),
         .ent_rd_hold_o     (ent_rd_hold[d]),
+        .ent_cbr_ok_o      (ent_cbr_ok[d]),
+        .prog_old_cb_o     (prog_old_cb[d]),
+        .prog_old_sdie_o   (prog_old_sdie[d]),
+        .prog_old_sent_o   (prog_old_sent[d]),
+        .cbr_cut_i         (cbr_cut[d]),
+        .cbr_cut_ent_i     (cbr_cut_ent),
+        .cbr_done_i        (cbr_done[d]),
+        .cbr_done_ent_i    (cbr_done_ent),
         .prog_take_i       (prog_take[d]),
         .prog_take_ent_i   (prog_take_ent),
         .prog_done_i       (prog_done[d]),
@@ -254,6 +384,13 @@ module idn_sched
         .prog_ready_valid_i(prog_ready_valid_i),
         .prog_ready_tag_i  (prog_ready_tag_i),
         .prog_ready_err_i  (prog_ready_err_i),
+        .cb_valid_i        (cbo_v_q),
+        .cb_i              (cbo_q),
+        .cb_hit_o          (cb_hit[d]),
+        .cbf_valid_o       (cbf_valid[d]),
+        .cbf_o             (cbf[d]),
+        .cbf_take_i        (cbf_take[d]),
+        .ch_rst_i          (ch_rst_q),
         .cand_valid_o      (cand_valid[d]),
         .cand_read_o       (cand_read[d]),
         .cand_o            (cand[d]),
@@ -303,6 +440,16 @@ module idn_sched
       .ent_prog_old_i (ent_prog_old),
       .ent_prog_pend_i(ent_prog_pend),
       .prog_act_i     (prog_act),
+      .ent_cbr_ok_i   (ent_cbr_ok),
+      .prog_old_cb_i  (prog_old_cb),
+      .prog_old_sdie_i(prog_old_sdie),
+      .prog_old_sent_i(prog_old_sent),
+      .cbr_cut_o      (cbr_cut),
+      .cbr_done_o     (cbr_done),
+      .cbr_cut_ent_o  (cbr_cut_ent),
+      .cbr_done_ent_o (cbr_done_ent),
+      .cb_head_valid_o(cb_head_wr),
+      .cb_head_tag_o  (cb_head_tag),
       .rd_valid_i     (res_valid),
       .rd_cnt_i       (res_cnt),
       .rd_pri_i       (res_pri),
@@ -352,23 +499,74 @@ module idn_sched
       .pri_o     (res_pri)
   );
 
-  // A fetch is completed from the command store only when the output queue is empty, so
-  // the store data always has room the cycle it arrives.
-  assign ram_req[R_FETCH] = fetch_valid && !pf_pend_q && (pf_count == '0);
-  assign ram_tag[R_FETCH] = fetch_tag;
-  assign fetch_ready      = ram_gnt[R_FETCH];
+  // Pending copyback fetches: one die's offer at a time, round-robin, into one register
+  // (destination die, the program entry's fields); its take clears the die's pending flag.
+  logic [NUM_DIES-1:0] cbf_gnt;
+  logic [DW-1:0] cbf_gnt_idx, cbr_die_q;
+  logic cbr_v_q, cbf_load, fs_cb, fs_cb_q, cb_turn_q;
+  sch_cbf_t cbr_q;
+
+  idn_rr_arb #(
+      .N(NUM_DIES)
+  ) u_cbf_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (cbf_valid & {NUM_DIES{!cbr_v_q}}),
+      .gnt_o    (cbf_gnt),
+      .gnt_idx_o(cbf_gnt_idx),
+      .ack_i    (cbf_load),
+      .lock_i   (1'b0)
+  );
+
+  assign cbf_load         = cbf_gnt != '0;
+  assign cbf_take         = cbf_gnt;
+
+  // The fetch sender: granted programs (fetch queue) and pending copyback fetches take the
+  // command store in turn when both wait. A fetch is completed from the command store only
+  // when the output queue is empty, so the store data always has room the cycle it arrives.
+  assign fs_cb            = cbr_v_q && (!fetch_valid || cb_turn_q);
+  assign ram_req[R_FETCH] = (fetch_valid || cbr_v_q) && !pf_pend_q && (pf_count == '0);
+  assign ram_tag[R_FETCH] = fs_cb ? cbr_q.tag : fetch_tag;
+  assign fetch_ready      = ram_gnt[R_FETCH] && !fs_cb;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_pend_q <= 1'b0;
+      fs_cb_q   <= 1'b0;
+      cb_turn_q <= 1'b0;
+      cbr_v_q   <= 1'b0;
+      cbr_die_q <= '0;
     end else begin
       pf_pend_q <= ram_gnt[R_FETCH];
+      if (ram_gnt[R_FETCH]) begin
+        fs_cb_q   <= fs_cb;
+        cb_turn_q <= !fs_cb;
+      end
+      if (cbf_load) begin
+        cbr_v_q   <= 1'b1;
+        cbr_die_q <= cbf_gnt_idx;
+      end else if (ram_gnt[R_FETCH] && fs_cb) begin
+        cbr_v_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (cbf_load) begin
+      cbr_q <= cbf[cbf_gnt_idx];
+    end
+  end
+
+  // Fields of the fetch whose store word arrives: a copyback's destination and chain are
+  // captured from its register at the grant (the register may be reloaded meanwhile).
+  sch_cbf_t          pf_cb_q;
+  logic     [DW-1:0] pf_cb_die_q;
+
+  always_ff @(posedge clk_i) begin
     if (ram_gnt[R_FETCH]) begin
-      pf_head_q <= fetch_head;
+      pf_head_q   <= fetch_head;
+      pf_cb_q     <= cbr_q;
+      pf_cb_die_q <= cbr_die_q;
     end
   end
 
@@ -376,12 +574,22 @@ module idn_sched
     pf_new           = '0;
     pf_new.tag       = ram_data.tag;
     pf_new.raw       = ram_data.raw;
-    pf_new.head_slot = pf_head_q;
     pf_new.sect_mask = ram_data.sect_mask;
-    pf_new.t         = ram_data.t;
-    pf_new.die       = ram_data.die;
-    pf_new.block     = ram_data.block;
-    pf_new.page      = ram_data.page;
+    if (fs_cb_q) begin
+      pf_new.head_slot = pf_cb_q.head;
+      pf_new.t         = pf_cb_q.t;
+      pf_new.die       = IDN_DIE_W'(pf_cb_die_q);
+      pf_new.block     = pf_cb_q.block;
+      pf_new.page      = pf_cb_q.page;
+      pf_new.reenc     = 1'b1;
+      pf_new.discard   = !pf_cb_q.ok;
+    end else begin
+      pf_new.head_slot = pf_head_q;
+      pf_new.t         = ram_data.t;
+      pf_new.die       = ram_data.die;
+      pf_new.block     = ram_data.block;
+      pf_new.page      = ram_data.page;
+    end
   end
 
   idn_fifo #(
@@ -460,6 +668,7 @@ module idn_sched
       .ram_tag_o    (ram_tag[R_RETRY]),
       .ram_gnt_i    (ram_gnt[R_RETRY]),
       .ram_data_i   (ram_data),
+      .ram_head_i   (ram_head),
       .rt_valid_o   (rt_valid),
       .rt_ready_i   (rt_ready),
       .rt_o         (rt_give)
@@ -507,9 +716,28 @@ module idn_sched
   );
 
   logic unused;
-  assign unused = ^{die_idle, pf_in_ready, ins_idx};
+  assign unused = ^{die_idle, pf_in_ready, cb_hit, cb_head_tag};
 
 `ifndef SYNTHESIS
+  // Copyback: the outcome port is always ready, the front end presents no command in the
+  // cycle after a copyback (its program entry is inserted then), every outcome finds its
+  // program entry in CB_WAIT, and the fetch of a copyback names its tag.
+  a_cb_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cb_ready_o);
+  a_cb_no_cmd_after :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cbi_v_q |-> !cmd_valid_i);
+  a_cb_outcome_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cbo_v_q |-> (cb_hit != '0))
+  else
+    $error("idn_sched: copyback outcome for tag %0d finds no program entry in CB_WAIT", cbo_q.tag);
+  a_cb_fetch_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pf_pend_q && fs_cb_q |-> (ram_data.tag == pf_cb_q.tag));
+  a_cbf_load_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cbf_gnt));
+  a_cb_insert_die :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_cb |-> (32'(cmd_i.dst_die) < NUM_DIES));
   a_pf_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pf_pend_q |-> pf_in_ready);
   a_cmd_die_range :

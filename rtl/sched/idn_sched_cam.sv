@@ -9,7 +9,8 @@
 //   through the entries it waits for). An entry that leaves clears its dependency and reach
 //   columns; rows never gain bits, so eligibility (a zero row) never goes back. Every row is
 //   its own small function of the compare results. Also picks the free entry a new command
-//   takes and counts its selected sectors.
+//   takes and counts its selected sectors. A copyback's two entries (ins_cb_i) never depend
+//   on each other (same tag: the program waits for its read's data instead) and never merge.
 // Latency: the matrices of a command inserted in cycle n are visible in n+1.
 // Handshakes: none (ins_valid_i is the insert pulse of the die engine).
 module idn_sched_cam
@@ -25,6 +26,7 @@ module idn_sched_cam
     // Command insert
     input  logic                               ins_valid_i,
     input  idn_cmd_t                           ins_cmd_i,
+    input  logic                               ins_cb_i,     // an entry of a copyback
     output logic     [      EW-1:0]            ins_idx_o,    // free entry the command takes
     output logic     [IDN_SECT_W:0]            ins_cnt_o,    // its selected sectors
     // Entries of the die, and the entries that leave this cycle
@@ -74,13 +76,16 @@ module idn_sched_cam
   // ---------------------------------------------------------------------------------------
   always_comb begin
     for (int j = 0; j < N_ENT; j++) begin
-      logic same_blk, single;
+      logic same_blk, single, own_cb;
       same_blk = (ent_i[j].block == ins_cmd_i.block);
       single = ($countones(ins_cmd_i.plane_mask) == 1) && ($countones(ent_i[j].plane_mask) == 1);
-      ins_dep[j] = v_vec[j] &&
+      // A copyback's program entry never depends on its own read entry (the only entry of
+      // the die with its tag: a tag is reused only after its command completed).
+      own_cb = ins_cb_i && ent_i[j].cb && (ent_i[j].tag == ins_cmd_i.tag);
+      ins_dep[j] = v_vec[j] && !own_cb &&
           (sch_is_barrier(ins_cmd_i.kind) || sch_is_barrier(ent_i[j].kind) ||
            (same_blk && ((ins_cmd_i.plane_mask & ent_i[j].plane_mask) != 2'b00)));
-      ins_mrg[j] = v_vec[j] && (ent_i[j].kind == ins_cmd_i.kind) &&
+      ins_mrg[j] = v_vec[j] && !ins_cb_i && !ent_i[j].cb && (ent_i[j].kind == ins_cmd_i.kind) &&
                    ((ins_cmd_i.kind == IDN_NOP_READ) || (ins_cmd_i.kind == IDN_NOP_PROGRAM)) &&
                    same_blk && (ent_i[j].page == ins_cmd_i.page) &&
                    (ent_i[j].t == ins_cmd_i.t) && (ent_i[j].raw == ins_cmd_i.raw) && single &&
@@ -137,10 +142,13 @@ module idn_sched_cam
     end
   end
 
-  // Command fields the CAM does not compare.
+  // Command fields the CAM does not compare. The destination fields are those of a
+  // copyback, whose program entry idn_sched inserts with its destination in block, page and
+  // t (and kind program), so the CAM compares every entry by the same fields.
   logic unused_cmd;
-  assign unused_cmd = ^{ins_cmd_i.tag, ins_cmd_i.die, ins_cmd_i.retry, ins_cmd_i.feat_addr,
-                        ins_cmd_i.feat_data};
+  assign unused_cmd = ^{ins_cmd_i.die, ins_cmd_i.retry, ins_cmd_i.feat_addr,
+                        ins_cmd_i.feat_data, ins_cmd_i.dst_die, ins_cmd_i.dst_block,
+                        ins_cmd_i.dst_page, ins_cmd_i.dst_t};
 
   assign dep_o = dep_q;
   assign reach_o = reach_q;

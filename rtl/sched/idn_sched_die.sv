@@ -6,6 +6,10 @@
 //   candidate selection (idn_sched_sel), the die state: active operation, suspend, cache
 //   follower, channel reset (idn_sched_dst), and the retry sequence (idn_sched_retry). It
 //   offers one read reservation and one candidate operation at a time to the shared logic.
+//   A copyback is two entries of one tag (cb): a read entry on the source die and a program
+//   entry on the destination die, reserved together in the destination die's program order;
+//   the program entry waits in CB_WAIT for the recovery engine's outcome (cb_i) and offers its
+//   re-encode or discard fetch.
 // Latency: a command inserted in cycle n is visible to reservation and dispatch in n+1; a
 //   take (reservation, program, candidate) in cycle n acts on the entries in n+1 (no offer
 //   in n+1), so no take pulse reaches the entry array or the CAM in its grant cycle. The
@@ -23,6 +27,9 @@ module idn_sched_die
     parameter idn_cfg_t CFG = IDN_CFG_DATACENTER,
     // Liveness check: cycles an entry may wait to be issued while its channel is not in reset
     parameter int unsigned LIVE_BOUND = 1000000,
+    // Cycles a copyback's program entry may wait in CB_WAIT while its source channel is not
+    // in reset (0: not checked)
+    parameter int unsigned CB_BOUND = 0,
     localparam int unsigned N_ENT = CFG.DIE_Q_DEPTH + SCH_INFL,
     localparam int unsigned EW = SCH_ENT_W
 ) (
@@ -32,6 +39,8 @@ module idn_sched_die
     // Command insert (commands of this die) and queue credits
     input logic ins_valid_i,
     input idn_cmd_t ins_cmd_i,
+    input logic ins_cb_i,  // an entry of a copyback (kind read or program)
+    input logic [EW-1:0] ins_sent_i,  // a copyback program entry: its read entry's index
     output logic [EW-1:0] ins_idx_o,  // entry a command would take
     output logic credit_o,
     // Program reservations, in command order (shared logic walks its order FIFO)
@@ -44,6 +53,17 @@ module idn_sched_die
     output logic [N_ENT-1:0] ent_prog_pend_o,  // program holding slots, data not yet in
     output logic prog_act_o,  // a program or erase holds slots or runs on the die
     output logic [N_ENT-1:0] ent_rd_hold_o,  // read holding slots, data not yet out
+    // Copyback: read entries allowed to be reserved with their program, the oldest queued
+    // program's read entry (die, index), and the pulses of the copyback's turn acting on its
+    // read entry (cut: aborted at its turn, acts next cycle; done: its chain, with res_head_i)
+    output logic [N_ENT-1:0] ent_cbr_ok_o,
+    output logic prog_old_cb_o,
+    output logic [IDN_DIE_W-1:0] prog_old_sdie_o,
+    output logic [EW-1:0] prog_old_sent_o,
+    input logic cbr_cut_i,
+    input logic [EW-1:0] cbr_cut_ent_i,
+    input logic cbr_done_i,
+    input logic [EW-1:0] cbr_done_ent_i,
     input logic prog_take_i,
     input logic [EW-1:0] prog_take_ent_i,
     input logic prog_done_i,
@@ -59,6 +79,16 @@ module idn_sched_die
     input logic prog_ready_valid_i,
     input idn_tag_t prog_ready_tag_i,
     input logic prog_ready_err_i,  // fetch failed or aborted: slots already freed
+    // Copyback outcome from the recovery engine (all dies), and the die's pending copyback
+    // fetch (taken by a pulse in its valid cycle)
+    input logic cb_valid_i,
+    input idn_cb_done_t cb_i,
+    output logic cb_hit_o,  // the outcome found a program entry of the die in CB_WAIT
+    output logic cbf_valid_o,
+    output sch_cbf_t cbf_o,
+    input logic cbf_take_i,
+    // Channels in reset (levels; for the copyback wait check of the assertions)
+    input logic [CFG.NUM_CH-1:0] ch_rst_i,
     // Candidate operation to the channel arbiter
     output logic cand_valid_o,
     output logic cand_read_o,
@@ -159,6 +189,8 @@ module idn_sched_die
   sch_dst_t dst_v;  // die state as the selection sees it: a take in flight counts as done
   logic quiet_sel;
   logic opt_susp, opt_cache_rd, opt_cache_pg;
+  logic cbf_want;
+  logic [EW-1:0] cbf_idx;
 
   assign opt_susp = ctl_i.susp_en && ctl_i.opt[IDN_OPT_SUSPEND].en && ctl_i.opt[IDN_OPT_RESUME].en;
   assign opt_cache_rd = ctl_i.opt[IDN_OPT_CACHE_SEQ].en && ctl_i.opt[IDN_OPT_CACHE_END].en;
@@ -173,6 +205,7 @@ module idn_sched_die
       .rst_ni     (rst_ni),
       .ins_valid_i(ins_valid_i),
       .ins_cmd_i  (ins_cmd_i),
+      .ins_cb_i   (ins_cb_i),
       .ins_idx_o  (ins_idx),
       .ins_cnt_o  (ins_cnt),
       .ent_i      (ent_q),
@@ -221,6 +254,12 @@ module idn_sched_die
       .ent_prog_pend_o(ent_prog_pend_o),
       .prog_act_o     (prog_act_o),
       .ent_rd_hold_o  (ent_rd_hold_o),
+      .ent_cbr_ok_o   (ent_cbr_ok_o),
+      .prog_old_cb_o  (prog_old_cb_o),
+      .prog_old_sdie_o(prog_old_sdie_o),
+      .prog_old_sent_o(prog_old_sent_o),
+      .cbf_want_o     (cbf_want),
+      .cbf_idx_o      (cbf_idx),
       .res_valid_o    (res_want),
       .res_cnt_o      (res_cnt),
       .res_rt_want_o  (res_rt_want),
@@ -335,6 +374,55 @@ module idn_sched_die
   assign cand_o       = cof_q;
 
   // ---------------------------------------------------------------------------------------
+  // Copyback fetch offer register: the oldest program entry whose fetch is pending. Its
+  // take is registered (cbf_tk_q) and clears the pending flag in the next cycle, in which
+  // the die offers none (the flag is still set then). The entry stays in FETCH with its
+  // fields unchanged until the DMA answers the fetch, so the offer stays valid.
+  // ---------------------------------------------------------------------------------------
+  logic cbo_v_q, cbf_tk_q;
+  logic [EW-1:0] cbo_idx_q, cbf_tk_ent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbo_v_q      <= 1'b0;
+      cbo_idx_q    <= '0;
+      cbf_tk_q     <= 1'b0;
+      cbf_tk_ent_q <= '0;
+    end else begin
+      cbo_v_q  <= cbf_want && !cbf_take_i && !cbf_tk_q;
+      cbf_tk_q <= cbf_take_i;
+      if (cbf_want) begin
+        cbo_idx_q <= cbf_idx;
+      end
+      if (cbf_take_i) begin
+        cbf_tk_ent_q <= cbo_idx_q;
+      end
+    end
+  end
+
+  assign cbf_valid_o = cbo_v_q;
+  assign cbf_o = '{
+          tag: ent_q[cbo_idx_q].tag,
+          head: ent_q[cbo_idx_q].head,
+          block: ent_q[cbo_idx_q].block,
+          page: ent_q[cbo_idx_q].page,
+          t: ent_q[cbo_idx_q].t,
+          ok: ent_q[cbo_idx_q].cbok
+      };
+
+  // Copyback outcome: the program entry of the tag in CB_WAIT (at most one in all dies).
+  logic [N_ENT-1:0] cb_hit;
+
+  always_comb begin
+    for (int i = 0; i < N_ENT; i++) begin
+      cb_hit[i] = cb_valid_i && ent_q[i].cb && (ent_q[i].kind == IDN_NOP_PROGRAM) &&
+                  (ent_q[i].st == ES_CB_WAIT) && (ent_q[i].tag == cb_i.tag);
+    end
+  end
+
+  assign cb_hit_o = cb_hit != '0;
+
+  // ---------------------------------------------------------------------------------------
   // CUT output: the first entry waiting to report its CUT
   // ---------------------------------------------------------------------------------------
   logic [N_ENT-1:0] cut_vec;
@@ -400,7 +488,10 @@ module idn_sched_die
 
   // One-hot selects of the entry indices carried by the pulses.
   logic [N_ENT-1:0] pt_hit, pd_hit, rr_hit, rp_hit, rd_hit, ct_hit, is_hit, is_cred;
-  logic [N_ENT-1:0] cut_hit, ins_hit;
+  logic [N_ENT-1:0] cut_hit, ins_hit, cbc_hit, cbd_hit, cbt_hit;
+  // The copyback cut of the read entry, registered like the program take it comes with.
+  logic cbr_cut_q;
+  logic [EW-1:0] cbr_cut_ent_q;
 
   for (genvar i = 0; i < N_ENT; i++) begin : g_hit
     localparam logic [EW-1:0] I = EW'(i);
@@ -415,6 +506,9 @@ module idn_sched_die
                         ((pres_c_q.ent0 == I) || (pres_c_q.merged && (pres_c_q.ent1 == I)));
     assign cut_hit[i] = cut_valid_o && cut_ready_i && (cut_idx == I);
     assign ins_hit[i] = ins_valid_i && (ins_idx == I);
+    assign cbc_hit[i] = cbr_cut_q && (cbr_cut_ent_q == I);
+    assign cbd_hit[i] = cbr_done_i && (cbr_done_ent_i == I);
+    assign cbt_hit[i] = cbf_tk_q && (cbf_tk_ent_q == I);
   end
 
   // The entry a new command takes.
@@ -431,6 +525,9 @@ module idn_sched_die
     ins_ent.page       = ins_cmd_i.page;
     ins_ent.t          = ins_cmd_i.t;
     ins_ent.cnt        = ins_cnt;
+    ins_ent.cb         = ins_cb_i;
+    ins_ent.sdie       = ins_cb_i ? ins_cmd_i.die : '0;
+    ins_ent.sent       = ins_cb_i ? ins_sent_i : '0;
   end
 
   // Per entry, the fields that change are worked on as separate variables and written back
@@ -439,7 +536,7 @@ module idn_sched_die
     ent_d = ent_q;
     for (int i = 0; i < N_ENT; i++) begin
       sch_est_e st;
-      logic intr, dd, credited, abrt, paired;
+      logic intr, dd, credited, abrt, paired, cbf, cbok;
       logic      [EW-1:0] pair;
       idn_slot_t          head;
       logic               taken_now;  // a take of last cycle (reservation, builder) acts now
@@ -451,6 +548,8 @@ module idn_sched_die
       paired    = ent_q[i].paired;
       pair      = ent_q[i].pair;
       head      = ent_q[i].head;
+      cbf       = ent_q[i].cbf;
+      cbok      = ent_q[i].cbok;
       taken_now = 1'b0;
       // Channel events.
       if (ev_valid_i && ev_match[i] && ((ent_q[i].st == ES_ISSUED) || (ent_q[i].st == ES_SUSP)))
@@ -506,9 +605,28 @@ module idn_sched_die
         st        = pt_drop_q ? ES_CUT : ES_RESV;
         taken_now = 1'b1;
       end
+      // A program's chain: its fetch follows; a copyback's program entry waits in CB_WAIT for
+      // its read's outcome, its read entry (on the source die) is ready on the same chain.
       if (pd_hit[i]) begin
-        st   = ES_FETCH;
+        st   = ent_q[i].cb ? ES_CB_WAIT : ES_FETCH;
         head = res_head_i;
+      end
+      if (cbd_hit[i]) begin
+        st   = ES_READY;
+        head = res_head_i;
+      end
+      if (cbc_hit[i]) begin
+        st = ES_CUT;
+      end
+      // Copyback outcome: the fetch (re-encode, or discard when the read failed) is pending;
+      // its take clears the flag.
+      if (cb_hit[i]) begin
+        st   = ES_FETCH;
+        cbf  = 1'b1;
+        cbok = cb_i.ok;
+      end
+      if (cbt_hit[i]) begin
+        cbf = 1'b0;
       end
       if (rr_hit[i]) begin
         st        = ES_RESV;
@@ -548,8 +666,9 @@ module idn_sched_die
       // abort cycle and cut in the next one unless a take of the abort cycle acts on it then
       // (the take is not known in its own cycle); the selection offers no marked entry, so
       // no later take can name it.
+      // A copyback's read entry is cut with its program entry, at the copyback's turn.
       if (ent_q[i].abrt && (ent_q[i].st == ES_QUEUED) && (ent_q[i].kind != IDN_NOP_PROGRAM) &&
-          !taken_now) begin
+          !ent_q[i].cb && !taken_now) begin
         st = ES_CUT;
       end
       if (ab_hit[i] && (ent_q[i].st == ES_QUEUED) && !taken_now) begin
@@ -571,6 +690,8 @@ module idn_sched_die
         ent_d[i].paired    = paired;
         ent_d[i].pair      = pair;
         ent_d[i].head      = head;
+        ent_d[i].cbf       = cbf;
+        ent_d[i].cbok      = cbok;
       end
     end
   end
@@ -665,7 +786,10 @@ module idn_sched_die
     rel_new = '0;
     if (ev_valid_i && (ev_i.ev == IDN_EV_TIMEOUT) && (ev_i.kind == IDN_NOP_READ)) begin
       for (int i = 0; i < N_ENT; i++) begin
-        if (ev_match[i] && rd_vec[i] && (ent_q[i].st == ES_ISSUED) && !ent_q[i].data_done) begin
+        // A copyback's chain is never released: its slots are program-class slots, freed by
+        // the discard fetch that follows the recovery engine's outcome.
+        if (ev_match[i] && rd_vec[i] && !ent_q[i].cb && (ent_q[i].st == ES_ISSUED) &&
+            !ent_q[i].data_done) begin
           rel_set           = 1'b1;
           rel_new.head_slot = ent_q[i].head;
           rel_new.count     = rel_new.count + ent_q[i].cnt;
@@ -697,6 +821,10 @@ module idn_sched_die
   assign rel_valid_o = rel_v_q;
   assign rel_o = rel_q;
 
+  // The channels' reset levels serve the assertions only (copyback wait check).
+  logic unused_ch_rst;
+  assign unused_ch_rst = ^ch_rst_i;
+
   assign idle_o = (v_vec == '0) && !rt_act && !dst_v.pres && !dst_v.res_out && !pt_q && !off_v_q &&
                   !cof_v_q;
 
@@ -721,13 +849,19 @@ module idn_sched_die
   // Take pulses, registered (see the state declarations).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_tk_q <= 1'b0;
-      res_tk_q  <= 1'b0;
-      pt_q      <= 1'b0;
+      cand_tk_q     <= 1'b0;
+      res_tk_q      <= 1'b0;
+      pt_q          <= 1'b0;
+      cbr_cut_q     <= 1'b0;
+      cbr_cut_ent_q <= '0;
     end else begin
       cand_tk_q <= cand_take_i;
       res_tk_q  <= res_take_i;
       pt_q      <= prog_take_i;
+      cbr_cut_q <= cbr_cut_i;
+      if (cbr_cut_i) begin
+        cbr_cut_ent_q <= cbr_cut_ent_i;
+      end
     end
   end
 
@@ -868,6 +1002,32 @@ module idn_sched_die
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_ready_i |-> cut_valid_o);
   a_credit_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_o |-> (owed_q != '0));
+  // Copyback: its program entry enters CB_WAIT only from its copyback's grant, every outcome
+  // finds it there, the copyback's read entry is cut or made ready only while queued, the
+  // pending fetch is taken only when offered, and the DMA answers only a fetch sent.
+  for (genvar i = 0; i < N_ENT; i++) begin : g_sva_cb
+    a_cb_wait_from_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ent_q[i].st != ES_CB_WAIT) && (ent_d[i].st == ES_CB_WAIT) |->
+        pd_hit[i] && ent_q[i].cb && (ent_q[i].st == ES_RESV));
+    a_cbr_turn :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cbc_hit[i] || cbd_hit[i] |->
+        ent_q[i].cb && (ent_q[i].kind == IDN_NOP_READ) && (ent_q[i].st == ES_QUEUED));
+    a_cbr_cut_aborted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cbc_hit[i] |-> ent_q[i].abrt);
+    a_cb_ready_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prog_ready_valid_i && (ent_q[i].st == ES_FETCH) && (ent_q[i].tag == prog_ready_tag_i) |->
+        !ent_q[i].cbf);
+  end
+  a_cbf_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cbf_take_i |-> cbf_valid_o);
+  a_cbf_offer_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cbf_valid_o |-> ent_q[cbo_idx_q].cbf && (ent_q[cbo_idx_q].st == ES_FETCH) && !cbf_tk_q);
+  a_cb_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cb_hit));
   // Liveness: every entry in use is issued, cut or freed within LIVE_BOUND cycles while its
   // channel is not in reset (an entry waits for reservations, fetches, its dependencies,
   // its die and its channel; a suspended operation waits to be resumed). Verilator does
@@ -878,7 +1038,7 @@ module idn_sched_die
       if (!rst_ni) begin
         wait_q <= 0;
       end else if ((ent_q[i].st == ES_FREE) || (ent_q[i].st == ES_ISSUED) ||
-                   (ent_q[i].st == ES_CUT) || dst.in_reset) begin
+                   (ent_q[i].st == ES_CUT) || (ent_q[i].st == ES_CB_WAIT) || dst.in_reset) begin
         wait_q <= 0;
       end else begin
         wait_q <= wait_q + 1;
@@ -894,6 +1054,31 @@ module idn_sched_die
           ent_q[i].st,
           wait_q
       );
+    // A copyback's program entry leaves CB_WAIT within CB_BOUND cycles while its source
+    // channel is not in reset (it waits for the read, its retries and the outcome).
+    if (CB_BOUND != 0) begin : g_cb_live
+      int unsigned cbw_q;
+      logic        src_rst;
+      assign src_rst = ch_rst_i[32'(ent_q[i].sdie)/CFG.DIES_PER_CH];
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cbw_q <= 0;
+        end else if ((ent_q[i].st != ES_CB_WAIT) || src_rst) begin
+          cbw_q <= 0;
+        end else begin
+          cbw_q <= cbw_q + 1;
+        end
+      end
+      a_cb_live :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) cbw_q < CB_BOUND)
+      else
+        $error(
+            "idn_sched_die: copyback program entry %0d (tag %0d) waited %0d cycles in CB_WAIT",
+            i,
+            ent_q[i].tag,
+            cbw_q
+        );
+    end
   end
 `endif
 

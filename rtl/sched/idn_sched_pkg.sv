@@ -20,6 +20,8 @@ package idn_sched_pkg;
   // data being fetched. READY: slots held (read) or data encoded (program). PRES: taken by
   // the operation builder, not yet accepted by the channel. ISSUED: accepted by the channel.
   // SUSP: program or erase suspended on the die. CUT: removed, its CUT event not yet sent.
+  // CB_WAIT: a copyback's program entry whose chain is reserved (by the copyback's grant) and
+  // is being filled by its read; it waits for the recovery engine's outcome, offers nothing.
   typedef enum logic [3:0] {
     ES_FREE   = 4'd0,
     ES_QUEUED = 4'd1,
@@ -29,7 +31,8 @@ package idn_sched_pkg;
     ES_PRES   = 4'd5,
     ES_ISSUED = 4'd6,
     ES_SUSP   = 4'd7,
-    ES_CUT    = 4'd8
+    ES_CUT    = 4'd8,
+    ES_CB_WAIT = 4'd9
   } sch_est_e;
 
   typedef struct packed {
@@ -50,6 +53,15 @@ package idn_sched_pkg;
     logic                            data_done;   // DATA_DONE seen
     logic                            abrt;        // queued, aborted: a program is cut at its
                                                   // turn, any other kind in the next cycle
+    // Copyback: cb marks both entries of the tag (the read entry on the source die, the
+    // program entry on the destination die). The program entry names its read entry (source
+    // die and entry index) and keeps, from the recovery engine's outcome, the pending fetch
+    // flag and whether the read was ok (re-encode) or not (discard).
+    logic                            cb;
+    logic [idn_pkg::IDN_DIE_W-1:0]   sdie;
+    logic [SCH_ENT_W-1:0]            sent;
+    logic                            cbf;         // copyback fetch pending (state FETCH)
+    logic                            cbok;
   } sch_ent_t;
 
   // Suspend state of the program or erase on a die.
@@ -116,6 +128,8 @@ package idn_sched_pkg;
   // Retry request handed to a die engine, completed from the command store.
   typedef struct packed {
     idn_pkg::idn_retry_req_t         req;
+    logic                            cb;          // a copyback: re-read on its own chain
+    idn_pkg::idn_slot_t              head;        // ... whose head this is
     logic                            raw;
     logic [1:0]                      plane_mask;
     logic [idn_pkg::IDN_BLOCK_W-1:0] block;
@@ -133,6 +147,18 @@ package idn_sched_pkg;
       restore: 1'b0
   };
 
+  // Pending copyback fetch offered by a die engine (its program entry in FETCH): the fetch
+  // names the destination (this die, the entry's block, page and t) and the chain head; ok
+  // selects the re-encode, otherwise the discard.
+  typedef struct packed {
+    idn_pkg::idn_tag_t               tag;
+    idn_pkg::idn_slot_t              head;
+    logic [idn_pkg::IDN_BLOCK_W-1:0] block;
+    logic [idn_pkg::IDN_PAGE_W-1:0]  page;
+    idn_pkg::idn_t_t                 t;
+    logic                            ok;
+  } sch_cbf_t;
+
   // CUT event offered by a die engine.
   typedef struct packed {
     idn_pkg::idn_tag_t tag;
@@ -146,13 +172,15 @@ package idn_sched_pkg;
   // entry, so they hold no state. The die engine stores its entries through this function
   // and its selection applies it to its inputs as well, so that synthesis drops the zero
   // bits and their compares and multiplexers in each (each is mapped as its own module).
-  // The chain head keeps its full width: slot numbers are the buffer manager's.
+  // The chain head keeps its full width: slot numbers are the buffer manager's. The source
+  // die of a copyback's program entry is below the die count.
   function automatic sch_ent_t sch_ent_fit(idn_pkg::idn_cfg_t c, sch_ent_t e);
     sch_ent_t r;
     r = e;
     r.tag = e.tag & idn_pkg::idn_tag_t'((1 << $clog2(c.NUM_TAGS)) - 1);
     r.cnt = e.cnt &
         (idn_pkg::IDN_SECT_W + 1)'((1 << $clog2(c.PLANES * idn_pkg::idn_spp(c) + 1)) - 1);
+    r.sdie = e.sdie & idn_pkg::IDN_DIE_W'((1 << $clog2(c.NUM_CH * c.DIES_PER_CH)) - 1);
     return r;
   endfunction
 

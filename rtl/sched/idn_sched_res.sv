@@ -10,6 +10,10 @@
 //   once some offer fits, and waits until its count fits the free slots and the program
 //   room. A class that waits does not hold the other; they alternate when both fit. A
 //   program's granted chain is passed on as a fetch request (tag, head slot) for its data.
+//   A copyback is a program of its destination die: its head also needs its read entry (on
+//   the source die) allowed to be reserved; its grant's done pulse goes to both dies (the
+//   read entry by its index) and its chain is written to the head RAM instead of the fetch
+//   queue; cut at its turn, the cut goes to both dies.
 // Latency: a read or program is chosen into its head one cycle before it can be taken; a
 //   request is taken in the cycle it is chosen and registered to res_req_o; the die sees its
 //   take pulse in that cycle and its done pulse with the head in the cycle the response is
@@ -26,42 +30,54 @@ module idn_sched_res
     localparam int unsigned EW = SCH_ENT_W,
     localparam int unsigned DW = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1
 ) (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
+    input  logic                                                     clk_i,
+    input  logic                                                     rst_ni,
     // Die views and pulses
-    input  idn_tag_t     [NUM_DIES-1:0][   N_ENT-1:0]               ent_tag_i,
-    input  logic         [NUM_DIES-1:0][   N_ENT-1:0][IDN_SECT_W:0] ent_cnt_i,
-    input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_q_i,
-    input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_ok_i,
-    input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_ab_i,
-    input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_old_i,
-    input  logic         [NUM_DIES-1:0][   N_ENT-1:0]               ent_prog_pend_i,
-    input  logic         [NUM_DIES-1:0]                             prog_act_i,
-    input  logic         [NUM_DIES-1:0]                             rd_valid_i,
-    input  logic         [NUM_DIES-1:0][IDN_SECT_W:0]               rd_cnt_i,
-    input  logic         [NUM_DIES-1:0]                             rd_pri_i,
-    output logic         [NUM_DIES-1:0]                             rd_defer_o,
-    output logic         [NUM_DIES-1:0]                             rd_take_o,
-    output logic         [NUM_DIES-1:0]                             rd_done_o,
-    output logic         [NUM_DIES-1:0]                             prog_take_o,
-    output logic         [      EW-1:0]                             prog_take_ent_o,
-    output logic         [NUM_DIES-1:0]                             prog_done_o,
-    output logic         [      EW-1:0]                             prog_done_ent_o,
-    output idn_slot_t                                               head_o,
+    input  idn_tag_t     [NUM_DIES-1:0][    N_ENT-1:0]               ent_tag_i,
+    input  logic         [NUM_DIES-1:0][    N_ENT-1:0][IDN_SECT_W:0] ent_cnt_i,
+    input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_q_i,
+    input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_ok_i,
+    input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_ab_i,
+    input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_old_i,
+    input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_pend_i,
+    input  logic         [NUM_DIES-1:0]                              prog_act_i,
+    // Copyback: read entries allowed to be reserved, the oldest program's read entry
+    input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_cbr_ok_i,
+    input  logic         [NUM_DIES-1:0]                              prog_old_cb_i,
+    input  logic         [NUM_DIES-1:0][IDN_DIE_W-1:0]               prog_old_sdie_i,
+    input  logic         [NUM_DIES-1:0][       EW-1:0]               prog_old_sent_i,
+    output logic         [NUM_DIES-1:0]                              cbr_cut_o,
+    output logic         [NUM_DIES-1:0]                              cbr_done_o,
+    output logic         [      EW-1:0]                              cbr_cut_ent_o,
+    output logic         [      EW-1:0]                              cbr_done_ent_o,
+    // ... and its chain, to the head RAM (tag-indexed)
+    output logic                                                     cb_head_valid_o,
+    output idn_tag_t                                                 cb_head_tag_o,
+    input  logic         [NUM_DIES-1:0]                              rd_valid_i,
+    input  logic         [NUM_DIES-1:0][ IDN_SECT_W:0]               rd_cnt_i,
+    input  logic         [NUM_DIES-1:0]                              rd_pri_i,
+    output logic         [NUM_DIES-1:0]                              rd_defer_o,
+    output logic         [NUM_DIES-1:0]                              rd_take_o,
+    output logic         [NUM_DIES-1:0]                              rd_done_o,
+    output logic         [NUM_DIES-1:0]                              prog_take_o,
+    output logic         [      EW-1:0]                              prog_take_ent_o,
+    output logic         [NUM_DIES-1:0]                              prog_done_o,
+    output logic         [      EW-1:0]                              prog_done_ent_o,
+    output idn_slot_t                                                head_o,
     // Buffer manager
-    output idn_res_req_t                                            res_req_o,
-    output logic                                                    res_req_valid_o,
-    input  logic                                                    res_req_ready_i,
-    input  idn_res_rsp_t                                            res_rsp_i,
-    input  logic                                                    res_rsp_valid_i,
-    output logic                                                    res_rsp_ready_o,
-    input  logic         [IDN_SLOT_W:0]                             buf_free_i,
-    input  logic         [IDN_SLOT_W:0]                             buf_prog_room_i,
+    output idn_res_req_t                                             res_req_o,
+    output logic                                                     res_req_valid_o,
+    input  logic                                                     res_req_ready_i,
+    input  idn_res_rsp_t                                             res_rsp_i,
+    input  logic                                                     res_rsp_valid_i,
+    output logic                                                     res_rsp_ready_o,
+    input  logic         [IDN_SLOT_W:0]                              buf_free_i,
+    input  logic         [IDN_SLOT_W:0]                              buf_prog_room_i,
     // Program fetch requests (completed from the command store by the caller)
-    output logic                                                    fetch_valid_o,
-    input  logic                                                    fetch_ready_i,
-    output idn_tag_t                                                fetch_tag_o,
-    output idn_slot_t                                               fetch_head_o
+    output logic                                                     fetch_valid_o,
+    input  logic                                                     fetch_ready_i,
+    output idn_tag_t                                                 fetch_tag_o,
+    output idn_slot_t                                                fetch_head_o
 );
 
   localparam int unsigned FETCH_Q = 4;
@@ -119,13 +135,16 @@ module idn_sched_res
   logic [NUM_DIES-1:0][RANK_W-1:0] die_rank;
   logic [NUM_DIES-1:0] act_q;
 
+  for (genvar d = 0; d < NUM_DIES; d++) begin : g_dpend
+    idn_popcount #(
+        .WIDTH(N_ENT)
+    ) u_dpend (
+        .in_i (ent_prog_pend_i[d]),
+        .cnt_o(dpend_d[d])
+    );
+  end
+
   always_comb begin
-    for (int d = 0; d < NUM_DIES; d++) begin
-      dpend_d[d] = '0;
-      for (int i = 0; i < N_ENT; i++) begin
-        dpend_d[d] += DPEND_W'(ent_prog_pend_i[d][i]);
-      end
-    end
     for (int c = 0; c < CFG.NUM_CH; c++) begin
       cpend_d[c] = '0;
       for (int l = 0; l < DPC; l++) begin
@@ -169,6 +188,11 @@ module idn_sched_res
   logic stk_v_q, ph_stk_q, stk_turn;
   logic [DW-1:0] ph_die_q, stk_die_q;
   logic [EW-1:0] ph_ent_q, ph_ent_d;
+  // The head's copyback fields: its read entry (source die and index).
+  logic ph_cb_q;
+  logic [DW-1:0] ph_sdie_q;
+  logic [EW-1:0] ph_sent_q;
+  logic ph_src_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,29 +279,41 @@ module idn_sched_res
   assign ph_load = pr_req != '0;
   assign pr_idx  = fair_turn ? pr_fair_idx : (stk_turn ? stk_die_q : pr_rank_idx);
 
-  always_comb begin
-    ph_ent_d = '0;
-    for (int i = 0; i < N_ENT; i++) begin
-      ph_ent_d |= ent_prog_old_i[pr_idx][i] ? EW'(i) : '0;
-    end
-  end
+  // The chosen die's oldest queued program (one-hot, asserted by the encoder).
+  localparam int unsigned OH_W = (N_ENT > 1) ? $clog2(N_ENT) : 1;
+  logic [OH_W-1:0] ph_ent_bin;
+
+  idn_onehot_to_bin #(
+      .N(N_ENT)
+  ) u_ph_ent (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .onehot_i(ent_prog_old_i[pr_idx]),
+      .bin_o   (ph_ent_bin)
+  );
+
+  assign ph_ent_d = EW'(ph_ent_bin);
 
   // The head is live while its entry is still the die's oldest queued program and allowed
   // to reserve; otherwise it is dropped and chosen again.
+  // A copyback's head also needs its read entry allowed to be reserved (or aborted).
+  assign ph_src_ok = !ph_cb_q || ent_cbr_ok_i[ph_sdie_q][ph_sent_q];
   assign ph_live = ph_v_q && ent_prog_q_i[ph_die_q][ph_ent_q] &&
-                   ent_prog_old_i[ph_die_q][ph_ent_q] && ent_prog_ok_i[ph_die_q][ph_ent_q];
+                   ent_prog_old_i[ph_die_q][ph_ent_q] && ent_prog_ok_i[ph_die_q][ph_ent_q] &&
+                   ph_src_ok;
 
   // ---------------------------------------------------------------------------------------
   // Choice of the next reservation
   // ---------------------------------------------------------------------------------------
-  logic out_q, wait_q, cur_prog_q, prog_turn_q;
-  logic     [DW-1:0] cur_die_q;
+  logic out_q, wait_q, cur_prog_q, prog_turn_q, cur_cb_q;
+  logic [DW-1:0] cur_die_q, cur_sdie_q;
+  logic     [EW-1:0] cur_sent_q;
   logic     [EW-1:0] cur_ent_q;
   idn_tag_t          cur_tag_q;
   logic pick_prog, pick_rd, fq_ready, rsp_take;
   logic [NUM_DIES-1:0] rd_gnt;
   logic [      DW-1:0] rd_idx;
-  logic rdh_v_q, rdh_live, rd_fit, pq_ok, pq_drop, pq_fit, rdh_load;
+  logic rdh_v_q, rdh_live, rd_fit, pq_drop, pq_fit, rdh_load;
   logic [DW-1:0] rdh_die_q;
   logic [IDN_SECT_W:0] pq_cnt;
 
@@ -325,10 +361,9 @@ module idn_sched_res
     end
   end
   // An aborted program at the head is taken without a reservation: its die cuts it.
-  assign pq_ok = ph_live;
   assign pq_drop = ph_live && ent_prog_ab_i[ph_die_q][ph_ent_q];
   assign pq_cnt = ent_cnt_i[ph_die_q][ph_ent_q];
-  assign pq_fit   = pq_ok && !pq_drop && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_free_i) &&
+  assign pq_fit   = ph_live && !pq_drop && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_free_i) &&
                     ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_prog_room_i);
 
   assign pick_prog = free_slot && pq_fit && (!rd_fit || prog_turn_q);
@@ -336,15 +371,21 @@ module idn_sched_res
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ph_v_q   <= 1'b0;
-      ph_die_q <= '0;
-      ph_ent_q <= '0;
-      ph_stk_q <= 1'b0;
+      ph_v_q    <= 1'b0;
+      ph_die_q  <= '0;
+      ph_ent_q  <= '0;
+      ph_stk_q  <= 1'b0;
+      ph_cb_q   <= 1'b0;
+      ph_sdie_q <= '0;
+      ph_sent_q <= '0;
     end else if (ph_load) begin
-      ph_v_q   <= 1'b1;
-      ph_die_q <= pr_idx;
-      ph_ent_q <= ph_ent_d;
-      ph_stk_q <= stk_turn;
+      ph_v_q    <= 1'b1;
+      ph_die_q  <= pr_idx;
+      ph_ent_q  <= ph_ent_d;
+      ph_stk_q  <= stk_turn;
+      ph_cb_q   <= prog_old_cb_i[pr_idx];
+      ph_sdie_q <= DW'(prog_old_sdie_i[pr_idx]);
+      ph_sent_q <= prog_old_sent_i[pr_idx];
     end else if (pick_prog || pq_drop || !ph_live) begin
       ph_v_q <= 1'b0;
     end
@@ -383,8 +424,12 @@ module idn_sched_res
     assign prog_take_o[d] = (pick_prog || pq_drop) && (ph_die_q == D);
     assign rd_done_o[d]   = rsp_take && !cur_prog_q && (cur_die_q == D);
     assign prog_done_o[d] = rsp_take && cur_prog_q && (cur_die_q == D);
+    assign cbr_cut_o[d]   = pq_drop && ph_cb_q && (ph_sdie_q == D);
+    assign cbr_done_o[d]  = rsp_take && cur_prog_q && cur_cb_q && (cur_sdie_q == D);
   end
   assign prog_take_ent_o = ph_ent_q;
+  assign cbr_cut_ent_o   = ph_sent_q;
+  assign cbr_done_ent_o  = cur_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,9 +468,15 @@ module idn_sched_res
     if (!rst_ni) begin
       cur_prog_q <= 1'b0;
       cur_die_q  <= '0;
+      cur_cb_q   <= 1'b0;
+      cur_sdie_q <= '0;
+      cur_sent_q <= '0;
     end else if (pick_rd || pick_prog) begin
       cur_prog_q <= pick_prog;
       cur_die_q  <= pick_prog ? ph_die_q : rdh_die_q;
+      cur_cb_q   <= pick_prog && ph_cb_q;
+      cur_sdie_q <= ph_sdie_q;
+      cur_sent_q <= ph_sent_q;
     end
   end
 
@@ -458,7 +509,7 @@ module idn_sched_res
   ) u_fetch_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rsp_take && cur_prog_q),
+      .in_valid_i (rsp_take && cur_prog_q && !cur_cb_q),
       .in_ready_o (fq_ready),
       .in_data_i  (fq_in),
       .out_valid_o(fetch_valid_o),
@@ -467,7 +518,11 @@ module idn_sched_res
       .count_o    (fq_count)
   );
 
-  assign fetch_tag_o  = fq_out.tag;
+  // A copyback's chain is kept for its retries and its later fetch (head RAM).
+  assign cb_head_valid_o = rsp_take && cur_prog_q && cur_cb_q;
+  assign cb_head_tag_o = cur_tag_q;
+
+  assign fetch_tag_o = fq_out.tag;
   assign fetch_head_o = fq_out.head;
 
   logic unused;
@@ -501,6 +556,16 @@ module idn_sched_res
     fetch_valid_o && !fetch_ready_i |=> fetch_valid_o && $stable(
       {fetch_tag_o, fetch_head_o}
   ));
+  // A copyback's read entry is cut or given its chain only with its program entry.
+  a_cbr_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      cbr_cut_o
+  ) && $onehot0(
+      cbr_done_o
+  ));
+  a_cb_head_src :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pick_prog || pq_drop) && ph_cb_q |-> ent_cbr_ok_i[ph_sdie_q][ph_sent_q]);
   a_take_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       rd_take_o

@@ -10,6 +10,9 @@
 //   cut: the channel runs it after the reset; a re-read whose DATA_DONE was seen is complete).
 //   Offers the sequence's next operation as a candidate to the die engine, which gives it
 //   priority while the sequence is active.
+//   A copyback's re-read (rt_i.cb) reserves nothing: it runs on the copyback's own chain
+//   (rt_i.head), and that chain is never released on a timeout (the recovery engine's
+//   outcome makes its discard fetch free it).
 //   A one-entry request register takes the next request while an attempt runs; further
 //   requests of the die wait in its queue in the retry request port (idn_sched_rtq).
 // Latency: a request is taken in its valid cycle when the register is free, and starts the
@@ -230,6 +233,10 @@ module idn_sched_retry
     end
     if (rt_take) begin
       rt_st_d = RT_WAIT;
+      // A copyback's attempt holds its chain from the start: no reservation.
+      if (rt_nx_q.cb && !rt_nx_q.req.done) begin
+        rt_head_v_d = 1'b1;
+      end
     end
   end
 
@@ -239,15 +246,17 @@ module idn_sched_retry
   function automatic sch_cand_t mk_rt_cand(sch_ck_e ck, sch_rt_t r, logic [7:0] faddr,
                                            logic [IDN_FEAT_W-1:0] fdata, idn_slot_t head);
     sch_cand_t c;
-    c           = '0;
-    c.ck        = ck;
-    c.raw       = r.raw;
-    c.block     = r.block;
-    c.page      = r.page;
-    c.t         = r.t;
-    c.tag[0]    = r.req.tag;
-    c.tag[1]    = r.req.tag;
-    c.retry_idx = r.req.retry_idx;
+    logic      unused_fields;  // request fields the sequence uses outside the candidate
+    unused_fields = ^{r.cb, r.head};
+    c             = '0;
+    c.ck          = ck;
+    c.raw         = r.raw;
+    c.block       = r.block;
+    c.page        = r.page;
+    c.t           = r.t;
+    c.tag[0]      = r.req.tag;
+    c.tag[1]      = r.req.tag;
+    c.retry_idx   = r.req.retry_idx;
     if (ck == CK_RT_READ) begin
       c.kind = IDN_NOP_READ;
       c.retry = 1'b1;
@@ -274,7 +283,7 @@ module idn_sched_retry
   // The chain of an attempt that ends on a timeout: its re-read timed out in its busy
   // phase, before any sector landed, or its set features timed out while it still holds
   // the chain of a re-read that an earlier channel reset cut before DATA_DONE.
-  assign rel_valid_o = ev_rt && (ev_i.ev == IDN_EV_TIMEOUT) &&
+  assign rel_valid_o = ev_rt && (ev_i.ev == IDN_EV_TIMEOUT) && !rt_q.cb &&
                        (((rt_st_q == RT_READ_W) && (ev_i.kind == IDN_NOP_READ)) ||
                         ((rt_st_q == RT_SETF_W) && (ev_i.kind == IDN_NOP_SET_FEAT) &&
                          rt_head_v_q));
@@ -325,6 +334,8 @@ module idn_sched_retry
     end
     if (res_done_i) begin
       rt_head_q <= res_head_i;
+    end else if (rt_take && rt_nx_q.cb && !rt_nx_q.req.done) begin
+      rt_head_q <= rt_nx_q.head;
     end
   end
 
@@ -339,6 +350,11 @@ module idn_sched_retry
   assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> act_o && quiet_i);
   a_res_in_sequence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_done_i |-> act_o);
+  // A copyback's attempt never reserves and its chain is never released.
+  a_cb_no_res :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_want_o |-> !rt_q.cb);
+  a_cb_no_rel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> !rt_q.cb);
 `endif
 
 endmodule

@@ -7,7 +7,8 @@
 //   outstanding, so it is in at most one list once and the lists never overflow. A
 //   round-robin choice over the dies whose request register is free and whose list is not
 //   empty pops one head per cycle; the request is completed from the command store (raw,
-//   plane mask, block, page, t) and handed to its die. A done request without restore is
+//   plane mask, block, page, t; whether it is a copyback, and the copyback's chain head from
+//   the head RAM read with the store) and handed to its die. A done request without restore is
 //   only counted per die: its tag completes at once and may be in use again (even with a
 //   retry request of its own) before the die takes it, and the die needs none of its fields.
 // Latency: retry_ready_o is always high; a request is in its die's list 2 cycles after the
@@ -40,6 +41,7 @@ module idn_sched_rtq
     output idn_tag_t                      ram_tag_o,
     input  logic                          ram_gnt_i,
     input  idn_cmd_t                      ram_data_i,
+    input  idn_slot_t                     ram_head_i,     // a copyback's chain head, with it
     // Hand-over to the die engines' request registers
     output logic           [NUM_DIES-1:0] rt_valid_o,
     input  logic           [NUM_DIES-1:0] rt_ready_i,
@@ -282,6 +284,8 @@ module idn_sched_rtq
     end
     if (g2_v_q) begin
       rt_o.req        <= g2_dn_q ? SCH_RT_DONE : req_rd;
+      rt_o.cb         <= ram_data_i.kind == IDN_NOP_COPYBACK;
+      rt_o.head       <= ram_head_i;
       rt_o.raw        <= ram_data_i.raw;
       rt_o.plane_mask <= ram_data_i.plane_mask;
       rt_o.block      <= ram_data_i.block;

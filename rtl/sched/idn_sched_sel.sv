@@ -9,6 +9,11 @@
 //   then RESUME; idle die: oldest ready read, else wait for a read being reserved, else the
 //   oldest ready program (merged, waiting a bounded time for a partner), else the oldest
 //   eligible erase or die-wide operation. Cache is set only when the follower holds slots.
+//   A copyback's read entry is no read of the read class (never reserved by it, not waited
+//   for, not counted ahead) and not a read for the suspend rules; its program entry reserves
+//   as a program of the die and, in CB_WAIT, is never ready. Also flags the copyback read
+//   entries allowed to be reserved with their program and picks the die's oldest pending
+//   copyback fetch.
 // Latency: combinational on the entry array, the matrices and the die state registers.
 // Handshakes: none (the die engine registers every choice it acts on); clk_i and rst_ni
 //   only clock the assertions.
@@ -61,6 +66,15 @@ module idn_sched_sel
     output logic [N_ENT-1:0] ent_prog_pend_o,  // program holding slots, data not yet in
     output logic prog_act_o,  // a program or erase of the die holds slots or runs
     output logic [N_ENT-1:0] ent_rd_hold_o,  // read holding slots, data not yet out
+    // Copyback: read entries allowed to be reserved with their program entry, and the oldest
+    // queued program's copyback fields (its read entry's die and index)
+    output logic [N_ENT-1:0] ent_cbr_ok_o,
+    output logic prog_old_cb_o,
+    output logic [IDN_DIE_W-1:0] prog_old_sdie_o,
+    output logic [EW-1:0] prog_old_sent_o,
+    // Copyback fetch: the oldest program entry whose fetch is pending
+    output logic cbf_want_o,
+    output logic [EW-1:0] cbf_idx_o,
     // Read or retry reservation request
     output logic res_valid_o,
     output logic [IDN_SECT_W:0] res_cnt_o,
@@ -91,7 +105,7 @@ module idn_sched_sel
   // ---------------------------------------------------------------------------------------
   logic [N_ENT-1:0] v_vec, rd_vec, pg_vec, elig, credited_vec;
   logic [N_ENT-1:0] issued_vec, susp_vec, rd_ready, pg_ready, ot_ready, rd_queued;
-  logic [N_ENT-1:0] rd_resv_any, pg_wait_vec;
+  logic [N_ENT-1:0] rd_resv_any, pg_wait_vec, cb_vec, rd_resv_nc, cbf_vec, cbw_vec;
 
   always_comb begin
     for (int i = 0; i < N_ENT; i++) begin
@@ -107,8 +121,13 @@ module idn_sched_sel
       pg_ready[i] = pg_vec[i] && (ent[i].st == ES_READY) && elig[i];
       // An aborted queued entry (abrt: cut in the next cycle) is never offered.
       ot_ready[i] = !rd_vec[i] && !pg_vec[i] && (ent[i].st == ES_QUEUED) && elig[i] && !ent[i].abrt;
-      rd_queued[i] = rd_vec[i] && (ent[i].st == ES_QUEUED) && elig[i] && !ent[i].abrt;
+      cb_vec[i] = ent[i].cb;
+      // A copyback read is reserved with its program, never by the read class.
+      rd_queued[i] = rd_vec[i] && !cb_vec[i] && (ent[i].st == ES_QUEUED) && elig[i] && !ent[i].abrt;
       rd_resv_any[i] = rd_vec[i] && ((ent[i].st == ES_RESV) || (ent[i].st == ES_READY));
+      rd_resv_nc[i] = rd_resv_any[i] && !cb_vec[i];
+      cbf_vec[i] = pg_vec[i] && cb_vec[i] && ent[i].cbf && (ent[i].st == ES_FETCH);
+      cbw_vec[i] = ent[i].st == ES_CB_WAIT;
       pg_wait_vec[i]  = pg_vec[i] && ((ent[i].st == ES_QUEUED) || (ent[i].st == ES_RESV) ||
                                       (ent[i].st == ES_FETCH));
     end
@@ -159,7 +178,7 @@ module idn_sched_sel
   // issued again after a channel reset, so it adds nothing when it is dispatched; a read that
   // would exceed the bound is passed over for one that fits (a merged pair counts two).
   logic [INFL_W-1:0] room;
-  logic [N_ENT-1:0] rd_fit_vec, rd_avail;
+  logic [N_ENT-1:0] rd_fit_vec, rd_avail, rd_avail_nc, rd_pool;
   assign room = INFL_W'(SCH_INFL) - infl;
 
   always_comb begin
@@ -167,6 +186,10 @@ module idn_sched_sel
       rd_fit_vec[i] = ent[i].credited || (ent[i].paired ? (32'(room) >= 2) : (32'(room) >= 1));
     end
     rd_avail = rd_ready & rd_fit_vec;
+    // A copyback read does not make a busy die suspend and does not run while the die's
+    // program or erase is suspended (the suspend window serves host reads).
+    rd_avail_nc = rd_avail & ~cb_vec;
+    rd_pool = suspv ? rd_avail_nc : rd_avail;
   end
 
   logic opt_susp, opt_cache_rd, opt_cache_pg;
@@ -189,7 +212,7 @@ module idn_sched_sel
   // Reserved reads counted per operation: a merged pair counts once (its lower entry).
   always_comb begin
     for (int i = 0; i < N_ENT; i++) begin
-      rd_resv_lead[i] = rd_resv_any[i] && (!ent[i].paired || (32'(ent[i].pair) > i));
+      rd_resv_lead[i] = rd_resv_nc[i] && (!ent[i].paired || (32'(ent[i].pair) > i));
     end
   end
   assign resv_two = (rd_resv_lead & (rd_resv_lead - N_ENT'(1))) != '0;
@@ -217,10 +240,14 @@ module idn_sched_sel
   // Programs may reserve only when nothing they wait for, directly, through the block CAM
   // or through a die-wide operation, is a read without slots: quota is then never held by a
   // program that waits for a reservation.
-  logic [N_ENT-1:0] unres_rd;
+  // A copyback read entry is reserved (with its program entry, in the destination die's
+  // program order) only when it reaches neither a read nor a program without slots on its
+  // die: a program without slots would wait for quota that the copyback then holds.
+  logic [N_ENT-1:0] unres_rd, unres_pg;
   always_comb begin
     for (int j = 0; j < N_ENT; j++) begin
       unres_rd[j] = rd_vec[j] && (ent[j].st == ES_QUEUED);
+      unres_pg[j] = pg_vec[j] && (ent[j].st == ES_QUEUED);
     end
     for (int i = 0; i < N_ENT; i++) begin
       ent_tag_o[i] = ent[i].tag;
@@ -228,18 +255,43 @@ module idn_sched_sel
       ent_prog_q_o[i] = pg_vec[i] && (ent[i].st == ES_QUEUED);
       ent_prog_ok_o[i] = ent_prog_q_o[i] && (ent[i].abrt || ((reach_i[i] & unres_rd) == '0));
       ent_prog_ab_o[i] = ent_prog_q_o[i] && ent[i].abrt;
+      ent_cbr_ok_o[i] = rd_vec[i] && cb_vec[i] && (ent[i].st == ES_QUEUED) &&
+                        (ent[i].abrt || ((reach_i[i] & (unres_rd | unres_pg)) == '0));
       ent_prog_pend_o[i] = pg_vec[i] && !ent[i].data_done &&
                            ((ent[i].st == ES_RESV) || (ent[i].st == ES_FETCH) ||
+                            (ent[i].st == ES_CB_WAIT) ||
                             (ent[i].st == ES_READY) || (ent[i].st == ES_PRES) ||
                             (ent[i].st == ES_ISSUED));
+      // A copyback read counts in its channel's share only from its issue (its chain is
+      // program class, reserved at the copyback's grant, maybe long before its die is free).
       ent_rd_hold_o[i] = rd_vec[i] && !ent[i].data_done &&
-                         ((ent[i].st == ES_RESV) || (ent[i].st == ES_READY) ||
-                          (ent[i].st == ES_PRES) || (ent[i].st == ES_ISSUED));
+                         (cb_vec[i] ? (ent[i].st == ES_ISSUED) :
+                                      ((ent[i].st == ES_RESV) || (ent[i].st == ES_READY) ||
+                                       (ent[i].st == ES_PRES) || (ent[i].st == ES_ISSUED)));
     end
   end
 
   // Programs of a die reserve in command order (the reservation unit takes only this one).
-  assign ent_prog_old_o = oldest(ent_prog_q_o, before_i);
+  logic [N_ENT-1:0] prog_old;
+  assign prog_old = oldest(ent_prog_q_o, before_i);
+  assign ent_prog_old_o = prog_old;
+
+  always_comb begin
+    prog_old_cb_o   = 1'b0;
+    prog_old_sdie_o = '0;
+    prog_old_sent_o = '0;
+    for (int i = 0; i < N_ENT; i++) begin
+      prog_old_cb_o |= prog_old[i] && ent[i].cb;
+      prog_old_sdie_o |= prog_old[i] ? ent[i].sdie : '0;
+      prog_old_sent_o |= prog_old[i] ? ent[i].sent : '0;
+    end
+  end
+
+  // Pending copyback fetches leave the die oldest first.
+  logic [N_ENT-1:0] cbf_oh;
+  assign cbf_oh     = oldest(cbf_vec, before_i);
+  assign cbf_want_o = cbf_vec != '0;
+  assign cbf_idx_o  = idx_of(cbf_oh);
 
   // A program or erase holds slots or runs on the die: a program reserved now would wait for
   // it (the reservation unit prefers dies without one).
@@ -248,7 +300,8 @@ module idn_sched_sel
     for (int i = 0; i < N_ENT; i++) begin
       pe_act[i] = pe_vec_o[i] && ((ent[i].st == ES_RESV) || (ent[i].st == ES_FETCH) ||
                                   (ent[i].st == ES_READY) || (ent[i].st == ES_PRES) ||
-                                  (ent[i].st == ES_ISSUED) || (ent[i].st == ES_SUSP));
+                                  (ent[i].st == ES_ISSUED) || (ent[i].st == ES_SUSP) ||
+                                  (ent[i].st == ES_CB_WAIT));
     end
   end
   assign prog_act_o = pe_act != '0;
@@ -263,7 +316,7 @@ module idn_sched_sel
   logic rd_fits, pg_fits, ot_fits, rd_follow, pg_follow, fw_wait;
 
   always_comb begin
-    c_rd_oh = oldest(rd_avail, before_i);
+    c_rd_oh = oldest(rd_pool, before_i);
     c_rd = idx_of(c_rd_oh);
     c_rd_p = ent[c_rd].pair;
     c_pg_oh = oldest(pg_ready, before_i);
@@ -276,7 +329,7 @@ module idn_sched_sel
     mw_expired = &dst_i.mw;
     rd_resv_out = dst_i.res_out && !dst_i.res_rt;
     rd_wait = res_rd_want || rd_resv_out;
-    rd_fits = rd_avail != '0;
+    rd_fits = rd_pool != '0;
     pg_fits = 32'(infl) + 32'(!ent[c_pg].credited) +
               32'((c_pgp_oh != '0) && !ent[c_pg_p].credited) <= SCH_INFL;
     ot_fits = 32'(infl) + 32'(!ent[c_ot].credited) <= SCH_INFL;
@@ -301,24 +354,25 @@ module idn_sched_sel
     sch_cand_t c;
     logic      a_first;
     logic      unused_fields;  // entry fields a candidate does not carry
-    unused_fields = ^{a.st, a.cnt, a.paired, a.pair, a.credited, a.intr, a.data_done, a.abrt};
-    a_first       = !merged || a.plane_mask[0];
-    c             = '0;
-    c.ck          = CK_NORMAL;
-    c.kind        = a.kind;
-    c.raw         = a.raw;
-    c.plane_mask  = merged ? (a.plane_mask | pmb) : a.plane_mask;
-    c.block       = a.block;
-    c.page        = a.page;
-    c.t           = a.t;
-    c.tag[0]      = a_first ? a.tag : tb;
-    c.tag[1]      = !merged ? a.tag : (a_first ? tb : a.tag);
-    c.head        = a_first ? a.head : hb;
-    c.head1       = a_first ? hb : a.head;
-    c.use_ram     = 1'b1;
-    c.merged      = merged;
-    c.ent0        = ia;
-    c.ent1        = merged ? ib : ia;
+    unused_fields = ^{a.st, a.cnt, a.paired, a.pair, a.credited, a.intr, a.data_done, a.abrt,
+                      a.cb, a.sdie, a.sent, a.cbf, a.cbok};
+    a_first = !merged || a.plane_mask[0];
+    c = '0;
+    c.ck = CK_NORMAL;
+    c.kind = a.kind;
+    c.raw = a.raw;
+    c.plane_mask = merged ? (a.plane_mask | pmb) : a.plane_mask;
+    c.block = a.block;
+    c.page = a.page;
+    c.t = a.t;
+    c.tag[0] = a_first ? a.tag : tb;
+    c.tag[1] = !merged ? a.tag : (a_first ? tb : a.tag);
+    c.head = a_first ? a.head : hb;
+    c.head1 = a_first ? hb : a.head;
+    c.use_ram = 1'b1;
+    c.merged = merged;
+    c.ent0 = ia;
+    c.ent1 = merged ? ib : ia;
     return c;
   endfunction
 
@@ -386,7 +440,7 @@ module idn_sched_sel
         cand_src     = CS_RES;
       end
     end else if (busy) begin
-      if (can_susp && rd_fits) begin
+      if (can_susp && (rd_avail_nc != '0)) begin
         cand_valid_o = 1'b1;
         cand_src     = CS_SUSP;
       end
@@ -395,7 +449,7 @@ module idn_sched_sel
         if (rd_fits && (32'(dst_i.srd) < SCH_SUSP_READS)) begin
           cand_valid_o = 1'b1;
           cand_src     = CS_RD;
-        end else if ((rd_resv_any == '0) || (32'(dst_i.srd) >= SCH_SUSP_READS)) begin
+        end else if ((rd_resv_nc == '0) || (32'(dst_i.srd) >= SCH_SUSP_READS)) begin
           cand_valid_o = 1'b1;
           cand_src     = CS_RES;
         end
@@ -515,6 +569,30 @@ module idn_sched_sel
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ent_prog_ok_o[i] |-> ent_prog_q_o[i] && (ent[i].abrt || ((reach_i[i] & unres_rd) == '0)));
   end
+  // A copyback's program entry in CB_WAIT is never ready, a partner or a follower, and its
+  // read entry is never reserved by the read class.
+  a_cb_wait_not_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && (cand_o.ck == CK_NORMAL) |->
+      (ent[cand_o.ent0].st != ES_CB_WAIT) && (ent[cand_o.ent1].st != ES_CB_WAIT));
+  // The ready sets (every candidate, partner and cache follower is taken from them) hold no
+  // entry in CB_WAIT, and a cbw entry is never among the waiting partners of a program.
+  a_cb_wait_no_follower :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (((pg_ready | rd_ready | ot_ready) & cbw_vec) == '0) &&
+    ((mrg_i[c_pg] & cbw_vec) == '0));
+  a_cb_read_not_read_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_valid_o && !res_rt_want |-> !cb_vec[res_r] && (!res_has_p || !cb_vec[res_p]));
+  a_cb_no_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && (cand_o.ck == CK_NORMAL) && cand_o.merged |->
+      !cb_vec[cand_o.ent0] && !cb_vec[cand_o.ent1]);
+  a_cb_susp_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && (cand_o.ck == CK_NORMAL) && cand_read_o && suspv |-> !cb_vec[cand_o.ent0]);
+  a_cbf_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cbf_oh) && $onehot0(prog_old));
   // One oldest queued program per die, and one exactly when a program is queued.
   a_prog_old :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

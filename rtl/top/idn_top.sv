@@ -482,6 +482,9 @@ module idn_top #(
       .prog_ready_tag_i  (prog_ready_tag),
       .prog_ready_valid_i(prog_ready_valid),
       .prog_ready_err_i  (prog_ready_err),
+      .cb_i              ('0),
+      .cb_valid_i        (1'b0),
+      .cb_ready_o        (),
       .ctl_i             (ctl),
       .abort_valid_i     (abort_valid),
       .abort_tag_i       (abort_tag)
