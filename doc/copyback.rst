@@ -173,12 +173,14 @@ scheduler chapter, Reservations). Correction: an earlier form of this section re
 copybacks from a program order FIFO of all dies; the scheduler had already replaced that
 FIFO by the per-die program choice, so the program entry names its read entry (source die
 and entry index) instead of a FIFO entry naming both dies. Its head may reserve when its
-program entry reaches (reach matrix) no read without slots and its read entry reaches
-neither a read nor a program without slots (a head whose copyback was aborted is cut at its
-turn instead); the head's flags are read from both dies. Correction: the read entry's
-condition also excludes programs without slots, since a read entry depending on a queued
-program of its source die (same block) would otherwise hold quota from its grant while that
-program waits for quota (Liveness). Reads do not reserve for it: the
+program entry reaches (reach matrix) no read without slots and its read entry is eligible
+(no older entry of its die that it depends on is left; a head whose copyback was aborted is
+cut at its turn instead); the head's flags are read from both dies. Correction: the read
+entry must be eligible, not only reach no read without slots, for two reasons: a read
+holding its slots is dispatched without a dependency check (every read the read class
+reserves is eligible), and a read entry depending on a queued program of its source die
+(same block) would otherwise hold quota from its grant while that program waits for quota
+(Liveness). Reads do not reserve for it: the
 read entry is skipped by the read class (a die's oldest eligible read, the read head and
 the channel share never offer it, and it does not count among the die's reads reserved
 ahead), and a die that waits for "the oldest eligible read being reserved" (dispatch rule 5)
@@ -565,9 +567,9 @@ to ``B`` block ``Y``, then ``B`` block ``Y`` to ``A`` block ``X``) run in comman
   and the DMA's re-encode (no AXI; encode jobs drain through the lanes).
 
 *No deadlock against the program quota.* The copyback's read holds program-quota slots
-before its program has data. It is granted, like a program, only when neither entry reaches
-a read without slots and its read entry reaches no program without slots, so from its grant
-on everything it waits for is down the list:
+before its program has data. It is granted, like a program, only when its program entry
+reaches no read without slots and its read entry is eligible (Reservation), so from its
+grant on everything it waits for is down the list:
 
 * the read waits for its die (bounded: reads first, operation times, the suspend limits; a
   copyback read triggers no suspend) and its channel;
@@ -700,8 +702,8 @@ Built in this version
 
 The die scheduler (``idn_sched``): the sections Die scheduler and Liveness above, with the
 corrections marked there (reservation in the destination die's program order, the read
-entry's condition on programs without slots, the read entry's state at the grant, the order
-of pending copyback fetches across the dies), the ``CB_BOUND`` parameter and the assertions
+entry reserved only once eligible, the read entry's state at the grant, the order of
+pending copyback fetches across the dies), the ``CB_BOUND`` parameter and the assertions
 of What the assertion checks (die scheduler chapter, Copyback and Assertions). In the top
 its outcome input is tied off (``cb_valid_i`` low) until the recovery engine drives it. The
 scheduler bench's copyback tests are not part of this change; the scheduler's existing

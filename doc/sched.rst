@@ -99,9 +99,9 @@ data in ``CB_WAIT``. The argument above extends to it by these rules:
   channels the read depends only on its own die and channel.
 * The copyback reserves its chain in the program class, as the destination die's program in
   that die's command order, against the quota, and only when its program entry reaches no
-  read without slots and its read entry reaches neither a read nor a program without slots
-  (a program without slots on the source die would wait for quota the copyback then holds:
-  with the quota full of such copybacks, none would drain). From its
+  read without slots and its read entry is eligible (every older entry of its block on the
+  source die has ended: a program without slots there would wait for quota the copyback
+  then holds, and a ready read is dispatched without a dependency check). From its
   grant on it waits only further down the list: the source die and channel (a copyback read
   triggers no suspend), the retry sequence, whose re-reads of a copyback run on its own
   chain and reserve nothing, units that never wait for a reservation (the recovery engine's
@@ -528,8 +528,8 @@ on ``prog_ready`` -> as a program.
 *Reservation.* The copyback is a program of its destination die: that die offers it as its
 oldest queued program (``ent_prog_old_o``) with its read entry's die and index
 (``prog_old_sdie_o``, ``prog_old_sent_o``), and the source die flags its read entries that
-may be reserved (``ent_cbr_ok_o``: queued, and aborted or reaching neither a read nor a
-program without slots). The program head keeps the read entry's die and index and is live
+may be reserved (``ent_cbr_ok_o``: queued, and aborted or eligible; a read reserved by the
+read class is eligible too, so every ready read is, asserted). The program head keeps the read entry's die and index and is live
 only while that flag holds, so the flags of both dies gate the head; the program choice of
 the reservation unit (ranks, the last die's preference, the fair turn) is unchanged. At
 the response the done pulse goes to the destination die (``prog_done``: the program entry to

@@ -241,13 +241,13 @@ module idn_sched_sel
   // or through a die-wide operation, is a read without slots: quota is then never held by a
   // program that waits for a reservation.
   // A copyback read entry is reserved (with its program entry, in the destination die's
-  // program order) only when it reaches neither a read nor a program without slots on its
-  // die: a program without slots would wait for quota that the copyback then holds.
-  logic [N_ENT-1:0] unres_rd, unres_pg;
+  // program order) only once it is eligible (every older entry of its block has ended): a
+  // ready read is dispatched without a dependency check, and a dependency on a program
+  // without slots would make the copyback hold quota while that program waits for it.
+  logic [N_ENT-1:0] unres_rd;
   always_comb begin
     for (int j = 0; j < N_ENT; j++) begin
       unres_rd[j] = rd_vec[j] && (ent[j].st == ES_QUEUED);
-      unres_pg[j] = pg_vec[j] && (ent[j].st == ES_QUEUED);
     end
     for (int i = 0; i < N_ENT; i++) begin
       ent_tag_o[i] = ent[i].tag;
@@ -256,7 +256,7 @@ module idn_sched_sel
       ent_prog_ok_o[i] = ent_prog_q_o[i] && (ent[i].abrt || ((reach_i[i] & unres_rd) == '0));
       ent_prog_ab_o[i] = ent_prog_q_o[i] && ent[i].abrt;
       ent_cbr_ok_o[i] = rd_vec[i] && cb_vec[i] && (ent[i].st == ES_QUEUED) &&
-                        (ent[i].abrt || ((reach_i[i] & (unres_rd | unres_pg)) == '0));
+                        (ent[i].abrt || elig[i]);
       ent_prog_pend_o[i] = pg_vec[i] && !ent[i].data_done &&
                            ((ent[i].st == ES_RESV) || (ent[i].st == ES_FETCH) ||
                             (ent[i].st == ES_CB_WAIT) ||
@@ -581,6 +581,9 @@ module idn_sched_sel
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (((pg_ready | rd_ready | ot_ready) & cbw_vec) == '0) &&
     ((mrg_i[c_pg] & cbw_vec) == '0));
+  // A copyback read holds slots only once eligible, as every read reserved by the read class.
+  a_cb_read_ready_elig :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_ready & ~elig) == '0);
   a_cb_read_not_read_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_valid_o && !res_rt_want |-> !cb_vec[res_r] && (!res_has_p || !cb_vec[res_p]));
