@@ -3,13 +3,13 @@ Die scheduler
 
 ``idn_sched`` takes validated commands from the front end (credited per die), keeps them per
 die, and hands NAND operations to the channel sequencers. Files: ``idn_sched`` (top, command
-store, copyback insert and head RAM, retry lookup, program and copyback fetches), ``idn_sched_die`` (one per die: the entries and their
-updates, credits, CUT events), inside it ``idn_sched_cam`` (block CAM, dependency, age and
-merge matrices), ``idn_sched_sel`` (entry classification, reservation choice, candidate
-selection), ``idn_sched_dst`` (die state: active program or erase, suspend, cache follower,
-channel reset) and ``idn_sched_retry`` (the retry sequence of the die), ``idn_sched_rtq``
-(the retry request port: per-die queues of retry requests), ``idn_sched_res``
-(reservations),
+store, copyback insert and head RAM, retry lookup, program and copyback fetches),
+``idn_sched_die`` (one per die: the entries and their updates, credits, CUT events), inside
+it ``idn_sched_cam`` (block CAM, dependency, age and merge matrices), ``idn_sched_sel``
+(entry classification, reservation choice, candidate selection), ``idn_sched_dst`` (die
+state: active program or erase, suspend, cache follower, channel reset) and
+``idn_sched_retry`` (the retry sequence of the die), ``idn_sched_rtq`` (the retry request
+port: per-die queues of retry requests), ``idn_sched_res`` (reservations),
 ``idn_sched_share`` (channel share of the read reservations), ``idn_sched_bld`` (channel
 arbitration, operation builder), ``idn_sched_evq`` (events to the recovery engine),
 ``idn_sched_pkg`` (local types).
@@ -529,17 +529,18 @@ on ``prog_ready`` -> as a program.
 oldest queued program (``ent_prog_old_o``) with its read entry's die and index
 (``prog_old_sdie_o``, ``prog_old_sent_o``), and the source die flags its read entries that
 may be reserved (``ent_cbr_ok_o``: queued, and aborted or eligible; a read reserved by the
-read class is eligible too, so every ready read is, asserted). The program head keeps the read entry's die and index and is live
-only while that flag holds, so the flags of both dies gate the head; the program choice of
-the reservation unit (ranks, the last die's preference, the fair turn) is unchanged. At
-the response the done pulse goes to the destination die (``prog_done``: the program entry to
-``CB_WAIT``) and, by a compare of the source die, to the source die with the read entry's
-index (``cbr_done``: ``READY`` with the head), and the head is written to the head RAM
-instead of the fetch queue. An aborted copyback head is cut at its turn: the program take
-with its drop flag to the destination die and ``cbr_cut`` (registered in the source die,
-acting in the next cycle like the take) to the source die. The read class never takes a
-copyback read: it is not among the die's queued reads (``rd_queued``), not counted among the
-reads reserved ahead and never waited for by dispatch rule 5.
+read class is eligible too, so every ready read is, asserted). The program head keeps the
+read entry's die and index and is live only while that flag holds, so the flags of both dies
+gate the head; the program choice of the reservation unit (ranks, the last die's preference,
+the fair turn) is unchanged. At the response the done pulse goes to the destination die
+(``prog_done``: the program entry to ``CB_WAIT``) and, by a compare of the source die, to
+the source die with the read entry's index (``cbr_done``: ``READY`` with the head), and the
+head is written to the head RAM instead of the fetch queue. An aborted copyback head is cut
+at its turn: the program take with its drop flag to the destination die and ``cbr_cut``
+(registered in the source die, acting in the next cycle like the take) to the source die.
+The read class never takes a copyback read: it is not among the die's queued reads
+(``rd_queued``), not counted among the reads reserved ahead and never waited for by dispatch
+rule 5.
 
 *Read.* The read entry is dispatched as a read, reads first, and may be a cache read
 leader or follower. It does not trigger a suspend, is not run while the die's program or
