@@ -165,14 +165,18 @@ Reservation
 ~~~~~~~~~~~
 
 The copyback reserves one chain of ``popcount(sect_mask)`` slots, plane 0's sectors first,
-as a program: ``idn_res_req_t.prog = 1``, counted against the program quota, as a program
-of its destination die: that die offers it as its oldest queued program, so it is granted in
-command order with that die's programs (a program of the die posted before it is granted
-before it, one posted after it after it), and across the dies by the program choice (die
-scheduler chapter, Reservations). Correction: an earlier form of this section reserved
-copybacks from a program order FIFO of all dies; the scheduler had already replaced that
-FIFO by the per-die program choice, so the program entry names its read entry (source die
-and entry index) instead of a FIFO entry naming both dies. Its head may reserve when its
+as a program: ``idn_res_req_t.prog = 1``, counted against the program quota, in command
+order with the programs of both its dies (a program of either die posted before it is
+granted before it, one posted after it after it); across the dies that share no command the
+program choice decides (die scheduler chapter, Reservations). Correction: an earlier form of
+this section reserved copybacks from a program order FIFO of all dies; the scheduler had
+already replaced that FIFO by the per-die program choice (each die offers its oldest queued
+program). So the destination die offers the copyback as its program, the program entry
+names its read entry (source die and entry index) instead of a FIFO entry naming both dies,
+and the read entry holds the copyback's place in the source die's program order: that die
+offers no program while its oldest member of the order is a copyback read, and the copyback
+is granted only while its read entry is that oldest member (on one die the program entry
+holds the place). Its head may reserve when its
 program entry reaches (reach matrix) no read without slots and its read entry is eligible
 (no older entry of its die that it depends on is left; a head whose copyback was aborted is
 cut at its turn instead); the head's flags are read from both dies. Correction: the read
@@ -582,8 +586,8 @@ grant on everything it waits for is down the list:
 * the program waits for its die and channel, as a program holding quota does.
 
 So its quota drains (slot by slot during its data input, or at once by the discard) in
-bounded time whatever else holds quota. Programs and copybacks reserve in each die's command
-order and a head that may not reserve blocks only the program class, never a read reservation,
+bounded time whatever else holds quota. Programs and copybacks reserve in command order per
+die (a copyback in the order of both its dies) and a head that may not reserve blocks only the program class, never a read reservation,
 which the quota limit keeps room for (``BUF_SECTORS - MAX_RD``). A retry sequence of a host
 read that holds a die while copyback programs for that die wait with their slots does not
 wait for those slots: copyback slots are program-class slots, within the quota, and the
@@ -701,8 +705,8 @@ Built in this version
 ---------------------
 
 The die scheduler (``idn_sched``): the sections Die scheduler and Liveness above, with the
-corrections marked there (reservation in the destination die's program order, the read
-entry reserved only once eligible, the read entry's state at the grant, the order of
+corrections marked there (the program order of both dies in place of the order FIFO, the
+read entry reserved only once eligible, the read entry's state at the grant, the order of
 pending copyback fetches across the dies), the ``CB_BOUND`` parameter and the assertions
 of What the assertion checks (die scheduler chapter, Copyback and Assertions). In the top
 its outcome input is tied off (``cb_valid_i`` low) until the recovery engine drives it. The

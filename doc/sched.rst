@@ -97,8 +97,9 @@ data in ``CB_WAIT``. The argument above extends to it by these rules:
   the read is issued under the die's ordinary rules; on the same channel the program entry
   never takes the output register, the builder or the sequencer's pending register; across
   channels the read depends only on its own die and channel.
-* The copyback reserves its chain in the program class, as the destination die's program in
-  that die's command order, against the quota, and only when its program entry reaches no
+* The copyback reserves its chain in the program class, in command order with the programs
+  of both its dies (its read entry holds its place in the source die's order), against the
+  quota, and only when its program entry reaches no
   read without slots and its read entry is eligible (every older entry of its block on the
   source die has ended: a program without slots there would wait for quota the copyback
   then holds, and a ready read is dispatched without a dependency check). From its
@@ -528,7 +529,8 @@ on ``prog_ready`` -> as a program.
 *Reservation.* The copyback is a program of its destination die: that die offers it as its
 oldest queued program (``ent_prog_old_o``) with its read entry's die and index
 (``prog_old_sdie_o``, ``prog_old_sent_o``), and the source die flags its read entries that
-may be reserved (``ent_cbr_ok_o``: queued, and aborted or eligible; a read reserved by the
+may be reserved (``ent_cbr_ok_o``: queued, the oldest member of its die's program order
+unless its program entry is on the same die, and aborted or eligible; a read reserved by the
 read class is eligible too, so every ready read is, asserted). The program head keeps the
 read entry's die and index and is live only while that flag holds, so the flags of both dies
 gate the head; the program choice of the reservation unit (ranks, the last die's preference,

@@ -352,6 +352,7 @@ module idn_sched
         .ins_cmd_i         (ins_cmd),
         .ins_cb_i          (ins_cb),
         .ins_sent_i        (cbi_sent_q),
+        .ins_cbsd_i        (cmd_cb && (cmd_i.dst_die == cmd_i.die)),
         .ins_idx_o         (ins_idx[d]),
         .credit_o          (credit[d]),
         .ent_tag_o         (ent_tag[d]),

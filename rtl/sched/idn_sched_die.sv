@@ -41,6 +41,7 @@ module idn_sched_die
     input idn_cmd_t ins_cmd_i,
     input logic ins_cb_i,  // an entry of a copyback (kind read or program)
     input logic [EW-1:0] ins_sent_i,  // a copyback program entry: its read entry's index
+    input logic ins_cbsd_i,  // a copyback read entry whose program entry is on the same die
     output logic [EW-1:0] ins_idx_o,  // entry a command would take
     output logic credit_o,
     // Program reservations, in command order (shared logic walks its order FIFO)
@@ -528,6 +529,7 @@ module idn_sched_die
     ins_ent.cb         = ins_cb_i;
     ins_ent.sdie       = ins_cb_i ? ins_cmd_i.die : '0;
     ins_ent.sent       = ins_cb_i ? ins_sent_i : '0;
+    ins_ent.cbsd       = ins_cb_i && ins_cbsd_i;
   end
 
   // Per entry, the fields that change are worked on as separate variables and written back

@@ -60,6 +60,7 @@ package idn_sched_pkg;
     logic                            cb;
     logic [idn_pkg::IDN_DIE_W-1:0]   sdie;
     logic [SCH_ENT_W-1:0]            sent;
+    logic                            cbsd;        // read entry: its program entry is on its die
     logic                            cbf;         // copyback fetch pending (state FETCH)
     logic                            cbok;
   } sch_ent_t;

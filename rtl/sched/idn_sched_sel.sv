@@ -106,6 +106,7 @@ module idn_sched_sel
   logic [N_ENT-1:0] v_vec, rd_vec, pg_vec, elig, credited_vec;
   logic [N_ENT-1:0] issued_vec, susp_vec, rd_ready, pg_ready, ot_ready, rd_queued;
   logic [N_ENT-1:0] rd_resv_any, pg_wait_vec, cb_vec, rd_resv_nc, cbf_vec, cbw_vec;
+  logic [N_ENT-1:0] prog_old, po_vec;  // the die's program order (see ent_prog_old_o)
 
   always_comb begin
     for (int i = 0; i < N_ENT; i++) begin
@@ -256,7 +257,7 @@ module idn_sched_sel
       ent_prog_ok_o[i] = ent_prog_q_o[i] && (ent[i].abrt || ((reach_i[i] & unres_rd) == '0));
       ent_prog_ab_o[i] = ent_prog_q_o[i] && ent[i].abrt;
       ent_cbr_ok_o[i] = rd_vec[i] && cb_vec[i] && (ent[i].st == ES_QUEUED) &&
-                        (ent[i].abrt || elig[i]);
+                        (ent[i].abrt || elig[i]) && (ent[i].cbsd || prog_old[i]);
       ent_prog_pend_o[i] = pg_vec[i] && !ent[i].data_done &&
                            ((ent[i].st == ES_RESV) || (ent[i].st == ES_FETCH) ||
                             (ent[i].st == ES_CB_WAIT) ||
@@ -272,8 +273,17 @@ module idn_sched_sel
   end
 
   // Programs of a die reserve in command order (the reservation unit takes only this one).
-  logic [N_ENT-1:0] prog_old;
-  assign prog_old = oldest(ent_prog_q_o, before_i);
+  // A copyback takes part in the program order of both its dies: its program entry is a
+  // program of the destination die, and its read entry holds the source die's place (the
+  // die offers no program while its oldest is a copyback read, and the copyback is granted
+  // only while its read entry is the oldest; on one die the program entry holds it).
+  always_comb begin
+    for (int i = 0; i < N_ENT; i++) begin
+      po_vec[i] = ent_prog_q_o[i] ||
+                  (rd_vec[i] && cb_vec[i] && !ent[i].cbsd && (ent[i].st == ES_QUEUED));
+    end
+  end
+  assign prog_old = oldest(po_vec, before_i);
   assign ent_prog_old_o = prog_old;
 
   always_comb begin
@@ -355,7 +365,7 @@ module idn_sched_sel
     logic      a_first;
     logic      unused_fields;  // entry fields a candidate does not carry
     unused_fields = ^{a.st, a.cnt, a.paired, a.pair, a.credited, a.intr, a.data_done, a.abrt,
-                      a.cb, a.sdie, a.sent, a.cbf, a.cbok};
+                      a.cb, a.sdie, a.sent, a.cbsd, a.cbf, a.cbok};
     a_first = !merged || a.plane_mask[0];
     c = '0;
     c.ck = CK_NORMAL;
@@ -596,12 +606,11 @@ module idn_sched_sel
     cand_valid_o && (cand_o.ck == CK_NORMAL) && cand_read_o && suspv |-> !cb_vec[cand_o.ent0]);
   a_cbf_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cbf_oh) && $onehot0(prog_old));
-  // One oldest queued program per die, and one exactly when a program is queued.
+  // One oldest member of the die's program order, and one exactly when it has members.
   a_prog_old :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       ent_prog_old_o
-  ) && ((ent_prog_old_o & ~ent_prog_q_o) == '0) &&
-      ((ent_prog_old_o != '0) == (ent_prog_q_o != '0)));
+  ) && ((ent_prog_old_o & ~po_vec) == '0) && ((ent_prog_old_o != '0) == (po_vec != '0)));
 `endif
 
 endmodule
