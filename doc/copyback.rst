@@ -587,11 +587,12 @@ grant on everything it waits for is down the list:
 
 So its quota drains (slot by slot during its data input, or at once by the discard) in
 bounded time whatever else holds quota. Programs and copybacks reserve in command order per
-die (a copyback in the order of both its dies) and a head that may not reserve blocks only the program class, never a read reservation,
-which the quota limit keeps room for (``BUF_SECTORS - MAX_RD``). A retry sequence of a host
-read that holds a die while copyback programs for that die wait with their slots does not
-wait for those slots: copyback slots are program-class slots, within the quota, and the
-host read's retry reservation needs read room only, which draining reads reach.
+die (a copyback in the order of both its dies) and a head that may not reserve blocks only
+the program class, never a read reservation, which the quota limit keeps room for
+(``BUF_SECTORS - MAX_RD``). A retry sequence of a host read that holds a die while copyback
+programs for that die wait with their slots does not wait for those slots: copyback slots
+are program-class slots, within the quota, and the host read's retry reservation needs read
+room only, which draining reads reach.
 
 *Front end.* Both credits in one cycle, one credit hold at a time (Front end, above): no
 cycle of holders, and the scheduler drains its queues without the front end.
