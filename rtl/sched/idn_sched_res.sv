@@ -216,9 +216,43 @@ module idn_sched_res
   // choice opens: the counts only grow between grants, and in the cycle after a grant (when
   // the fit may still see the counts before it) the head chosen waits until its count fits
   // the live counts like any program, so no request ever exceeds them.
+  // A die whose oldest program is a copyback offers it only while its read entry may be
+  // reserved: a head that cannot go live would be chosen again at once (its die keeps its
+  // rank) and keep the other dies' programs from the port. The copyback fields of each
+  // die's oldest program and the read entries' flags are registered for this offer (one
+  // cycle old: a stale offer is dropped by the live check of the head, a stale hold-back
+  // lasts one cycle), so the offer does not wait for the dies' selection and a mux across
+  // the dies in one cycle.
+  logic [NUM_DIES-1:0] oc_cb_q, src_ok;
+  logic [NUM_DIES-1:0][DW-1:0] oc_sdie_q;
+  logic [NUM_DIES-1:0][EW-1:0] oc_sent_q;
+  logic [NUM_DIES-1:0][N_ENT-1:0] cbr_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oc_cb_q   <= '0;
+      oc_sdie_q <= '0;
+      oc_sent_q <= '0;
+      cbr_ok_q  <= '0;
+    end else begin
+      oc_cb_q  <= prog_old_cb_i;
+      cbr_ok_q <= ent_cbr_ok_i;
+      for (int d = 0; d < NUM_DIES; d++) begin
+        oc_sdie_q[d] <= DW'(prog_old_sdie_i[d]);
+        oc_sent_q[d] <= prog_old_sent_i[d];
+      end
+    end
+  end
+
   always_comb begin
     for (int d = 0; d < NUM_DIES; d++) begin
-      pr_off_d[d]  = (ent_prog_old_i[d] & ent_prog_ok_i[d]) != '0;
+      src_ok[d] = !oc_cb_q[d] || cbr_ok_q[oc_sdie_q[d]][oc_sent_q[d]];
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DIES; d++) begin
+      pr_off_d[d]  = ((ent_prog_old_i[d] & ent_prog_ok_i[d]) != '0) && src_ok[d];
       off_cnt_d[d] = '0;
       for (int i = 0; i < N_ENT; i++) begin
         off_cnt_d[d] |= ent_prog_old_i[d][i] ? ent_cnt_i[d][i] : '0;
