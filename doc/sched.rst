@@ -533,16 +533,19 @@ may be reserved (``ent_cbr_ok_o``: queued, the oldest member of its die's progra
 unless its program entry is on the same die, and aborted or eligible; a read reserved by the
 read class is eligible too, so every ready read is, asserted). The program head keeps the
 read entry's die and index and is live only while that flag holds, so the flags of both dies
-gate the head; the program choice of the reservation unit (ranks, the last die's preference,
-the fair turn) is unchanged. At the response the done pulse goes to the destination die
-(``prog_done``: the program entry to ``CB_WAIT``) and, by a compare of the source die, to
-the source die with the read entry's index (``cbr_done``: ``READY`` with the head), and the
-head is written to the head RAM instead of the fetch queue. An aborted copyback head is cut
-at its turn: the program take with its drop flag to the destination die and ``cbr_cut``
-(registered in the source die, acting in the next cycle like the take) to the source die.
-The read class never takes a copyback read: it is not among the die's queued reads
-(``rd_queued``), not counted among the reads reserved ahead and never waited for by dispatch
-rule 5.
+gate the head; the destination die's offer also includes the flag (from registered copies of
+each die's oldest-program copyback fields and of the flags, one cycle old), since a head
+that cannot go live would be dropped and, its die keeping its rank, chosen again at once,
+keeping every other die's program from the port; the program choice of the reservation unit
+(ranks, the last die's preference, the fair turn) is unchanged. At the response the done
+pulse goes to the destination die (``prog_done``: the program entry to ``CB_WAIT``) and, by
+a compare of the source die, to the source die with the read entry's index (``cbr_done``:
+``READY`` with the head), and the head is written to the head RAM instead of the fetch
+queue. An aborted copyback head is cut at its turn: the program take with its drop flag to
+the destination die and ``cbr_cut`` (registered in the source die, acting in the next cycle
+like the take) to the source die. The read class never takes a copyback read: it is not
+among the die's queued reads (``rd_queued``), not counted among the reads reserved ahead and
+never waited for by dispatch rule 5.
 
 *Read.* The read entry is dispatched as a read, reads first, and may be a cache read
 leader or follower. It does not trigger a suspend, is not run while the die's program or
