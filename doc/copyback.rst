@@ -260,7 +260,10 @@ Cache program, cache read, suspend
 * A copyback read is not a read for the suspend rules: it does not make a busy die suspend
   its program or erase, it does not run while the die's program or erase is suspended, and
   a copyback read holding slots does not keep a suspended die from its ``RESUME`` (the
-  suspend window serves host reads; a copyback is background work). It waits for the die
+  suspend window serves host reads; a copyback is background work). Correction: nor does it
+  run while a retry sequence holds its die, and the sequence does not wait for it: a
+  copyback is granted in the program class, so its read may hold slots when a sequence
+  starts or be granted during one, and run at the sequence's read level otherwise. It waits for the die
   like a program does, which is bounded (the operation's own time, its timeout).
 * A copyback program entry in ``CB_WAIT`` holds nothing of its die: it is not ready, so it is
   no candidate, is no partner a ready program waits for, and gives no read or program

@@ -549,8 +549,10 @@ never waited for by dispatch rule 5.
 
 *Read.* The read entry is dispatched as a read, reads first, and may be a cache read
 leader or follower. It does not trigger a suspend, is not run while the die's program or
-erase is suspended, and does not hold a suspended die from its ``RESUME``. A retry sequence
-waits for it like for any read that holds slots. It counts in its channel's share only while
+erase is suspended, and does not hold a suspended die from its ``RESUME``. Nor does it run
+while a retry sequence holds its die (it may be granted during a sequence, in the program
+class, and would run at the sequence's read level), and the sequence does not wait for it
+(its slots are program-class slots, which the sequence's reservation never needs). It counts in its channel's share only while
 issued without ``DATA_DONE``. Its own ``TIMEOUT`` before ``DATA_DONE`` sends no chain
 release: the chain is program class and is freed by the discard fetch.
 

@@ -164,7 +164,8 @@ module idn_sched_sel
   assign suspv_o = suspv;
   // A retry sequence takes the die only once no read of it holds slots: such a read waits for
   // the die, and the sequence's own reservation must never wait for slots held by it.
-  assign quiet_o = !busy && !suspv && !dst_i.cache_pend && !dst_i.pres && !(|rd_resv_any);
+  // A copyback read holding slots is not waited for: it does not run during the sequence.
+  assign quiet_o = !busy && !suspv && !dst_i.cache_pend && !dst_i.pres && !(|rd_resv_nc);
 
   always_comb begin
     infl = '0;
@@ -189,8 +190,11 @@ module idn_sched_sel
     rd_avail = rd_ready & rd_fit_vec;
     // A copyback read does not make a busy die suspend and does not run while the die's
     // program or erase is suspended (the suspend window serves host reads).
+    // Nor while a retry sequence holds the die: it would run at the sequence's read level (a
+    // copyback read may be granted during a sequence, in the program class), and the
+    // sequence does not wait for it (its slots are program-class slots).
     rd_avail_nc = rd_avail & ~cb_vec;
-    rd_pool = suspv ? rd_avail_nc : rd_avail;
+    rd_pool = (suspv || rt_act_i) ? rd_avail_nc : rd_avail;
   end
 
   logic opt_susp, opt_cache_rd, opt_cache_pg;
@@ -603,7 +607,8 @@ module idn_sched_sel
       !cb_vec[cand_o.ent0] && !cb_vec[cand_o.ent1]);
   a_cb_susp_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cand_valid_o && (cand_o.ck == CK_NORMAL) && cand_read_o && suspv |-> !cb_vec[cand_o.ent0]);
+    cand_valid_o && (cand_o.ck == CK_NORMAL) && cand_read_o && (suspv || rt_act_i) |->
+      !cb_vec[cand_o.ent0]);
   a_cbf_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cbf_oh) && $onehot0(prog_old));
   // One oldest member of the die's program order, and one exactly when it has members.
