@@ -263,8 +263,9 @@ Cache program, cache read, suspend
   suspend window serves host reads; a copyback is background work). Correction: nor does it
   run while a retry sequence holds its die, and the sequence does not wait for it: a
   copyback is granted in the program class, so its read may hold slots when a sequence
-  starts or be granted during one, and run at the sequence's read level otherwise. It waits for the die
-  like a program does, which is bounded (the operation's own time, its timeout).
+  starts or be granted during one, and run at the sequence's read level otherwise. It
+  waits for the die like a program does, which is bounded (the operation's own time, its
+  timeout).
 * A copyback program entry in ``CB_WAIT`` holds nothing of its die: it is not ready, so it is
   no candidate, is no partner a ready program waits for, and gives no read or program
   ``cache``.
