@@ -194,7 +194,9 @@ module idn_sched_sel
     // copyback read may be granted during a sequence, in the program class), and the
     // sequence does not wait for it (its slots are program-class slots).
     rd_avail_nc = rd_avail & ~cb_vec;
-    rd_pool = (suspv || rt_act_i) ? rd_avail_nc : rd_avail;
+    // A cache follower owed is sent whatever it is: the sequence then started from its idle
+    // state, at the default level, and waits for the follower (the die is not quiet).
+    rd_pool = (suspv || (rt_act_i && !dst_i.cache_pend)) ? rd_avail_nc : rd_avail;
   end
 
   logic opt_susp, opt_cache_rd, opt_cache_pg;
@@ -607,7 +609,8 @@ module idn_sched_sel
       !cb_vec[cand_o.ent0] && !cb_vec[cand_o.ent1]);
   a_cb_susp_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cand_valid_o && (cand_o.ck == CK_NORMAL) && cand_read_o && (suspv || rt_act_i) |->
+    cand_valid_o && (cand_o.ck == CK_NORMAL) && cand_read_o &&
+    (suspv || (rt_act_i && !dst_i.cache_pend)) |->
       !cb_vec[cand_o.ent0]);
   a_cbf_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cbf_oh) && $onehot0(prog_old));
