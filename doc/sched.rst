@@ -547,16 +547,17 @@ like the take) to the source die. The read class never takes a copyback read: it
 among the die's queued reads (``rd_queued``), not counted among the reads reserved ahead and
 never waited for by dispatch rule 5.
 
-*Read.* The read entry is dispatched as a read, reads first, and may be a cache read
-leader or follower. It does not trigger a suspend, is not run while the die's program or
-erase is suspended, and does not hold a suspended die from its ``RESUME``. Nor does it run
-while a retry sequence holds its die (it may be granted during a sequence, in the program
-class, and would run at the sequence's read level), except as the cache follower the die
-owes when a sequence's request arrives (the sequence then starts from its idle state at the
-default level and waits for the follower), and the sequence does not wait for it
-(its slots are program-class slots, which the sequence's reservation never needs). It counts in its channel's share only while
-issued without ``DATA_DONE``. Its own ``TIMEOUT`` before ``DATA_DONE`` sends no chain
-release: the chain is program class and is freed by the discard fetch.
+*Read.* The read entry is dispatched as a read, reads first, and may be a cache read leader
+or follower. It does not trigger a suspend, is not run while the die's program or erase is
+suspended, and does not hold a suspended die from its ``RESUME``. Nor does it run while a
+retry sequence holds its die (it may be granted during a sequence, in the program class, and
+would run at the sequence's read level), except as the cache follower the die owes when a
+sequence's request arrives (the sequence then starts from its idle state at the default
+level and waits for the follower), and the sequence does not wait for it (its slots are
+program-class slots, which the sequence's reservation never needs). It counts in its
+channel's share only while issued without ``DATA_DONE``. Its own ``TIMEOUT`` before
+``DATA_DONE`` sends no chain release: the chain is program class and is freed by the discard
+fetch.
 
 *Retry.* A retry request of a copyback tag carries the flag and the head from the head RAM:
 the sequence takes the head as already reserved (no ``RT_RES``), re-reads the whole mask of
