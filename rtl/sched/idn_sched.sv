@@ -261,19 +261,12 @@ module idn_sched
   // its read entry (source die, entry index) for the reservation of the pair.
   // ---------------------------------------------------------------------------------------
   logic cmd_cb, cbi_v_q, ins_cb;
-  idn_cmd_t cbi_cmd_q, ins_cmd, cmd_rd;
+  idn_cmd_t cbi_cmd_q, ins_cmd;
   logic [DW-1:0] cbi_die_q;
   logic [EW-1:0] cbi_sent_q;
   logic [NUM_DIES-1:0][EW-1:0] ins_idx;
 
   assign cmd_cb = cmd_valid_i && (cmd_i.kind == IDN_NOP_COPYBACK);
-
-  always_comb begin
-    cmd_rd = cmd_i;
-    if (cmd_i.kind == IDN_NOP_COPYBACK) begin
-      cmd_rd.kind = IDN_NOP_READ;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,7 +292,10 @@ module idn_sched
     end
   end
 
-  assign ins_cmd = cbi_v_q ? cbi_cmd_q : cmd_rd;
+  // The read entry is inserted with the command as it arrives (kind COPYBACK: the CAM
+  // compares it as a read, the entry stores kind read), so nothing but this multiplexer
+  // with a registered select lies between cmd_i and the block CAM compares.
+  assign ins_cmd = cbi_v_q ? cbi_cmd_q : cmd_i;
   assign ins_cb  = cbi_v_q || cmd_cb;
 
   // Copyback outcome, registered: it acts on the entries in the next cycle.
@@ -351,6 +347,7 @@ module idn_sched
         .ins_valid_i       (ins_valid[d]),
         .ins_cmd_i         (ins_cmd),
         .ins_cb_i          (ins_cb),
+        .ins_cbp_i         (cbi_v_q),
         .ins_sent_i        (cbi_sent_q),
         .ins_cbsd_i        (cmd_cb && (cmd_i.dst_die == cmd_i.die)),
         .ins_idx_o         (ins_idx[d]),

@@ -9,8 +9,10 @@
 //   through the entries it waits for). An entry that leaves clears its dependency and reach
 //   columns; rows never gain bits, so eligibility (a zero row) never goes back. Every row is
 //   its own small function of the compare results. Also picks the free entry a new command
-//   takes and counts its selected sectors. A copyback's two entries (ins_cb_i) never depend
-//   on each other (same tag: the program waits for its read's data instead) and never merge.
+//   takes and counts its selected sectors. A copyback's two entries never depend on each
+//   other (same tag: the program waits for its read's data instead) and never merge; its
+//   read entry is compared as a read (kind COPYBACK on the insert), its program entry
+//   (ins_cbp_i) as a program.
 // Latency: the matrices of a command inserted in cycle n are visible in n+1.
 // Handshakes: none (ins_valid_i is the insert pulse of the die engine).
 module idn_sched_cam
@@ -26,7 +28,7 @@ module idn_sched_cam
     // Command insert
     input  logic                               ins_valid_i,
     input  idn_cmd_t                           ins_cmd_i,
-    input  logic                               ins_cb_i,     // an entry of a copyback
+    input  logic                               ins_cbp_i,    // a copyback's program entry
     output logic     [      EW-1:0]            ins_idx_o,    // free entry the command takes
     output logic     [IDN_SECT_W:0]            ins_cnt_o,    // its selected sectors
     // Entries of the die, and the entries that leave this cycle
@@ -81,11 +83,12 @@ module idn_sched_cam
       single = ($countones(ins_cmd_i.plane_mask) == 1) && ($countones(ent_i[j].plane_mask) == 1);
       // A copyback's program entry never depends on its own read entry (the only entry of
       // the die with its tag: a tag is reused only after its command completed).
-      own_cb = ins_cb_i && ent_i[j].cb && (ent_i[j].tag == ins_cmd_i.tag);
+      own_cb = ins_cbp_i && ent_i[j].cb && (ent_i[j].tag == ins_cmd_i.tag);
       ins_dep[j] = v_vec[j] && !own_cb &&
           (sch_is_barrier(ins_cmd_i.kind) || sch_is_barrier(ent_i[j].kind) ||
            (same_blk && ((ins_cmd_i.plane_mask & ent_i[j].plane_mask) != 2'b00)));
-      ins_mrg[j] = v_vec[j] && !ins_cb_i && !ent_i[j].cb && (ent_i[j].kind == ins_cmd_i.kind) &&
+      // A copyback's read entry arrives with kind COPYBACK, which no entry has: no merge.
+      ins_mrg[j] = v_vec[j] && !ins_cbp_i && !ent_i[j].cb && (ent_i[j].kind == ins_cmd_i.kind) &&
                    ((ins_cmd_i.kind == IDN_NOP_READ) || (ins_cmd_i.kind == IDN_NOP_PROGRAM)) &&
                    same_blk && (ent_i[j].page == ins_cmd_i.page) &&
                    (ent_i[j].t == ins_cmd_i.t) && (ent_i[j].raw == ins_cmd_i.raw) && single &&

@@ -39,7 +39,8 @@ module idn_sched_die
     // Command insert (commands of this die) and queue credits
     input logic ins_valid_i,
     input idn_cmd_t ins_cmd_i,
-    input logic ins_cb_i,  // an entry of a copyback (kind read or program)
+    input logic ins_cb_i,  // an entry of a copyback (kind COPYBACK: its read entry)
+    input logic ins_cbp_i,  // ... its program entry (kind program)
     input logic [EW-1:0] ins_sent_i,  // a copyback program entry: its read entry's index
     input logic ins_cbsd_i,  // a copyback read entry whose program entry is on the same die
     output logic [EW-1:0] ins_idx_o,  // entry a command would take
@@ -206,7 +207,7 @@ module idn_sched_die
       .rst_ni     (rst_ni),
       .ins_valid_i(ins_valid_i),
       .ins_cmd_i  (ins_cmd_i),
-      .ins_cb_i   (ins_cb_i),
+      .ins_cbp_i  (ins_cbp_i),
       .ins_idx_o  (ins_idx),
       .ins_cnt_o  (ins_cnt),
       .ent_i      (ent_q),
@@ -519,7 +520,7 @@ module idn_sched_die
     ins_ent            = '0;
     ins_ent.st         = ES_QUEUED;
     ins_ent.tag        = ins_cmd_i.tag;
-    ins_ent.kind       = ins_cmd_i.kind;
+    ins_ent.kind       = (ins_cmd_i.kind == IDN_NOP_COPYBACK) ? IDN_NOP_READ : ins_cmd_i.kind;
     ins_ent.raw        = ins_cmd_i.raw;
     ins_ent.plane_mask = ins_cmd_i.plane_mask;
     ins_ent.block      = ins_cmd_i.block;

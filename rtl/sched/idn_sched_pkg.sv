@@ -185,10 +185,12 @@ package idn_sched_pkg;
     return r;
   endfunction
 
-  // Operations that order against every other operation of their die.
+  // Operations that order against every other operation of their die. A copyback is
+  // inserted as its read entry with its command's kind (the entry stores kind read), so the
+  // kind of the command on the insert path needs no translation before the compares.
   function automatic logic sch_is_barrier(idn_pkg::idn_nop_e k);
     return !((k == idn_pkg::IDN_NOP_READ) || (k == idn_pkg::IDN_NOP_PROGRAM) ||
-             (k == idn_pkg::IDN_NOP_ERASE));
+             (k == idn_pkg::IDN_NOP_ERASE) || (k == idn_pkg::IDN_NOP_COPYBACK));
   endfunction
 
   // Operations that a channel reset destroys (completed as reset-abort); others re-run.
