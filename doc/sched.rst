@@ -506,7 +506,9 @@ with the ``cb`` flag: in the acceptance cycle a *read entry* on the source die (
 the source block, page, plane mask and ``t``), and in the next cycle, in which the front
 end presents no command (asserted), a *program entry* on the destination die (kind program,
 the destination block, page and ``t``; ``idn_sched`` registers the command and moves its
-destination into those fields). The program entry also stores its read entry's die and
+destination into those fields). The read entry reaches the block CAM with the command as it
+arrives (kind ``COPYBACK``, compared as a read, stored as kind read), so no logic but the
+insert multiplexer lies between ``cmd_i`` and the compares. The program entry also stores its read entry's die and
 entry index (``sdie``, ``sent``; the source die's free entry of the acceptance cycle). The
 command store keeps the source and a copyback flag; a tag-indexed head RAM (``NUM_TAGS``
 words of ``IDN_SLOT_W`` bits, written at the copyback's grant) is read with the same address
@@ -671,6 +673,15 @@ read and the command store dropped the fields no reader uses, the same run gave 
 cells, 10 macros, WNS +311.1 ps and +532.7 ps between registers (the same kind of path);
 the boot scheduler went from 150,071 to 124,244 cells (``make synth RUNS=boot``, per-unit
 statistics).
+
+With copyback, one run of ``make synth RUNS=dc_sched`` (same constraints) on a version whose
+copyback read entry was inserted through a kind translation (copyback to read) in front of
+the block CAM gave 917,650 cells, 6 macros, area 113,012.8 square micrometers and WNS
+-253.3 ps, on a path from ``cmd_i`` to a die's merge matrix (13 cells); the copyback head
+RAM took 13,909 cells (flops: 2,560 bits) and the die engines 765,561. The insert was then
+changed so that only the insert multiplexer (registered select) lies between ``cmd_i`` and
+the compares (see Copyback); that version was not synthesized again, so its slack is not
+measured. The target is the 400 MHz core clock (WNS not negative).
 
 Test
 ----
