@@ -503,17 +503,17 @@ Copyback
 
 A command of kind ``COPYBACK`` (copyback chapter) is entered as two entries of its tag, both
 with the ``cb`` flag: in the acceptance cycle a *read entry* on the source die (kind read,
-the source block, page, plane mask and ``t``), and in the next cycle, in which the front
-end presents no command (asserted), a *program entry* on the destination die (kind program,
-the destination block, page and ``t``; ``idn_sched`` registers the command and moves its
+the source block, page, plane mask and ``t``), and in the next cycle, in which the front end
+presents no command (asserted), a *program entry* on the destination die (kind program, the
+destination block, page and ``t``; ``idn_sched`` registers the command and moves its
 destination into those fields). The read entry reaches the block CAM with the command as it
 arrives (kind ``COPYBACK``, compared as a read, stored as kind read), so no logic but the
-insert multiplexer lies between ``cmd_i`` and the compares. The program entry also stores its read entry's die and
-entry index (``sdie``, ``sent``; the source die's free entry of the acceptance cycle). The
-command store keeps the source and a copyback flag; a tag-indexed head RAM (``NUM_TAGS``
-words of ``IDN_SLOT_W`` bits, written at the copyback's grant) is read with the same address
-and enable as the command store, so the retry request port completes a copyback's retry
-request with its flag and chain head.
+insert multiplexer lies between ``cmd_i`` and the compares. The program entry also stores
+its read entry's die and entry index (``sdie``, ``sent``; the source die's free entry of the
+acceptance cycle). The command store keeps the source and a copyback flag; a tag-indexed
+head RAM (``NUM_TAGS`` words of ``IDN_SLOT_W`` bits, written at the copyback's grant) is
+read with the same address and enable as the command store, so the retry request port
+completes a copyback's retry request with its flag and chain head.
 
 *Block CAM.* Both entries are compared with their die's entries at their insert as any
 entry; the program entry's compare excludes the entry of its own tag (its read entry, when
