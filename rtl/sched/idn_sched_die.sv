@@ -531,6 +531,9 @@ module idn_sched_die
     ins_ent.sdie       = ins_cb_i ? ins_cmd_i.die : '0;
     ins_ent.sent       = ins_cb_i ? ins_sent_i : '0;
     ins_ent.cbsd       = ins_cb_i && ins_cbsd_i;
+    // An abort in the program entry's insert cycle marks its read entry (already queued):
+    // the program entry is marked with it, so the copyback is cut at its turn.
+    ins_ent.abrt       = ins_cbp_i && abort_valid_i && (abort_tag_i == ins_cmd_i.tag);
   end
 
   // Per entry, the fields that change are worked on as separate variables and written back
@@ -1041,8 +1044,11 @@ module idn_sched_die
       if (!rst_ni) begin
         wait_q <= 0;
       end else if ((ent_q[i].st == ES_FREE) || (ent_q[i].st == ES_ISSUED) ||
-                   (ent_q[i].st == ES_CUT) || (ent_q[i].st == ES_CB_WAIT) || dst.in_reset) begin
+                   (ent_q[i].st == ES_CUT) || dst.in_reset) begin
         wait_q <= 0;
+      end else if (ent_q[i].st == ES_CB_WAIT) begin
+        // Not counted while the program entry waits for its read's outcome.
+        wait_q <= wait_q;
       end else begin
         wait_q <= wait_q + 1;
       end

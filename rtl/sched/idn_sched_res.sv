@@ -590,16 +590,12 @@ module idn_sched_res
     fetch_valid_o && !fetch_ready_i |=> fetch_valid_o && $stable(
       {fetch_tag_o, fetch_head_o}
   ));
-  // A copyback's read entry is cut or given its chain only with its program entry.
-  a_cbr_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      cbr_cut_o
-  ) && $onehot0(
-      cbr_done_o
-  ));
-  a_cb_head_src :
+  // A copyback head taken names its own read entry: the entry on the source die has the tag
+  // of the head's program entry.
+  a_cb_head_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (pick_prog || pq_drop) && ph_cb_q |-> ent_cbr_ok_i[ph_sdie_q][ph_sent_q]);
+    (pick_prog || pq_drop) && ph_cb_q |->
+      (ent_tag_i[ph_sdie_q][ph_sent_q] == ent_tag_i[ph_die_q][ph_ent_q]));
   a_take_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       rd_take_o

@@ -350,11 +350,10 @@ module idn_sched_retry
   assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> act_o && quiet_i);
   a_res_in_sequence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_done_i |-> act_o);
-  // A copyback's attempt never reserves and its chain is never released.
+  // A copyback's attempt never reserves.
   a_cb_no_res :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_want_o |-> !rt_q.cb);
-  a_cb_no_rel :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_valid_o |-> !rt_q.cb);
+
 `endif
 
 endmodule

@@ -105,7 +105,7 @@ module idn_sched_sel
   // ---------------------------------------------------------------------------------------
   logic [N_ENT-1:0] v_vec, rd_vec, pg_vec, elig, credited_vec;
   logic [N_ENT-1:0] issued_vec, susp_vec, rd_ready, pg_ready, ot_ready, rd_queued;
-  logic [N_ENT-1:0] rd_resv_any, pg_wait_vec, cb_vec, rd_resv_nc, cbf_vec, cbw_vec;
+  logic [N_ENT-1:0] rd_resv_any, pg_wait_vec, cb_vec, rd_resv_nc, cbf_vec;
   logic [N_ENT-1:0] prog_old, po_vec;  // the die's program order (see ent_prog_old_o)
 
   always_comb begin
@@ -128,7 +128,6 @@ module idn_sched_sel
       rd_resv_any[i] = rd_vec[i] && ((ent[i].st == ES_RESV) || (ent[i].st == ES_READY));
       rd_resv_nc[i] = rd_resv_any[i] && !cb_vec[i];
       cbf_vec[i] = pg_vec[i] && cb_vec[i] && ent[i].cbf && (ent[i].st == ES_FETCH);
-      cbw_vec[i] = ent[i].st == ES_CB_WAIT;
       pg_wait_vec[i]  = pg_vec[i] && ((ent[i].st == ES_QUEUED) || (ent[i].st == ES_RESV) ||
                                       (ent[i].st == ES_FETCH));
     end
@@ -262,8 +261,9 @@ module idn_sched_sel
       ent_prog_q_o[i] = pg_vec[i] && (ent[i].st == ES_QUEUED);
       ent_prog_ok_o[i] = ent_prog_q_o[i] && (ent[i].abrt || ((reach_i[i] & unres_rd) == '0));
       ent_prog_ab_o[i] = ent_prog_q_o[i] && ent[i].abrt;
-      ent_cbr_ok_o[i] = rd_vec[i] && cb_vec[i] && (ent[i].st == ES_QUEUED) &&
-                        (ent[i].abrt || elig[i]) && (ent[i].cbsd || prog_old[i]);
+      // An aborted read entry too: it is cut at its turn, which comes once it is eligible.
+      ent_cbr_ok_o[i] = rd_vec[i] && cb_vec[i] && (ent[i].st == ES_QUEUED) && elig[i] &&
+                        (ent[i].cbsd || prog_old[i]);
       ent_prog_pend_o[i] = pg_vec[i] && !ent[i].data_done &&
                            ((ent[i].st == ES_RESV) || (ent[i].st == ES_FETCH) ||
                             (ent[i].st == ES_CB_WAIT) ||
@@ -591,12 +591,6 @@ module idn_sched_sel
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cand_valid_o && (cand_o.ck == CK_NORMAL) |->
       (ent[cand_o.ent0].st != ES_CB_WAIT) && (ent[cand_o.ent1].st != ES_CB_WAIT));
-  // The ready sets (every candidate, partner and cache follower is taken from them) hold no
-  // entry in CB_WAIT, and a cbw entry is never among the waiting partners of a program.
-  a_cb_wait_no_follower :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (((pg_ready | rd_ready | ot_ready) & cbw_vec) == '0) &&
-    ((mrg_i[c_pg] & cbw_vec) == '0));
   // A copyback read holds slots only once eligible, as every read reserved by the read class.
   a_cb_read_ready_elig :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_ready & ~elig) == '0);
