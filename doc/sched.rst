@@ -526,28 +526,30 @@ again after a channel reset that cut it before its ``DATA_DONE``, or ``CUT`` at 
 copyback's turn when aborted before the grant. Program entry: ``QUEUED`` -> ``RESV`` (taken
 at its turn) -> ``CB_WAIT`` at the done pulse -> ``FETCH`` (with the pending fetch flag
 ``cbf`` and the outcome ``cbok``) on the recovery engine's outcome -> ``READY`` or ``CUT``
-on ``prog_ready`` -> as a program.
+on ``prog_ready`` -> as a program. An abort in the cycle the program entry is inserted marks
+both entries (the read entry as a queued entry, the program entry at its insert).
 
 *Reservation.* The copyback is a program of its destination die: that die offers it as its
 oldest queued program (``ent_prog_old_o``) with its read entry's die and index
 (``prog_old_sdie_o``, ``prog_old_sent_o``), and the source die flags its read entries that
 may be reserved (``ent_cbr_ok_o``: queued, the oldest member of its die's program order
-unless its program entry is on the same die, and aborted or eligible; a read reserved by the
-read class is eligible too, so every ready read is, asserted). The program head keeps the
-read entry's die and index and is live only while that flag holds, so the flags of both dies
-gate the head; the destination die's offer also includes the flag (from registered copies of
-each die's oldest-program copyback fields and of the flags, one cycle old), since a head
-that cannot go live would be dropped and, its die keeping its rank, chosen again at once,
-keeping every other die's program from the port; the program choice of the reservation unit
-(ranks, the last die's preference, the fair turn) is unchanged. At the response the done
-pulse goes to the destination die (``prog_done``: the program entry to ``CB_WAIT``) and, by
-a compare of the source die, to the source die with the read entry's index (``cbr_done``:
-``READY`` with the head), and the head is written to the head RAM instead of the fetch
-queue. An aborted copyback head is cut at its turn: the program take with its drop flag to
-the destination die and ``cbr_cut`` (registered in the source die, acting in the next cycle
-like the take) to the source die. The read class never takes a copyback read: it is not
-among the die's queued reads (``rd_queued``), not counted among the reads reserved ahead and
-never waited for by dispatch rule 5.
+unless its program entry is on the same die, and eligible, also when aborted: its cut at the
+copyback's turn then waits for that; a read reserved by the read class is eligible too, so
+every ready read is, asserted). The program head keeps the read entry's die and index and is
+live only while that flag holds, so the flags of both dies gate the head; the destination
+die's offer also includes the flag (from registered copies of each die's oldest-program
+copyback fields and of the flags, one cycle old), since a head that cannot go live would be
+dropped and, its die keeping its rank, chosen again at once, keeping every other die's
+program from the port; the program choice of the reservation unit (ranks, the last die's
+preference, the fair turn) is unchanged. At the response the done pulse goes to the
+destination die (``prog_done``: the program entry to ``CB_WAIT``) and, by a compare of the
+source die, to the source die with the read entry's index (``cbr_done``: ``READY`` with the
+head), and the head is written to the head RAM instead of the fetch queue. An aborted
+copyback head is cut at its turn: the program take with its drop flag to the destination die
+and ``cbr_cut`` (registered in the source die, acting in the next cycle like the take) to
+the source die. The read class never takes a copyback read: it is not among the die's queued
+reads (``rd_queued``), not counted among the reads reserved ahead and never waited for by
+dispatch rule 5.
 
 *Read.* The read entry is dispatched as a read, reads first, and may be a cache read leader
 or follower. It does not trigger a suspend, is not run while the die's program or erase is
@@ -606,13 +608,17 @@ reservation names an eligible queued read with at most two reads reserved ahead,
 allowed to reserve reaches no read without slots; the liveness bound per entry (see
 Liveness). Copyback: ``cb_ready_o`` high; no command in the cycle after a copyback; every
 outcome finds its program entry in ``CB_WAIT`` (one-hot); a program entry enters ``CB_WAIT``
-only from its copyback's done pulse and in ``RESV``; no candidate entry, merged pair or
-cache follower in ``CB_WAIT``; the read class never offers a copyback read, a suspended die
-never runs one; a read entry is cut or made ready only while queued, cut only when aborted,
-and the reservation unit takes a copyback head only with its read entry's flag; no chain
-release of a copyback (die and retry sequence); the retry sequence of a copyback never
-reserves; the copyback fetch offer is taken only when offered and names an entry with its
-fetch pending; the DMA answers only a fetch sent; ``CB_BOUND`` (see Liveness).
+only from its copyback's done pulse and in ``RESV``; no candidate entry in ``CB_WAIT`` (the
+ready sets that give partners and cache followers hold no such entry by their definition,
+not by a separate assertion); no merged copyback entry; the read class never offers a
+copyback read, a suspended die or a retry sequence never runs one (except the cache
+follower owed); every ready read is eligible; a read entry is cut or made ready only while
+queued, cut only when aborted; a copyback head taken names its own read entry (same tag);
+the retry sequence of a copyback never reserves; the copyback fetch offer is taken only when
+offered and names an entry with its fetch pending; the DMA answers only a fetch sent;
+``CB_BOUND`` (see Liveness). No chain release of a copyback follows from the release logic
+of the die and of the retry sequence, which exclude copyback entries; it has no assertion of
+its own.
 
 Formal proof
 ------------
