@@ -713,7 +713,9 @@ The die scheduler (``idn_sched``): the sections Die scheduler and Liveness above
 corrections marked there (the program order of both dies in place of the order FIFO, the
 read entry reserved only once eligible, the read entry's state at the grant, the order of
 pending copyback fetches across the dies), the ``CB_BOUND`` parameter and the assertions
-of What the assertion checks (die scheduler chapter, Copyback and Assertions). In the top
+of What the assertion checks (die scheduler chapter, Copyback and Assertions), except that
+"its chain is never released" holds by the construction of the release logic and has no
+assertion of its own. In the top
 its outcome input is tied off (``cb_valid_i`` low) until the recovery engine drives it. The
 scheduler bench's copyback tests are not part of this change; the scheduler's existing
 tests run with ``cb_valid_i`` low and send no copyback.
