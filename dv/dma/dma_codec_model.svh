@@ -45,7 +45,7 @@ class dma_codec_model;
         chk.step(vif.enc_job_valid, vif.enc_job_ready, vif.enc_job, vif.cycle);
         if (vif.enc_job_valid && vif.enc_job_ready) begin
           job_t j;
-          sb.enc_job(vif.enc_job, vif.cycle);
+          sb.enc_job(vif.enc_job, vif.cycle, chk.pres_cycle);
           j.d.slot = vif.enc_job.slot;
           j.d.tag  = vif.enc_job.tag;
           j.d.sect = vif.enc_job.sect;

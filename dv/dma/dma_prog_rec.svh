@@ -1,7 +1,10 @@
 // dma_prog_rec: one program fetch as the scoreboard sees it.
 // Function: the fetch, its scatter list, the slot chain and per sector the expected slot
 //   words, words written, encode job and encode done; the program's error or abort mark and
-//   its outcome (prog_ready, events, chain frees).
+//   its outcome (prog_ready, events, chain frees). A copyback's re-encode fetch (reenc) has
+//   no scatter list and its sectors count as landed at its acceptance (the slots already
+//   hold the corrected data); a discard fetch (reenc and discard) is in error from its
+//   acceptance (copyback chapter, DMA).
 class dma_prog_rec;
   int              idx;
   idn_prog_fetch_t f;
@@ -63,33 +66,42 @@ class dma_prog_rec;
       end
     end
     nsec = bits.size();
+    if (f.reenc) foreach (words[k]) words[k] = mwords;
+  endfunction
+
+  // A discard fetch: taken in error, no sector (copyback chapter, DMA).
+  function bit is_discard();
+    return f.reenc && f.discard;
   endfunction
 
   function bit in_error();
-    return err_axi || aborted;
+    return err_axi || aborted || is_discard();
   endfunction
 
-  // First cycle the program was marked in error (AXI error beat or abort).
+  // First cycle the program was marked in error (AXI error beat, abort, or the acceptance
+  // of a discard fetch).
   function longint unsigned mark_cycle();
+    if (is_discard()) return acc_cycle;
     if (err_axi && aborted) return (err_cycle < abort_cycle) ? err_cycle : abort_cycle;
     return err_axi ? err_cycle : abort_cycle;
   endfunction
 
-  // The error outcome is required: an error beat, or an abort that came before the
-  // program's last sector was done.
+  // The error outcome is required: an error beat, a discard fetch, or an abort that came
+  // before the program's last sector was done.
   function bit must_err();
-    if (err_axi) return 1'b1;
+    if (err_axi || is_discard()) return 1'b1;
     if (aborted && (!all_done || (done_cycle + SLACK > abort_cycle))) return 1'b1;
     return 1'b0;
   endfunction
 
   function bit may_err();
-    return err_axi || aborted;
+    return err_axi || aborted || is_discard();
   endfunction
 
   function string name();
     return $sformatf(
-        "program tag %0d (head slot %0d, mask %08h, raw %0d, t %0d)",
+        "%s tag %0d (head slot %0d, mask %08h, raw %0d, t %0d)",
+        is_discard() ? "discard fetch" : f.reenc ? "re-encode fetch" : "program",
         f.tag,
         f.head_slot,
         f.sect_mask,

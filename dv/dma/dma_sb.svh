@@ -44,6 +44,8 @@ class dma_sb;
   longint unsigned first_dlv_acc;
   longint unsigned last_dlv_ev;
   int n_enc;
+  int n_reenc_jobs;  // encode jobs of re-encode fetches
+  int n_rd_req;  // AXI read requests accepted
   int n_free;
   int sgl_count[int];  // lookups per tag
   bit trace;  // +trace: print every handshake reported
@@ -88,6 +90,8 @@ class dma_sb;
     first_dlv_acc   = 0;
     last_dlv_ev     = 0;
     n_enc           = 0;
+    n_reenc_jobs    = 0;
+    n_rd_req        = 0;
     n_free          = 0;
   endfunction
 
@@ -140,13 +144,15 @@ class dma_sb;
     dma_prog_rec r;
     r = new(progs.size(), f, s, slots);
     progs.push_back(r);
-    sgl_tab[f.tag] = s;
+    // A re-encode fetch has no scatter list and owns no host byte: any AXI read or
+    // scatter-list lookup for it fails.
+    if (!f.reenc) sgl_tab[f.tag] = s;
     for (int k = 0; k < r.nsec; k++) begin
       if (slot_own.exists(slots[k])) fail($sformatf("bench: slot %0d reserved twice", slots[k]));
       slot_own[slots[k]] = '{OWN_PROG, r.idx, k, 0};
       if (k + 1 < r.nsec) nxt_tab[slots[k]] = slots[k+1];
       else nxt_tab[slots[k]] = $urandom_range(CFG.BUF_SECTORS - 1);  // never written
-      map_units(OWN_PROG, r.idx, k, s, r.stride);
+      if (!f.reenc) map_units(OWN_PROG, r.idx, k, s, r.stride);
     end
     return r.idx;
   endfunction
@@ -174,6 +180,8 @@ class dma_sb;
     log($sformatf("fetch accepted: %s, %0d sectors", progs[idx].name(), progs[idx].nsec));
     progs[idx].accepted  = 1'b1;
     progs[idx].acc_cycle = cyc;
+    // A re-encode fetch's sectors are landed at once (copyback chapter, DMA).
+    if (progs[idx].f.reenc) foreach (progs[idx].last_wr[k]) progs[idx].last_wr[k] = cyc;
     // A fetch of a stopped tag (aborted while the program waited for its slots) must fetch
     // nothing and end in error; within SLACK of the stop either way.
     if (tag_stop.exists(progs[idx].f.tag) && !progs[idx].aborted) begin
@@ -393,6 +401,14 @@ class dma_sb;
         ) ? sgl_tab[tag].sect_mask : 0
         ));
     live = act_prog.exists(tag) && progs[act_prog[tag]].accepted;
+    if (live && progs[act_prog[tag]].f.reenc) begin
+      fail($sformatf(
+           "scatter-list lookup of tag %0d for %s %s",
+           tag,
+           progs[act_prog[tag]].name(),
+           "(copyback chapter, DMA: a re-encode looks up no scatter list)"
+           ));
+    end
     if (dlv_tag_list.exists(tag)) begin
       foreach (dlv_tag_list[tag][i]) if (dlvs[dlv_tag_list[tag][i]].busy()) live = 1'b1;
     end
@@ -443,6 +459,7 @@ class dma_sb;
     owner_t o0;
     dma_prog_rec r;
     log($sformatf("read request %h %0d beats ctx %h", q.addr, q.beats, q.ctx));
+    n_rd_req++;
     if (!req_shape_ok(q, "read")) return -1;
     o0 = owner_of(q.addr);
     for (int i = 0; i < q.beats; i++) begin
@@ -542,6 +559,16 @@ class dma_sb;
     o = slot_own[q.slot];
     r = progs[o.idx];
     k = o.k;
+    if (r.f.reenc) begin
+      fail($sformatf(
+           "buffer write to slot %0d word %0d of %s %s",
+           q.slot,
+           q.word,
+           r.name(),
+           "(copyback chapter, DMA: the slots hold the corrected data; the lane writes the spare)"
+           ));
+      return;
+    end
     if (!r.accepted || (r.pulse_ok != 0)) begin
       fail($sformatf(
            "buffer write to slot %0d word %0d of %s %s",
@@ -664,7 +691,9 @@ class dma_sb;
     return idn_slot_t'(nxt_tab[s]);
   endfunction
 
-  function void enc_job(idn_enc_job_t j, longint unsigned cyc);
+  // pres: the cycle the job was first presented (a job presented before an abort may be
+  // taken after it).
+  function void enc_job(idn_enc_job_t j, longint unsigned cyc, longint unsigned pres = 0);
     dma_prog_rec r;
     int k;
     idn_atag_t a;
@@ -704,6 +733,25 @@ class dma_sb;
            ));
     end
     if (r.enc_seen[k]) fail($sformatf("second encode job for slot %0d of %s", j.slot, r.name()));
+    if (r.is_discard()) begin
+      fail($sformatf(
+           "encode job for slot %0d of %s %s",
+           j.slot,
+           r.name(),
+           "(copyback chapter, DMA: a discard fetch takes no sector)"
+           ));
+    end
+    if (r.f.reenc && r.aborted && (pres > r.abort_cycle + SLACK)) begin
+      fail($sformatf(
+           "encode job for slot %0d of %s presented at cycle %0d after the abort at %0d %s",
+           j.slot,
+           r.name(),
+           pres,
+           r.abort_cycle,
+           "(copyback chapter, DMA: no further encode job)"
+           ));
+    end
+    if (r.f.reenc) n_reenc_jobs++;
     if (r.words[k] != r.mwords) begin
       fail($sformatf(
            "encode job for slot %0d (ordinal %0d) of %s with %0d of %0d words %s",

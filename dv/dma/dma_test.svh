@@ -17,7 +17,8 @@
 //   accumulate-only deliveries: stream 1 words against the slot images, no host write of an
 //   accumulate-only sector, no poison without an error), dma_xor_err (the same with write
 //   errors and aborts: early-ended streams, the poison of each accumulating delivery that
-//   retires without DELIVERED, with cancel when its final word was not streamed).
+//   retires without DELIVERED, with cancel when its final word was not streamed), dma_cb
+//   (copyback re-encode and discard fetches: dma_test_cb).
 class dma_test;
   typedef enum int {
     SGL_SIMPLE,
@@ -54,6 +55,8 @@ class dma_test;
   int unsigned       chan_free_pct;
   int unsigned       plane_sel;  // 0 random, else the plane mask
   int unsigned       xor_pct;  // reads whose sectors accumulate (XOR), half accumulate-only
+  int unsigned       cb_pct;  // programs that are copyback fetches (re-encode)
+  int unsigned       discard_pct;  // copyback fetches that discard
 
   function new(virtual idn_dma_if vif, string name, string test);
     this.vif   = vif;
@@ -75,6 +78,8 @@ class dma_test;
     sgl_mode      = SGL_ANY;
     chan_free_pct = 20;
     plane_sel     = 0;
+    cb_pct        = 0;
+    discard_pct   = 0;
   endfunction
 
   function void init_pools();
@@ -265,6 +270,7 @@ class dma_test;
     idx = -1;
     ep  = epoch;
     n   = popcount(mask);
+    f   = '0;
     get_tag(f.tag);
     if (ep != epoch) return;
     get_slots(n, slots);
@@ -290,6 +296,35 @@ class dma_test;
       sb.hm.set_err(sb.sgl_addr(s, o, ok));
       r.expect_err = 1'b1;
     end
+    env.psrc.q.push_back(idx);
+  endtask
+
+  // One copyback program fetch (copyback chapter, DMA): reenc, and discard for a failed
+  // source read; its chain holds the corrected sectors (no scatter list, no host data). The
+  // fetch names the destination's die, block, page and t.
+  task new_cb(bit discard, int unsigned t, idn_smask_t mask, output int idx);
+    idn_prog_fetch_t f;
+    idn_sgl_t s;
+    int slots[$];
+    int ep;
+    idx = -1;
+    ep  = epoch;
+    f   = '0;
+    get_tag(f.tag);
+    if (ep != epoch) return;
+    get_slots(popcount(mask), slots);
+    if (ep != epoch) return;
+    f.head_slot = idn_slot_t'(slots[0]);
+    f.sect_mask = mask;
+    f.t         = idn_t_t'(t);
+    f.die       = IDN_DIE_W'($urandom_range(idn_num_dies(CFG) - 1));
+    f.block     = IDN_BLOCK_W'($urandom());
+    f.page      = IDN_PAGE_W'($urandom());
+    f.reenc     = 1'b1;
+    f.discard   = discard;
+    s           = '0;
+    s.sect_mask = mask;
+    idx         = sb.add_prog(f, s, slots);
     env.psrc.q.push_back(idx);
   endtask
 
@@ -388,7 +423,11 @@ class dma_test;
       int idx;
       raw = ($urandom_range(99) < raw_pct);
       t   = rand_t();
-      new_prog(raw, t, rand_mask(raw, t), sgl_mode, ($urandom_range(99) < rerr_pct), idx);
+      if ((cb_pct != 0) && ($urandom_range(99) < cb_pct)) begin
+        new_cb(($urandom_range(99) < discard_pct), t, rand_mask(1'b0, t), idx);
+      end else begin
+        new_prog(raw, t, rand_mask(raw, t), sgl_mode, ($urandom_range(99) < rerr_pct), idx);
+      end
       if (ep != epoch) return;
       if ($urandom_range(99) < abort_pct) begin
         fork
@@ -664,6 +703,7 @@ class dma_test;
           if (sb.xpoisons.size() == 0 || nc == 0) sb.fail("no XOR poison or no cancel");
         end
       end
+      "dma_cb": run_cb();
       "dma_tput": run_tput_dlv();
       "dma_tput_prog": run_tput_prog();
       default: begin
@@ -1056,4 +1096,5 @@ class dma_test;
     if (bpc < 24.0) sb.fail($sformatf("program fetch throughput %.2f bytes/cycle below 24", bpc));
     chk_out("reads", env.rd.max_out, MAX_RD_OUT);
   endtask
+  `include "dma_test_cb.svh"
 endclass
