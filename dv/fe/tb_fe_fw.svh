@@ -42,6 +42,7 @@ class tb_fe_fw;
   int unsigned cpl_cnt[int unsigned];  // completions by {irq, cls, err}
   int unsigned invalid_pct = 25;
   int unsigned xor_pct = 0;  // valid descriptors with XOR control (xor test)
+  int unsigned cb_pct = 0;  // valid and invalid descriptors that are copybacks (cb test)
   int unsigned ring_quota = 256;  // tags one ring may hold
   int unsigned ring_tags[NSQ];
   bit restart_sq[NSQ];
@@ -109,11 +110,100 @@ class tb_fe_fw;
     end
   endfunction
 
+  // A valid copyback (opcode 12) from die src to die dst (< 0: random); the destination in
+  // bytes 16..23, bytes 24..63 zero.
+  function automatic idn_desc_t gen_cb(int unsigned tag, int src = -1, int dst = -1);
+    idn_desc_t d;
+    idn_cb_dst_t x;
+    logic [31:0] allowed;
+    d                 = '0;
+    d.hdr.opcode      = 4'd12;
+    d.hdr.flags       = 4'($urandom_range(1));
+    d.hdr.tag         = 8'(tag);
+    d.hdr.die         = 8'((src >= 0) ? src : $urandom_range(NDIES - 1));
+    d.hdr.plane_mask  = 8'(1 + $urandom_range((CFG.PLANES > 1) ? 2 : 0));
+    d.hdr.block       = 16'($urandom());
+    d.hdr.page        = 16'($urandom_range((1 << PAGE_BITS) - 1));
+    d.hdr.t           = 8'(CFG.T_MIN + $urandom_range(CFG.T_MAX - CFG.T_MIN));
+    d.hdr.retry_ctl   = {1'($urandom_range(1)), 3'b000, 4'($urandom())};
+    d.hdr.retry_first = {4'b0000, 4'($urandom())};
+    allowed           = 0;
+    for (int p = 0; p < 2; p++) if (d.hdr.plane_mask[p]) allowed |= ((1 << SPP) - 1) << (16 * p);
+    d.hdr.sect_mask = $urandom() & allowed;
+    if (d.hdr.sect_mask == 0) d.hdr.sect_mask = allowed & ~(allowed - 1);
+    x          = '0;
+    x.die      = 8'((dst >= 0) ? dst : $urandom_range(NDIES - 1));
+    x.block    = IDN_BLOCK_W'($urandom());
+    x.page     = IDN_PAGE_W'($urandom_range((1 << PAGE_BITS) - 1));
+    x.t        = 8'(CFG.T_MIN + $urandom_range(CFG.T_MAX - CFG.T_MIN));
+    d[191:128] = x;
+    return d;
+  endfunction
+
+  // A copyback with the invalid rule k of the interface chapter made wrong (0..18); the
+  // reference rules confirm it.
+  function automatic idn_desc_t gen_cb_invalid(int unsigned tag, int unsigned k);
+    idn_desc_t   d;
+    idn_cb_dst_t x;
+    int unsigned n;
+    n = 0;
+    do begin
+      d = gen_cb(tag);
+      x = cb_dst(d);
+      case (k)
+        0:  d.hdr.die = 8'(NDIES + $urandom_range(255 - NDIES));
+        1:  d.hdr.flags[1+$urandom_range(2)] = 1'b1;
+        2:  d.hdr.plane_mask[2+$urandom_range(5)] = 1'b1;
+        3:  d.hdr.retry_ctl[4+$urandom_range(2)] = 1'b1;
+        4:  d.hdr.retry_first[4+$urandom_range(3)] = 1'b1;
+        5:  d.hdr.plane_mask[1:0] = 2'b00;
+        6:  d.hdr.t = 8'(CFG.T_MIN - 1 - $urandom_range(CFG.T_MIN - 1));
+        7:  d.hdr.t = 8'(CFG.T_MAX + 1 + $urandom_range(255 - CFG.T_MAX - 1));
+        8:  d.hdr.sect_mask = 32'h0;
+        9: begin
+          // A sector of a plane the plane mask does not select
+          d.hdr.plane_mask[1:0] = 2'(1 + $urandom_range(1));
+          d.hdr.sect_mask = (d.hdr.plane_mask[0] ? 32'h1 : 32'h1_0000) |
+              (d.hdr.plane_mask[0] ? (32'h1 << (16 + $urandom_range(SPP - 1))) :
+              (32'h1 << $urandom_range(SPP - 1)));
+        end
+        10: begin
+          // A sector index at or beyond the sectors per page (none when SPP is 16)
+          if (SPP < 16) d.hdr.sect_mask |= 32'h1 << (SPP + $urandom_range(15 - SPP));
+          else d.hdr.sect_mask = 32'h0;
+        end
+        11: d.hdr.page = 16'((1 << PAGE_BITS) + $urandom_range(16'hFFFF - (1 << PAGE_BITS)));
+        12: d.hdr.feat_addr = 8'(1 + $urandom_range(254));
+        13: x.die = 8'(NDIES + $urandom_range(255 - NDIES));
+        14: begin
+          if ($urandom_range(1) == 0) x.t = 8'($urandom_range(CFG.T_MIN - 1));
+          else x.t = 8'(CFG.T_MAX + 1 + $urandom_range(255 - CFG.T_MAX - 1));
+        end
+        15: x.page = IDN_PAGE_W'((1 << PAGE_BITS) + $urandom_range(16'hFFFF - (1 << PAGE_BITS)));
+        16: x.rsvd17 = 8'(1 + $urandom_range(254));
+        17: x.rsvd23 = 8'(1 + $urandom_range(254));
+        default: begin
+          // One byte of 24..63 not zero
+          int unsigned b;
+          b = 24 + $urandom_range(39);
+          d[8*b+:8] = 8'(1 + $urandom_range(254));
+        end
+      endcase
+      if (k >= 13 && k <= 17) d[191:128] = x;
+      n++;
+      if (n > 100) tb_fail($sformatf("generator: copyback rule %0d never invalid", k));
+    end while (!ref_invalid(
+        d, PAGE_BITS
+    ));
+    return d;
+  endfunction
+
   function automatic idn_desc_t gen_valid(int unsigned tag, int die = -1);
     idn_desc_t d;
     int unsigned opc;
     int unsigned pick;
     logic [31:0] allowed;
+    if (cb_pct > 0 && $urandom_range(99) < cb_pct) return gen_cb(tag, die);
     d = '0;
     pick = $urandom_range(99);
     opc  = (pick < 35) ? 1 : (pick < 60) ? 2 : (pick < 70) ? 3 : (pick < 76) ? 9 :
@@ -165,15 +255,29 @@ class tb_fe_fw;
     return d;
   endfunction
 
+  function automatic logic [3:0] undef_opc(int unsigned r);
+    case (r)
+      0: return 4'd11;
+      2: return 4'd14;
+      3: return 4'd15;
+      default: return 4'd13;
+    endcase
+  endfunction
+
   // One field made wrong (the reference rules confirm the result is invalid).
   function automatic idn_desc_t gen_invalid(int unsigned tag);
     idn_desc_t   d;
     int unsigned k;
+    if (cb_pct > 0 && $urandom_range(99) < cb_pct)
+      return gen_cb_invalid(tag, $urandom_range(CB_RULES - 1));
     do begin
       d = gen_valid(tag);
       k = $urandom_range((xor_pct > 0) ? 13 : 10);
       case (k)
-        0: d.hdr.opcode = ($urandom_range(1) == 0) ? 4'd0 : 4'(11 + $urandom_range(4));
+        // An undefined opcode: 0 or 13..15 (11 is the XOR read-out, invalid with the fields
+        // of another opcode; 12, the copyback, has its own rules above), as many draws as
+        // before.
+        0: d.hdr.opcode = ($urandom_range(1) == 0) ? 4'd0 : undef_opc($urandom_range(4));
         1: d.hdr.die = 8'(NDIES + $urandom_range(255 - NDIES));
         2: d.hdr.flags[1+$urandom_range(2)] = 1'b1;
         3: d.hdr.plane_mask[2+$urandom_range(5)] = 1'b1;

@@ -60,6 +60,17 @@ package tb_fe_pkg;
     return (d.hdr.opcode inside {1, 2}) && x_op(d) == 2;
   endfunction
 
+  localparam int unsigned CB_RULES = 19;  // invalid rules of opcode 12 the generator makes
+
+  // Copyback destination (idn_cb_dst_t, descriptor bytes 16..23) and the byte i of a
+  // descriptor (interface chapter, Descriptor).
+  function automatic idn_cb_dst_t cb_dst(idn_desc_t d);
+    return d[191:128];
+  endfunction
+  function automatic logic [7:0] desc_byte(idn_desc_t d, int unsigned i);
+    return d[8*i+:8];
+  endfunction
+
   // Scatter list length in bytes: segments in order up to the first zero length.
   function automatic int unsigned sgl_bytes(idn_desc_t d, output bit len_bad);
     int unsigned n;
@@ -84,7 +95,7 @@ package tb_fe_pkg;
     logic          [31:0] allowed;
     h   = d.hdr;
     opc = h.opcode;
-    if (opc < 1 || opc > 11) return 1;
+    if (opc < 1 || opc > 12) return 1;
     if (h.tag >= CFG.NUM_TAGS) return 1;
     if (opc != 11 && h.die >= NDIES) return 1;  // a read-out has no die
     // XOR control byte: zero on every opcode but read, program, read-out (and the feature
@@ -111,6 +122,26 @@ package tb_fe_pkg;
     if (h.flags[3:1] != 0 || h.plane_mask[7:2] != 0 || h.retry_ctl[6:4] != 0 ||
         h.retry_first[7:4] != 0) begin
       return 1;
+    end
+    if (opc == 12) begin
+      // Copyback (interface chapter, Descriptor; copyback chapter, Front end): the source as
+      // for a read, no scatter list check, the destination in bytes 16..23, bytes 24..63 zero.
+      idn_cb_dst_t x;
+      x = cb_dst(d);
+      if (h.plane_mask[1:0] == 0 || (CFG.PLANES < 2 && h.plane_mask[1])) return 1;
+      if (h.t < CFG.T_MIN || h.t > CFG.T_MAX) return 1;
+      allowed = 0;
+      for (int p = 0; p < CFG.PLANES; p++) begin
+        if (h.plane_mask[p]) allowed |= ((32'd1 << SPP) - 1) << (16 * p);
+      end
+      if (h.sect_mask == 0 || (h.sect_mask & ~allowed) != 0) return 1;
+      if ((h.page >> page_bits) != 0) return 1;
+      if (x.die >= NDIES) return 1;
+      if (x.t < CFG.T_MIN || x.t > CFG.T_MAX) return 1;
+      if ((x.page >> page_bits) != 0) return 1;
+      if (x.rsvd17 != 0 || x.rsvd23 != 0) return 1;
+      if (d[511:192] != 0) return 1;
+      return 0;
     end
     if (is_data_op(opc) || opc == 3) begin
       if (h.plane_mask[1:0] == 0) return 1;
@@ -145,6 +176,7 @@ package tb_fe_pkg;
       8: c.kind = IDN_NOP_GET_FEAT;
       9: c.kind = IDN_NOP_READ;
       10: c.kind = IDN_NOP_PROGRAM;
+      12: c.kind = IDN_NOP_COPYBACK;
       default: c.kind = IDN_NOP_RESET;
     endcase
     c.tag            = d.hdr.tag;
@@ -160,15 +192,25 @@ package tb_fe_pkg;
     c.retry.first    = d.hdr.retry_first[3:0];
     c.feat_addr      = d.hdr.feat_addr;
     c.feat_data      = d.hdr.sect_mask;
+    // Copyback: the destination of bytes 16..23 (zero for the other kinds).
+    if (d.hdr.opcode == 12) begin
+      idn_cb_dst_t x;
+      x           = cb_dst(d);
+      c.dst_die   = x.die[IDN_DIE_W-1:0];
+      c.dst_block = x.block;
+      c.dst_page  = x.page;
+      c.dst_t     = x.t[IDN_T_W-1:0];
+    end
     return c;
   endfunction
 
   // Completion class: 0 read, 1 program, 2 erase, 3 other (raw reads and programs count
-  // as reads and programs).
+  // as reads and programs; a copyback counts as a program: copyback chapter, Front end,
+  // Tag table, and the register chapter's CMD_COUNT).
   function automatic int unsigned ref_cls(int unsigned opc);
     case (opc)
       1, 9, 11: return 0;
-      2, 10: return 1;
+      2, 10, 12: return 1;
       3: return 2;
       default: return 3;
     endcase

@@ -14,7 +14,12 @@
 //   accumulate of its ring and context finished, and that no accumulate of a context
 //   registers while one of its waiters, or a waiter posted before it on its ring, has not
 //   read the context. Served parity programs and read-outs (xro) read their context on the
-//   read request port (xrd) before they complete.
+//   read request port (xrd) before they complete. A copyback (copyback chapter, Front end)
+//   enters two entries, one on its source die and one on its destination die (two on one
+//   die), each served and credited on its own; the command must find both credits in the
+//   cycle it is sent, no command may follow it in the next cycle, and its completion is
+//   requested once both entries are served. Dies can be held (not served) and served at
+//   most once every die_gap cycles; the cycle of each credit return is logged per die.
 // Latency, handshakes: drives after each rising edge, samples at the edge.
 class tb_fe_sched;
   typedef struct {
@@ -28,6 +33,14 @@ class tb_fe_sched;
   int unsigned dly_max = 60;
   int unsigned req_pct = 60;
   int hold_die = -1;
+  bit held[NDIES];  // dies not served (besides hold_die)
+  int unsigned die_gap[NDIES];  // at least this many cycles between two services of a die
+  longint unsigned last_srv[NDIES];
+  longint unsigned cred_cyc[NDIES][$];  // cycles of the credit returns, per die
+  int unsigned cb_left[int unsigned];  // copyback tag -> entries not yet served
+  longint unsigned cb_cyc[int unsigned];  // copyback tag -> cycle its command was taken
+  bit cb_prev;  // a copyback command was taken in the previous cycle
+  int unsigned n_cb;
   q_t dq[NDIES][$];
   int unsigned done_q[$];
   int unsigned cpl_q[$];
@@ -66,6 +79,7 @@ class tb_fe_sched;
     for (int d = 0; d < NDIES; d++) if (dq[d].size() > 0) return 0;
     for (int c = 0; c < XN; c++) if (xcnt[c] != 0 || xpend[c] >= 0) return 0;
     return (done_q.size() == 0) && (cpl_q.size() == 0) && (sgl_pend.size() == 0) &&
+        (cb_left.size() == 0) &&
         !sgl_act && !cpl_act && (xdec_q.size() == 0) && (xrd_q.size() == 0) && !xrd_act;
   endfunction
 
@@ -135,12 +149,45 @@ class tb_fe_sched;
       n_xpar++;
     end
     fw.rec[tag].dispatched = 1;
-    if (dq[c.die].size() >= CFG.DIE_Q_DEPTH) begin
-      tb_fail($sformatf("die %0d: command beyond its %0d credits", c.die, CFG.DIE_Q_DEPTH));
+    if (c.kind == IDN_NOP_COPYBACK) begin
+      // Both credits in the cycle of the command: one of each die, or two of one die.
+      if (c.die == c.dst_die) begin
+        if (dq[c.die].size() + 2 > CFG.DIE_Q_DEPTH) begin
+          tb_fail($sformatf(
+                  "copyback %0d on die %0d with %0d of %0d entries taken: two credits needed",
+                  tag,
+                  c.die,
+                  dq[c.die].size(),
+                  CFG.DIE_Q_DEPTH
+                  ));
+        end
+      end else if (dq[c.die].size() >= CFG.DIE_Q_DEPTH ||
+                   dq[c.dst_die].size() >= CFG.DIE_Q_DEPTH) begin
+        tb_fail($sformatf(
+                "copyback %0d sent without a credit of die %0d (%0d taken) and of die %0d (%0d)",
+                tag,
+                c.die,
+                dq[c.die].size(),
+                c.dst_die,
+                dq[c.dst_die].size()
+                ));
+      end
+      e.tag = tag;
+      e.t   = now + dly_min + $urandom_range(dly_max - dly_min);
+      dq[c.die].push_back(e);
+      e.t = now + dly_min + $urandom_range(dly_max - dly_min);
+      dq[c.dst_die].push_back(e);
+      cb_left[tag] = 2;
+      cb_cyc[tag]  = now;
+      n_cb++;
+    end else begin
+      if (dq[c.die].size() >= CFG.DIE_Q_DEPTH) begin
+        tb_fail($sformatf("die %0d: command beyond its %0d credits", c.die, CFG.DIE_Q_DEPTH));
+      end
+      e.tag = tag;
+      e.t   = now + dly_min + $urandom_range(dly_max - dly_min);
+      dq[c.die].push_back(e);
     end
-    e.tag = tag;
-    e.t   = now + dly_min + $urandom_range(dly_max - dly_min);
-    dq[c.die].push_back(e);
     n_cmd++;
     n_cmd_ring[fw.rec[tag].ring]++;
     disp_log.push_back(fw.rec[tag].ring);
@@ -185,6 +232,8 @@ class tb_fe_sched;
       now++;
       if (!vif.rst_n) begin
         foreach (dq[d]) dq[d].delete();
+        cb_left.delete();
+        cb_prev = 0;
         done_q.delete();
         cpl_q.delete();
         sgl_pend.delete();
@@ -208,7 +257,10 @@ class tb_fe_sched;
         vif.cpl_req_valid <= 1'b0;
         continue;
       end
-      // The command issued in the previous cycle (an accumulate registered in that cycle)
+      // The command issued in the previous cycle (an accumulate registered in that cycle).
+      // None in the cycle after a copyback (the scheduler enters its program entry then).
+      if (vif.cmd_valid && cb_prev) tb_fail("a command in the cycle after a copyback");
+      cb_prev = vif.cmd_valid && (vif.cmd.kind == IDN_NOP_COPYBACK);
       if (vif.cmd_valid) take_cmd(vif.cmd);
       if (xacc_v) tb_fail("XOR registration without its command");
       // XOR engine command port
@@ -275,10 +327,20 @@ class tb_fe_sched;
       end
       credit = '0;
       for (int d = 0; d < NDIES; d++) begin
-        if (dq[d].size() > 0 && dq[d][0].t <= now && d != hold_die) begin
+        if (dq[d].size() > 0 && dq[d][0].t <= now && d != hold_die && !held[d] &&
+            now >= last_srv[d] + die_gap[d]) begin
           automatic int unsigned t = dq[d].pop_front().tag;
           automatic q_t e;
-          if (is_xacc(fw.rec[t].d)) begin
+          last_srv[d] = now;
+          cred_cyc[d].push_back(now);
+          if (cb_left.exists(t)) begin
+            // One entry of a copyback: the completion follows its last entry.
+            cb_left[t]--;
+            if (cb_left[t] == 0) begin
+              cb_left.delete(t);
+              done_q.push_back(t);
+            end
+          end else if (is_xacc(fw.rec[t].d)) begin
             e.tag = t;
             e.t   = now + $urandom_range(dly_max);
             xdec_q.push_back(e);

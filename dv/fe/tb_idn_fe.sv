@@ -13,7 +13,7 @@
 //   in flight, then clean traffic), reg (bandwidth regulators: tb_fe_reg_test), xor (XOR
 //   control: accumulates, parity programs, read-outs and invalid XOR bytes on four rings,
 //   against an engine and read-out model: registration order, the per-context wait, the
-//   hold of later accumulates). Every test
+//   hold of later accumulates), cb (copyback: tb_fe_cb_test). Every test
 //   ends with all
 //   descriptors resolved, all tags free, the ring heads at the tails and completion
 //   events matching the completions read.
@@ -243,6 +243,11 @@ module tb_idn_fe;
         fw.invalid_pct = 0;
       end
       "cqfull": cq_l[0] = 2;
+      "cb": begin
+        // Ring 0 of weight 1 against three rings of weight 8 (the credit hold's bound).
+        w = '{1, 8, 8, 8};
+        foreach (sq_l[r]) sq_l[r] = 5;
+      end
       "reg": begin
         w = '{1, 1, 1, 1};
         foreach (sq_l[r]) begin
@@ -461,6 +466,7 @@ module tb_idn_fe;
         wait_quiet();
       end
       "reg":   test_reg();
+      "cb":    test_cb();
       "xor": begin
         if (XCTX == 0) tb_fail("configuration without XOR contexts");
         fw.cq_lag = 3;
@@ -487,4 +493,5 @@ module tb_idn_fe;
   end
 
   `include "tb_fe_reg_test.svh"
+  `include "tb_fe_cb_test.svh"
 endmodule
