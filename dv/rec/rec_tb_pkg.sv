@@ -2,7 +2,8 @@
 // Function: the configuration from the IDN_CFG define and the bench classes: rec_env (port
 //   models: the scheduler's events, the codec's results and the DMA's events as queued
 //   valid/ready sources; the command snoop and abort pulses; monitors of deliveries, frees,
-//   retry requests and completions with ready back-pressure) and rec_test (directed tests).
+//   retry requests and completions with ready back-pressure), rec_test (directed tests) and
+//   its extensions rec_test_cbits and rec_test_cb (copyback).
 // Latency, handshakes: none.
 package rec_tb_pkg;
 
@@ -26,5 +27,6 @@ package rec_tb_pkg;
   `include "rec_env.svh"
   `include "rec_test.svh"
   `include "rec_test_cbits.svh"
+  `include "rec_test_cb.svh"
 
 endpackage

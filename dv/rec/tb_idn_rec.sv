@@ -1,7 +1,7 @@
 // tb_idn_rec: testbench top of the recovery engine unit bench.
 // Function: clock, interface, the DUT (idn_rec), cycle counter and a cycle watchdog; runs
 //   the test named by +test=<test> under the name +name=<name> with the seed +seed=N (see
-//   rec_test for the list; rec_cbits is in rec_test_cbits).
+//   rec_test for the list; rec_cbits is in rec_test_cbits, rec_cb in rec_test_cb).
 // Latency, handshakes: none.
 module tb_idn_rec;
   import rec_tb_pkg::*;
@@ -75,6 +75,7 @@ module tb_idn_rec;
   initial begin
     rec_test t;
     rec_test_cbits tc;
+    rec_test_cb tb;
     if (!$value$plusargs("name=%s", name)) name = "rec";
     if (!$value$plusargs("test=%s", test)) test = "rec_drained";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -83,6 +84,9 @@ module tb_idn_rec;
     if (test == "rec_cbits") begin
       tc = new(rif, name, test);
       tc.run();
+    end else if (test == "rec_cb") begin
+      tb = new(rif, name, test);
+      tb.run();
     end else begin
       t = new(rif, name, test);
       t.run();
