@@ -5,11 +5,12 @@
 //   sent to a die; (b) the two credits: a copyback is sent only when both dies (two credits
 //   of one die) have room, a copyback that waits holds no credit: with the credit hold taken
 //   by a first copyback, the dies of a second waiting copyback stay fully usable by other
-//   rings, and another ring gets all but the holder's credit of a held die; (c) the bound:
-//   a copyback whose two die queues are full while three rings of weight 8 keep posting to
-//   its destination die (served once every few cycles) is sent within
-//   (sum of the other rings' weights + 2) * (BPD + 4) + 4 cycles of the first cycle in
-//   which the front end has both its credits back; (d) the program bucket is charged
+//   rings, and another ring gets all but the holder's credit of a held die; (c) the bound of
+//   the credit hold (front-end chapter, Die credits and the copyback credit hold, Bound): a
+//   copyback of ring 0 (weight 1) whose two die queues are full while three rings of weight
+//   8 keep posting to its destination die (served once every few cycles) is on cmd_o at most
+//   D = 1 + (2 + sum of the other rings' weights) * (BPD + 5) + XCTX cycles after the cycle
+//   in which its last needed credit is back in the front end; (d) the program bucket is charged
 //   NODATA_CHARGE per copyback and the read bucket nothing; (e) random copybacks, valid and
 //   invalid, among random traffic on four rings. Every command is compared with the
 //   reference decode (kind COPYBACK, source fields, dst_die, dst_block, dst_page, dst_t), no
@@ -17,11 +18,18 @@
 //   copybacks in class program (final checks of the bench).
 // Latency, handshakes: included in tb_idn_fe; uses its models and tasks.
 localparam int unsigned CB_BPD = 512 / CFG.AXI_DW;  // buffer words per descriptor
-localparam int unsigned CB_DPC = CB_BPD + 4;  // dispatch cycles per descriptor
+localparam int unsigned CB_DPC = CB_BPD + 5;  // cycles from one selection to the next
 int unsigned cb_rule_n                                  [CB_RULES];
 bit          cb_bg_on;  // background posting to one die
 int          cb_bg_die;
+int          cb_bg_src;
 int unsigned cb_max_lat;
+
+// The command of tag was sent to the scheduler since the tag was last posted (the
+// firmware model drops its record at the completion).
+function automatic bit sent(int unsigned tag);
+  return sch.disp_cyc.exists(tag);
+endfunction
 
 // Post one descriptor on ring r once it has room and a tag: a valid copyback src -> dst
 // (rule < 0) or the invalid rule; returns the tag.
@@ -42,6 +50,7 @@ task automatic cb_post(int unsigned r, int rule, int src, int dst, output int un
     d = fw.gen_cb_invalid(tag, rule);
     cb_rule_n[rule]++;
   end
+  sch.disp_cyc.delete(tag);
   fw.post(r, d);
   fw.ring_tags[r]++;
 endtask
@@ -64,6 +73,7 @@ task automatic cb_post_plain(int unsigned r, int die, int unsigned opc, output i
   tag       = fw.take_tag();
   do d = fw.gen_valid(tag, die); while (opc != 0 && d.hdr.opcode != 4'(opc));
   fw.cb_pct = save;
+  sch.disp_cyc.delete(tag);
   fw.post(r, d);
   fw.ring_tags[r]++;
 endtask
@@ -83,7 +93,9 @@ endtask
 task automatic cb_wait_disp(int unsigned tag, int unsigned limit, string what);
   int unsigned k;
   k = 0;
-  while (!fw.rec[tag].dispatched) begin
+  while (!sent(
+      tag
+  )) begin
     wait_cycles(1);
     k++;
     if (k > limit)
@@ -145,7 +157,7 @@ task automatic cb_credits();
   cb_fill(0, x);
   cb_post(1, -1, x, y, t1);
   wait_cycles(300);
-  if (fw.rec[t1].dispatched) tb_fail("copyback sent to a full source die");
+  if (sent(t1)) tb_fail("copyback sent to a full source die");
   for (int i = 0; i < CFG.DIE_Q_DEPTH; i++) begin
     cb_post_plain(2, y, 0, tag);
     ty.push_back(tag);
@@ -161,11 +173,11 @@ task automatic cb_credits();
             "(the credit hold keeps one for the copyback)"
             ));
   end
-  if (fw.rec[t1].dispatched) tb_fail("copyback sent while its source die is full");
+  if (sent(t1)) tb_fail("copyback sent while its source die is full");
   sch.held[x] = 0;
   cb_wait_disp(t1, 2000, "hold, part 1");
   wait_cycles(200);
-  if (fw.rec[ty[CFG.DIE_Q_DEPTH-1]].dispatched) tb_fail("a command beyond the credits of die 1");
+  if (sent(ty[CFG.DIE_Q_DEPTH-1])) tb_fail("a command beyond the credits of die 1");
   sch.held[y] = 0;
   wait_quiet();
   // Part 2: copyback 1 (x full -> y) holds; copyback 2 (z full -> w) waits like a plain
@@ -181,12 +193,12 @@ task automatic cb_credits();
   wait_cycles(300);
   for (int i = 0; i < CFG.DIE_Q_DEPTH / 2; i++) cb_post(2, -1, w, w, tag);
   cb_wait_fill(w, CFG.DIE_Q_DEPTH, "a waiting copyback that does not hold the register");
-  if (fw.rec[t1].dispatched || fw.rec[t2].dispatched) tb_fail("copyback sent to a full die");
+  if (sent(t1) || sent(t2)) tb_fail("copyback sent to a full die");
   sch.held[x] = 0;
   cb_wait_disp(t1, 2000, "hold, part 2");
   sch.held[z] = 0;
   wait_cycles(500);
-  if (fw.rec[t2].dispatched) tb_fail("copyback sent to a full destination die");
+  if (sent(t2)) tb_fail("copyback sent to a full destination die");
   sch.held[w] = 0;
   cb_wait_disp(t2, 2000, "second copyback");
   wait_quiet();
@@ -194,20 +206,28 @@ task automatic cb_credits();
            CFG.DIE_Q_DEPTH - 1, CFG.DIE_Q_DEPTH);
 endtask
 
-// Background posting of plain commands to one die on rings 1..3.
+// Background posting of plain commands on rings 1..3: three in five to one die (the
+// copyback's destination), the others to dies the copyback does not use, so the rings keep
+// their turns of the weighted round robin.
 always @(posedge clk) begin
   if (cb_bg_on) begin
     for (int r = 1; r < NSQ; r++) begin
       automatic int unsigned save = fw.cb_pct;
+      automatic int          die = cb_bg_die;
+      if ($urandom_range(4) >= 3) begin
+        do die = $urandom_range(NDIES - 1); while (die == cb_bg_die || die == cb_bg_src);
+      end
       fw.cb_pct = 0;
-      void'(fw.post_random(r, cb_bg_die));
+      void'(fw.post_random(r, die));
       fw.cb_pct = save;
     end
   end
 end
 
 // (c) The dispatch bound given by the credit hold.
-task automatic cb_bound(int unsigned a, int unsigned b, int unsigned gap);
+// The destination die is released first; the source die a_late cycles later, so that the
+// other rings take turns on the destination's spare credits while the copyback waits.
+task automatic cb_bound(int unsigned a, int unsigned b, int unsigned gap, int unsigned a_late);
   int unsigned     tag;
   longint unsigned t_rel;
   longint unsigned t_av;
@@ -220,13 +240,15 @@ task automatic cb_bound(int unsigned a, int unsigned b, int unsigned gap);
   if (b != a) cb_fill(2, b);
   cb_post(0, -1, a, b, tag);
   cb_bg_die = b;
+  cb_bg_src = a;
   cb_bg_on  = 1;
   wait_cycles(400);
-  if (fw.rec[tag].dispatched) tb_fail("copyback sent to full dies");
+  if (sent(tag)) tb_fail("copyback sent to full dies");
   sch.die_gap[b] = gap;
   t_rel          = sch.now;
-  sch.held[a]    = 0;
   sch.held[b]    = 0;
+  if (a != b) wait_cycles(a_late);
+  sch.held[a] = 0;
   cb_wait_disp(tag, 40000, "bound");
   // The first cycle with both credits in the front end: the cycle after the stub's first
   // credit pulse of each die after the release (two of one die when a == b).
@@ -258,14 +280,15 @@ task automatic cb_bound(int unsigned a, int unsigned b, int unsigned gap);
     end
   end
   wsum = 0;
-  for (int r = 1; r < NSQ; r++) wsum += fw.weight[r];
-  bound = (wsum + 2) * CB_DPC + 4;
-  lat   = (sch.cb_cyc[tag] > t_av) ? sch.cb_cyc[tag] - t_av : 0;
-  $display("fe cb: copyback %0d -> %0d sent %0d cycles after its credits came back (bound %0d)", a,
-           b, lat, bound);
-  if (t_av == 0 || sch.cb_cyc[tag] < t_av) begin
+  for (int r = 1; r < NSQ; r++) wsum += (fw.weight[r] > 0) ? fw.weight[r] : 1;
+  bound = 1 + (2 + wsum) * CB_DPC + XCTX;
+  // The stub sees cmd_o at the edge after the cycle that carries it.
+  if (t_av == 0 || sch.disp_cyc[tag] <= t_av) begin
     tb_fail("copyback sent before the front end had its credits");
   end
+  lat = sch.disp_cyc[tag] - 1 - t_av;
+  $display("fe cb: copyback %0d -> %0d on cmd_o %0d cycles after its credits were back (D %0d)", a,
+           b, lat, bound);
   if (lat > bound) begin
     tb_fail($sformatf("copyback sent %0d cycles after its credits, bound %0d", lat, bound));
   end
@@ -309,6 +332,7 @@ task automatic cb_charge();
     d = fw.gen_cb(tag);
     d.hdr.plane_mask = 8'h3;
     d.hdr.sect_mask = ((32'h1 << SPP) - 1) | (((32'h1 << SPP) - 1) << 16);
+    sch.disp_cyc.delete(tag);
     fw.post(0, d);
     fw.ring_tags[0]++;
   end
@@ -327,7 +351,7 @@ task automatic cb_charge();
   end
   // Read bucket at zero: the copybacks pass and leave it at zero, the first read takes it
   // below zero, the second read waits.
-  if (sch.n_cmd_ring[1] - n1 != 4 || !fw.rec[tr[0]].dispatched || fw.rec[tr[1]].dispatched) begin
+  if (sch.n_cmd_ring[1] - n1 != 4 || !sent(tr[0]) || sent(tr[1])) begin
     tb_fail($sformatf(
             "read bucket at zero: %0d commands of ring 1 sent, expected the 3 copybacks and %s",
             sch.n_cmd_ring[1] - n1,
@@ -348,9 +372,12 @@ task automatic test_cb();
   cb_invalid_rules();
   cb_credits();
   // (c) source and destination: another channel, the same channel, the same die.
-  cb_bound(0, NDIES - 1, 3 * CB_DPC);
-  cb_bound(1, 0, 2 * CB_DPC);
-  cb_bound(2, 2, 3 * CB_DPC);
+  cb_bound(0, NDIES - 1, 3 * CB_DPC, 0);
+  cb_bound(1, 0, 2 * CB_DPC, 0);
+  cb_bound(2, 2, 3 * CB_DPC, 0);
+  cb_bound(0, 1, CB_DPC, 300);
+  cb_bound(NDIES - 1, 1, 2 * CB_DPC, 150 + $urandom_range(200));
+  cb_bound(2, 3, CB_DPC, 77);
   cb_charge();
   // (e) Random copybacks among random traffic.
   fw.cq_lag      = 3;

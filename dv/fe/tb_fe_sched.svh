@@ -39,6 +39,7 @@ class tb_fe_sched;
   longint unsigned cred_cyc[NDIES][$];  // cycles of the credit returns, per die
   int unsigned cb_left[int unsigned];  // copyback tag -> entries not yet served
   longint unsigned cb_cyc[int unsigned];  // copyback tag -> cycle its command was taken
+  longint unsigned disp_cyc[int unsigned];  // tag -> cycle its command was taken (any kind)
   bit cb_prev;  // a copyback command was taken in the previous cycle
   int unsigned n_cb;
   q_t dq[NDIES][$];
@@ -149,6 +150,7 @@ class tb_fe_sched;
       n_xpar++;
     end
     fw.rec[tag].dispatched = 1;
+    disp_cyc[tag] = now;
     if (c.kind == IDN_NOP_COPYBACK) begin
       // Both credits in the cycle of the command: one of each die, or two of one die.
       if (c.die == c.dst_die) begin
