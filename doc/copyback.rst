@@ -695,6 +695,18 @@ and ``discard`` (taken in error: chain freed, ``DRAINED``, ``prog_ready_err``) a
 during a re-encode (no further encode job, chain freed, ``DRAINED``, ``prog_ready_err``),
 with its assertions (DMA chapter, Program fetch and Assertions). A valid opcode 12 reaches
 the die scheduler as a command of kind ``COPYBACK``, which this version's scheduler does not
-serve, so firmware must not post one; no scheduler entry sends a re-encode fetch yet. None of
-the tests above exists yet; the DMA's existing unit and top-level tests were run on the
-re-encode change (DMA chapter, Verification status).
+serve, so firmware must not post one; no scheduler entry sends a re-encode fetch yet.
+
+Recovery engine: built as its section above specifies (state, sector results, attempt end
+and outcome, ``cb_o`` through a four-entry FIFO, completion, error cases), with the rows of
+the Abort and Channel reset tables that concern it; the recovery engine chapter (Copyback)
+says how. Where the section leaves a case open: a ``CUT`` of a copyback's read entry of a
+tag that was not aborted decides ``RESET_ABORT`` (the scheduler cuts a read entry only for
+an abort before the grant, so it is not expected), and only the first end of the program
+half (``OP_DONE``, ``TIMEOUT`` or ``CUT`` of kind program) counts. At the top level the
+port's ready is tied high and its outcome has no reader until the scheduler's ``cb_i`` is
+wired.
+
+Tests: the unit tests ``fe_cb_{dc,boot}``, ``rec_cb_{dc,boot}`` and ``dma_cb_{dc,boot}``
+exist and pass (test plan, Copyback: front-end, recovery-engine and DMA benches); the
+scheduler bench's and the top-level copyback tests do not exist yet.
