@@ -412,3 +412,15 @@ In the top, the whole-page phase of ``top_host_dc`` (two-plane programs and read
 die with the firmware's scatter lists, 800 core cycles of AXI latency) reached 32 reads and
 16 writes outstanding; ``top_host_boot`` reached 15 and 14 in
 the same phase (eight entries per direction, not checked against the ID pools).
+
+``dma_cb`` (copyback, both configurations; test plan, Copyback: front-end, recovery-engine and
+DMA benches): re-encode fetches, discard fetches, aborts during the re-encode and before the
+fetch, and a random mix with host programs and deliveries. The scoreboard treats a
+``reenc`` fetch as landed at its acceptance and fails any AXI read, scatter-list lookup or
+buffer write for it, an encode job of a discard fetch, and an encode job of an aborted
+re-encode presented more than three cycles after the abort. It passes in both
+configurations (``dma_cb_dc``: 43 copyback fetches, 9 discards, 6 aborted, 370 re-encode
+jobs; ``dma_cb_boot``: 39, 12, 8, 96), and the other ``dma_*`` tests pass with the
+scoreboard change except ``dma_xor_err_boot``, which fails in the same way on the RTL and
+bench before the copyback changes (a ``DRAINED`` for delivery tag 8 with no entry of the tag
+in error, cycle 7,898; not analysed).

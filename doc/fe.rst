@@ -333,12 +333,15 @@ context released or posted before it on its ring has not read the context); each
 every descriptor resolved, every tag free, heads at the tails and completion events matching
 the completions read.
 
-No test of this bench dispatches a copyback in this version. Its reference rules still
-treat opcode 12 as undefined (its completion class as a program); the opcode-12 descriptors
-its generator makes have a zero destination ``t`` or scatter segments in bytes 24..63, so
-they are invalid under the copyback rules too and those tests pass unchanged. Validation,
-both credits, the credit hold and its bound are for ``fe_cb_{dc,boot}`` (copyback chapter,
-Verification), which do not exist yet.
+``fe_cb`` (copyback, both configurations; test plan, Copyback: front-end, recovery-engine
+and DMA benches): every invalid rule of opcode 12, the destination fields, both credits in
+one cycle, the credit hold and its bound (above), ``NODATA_CHARGE`` on the program bucket,
+class program. The other tests draw their undefined opcodes from 0 and 13..15 (and 11 with
+another opcode's fields), never 12. Measured (``fe_cb_dc``, ``fe_cb_boot``, rings of weights
+1, 8, 8, 8, three rings posting to the copyback's destination die): the copyback on
+``cmd_o`` at most 112 cycles (datacenter, ``D`` = 161) and 27 cycles (boot, ``D`` = 340)
+after its last needed credit was back; a read bucket at zero let three copybacks and one
+read through, a program bucket of 3.5 ``NODATA_CHARGE`` four copybacks.
 
 Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
 backlogged, fast scheduler): 532, 268, 134 and 66 of 1,000 commands in both configurations

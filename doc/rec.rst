@@ -372,3 +372,12 @@ Known limits:
   ``DATA_DONE``). The engine does not rely on it: it frees each result's slot and waits for
   the results of a read whose data output began, so if the channel ever times out a read
   during its data output, the scheduler must not release that read's chain.
+
+``rec_cb`` (copyback, both configurations; test plan, Copyback: front-end, recovery-engine and
+DMA benches): one flow per copyback against a model of the copyback chapter's Recovery
+engine section, every row of its Error cases table and the ``OK`` paths directed, then 48
+random flows, four at once on four dies, one in five a plain read. It passes in both configurations (``rec_cb_dc``:
+58 flows, 12 with retries; ``rec_cb_boot``: 60, 10). The test reads ``erased_mask`` as the
+erased sectors of the read's last attempt whenever the read failed (uncorrectable, erased,
+timeout or abort), as the Copyback section above states; the copyback chapter's Error cases
+table names it only for the erased row.

@@ -48,6 +48,89 @@ Levels
   end-to-end scoreboard checking every byte written to host memory, every completion and
   the ordering rules.
 
+Copyback: front-end, recovery-engine and DMA benches
+----------------------------------------------------
+
+Unit tests of copyback (copyback chapter, Front end, Recovery engine, DMA and Verification),
+written from that chapter, the interface chapter's opcode 12 and the contracts of each
+unit's chapter; expected values come from each bench's model of those chapters. Each runs
+directed phases and random phases on a fixed seed, with the bench's back-pressure and its
+cycle watchdog. The scheduler bench's copyback tests are in the NAND test plan, the
+top-level ones in the top-level test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test: configuration, list
+     - What it checks
+   * - | ``fe_cb_boot``: boot, make test
+       | ``fe_cb_dc``: datacenter, make test
+     - ``tb_idn_fe`` (``tb_fe_cb_test``). Every invalid rule of opcode 12 (source die,
+       reserved header bits, plane mask zero or beyond the planes, source ``t`` low and high,
+       sector mask zero, outside its planes or beyond ``SPP``, source page, byte 15, and on
+       ``idn_cb_dst_t`` die, ``t``, page, bytes 17 and 23, any of bytes 24..63; in boot a tag
+       out of range), three times each among valid copybacks: ``INVALID`` with every other
+       field zero, never sent to a die. Every copyback command against the reference decode
+       (kind ``COPYBACK``, source fields, ``dst_die``, ``dst_block``, ``dst_page``,
+       ``dst_t``) and zero destination fields on every other kind; no command in the cycle
+       after a copyback. The scheduler stub enters a copyback on both dies (twice on one
+       die) and fails a copyback sent without both credits. Credit hold, directed: a
+       copyback from a full die to an empty one holds, and another ring gets exactly
+       ``DIE_Q_DEPTH - 1`` credits of the empty die; a second waiting copyback holds
+       nothing (copybacks of another ring take all ``DIE_Q_DEPTH`` credits of its
+       destination). Bound (front-end chapter, Die credits and the copyback credit hold): a
+       copyback of ring 0 (weight 1) with both die queues full while rings of weight 8 keep
+       posting to its destination die, served once every few cycles, released together or
+       its source die up to 350 cycles later, on another channel, the same channel and one
+       die: on ``cmd_o`` at most ``D = 1 + (2 + 24) * (BPD + 5) + XCTX`` cycles (161
+       datacenter, 340 boot) after its last needed credit is back. Charge: a program bucket
+       of burst 3.5 ``NODATA_CHARGE`` at rate zero lets exactly four full-page copybacks
+       through; a read bucket at zero passes three copybacks and then one read. Completion
+       events count copybacks (and invalid ones) in class program. Then 500 random
+       descriptors, 40% copybacks, 25% invalid, on four rings.
+   * - | ``rec_cb_boot``: boot, make test
+       | ``rec_cb_dc``: datacenter, make test
+     - ``tb_idn_rec`` (``rec_test_cb``), one flow per copyback against a model of the
+       Recovery engine section: no delivery and no free for any sector result of a
+       copyback (repeated results included); every retry request with the whole sector
+       mask and entry ``first + attempt``; an erased source sector fails without retry
+       (also on a retry attempt); the outcome on ``cb_o`` exactly once with its ``ok``, only
+       after the attempt's last result, none when the read entry is cut while queued; the
+       done request with restore after any retry, none after a timeout; the release of a
+       stopped copyback only after its program half ended; the completion withheld until
+       the DMA's answer, the program half's end, the restore's end and ``RELEASED``, each
+       in random order; status, ``result``, ``erased_mask``, ``retries`` and the corrected
+       bits of the last attempt for every row of the Error cases table (uncorrectable after
+       retries or without retry, erased, source timeout before and after data, aborts
+       before, during and after the read's results, cut while queued, abort during the
+       re-encode, abort with the program ready, destination status failure on one and two
+       planes, destination timeout, channel reset after issue) and the ``OK`` paths; the
+       die timeout log with the source or destination die. Then 48 random flows, four at
+       once on four dies, one in five a plain read (delivered and completed as before).
+   * - | ``dma_cb_boot``: boot, make test
+       | ``dma_cb_dc``: datacenter, make test
+     - ``tb_idn_dma`` (``dma_test_cb`` and the scoreboard). Re-encode fetches (full two-plane
+       page at ``T_MAX``, one sector at ``T_MIN``, the last sector of plane 1, random): no
+       AXI read, no scatter-list lookup, no buffer write; one encode job per selected
+       sector with the fetch's ``t`` and ``idn_make_atag`` of its die, block, page and dense
+       sector; ``prog_ready`` and ``PROG_READY`` only after the last ``enc_done``; no free.
+       Discard fetches: no encode job, the whole chain freed with ``prog = 1`` from its
+       head, then ``DRAINED`` and ``prog_ready`` with err. Aborts during the re-encode (slow
+       codec): no encode job presented after the abort, the chain freed only once every
+       accepted job is done, ``DRAINED`` and ``prog_ready`` with err, no ``PROG_READY``. A
+       fetch of a tag aborted before it was presented starts in error. Then 50 random
+       fetches (half copyback, a fifth of those discards) among host programs and
+       deliveries, with aborts and random back-pressure.
+
+Run on this version, each test in both configurations (``bash dv/scripts/run_tests.sh`` on
+the ``fe_*``, ``dma_*`` and ``rec_*`` lines of ``dv/tests.txt`` of ``tb_idn_fe``,
+``tb_idn_dma`` and ``tb_idn_rec``, 82 tests): the six copyback tests pass; every other test
+of the three benches passes except ``dma_xor_err_boot``, which fails in the same way on the
+version before the copyback changes (DMA chapter, Verification status). Measured: in
+``fe_cb`` the copyback was on ``cmd_o`` at most 112 cycles (datacenter) and 27 cycles
+(boot) after its last needed credit was back, against ``D`` = 161 and 340.
+
 Corner cases
 ------------
 
