@@ -131,6 +131,17 @@ version before the copyback changes (DMA chapter, Verification status). Measured
 ``fe_cb`` the copyback was on ``cmd_o`` at most 112 cycles (datacenter) and 27 cycles
 (boot) after its last needed credit was back, against ``D`` = 161 and 340.
 
+Copies of the RTL with a planted bug (deliberate test bugs, not in the product; one at a
+time, in a scratch copy) were run on these tests in both configurations, and each failed
+them: the credit hold never recorded and the holder's need ignored (``fe_cb``: the held
+die's credits taken by another ring); a copyback charged its sectors instead of
+``NODATA_CHARGE`` (``fe_cb``: one copyback through the program bucket instead of four); the
+destination byte 23 not checked (``fe_cb``: an invalid descriptor sent to a die); a retry
+request with the failed mask only and an erased sector retried (``rec_cb``: the retry mask,
+no outcome); a copyback completed without the DMA's answer (``rec_cb``: completion before
+it); a re-encode sector waiting for the encode job register not dropped at an abort
+(``dma_cb``: an encode job presented after the abort).
+
 Corner cases
 ------------
 

@@ -1,24 +1,20 @@
 // rec_test_cb: the copyback test of the recovery engine bench (rec_cb).
-// Function: copyback chapter, Recovery engine (State, Sector results, Attempt end and
-//   outcome, Completion, Error cases). Each copyback is one flow: the command snoop (kind
-//   COPYBACK), the source read's attempts (sector results on one chain, DATA_DONE of kind
+// Function: copyback chapter, Recovery engine. Each copyback is one flow: the command snoop
+//   (kind COPYBACK), the source read's attempts (results on one chain, DATA_DONE of kind
 //   read, the retry sequence's set features), the outcome, the DMA's answer (PROG_READY or
 //   DRAINED) and the program half (events of kind program), with aborts and timeouts at the
 //   points of the Error cases table. A model written from the chapter gives the expected
-//   outputs: no delivery and no free for any sector result of a copyback; each retry request
-//   names the copyback's whole sector mask and the next entry; an erased sector fails the
-//   read without retry; the outcome on cb_o (tag, ok) exactly once, after the attempt's last
-//   result (none when the read entry is cut while queued); a done request with restore after
-//   any retry; the release of a stopped copyback only after its program half ended and the
-//   DMA answered; the completion only after the DMA's answer, the program half, the
-//   restore's end and RELEASED, each withheld in turn and checked; its status, result,
-//   erased_mask, retries and corrected bits (of the last attempt); the error log event of a
-//   timeout with the timed-out die (source or destination). Directed flows cover every row
-//   of the Error cases table and the OK paths; then random flows on a fixed seed, four at
-//   once on four dies, with random masks, results, retry policies and endings, among plain
-//   reads whose deliveries and frees are checked as before. Back-pressure on every output
-//   with a ready (env), random input gaps; the cb port's ready is constant high as the
-//   scheduler's is.
+//   outputs: no delivery and no free for any result of a copyback; each retry request with
+//   the whole sector mask and the next entry; an erased sector fails without retry; the
+//   outcome on cb_o (tag, ok) once, after the attempt's last result (none when the read
+//   entry is cut while queued); a done request with restore after any retry; the release
+//   only after the program half and the DMA's answer; the completion only after the DMA's
+//   answer, the program half, the restore's end and RELEASED (each withheld in turn); its
+//   status, result, erased_mask, retries and corrected bits of the last attempt; the die
+//   timeout log with the source or destination die. Directed flows for every row of the
+//   Error cases table and the OK paths, then random flows on a fixed seed, four at once on
+//   four dies, among plain reads. Back-pressure on every output with a ready (env), random
+//   input gaps; the cb port's ready is constant high, as the scheduler's is.
 // Latency, handshakes: those of rec_test; the bench's cycle watchdog (+max_cycles).
 class rec_test_cb extends rec_test;
   typedef enum int {
