@@ -87,8 +87,10 @@ top-level ones in the top-level test plan.
        datacenter, 340 boot) after its last needed credit is back. Charge: a program bucket
        of burst 3.5 ``NODATA_CHARGE`` at rate zero lets exactly four full-page copybacks
        through; a read bucket at zero passes three copybacks and then one read. Completion
-       events count copybacks (and invalid ones) in class program. Then 500 random
-       descriptors, 40% copybacks, 25% invalid, on four rings.
+       events count copybacks (and invalid ones) in class program. Reset with copybacks in
+       flight and the hold recorded: after it another ring takes all ``DIE_Q_DEPTH``
+       credits of the former holder's destination die. Then 500 random descriptors, 40%
+       copybacks, 25% invalid, on four rings.
    * - | ``rec_cb_boot``: boot, make test
        | ``rec_cb_dc``: datacenter, make test
      - ``tb_idn_rec`` (``rec_test_cb``), one flow per copyback against a model of the
@@ -121,7 +123,8 @@ top-level ones in the top-level test plan.
        accepted job is done, ``DRAINED`` and ``prog_ready`` with err, no ``PROG_READY``. A
        fetch of a tag aborted before it was presented starts in error. Then 50 random
        fetches (half copyback, a fifth of those discards) among host programs and
-       deliveries, with aborts and random back-pressure.
+       deliveries, with aborts and random back-pressure; a reset under such traffic, then
+       clean traffic with copybacks.
 
 Run on this version, each test in both configurations (``bash dv/scripts/run_tests.sh`` on
 the ``fe_*``, ``dma_*`` and ``rec_*`` lines of ``dv/tests.txt`` of ``tb_idn_fe``,

@@ -10,8 +10,8 @@
 //   of a tag aborted before it was presented starts in error. The scoreboard checks each
 //   rule at every handshake; this task adds the counts and the order of the encode jobs.
 //   Phases: directed shapes, discards, aborts during the re-encode (slow codec), an abort
-//   before the fetch, then a random mix with host programs, deliveries and aborts, all with
-//   back-pressure on every port.
+//   before the fetch, a random mix with host programs, deliveries and aborts, and a reset
+//   under that traffic followed by clean traffic, all with back-pressure on every port.
 // Latency, handshakes: the test's watchdog (wait_all) and the top's.
 task run_cb();
   int idx;
@@ -150,6 +150,37 @@ task run_cb();
     $display("%s: %0d copyback fetches (%0d discard, %0d aborted), %0d re-encode jobs", name, n_cb,
              n_dc, n_ab, sb.n_reenc_jobs);
     if ((n_cb < 20) || (n_dc == 0)) sb.fail("random phase: too few copyback or discard fetches");
+  end
+  // Phase 6: reset with copyback fetches, host programs and deliveries in flight, then clean
+  // traffic with copybacks: every fetch after the reset ends by the rules above.
+  cb_pct    = 60;
+  abort_pct = 10;
+  feeders   = 0;
+  fork
+    feed_progs(30);
+    feed_reads(10);
+  join_none
+  idle($urandom_range(1500, 600));
+  #3;
+  vif.rst_n = 1'b0;
+  epoch++;
+  idle(4);
+  env.flush_sources();
+  sb.clear();
+  init_pools();
+  feeders = 0;
+  @(negedge vif.clk);
+  vif.rst_n = 1'b1;
+  idle(10);
+  abort_pct = 0;
+  batch(16, 6);
+  begin
+    int n_cb;
+    n_cb = 0;
+    foreach (sb.progs[i]) if (sb.progs[i].f.reenc && sb.progs[i].presented) n_cb++;
+    $display("%s: after the reset %0d copyback fetches, %0d re-encode jobs", name, n_cb,
+             sb.n_reenc_jobs);
+    if (n_cb == 0) sb.fail("no copyback fetch after the reset");
   end
 endtask
 

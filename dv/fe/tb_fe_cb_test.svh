@@ -11,8 +11,9 @@
 //   8 keep posting to its destination die (served once every few cycles) is on cmd_o at most
 //   D = 1 + (2 + sum of the other rings' weights) * (BPD + 5) + XCTX cycles after the cycle
 //   in which its last needed credit is back in the front end; (d) the program bucket is charged
-//   NODATA_CHARGE per copyback and the read bucket nothing; (e) random copybacks, valid and
-//   invalid, among random traffic on four rings. Every command is compared with the
+//   NODATA_CHARGE per copyback and the read bucket nothing; (e) reset with the hold
+//   recorded: after it another ring takes every credit of a die; (f) random copybacks,
+//   valid and invalid, among random traffic on four rings. Every command is compared with the
 //   reference decode (kind COPYBACK, source fields, dst_die, dst_block, dst_page, dst_t), no
 //   command may follow a copyback in the next cycle, and the completion events count
 //   copybacks in class program (final checks of the bench).
@@ -366,6 +367,38 @@ task automatic cb_charge();
   wait_quiet();
 endtask
 
+// (e) Reset with copybacks in flight and the credit hold recorded: after it the hold is empty
+// (front-end chapter: the hold clears at reset), so another ring takes all the credits of
+// the former holder's destination die.
+task automatic cb_reset();
+  int unsigned t1;
+  int unsigned tag;
+  sch.held[0] = 1;
+  cb_fill(0, 0);
+  cb_post(1, -1, 0, 1, t1);
+  fw.cb_pct = 50;
+  for (int i = 0; i < 6; i++) void'(fw.post_random(2 + (i % 2)));
+  wait_cycles(300);
+  if (sent(t1)) tb_fail("copyback sent to a full source die");
+  vif.rst_n <= 1'b0;
+  wait_cycles(4);
+  fw.restart_all();
+  ev_cnt.delete();
+  foreach (sch.held[d]) sch.held[d] = 0;
+  fw.cb_pct = 0;
+  wait_cycles(2);
+  vif.rst_n <= 1'b1;
+  wait_cycles(3);
+  sch.held[1] = 1;
+  cb_post(0, -1, 0, 2, tag);  // a copyback that does not wait
+  for (int i = 0; i < CFG.DIE_Q_DEPTH; i++) cb_post_plain(2, 1, 0, tag);
+  cb_wait_fill(1, CFG.DIE_Q_DEPTH, "after the reset (no hold)");
+  sch.held[1] = 0;
+  wait_quiet();
+  $display("fe cb: reset with the hold recorded: all %0d credits of its die free after it",
+           CFG.DIE_Q_DEPTH);
+endtask
+
 task automatic test_cb();
   vif.fetch_en <= 1'b1;
   fw.cb_pct = 0;
@@ -379,7 +412,8 @@ task automatic test_cb();
   cb_bound(NDIES - 1, 1, 2 * CB_DPC, 150 + $urandom_range(200));
   cb_bound(2, 3, CB_DPC, 77);
   cb_charge();
-  // (e) Random copybacks among random traffic.
+  cb_reset();
+  // (f) Random copybacks among random traffic.
   fw.cq_lag      = 3;
   fw.cb_pct      = 40;
   fw.invalid_pct = 25;
