@@ -108,7 +108,10 @@ top-level ones in the top-level test plan.
        before, during and after the read's results, cut while queued, abort during the
        re-encode, abort with the program ready, destination status failure on one and two
        planes, destination timeout, channel reset after issue) and the ``OK`` paths; the
-       die timeout log with the source or destination die. Then 48 random flows, four at
+       die timeout log with the source or destination die. A reset with one copyback
+       waiting for the DMA's answer and one in the middle of its read: nothing of them comes
+       out after it, and new copybacks of the same tags run as the model says. Then 48
+       random flows, four at
        once on four dies, one in five a plain read (delivered and completed as before).
    * - | ``dma_cb_boot``: boot, make test
        | ``dma_cb_dc``: datacenter, make test

@@ -12,9 +12,9 @@
 //   answer, the program half, the restore's end and RELEASED (each withheld in turn); its
 //   status, result, erased_mask, retries and corrected bits of the last attempt; the die
 //   timeout log with the source or destination die. Directed flows for every row of the
-//   Error cases table and the OK paths, then random flows on a fixed seed, four at once on
-//   four dies, among plain reads. Back-pressure on every output with a ready (env), random
-//   input gaps; the cb port's ready is constant high, as the scheduler's is.
+//   Error cases table and the OK paths, a reset with copybacks in flight, then random flows
+//   on a fixed seed, four at once on four dies, among plain reads. Back-pressure on every
+//   output with a ready (env), random input gaps; the cb port's ready is constant high.
 // Latency, handshakes: those of rec_test; the bench's cycle watchdog (+max_cycles).
 class rec_test_cb extends rec_test;
   typedef enum int {
@@ -702,6 +702,51 @@ class rec_test_cb extends rec_test;
     flow (c);
   endtask
 
+  // Reset with copybacks in flight: one whose outcome was sent (waiting for the DMA's answer)
+  // and one in the middle of its read (one result of two). After the reset nothing of them
+  // comes out (no outcome, retry request, delivery, free or completion), and new copybacks
+  // of the same tags run as the model says.
+  task reset_mid();
+    cb_t c;
+    int  n_c;
+    int  n_o;
+    int  n_r;
+    int  n_d;
+    int  n_f;
+    c = base(1, 0, 1, 'h3);
+    cmd_l(mk_cb(c));
+    sec(1, 0, c.slot0, IDN_SR_CLEAN, 0);
+    sec(1, 1, c.slot0 + 1, IDN_SR_CORRECTED, 2);
+    evp(IDN_EV_DATA_DONE, IDN_NOP_READ, 1, 2'b01, 2'b00, 1'b0, 0);
+    settle();
+    c = base(2, 1, 0, 'h3);
+    cmd_l(mk_cb(c));
+    sec(2, 0, c.slot0, IDN_SR_UNC_CRC, 0);
+    settle();
+    check(n_cb(1) != 0, "copyback 1: no outcome before the reset");
+    n_c = env.cpl_log.size();
+    n_o = cb_log.size();
+    n_r = env.rtr_log.size();
+    n_d = env.dlv_log.size();
+    n_f = env.free_log.size();
+    vif.rst_n = 1'b0;
+    idle(5);
+    vif.rst_n = 1'b1;
+    idle(100);
+    check(
+        env.cpl_log.size() == n_c && cb_log.size() == n_o && env.rtr_log.size() == n_r &&
+          env.dlv_log.size() == n_d && env.free_log.size() == n_f,
+        "an output of a copyback after the reset");
+    c = base(1, 0, 1, 'h3);
+    c.pg_end = PG_FAIL;
+    c.fail_planes = 2'b01;
+    flow (c);
+    c           = base(2, 1, 0, 'h3);
+    c.n_att     = 2;
+    c.res[0][1] = IDN_SR_UNC_CRC;
+    flow (c);
+  endtask
+
   // A random flow on die die with tag tag.
   function cb_t rand_flow(idn_tag_t tag, int die);
     cb_t c;
@@ -807,6 +852,7 @@ class rec_test_cb extends rec_test;
     case (test)
       "rec_cb": begin
         directed();
+        reset_mid();
         random_flows(12);
         $display("%s: %0d copyback flows (%0d with retries, %0d directed erased), %0d outcomes",
                  name, n_flows, n_retry_flows, n_erased_flows, cb_log.size());
