@@ -111,8 +111,8 @@ top-level ones in the top-level test plan.
        die timeout log with the source or destination die. A reset with one copyback
        waiting for the DMA's answer and one in the middle of its read: nothing of them comes
        out after it, and new copybacks of the same tags run as the model says. Then 48
-       random flows, four at
-       once on four dies, one in five a plain read (delivered and completed as before).
+       random flows, four at once on four dies, one in five a plain read (delivered and
+       completed as before).
    * - | ``dma_cb_boot``: boot, make test
        | ``dma_cb_dc``: datacenter, make test
      - ``tb_idn_dma`` (``dma_test_cb`` and the scoreboard). Re-encode fetches (full two-plane
