@@ -408,8 +408,8 @@ most 11 writes outstanding), ``dma_tput_prog_dc`` 64.00 bytes per cycle fetched 
 reads outstanding; target 24). The previous DMA (eight entries per direction), built in a
 scratch copy with the same bench, fails both 400-cycle tests: 18.40 and 19.48 bytes per
 cycle, at most eight writes and eight reads outstanding.
-With the re-encode fetch (Program fetch, Re-encode) the bench has no re-encode test of its
-own yet (``dma_cb_dc`` and ``dma_cb_boot`` are to come); its existing ``dma_*`` lines were
+With the re-encode fetch (Program fetch, Re-encode) the bench's re-encode test is
+``dma_cb`` (below); its existing ``dma_*`` lines were
 run on the change: 29 of the 30 pass, and ``dma_xor_err_boot`` fails with "DRAINED for
 delivery tag 8 with no entry of the tag in error" (delivery path, which the change does not
 touch) exactly as it does without the change on the commit that added the copyback fields to

@@ -365,18 +365,17 @@ top-level test times out a read after its data output began (today's channel can
 that case is covered by the unit bench only.
 
 Copyback (this version): the bench connects ``cb_o`` with its ready held high, as the
-scheduler's port is; no test of it sends a copyback (``rec_cb_{dc,boot}``, copyback chapter,
-Verification, are not written yet). With the copyback logic in the engine, the 24 ``tb_idn_rec``
-lines of ``dv/tests.txt`` pass, and so do the boot top-level tests ``top_smoke_boot``,
-``top_abort_boot``, ``top_abort_mid_boot``, ``top_retry_boot``, ``top_retry_tab_boot``,
-``top_retry_slverr_boot``, ``top_retry_many_boot``, ``top_retry_faddr_boot`` and
-``top_reset_traffic_boot`` and the datacenter ``top_smoke_dc``, ``top_abort_dc`` and
-``top_reset_traffic_dc`` in one run, none of which posts a copyback (the front end still
-completes opcode 12 as ``INVALID``). Lint (Verilator ``-Wall``, slang) of the engine's
-harness in both configurations and of both shipped tops is clean. ``make synth
-RUNS=dc_rec``: 20,137 cells, 10 macros, 5,386 square micrometers, worst setup slack
-+718.0 ps (``sec_res_valid_i`` to ``sec_res_ready_o``); the state word's copyback fields
-(sector mask, destination die, program half) widen the state RAM by two macros.
+scheduler's port is; ``rec_cb_{dc,boot}`` (below) send copybacks. With the copyback logic in
+the engine, the 24 ``tb_idn_rec`` lines of ``dv/tests.txt`` pass, and so do the boot top-level
+tests ``top_smoke_boot``, ``top_abort_boot``, ``top_abort_mid_boot``, ``top_retry_boot``,
+``top_retry_tab_boot``, ``top_retry_slverr_boot``, ``top_retry_many_boot``,
+``top_retry_faddr_boot`` and ``top_reset_traffic_boot`` and the datacenter ``top_smoke_dc``,
+``top_abort_dc`` and ``top_reset_traffic_dc`` in one run, none of which posts a copyback (the
+front end still completes opcode 12 as ``INVALID``). Lint (Verilator ``-Wall``, slang) of the
+engine's harness in both configurations and of both shipped tops is clean. ``make synth
+RUNS=dc_rec``: 20,137 cells, 10 macros, 5,386 square micrometers, worst setup slack +718.0 ps
+(``sec_res_valid_i`` to ``sec_res_ready_o``); the state word's copyback fields (sector mask,
+destination die, program half) widen the state RAM by two macros.
 
 Known limits:
 
@@ -389,10 +388,11 @@ Known limits:
   during its data output, the scheduler must not release that read's chain.
 
 ``rec_cb`` (copyback, both configurations; test plan, Copyback: front-end, recovery-engine and
-DMA benches): one flow per copyback against a model of the copyback chapter's Recovery
-engine section, every row of its Error cases table and the ``OK`` paths directed, then 48
-random flows, four at once on four dies, one in five a plain read. It passes in both configurations (``rec_cb_dc``:
-58 flows, 12 with retries; ``rec_cb_boot``: 60, 10). The test reads ``erased_mask`` as the
-erased sectors of the read's last attempt whenever the read failed (uncorrectable, erased,
-timeout or abort), as the Copyback section above states; the copyback chapter's Error cases
-table names it only for the erased row.
+DMA benches): one flow per copyback against a model of the copyback chapter's Recovery engine
+section, every row of its Error cases table and the ``OK`` paths directed, then 48 random
+flows, four at once on four dies, one in five a plain read, and a reset with copybacks in
+flight. It passes in both configurations (``rec_cb_dc``: 62 flows, 10 with retries;
+``rec_cb_boot``: 59, 7). The test reads ``erased_mask`` as the erased sectors of the read's
+last attempt whenever the read failed (uncorrectable, erased, timeout or abort), as the
+Copyback section above states; the copyback chapter's Error cases table names it only for the
+erased row.
