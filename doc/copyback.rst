@@ -712,6 +712,16 @@ Built in this version
 
 The units are being built one by one; until the scheduler's part is in, the front end completes
 opcode 12 as ``INVALID`` at the top level.
+The front end, as its section above specifies (validation, both credits in one cycle, the
+credit hold, the command with the destination fields, no command in the cycle after it, the
+charge and the completion class), and the DMA's part: a program fetch with ``reenc``
+(re-encode, no scatter-list lookup, no AXI read, one encode job per selected sector with the
+fetch's ``t`` and address tag, ``prog_ready`` after the last ``enc_done``), with ``reenc``
+and ``discard`` (taken in error: chain freed, ``DRAINED``, ``prog_ready_err``) and an abort
+during a re-encode (no further encode job, chain freed, ``DRAINED``, ``prog_ready_err``),
+with its assertions (DMA chapter, Program fetch and Assertions). A valid opcode 12 reaches
+the die scheduler as a command of kind ``COPYBACK``, which this version's scheduler does not
+serve, so firmware must not post one; no scheduler entry sends a re-encode fetch yet.
 
 Recovery engine: built as its section above specifies (state, sector results, attempt end
 and outcome, ``cb_o`` through a four-entry FIFO, completion, error cases), with the rows of
@@ -752,3 +762,8 @@ tests run with ``cb_valid_i`` low and send no copyback.
 
 The other units: the front end completes opcode 12 as ``INVALID`` (an undefined opcode), so
 no copyback reaches the scheduler in the top; none of the other tests above exists yet.
+wired.
+
+Tests: the unit tests ``fe_cb_{dc,boot}``, ``rec_cb_{dc,boot}`` and ``dma_cb_{dc,boot}``
+exist and pass (test plan, Copyback: front-end, recovery-engine and DMA benches); the
+scheduler bench's and the top-level copyback tests do not exist yet.

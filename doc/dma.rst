@@ -459,8 +459,8 @@ most 11 writes outstanding), ``dma_tput_prog_dc`` 64.00 bytes per cycle fetched 
 reads outstanding; target 24). The previous DMA (eight entries per direction), built in a
 scratch copy with the same bench, fails both 400-cycle tests: 18.40 and 19.48 bytes per
 cycle, at most eight writes and eight reads outstanding.
-With the re-encode fetch (Program fetch, Re-encode) the bench has no re-encode test of its
-own yet (``dma_cb_dc`` and ``dma_cb_boot`` are to come); its existing ``dma_*`` lines were
+With the re-encode fetch (Program fetch, Re-encode) the bench's re-encode test is
+``dma_cb`` (below); its existing ``dma_*`` lines were
 run on the change: 29 of the 30 pass, and ``dma_xor_err_boot`` fails with "DRAINED for
 delivery tag 8 with no entry of the tag in error" (delivery path, which the change does not
 touch) exactly as it does without the change on the commit that added the copyback fields to
@@ -512,3 +512,15 @@ In the top, the whole-page phase of ``top_host_dc`` (two-plane programs and read
 die with the firmware's scatter lists, 800 core cycles of AXI latency) reached 32 reads and
 16 writes outstanding; ``top_host_boot`` reached 15 and 14 in
 the same phase (eight entries per direction, not checked against the ID pools).
+
+``dma_cb`` (copyback, both configurations; test plan, Copyback: front-end, recovery-engine and
+DMA benches): re-encode fetches, discard fetches, aborts during the re-encode and before the
+fetch, and a random mix with host programs and deliveries. The scoreboard treats a
+``reenc`` fetch as landed at its acceptance and fails any AXI read, scatter-list lookup or
+buffer write for it, an encode job of a discard fetch, and an encode job of an aborted
+re-encode presented more than three cycles after the abort. It passes in both
+configurations (``dma_cb_dc``: 43 copyback fetches, 9 discards, 6 aborted, 370 re-encode
+jobs; ``dma_cb_boot``: 39, 12, 8, 96), and the other ``dma_*`` tests pass with the
+scoreboard change except ``dma_xor_err_boot``, which fails in the same way on the RTL and
+bench before the copyback changes (a ``DRAINED`` for delivery tag 8 with no entry of the tag
+in error, cycle 7,898; not analysed).

@@ -6,18 +6,15 @@
 //   chains of ready programs (the channel's role), resets under traffic, waits for every
 //   command with a cycle watchdog and runs the scoreboard's end checks.
 //   A tag aborted or with a write error is released (stop_end) before reuse; back on RELEASED.
-//   Tests: dma_prog, dma_dlv, dma_sgl, dma_err, dma_abort, dma_random, dma_reset,
-//   dma_tput (delivery throughput), dma_tput_prog (program fetch throughput; both with
-//   +lat=N for the host latency and +chk_out=1 for the outstanding limit), dma_stop
-//   (an abort before a program's fetch; a delivery queued after its tag's error drained),
-//   dma_relq (a release waiting for its tag's entries does not hold other deliveries),
-//   dma_accept (a fetch of an aborted idle tag taken in the cycle after the acceptance of
-//   its new command; an abort in the acceptance cycle), dma_xor (accumulating and
-//   accumulate-only deliveries: stream 1 words against the slot images, no host write of an
-//   accumulate-only sector, no poison without an error), dma_xor_err (the same with write
-//   errors and aborts: early-ended streams, the poison of each accumulating delivery that
-//   retires without DELIVERED, with cancel when its final word was not streamed).
-//   dma_drain_edge (dma_drain_edge.svh): one DRAINED per error episode at the retire's edge.
+//   Tests: dma_prog, dma_dlv, dma_sgl, dma_err, dma_abort, dma_random, dma_reset, dma_tput
+//   and dma_tput_prog (delivery and fetch throughput; +lat=N host latency, +chk_out=1 the
+//   outstanding limit), dma_stop (abort before a fetch; a delivery queued after its tag's
+//   error drained), dma_relq (a waiting release holds no other delivery), dma_accept (fetch
+//   of an aborted idle tag after its new command's acceptance), dma_xor (accumulating and
+//   accumulate-only deliveries against the slot images), dma_xor_err (the same with write
+//   errors and aborts: early-ended streams, poisons, cancel), dma_drain_edge (one DRAINED
+//   per error episode at the retire's edge), dma_cb (copyback re-encode and discard
+//   fetches: dma_test_cb).
 class dma_test;
   typedef enum int {
     SGL_SIMPLE,
@@ -54,6 +51,8 @@ class dma_test;
   int unsigned       chan_free_pct;
   int unsigned       plane_sel;  // 0 random, else the plane mask
   int unsigned       xor_pct;  // reads whose sectors accumulate (XOR), half accumulate-only
+  int unsigned       cb_pct;  // programs that are copyback fetches (re-encode)
+  int unsigned       discard_pct;  // copyback fetches that discard
 
   function new(virtual idn_dma_if vif, string name, string test);
     this.vif   = vif;
@@ -75,6 +74,8 @@ class dma_test;
     sgl_mode      = SGL_ANY;
     chan_free_pct = 20;
     plane_sel     = 0;
+    cb_pct        = 0;
+    discard_pct   = 0;
   endfunction
 
   function void init_pools();
@@ -265,6 +266,7 @@ class dma_test;
     idx = -1;
     ep  = epoch;
     n   = popcount(mask);
+    f   = '0;
     get_tag(f.tag);
     if (ep != epoch) return;
     get_slots(n, slots);
@@ -290,6 +292,35 @@ class dma_test;
       sb.hm.set_err(sb.sgl_addr(s, o, ok));
       r.expect_err = 1'b1;
     end
+    env.psrc.q.push_back(idx);
+  endtask
+
+  // One copyback program fetch (copyback chapter, DMA): reenc, and discard for a failed
+  // source read; its chain holds the corrected sectors (no scatter list, no host data). The
+  // fetch names the destination's die, block, page and t.
+  task new_cb(bit discard, int unsigned t, idn_smask_t mask, output int idx);
+    idn_prog_fetch_t f;
+    idn_sgl_t s;
+    int slots[$];
+    int ep;
+    idx = -1;
+    ep  = epoch;
+    f   = '0;
+    get_tag(f.tag);
+    if (ep != epoch) return;
+    get_slots(popcount(mask), slots);
+    if (ep != epoch) return;
+    f.head_slot = idn_slot_t'(slots[0]);
+    f.sect_mask = mask;
+    f.t         = idn_t_t'(t);
+    f.die       = IDN_DIE_W'($urandom_range(idn_num_dies(CFG) - 1));
+    f.block     = IDN_BLOCK_W'($urandom());
+    f.page      = IDN_PAGE_W'($urandom());
+    f.reenc     = 1'b1;
+    f.discard   = discard;
+    s           = '0;
+    s.sect_mask = mask;
+    idx         = sb.add_prog(f, s, slots);
     env.psrc.q.push_back(idx);
   endtask
 
@@ -388,7 +419,11 @@ class dma_test;
       int idx;
       raw = ($urandom_range(99) < raw_pct);
       t   = rand_t();
-      new_prog(raw, t, rand_mask(raw, t), sgl_mode, ($urandom_range(99) < rerr_pct), idx);
+      if ((cb_pct != 0) && ($urandom_range(99) < cb_pct)) begin
+        new_cb(($urandom_range(99) < discard_pct), t, rand_mask(1'b0, t), idx);
+      end else begin
+        new_prog(raw, t, rand_mask(raw, t), sgl_mode, ($urandom_range(99) < rerr_pct), idx);
+      end
       if (ep != epoch) return;
       if ($urandom_range(99) < abort_pct) begin
         fork
@@ -664,6 +699,7 @@ class dma_test;
           if (sb.xpoisons.size() == 0 || nc == 0) sb.fail("no XOR poison or no cancel");
         end
       end
+      "dma_cb": run_cb();
       "dma_tput": run_tput_dlv();
       "dma_tput_prog": run_tput_prog();
       "dma_drain_edge": run_drain_edge();
@@ -1058,4 +1094,5 @@ class dma_test;
     chk_out("reads", env.rd.max_out, MAX_RD_OUT);
   endtask
   `include "dma_drain_edge.svh"
+  `include "dma_test_cb.svh"
 endclass
