@@ -392,25 +392,79 @@ disabled).
 Die scheduler bench: copyback
 -----------------------------
 
-Planned tests of ``dv/sched/tb_idn_sched`` for copyback (copyback chapter), written from that
-chapter and the scheduler chapter; none exists in this version. The bench gains: copyback
-commands in its command generator (source and destination dies, blocks and pages drawn so
-that they fall on one die, one channel or two channels, and collide on the four blocks the
-other commands use); in the recovery-side model, per copyback the outcome on ``cb_i`` after
-the read's ``DATA_DONE`` plus its decode latency (``ok`` or not, by plusarg), whole-mask
-retry requests and their done requests; in the DMA model, fetches with ``reenc`` (answered
-with ``prog_ready`` after a re-encode latency, no host data) and with ``discard`` (the chain
-freed in the slot pool with ``prog = 1``, ``prog_ready_err``). The scoreboard adds: a
-copyback's program operation only after its outcome and the DMA model's ``prog_ready``,
-never after a discard; its read and program operations carry the same chain head, the
-source fields on the read and the destination fields on the program; same-block order on
-both dies; the copyback reserved once, program class, in command order with the programs;
-no chain release of a copyback chain; no merge and no suspend caused by a copyback entry;
-both credits back, one outcome per command. Every test has a cycle watchdog; the liveness
-assertion runs with ``LIVE_BOUND`` derived with the copyback's grant-to-release time (source
-die erase, the attempts allowed times array, channel and recovery-model time, the DMA
-model's re-encode latency, destination die erase and channel time) and ``CB_BOUND`` from the
-recovery model's attempts and latency, and the watchdog is raised above them.
+Tests of ``dv/sched/tb_idn_sched`` for copyback (copyback chapter), written from that chapter
+(Die scheduler, Liveness; Recovery engine for the outcome; DMA for the answers to re-encode
+and discard fetches) and the scheduler chapter, not from the RTL. They are lines of
+``dv/tests.txt`` (``make test``). The scheduler's copyback port (``cb_i``, ``cb_valid_i``,
+``cb_ready_o``) and its ``CB_BOUND`` parameter are connected when ``dv/sched/sched.f`` defines
+``IDN_TB_SCHED_CB``; without it the bench builds against a scheduler without them and every
+copyback test fails at its start ("the scheduler under test has no copyback port").
+
+What the bench has for copyback:
+
+* Front-end model (``sched_fe``, ``+cb_pct``): copybacks with source die, plane mask, block,
+  page and sector mask drawn as for reads, the destination on the same die (another block,
+  or another page of the same block, never the source page), another die of the channel or a
+  die of another channel (one third each), destination block and page on the same four
+  blocks and pages as the other commands, destination ``t`` drawn in ``T_MIN..T_MAX``. A
+  copyback is sent only when both credits are there (two of one die) and takes them in one
+  cycle; no command follows in the next cycle. ``+cb_pairs``: every command two-plane on a
+  die pair (2d, 2d + 1): half copybacks (either direction), a quarter programs of a full page,
+  a quarter reads.
+* Recovery-side model (``sched_rec``): after the read's ``OP_DONE`` (or its end at a channel
+  reset after its data output) a share of the copybacks (``+cb_rt_pct``) is retried one to
+  three times, each attempt a retry request with the whole sector mask and a random table
+  entry; after the last attempt the done request (restore as for a read); then the outcome on
+  ``cb_i`` after a decode latency of 5 to ``DEC_MAX`` (100) cycles: not ``ok`` for an aborted
+  copyback, for a read or re-read that timed out, and for ``+cb_fail`` percent of the others;
+  ``ok`` otherwise. No outcome when the read entry was cut while queued. A copyback completes
+  when its program entry has ended (``OP_DONE``, ``TIMEOUT`` or ``CUT``), its outcome was
+  taken (or its read entry cut) and the restore owed has ended. ``cb_ready_o`` low while
+  ``cb_valid_i`` is high fails.
+* DMA model (``sched_mem``): a fetch with ``reenc`` is answered with ``prog_ready`` after 20 to
+  ``REENC_MAX`` (300) cycles, no host data; in error (``prog_ready_err``, the chain freed in
+  the slot pool with ``prog = 1``) when the tag was aborted before the answer (the DMA's
+  stop state); a fetch with ``discard`` is answered in error after 2 to 20 cycles and frees
+  the chain. A copyback chain is freed only by its program's end (``OP_DONE``, ``TIMEOUT``,
+  ``CUT`` after its issue) or by such an error answer: never at its read's data output, and a
+  chain release (``res_rel_o``) of a program-class chain fails. With ``+cb_pct=100`` a
+  read-class reservation fails (re-reads reserve nothing).
+* Channel model (``sched_chan``): a copyback read placed on a die whose program or erase is
+  suspended fails. A copyback's set features are never made to time out (the recovery model
+  does not model an attempt ended by its own set features' timeout).
+* Scoreboard (``sched_sb``): a copyback is one tag with a read entry (source fields) and a
+  program entry (destination fields); the same-block order check at every issue sees them as
+  a read of the source die and a program of the destination die, and the program entry never
+  waits for its own read entry. Checked: the read and every re-issue of it carry the source
+  fields, no ``retry`` flag, and one chain that is a program-class reservation of its sector
+  count used by no other tag; every re-read selects the whole sector mask on that chain, at
+  the retry level, with no reservation of its own; the outcome is taken once, after the read
+  was issued, with the program entry not fetched or ended (``CB_WAIT``); the fetch comes once,
+  after the outcome, with ``reenc``, ``discard`` exactly when the outcome was not ``ok``, the
+  destination die, block, page and ``t``, the source sector mask and the copyback's chain; the
+  program is issued only after an ``ok`` outcome and the re-encode's ``prog_ready``, on the
+  same chain, with the destination fields; no merged operation contains a copyback entry; a
+  ``CUT`` of the read entry only for a copyback aborted before its grant, a ``CUT`` of the
+  program entry only with its read entry before the grant, after a discard or re-encode error,
+  or after a channel reset that interrupted its issued program. In the copyback tests the
+  program-class grants whose owner is known (a program's fetch, a copyback's read) are
+  checked in command order among all grants of commands sharing a die (both dies of a
+  copyback). At the end: one outcome per copyback not cut while queued, every credit back,
+  no slot held (``+pool=1``), every event forwarded.
+* Liveness: ``LIVE_BOUND`` (``idn_sched_tb_pkg``) counts per grant ahead of an entry the longer
+  of a program's grant-to-release time (7,750 cycles) and a copyback's: the source die's wait
+  (an erase, 4,500), ``CB_ATT`` = 4 attempts of ``T_ATT`` = 590 cycles each (set features 50,
+  re-read 240, two channel times of 100, the decode latency 100), the re-encode (300), the
+  destination die's wait (an erase, 4,500), the program's array time (3,000) and the channel
+  time (100): 14,760 cycles. ``LIVE_BOUND`` is 256 * 14,760 + 55,200 = 3,833,760 cycles
+  (datacenter) and 32 * 14,760 + 55,200 = 527,520 (boot); the cycle watchdog of every test
+  of the bench is ``LIVE_BOUND + 500,000`` when that is above 3,000,000 (datacenter
+  4,333,760; boot keeps 3,000,000). ``CB_BOUND`` is ``LIVE_BOUND`` plus twelve entries' worth
+  of attempt sequences (12 * 4 * 590): 3,862,080 (datacenter) and 555,840 (boot). The
+  copyback chapter sizes ``CB_BOUND`` from the attempts alone; that does not bound a correct
+  scheduler here: a copyback's read entry may depend (block CAM) on an older copyback's
+  program entry of the same die and block, which waits in ``CB_WAIT`` for a read on another
+  die, so the read waits for that chain of copybacks after its own grant.
 
 .. list-table::
    :header-rows: 1

@@ -40,4 +40,7 @@ interface idn_sched_if #(
   idn_pkg::idn_ctl_t                                ctl;
   logic                                             abort_valid;
   idn_pkg::idn_tag_t                                abort_tag;
+  idn_pkg::idn_cb_done_t                            cb;
+  logic                                             cb_valid;
+  logic                                             cb_ready;
 endinterface

@@ -11,6 +11,18 @@ package idn_sched_tb_pkg;
   localparam int unsigned ERASE_MAX = 4500;
   localparam int unsigned FETCH_MAX = 150;
   localparam int unsigned CH_OP = 100;
+  // Copyback models (sched_rec, sched_mem, sched_chan): a read's array and data output
+  // time, a set features, the recovery model's decode latency after a read attempt ends, the
+  // DMA model's re-encode latency, and the attempts a copyback's read may take (the first
+  // read and up to three retries).
+  localparam int unsigned READ_MAX = 240;
+  localparam int unsigned SETF_MAX = 50;
+  localparam int unsigned DEC_MAX = 100;
+  localparam int unsigned REENC_MAX = 300;
+  localparam int unsigned CB_ATT = 4;
+  // One attempt of a copyback's read: set features, the re-read and their channel times,
+  // then the decode latency.
+  localparam int unsigned T_ATT = SETF_MAX + READ_MAX + 2 * CH_OP + DEC_MAX;
   // Cycles a queue entry may wait while its channel is healthy (the scheduler's liveness
   // assertion), derived from the configuration and the models:
   // - Ahead of an entry: programs reserve in command order, and an entry of a die waits for
@@ -20,17 +32,40 @@ package idn_sched_tb_pkg;
   // - Per program ahead one grant: the lowest program quota of any test is one two-plane
   //   page (MAX_RD slots), so one program may hold the whole quota, from its grant to its
   //   OP_DONE (the pool model frees it then): its fetch, the wait for its die (at most the
-  //   erase running there), its array time and the channel time.
+  //   erase running there), its array time and the channel time. A copyback holds its slots
+  //   longer, from its grant to its program's OP_DONE: the source die's wait (an erase), its
+  //   attempts, the re-encode, the destination die's wait (an erase), the program's array
+  //   time and the channel time; the longer of the two is counted per grant.
   // - Then its own die: the die's other entries (DIE_Q_DEPTH + SCH_INFL) one after the
-  //   other, each at most an erase and the channel time.
-  // Datacenter: 256 * 7,750 + 12 * 4,600 = 2,039,200 cycles; boot: 32 * 7,750 + 55,200 =
-  // 303,200. The quota test measures about one grant per 1,000 cycles; the bound is below
-  // the cycle watchdog (3,000,000), so a stall fires this assertion first.
-  localparam int unsigned T_GRANT = FETCH_MAX + ERASE_MAX + PROG_MAX + CH_OP;
+  //   other, each at most an erase and the channel time (a copyback read's attempts take
+  //   less: CB_ATT * T_ATT).
+  // Datacenter: 256 * 14,760 + 12 * 4,600 = 3,833,760 cycles; boot: 32 * 14,760 + 55,200 =
+  // 527,520. The cycle watchdog is raised above the bound (sched_cfg), so a stall fires this
+  // assertion first.
+  localparam int unsigned T_GRANT_PG = FETCH_MAX + ERASE_MAX + PROG_MAX + CH_OP;
+  localparam int unsigned T_GRANT_CB = ERASE_MAX + CB_ATT * T_ATT + REENC_MAX + ERASE_MAX +
+      PROG_MAX + CH_OP;
+  localparam int unsigned T_GRANT = (T_GRANT_CB > T_GRANT_PG) ? T_GRANT_CB : T_GRANT_PG;
   localparam int unsigned T_OWN = (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) * (ERASE_MAX + CH_OP);
   localparam int unsigned LIVE_BOUND = NUM_DIES * CFG.DIE_Q_DEPTH * T_GRANT + T_OWN;
+  // Cycles a copyback program entry may stay in CB_WAIT (from its copyback's grant to the
+  // outcome on cb_i) while the source channel is healthy. The read entry is issued within its
+  // own liveness bound from its insert, which precedes the grant: it may depend (block CAM)
+  // on an older copyback's program entry of its die, which waits in CB_WAIT for a read on
+  // another die, so the attempts alone do not bound the wait. Then its attempts, each behind
+  // the die's earlier retry requests (every entry of the die one attempt sequence):
+  // LIVE_BOUND + (DIE_Q_DEPTH + SCH_INFL) * CB_ATT * T_ATT (datacenter 3,862,080; boot
+  // 555,840).
+  localparam int unsigned CB_BOUND = LIVE_BOUND +
+      (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) * CB_ATT * T_ATT;
+`ifdef IDN_TB_SCHED_CB
+  localparam bit HAVE_CB_PORT = 1'b1;
+`else
+  localparam bit HAVE_CB_PORT = 1'b0;
+`endif
   typedef class sched_rtdir;
   typedef class sched_mw;
+  typedef class sched_cbdir;
   `include "sched_cfg.svh"
   `include "sched_sb.svh"
   `include "sched_mem.svh"
@@ -40,4 +75,5 @@ package idn_sched_tb_pkg;
   `include "sched_test.svh"
   `include "sched_rtdir.svh"
   `include "sched_mw.svh"
+  `include "sched_cbdir.svh"
 endpackage

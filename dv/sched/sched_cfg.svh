@@ -17,8 +17,19 @@ class sched_cfg;
   int unsigned land_tmo  = 0;  // per mille of read data outputs that end just after a timeout
   int unsigned rtdir     = 0;  // directed retry phase (restore per request, port wait)
   int unsigned mw        = 0;  // directed two-plane program merge phase
-  int unsigned watchdog  = 3000000;
+  int unsigned cb_pct    = 0;  // commands that are copybacks
+  int unsigned cb_fail   = 0;  // copyback outcomes that are not ok (read failed)
+  int unsigned cb_rt_pct = 0;  // copybacks whose read is retried (one to three attempts)
+  int unsigned cb_pairs  = 0;  // copybacks and programs on die pairs (2d, 2d+1), two planes
+  int unsigned cbdir     = 0;  // directed copyback phase (1: order, 2: abort, 3: deadlock)
+  // Above the liveness bounds, so that a stall fires the scheduler's assertion first.
+  int unsigned watchdog  = (LIVE_BOUND + 500000 > 3000000) ? LIVE_BOUND + 500000 : 3000000;
   string       name      = "sched";
+
+  // A copyback test: the copyback checks of the scoreboard are on.
+  function bit cb_on();
+    return (cb_pct != 0) || (cbdir != 0);
+  endfunction
 
   function void read_args();
     void'($value$plusargs("seed=%d", seed));
@@ -38,6 +49,11 @@ class sched_cfg;
     void'($value$plusargs("land_tmo=%d", land_tmo));
     void'($value$plusargs("rtdir=%d", rtdir));
     void'($value$plusargs("mw=%d", mw));
+    void'($value$plusargs("cb_pct=%d", cb_pct));
+    void'($value$plusargs("cb_fail=%d", cb_fail));
+    void'($value$plusargs("cb_rt_pct=%d", cb_rt_pct));
+    void'($value$plusargs("cb_pairs=%d", cb_pairs));
+    void'($value$plusargs("cbdir=%d", cbdir));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("name=%s", name));
   endfunction

@@ -9,7 +9,9 @@
 // not the scheduler saw the DATA_DONE). With +land_tmo a read's data output ends, for that
 // share of reads, just after another operation of the channel timed out. It checks that the
 // scheduler never sends a second operation to a busy die except a cache follower or a read
-// of a suspended die.
+// of a suspended die, and never a copyback's read to a die whose program or erase is
+// suspended (a copyback read is no read for the suspend rules). The set features of a
+// copyback's retry sequence is never made to time out (not modelled by the recovery model).
 class sched_chan;
   typedef struct {
     idn_pkg::idn_op_t op;
@@ -126,6 +128,7 @@ class sched_chan;
     r.left = op_time(op);
     r.tmo  = ($urandom_range(0, 999) < cfg.tmo_pct);
     if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) r.tmo = 0;
+    if (op.kind == idn_pkg::IDN_NOP_SET_FEAT && sb.tags[op.tag[0]].cb) r.tmo = 0;
     sb.chan_rst[ch] = in_reset;
     sb.issue(ch, op);
     if (in_reset) begin
@@ -168,6 +171,13 @@ class sched_chan;
               "operation of tag %0d sent to busy die %0d of channel %0d", r.op.tag[0], d, ch));
     if (susp_v[d] && r.op.kind != idn_pkg::IDN_NOP_READ)
       sb.fail("non-read operation sent to a die with a suspended operation");
+    if (susp_v[d] && r.op.kind == idn_pkg::IDN_NOP_READ && sb.tags[r.op.tag[0]].cb)
+      sb.fail($sformatf(
+              "copyback read of tag %0d sent to die %0d of channel %0d while suspended",
+              r.op.tag[0],
+              d,
+              ch
+              ));
     last_cache[d] = r.op.cache;
     last_kind[d]  = r.op.kind;
     cache_at[d]   = now;

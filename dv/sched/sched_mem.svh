@@ -9,7 +9,12 @@
 // hold one), frees a read's chain when its data output has run (the DMA frees the slots of
 // the sectors it delivers) and a program's at its OP_DONE, TIMEOUT, CUT or failed fetch,
 // expects the release of the chain of a read that timed out, and at the end finds every
-// slot free.
+// slot free. Copyback fetches (reenc) move no host data: a re-encode is answered with
+// prog_ready after a random latency (up to REENC_MAX), in error when the tag was aborted
+// before the answer (the DMA's stop state); a discard is answered at once in error; both
+// error answers free the chain. A copyback's chain is freed only by its program's end
+// (OP_DONE, TIMEOUT, CUT after issue) or by such an error answer, never at its read's data
+// output or by a chain release (a release of a program-class chain fails).
 class sched_mem;
   virtual idn_sched_if #(.NCH(CFG.NUM_CH), .ND(NUM_DIES)) vif;
   sched_sb                                                sb;
@@ -18,19 +23,21 @@ class sched_mem;
   bit                                                     rsp_pend;
   int                                                     rsp_due;
   int                                                     next_head;
-  int                                                     ready_tag [                       $];
-  int                                                     ready_due [                       $];
-  bit                                                     ready_err [                       $];
+  int                                                     ready_tag  [                       $];
+  int                                                     ready_due  [                       $];
+  bit                                                     ready_err  [                       $];
   int                                                     n_ferr;
   int                                                     n_rel;
   int                                                     pool_free;
   int                                                     prog_held;
-  int                                                     r_cnt     [1 << idn_pkg::IDN_SLOT_W];
-  bit                                                     r_prog    [1 << idn_pkg::IDN_SLOT_W];
-  bit                                                     r_live    [1 << idn_pkg::IDN_SLOT_W];
-  bit                                                     r_rel     [1 << idn_pkg::IDN_SLOT_W];
-  int                                                     free_head [                       $];
-  int                                                     free_due  [                       $];
+  int                                                     r_cnt      [1 << idn_pkg::IDN_SLOT_W];
+  bit                                                     r_prog     [1 << idn_pkg::IDN_SLOT_W];
+  bit                                                     r_live     [1 << idn_pkg::IDN_SLOT_W];
+  bit                                                     r_rel      [1 << idn_pkg::IDN_SLOT_W];
+  int                                                     free_head  [                       $];
+  int                                                     free_due   [                       $];
+  // Directed: abort this tag in the cycle the port takes the next program-class request.
+  int                                                     take_abort;
 
   function new(
   virtual idn_sched_if #(
@@ -44,6 +51,7 @@ class sched_mem;
     cfg = c;
     n_ferr = 0;
     n_rel = 0;
+    take_abort = -1;
     reset();
   endfunction
 
@@ -84,6 +92,7 @@ class sched_mem;
   // A read's data output ran (channel model): the DMA frees its chain once delivered.
   function void land(idn_pkg::idn_op_t op);
     int tg = op.tag[0];
+    if (sb.tags[tg].cb) return;
     if (sb.tags[tg].rd_head_v) free_later(sb.tags[tg].rd_head);
   endfunction
 
@@ -95,6 +104,13 @@ class sched_mem;
         idn_pkg::idn_op_ev_t e = vif.op_ev[c];
         for (int k = 0; k < 2; k++) begin
           int tg = e.tag[k];
+          if (sb.tags[tg].cb) begin
+            // A copyback's chain belongs to its program: never released.
+            if (e.kind == idn_pkg::IDN_NOP_PROGRAM && sb.tags[tg].fetched &&
+                (e.ev == idn_pkg::IDN_EV_OP_DONE || e.ev == idn_pkg::IDN_EV_TIMEOUT))
+              free_later(sb.tags[tg].fetch_head);
+            continue;
+          end
           if (e.kind == idn_pkg::IDN_NOP_READ && sb.tags[tg].rd_head_v) begin
             int h = sb.tags[tg].rd_head;
             if (e.ev == idn_pkg::IDN_EV_TIMEOUT && r_live[h]) r_rel[h] = 1;
@@ -116,7 +132,9 @@ class sched_mem;
   endfunction
 
   // Programs cut by a channel reset give their slots back (recovery-side CUT).
-  function void on_cut(int tg);
+  function void on_cut(int tg, idn_pkg::idn_nop_e kind);
+    if (sb.tags[tg].cb && kind == idn_pkg::IDN_NOP_PROGRAM && sb.tags[tg].fetched)
+      free_later(sb.tags[tg].fetch_head);
     if (sb.tags[tg].cmd.kind == idn_pkg::IDN_NOP_PROGRAM && sb.tags[tg].fetched)
       free_later(sb.tags[tg].fetch_head);
   endfunction
@@ -129,6 +147,8 @@ class sched_mem;
   endfunction
 
   function void step();
+    int rdy_i;
+    bit rdy;
     now++;
     // Progress report of the slot pool, for telling a long wait from a stall.
     if (cfg.pool && (now % 20000 == 0))
@@ -158,6 +178,9 @@ class sched_mem;
     // Reservation port.
     if (vif.res_req_valid && vif.res_req_ready) begin
       if (rsp_pend) sb.fail("second reservation before the response");
+      // With copybacks only, no read-class reservation exists (re-reads reserve nothing).
+      if (cfg.cb_pct == 100 && !vif.res_req.prog)
+        sb.fail("read-class reservation while only copybacks run");
       rsp_pend = 1;
       rsp_due  = now + $urandom_range(1, 8);
       sb.reservation(next_head, vif.res_req.count, vif.res_req.prog);
@@ -199,28 +222,54 @@ class sched_mem;
     vif.res_rsp_valid <= rsp_pend && (now >= rsp_due) && !(vif.res_rsp_valid && vif.res_rsp_ready);
     vif.res_rsp.head_slot <= idn_pkg::idn_slot_t'(next_head);
     if (vif.res_rsp_valid && vif.res_rsp_ready) vif.res_rsp_valid <= 1'b0;
-    vif.res_req_ready <= !rsp_pend && ($urandom_range(
-        0, 99
-    ) < 60) && !(vif.res_req_valid && vif.res_req_ready);
+    rdy = !rsp_pend && ($urandom_range(0, 99) < 60) && !(vif.res_req_valid && vif.res_req_ready);
+    vif.res_req_ready <= rdy;
+    // A request presented stays until taken: with ready driven now, it is taken next cycle.
+    if (take_abort >= 0 && rdy && vif.res_req_valid && !(vif.res_req_valid && vif.res_req_ready) &&
+        vif.res_req.prog) begin
+      vif.abort_valid <= 1'b1;
+      vif.abort_tag   <= idn_pkg::idn_tag_t'(take_abort);
+      sb.tags[take_abort].aborted = 1;
+      sb.n_abort++;
+      take_abort = -1;
+    end
     // Program fetches.
     if (vif.prog_fetch_valid && vif.prog_fetch_ready) begin
       sb.fetch(vif.prog_fetch);
       ready_tag.push_back(vif.prog_fetch.tag);
-      ready_due.push_back(now + $urandom_range(10, FETCH_MAX));
-      // No draw without failures, so the other tests keep their random stream.
-      ready_err.push_back((cfg.ferr_pct != 0) && ($urandom_range(0, 999) < cfg.ferr_pct));
+      if (sb.tags[vif.prog_fetch.tag].cb) begin
+        // Discard: the chain freed and answered at once; re-encode: the encode jobs' time.
+        bit d = vif.prog_fetch.discard;
+        ready_due.push_back(now + (d ? $urandom_range(2, 20) : $urandom_range(20, REENC_MAX)));
+        ready_err.push_back(d);
+      end else begin
+        ready_due.push_back(now + $urandom_range(10, FETCH_MAX));
+        // No draw without failures, so the other tests keep their random stream.
+        ready_err.push_back((cfg.ferr_pct != 0) && ($urandom_range(0, 999) < cfg.ferr_pct));
+      end
     end
     vif.prog_fetch_ready <= ($urandom_range(0, 99) < 70);
     vif.prog_ready_valid <= 1'b0;
     vif.prog_ready_err   <= 1'b0;
-    if (ready_tag.size() != 0 && ready_due[0] <= now) begin
-      int t = ready_tag.pop_front();
-      bit e = ready_err.pop_front();
-      void'(ready_due.pop_front());
+    // The oldest answer if due; in the copyback tests the first answer that is due (a
+    // re-encode may take longer than a later fetch).
+    rdy_i = (ready_due.size() != 0 && ready_due[0] <= now) ? 0 : -1;
+    if (cfg.cb_on()) foreach (ready_due[i]) if (rdy_i < 0 && ready_due[i] <= now) rdy_i = i;
+    if (rdy_i >= 0) begin
+      int t = ready_tag[rdy_i];
+      bit e = ready_err[rdy_i];
+      ready_tag.delete(rdy_i);
+      ready_err.delete(rdy_i);
+      ready_due.delete(rdy_i);
+      // A copyback aborted before the re-encode's end: the DMA answers in error.
+      if (sb.tags[t].cb) e = e || sb.tags[t].aborted;
       vif.prog_ready_valid <= 1'b1;
       vif.prog_ready_err   <= e;
       vif.prog_ready_tag   <= idn_pkg::idn_tag_t'(t);
-      if (e) begin
+      if (e && sb.tags[t].cb) begin
+        sb.tags[t].p_expect_cut = 1;
+        free_later(sb.tags[t].fetch_head);
+      end else if (e) begin
         sb.tags[t].expect_cut = 1;
         n_ferr++;
         // The DMA frees the chain of a failed fetch.

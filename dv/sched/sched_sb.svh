@@ -1,14 +1,20 @@
 // sched_sb: scoreboard of the scheduler test. Holds the command of every busy tag and checks
 // every operation the scheduler issues against the specification: same-block command order,
 // two-plane merge fields, reservation before dispatch, program data ready, retry exclusivity
-// and suspend permission; counts what happened for the end-of-test checks.
+// and suspend permission; counts what happened for the end-of-test checks. A copyback is
+// one tag with two entries: its read entry (source die, the fields of cmd) and its program
+// entry (destination die, the dst_* fields); every order and state check sees them as a read
+// and a program of their dies (hcmd), except that the program entry never waits for its own
+// read entry, and it adds the copyback's checks: its chain reserved once, program class, in
+// command order with the programs of both its dies; the program only after an ok outcome
+// and the re-encode's prog_ready, on the same chain; no merge; no chain release.
 class sched_sb;
   typedef struct {
-    bit                  busy;        // accepted, final outcome not yet seen
+    bit                  busy;          // accepted, final outcome not yet seen
     idn_pkg::idn_cmd_t   cmd;
     longint              order;
-    bit                  issued;      // on the channel now
-    bit                  op_done;     // its operation finished (orders later commands)
+    bit                  issued;        // on the channel now
+    bit                  op_done;       // its operation finished (orders later commands)
     bit                  aborted;
     bit                  expect_cut;
     bit                  fetched;
@@ -16,24 +22,35 @@ class sched_sb;
     bit                  prog_ready;
     bit                  in_retry;
     int                  rt_left;
-    bit                  rt_final;    // done request sent
+    bit                  rt_final;      // done request sent
     idn_pkg::idn_smask_t rt_mask;
     int                  rt_idx;
     int                  reissues;
-    bit                  def_issued;  // default read level restore issued
-    bit                  rt_queued;   // retry request accepted, none of its operations issued
-    bit                  rd_head_v;   // a read (or retry re-read) of the tag was issued
-    int                  rd_head;     // ... on this chain
-    longint              acc_t;       // time of acceptance
-    int                  acc_pg;      // program reservations granted before acceptance
-    bit                  waited;      // its first issue was counted in the wait statistics
-    bit                  landed;      // the data output of its read ran: sectors in the slots
-    bit                  rt_landed;   // ... of its current retry attempt
-    bit                  land_pend;   // data output ran, the read's OP_DONE not yet seen
-    bit                  rst_end;     // ended by a channel reset after its data output
-    bit                  lvl_set;     // a SET_FEAT of a retry level of the tag was issued
-    int                  n_setf;      // SET_FEAT operations of the tag issued
-    longint              setf_t;      // time of the last one
+    bit                  def_issued;    // default read level restore issued
+    bit                  rt_queued;     // retry request accepted, none of its operations issued
+    bit                  rd_head_v;     // a read (or retry re-read) of the tag was issued
+    int                  rd_head;       // ... on this chain
+    longint              acc_t;         // time of acceptance
+    int                  acc_pg;        // program reservations granted before acceptance
+    bit                  waited;        // its first issue was counted in the wait statistics
+    bit                  landed;        // the data output of its read ran: sectors in the slots
+    bit                  rt_landed;     // ... of its current retry attempt
+    bit                  land_pend;     // data output ran, the read's OP_DONE not yet seen
+    bit                  rst_end;       // ended by a channel reset after its data output
+    bit                  lvl_set;       // a SET_FEAT of a retry level of the tag was issued
+    int                  n_setf;        // SET_FEAT operations of the tag issued
+    longint              setf_t;        // time of the last one
+    bit                  cb;            // copyback: read entry above, program entry below
+    bit                  p_issued;      // copyback program entry on the channel now
+    bit                  p_op_done;     // ... ended (OP_DONE, TIMEOUT or CUT)
+    bit                  p_expect_cut;  // ... to be cut (discard, re-encode error, reset)
+    bit                  r_cut;         // copyback read entry cut (aborted while queued)
+    bit                  cb_head_v;     // copyback chain known (first issue of its read)
+    int                  cb_head;       // ... its head slot
+    bit                  cb_out;        // copyback outcome taken on cb_i
+    bit                  cb_ok;         // ... ok
+    bit                  cb_disc;       // discard fetch seen
+    bit                  rt_rd_iss;     // a re-read of the current retry attempt was issued
   } tag_t;
 
   typedef struct {
@@ -41,11 +58,22 @@ class sched_sb;
     int cnt;
     bit prog;
     int user;
+    int seq;    // program-class grants before this one
   } res_t;
+
+  // A program-class grant whose owner is known: command order, grant order and dies.
+  typedef struct {
+    longint order;
+    int     seq;
+    int     d0;
+    int     d1;
+    int     tag;
+  } grant_t;
 
   string name;
   sched_cfg cfg;
   tag_t tags[CFG.NUM_TAGS];
+  grant_t glog[$];
   res_t res[1 << idn_pkg::IDN_SLOT_W];
   longint level[NUM_DIES];  // feature value of the read level, -1 default
   bit chan_rst[CFG.NUM_CH];  // the channel is in reset (set by its model before issue)
@@ -58,6 +86,11 @@ class sched_sb;
   // cycles, with its tag and the program reservations granted meanwhile
   int n_pg_res, max_wait[2], max_wait_tag[2], max_wait_pg[2];
   int n_land_cut;  // reads whose data output ran and whose channel reset before OP_DONE
+  // copybacks: accepted, outcomes (ok), programs issued, discard fetches, both entries cut
+  // while queued, read re-issues after a channel reset, re-reads and their re-issues, reads
+  // timed out, programs cut by a channel reset, programs of aborted copybacks issued
+  int n_cb, n_cb_out, n_cb_ok, n_cb_prog, n_cb_disc, n_cb_qcut, n_cb_reiss, n_cb_rt;
+  int n_cb_rt_reiss, n_cb_rdtmo, n_cb_pcut, n_cb_ab_prog, n_cb_land_cut;
 
   function new(sched_cfg c);
     cfg  = c;
@@ -81,11 +114,25 @@ class sched_sb;
     max_wait_tag = '{0, 0};
     max_wait_pg = '{0, 0};
     n_land_cut = 0;
+    n_cb = 0;
+    n_cb_out = 0;
+    n_cb_ok = 0;
+    n_cb_prog = 0;
+    n_cb_disc = 0;
+    n_cb_qcut = 0;
+    n_cb_reiss = 0;
+    n_cb_rt = 0;
+    n_cb_rt_reiss = 0;
+    n_cb_rdtmo = 0;
+    n_cb_pcut = 0;
+    n_cb_ab_prog = 0;
+    n_cb_land_cut = 0;
   endfunction
 
   function void reset();
     foreach (tags[i]) tags[i] = '{default: 0};
-    foreach (res[i]) res[i] = '{valid: 0, cnt: 0, prog: 0, user: -1};
+    foreach (res[i]) res[i] = '{valid: 0, cnt: 0, prog: 0, user: -1, seq: 0};
+    glog.delete();
     foreach (level[i]) level[i] = -1;
     foreach (chan_rst[i]) chan_rst[i] = 0;
     order_cnt = 0;
@@ -108,6 +155,52 @@ class sched_sb;
     return (a.block == b.block) && ((a.plane_mask & b.plane_mask) != 0);
   endfunction
 
+  // The command of one entry of a tag: h = 0 the command (a copyback's read entry), h = 1 a
+  // copyback's program entry.
+  function idn_pkg::idn_cmd_t hcmd(int tg, int h);
+    idn_pkg::idn_cmd_t c = tags[tg].cmd;
+    if (!tags[tg].cb) return c;
+    if (h == 0) begin
+      c.kind = idn_pkg::IDN_NOP_READ;
+    end else begin
+      c.kind  = idn_pkg::IDN_NOP_PROGRAM;
+      c.die   = c.dst_die;
+      c.block = c.dst_block;
+      c.page  = c.dst_page;
+      c.t     = c.dst_t;
+    end
+    return c;
+  endfunction
+
+  function bit hdone(int tg, int h);
+    return (h == 0) ? tags[tg].op_done : tags[tg].p_op_done;
+  endfunction
+
+  function bit hissued(int tg, int h);
+    return (h == 0) ? tags[tg].issued : tags[tg].p_issued;
+  endfunction
+
+  // The owner of program-class grant head is known (a program's fetch, a copyback's read):
+  // the grants of two owners that share a die follow their command order.
+  function void learn_grant(int tg, int head, int d0, int d1);
+    grant_t g;
+    if (!cfg.cb_on()) return;
+    g = '{order: tags[tg].order, seq: res[head].seq, d0: d0, d1: d1, tag: tg};
+    foreach (glog[i]) begin
+      grant_t e = glog[i];
+      if ((d0 == e.d0 || d0 == e.d1 || d1 == e.d0 || d1 == e.d1) &&
+          ((g.order < e.order) != (g.seq < e.seq)))
+        fail($sformatf(
+             "program-class grants out of command order: tag %0d (grant %0d) and tag %0d (%0d)",
+             tg,
+             g.seq,
+             e.tag,
+             e.seq
+             ));
+    end
+    glog.push_back(g);
+  endfunction
+
   function void accept(idn_pkg::idn_cmd_t c);
     if (tags[c.tag].busy) fail($sformatf("tag %0d reused while busy", c.tag));
     tags[c.tag]        = '{default: 0};
@@ -116,16 +209,24 @@ class sched_sb;
     tags[c.tag].order  = order_cnt++;
     tags[c.tag].acc_t  = $time;
     tags[c.tag].acc_pg = n_pg_res;
+    tags[c.tag].cb     = (c.kind == idn_pkg::IDN_NOP_COPYBACK);
+    if (tags[c.tag].cb) n_cb++;
     n_accept++;
   endfunction
 
   function void reservation(int head, int cnt, bit prog);
-    res[head] = '{valid: 1, cnt: cnt, prog: prog, user: -1};
+    res[head] = '{valid: 1, cnt: cnt, prog: prog, user: -1, seq: n_pg_res};
     if (prog) n_pg_res++;
   endfunction
 
   function void fetch(idn_pkg::idn_prog_fetch_t f);
     tag_t t = tags[f.tag];
+    if (t.busy && t.cb) begin
+      cb_fetch(f);
+      return;
+    end
+    if (cfg.cb_on() && (f.reenc || f.discard))
+      fail($sformatf("fetch of program tag %0d with re-encode or discard", f.tag));
     if (!t.busy || (t.cmd.kind != idn_pkg::IDN_NOP_PROGRAM))
       fail($sformatf("fetch for tag %0d", f.tag));
     if (f.sect_mask != t.cmd.sect_mask || f.die != t.cmd.die || f.block != t.cmd.block ||
@@ -138,6 +239,50 @@ class sched_sb;
     res[f.head_slot].user = f.tag;
     tags[f.tag].fetched    = 1;
     tags[f.tag].fetch_head = f.head_slot;
+    learn_grant(f.tag, f.head_slot, t.cmd.die, t.cmd.die);
+  endfunction
+
+  // The program entry's fetch of a copyback: once, after the outcome, re-encode (discard
+  // exactly when the outcome was not ok), destination fields, the copyback's own chain.
+  function void cb_fetch(idn_pkg::idn_prog_fetch_t f);
+    tag_t t = tags[f.tag];
+    if (!t.cb_out || t.fetched)
+      fail($sformatf("copyback fetch of tag %0d before its outcome or twice", f.tag));
+    if (!f.reenc || f.discard != !t.cb_ok || f.raw)
+      fail($sformatf(
+           "copyback fetch of tag %0d: reenc %0d discard %0d after outcome ok %0d",
+           f.tag,
+           f.reenc,
+           f.discard,
+           t.cb_ok
+           ));
+    if (f.die != t.cmd.dst_die || f.block != t.cmd.dst_block || f.page != t.cmd.dst_page ||
+        f.t != t.cmd.dst_t || f.sect_mask != t.cmd.sect_mask)
+      fail($sformatf("copyback fetch fields of tag %0d", f.tag));
+    if (!t.cb_head_v || f.head_slot != t.cb_head)
+      fail($sformatf(
+           "copyback fetch of tag %0d on chain %0d, its read's chain %0d",
+           f.tag,
+           f.head_slot,
+           t.cb_head
+           ));
+    tags[f.tag].fetched    = 1;
+    tags[f.tag].fetch_head = f.head_slot;
+    tags[f.tag].cb_disc    = f.discard;
+    if (f.discard) n_cb_disc++;
+  endfunction
+
+  // The outcome of a copyback taken on cb_i: once, after its read was issued (the grant),
+  // with its program entry still waiting for it (CB_WAIT).
+  function void cb_outcome(int tg, bit ok);
+    tag_t t = tags[tg];
+    if (!t.busy || !t.cb) fail($sformatf("copyback outcome for tag %0d that is no copyback", tg));
+    if (t.cb_out || !t.cb_head_v || t.r_cut || t.p_op_done || t.fetched)
+      fail($sformatf("copyback outcome of tag %0d not in CB_WAIT", tg));
+    tags[tg].cb_out = 1;
+    tags[tg].cb_ok  = ok;
+    n_cb_out++;
+    if (ok) n_cb_ok++;
   endfunction
 
   function void check_res(int head, int cnt, int tag);
@@ -154,6 +299,8 @@ class sched_sb;
     int t0 = op.tag[0];
     int t1 = op.tag[1];
     bit merged = (t0 != t1);
+    // A copyback's program entry (its read entry and re-reads are reads of its tag).
+    bit cbp = tags[t0].cb && (op.kind == idn_pkg::IDN_NOP_PROGRAM);
     if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) begin
       if (!(ctl.susp_en && ctl.opt[idn_pkg::IDN_OPT_SUSPEND].en &&
             ctl.opt[idn_pkg::IDN_OPT_RESUME].en))
@@ -166,7 +313,7 @@ class sched_sb;
       tags[t0].n_setf++;
       tags[t0].setf_t = $time;
     end
-    if (tags[t0].busy && tags[t0].in_retry && tags[t0].op_done) begin
+    if (!cbp && tags[t0].busy && tags[t0].in_retry && tags[t0].op_done) begin
       // Retry sequence operation.
       tags[t0].rt_queued = 0;
       if (op.kind == idn_pkg::IDN_NOP_SET_FEAT) begin
@@ -194,7 +341,23 @@ class sched_sb;
         // A re-read whose data output ran is never issued again: its slots may be free.
         if (tags[t0].rt_landed)
           fail($sformatf("retry re-read of tag %0d issued again after its sectors landed", t0));
-        check_res(op.head_slot, cnt1(op.sect_mask), t0);
+        if (tags[t0].cb) begin
+          // A copyback's re-read: every selected sector, on its own chain, no reservation.
+          if (merged || op.sect_mask != tags[t0].cmd.sect_mask || !tags[t0].cb_head_v ||
+              op.head_slot != tags[t0].cb_head || die != tags[t0].cmd.die)
+            fail($sformatf(
+                 "copyback re-read of tag %0d: mask %h head %0d (chain %0d)",
+                 t0,
+                 op.sect_mask,
+                 op.head_slot,
+                 tags[t0].cb_head
+                 ));
+          if (tags[t0].rt_rd_iss) n_cb_rt_reiss++;
+          tags[t0].rt_rd_iss = 1;
+          n_cb_rt++;
+        end else begin
+          check_res(op.head_slot, cnt1(op.sect_mask), t0);
+        end
         tags[t0].rd_head_v = 1;
         tags[t0].rd_head   = op.head_slot;
         n_retry_rd++;
@@ -206,39 +369,58 @@ class sched_sb;
     // Retry sequences are exclusive: other operations see the default read level only.
     if (level[die] != -1)
       fail($sformatf("tag %0d issued on die %0d inside a retry sequence", t0, die));
+    if (merged && (tags[t0].cb || tags[t1].cb))
+      fail($sformatf("copyback entry merged (tags %0d and %0d)", t0, t1));
     for (int k = 0; k < (merged ? 2 : 1); k++) begin
-      int   tg = op.tag[k];
-      tag_t t = tags[tg];
+      int                tg = op.tag[k];
+      tag_t              t = tags[tg];
+      int                h = (t.cb && op.kind == idn_pkg::IDN_NOP_PROGRAM) ? 1 : 0;
+      idn_pkg::idn_cmd_t hc = hcmd(tg, h);
       // A read whose data output ran is never issued again: the DMA frees the slots of the
       // sectors it delivers, so they may already belong to another chain.
       if (op.kind == idn_pkg::IDN_NOP_READ && t.landed)
         fail($sformatf("read of tag %0d issued again after its sectors landed", tg));
-      if (!t.busy || t.op_done) fail($sformatf("operation for tag %0d that is not waiting", tg));
-      if (t.issued) fail($sformatf("tag %0d issued twice", tg));
-      if (t.cmd.kind != op.kind || t.cmd.die != die || t.cmd.block != op.block ||
-          t.cmd.page != op.page || t.cmd.t != op.t || t.cmd.raw != op.raw)
+      if (!t.busy || hdone(tg, h)) fail($sformatf("operation for tag %0d that is not waiting", tg));
+      if (hissued(tg, h)) fail($sformatf("tag %0d issued twice", tg));
+      if (hc.kind != op.kind || hc.die != die || hc.block != op.block || hc.page != op.page ||
+          hc.t != op.t || hc.raw != op.raw)
         fail($sformatf("operation fields of tag %0d", tg));
-      if (merged && (t.cmd.plane_mask != (2'b01 << k)))
+      if (merged && (hc.plane_mask != (2'b01 << k)))
         fail($sformatf("merged operation: tag %0d not on plane %0d", tg, k));
-      // Same-block order: every older conflicting command must have finished. An older
+      // Same-block order: every older conflicting entry must have finished. An older
       // command aborted while queued is removed from the order (its CUT may come later); if
-      // it is issued after all, no younger conflicting command may have gone before it.
+      // it is issued after all, no younger conflicting command may have gone before it. The
+      // two entries of one copyback are not ordered by the CAM.
       foreach (tags[u]) begin
-        if (u != tg && tags[u].busy && !tags[u].op_done && tags[u].order < t.order && conflict(
-                tags[u].cmd, t.cmd
-            ) && !(merged && u == op.tag[1-k]) && !(tags[u].aborted && !tags[u].issued))
-          fail($sformatf("tag %0d issued before older tag %0d to the same block", tg, u));
-        if (t.aborted && u != tg && tags[u].busy && tags[u].issued && tags[u].order > t.order &&
-            conflict(
-                tags[u].cmd, t.cmd
-            ))
-          fail($sformatf("aborted tag %0d issued after younger tag %0d to the same block", tg, u));
+        if (u == tg || !tags[u].busy) continue;
+        for (int hu = 0; hu < (tags[u].cb ? 2 : 1); hu++) begin
+          idn_pkg::idn_cmd_t uc = hcmd(u, hu);
+          if (!hdone(
+                  u, hu
+              ) && tags[u].order < t.order && conflict(
+                  uc, hc
+              ) && !(merged && u == op.tag[1-k]) && !(tags[u].aborted && !hissued(
+                  u, hu
+              )))
+            fail($sformatf("tag %0d issued before older tag %0d to the same block", tg, u));
+          if (t.aborted && hissued(u, hu) && tags[u].order > t.order && conflict(uc, hc))
+            fail($sformatf("aborted tag %0d issued after younger tag %0d to the same block", tg, u
+                 ));
+        end
       end
-      if (op.kind == idn_pkg::IDN_NOP_PROGRAM && (!t.fetched || !t.prog_ready))
-        fail($sformatf("program of tag %0d issued before its data was ready", tg));
-      tags[tg].issued = 1;
-      if (!t.waited && (op.kind == idn_pkg::IDN_NOP_PROGRAM || op.kind == idn_pkg::IDN_NOP_READ))
-      begin
+      if (h == 1) begin
+        if (!t.cb_out || !t.cb_ok || !t.fetched || t.cb_disc || !t.prog_ready)
+          fail($sformatf("copyback program of tag %0d issued before its outcome and data", tg));
+        tags[tg].p_issued = 1;
+        n_cb_prog++;
+        if (t.aborted) n_cb_ab_prog++;
+      end else begin
+        if (op.kind == idn_pkg::IDN_NOP_PROGRAM && (!t.fetched || !t.prog_ready))
+          fail($sformatf("program of tag %0d issued before its data was ready", tg));
+        tags[tg].issued = 1;
+      end
+      if (!t.waited && !t.cb &&
+          (op.kind == idn_pkg::IDN_NOP_PROGRAM || op.kind == idn_pkg::IDN_NOP_READ)) begin
         int k2 = (op.kind == idn_pkg::IDN_NOP_PROGRAM) ? 0 : 1;
         int w = int'(($time - t.acc_t) / 2);  // the bench clock period is 2 time units
         tags[tg].waited = 1;
@@ -260,7 +442,27 @@ class sched_sb;
       if (op.plane_mask != tags[t0].cmd.plane_mask || op.sect_mask != tags[t0].cmd.sect_mask)
         fail($sformatf("plane or sector mask of tag %0d", t0));
     end
-    if (op.kind == idn_pkg::IDN_NOP_READ) begin
+    if (op.kind == idn_pkg::IDN_NOP_READ && tags[t0].cb) begin
+      // A copyback read: its chain is one program-class reservation of its sector count,
+      // used by no other tag; a read issued again (after a channel reset) keeps it.
+      if (op.retry) fail($sformatf("copyback read of tag %0d marked retry", t0));
+      if (!tags[t0].cb_head_v) begin
+        int h0 = op.head_slot;
+        if (!res[h0].valid || !res[h0].prog || res[h0].cnt != cnt1(
+                op.sect_mask
+            ) || res[h0].user != -1)
+          fail($sformatf(
+               "copyback read of tag %0d without its own program-class chain (%0d)", t0, h0));
+        res[h0].user       = t0;
+        tags[t0].cb_head_v = 1;
+        tags[t0].cb_head   = h0;
+        learn_grant(t0, h0, tags[t0].cmd.die, tags[t0].cmd.dst_die);
+      end else if (op.head_slot != tags[t0].cb_head) begin
+        fail($sformatf("copyback read of tag %0d issued again on another chain", t0));
+      end
+      tags[t0].rd_head_v = 1;
+      tags[t0].rd_head   = op.head_slot;
+    end else if (op.kind == idn_pkg::IDN_NOP_READ) begin
       check_res(op.head_slot, cnt1(op.sect_mask), t0);
       if (merged) res[op.head_slot].user = -2;  // shared by the pair
       for (int k = 0; k < (merged ? 2 : 1); k++) begin
@@ -270,6 +472,7 @@ class sched_sb;
     end
     if (op.kind == idn_pkg::IDN_NOP_PROGRAM) begin
       if (op.head_slot != tags[t0].fetch_head) fail("program head slot");
+      if (cbp && op.head_slot != tags[t0].cb_head) fail("copyback program not on its chain");
       if (merged && op.head_slot_p1 != tags[t1].fetch_head)
         fail("merged program plane 1 head slot");
     end
@@ -283,6 +486,13 @@ class sched_sb;
       for (int k = 0; k < 2; k++) begin
         int tg = ev.tag[k];
         if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) continue;
+        if (tags[tg].cb && op.kind == idn_pkg::IDN_NOP_PROGRAM) begin
+          tags[tg].p_op_done = 1;
+          tags[tg].p_issued  = 0;
+          continue;
+        end
+        if (tags[tg].cb && op.kind == idn_pkg::IDN_NOP_READ && ev.ev == idn_pkg::IDN_EV_TIMEOUT)
+          n_cb_rdtmo++;
         if (op.kind == idn_pkg::IDN_NOP_READ) tags[tg].land_pend = 0;
         if (tags[tg].in_retry && tags[tg].op_done) continue;
         tags[tg].op_done = 1;
@@ -296,6 +506,14 @@ class sched_sb;
   function void chan_interrupt(int ch);
     foreach (level[d]) if (d / CFG.DIES_PER_CH == ch) level[d] = -1;
     foreach (tags[u]) begin
+      // A copyback program issued on this channel is cut at RESET_DONE.
+      if (tags[u].busy && tags[u].cb && tags[u].p_issued &&
+          (tags[u].cmd.dst_die / CFG.DIES_PER_CH) == ch) begin
+        tags[u].p_issued     = 0;
+        tags[u].p_expect_cut = 1;
+        tags[u].p_op_done    = 1;
+        n_cb_pcut++;
+      end
       if (tags[u].busy && tags[u].issued && (tags[u].cmd.die / CFG.DIES_PER_CH) == ch) begin
         tags[u].issued = 0;
         if (tags[u].land_pend) begin
@@ -306,6 +524,7 @@ class sched_sb;
         end else begin
           tags[u].reissues++;
           n_reissue++;
+          if (tags[u].cb) n_cb_reiss++;
         end
       end
     end
@@ -332,13 +551,36 @@ class sched_sb;
         tags[u].rst_end   = 1;
         if (!tags[u].in_retry) tags[u].op_done = 1;
         n_land_cut++;
+        if (tags[u].cb) n_cb_land_cut++;
       end
     end
   endfunction
 
-  function void cut(int tg);
+  function void cut(int tg, idn_pkg::idn_nop_e kind);
     n_cut++;
     if (!tags[tg].busy) fail($sformatf("CUT for idle tag %0d", tg));
+    if (tags[tg].cb) begin
+      tag_t t = tags[tg];
+      if (kind == idn_pkg::IDN_NOP_READ) begin
+        // The read entry is cut only when the copyback was aborted before its grant.
+        if (!t.aborted || t.issued || t.op_done || t.cb_head_v || t.r_cut)
+          fail($sformatf("unexpected CUT of the read entry of copyback tag %0d", tg));
+        tags[tg].r_cut   = 1;
+        tags[tg].op_done = 1;
+        n_cb_qcut++;
+      end else if (kind == idn_pkg::IDN_NOP_PROGRAM) begin
+        // The program entry: cut with its read before the grant, or after a discard, a
+        // re-encode error or a channel reset after its issue.
+        if ((t.p_op_done && !t.p_expect_cut) || t.p_issued ||
+            !(t.p_expect_cut || (t.aborted && !t.cb_head_v && !t.cb_out)))
+          fail($sformatf("unexpected CUT of the program entry of copyback tag %0d", tg));
+        tags[tg].p_op_done    = 1;
+        tags[tg].p_expect_cut = 0;
+      end else begin
+        fail($sformatf("CUT of copyback tag %0d with kind %0d", tg, kind));
+      end
+      return;
+    end
     if (!tags[tg].expect_cut && !(tags[tg].aborted && !tags[tg].issued && !tags[tg].op_done))
       fail($sformatf("unexpected CUT for tag %0d", tg));
     tags[tg].op_done = 1;

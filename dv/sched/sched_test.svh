@@ -63,6 +63,7 @@ class sched_test;
     vif.prog_ready_valid <= 0;
     vif.prog_ready_err   <= 0;
     vif.abort_valid      <= 0;
+    vif.cb_valid         <= 0;
   endtask
 
   task do_reset();
@@ -84,6 +85,8 @@ class sched_test;
     if (cycles > cfg.watchdog) sb.fail("watchdog: cycle limit reached");
     fe.step();
     foreach (chan[c]) chan[c].step();
+    // The outcome port first: a fetch follows an outcome by at least a cycle.
+    rec.cb_step();
     mem.step();
     rec.step();
   endtask
@@ -212,6 +215,8 @@ class sched_test;
     sb.ctl = make_ctl();
     vif.ctl <= sb.ctl;
     do_reset();
+    if (cfg.cb_on() && !HAVE_CB_PORT)
+      sb.fail("copyback test: the scheduler under test has no copyback port (cb_i, CB_BOUND)");
     if (cfg.prio) prio_phase();
     if (cfg.dl != 0) dl_phase();
     if (cfg.rtdir != 0) begin
@@ -222,6 +227,10 @@ class sched_test;
       sched_mw m = new(this);
       m.run();
     end
+    if (cfg.cbdir != 0) begin
+      sched_cbdir cd = new(this);
+      cd.run();
+    end
     while (fe.sent < cfg.ncmd) begin
       cycle();
       if (cfg.rst_mid != 0 && !rst_done && fe.sent >= cfg.rst_mid) begin
@@ -231,7 +240,8 @@ class sched_test;
       end
     end
     fe.enable = 0;
-    while (sb.busy_count() != 0 || !fe.credits_full() || rec.rq.size() != 0) cycle();
+    while (sb.busy_count() != 0 || !fe.credits_full() || rec.rq.size() != 0 || rec.cbq.size() != 0)
+      cycle();
     repeat (50) cycle();
     check_end();
     mem.check_end();
@@ -246,6 +256,17 @@ class sched_test;
              $sformatf("program reservations meanwhile), read %0d cycles (tag %0d, %0d)",
                        sb.max_wait[1], sb.max_wait_tag[1], sb.max_wait_pg[1]));
     $display("sched: %0d reads ended by a channel reset after their data output", sb.n_land_cut);
+    if (cfg.cb_on()) begin
+      $display("sched: %0d copybacks, %0d outcomes (%0d ok), %0d programs, %0d discards,", sb.n_cb,
+               sb.n_cb_out, sb.n_cb_ok, sb.n_cb_prog, sb.n_cb_disc);
+      $display("sched: %0d cut before the grant, %0d read reissues, %0d re-reads (%0d %s",
+               sb.n_cb_qcut, sb.n_cb_reiss, sb.n_cb_rt, sb.n_cb_rt_reiss,
+               $sformatf("reissued), %0d read timeouts, %0d programs cut by a reset,",
+                         sb.n_cb_rdtmo, sb.n_cb_pcut));
+      $display("sched: %0d programs of aborted copybacks, %0d reads ended by a reset; %s",
+               sb.n_cb_ab_prog, sb.n_cb_land_cut, $sformatf("LIVE_BOUND %0d, CB_BOUND %0d",
+                                                            LIVE_BOUND, CB_BOUND));
+    end
     $display("IDN-TEST PASS %s", cfg.name);
     $finish;
   endtask
@@ -275,6 +296,30 @@ class sched_test;
     if (cfg.land_tmo != 0 && (land_tmo_count() == 0 || sb.n_land_cut == 0))
       sb.fail("no read ended by a channel reset after its data output ran");
     foreach (sb.level[d]) if (sb.level[d] != -1) sb.fail("a die was left at a retry read level");
+    if (cfg.cb_on()) check_cb_end();
+  endfunction
+
+  // Copybacks: one outcome per copyback whose read entry was not cut while queued, and the
+  // features of the test's knobs exercised.
+  function void check_cb_end();
+    if (sb.n_cb == 0) sb.fail("no copyback was sent");
+    if (sb.n_cb_out != sb.n_cb - sb.n_cb_qcut)
+      sb.fail($sformatf(
+              "copyback outcomes: %0d for %0d copybacks (%0d cut before the grant)",
+              sb.n_cb_out,
+              sb.n_cb,
+              sb.n_cb_qcut
+              ));
+    if (sb.n_cb_prog == 0) sb.fail("no copyback program was issued");
+    if (cfg.cb_fail != 0 && sb.n_cb_disc == 0) sb.fail("no copyback was discarded");
+    if (cfg.cb_rt_pct != 0 && sb.n_cb_rt == 0) sb.fail("no copyback re-read happened");
+    if (cfg.cb_pct == 100 && cfg.tmo_pct != 0 && sb.n_cb_rt_reiss == 0)
+      sb.fail("no copyback re-read was issued again after a channel reset");
+    if (cfg.cb_pct != 0 && cfg.cb_pct < 100 && cfg.tmo_pct != 0 &&
+        (sb.n_cb_reiss + sb.n_cb_rt_reiss == 0 || sb.n_cb_rdtmo == 0 || sb.n_cb_pcut == 0))
+      sb.fail("copyback reset cases not all reached (read reissue, read timeout, program cut)");
+    if (cfg.cb_pct != 0 && cfg.land_tmo != 0 && sb.n_cb_land_cut == 0)
+      sb.fail("no copyback read ended by a channel reset after its data output");
   endfunction
 
   function int susp_dropped();
