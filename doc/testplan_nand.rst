@@ -448,9 +448,10 @@ What the bench has for copyback:
   program entry only with its read entry before the grant, after a discard or re-encode error,
   or after a channel reset that interrupted its issued program. In the copyback tests the
   program-class grants whose owner is known (a program's fetch, a copyback's read) are
-  checked in command order among all grants of commands sharing a die (both dies of a
-  copyback). At the end: one outcome per copyback not cut while queued, every credit back,
-  no slot held (``+pool=1``), every event forwarded.
+  checked in command order among all grants of commands of one die (a copyback counts as a
+  program of its destination die, copyback chapter, Reservation). At the end: one outcome per
+  copyback not cut while queued, every credit back, no slot held (``+pool=1``), every event
+  forwarded.
 * Liveness: ``LIVE_BOUND`` (``idn_sched_tb_pkg``) counts per grant ahead of an entry the longer
   of a program's grant-to-release time (7,750 cycles) and a copyback's: the source die's wait
   (an erase, 4,500), ``CB_ATT`` = 4 attempts of ``T_ATT`` = 590 cycles each (set features 50,

@@ -6,7 +6,7 @@
 //     before (program after it), a read of the destination block posted after (after the
 //     copyback program's OP_DONE): the scoreboard's block order checks; two copybacks
 //     crossing each other's blocks; with the quota at one two-plane page, a program, a
-//     copyback and a program of die 0 behind an erase are granted in command order; a
+//     copyback to die 0 and a program of die 0 behind an erase are granted in command order; a
 //     single-plane copyback next to a single-plane read and a program of the other plane of
 //     its pages is never merged; with suspend enabled, a copyback read on a die busy with a
 //     program causes no SUSPEND, and one posted with a host read does not run in the host
@@ -125,7 +125,7 @@ class sched_cbdir;
     post(op(idn_pkg::IDN_NOP_ERASE, 0, 9, 0, 2'b11), e0);
     wait_issued(e0);
     post(op(idn_pkg::IDN_NOP_PROGRAM, 0, 10, 0, 2'b11), p0);
-    post(cb(0, 11, 0, 2'b11, 1, 11, 0), cb0);
+    post(cb(1, 11, 0, 2'b11, 0, 11, 0), cb0);
     post(op(idn_pkg::IDN_NOP_PROGRAM, 0, 12, 0, 2'b11), p1);
     wait_idle("grant order with the quota at one page");
     if (t.sb.glog.size() < 3) t.sb.fail("grant order: grants not recorded");

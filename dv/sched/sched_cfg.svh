@@ -1,30 +1,31 @@
 // sched_cfg: knobs of one scheduler test, read from plusargs.
 class sched_cfg;
-  int unsigned seed      = 1;
-  int unsigned ncmd      = 2000;  // commands to send
-  int unsigned susp      = 0;  // suspend enabled (register and opcodes)
-  int unsigned susp_opc  = 1;  // suspend/resume opcodes enabled (with susp)
+  int unsigned seed = 1;
+  int unsigned ncmd = 2000;  // commands to send
+  int unsigned susp = 0;  // suspend enabled (register and opcodes)
+  int unsigned susp_opc = 1;  // suspend/resume opcodes enabled (with susp)
   int unsigned retry_pct = 0;  // reads that get a retry sequence
-  int unsigned tmo_pct   = 0;  // per mille of operations that time out
+  int unsigned tmo_pct = 0;  // per mille of operations that time out
   int unsigned abort_pct = 0;  // per mille of cycles with an abort
-  int unsigned ferr_pct  = 0;  // per mille of program fetches that fail (AXI error or abort)
-  int unsigned rst_mid   = 0;  // reset under traffic after this many commands (0: no)
-  int unsigned pair_pct  = 30;  // commands followed by their two-plane partner
-  int unsigned prio      = 0;  // directed read priority check
-  int unsigned pool      = 0;  // slot pool model of the buffer manager (free count, quota)
-  int unsigned quota     = CFG.BUF_SECTORS / 2;  // program quota register value
-  int unsigned dl        = 0;  // directed liveness scenario (1: cache and quota, 2: die-wide)
-  int unsigned land_tmo  = 0;  // per mille of read data outputs that end just after a timeout
-  int unsigned rtdir     = 0;  // directed retry phase (restore per request, port wait)
-  int unsigned mw        = 0;  // directed two-plane program merge phase
-  int unsigned cb_pct    = 0;  // commands that are copybacks
-  int unsigned cb_fail   = 0;  // copyback outcomes that are not ok (read failed)
+  int unsigned ferr_pct = 0;  // per mille of program fetches that fail (AXI error or abort)
+  int unsigned rst_mid = 0;  // reset under traffic after this many commands (0: no)
+  int unsigned pair_pct = 30;  // commands followed by their two-plane partner
+  int unsigned prio = 0;  // directed read priority check
+  int unsigned pool = 0;  // slot pool model of the buffer manager (free count, quota)
+  int unsigned quota = CFG.BUF_SECTORS / 2;  // program quota register value
+  int unsigned dl = 0;  // directed liveness scenario (1: cache and quota, 2: die-wide)
+  int unsigned land_tmo = 0;  // per mille of read data outputs that end just after a timeout
+  int unsigned rtdir = 0;  // directed retry phase (restore per request, port wait)
+  int unsigned mw = 0;  // directed two-plane program merge phase
+  int unsigned cb_pct = 0;  // commands that are copybacks
+  int unsigned cb_fail = 0;  // copyback outcomes that are not ok (read failed)
   int unsigned cb_rt_pct = 0;  // copybacks whose read is retried (one to three attempts)
-  int unsigned cb_pairs  = 0;  // copybacks and programs on die pairs (2d, 2d+1), two planes
-  int unsigned cbdir     = 0;  // directed copyback phase (1: order, 2: abort, 3: deadlock)
+  int unsigned cb_pairs = 0;  // copybacks and programs on die pairs (2d, 2d+1), two planes
+  int unsigned cbdir = 0;
+  int unsigned trace     = 0;  // print commands, operations, events, grants, fetches, outcomes  // directed copyback phase (1: order, 2: abort, 3: deadlock)
   // Above the liveness bounds, so that a stall fires the scheduler's assertion first.
-  int unsigned watchdog  = (LIVE_BOUND + 500000 > 3000000) ? LIVE_BOUND + 500000 : 3000000;
-  string       name      = "sched";
+  int unsigned watchdog = (LIVE_BOUND + 500000 > 3000000) ? LIVE_BOUND + 500000 : 3000000;
+  string name = "sched";
 
   // A copyback test: the copyback checks of the scoreboard are on.
   function bit cb_on();
@@ -54,6 +55,7 @@ class sched_cfg;
     void'($value$plusargs("cb_rt_pct=%d", cb_rt_pct));
     void'($value$plusargs("cb_pairs=%d", cb_pairs));
     void'($value$plusargs("cbdir=%d", cbdir));
+    void'($value$plusargs("trace=%d", trace));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("name=%s", name));
   endfunction

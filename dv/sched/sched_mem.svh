@@ -223,10 +223,14 @@ class sched_mem;
     vif.res_rsp.head_slot <= idn_pkg::idn_slot_t'(next_head);
     if (vif.res_rsp_valid && vif.res_rsp_ready) vif.res_rsp_valid <= 1'b0;
     rdy = !rsp_pend && ($urandom_range(0, 99) < 60) && !(vif.res_req_valid && vif.res_req_ready);
+    // Directed abort at the take: ready stays low until a program-class request is presented;
+    // a request presented stays until taken, so with ready driven now it is taken in the next
+    // cycle, together with the abort.
+    if (take_abort >= 0)
+      rdy = !rsp_pend && vif.res_req_valid && vif.res_req.prog &&
+          !(vif.res_req_valid && vif.res_req_ready);
     vif.res_req_ready <= rdy;
-    // A request presented stays until taken: with ready driven now, it is taken next cycle.
-    if (take_abort >= 0 && rdy && vif.res_req_valid && !(vif.res_req_valid && vif.res_req_ready) &&
-        vif.res_req.prog) begin
+    if (take_abort >= 0 && rdy) begin
       vif.abort_valid <= 1'b1;
       vif.abort_tag   <= idn_pkg::idn_tag_t'(take_abort);
       sb.tags[take_abort].aborted = 1;
@@ -264,8 +268,9 @@ class sched_mem;
       // A copyback aborted before the re-encode's end: the DMA answers in error.
       if (sb.tags[t].cb) e = e || sb.tags[t].aborted;
       vif.prog_ready_valid <= 1'b1;
-      vif.prog_ready_err   <= e;
-      vif.prog_ready_tag   <= idn_pkg::idn_tag_t'(t);
+      sb.tr($sformatf("prog_ready tag %0d err %0d", t, e));
+      vif.prog_ready_err <= e;
+      vif.prog_ready_tag <= idn_pkg::idn_tag_t'(t);
       if (e && sb.tags[t].cb) begin
         sb.tags[t].p_expect_cut = 1;
         free_later(sb.tags[t].fetch_head);

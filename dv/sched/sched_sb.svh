@@ -6,8 +6,9 @@
 // entry (destination die, the dst_* fields); every order and state check sees them as a read
 // and a program of their dies (hcmd), except that the program entry never waits for its own
 // read entry, and it adds the copyback's checks: its chain reserved once, program class, in
-// command order with the programs of both its dies; the program only after an ok outcome
-// and the re-encode's prog_ready, on the same chain; no merge; no chain release.
+// command order with the programs of its destination die; the program only after an ok outcome
+// and the re-encode's prog_ready, on the same chain; no merge; no chain release. A
+// copyback's grant is in command order with its destination die's programs.
 class sched_sb;
   typedef struct {
     bit                  busy;          // accepted, final outcome not yet seen
@@ -140,6 +141,10 @@ class sched_sb;
     n_ev_out  = 0;
   endfunction
 
+  function void tr(string s);
+    if (cfg.trace) $display("trace %0d: %s", $time / 2, s);
+  endfunction
+
   function void fail(string s);
     $display("IDN-TEST FAIL %s %s (time %0t)", name, s, $time);
     $fatal(1, "scheduler test failed");
@@ -210,17 +215,33 @@ class sched_sb;
     tags[c.tag].acc_t  = $time;
     tags[c.tag].acc_pg = n_pg_res;
     tags[c.tag].cb     = (c.kind == idn_pkg::IDN_NOP_COPYBACK);
+    tr($sformatf(
+       "cmd tag %0d kind %0d die %0d pm %b blk %0d pg %0d mask %h dst %0d/%0d/%0d",
+       c.tag,
+       c.kind,
+       c.die,
+       c.plane_mask,
+       c.block,
+       c.page,
+       c.sect_mask,
+       c.dst_die,
+       c.dst_block,
+       c.dst_page
+       ));
     if (tags[c.tag].cb) n_cb++;
     n_accept++;
   endfunction
 
   function void reservation(int head, int cnt, bit prog);
     res[head] = '{valid: 1, cnt: cnt, prog: prog, user: -1, seq: n_pg_res};
+    tr($sformatf("grant head %0d count %0d prog %0d", head, cnt, prog));
     if (prog) n_pg_res++;
   endfunction
 
   function void fetch(idn_pkg::idn_prog_fetch_t f);
     tag_t t = tags[f.tag];
+    tr($sformatf(
+       "fetch tag %0d head %0d reenc %0d discard %0d", f.tag, f.head_slot, f.reenc, f.discard));
     if (t.busy && t.cb) begin
       cb_fetch(f);
       return;
@@ -276,6 +297,7 @@ class sched_sb;
   // with its program entry still waiting for it (CB_WAIT).
   function void cb_outcome(int tg, bit ok);
     tag_t t = tags[tg];
+    tr($sformatf("outcome tag %0d ok %0d", tg, ok));
     if (!t.busy || !t.cb) fail($sformatf("copyback outcome for tag %0d that is no copyback", tg));
     if (t.cb_out || !t.cb_head_v || t.r_cut || t.p_op_done || t.fetched)
       fail($sformatf("copyback outcome of tag %0d not in CB_WAIT", tg));
@@ -301,6 +323,19 @@ class sched_sb;
     bit merged = (t0 != t1);
     // A copyback's program entry (its read entry and re-reads are reads of its tag).
     bit cbp = tags[t0].cb && (op.kind == idn_pkg::IDN_NOP_PROGRAM);
+    tr($sformatf(
+       "op ch %0d ldie %0d kind %0d tags %0d/%0d blk %0d pg %0d head %0d retry %0d cache %0d",
+       ch,
+       op.ldie,
+       op.kind,
+       t0,
+       t1,
+       op.block,
+       op.page,
+       op.head_slot,
+       op.retry,
+       op.cache
+       ));
     if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) begin
       if (!(ctl.susp_en && ctl.opt[idn_pkg::IDN_OPT_SUSPEND].en &&
             ctl.opt[idn_pkg::IDN_OPT_RESUME].en))
@@ -456,7 +491,8 @@ class sched_sb;
         res[h0].user       = t0;
         tags[t0].cb_head_v = 1;
         tags[t0].cb_head   = h0;
-        learn_grant(t0, h0, tags[t0].cmd.die, tags[t0].cmd.dst_die);
+        // A copyback is a program of its destination die for the grant order.
+        learn_grant(t0, h0, tags[t0].cmd.dst_die, tags[t0].cmd.dst_die);
       end else if (op.head_slot != tags[t0].cb_head) begin
         fail($sformatf("copyback read of tag %0d issued again on another chain", t0));
       end
@@ -482,6 +518,15 @@ class sched_sb;
   // Events as the channel emits them (the scheduler sees them at the same time).
   function void chan_event(int ch, idn_pkg::idn_op_ev_t ev, idn_pkg::idn_op_t op);
     n_ev_in++;
+    tr($sformatf(
+       "event ch %0d ldie %0d ev %0d kind %0d tags %0d/%0d",
+       ch,
+       ev.ldie,
+       ev.ev,
+       ev.kind,
+       ev.tag[0],
+       ev.tag[1]
+       ));
     if (ev.ev == idn_pkg::IDN_EV_OP_DONE || ev.ev == idn_pkg::IDN_EV_TIMEOUT) begin
       for (int k = 0; k < 2; k++) begin
         int tg = ev.tag[k];
@@ -558,6 +603,7 @@ class sched_sb;
 
   function void cut(int tg, idn_pkg::idn_nop_e kind);
     n_cut++;
+    tr($sformatf("CUT tag %0d kind %0d", tg, kind));
     if (!tags[tg].busy) fail($sformatf("CUT for idle tag %0d", tg));
     if (tags[tg].cb) begin
       tag_t t = tags[tg];

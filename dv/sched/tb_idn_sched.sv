@@ -73,9 +73,6 @@ module tb_idn_sched;
       .prog_ready_tag_i  (u_if.prog_ready_tag),
       .prog_ready_valid_i(u_if.prog_ready_valid),
       .prog_ready_err_i  (u_if.prog_ready_err),
-      .cb_i              ('0),
-      .cb_valid_i        (1'b0),
-      .cb_ready_o        (),
       .ctl_i             (u_if.ctl),
       .abort_valid_i     (u_if.abort_valid),
       .abort_tag_i       (u_if.abort_tag)
