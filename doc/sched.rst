@@ -688,7 +688,11 @@ cycles at most in the DMA model), the erase that may run on its die (4,500), its
 (3,000) and the channel time of an operation (100), 7,750 cycles per grant. Each entry of
 the die then takes at most an erase and the channel time (4,600, twelve entries). So
 ``LIVE_BOUND`` is 256 * 7,750 + 55,200 = 2,039,200 cycles (datacenter) and 32 * 7,750 +
-55,200 = 303,200 (boot), below the cycle watchdog of 3,000,000. Measured in
+55,200 = 303,200 (boot), below the cycle watchdog of 3,000,000. Since the copyback tests,
+the bound counts per grant the longer of this and a copyback's grant-to-release time, 14,760
+cycles (NAND test plan, Die scheduler bench: copyback): 3,833,760 (datacenter) and 527,520
+(boot), with the datacenter watchdog raised to 4,333,760; the figures below were measured
+with the earlier bound. Measured in
 ``sched_pool_quota_dc`` (470,491 cycles): the longest wait to a first issue is 126,319
 cycles, behind 140 program grants (about 900 cycles each), well within the bound; a
 planted stall (a program that never reserves, on a copy) still fires the

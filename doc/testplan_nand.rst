@@ -460,12 +460,12 @@ What the bench has for copyback:
   time (100): 14,760 cycles. ``LIVE_BOUND`` is 256 * 14,760 + 55,200 = 3,833,760 cycles
   (datacenter) and 32 * 14,760 + 55,200 = 527,520 (boot); the cycle watchdog of every test
   of the bench is ``LIVE_BOUND + 500,000`` when that is above 3,000,000 (datacenter
-  4,333,760; boot keeps 3,000,000). ``CB_BOUND`` is ``LIVE_BOUND`` plus twelve entries' worth
-  of attempt sequences (12 * 4 * 590): 3,862,080 (datacenter) and 555,840 (boot). The
-  copyback chapter sizes ``CB_BOUND`` from the attempts alone; that does not bound a correct
-  scheduler here: a copyback's read entry may depend (block CAM) on an older copyback's
-  program entry of the same die and block, which waits in ``CB_WAIT`` for a read on another
-  die, so the read waits for that chain of copybacks after its own grant.
+  4,333,760; boot keeps 3,000,000). ``CB_BOUND`` counts from the copyback's grant: its read
+  entry is eligible then (copyback chapter, Reservation), so it waits only for its die, each
+  other entry of the die once (twelve entries, each at most an erase and the channel time,
+  4,600, or a read's four attempts, 2,360), then its own attempts; twice that, for re-runs
+  after channel resets and host reads' suspend windows: 2 * 12 * (4,600 + 2,360) = 167,040
+  cycles in both configurations.
 
 .. list-table::
    :header-rows: 1
@@ -475,54 +475,72 @@ What the bench has for copyback:
      - What it checks
    * - | ``sched_cb_dir_boot``: boot, make test
        | ``sched_cb_dir_dc``: datacenter, make test
-     - Directed: copybacks on one die (another block; the same block, another page), to
-       another die of the channel and to a die of another channel; a program of the source
-       page posted before (read first), an erase of the destination block posted before
-       (program after it), a read of the destination block posted after (issued only after
-       the copyback program's ``OP_DONE``); two copybacks crossing each other's blocks in
-       command order; with the quota at one two-plane page a program before, a copyback and
-       a program after are granted in that order; a single-plane copyback next to a
-       single-plane read and a ready single-plane program of the other plane of its page
-       is never merged; a ready copyback read on a die busy with a program (suspend
-       enabled) causes no ``SUSPEND`` and does not run in a host read's suspend window.
+     - Directed (``+cbdir=1``, slot pool on, quota at one two-plane page), then 300 random
+       commands with 20% copybacks: copybacks from die 0 onto die 0 (another block; the same
+       block, another page), to die 1 and to the first die of channel 1, each run to its end
+       (four copyback programs issued); a program of the source page and an erase of the
+       destination block posted before a copyback and a read of its destination block posted
+       after it (the scoreboard's block order at every issue); two copybacks crossing each
+       other's blocks (die 0 block 7 to die 1 block 8, then back); behind an erase of die 0,
+       a program of die 0, a copyback from die 1 to die 0 and a program of die 0, each a full
+       two-plane page, granted in command order; behind an erase, a single-plane copyback of
+       plane 0 next to a read of plane 1 of its source page and a program of plane 1 of its
+       destination page (no merged operation holds a copyback entry); suspend enabled: a
+       copyback read on die 0 while its program runs causes no ``SUSPEND`` until the read is
+       issued, and a copyback read posted with a host read that suspends the program is not
+       placed while the program is suspended (the host read's ``SUSPEND`` is required).
    * - | ``sched_cb_rand_boot``: boot, make test
        | ``sched_cb_rand_dc``: datacenter, make test
-     - Random commands with 20% copybacks (``+cb_pct=20``) on all dies, slot pool on,
-       retries, 10% of outcomes not ``ok``: every scoreboard check above, no slot leak at
-       the end, the liveness assertion.
+     - 1,500 random commands with 20% copybacks (``+cb_pct=20``) on all dies, slot pool on,
+       20% of host reads and 20% of copybacks retried, 10% of the other outcomes not ``ok``
+       (``+cb_fail=10``): every scoreboard check above, a discard and a copyback re-read
+       required, no slot leak, the liveness assertions.
    * - | ``sched_cb_quota_boot``: boot, make test
        | ``sched_cb_quota_dc``: datacenter, make test
-     - Quota at one two-plane page (``+quota=8``, ``+quota=32``): streams of two-plane
-       copybacks in both directions between die pairs, crossing blocks, mixed with programs
-       and reads, so that destination queues fill with program entries in ``CB_WAIT``:
-       every command ends, within the liveness bound, no leak.
+     - Quota at one two-plane page (``+quota=8``, ``+quota=32``), ``+cb_pairs``: 600 (boot) and
+       300 (datacenter) two-plane commands on die pairs, half copybacks in both directions on the same four blocks, a
+       quarter full-page programs, a quarter reads, so that destination queues fill with
+       program entries in ``CB_WAIT``: every command ends within the liveness bound, no leak.
    * - | ``sched_cb_retry_boot``: boot, make test
        | ``sched_cb_retry_dc``: datacenter, make test
-     - Copybacks retried one to three times: each re-read selects the whole mask, runs on
-       the copyback's chain and reserves nothing (the pool sees no reservation), the level
-       is set before each re-read and restored by the done request, ordinary operations
-       never at a retry level; a channel timeout during a re-read re-issues it on the
-       chain.
+     - 800 copybacks only (``+cb_pct=100``), 70% retried one to three times, channel timeouts
+       (``+tmo_pm=40``): each re-read selects the whole mask on the copyback's chain at the
+       attempt's table entry, the pool model fails any read-class reservation, the level is
+       set before each re-read and restored by the done request, other operations never run
+       at a retry level; a re-read issued again after a channel reset (on its chain) is
+       required.
    * - | ``sched_cb_abort_boot``: boot, make test
        | ``sched_cb_abort_dc``: datacenter, make test
-     - Aborts at each phase: queued before the grant (both entries cut at the copyback's
-       turn, two ``CUT`` events, both credits back, no slot), reserved, read issued, in
-       ``CB_WAIT``, in ``FETCH`` during the DMA model's re-encode (``prog_ready_err``:
-       ``CUT``, no program), ``READY`` and issued (the program runs); the abort in the
-       cycle of the copyback's reservation take.
+     - Directed (``+cbdir=2``): one copyback of die 0 to die 1 aborted in each phase: queued
+       behind a read without slots (both entries cut, no read issued, no outcome), granted
+       with its read waiting behind an erase, read issued (both: the read runs on, outcome
+       not ``ok``, discard, no program), outcome decided and held (``CB_WAIT``) and fetch
+       accepted during the re-encode (both: ``ok``, the re-encode answered in error, ``CUT``,
+       no program), data ready with die 1 busy and program issued (both: the program runs),
+       and in the cycle the reservation port takes its request (runs on as after the grant);
+       then 600 random commands with 30% copybacks and aborts (``+abort_pm=20``).
    * - | ``sched_cb_reset_boot``: boot, make test
        | ``sched_cb_reset_dc``: datacenter, make test
-     - Channel timeouts on the source channel while the copyback read is issued (re-issued
-       on its chain), after its ``DATA_DONE`` (complete), during its retry sequence; the
-       read's own timeout (no chain release; the discard frees the chain); on the
-       destination channel while the program entry waits in ``CB_WAIT`` (nothing), is
-       being built (offered again) and is issued (``CUT`` at ``RESET_DONE``); source and
-       destination on one channel.
+     - 1,000 random commands with 40% copybacks, channel timeouts (``+tmo_pm=30``), 20% of
+       copybacks retried, read data outputs ended just after another operation's timeout
+       (``+land_tmo=300``): required at least once each: a copyback read issued again on its
+       chain after a channel reset, a copyback read's own timeout (no chain release; the
+       discard frees the chain), a copyback program cut by a reset of its channel after its
+       issue, a copyback read ended by a reset after its data output. Source and destination
+       fall on one channel for two thirds of the copybacks. Resets while a program entry waits
+       in ``CB_WAIT`` or is being built happen in the random stream and are checked, but are
+       not counted or required.
    * - | ``sched_cb_dl_boot``: boot, make test
        | ``sched_cb_dl_dc``: datacenter, make test
-     - Directed deadlock scenarios, quota at one two-plane page, suspend off: (1) the queues
-       of dies 0 and 1 filled with copybacks from 0 to 1 and from 1 to 0 on crossing
-       blocks, behind an erase on each die; (2) a copyback whose destination block has a
-       read posted before it that waits for its reservation while programs behind an erase
-       hold the quota; (3) a host read's retry sequence holding die 1 while copyback
-       programs for die 1 hold their slots. Each must complete within 60,000 cycles.
+     - Directed deadlock scenarios (``+cbdir=3``), quota at one two-plane page, suspend off:
+       (1) the queues of dies 0 and 1 filled (seven copybacks, a full queue with the erase)
+       with two-plane copybacks from 0 to 1 and from 1 to 0 on crossing blocks, behind an
+       erase on each die; (2) a copyback whose destination block has a read posted before it
+       that waits for its reservation while a program behind an erase holds the quota; (3) a
+       host read of die 1 retried three times, with two copybacks to die 1 posted once its
+       retry sequence started. Each must complete within 60,000 cycles.
+
+Results
+~~~~~~~
+
+RESULTS_PLACEHOLDER

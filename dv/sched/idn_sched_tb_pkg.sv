@@ -49,15 +49,15 @@ package idn_sched_tb_pkg;
   localparam int unsigned T_OWN = (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) * (ERASE_MAX + CH_OP);
   localparam int unsigned LIVE_BOUND = NUM_DIES * CFG.DIE_Q_DEPTH * T_GRANT + T_OWN;
   // Cycles a copyback program entry may stay in CB_WAIT (from its copyback's grant to the
-  // outcome on cb_i) while the source channel is healthy. The read entry is issued within its
-  // own liveness bound from its insert, which precedes the grant: it may depend (block CAM)
-  // on an older copyback's program entry of its die, which waits in CB_WAIT for a read on
-  // another die, so the attempts alone do not bound the wait. Then its attempts, each behind
-  // the die's earlier retry requests (every entry of the die one attempt sequence):
-  // LIVE_BOUND + (DIE_Q_DEPTH + SCH_INFL) * CB_ATT * T_ATT (datacenter 3,862,080; boot
-  // 555,840).
-  localparam int unsigned CB_BOUND = LIVE_BOUND +
-      (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) * CB_ATT * T_ATT;
+  // outcome on cb_i) while the source channel is healthy. The read entry is eligible at the
+  // grant (copyback chapter, Reservation), so it waits only for its die: each other entry of
+  // the die once (DIE_Q_DEPTH + SCH_INFL), at most an erase and the channel time or a read's
+  // whole attempt sequence (a copyback read does not suspend, and the die's earlier retry
+  // requests run first); then its own attempts (CB_ATT * T_ATT). Twice that, for the
+  // re-runs after channel resets of other dies' operations and the suspend windows of host
+  // reads: 2 * 12 * (4,600 + 2,360) = 167,040 cycles in both configurations.
+  localparam int unsigned CB_BOUND = 2 * (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) *
+      (ERASE_MAX + CH_OP + CB_ATT * T_ATT);
 `ifdef IDN_TB_SCHED_CB
   localparam bit HAVE_CB_PORT = 1'b1;
 `else

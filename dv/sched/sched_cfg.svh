@@ -29,7 +29,7 @@ class sched_cfg;
 
   // A copyback test: the copyback checks of the scoreboard are on.
   function bit cb_on();
-    return (cb_pct != 0) || (cbdir != 0);
+    return (cb_pct != 0) || (cbdir != 0) || (cb_pairs != 0);
   endfunction
 
   function void read_args();
