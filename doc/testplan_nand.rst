@@ -449,7 +449,7 @@ What the bench has for copyback:
   or after a channel reset that interrupted its issued program. In the copyback tests the
   program-class grants whose owner is known (a program's fetch, a copyback's read) are
   checked in command order among all grants of commands of one die (a copyback counts as a
-  program of its destination die, copyback chapter, Reservation). At the end: one outcome per
+  program of both its dies, copyback chapter, Reservation). At the end: one outcome per
   copyback not cut while queued, every credit back, no slot held (``+pool=1``), every event
   forwarded.
 * Liveness: ``LIVE_BOUND`` (``idn_sched_tb_pkg``) counts per grant ahead of an entry the longer
@@ -543,4 +543,45 @@ What the bench has for copyback:
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+Run with ``bash dv/scripts/run_tests.sh`` on the 57 ``sched_*`` lines of ``dv/tests.txt`` (the
+43 earlier scheduler tests and the 14 above; Verilator, assertions on, random initial state),
+against the scheduler of commit 9afecad (the copyback scheduler with its grant in the program
+order of both dies): the 43 earlier tests and ``sched_cb_dir``, ``sched_cb_abort``,
+``sched_cb_quota`` and ``sched_cb_dl`` in both configurations pass; ``sched_cb_rand``,
+``sched_cb_retry`` and ``sched_cb_reset`` fail in both configurations and are listed in
+``dv/known_issues.txt``. The cause in every traced case: a copyback is granted while a retry
+sequence holds its source die, and its read, which then holds slots, either never runs while
+the sequence waits for the die to be quiet (``a_cb_live``: ``CB_WAIT`` past ``CB_BOUND``) or
+runs at the other tag's retry level (the scoreboard). The specification leaves that order
+open (reads are not reserved during a sequence; copyback grants are not held back). On the
+first copyback scheduler (commit 0a7cb00) the random tests also stopped on the scheduler's
+``a_cand_ready``: a copyback read granted while it depended on an older copyback's program
+entry of its block was offered as a candidate (``sched_cb_retry_boot``: tag 3's read on die 0
+at cycle 14,461, behind tag 7's program entry in ``CB_WAIT``); commit 6f85acc grants a
+copyback read only once eligible, and that assertion no longer fires.
+
+Measured (cycles of the bench clock):
+
+==========================  =================================================================
+Test                        Result
+==========================  =================================================================
+``sched_cb_dl_dc``          scenarios (1) 22,529, (2) 8,053, (3) 5,736 cycles (limit 60,000)
+``sched_cb_dl_boot``        scenarios (1) 21,561, (2) 7,225, (3) 5,716 cycles
+``sched_cb_quota_dc``       103 copybacks (all programmed) in 830,922 cycles; longest wait to a
+                            first issue 603,274 cycles (a program; the bound is 3,833,760);
+                            409 CPU-seconds, the longest scheduler test
+``sched_cb_quota_boot``     275 copybacks in 1,139,654 cycles; longest wait 55,887 cycles
+``sched_cb_abort_dc``       all eight directed phases; random part: 135 copybacks, 40 cut
+                            before the grant, 4 discards, 5 programs of aborted copybacks run
+``sched_cb_abort_boot``     all eight directed phases; 149 copybacks, 122 cut before the grant,
+                            9 discards, 4 programs of aborted copybacks run
+``sched_cb_dir_dc``         every directed part; 54 copybacks, 195,327 cycles
+``sched_cb_dir_boot``       every directed part; 58 copybacks, 211,628 cycles
+==========================  =================================================================
+
+Not done: the abort "in the cycle of the reservation take" is placed in the cycle the
+reservation port takes the copyback's request (the scheduler's internal take is not visible
+at its ports; an abort then or later must leave the copyback running); channel resets while
+a program entry waits in ``CB_WAIT`` or is being built, and during a copyback's retry
+sequence, occur in the random tests but are not counted or required; a copyback's set
+features are never made to time out; no test posts a copyback onto its own source page.

@@ -6,9 +6,9 @@
 // entry (destination die, the dst_* fields); every order and state check sees them as a read
 // and a program of their dies (hcmd), except that the program entry never waits for its own
 // read entry, and it adds the copyback's checks: its chain reserved once, program class, in
-// command order with the programs of its destination die; the program only after an ok outcome
+// command order with the programs of both its dies; the program only after an ok outcome
 // and the re-encode's prog_ready, on the same chain; no merge; no chain release. A
-// copyback's grant is in command order with its destination die's programs.
+// copyback's grant is in command order with the programs of both its dies.
 class sched_sb;
   typedef struct {
     bit                  busy;          // accepted, final outcome not yet seen
@@ -491,8 +491,8 @@ class sched_sb;
         res[h0].user       = t0;
         tags[t0].cb_head_v = 1;
         tags[t0].cb_head   = h0;
-        // A copyback is a program of its destination die for the grant order.
-        learn_grant(t0, h0, tags[t0].cmd.dst_die, tags[t0].cmd.dst_die);
+        // A copyback is a program of both its dies for the grant order.
+        learn_grant(t0, h0, tags[t0].cmd.die, tags[t0].cmd.dst_die);
       end else if (op.head_slot != tags[t0].cb_head) begin
         fail($sformatf("copyback read of tag %0d issued again on another chain", t0));
       end
