@@ -545,38 +545,47 @@ Results
 
 Run with ``bash dv/scripts/run_tests.sh`` on the 57 ``sched_*`` lines of ``dv/tests.txt`` (the
 43 earlier scheduler tests and the 14 above; Verilator, assertions on, random initial state),
-against the scheduler of commit 9afecad (the copyback scheduler with its grant in the program
-order of both dies): the 43 earlier tests and ``sched_cb_dir``, ``sched_cb_abort``,
-``sched_cb_quota`` and ``sched_cb_dl`` in both configurations pass; ``sched_cb_rand``,
-``sched_cb_retry`` and ``sched_cb_reset`` fail in both configurations and are listed in
-``dv/known_issues.txt``. The cause in every traced case: a copyback is granted while a retry
-sequence holds its source die, and its read, which then holds slots, either never runs while
-the sequence waits for the die to be quiet (``a_cb_live``: ``CB_WAIT`` past ``CB_BOUND``) or
-runs at the other tag's retry level (the scoreboard). The specification leaves that order
-open (reads are not reserved during a sequence; copyback grants are not held back). On the
-first copyback scheduler (commit 0a7cb00) the random tests also stopped on the scheduler's
-``a_cand_ready``: a copyback read granted while it depended on an older copyback's program
-entry of its block was offered as a candidate (``sched_cb_retry_boot``: tag 3's read on die 0
-at cycle 14,461, behind tag 7's program entry in ``CB_WAIT``); commit 6f85acc grants a
-copyback read only once eligible, and that assertion no longer fires.
+against the scheduler of commit b4e7f21 (the copyback scheduler with its grant in the program
+order of both dies and no copyback read while a retry sequence holds its die): 56 pass;
+``sched_cb_retry_dc`` fails and is listed in ``dv/known_issues.txt``: a copyback read is issued,
+with cache, while another copyback's retry sequence holds its die, and its owed cache follower
+never comes. On earlier forms of the scheduler these tests found: a copyback read granted
+while it depended on an older copyback's program entry of its block, offered as a candidate
+(the scheduler's ``a_cand_ready``, commit 0a7cb00: ``sched_cb_retry_boot``, tag 3's read on
+die 0 at cycle 14,461, behind tag 7's program entry in ``CB_WAIT``); and a copyback granted
+while a retry sequence held its source die, whose read then either never ran while the
+sequence waited for the die to be quiet (``a_cb_live`` past ``CB_BOUND``) or ran at the other
+tag's retry level (the scoreboard), in ``sched_cb_rand``, ``sched_cb_retry`` and
+``sched_cb_reset`` of both configurations (commits 6f85acc and 9afecad). The copyback chapter
+was corrected for both (the read entry reserved only once eligible; a copyback read does not
+run while a retry sequence holds its die).
 
-Measured (cycles of the bench clock):
+Measured on commit b4e7f21 (cycles of the bench clock; each test's own printout):
 
 ==========================  =================================================================
 Test                        Result
 ==========================  =================================================================
-``sched_cb_dl_dc``          scenarios (1) 22,529, (2) 8,053, (3) 5,736 cycles (limit 60,000)
-``sched_cb_dl_boot``        scenarios (1) 21,561, (2) 7,225, (3) 5,716 cycles
-``sched_cb_quota_dc``       103 copybacks (all programmed) in 830,922 cycles; longest wait to a
-                            first issue 603,274 cycles (a program; the bound is 3,833,760);
-                            409 CPU-seconds, the longest scheduler test
-``sched_cb_quota_boot``     275 copybacks in 1,139,654 cycles; longest wait 55,887 cycles
-``sched_cb_abort_dc``       all eight directed phases; random part: 135 copybacks, 40 cut
-                            before the grant, 4 discards, 5 programs of aborted copybacks run
-``sched_cb_abort_boot``     all eight directed phases; 149 copybacks, 122 cut before the grant,
-                            9 discards, 4 programs of aborted copybacks run
-``sched_cb_dir_dc``         every directed part; 54 copybacks, 195,327 cycles
-``sched_cb_dir_boot``       every directed part; 58 copybacks, 211,628 cycles
+``sched_cb_dl_dc``          scenarios (1) 22,529, (2) 8,053, (3) 4,438 cycles (limit 60,000)
+``sched_cb_dl_boot``        scenarios (1) 21,561, (2) 7,225, (3) 4,717 cycles
+``sched_cb_quota_dc``       108 copybacks, all programmed, 840,722 cycles; longest wait to a
+                            first issue 594,958 cycles (a program; the bound is 3,833,760);
+                            357 CPU-seconds, the longest scheduler test
+``sched_cb_quota_boot``     276 copybacks, 1,098,096 cycles; longest wait 56,164 cycles
+``sched_cb_rand_dc``        191 copybacks, 15 discards, 68 re-reads, 113,235 cycles
+``sched_cb_rand_boot``      247 copybacks, 23 discards, 106 re-reads, 844,462 cycles
+``sched_cb_reset_dc``       350 copybacks: 16 reads and 2 re-reads issued again after a reset,
+                            74 read timeouts, 40 programs cut by a reset, 93 reads ended by a
+                            reset after their data output
+``sched_cb_reset_boot``     310 copybacks: 3 and 1 issued again, 56 read timeouts, 5 programs
+                            cut, 37 reads ended by a reset
+``sched_cb_retry_boot``     800 copybacks, 1,069 re-reads (4 issued again after a reset), no
+                            read-class reservation, 1,251,479 cycles
+``sched_cb_abort_dc``       all eight directed phases; random part: 136 copybacks, 46 cut
+                            before the grant, 4 discards, 1 program of an aborted copyback run
+``sched_cb_abort_boot``     all eight directed phases; 151 copybacks, 119 cut before the
+                            grant, 12 discards, 5 programs of aborted copybacks run
+``sched_cb_dir_dc``         every directed part; 56 copybacks, 208,575 cycles
+``sched_cb_dir_boot``       every directed part; 60 copybacks, 234,589 cycles
 ==========================  =================================================================
 
 Not done: the abort "in the cycle of the reservation take" is placed in the cycle the
