@@ -545,20 +545,24 @@ Results
 
 Run with ``bash dv/scripts/run_tests.sh`` on the 57 ``sched_*`` lines of ``dv/tests.txt`` (the
 43 earlier scheduler tests and the 14 above; Verilator, assertions on, random initial state),
-against the scheduler of commit b4e7f21 (the copyback scheduler with its grant in the program
-order of both dies and no copyback read while a retry sequence holds its die): 56 pass;
-``sched_cb_retry_dc`` fails and is listed in ``dv/known_issues.txt``: a copyback read is issued,
-with cache, while another copyback's retry sequence holds its die, and its owed cache follower
-never comes. On earlier forms of the scheduler these tests found: a copyback read granted
-while it depended on an older copyback's program entry of its block, offered as a candidate
-(the scheduler's ``a_cand_ready``, commit 0a7cb00: ``sched_cb_retry_boot``, tag 3's read on
-die 0 at cycle 14,461, behind tag 7's program entry in ``CB_WAIT``); and a copyback granted
-while a retry sequence held its source die, whose read then either never ran while the
-sequence waited for the die to be quiet (``a_cb_live`` past ``CB_BOUND``) or ran at the other
-tag's retry level (the scoreboard), in ``sched_cb_rand``, ``sched_cb_retry`` and
-``sched_cb_reset`` of both configurations (commits 6f85acc and 9afecad). The copyback chapter
-was corrected for both (the read entry reserved only once eligible; a copyback read does not
-run while a retry sequence holds its die).
+against the scheduler of commit f09ff55: all 57 pass. On earlier forms of the copyback
+scheduler these tests found, each fixed in the scheduler and its chapter since:
+
+* commit 0a7cb00: a copyback read granted while it depended on an older copyback's program
+  entry of its block was offered as a candidate (the scheduler's ``a_cand_ready``;
+  ``sched_cb_retry_boot``: tag 3's read on die 0 at cycle 14,461, behind tag 7's program entry
+  in ``CB_WAIT``); the read entry is now reserved only once eligible;
+* commits 6f85acc and 9afecad: a copyback granted while a retry sequence held its source die,
+  whose read then either never ran while the sequence waited for the die to be quiet
+  (``a_cb_live`` past ``CB_BOUND``; ``sched_cb_rand_boot``: tag 11 granted at cycle 11,041 in
+  read tag 7's sequence on die 3) or ran at the other tag's retry level (the scoreboard;
+  ``sched_cb_retry_boot``: tag 10's read at cycle 150,695 at copyback tag 3's level on die 2),
+  in ``sched_cb_rand``, ``sched_cb_retry`` and ``sched_cb_reset`` of both configurations; a
+  copyback read now does not run while a retry sequence holds its die;
+* commit b4e7f21: in ``sched_cb_retry_dc`` a copyback read issued with cache on die 9 at cycle
+  59,995, whose follower (a copyback read) was then held back by a retry sequence: the channel
+  model's cache check failed 20,000 cycles later; an owed cache follower is now sent even
+  when it is a copyback read.
 
 Measured on commit b4e7f21 (cycles of the bench clock; each test's own printout):
 
