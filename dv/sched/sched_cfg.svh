@@ -21,8 +21,8 @@ class sched_cfg;
   int unsigned cb_fail = 0;  // copyback outcomes that are not ok (read failed)
   int unsigned cb_rt_pct = 0;  // copybacks whose read is retried (one to three attempts)
   int unsigned cb_pairs = 0;  // copybacks and programs on die pairs (2d, 2d+1), two planes
-  int unsigned cbdir = 0;
-  int unsigned trace     = 0;  // print commands, operations, events, grants, fetches, outcomes  // directed copyback phase (1: order, 2: abort, 3: deadlock)
+  int unsigned cbdir = 0;  // directed copyback phase (1: order, 2: abort, 3: deadlock)
+  int unsigned trace = 0;  // print commands, operations, events, grants, fetches, outcomes
   // Above the liveness bounds, so that a stall fires the scheduler's assertion first.
   int unsigned watchdog = (LIVE_BOUND + 500000 > 3000000) ? LIVE_BOUND + 500000 : 3000000;
   string name = "sched";
