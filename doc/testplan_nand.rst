@@ -392,25 +392,80 @@ disabled).
 Die scheduler bench: copyback
 -----------------------------
 
-Planned tests of ``dv/sched/tb_idn_sched`` for copyback (copyback chapter), written from that
-chapter and the scheduler chapter; none exists in this version. The bench gains: copyback
-commands in its command generator (source and destination dies, blocks and pages drawn so
-that they fall on one die, one channel or two channels, and collide on the four blocks the
-other commands use); in the recovery-side model, per copyback the outcome on ``cb_i`` after
-the read's ``DATA_DONE`` plus its decode latency (``ok`` or not, by plusarg), whole-mask
-retry requests and their done requests; in the DMA model, fetches with ``reenc`` (answered
-with ``prog_ready`` after a re-encode latency, no host data) and with ``discard`` (the chain
-freed in the slot pool with ``prog = 1``, ``prog_ready_err``). The scoreboard adds: a
-copyback's program operation only after its outcome and the DMA model's ``prog_ready``,
-never after a discard; its read and program operations carry the same chain head, the
-source fields on the read and the destination fields on the program; same-block order on
-both dies; the copyback reserved once, program class, in command order with the programs;
-no chain release of a copyback chain; no merge and no suspend caused by a copyback entry;
-both credits back, one outcome per command. Every test has a cycle watchdog; the liveness
-assertion runs with ``LIVE_BOUND`` derived with the copyback's grant-to-release time (source
-die erase, the attempts allowed times array, channel and recovery-model time, the DMA
-model's re-encode latency, destination die erase and channel time) and ``CB_BOUND`` from the
-recovery model's attempts and latency, and the watchdog is raised above them.
+Tests of ``dv/sched/tb_idn_sched`` for copyback (copyback chapter), written from that chapter
+(Die scheduler, Liveness; Recovery engine for the outcome; DMA for the answers to re-encode
+and discard fetches) and the scheduler chapter, not from the RTL. They are lines of
+``dv/tests.txt`` (``make test``). The scheduler's copyback port (``cb_i``, ``cb_valid_i``,
+``cb_ready_o``) and its ``CB_BOUND`` parameter are connected when ``dv/sched/sched.f`` defines
+``IDN_TB_SCHED_CB``; without it the bench builds against a scheduler without them and every
+copyback test fails at its start ("the scheduler under test has no copyback port").
+
+What the bench has for copyback:
+
+* Front-end model (``sched_fe``, ``+cb_pct``): copybacks with source die, plane mask, block,
+  page and sector mask drawn as for reads, the destination on the same die (another block,
+  or another page of the same block, never the source page), another die of the channel or a
+  die of another channel (one third each), destination block and page on the same four
+  blocks and pages as the other commands, destination ``t`` drawn in ``T_MIN..T_MAX``. A
+  copyback is sent only when both credits are there (two of one die) and takes them in one
+  cycle; no command follows in the next cycle. ``+cb_pairs``: every command two-plane on a
+  die pair (2d, 2d + 1): half copybacks (either direction), a quarter programs of a full page,
+  a quarter reads.
+* Recovery-side model (``sched_rec``): after the read's ``OP_DONE`` (or its end at a channel
+  reset after its data output) a share of the copybacks (``+cb_rt_pct``) is retried one to
+  three times, each attempt a retry request with the whole sector mask and a random table
+  entry; after the last attempt the done request (restore as for a read); then the outcome on
+  ``cb_i`` after a decode latency of 5 to ``DEC_MAX`` (100) cycles: not ``ok`` for an aborted
+  copyback, for a read or re-read that timed out, and for ``+cb_fail`` percent of the others;
+  ``ok`` otherwise. No outcome when the read entry was cut while queued. A copyback completes
+  when its program entry has ended (``OP_DONE``, ``TIMEOUT`` or ``CUT``), its outcome was
+  taken (or its read entry cut) and the restore owed has ended. ``cb_ready_o`` low while
+  ``cb_valid_i`` is high fails.
+* DMA model (``sched_mem``): a fetch with ``reenc`` is answered with ``prog_ready`` after 20 to
+  ``REENC_MAX`` (300) cycles, no host data; in error (``prog_ready_err``, the chain freed in
+  the slot pool with ``prog = 1``) when the tag was aborted before the answer (the DMA's
+  stop state); a fetch with ``discard`` is answered in error after 2 to 20 cycles and frees
+  the chain. A copyback chain is freed only by its program's end (``OP_DONE``, ``TIMEOUT``,
+  ``CUT`` after its issue) or by such an error answer: never at its read's data output, and a
+  chain release (``res_rel_o``) of a program-class chain fails. With ``+cb_pct=100`` a
+  read-class reservation fails (re-reads reserve nothing).
+* Channel model (``sched_chan``): a copyback read placed on a die whose program or erase is
+  suspended fails. A copyback's set features are never made to time out (the recovery model
+  does not model an attempt ended by its own set features' timeout).
+* Scoreboard (``sched_sb``): a copyback is one tag with a read entry (source fields) and a
+  program entry (destination fields); the same-block order check at every issue sees them as
+  a read of the source die and a program of the destination die, and the program entry never
+  waits for its own read entry. Checked: the read and every re-issue of it carry the source
+  fields, no ``retry`` flag, and one chain that is a program-class reservation of its sector
+  count used by no other tag; every re-read selects the whole sector mask on that chain, at
+  the retry level, with no reservation of its own; the outcome is taken once, after the read
+  was issued, with the program entry not fetched or ended (``CB_WAIT``); the fetch comes once,
+  after the outcome, with ``reenc``, ``discard`` exactly when the outcome was not ``ok``, the
+  destination die, block, page and ``t``, the source sector mask and the copyback's chain; the
+  program is issued only after an ``ok`` outcome and the re-encode's ``prog_ready``, on the
+  same chain, with the destination fields; no merged operation contains a copyback entry; a
+  ``CUT`` of the read entry only for a copyback aborted before its grant, a ``CUT`` of the
+  program entry only with its read entry before the grant, after a discard or re-encode error,
+  or after a channel reset that interrupted its issued program. In the copyback tests the
+  program-class grants whose owner is known (a program's fetch, a copyback's read) are
+  checked in command order among all grants of commands of one die (a copyback counts as a
+  program of both its dies, copyback chapter, Reservation). At the end: one outcome per
+  copyback not cut while queued, every credit back, no slot held (``+pool=1``), every event
+  forwarded.
+* Liveness: ``LIVE_BOUND`` (``idn_sched_tb_pkg``) counts per grant ahead of an entry the longer
+  of a program's grant-to-release time (7,750 cycles) and a copyback's: the source die's wait
+  (an erase, 4,500), ``CB_ATT`` = 4 attempts of ``T_ATT`` = 590 cycles each (set features 50,
+  re-read 240, two channel times of 100, the decode latency 100), the re-encode (300), the
+  destination die's wait (an erase, 4,500), the program's array time (3,000) and the channel
+  time (100): 14,760 cycles. ``LIVE_BOUND`` is 256 * 14,760 + 55,200 = 3,833,760 cycles
+  (datacenter) and 32 * 14,760 + 55,200 = 527,520 (boot); the cycle watchdog of every test
+  of the bench is ``LIVE_BOUND + 500,000`` when that is above 3,000,000 (datacenter
+  4,333,760; boot keeps 3,000,000). ``CB_BOUND`` counts from the copyback's grant: its read
+  entry is eligible then (copyback chapter, Reservation), so it waits only for its die, each
+  other entry of the die once (twelve entries, each at most an erase and the channel time,
+  4,600, or a read's four attempts, 2,360), then its own attempts; twice that, for re-runs
+  after channel resets and host reads' suspend windows: 2 * 12 * (4,600 + 2,360) = 167,040
+  cycles in both configurations.
 
 .. list-table::
    :header-rows: 1
@@ -420,54 +475,126 @@ recovery model's attempts and latency, and the watchdog is raised above them.
      - What it checks
    * - | ``sched_cb_dir_boot``: boot, make test
        | ``sched_cb_dir_dc``: datacenter, make test
-     - Directed: copybacks on one die (another block; the same block, another page), to
-       another die of the channel and to a die of another channel; a program of the source
-       page posted before (read first), an erase of the destination block posted before
-       (program after it), a read of the destination block posted after (issued only after
-       the copyback program's ``OP_DONE``); two copybacks crossing each other's blocks in
-       command order; with the quota at one two-plane page a program before, a copyback and
-       a program after are granted in that order; a single-plane copyback next to a
-       single-plane read and a ready single-plane program of the other plane of its page
-       is never merged; a ready copyback read on a die busy with a program (suspend
-       enabled) causes no ``SUSPEND`` and does not run in a host read's suspend window.
+     - Directed (``+cbdir=1``, slot pool on, quota at one two-plane page), then 300 random
+       commands with 20% copybacks: copybacks from die 0 onto die 0 (another block; the same
+       block, another page), to die 1 and to the first die of channel 1, each run to its end
+       (four copyback programs issued); a program of the source page and an erase of the
+       destination block posted before a copyback and a read of its destination block posted
+       after it (the scoreboard's block order at every issue); two copybacks crossing each
+       other's blocks (die 0 block 7 to die 1 block 8, then back); behind an erase of die 0,
+       a program of die 0, a copyback from die 1 to die 0 and a program of die 0, each a full
+       two-plane page, granted in command order; behind an erase, a single-plane copyback of
+       plane 0 next to a read of plane 1 of its source page and a program of plane 1 of its
+       destination page (no merged operation holds a copyback entry); suspend enabled: a
+       copyback read on die 0 while its program runs causes no ``SUSPEND`` until the read is
+       issued, and a copyback read posted with a host read that suspends the program is not
+       placed while the program is suspended (the host read's ``SUSPEND`` is required).
    * - | ``sched_cb_rand_boot``: boot, make test
        | ``sched_cb_rand_dc``: datacenter, make test
-     - Random commands with 20% copybacks (``+cb_pct=20``) on all dies, slot pool on,
-       retries, 10% of outcomes not ``ok``: every scoreboard check above, no slot leak at
-       the end, the liveness assertion.
+     - 1,500 random commands with 20% copybacks (``+cb_pct=20``) on all dies, slot pool on,
+       20% of host reads and 20% of copybacks retried, 10% of the other outcomes not ``ok``
+       (``+cb_fail=10``): every scoreboard check above, a discard and a copyback re-read
+       required, no slot leak, the liveness assertions.
    * - | ``sched_cb_quota_boot``: boot, make test
        | ``sched_cb_quota_dc``: datacenter, make test
-     - Quota at one two-plane page (``+quota=8``, ``+quota=32``): streams of two-plane
-       copybacks in both directions between die pairs, crossing blocks, mixed with programs
-       and reads, so that destination queues fill with program entries in ``CB_WAIT``:
-       every command ends, within the liveness bound, no leak.
+     - Quota at one two-plane page (``+quota=8``, ``+quota=32``), ``+cb_pairs``: 600 (boot) and
+       300 (datacenter) two-plane commands on die pairs, half copybacks in both directions on the same four blocks, a
+       quarter full-page programs, a quarter reads, so that destination queues fill with
+       program entries in ``CB_WAIT``: every command ends within the liveness bound, no leak.
    * - | ``sched_cb_retry_boot``: boot, make test
        | ``sched_cb_retry_dc``: datacenter, make test
-     - Copybacks retried one to three times: each re-read selects the whole mask, runs on
-       the copyback's chain and reserves nothing (the pool sees no reservation), the level
-       is set before each re-read and restored by the done request, ordinary operations
-       never at a retry level; a channel timeout during a re-read re-issues it on the
-       chain.
+     - 800 copybacks only (``+cb_pct=100``), 70% retried one to three times, channel timeouts
+       (``+tmo_pm=40``): each re-read selects the whole mask on the copyback's chain at the
+       attempt's table entry, the pool model fails any read-class reservation, the level is
+       set before each re-read and restored by the done request, other operations never run
+       at a retry level; a re-read issued again after a channel reset (on its chain) is
+       required.
    * - | ``sched_cb_abort_boot``: boot, make test
        | ``sched_cb_abort_dc``: datacenter, make test
-     - Aborts at each phase: queued before the grant (both entries cut at the copyback's
-       turn, two ``CUT`` events, both credits back, no slot), reserved, read issued, in
-       ``CB_WAIT``, in ``FETCH`` during the DMA model's re-encode (``prog_ready_err``:
-       ``CUT``, no program), ``READY`` and issued (the program runs); the abort in the
-       cycle of the copyback's reservation take.
+     - Directed (``+cbdir=2``): one copyback of die 0 to die 1 aborted in each phase: queued
+       behind a read without slots (both entries cut, no read issued, no outcome), granted
+       with its read waiting behind an erase, read issued (both: the read runs on, outcome
+       not ``ok``, discard, no program), outcome decided and held (``CB_WAIT``) and fetch
+       accepted during the re-encode (both: ``ok``, the re-encode answered in error, ``CUT``,
+       no program), data ready with die 1 busy and program issued (both: the program runs),
+       and in the cycle the reservation port takes its request (runs on as after the grant);
+       then 600 random commands with 30% copybacks and aborts (``+abort_pm=20``).
    * - | ``sched_cb_reset_boot``: boot, make test
        | ``sched_cb_reset_dc``: datacenter, make test
-     - Channel timeouts on the source channel while the copyback read is issued (re-issued
-       on its chain), after its ``DATA_DONE`` (complete), during its retry sequence; the
-       read's own timeout (no chain release; the discard frees the chain); on the
-       destination channel while the program entry waits in ``CB_WAIT`` (nothing), is
-       being built (offered again) and is issued (``CUT`` at ``RESET_DONE``); source and
-       destination on one channel.
+     - 1,000 random commands with 40% copybacks, channel timeouts (``+tmo_pm=30``), 20% of
+       copybacks retried, read data outputs ended just after another operation's timeout
+       (``+land_tmo=300``): required at least once each: a copyback read issued again on its
+       chain after a channel reset, a copyback read's own timeout (no chain release; the
+       discard frees the chain), a copyback program cut by a reset of its channel after its
+       issue, a copyback read ended by a reset after its data output. Source and destination
+       fall on one channel for two thirds of the copybacks. Resets while a program entry waits
+       in ``CB_WAIT`` or is being built happen in the random stream and are checked, but are
+       not counted or required.
    * - | ``sched_cb_dl_boot``: boot, make test
        | ``sched_cb_dl_dc``: datacenter, make test
-     - Directed deadlock scenarios, quota at one two-plane page, suspend off: (1) the queues
-       of dies 0 and 1 filled with copybacks from 0 to 1 and from 1 to 0 on crossing
-       blocks, behind an erase on each die; (2) a copyback whose destination block has a
-       read posted before it that waits for its reservation while programs behind an erase
-       hold the quota; (3) a host read's retry sequence holding die 1 while copyback
-       programs for die 1 hold their slots. Each must complete within 60,000 cycles.
+     - Directed deadlock scenarios (``+cbdir=3``), quota at one two-plane page, suspend off:
+       (1) the queues of dies 0 and 1 filled (seven copybacks, a full queue with the erase)
+       with two-plane copybacks from 0 to 1 and from 1 to 0 on crossing blocks, behind an
+       erase on each die; (2) a copyback whose destination block has a read posted before it
+       that waits for its reservation while a program behind an erase holds the quota; (3) a
+       host read of die 1 retried three times, with two copybacks to die 1 posted once its
+       retry sequence started. Each must complete within 60,000 cycles.
+
+Results
+~~~~~~~
+
+Run with ``bash dv/scripts/run_tests.sh`` on the 57 ``sched_*`` lines of ``dv/tests.txt`` (the
+43 earlier scheduler tests and the 14 above; Verilator, assertions on, random initial state),
+against the scheduler of commit f09ff55: all 57 pass. On earlier forms of the copyback
+scheduler these tests found, each fixed in the scheduler and its chapter since:
+
+* commit 0a7cb00: a copyback read granted while it depended on an older copyback's program
+  entry of its block was offered as a candidate (the scheduler's ``a_cand_ready``;
+  ``sched_cb_retry_boot``: tag 3's read on die 0 at cycle 14,461, behind tag 7's program entry
+  in ``CB_WAIT``); the read entry is now reserved only once eligible;
+* commits 6f85acc and 9afecad: a copyback granted while a retry sequence held its source die,
+  whose read then either never ran while the sequence waited for the die to be quiet
+  (``a_cb_live`` past ``CB_BOUND``; ``sched_cb_rand_boot``: tag 11 granted at cycle 11,041 in
+  read tag 7's sequence on die 3) or ran at the other tag's retry level (the scoreboard;
+  ``sched_cb_retry_boot``: tag 10's read at cycle 150,695 at copyback tag 3's level on die 2),
+  in ``sched_cb_rand``, ``sched_cb_retry`` and ``sched_cb_reset`` of both configurations; a
+  copyback read now does not run while a retry sequence holds its die;
+* commit b4e7f21: in ``sched_cb_retry_dc`` a copyback read issued with cache on die 9 at cycle
+  59,995, whose follower (a copyback read) was then held back by a retry sequence: the channel
+  model's cache check failed 20,000 cycles later; an owed cache follower is now sent even
+  when it is a copyback read.
+
+Measured on commit b4e7f21 (cycles of the bench clock; each test's own printout):
+
+==========================  =================================================================
+Test                        Result
+==========================  =================================================================
+``sched_cb_dl_dc``          scenarios (1) 22,529, (2) 8,053, (3) 4,438 cycles (limit 60,000)
+``sched_cb_dl_boot``        scenarios (1) 21,561, (2) 7,225, (3) 4,717 cycles
+``sched_cb_quota_dc``       108 copybacks, all programmed, 840,722 cycles; longest wait to a
+                            first issue 594,958 cycles (a program; the bound is 3,833,760);
+                            357 CPU-seconds, the longest scheduler test
+``sched_cb_quota_boot``     276 copybacks, 1,098,096 cycles; longest wait 56,164 cycles
+``sched_cb_rand_dc``        191 copybacks, 15 discards, 68 re-reads, 113,235 cycles
+``sched_cb_rand_boot``      247 copybacks, 23 discards, 106 re-reads, 844,462 cycles
+``sched_cb_reset_dc``       350 copybacks: 16 reads and 2 re-reads issued again after a reset,
+                            74 read timeouts, 40 programs cut by a reset, 93 reads ended by a
+                            reset after their data output
+``sched_cb_reset_boot``     310 copybacks: 3 and 1 issued again, 56 read timeouts, 5 programs
+                            cut, 37 reads ended by a reset
+``sched_cb_retry_boot``     800 copybacks, 1,069 re-reads (4 issued again after a reset), no
+                            read-class reservation, 1,251,479 cycles
+``sched_cb_abort_dc``       all eight directed phases; random part: 136 copybacks, 46 cut
+                            before the grant, 4 discards, 1 program of an aborted copyback run
+``sched_cb_abort_boot``     all eight directed phases; 151 copybacks, 119 cut before the
+                            grant, 12 discards, 5 programs of aborted copybacks run
+``sched_cb_dir_dc``         every directed part; 56 copybacks, 208,575 cycles
+``sched_cb_dir_boot``       every directed part; 60 copybacks, 234,589 cycles
+==========================  =================================================================
+
+Not done: the abort "in the cycle of the reservation take" is placed in the cycle the
+reservation port takes the copyback's request (the scheduler's internal take is not visible
+at its ports; an abort then or later must leave the copyback running); channel resets while
+a program entry waits in ``CB_WAIT`` or is being built, and during a copyback's retry
+sequence, occur in the random tests but are not counted or required; a copyback's set
+features are never made to time out; no test posts a copyback onto its own source page.
