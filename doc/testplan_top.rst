@@ -625,19 +625,28 @@ figure; they run in their target and are reported without failing it.
 Copyback
 --------
 
-Planned top-level tests of copyback (copyback chapter), written from that chapter; none
-exists in this version. The environment gains: the firmware model packs opcode 12 with
-``idn_cb_dst_t`` from the descriptor table; the reference model moves the selected sectors'
-data from the source page to the destination page when it predicts an ``OK`` copyback,
-predicts every completion field (status, failed and erased masks, corrected bits of the
-source read's last attempt, retries, the failing planes) and, after the copyback's program,
-checks the destination page on the die as after any program (data equal to the source's,
-the destination's address tag and CRC, the BCH parity of the destination ``t`` from the
-reference encoder, descrambled with the destination's seed); the scoreboard fails any AXI
-data transfer of a copyback (only its descriptor fetch and its completion write move on
-AXI) and, through the unit probe, a copyback program operation issued after a failed read.
-Tests run in both configurations; where a test changes ``t`` the values are 40 and 72 in the
-datacenter configuration and 4 and 8 in boot (its ``T_MAX`` is 8).
+Top-level tests of copyback (copyback chapter), written from that chapter
+(``dv/top/tests/idn_test_cb*.svh``). The environment: the firmware model packs opcode 12
+with ``idn_cb_dst_t`` in bytes 16..23 and no scatter list (``idn_cmd``); the reference
+model checks the opcode's invalid rules, predicts every completion field (status, failed
+and erased masks, retries, corrected-bit total and maximum of the source read's last
+attempt, the failing planes of ``PROG_FAIL``) with whole-selection attempts (an attempt
+succeeds when every selected sector is clean or corrected at its level; an erased source
+sector fails at once, without retry), and after an ``OK`` prediction moves the selected
+sectors' corrected data from the source page to the destination page at the destination
+``t``. After every ``OK`` copyback the scoreboard checks the destination page on the die as
+after any program (data equal to the source's, the destination's address tag and CRC, the
+BCH parity of the destination ``t`` from the reference encoder, descrambled with the
+destination's seed); after a copyback that ended without its program (a failed read, an
+abort or a timeout before the program) the destination planes must still be erased on the
+die. A copyback has no scatter list, so no host line is mapped to it and the scoreboard
+fails any AXI data read or write it causes (only its descriptor fetch and its completion
+write may move). The unit probe also records the codec's encode jobs (tag, sector, ``t``,
+address tag): the tests check one encode job per selected sector with the destination
+``t`` and address tag. Where a test changes ``t`` the values are 40 and 72 in the
+datacenter configuration and 4 and 8 in boot (its ``T_MAX`` is 8). Against this version's
+RTL (opcode 12 completes ``INVALID``) every test below fails and is listed in
+``dv/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -673,9 +682,10 @@ datacenter configuration and 4 and 8 in boot (its ``T_MAX`` is 8).
        | ``top_cb_uncorr_dc``: datacenter, make test-long
      - A t+1 sector in the source: without retry ``UNCORR`` with that sector in ``result``,
        no program command to the destination die (command log), the destination page erased,
-       every slot free after (free-count probe); with retry clearing at entry ``first + 1``:
-       ``OK``, ``retries`` 1, every selected sector read again in the re-read (command log),
-       the default level restored before the completion (feature log); retries exhausted:
+       every slot free after (free-count probe); with retry clearing at entry ``first + 1``
+       (three attempts from ``first``): ``OK``, ``retries`` 2, every selected sector decoded
+       once per attempt (unit probe), the default level restored before the completion
+       (feature log); retries exhausted:
        ``UNCORR``; an erased source sector (a page programmed on plane 0 only, copied on
        both planes, retry enabled): ``UNCORR`` with the plane-1 sectors in ``result`` and
        ``erased_mask``, no retry, no program.
@@ -696,27 +706,34 @@ datacenter configuration and 4 and 8 in boot (its ``T_MAX`` is 8).
    * - | ``top_cb_reset_boot``: boot, make test
        | ``top_cb_reset_dc``: datacenter, make test-long
      - Channel reset during the read (another die of the source channel times out while the
-       copyback read is busy: the read is issued again, ``OK``); during the program (another
-       die of the destination channel times out during the copyback program's data input,
-       and while it waits in the sequencer behind a cache program: ``RESET_ABORT``); the
-       source read's own timeout (``TIMEOUT``, no program); the destination program's own
-       timeout (``TIMEOUT``); source and destination on one channel. Every slot free after,
-       ``CH_RESET`` and the error log per timeout, the dies usable after.
+       copyback read is in the array: the read is issued again, at least two read operations
+       of the tag, ``OK``); during the program (another die of the destination channel times
+       out during the copyback program's data input, placed by a calibration round:
+       ``RESET_ABORT`` when the program was taken before the ``TIMEOUT`` event without an
+       ``OP_DONE`` before it, else ``OK``; one round must cut it); the source read's own
+       timeout with source and destination on one channel (``TIMEOUT``, no program); the
+       destination program's own timeout (``TIMEOUT``). Every slot free after, ``CH_RESET``
+       per timeout, a copyback on each die involved afterwards. Not built: the program
+       waiting in the sequencer behind a cache program, the error log contents.
    * - | ``top_cb_order_boot``: boot, make test
        | ``top_cb_order_dc``: datacenter, make test-long
      - A read of the destination block (the copied page and another page) posted right after
        the copyback returns the new data; a program of the source page posted before the
        copyback is what it copies; an erase of the destination block posted before it runs
-       first; two copybacks crossing each other's blocks complete in command order with the
-       data each had to copy.
+       first; two copybacks crossing each other's blocks run in command order (the second's
+       read operation after the first's program operation, unit probe) with the data each
+       had to copy.
    * - | ``top_random_cb_s1_boot``: boot, make test
        | ``top_random_cb_f1_boot``: boot, make test
        | ``top_random_cb_s1_dc``: datacenter, make test
        | ``top_random_cb_f1_dc``: datacenter, make test-long
-     - The random test with copybacks mixed in (``+cb_pct=15``) on all dies and rings with
-       back-pressure; ``f1``: with status failures, die timeouts, retries and aborts. The
-       reference model tracks page contents through the copybacks; every completion and
-       every host byte checked, no slot leak.
+     - Random traffic with copybacks mixed in (``+test=cb_random +cb_pct=15``): programs,
+       reads with bit errors, copybacks to any die at a random destination ``t`` and erases
+       on all dies, four blocks per die (block ``k`` on ring ``k``), with back-pressure;
+       ``f1``: with destination and program status failures, t+1 sectors read or copied with
+       and without retry, and aborts. The reference model tracks page contents through the
+       copybacks; every completion, host byte and programmed or copied page checked, no slot
+       leak. Not built: die timeouts in the copyback random test.
    * - | ``top_cb_rate_boot``: boot, make test
        | ``top_cb_rate_dc``: datacenter, make test-long
      - Copyback rate (printed, not checked: the requirements give no copyback figure): a
@@ -727,4 +744,5 @@ datacenter configuration and 4 and 8 in boot (its ``T_MAX`` is 8).
        window starts when every source die has had its first copyback completed and ends
        at the last completion; printed: copybacks in the window, window cycles, copybacks per
        100,000 cycles, bytes of sector data per cycle and the bus bound of the copyback
-       chapter (14.87 datacenter, 3.84 boot). Data checked as in ``top_cb_basic``.
+       chapter (14.87 datacenter, 3.84 boot). Data checked as in ``top_cb_basic``; the last
+       destination page of each die is read back.

@@ -26,6 +26,15 @@ class idn_cmd;
   logic [7:0] feat_addr = 8'h00;
   seg_t seg[$];
   bit bad_rsvd;  // test: set a reserved bit (invalid descriptor)
+  // Copyback destination (idn_cb_dst_t, descriptor bytes 16..23); plane and sector masks
+  // are the source's. cb_rsvd sets the reserved byte 17 (invalid descriptor).
+  int unsigned dst_die;
+  int unsigned dst_block;
+  int unsigned dst_page;
+  int unsigned dst_t;
+  bit cb_rsvd;
+  idn_cmd cb_prog;  // reference model: the copyback's destination program (flash check)
+  bit cb_no_prog;  // reference model: the copyback ends without a program (page erased)
   // Placement
   int unsigned ring;
   int unsigned ring_idx;
@@ -83,6 +92,10 @@ class idn_cmd;
 
   function bit is_pg();
     return opc == IDN_OPC_PROGRAM || opc == IDN_OPC_RAW_PROGRAM;
+  endfunction
+
+  function bit is_cb();
+    return opc == IDN_OPC_COPYBACK;
   endfunction
 
   function bit is_raw();
@@ -153,14 +166,40 @@ class idn_cmd;
     d[14] = retry_first;
     d[15] = feat_addr;
     foreach (seg[j]) begin
-      if (j >= IDN_SEGS) break;
+      if (j >= IDN_SEGS || is_cb()) break;
       s = {41'(seg[j].addr >> 6), 7'(seg[j].len)};
       for (int b = 0; b < 6; b++) d[16+6*j+b] = s[8*b+:8];
+    end
+    if (is_cb()) begin
+      d[16] = 8'(dst_die);
+      d[17] = cb_rsvd ? 8'h01 : 8'h00;
+      d[18] = 8'(dst_block);
+      d[19] = 8'(dst_block >> 8);
+      d[20] = 8'(dst_page);
+      d[21] = 8'(dst_page >> 8);
+      d[22] = 8'(dst_t);
+      d[23] = 8'h00;
     end
     if (bad_rsvd) d[0][7] = 1'b1;  // flags bit 3: reserved
   endfunction
 
   function string str();
+    if (is_cb())
+      return $sformatf(
+          "cmd#%0d COPYBACK tag %0d ring %0d die %0d pl %0b blk %0d pg %0d sm %08h t %0d %s",
+          id,
+          tag,
+          ring,
+          die,
+          plane_mask[1:0],
+          block,
+          page,
+          sect_mask,
+          t,
+          $sformatf(
+              "-> die %0d blk %0d pg %0d t %0d", dst_die, dst_block, dst_page, dst_t
+          )
+      );
     return $sformatf(
         "cmd#%0d %s tag %0d ring %0d die %0d pl %0b blk %0d pg %0d sm %08h t %0d x %02h",
         id,

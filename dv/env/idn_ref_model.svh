@@ -346,18 +346,18 @@ class idn_ref_model;
     int unsigned need, have;
     bit ro = c.opc == IDN_OPC_XOR_READOUT;
     if (c.bad_rsvd) return 1;
-    if (!(c.opc inside {[IDN_OPC_READ : IDN_OPC_XOR_READOUT]})) return 1;
+    if (!(c.opc inside {[IDN_OPC_READ : IDN_OPC_COPYBACK]})) return 1;
     // An XOR read-out ignores die, block, page, t and the retry bytes.
     if (!ro && c.die >= NUM_DIES) return 1;
     if (c.flags[3:1] != 0) return 1;
     if (xor_invalid(c)) return 1;
     data_op = c.opc inside {IDN_OPC_READ, IDN_OPC_PROGRAM, IDN_OPC_ERASE, IDN_OPC_RAW_READ,
-                            IDN_OPC_RAW_PROGRAM, IDN_OPC_XOR_READOUT};
-    ecc_op = c.opc inside {IDN_OPC_READ, IDN_OPC_PROGRAM};
+                            IDN_OPC_RAW_PROGRAM, IDN_OPC_XOR_READOUT, IDN_OPC_COPYBACK};
+    ecc_op = c.opc inside {IDN_OPC_READ, IDN_OPC_PROGRAM, IDN_OPC_COPYBACK};
     if (data_op && (c.plane_mask[1:0] == 0 || c.plane_mask[7:2] != 0)) return 1;
     if (data_op && CFG.PLANES < 2 && c.plane_mask[1]) return 1;
     if (ecc_op && (c.t < CFG.T_MIN || c.t > CFG.T_MAX)) return 1;
-    if (c.is_rd() || c.is_pg()) begin
+    if (c.is_rd() || c.is_pg() || c.is_cb()) begin
       pl_sect = '0;
       for (int p = 0; p < 2; p++)
       if (c.plane_mask[p]) pl_sect |= ((32'(1) << SPP) - 1) << (IDN_SPP_MAX * p);
@@ -368,6 +368,12 @@ class idn_ref_model;
       if (have < need) return 1;
     end
     if (!ro && c.page >= (1 << regs.get(idn_reg_model::ADDR_FMT) [3:0])) return 1;
+    // Copyback destination (idn_cb_dst_t): die, t, page bits, reserved bytes 17 and 23.
+    if (c.is_cb()) begin
+      if (c.dst_die >= NUM_DIES || c.cb_rsvd) return 1;
+      if (c.dst_t < CFG.T_MIN || c.dst_t > CFG.T_MAX) return 1;
+      if (c.dst_page >= (1 << regs.get(idn_reg_model::ADDR_FMT) [3:0])) return 1;
+    end
     return 0;
   endfunction
 
@@ -412,6 +418,7 @@ class idn_ref_model;
       IDN_OPC_READ, IDN_OPC_RAW_READ: predict_read(c);
       IDN_OPC_PROGRAM, IDN_OPC_RAW_PROGRAM: predict_prog(c);
       IDN_OPC_XOR_READOUT: predict_readout(c);
+      IDN_OPC_COPYBACK: predict_cb(c);
       IDN_OPC_ERASE: predict_erase(c);
       IDN_OPC_READ_ID: c.exp_result = die[c.die].id_word(c.feat_addr);
       IDN_OPC_READ_STATUS: begin
@@ -614,6 +621,159 @@ class idn_ref_model;
     c.exp_retries = used;
     if (used != 0) c.chk_cbits = 0;  // corrected bits over several attempts: not defined
     if (c.exp_tot > 16'hFFFF) c.exp_tot = 16'hFFFF;
+  endfunction
+
+  // Copyback (copyback chapter): the source read as a read without host data, except that
+  // every attempt reads the whole selection (a retry re-reads every selected sector) and the
+  // outcome is that of one attempt: OK when every selected sector of an attempt is clean or
+  // corrected; an erased source sector fails at once without retry; otherwise the next retry
+  // level while attempts are left, else UNCORR with the failed sectors of the last attempt.
+  // result, erased_mask, retries and the corrected-bit total and maximum describe the last
+  // attempt. After an OK read the destination program: PROG_FAIL with the failing planes
+  // (the destination page is then unknown) or OK, and the destination page then holds the
+  // source's corrected sector data at the destination's t. c.cb_prog is the destination
+  // program as a program command, for the flash check after the completion.
+  function void predict_cb(idn_cmd c);
+    idn_ctl_t ctl = regs.ctl();
+    int unsigned attempts = c.retry_ctl[7] ? c.retry_ctl[3:0] : 0;
+    logic [31:0] failed, erased;
+    int unsigned tot, mx, a;
+    bit unknown = 0, miscorr = 0, done = 0;
+    byte unsigned data[32][];
+    logic [1:0] failp = '0;
+    c.chk_data = 0;
+    for (a = 0; !done; a++) begin
+      logic [31:0] lv = (a == 0) ? ctl.retry_default : ctl.retry_tab[(c.retry_first[3:0]+a-1)%16];
+      failed = '0;
+      erased = '0;
+      tot = 0;
+      mx = 0;
+      miscorr = 0;
+      for (int b = 0; b < 32; b++) begin
+        int unsigned p = b / IDN_SPP_MAX;
+        int unsigned i = b % IDN_SPP_MAX;
+        idn_ref_page r;
+        int unsigned n;
+        byte unsigned dd[];
+        if (!c.sect_mask[b]) continue;
+        r = pg(c.die, p, c.block, c.page);
+        n = r.nerr(i, lv);
+        if (a == 0) c.inj_err[b] = n;
+        case (r.st[i])
+          idn_ref_page::PG_ERASED: begin
+            if (n > ctl.erased_thresh)
+              err($sformatf("%s: test injected more errors than the erased threshold", c.str()));
+            erased[b] = 1;
+            failed[b] = 1;
+          end
+          idn_ref_page::PG_PROG: begin
+            if (r.t != c.t)
+              err($sformatf("%s: page written at t %0d copied at t %0d", c.str(), r.t, c.t));
+            if (sector_outcome(c, b, p, i, lv, n, a == 0, dd)) begin
+              data[b] = dd;
+              tot += n;
+              if (n > mx) mx = n;
+              if (n > c.t) miscorr = 1;
+            end else begin
+              failed[b] = 1;
+              if (a == 0) c.never_good[b] = 1;
+            end
+          end
+          default: unknown = 1;
+        endcase
+      end
+      if (failed == 0 || erased != 0 || a >= attempts || unknown) done = 1;
+    end
+    a--;  // the last attempt's index: the retries used
+    c.exp_retries = a;
+    c.exp_tot = (tot > 16'hFFFF) ? 16'hFFFF : tot;
+    c.exp_max = mx;
+    if (miscorr) c.chk_cbits = 0;  // delivered after a miscorrection: the decoder's count
+    if (unknown) begin
+      // A source sector of unknown content: the outcome is not defined; the destination
+      // becomes unknown too.
+      c.any_status  = 1;
+      c.alt_status  = '{IDN_ST_OK, IDN_ST_UNCORR, IDN_ST_PROG_FAIL};
+      c.chk_result  = 0;
+      c.chk_cbits   = 0;
+      c.chk_retries = 0;
+      set_cb_dst(c, idn_ref_page::PG_UNKNOWN, data);
+      return;
+    end
+    if (failed != 0) begin
+      c.exp_status = IDN_ST_UNCORR;
+      c.exp_result = failed;
+      c.exp_erased = erased;
+      c.cb_no_prog = 1;
+      return;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (!c.plane_mask[p]) continue;
+      if (pend_prog_fail[c.dst_die][p] != 0) begin
+        pend_prog_fail[c.dst_die][p]--;
+        failp[p] = 1;
+      end
+    end
+    if (failp != 0) begin
+      c.exp_status = IDN_ST_PROG_FAIL;
+      c.exp_result = 32'(failp);
+    end
+    set_cb_dst(c, idn_ref_page::PG_PROG, data, failp);
+  endfunction
+
+  // Destination pages of a copyback whose read succeeded: the source data at the
+  // destination t (planes in failp unknown), and the program command the flash check uses.
+  function void set_cb_dst(idn_cmd c, idn_ref_page::state_e st, const ref byte unsigned data[32][],
+                           input logic [1:0] failp = '0);
+    idn_cmd q = new();
+    int unsigned k = 0;
+    q.opc = IDN_OPC_PROGRAM;
+    q.die = c.dst_die;
+    q.plane_mask = c.plane_mask;
+    q.block = c.dst_block;
+    q.page = c.dst_page;
+    q.sect_mask = c.sect_mask;
+    q.t = c.dst_t;
+    q.tag = c.tag;
+    q.wdata = new[c.nsect() * S];
+    for (int b = 0; b < 32; b++) begin
+      int unsigned p = b / IDN_SPP_MAX;
+      int unsigned i = b % IDN_SPP_MAX;
+      idn_ref_page r;
+      if (!c.sect_mask[b]) continue;
+      r = pg(c.dst_die, p, c.dst_block, c.dst_page);
+      if (r.st[i] != idn_ref_page::PG_ERASED)
+        err($sformatf("%s: copyback onto a non-erased sector %0d", c.str(), b));
+      if (st == idn_ref_page::PG_PROG && !failp[p]) begin
+        r.st[i] = idn_ref_page::PG_PROG;
+        r.t = c.dst_t;
+        r.d[i] = new[S];
+        foreach (r.d[i][j]) r.d[i][j] = data[b][j];
+        foreach (r.d[i][j]) q.wdata[k*S+j] = data[b][j];
+      end else begin
+        r.st[i] = idn_ref_page::PG_UNKNOWN;
+      end
+      k++;
+    end
+    c.cb_prog = q;
+  endfunction
+
+  // A copyback that ends without its program (a failed read, an abort or a timeout before
+  // the program): the destination stays erased.
+  function void cb_cancel(idn_cmd c, idn_status_e st);
+    c.exp_status  = st;
+    c.exp_result  = '0;
+    c.exp_erased  = '0;
+    c.chk_cbits   = 0;
+    c.chk_retries = 0;
+    c.cb_no_prog  = 1;
+    for (int b = 0; b < 32; b++) begin
+      idn_ref_page r;
+      if (!c.sect_mask[b]) continue;
+      r = pg(c.dst_die, b / IDN_SPP_MAX, c.dst_block, c.dst_page);
+      r.st[b%IDN_SPP_MAX] = idn_ref_page::PG_ERASED;
+      r.d[b%IDN_SPP_MAX].delete();
+    end
   endfunction
 
   // XOR read-out: the selected context sectors in the buffer; a poisoned context completes

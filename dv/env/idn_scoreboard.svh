@@ -36,6 +36,8 @@ class idn_scoreboard extends idn_mem_listener;
   int unsigned n_miscorr_caught;  // of them: miscorrections caught by the CRC or the tag
   int unsigned expect_err_irq;  // error interrupts the test provokes on purpose
   bit allow_stray = 0;  // reset under traffic: writes of discarded commands may land
+  int unsigned n_cb;  // copyback completions checked
+  int unsigned n_cb_flash;  // of them: destination pages checked on the die
 
   function new(idn_ref_model refm, idn_cov cov);
     this.refm = refm;
@@ -227,9 +229,10 @@ class idn_scoreboard extends idn_mem_listener;
         err($sformatf("%s: retries %0d, %0d expected", c.str(), e[3], c.exp_retries));
       if (c.chk_result && result != c.exp_result)
         err($sformatf("%s: result %08h, %08h expected", c.str(), result, c.exp_result));
-      if (c.chk_result && c.is_rd() && !c.is_raw() && erased != c.exp_erased)
+      if (c.chk_result && (c.is_rd() || c.is_cb()) && !c.is_raw() && erased != c.exp_erased)
         err($sformatf("%s: erased mask %08h, %08h expected", c.str(), erased, c.exp_erased));
-      if (c.chk_cbits && c.opc == IDN_OPC_READ && (tot != c.exp_tot || mx != c.exp_max))
+      if (c.chk_cbits && (c.opc == IDN_OPC_READ || c.is_cb()) &&
+          (tot != c.exp_tot || mx != c.exp_max))
         err($sformatf(
             "%s: corrected bits %0d (max %0d), %0d (max %0d) expected",
             c.str(),
@@ -240,9 +243,10 @@ class idn_scoreboard extends idn_mem_listener;
             ));
     end
     if (c.is_rd() && c.chk_data) check_buf(c);
-    if (c.opc == IDN_OPC_READ && !c.any_status) check_sres(c);
+    if ((c.opc == IDN_OPC_READ || c.is_cb()) && !c.any_status) check_sres(c);
     if (c.is_pg() && st == IDN_ST_OK && c.exp_status == IDN_ST_OK) refm.check_flash(c);
     if (c.is_pg() && st == IDN_ST_XOR_POISONED) check_no_program(c);
+    if (c.is_cb()) check_cb(c, st);
     drop_cmd(c);
   endfunction
 
@@ -292,6 +296,30 @@ class idn_scoreboard extends idn_mem_listener;
       if (nres == 0 && (c.exp_status == IDN_ST_OK || c.exp_status == IDN_ST_UNCORR))
         err($sformatf(
             "%s: no codec result seen for sector %0d with %0d errors", c.str(), b, c.inj_err[b]));
+    end
+  endfunction
+
+  // Copyback: after an OK completion the destination page on the die as after any program
+  // (data equal to the source's corrected data, address tag, CRC and the parity of the
+  // destination t, descrambled with the destination's seed); after one that ended without
+  // its program the destination's planes are still erased. No AXI data transfer: its
+  // descriptor carries no scatter list, so add_cmd() maps no buffer line to it and any data
+  // read or write it caused is an access outside rings and buffers.
+  function void check_cb(idn_cmd c, idn_status_e st);
+    n_cb++;
+    if (st == IDN_ST_OK && c.exp_status == IDN_ST_OK && c.cb_prog != null) begin
+      refm.check_flash(c.cb_prog);
+      n_cb_flash++;
+    end
+    if (c.cb_no_prog && st == c.exp_status) begin
+      for (int p = 0; p < 2; p++)
+      if (c.plane_mask[p] && !refm.die[c.dst_die].page_erased(c.dst_block, p, c.dst_page))
+        err($sformatf(
+            "%s: %s without a program, but plane %0d of the destination is programmed",
+            c.str(),
+            st.name(),
+            p
+            ));
     end
   endfunction
 

@@ -9,7 +9,7 @@
 // Decode jobs carry their t and slot; the solvers and Chien engines of the codec's back half
 // report each sector they take and release (engine kind and index, tag, sector, slot, t), so
 // a test sees which t are in flight in them at once and that a sector's result comes from
-// the job of its slot.
+// the job of its slot. Encode jobs carry tag, sector, t and address tag (copyback re-encode).
 class idn_unit_probe;
   typedef struct {
     int unsigned tag;
@@ -202,6 +202,37 @@ class idn_unit_probe;
       lane_cyc[l]   = 0;
       lane_run[l]   = 0;
     end
+  endfunction
+
+  // Encode jobs accepted by the codec (program fetches and copyback re-encodes): tag, dense
+  // sector, t, the address tag written into the metadata, slot and core cycle.
+  typedef struct {
+    int unsigned tag;
+    int unsigned sect;
+    int unsigned t;
+    logic [31:0] atag;
+    int unsigned slot;
+    longint      cyc;
+  } ejob_t;
+  static ejob_t ejob[$];
+
+  static function void put_ejob(int unsigned tag, int unsigned sect, int unsigned t,
+                                logic [31:0] atag, int unsigned slot, longint cyc);
+    ejob_t e;
+    e.tag  = tag;
+    e.sect = sect;
+    e.t    = t;
+    e.atag = atag;
+    e.slot = slot;
+    e.cyc  = cyc;
+    ejob.push_back(e);
+    if (ejob.size() > max_keep) void'(ejob.pop_front());
+  endfunction
+
+  // Encode jobs of a tag from a core cycle on.
+  static function void ejobs(int unsigned tag, longint from, ref ejob_t q[$]);
+    q.delete();
+    foreach (ejob[i]) if (ejob[i].tag == tag && ejob[i].cyc >= from) q.push_back(ejob[i]);
   endfunction
 
   // Sector results of a tag between two core cycles.

@@ -56,6 +56,11 @@ package idn_top_test_pkg;
   `include "idn_test_xor_stripe_all.svh"
   `include "idn_test_xor_tput_prog.svh"
   `include "idn_test_xor_tput_read.svh"
+  `include "idn_test_cb_base.svh"
+  `include "idn_test_cb.svh"
+  `include "idn_test_cb_fault.svh"
+  `include "idn_test_cb_rate.svh"
+  `include "idn_test_cb_random.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -261,6 +266,22 @@ package idn_top_test_pkg;
       end
       "xor_tput_read": begin
         idn_test_xor_tput_read x = new(env);
+        return x;
+      end
+      "cb": begin
+        idn_test_cb x = new(env);
+        return x;
+      end
+      "cb_fault": begin
+        idn_test_cb_fault x = new(env);
+        return x;
+      end
+      "cb_rate": begin
+        idn_test_cb_rate x = new(env);
+        return x;
+      end
+      "cb_random": begin
+        idn_test_cb_random x = new(env);
         return x;
       end
       default: return null;

@@ -120,8 +120,8 @@ module tb_idn_top;
       idn_codec_probe::res(int'(dut.sec_res.slot), env_if.ccyc);
   end
 
-  // Commands accepted by the scheduler, decode jobs, sector results, operations offered to
-  // and taken by the channels and the channel events, for the checks of the tests
+  // Commands accepted by the scheduler, decode and encode jobs, sector results, operations
+  // offered to and taken by the channels and the channel events, for the checks of the tests
   // (idn_unit_probe). An operation is offered in the first cycle of its valid (what 3).
   logic [TB_CFG.NUM_CH-1:0] op_held;
   always @(posedge clk_core) begin
@@ -138,6 +138,9 @@ module tb_idn_top;
       if (dut.sec_res_valid && dut.sec_res_ready)
         idn_unit_probe::put_sres(int'(dut.sec_res.tag), int'(dut.sec_res.sect), dut.sec_res.res,
                                  int'(dut.sec_res.cbits), env_if.ccyc);
+      if (dut.enc_job_valid && dut.enc_job_ready)
+        idn_unit_probe::put_ejob(int'(dut.enc_job.tag), int'(dut.enc_job.sect), int'(dut.enc_job.t),
+                                 32'(dut.enc_job.atag), int'(dut.enc_job.slot), env_if.ccyc);
       if (dut.cmd_valid)
         idn_unit_probe::put_chev(0, 2, int'(dut.cmd.kind), int'(dut.cmd.die), int'(dut.cmd.tag), 0,
                                  env_if.ccyc);
