@@ -285,9 +285,12 @@ class idn_test_cb_fault extends idn_test_cb_base;
                       off,
                       t_in0,
                       t_in1,
-                      t_tk - t0,
+                      (t_tk < 0) ? -1 : t_tk - t0,
                       $sformatf(
-                          "TIMEOUT %0d, OP_DONE %0d: %s", t_ev - t0, t_od - t0, st.name()
+                          "TIMEOUT %0d, OP_DONE %0d (-1: none): %s",
+                          (t_ev < 0) ? -1 : t_ev - t0,
+                          (t_od < 0) ? -1 : t_od - t0,
+                          st.name()
                       )
                       ));
     if (off >= 0) begin

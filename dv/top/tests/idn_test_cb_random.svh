@@ -10,9 +10,10 @@
 // through the copybacks and predicts every completion; the scoreboard checks every
 // completion, host byte and programmed or copied page on the die. Faults (per mille):
 // +sfail_pm a destination or program status failure on random planes, injected only on a
-// die with no program or copyback outstanding and withdrawn at once when the prediction did
-// not consume it (a copyback whose read fails); +unc_pm a t+1 sector that the read at retry
-// entry 3 clears, read or copied with retry (three attempts from entry 2) or without;
+// die with no program or copyback outstanding (at least one per run: want_sfail) and
+// withdrawn at once when the prediction did not consume it (a copyback whose read fails);
+// +unc_pm a t+1 sector that the read at retry entry 3 clears, read or copied with retry
+// (three attempts from entry 2) or without;
 // +abort_pm an abort after a random delay of a command without an injected failure: the
 // predicted status or ABORTED, the pages it writes unknown from then on (never read or
 // copied, erased before reuse). At the end every buffer slot is free (free-count probe).
@@ -24,6 +25,7 @@ class idn_test_cb_random extends idn_test_cb_base;
   int unsigned cb_pct = 15, sfail_pm = 0, unc_pm = 0, abort_pm = 0;
   int unsigned n_kind[5];  // program, read, copyback, erase, aborts
   int unsigned n_sfail, n_unc;
+  int unsigned n_done, n_target;  // commands posted so far, commands to post
   idn_cmd outs[$];
   bit flipped[longint];  // pages that got bit errors once
   idn_cmd fail_cmd[int];  // die -> the command with a status failure injected
@@ -53,6 +55,14 @@ class idn_test_cb_random extends idn_test_cb_base;
   function bit draw(int unsigned pm);
     if (pm == 0) return 0;
     return $urandom_range(999, 0) < pm;
+  endfunction
+
+  // Whether a status failure can be injected depends on what the die still has outstanding;
+  // so that every run with +sfail_pm injects at least one, a run without one by the middle
+  // of its commands injects at the next program or copyback that can take it.
+  function bit want_sfail();
+    if (sfail_pm != 0 && n_sfail == 0 && n_done >= n_target / 2) return 1;
+    return draw(sfail_pm);
   endfunction
 
   // Page state over the planes: 0 erased, 1 programmed with ECC at one t (t returned),
@@ -188,7 +198,7 @@ class idn_test_cb_random extends idn_test_cb_base;
       if (g < 0) kind = 3;
       else begin
         c = mk(IDN_OPC_PROGRAM, d, pl, blk, g, '0, rnd_t());
-        if (draw(sfail_pm) && !prog_out(d)) begin
+        if (want_sfail() && !prog_out(d)) begin
           fp = pl[1] ? $urandom_range(1, 0) : 0;
           env.refm.inject_prog_fail(d, fp);
           fail = 1;
@@ -204,7 +214,7 @@ class idn_test_cb_random extends idn_test_cb_base;
         g2 = find_page(dd, pl, blk, 0, t2);
         if (g2 < 0 || fail_locked(dd)) return;
         c = mk_cb(d, pl, blk, g, rnd_mask(pl), t, dd, blk, g2, rnd_t());
-        if (draw(sfail_pm) && !prog_out(dd)) begin
+        if (want_sfail() && !prog_out(dd)) begin
           fp = pl[1] ? $urandom_range(1, 0) : 0;
           env.refm.inject_prog_fail(dd, fp);
           fail = 1;
@@ -251,6 +261,7 @@ class idn_test_cb_random extends idn_test_cb_base;
   task body();
     int unsigned ncmd = 120, n = 0;
     void'($value$plusargs("ncmd=%d", ncmd));
+    n_target = ncmd;
     void'($value$plusargs("cb_pct=%d", cb_pct));
     void'($value$plusargs("sfail_pm=%d", sfail_pm));
     void'($value$plusargs("unc_pm=%d", unc_pm));
@@ -275,6 +286,7 @@ class idn_test_cb_random extends idn_test_cb_base;
         if (ok) begin
           used[b] = 1;
           n++;
+          n_done = n;
         end
       end
       for (int r = 0; r < 4; r++) if (used[r]) env.fw.doorbell(r);
