@@ -14,8 +14,9 @@
 //        a calibration round): RESET_ABORT when the program was cut (taken before the
 //        TIMEOUT event, no OP_DONE before it), else OK, and one round must cut it; (c) the
 //        source read's own timeout with source and destination on one channel: TIMEOUT, no
-//        program; (d) the destination program's own timeout: TIMEOUT. CH_RESET each time,
-//        every slot free after, the dies usable after (a copyback on each).
+//        program; (d) the destination program's own timeout: TIMEOUT. CH_RESET each time and,
+//        after (c) and (d), the error log's tag and timed-out die; every slot free after, the
+//        dies usable after (a copyback on each).
 class idn_test_cb_fault extends idn_test_cb_base;
   int unsigned d_ch, d_x, d_x2;
   int unsigned blk = 300;
@@ -199,6 +200,19 @@ class idn_test_cb_fault extends idn_test_cb_base;
     foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
   endfunction
 
+  // The error log names the last die timeout: its tag and the timed-out die (register
+  // chapter; copyback chapter, Registers and interrupts).
+  task chk_err_log(int unsigned die, int unsigned tag, string what);
+    logic [31:0] l0, l1;
+    env.regs.read(idn_reg_model::ERR_LOG0, l0);
+    env.regs.read(idn_reg_model::ERR_LOG1, l1);
+    if (l1[7:0] != 8'd4 || l1[15:8] != 8'(die))
+      idn_env_log::err("test", $sformatf(
+                       "%s: ERR_LOG1 %08h, die timeout of die %0d expected", what, l1, die));
+    if (l0[7:0] != 8'(tag))
+      idn_env_log::err("test", $sformatf("%s: ERR_LOG0 %08h, tag %0d expected", what, l0, tag));
+  endtask
+
   task chk_ch_reset(string what);
     env.wait_core(2000);
     if (!env.fw.err_irq_seen[idn_reg_model::IRQ_CH_RESET])
@@ -338,6 +352,7 @@ class idn_test_cb_fault extends idn_test_cb_base;
     wait_done(cb);
     req_status(cb, IDN_ST_TIMEOUT, "copyback whose source read times out");
     chk_no_prog_cmd(d_ch, t0, "copyback whose source read timed out");
+    chk_err_log(0, cb.tag, "source read timeout");
     chk_ch_reset("source read timeout");
     chk_free("after the source read timeout");
     blk += 2;
@@ -358,6 +373,7 @@ class idn_test_cb_fault extends idn_test_cb_base;
     dst_unknown(cb);
     wait_done(cb);
     req_status(cb, IDN_ST_TIMEOUT, "copyback whose program times out");
+    chk_err_log(0, cb.tag, "destination program timeout");
     chk_ch_reset("destination program timeout");
     chk_free("after the destination program timeout");
     blk += 2;
