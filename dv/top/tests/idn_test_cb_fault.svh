@@ -12,7 +12,9 @@
 //        copyback read is in the array: the read is issued again, OK; (b) a channel reset of
 //        the destination channel during the copyback program's data input (rounds placed by
 //        a calibration round): RESET_ABORT when the program was cut (taken before the
-//        TIMEOUT event, no OP_DONE before it), else OK, and one round must cut it; (c) the
+//        TIMEOUT event, no OP_DONE before it), else OK; one round must cut it with its
+//        TIMEOUT event inside the data input (or at its end: the channel resets after the
+//        running bus job); (c) the
 //        source read's own timeout with source and destination on one channel: TIMEOUT, no
 //        program; (d) the destination program's own timeout: TIMEOUT. CH_RESET each time and,
 //        after (c) and (d), the error log's tag and timed-out die; every slot free after, the
@@ -21,6 +23,7 @@ class idn_test_cb_fault extends idn_test_cb_base;
   int unsigned d_ch, d_x, d_x2;
   int unsigned blk = 300;
   int unsigned n_cut;
+  int unsigned n_in_din;  // rounds whose reset came during the program's data input
 
   function new(idn_env env);
     super.new(env);
@@ -255,7 +258,7 @@ class idn_test_cb_fault extends idn_test_cb_base;
   endtask
 
   // (b) one round: the destination channel reset at offset off from the copyback's submit.
-  task reset_prog_round(longint off, output longint t_in0, output longint t_in1);
+  task reset_prog_round(longint off, longint tgt, output longint t_in0, output longint t_in1);
     idn_cmd rh, cb;
     longint t0, t_tk = -1, t_ev = -1, t_od = -1;
     bit intr;
@@ -308,6 +311,12 @@ class idn_test_cb_fault extends idn_test_cb_base;
                       )
                       ));
     if (off >= 0) begin
+      // The expiry was aimed at cycle tgt of the data input; the channel acts on it after
+      // its running bus job, so a TIMEOUT event inside the data input window or just at its
+      // end counts as a reset during the data input.
+      if (intr && t_ev >= 0 && t_in0 >= 0 && t_ev - t0 > t_in0 && t_ev - t0 <= t_in1 + 200)
+        n_in_din++;
+      idn_env_log::info("test", $sformatf("the round's expiry aimed at %0d", tgt));
       if (intr) n_cut++;
       if (intr && st != IDN_ST_RESET_ABORT)
         idn_env_log::err("test", $sformatf(
@@ -320,21 +329,29 @@ class idn_test_cb_fault extends idn_test_cb_base;
     blk += 2;
   endtask
 
+  // The hanging read of the destination channel is posted well before the copyback
+  // program's data input (the channel is idle then, so its command goes out at once) with a
+  // read timeout that expires a quarter, a half or three quarters into that data input
+  // (measured by a calibration round without a reset).
   task reset_prog();
-    longint c0, c1, d0, d1, mid;
-    int unsigned tmo = 1500;
-    set_tmo(IDN_TMO_READ, tmo);
+    longint c0, c1, d0, d1, tgt, off;
+    set_tmo(IDN_TMO_READ, 1500);
     env.sync_ctl();
-    reset_prog_round(-1, c0, c1);  // calibration
+    reset_prog_round(-1, 0, c0, c1);  // calibration
     if (c0 < 0 || c1 < 0) begin
       idn_env_log::err("test", "calibration: no program data input seen");
       return;
     end
-    for (int k = 0; k < 3 && n_cut == 0; k++) begin
-      mid = c0 + (c1 - c0) * (k + 1) / 4 - tmo - 100;
-      reset_prog_round(mid > 0 ? mid : 0, d0, d1);
+    off = (c0 > 3100) ? c0 - 3000 : 100;
+    for (int k = 0; k < 3 && n_in_din == 0; k++) begin
+      tgt = c0 + (c1 - c0) * (k + 1) / 4;
+      set_tmo(IDN_TMO_READ, int'(tgt - off));
+      env.sync_ctl();
+      reset_prog_round(off, tgt, d0, d1);
     end
     if (n_cut == 0) idn_env_log::err("test", "no round cut the copyback program by the reset");
+    if (n_in_din == 0)
+      idn_env_log::err("test", "no round put the reset inside the copyback program's data input");
   endtask
 
   // (c) the source read's own timeout, source and destination on channel 0.

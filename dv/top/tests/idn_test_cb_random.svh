@@ -273,6 +273,7 @@ class idn_test_cb_random extends idn_test_cb_base;
       for (int b = 0; b < NBLK; b++) begin
         idn_cmd p = mk(IDN_OPC_PROGRAM, d, planes2, BLK0 + b, 0, '0, rnd_t());
         env.fw.submit(p, b, -1, 0);
+        outs.push_back(p);  // outstanding programs keep status failures off their die
       end
     for (int r = 0; r < 4; r++) env.fw.doorbell(r);
     for (int tries = 0; n < ncmd && tries < 50 * ncmd; tries++) begin
