@@ -650,14 +650,23 @@ RTL (opcode 12 completes ``INVALID``) every test below fails and is listed in
 
 Run on a trial integration of the copyback RTL that is not part of this version (the front
 end, die scheduler, recovery engine and DMA parts, the recovery engine's outcome joined to
-the scheduler at the top; commits in ``dv/known_issues.txt``), boot: every test above
-passed except ``top_cb_rate_boot``, which stops inside the reset on a DMA assertion for its
-random initial state; with three other initial states it passed and printed 10.02
-copybacks per 100,000 cycles and 0.41 bytes of sector data per cycle against the bus bound
-of 3.84 (boot holds one two-plane copyback in its program quota, so one copyback's latency
-bounds the rate). An earlier scheduler version of that integration failed
-``top_cb_order_boot`` and ``top_random_cb_s1_boot`` on its assertion that an offered entry
-is eligible (a copyback read entry offered while its block CAM dependency was open).
+the scheduler at the top; commits in ``dv/known_issues.txt``). Boot: every test above passed
+except ``top_cb_rate_boot``, which stops inside the reset on a DMA assertion for its random
+initial state; with three other initial states it passed and printed 10.02 copybacks per
+100,000 cycles and 0.41 bytes of sector data per cycle against the bus bound of 3.84 (boot
+holds one two-plane copyback in its program quota, so one copyback's latency bounds the
+rate). Datacenter (one build): ``top_cb_basic``, ``top_cb_tswitch``, ``top_cb_errors``,
+``top_cb_2plane``, ``top_cb_uncorr``, ``top_cb_prog_fail``, ``top_cb_abort``,
+``top_cb_order``, ``top_random_cb_s1`` and ``top_cb_rate_dc`` passed; the rate test printed
+109 copybacks in a window of 303,664 cycles, 35.89 copybacks per 100,000 cycles and 11.76
+bytes of sector data per cycle against the bus bound of 14.87. The first versions of
+``top_cb_reset_dc`` (passed, but its destination channel reset fell after the program's data
+input) and ``top_random_cb_f1_dc`` (failed by its own stimulus: a status failure injected on
+a die whose initial program was still running) were corrected; the corrected versions were
+not yet run in the datacenter configuration. An earlier scheduler version of that
+integration failed ``top_cb_order_boot`` and ``top_random_cb_s1_boot`` on its assertion that
+an offered entry is eligible (a copyback read entry offered while its block CAM dependency
+was open).
 
 .. list-table::
    :header-rows: 1
