@@ -659,14 +659,15 @@ rate). Datacenter (one build): ``top_cb_basic``, ``top_cb_tswitch``, ``top_cb_er
 ``top_cb_2plane``, ``top_cb_uncorr``, ``top_cb_prog_fail``, ``top_cb_abort``,
 ``top_cb_order``, ``top_random_cb_s1`` and ``top_cb_rate_dc`` passed; the rate test printed
 109 copybacks in a window of 303,664 cycles, 35.89 copybacks per 100,000 cycles and 11.76
-bytes of sector data per cycle against the bus bound of 14.87. The first versions of
-``top_cb_reset_dc`` (passed, but its destination channel reset fell after the program's data
-input) and ``top_random_cb_f1_dc`` (failed by its own stimulus: a status failure injected on
-a die whose initial program was still running) were corrected; the corrected versions were
-not yet run in the datacenter configuration. An earlier scheduler version of that
-integration failed ``top_cb_order_boot`` and ``top_random_cb_s1_boot`` on its assertion that
-an offered entry is eligible (a copyback read entry offered while its block CAM dependency
-was open).
+bytes of sector data per cycle against the bus bound of 14.87. ``top_cb_reset_dc`` passed in
+its corrected version (its destination channel reset inside the program's data input; the
+first version's reset fell after it). ``top_random_cb_f1_dc`` failed in two versions by its
+own stimulus (a status failure injected on a die whose initial program was still running;
+then no status failure injected at all, every data and completion check passing); the
+version that drains once before that injection was not yet run in the datacenter
+configuration. An earlier scheduler version of that integration failed ``top_cb_order_boot``
+and ``top_random_cb_s1_boot`` on its assertion that an offered entry is eligible (a copyback
+read entry offered while its block CAM dependency was open).
 
 .. list-table::
    :header-rows: 1

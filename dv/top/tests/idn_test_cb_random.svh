@@ -260,6 +260,7 @@ class idn_test_cb_random extends idn_test_cb_base;
 
   task body();
     int unsigned ncmd = 120, n = 0;
+    bit drained = 0;
     void'($value$plusargs("ncmd=%d", ncmd));
     n_target = ncmd;
     void'($value$plusargs("cb_pct=%d", cb_pct));
@@ -291,6 +292,13 @@ class idn_test_cb_random extends idn_test_cb_base;
         end
       end
       for (int r = 0; r < 4; r++) if (used[r]) env.fw.doorbell(r);
+      // No status failure by three quarters of the run: every die has had a program or a
+      // copyback outstanding whenever one was drawn (many dies, many tags); drain once so
+      // that the next program or copyback takes it.
+      if (sfail_pm != 0 && n_sfail == 0 && n >= 3 * ncmd / 4 && !drained) begin
+        env.fw.wait_idle(10_000_000);
+        drained = 1;
+      end
       if ($urandom_range(3, 0) == 0) env.wait_core($urandom_range(3000, 100));
       // Completed commands leave the outstanding list.
       for (int i = outs.size() - 1; i >= 0; i--) if (outs[i].done) outs.delete(i);
