@@ -39,9 +39,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_die.sv" -match "*'pres_c
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_bld.sv" -match "*'ram_data_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_bld.sv" -match "*'c_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/idn_sched_rtq.sv" -match "*'ram_data_i'*"
-// The top ties the scheduler's copyback outcome port off (valid low) until the recovery
-// engine drives it; its ready output (constant high) has no reader until then.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/idn_top.sv" -match "*'cb_ready_o'*"
 
 // The lane table package selects the tables of a configuration from the whole configuration
 // struct; its functions read the field degree, lane width and T_MAX only.

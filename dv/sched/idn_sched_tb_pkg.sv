@@ -58,11 +58,6 @@ package idn_sched_tb_pkg;
   // reads: 2 * 12 * (4,600 + 2,360) = 167,040 cycles in both configurations.
   localparam int unsigned CB_BOUND = 2 * (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) *
       (ERASE_MAX + CH_OP + CB_ATT * T_ATT);
-`ifdef IDN_TB_SCHED_CB
-  localparam bit HAVE_CB_PORT = 1'b1;
-`else
-  localparam bit HAVE_CB_PORT = 1'b0;
-`endif
   typedef class sched_rtdir;
   typedef class sched_mw;
   typedef class sched_cbdir;

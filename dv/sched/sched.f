@@ -1,5 +1,4 @@
 +incdir+dv/sched
-+define+IDN_TB_SCHED_CB
 dv/sched/idn_sched_if.sv
 dv/sched/idn_sched_tb_pkg.sv
 dv/sched/tb_idn_sched.sv

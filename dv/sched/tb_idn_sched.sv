@@ -23,21 +23,14 @@ module tb_idn_sched;
     for (int d = 0; d < NUM_DIES; d++) seq_room[d] = ((room_cyc + 16'(13 * d)) % 64) >= 4;
   end
 
-  // The copyback port and its CB_BOUND check exist in the scheduler from the copyback
-  // version on; without IDN_TB_SCHED_CB (dv/sched/sched.f) the bench builds against a
-  // scheduler without them, and every copyback test fails at its start (sched_test).
   idn_sched #(
       .CFG       (CFG),
-`ifdef IDN_TB_SCHED_CB
       .CB_BOUND  (CB_BOUND),
-`endif
       .LIVE_BOUND(LIVE_BOUND)
   ) u_dut (
-`ifdef IDN_TB_SCHED_CB
       .cb_i              (u_if.cb),
       .cb_valid_i        (u_if.cb_valid),
       .cb_ready_o        (u_if.cb_ready),
-`endif
       .clk_i             (clk),
       .rst_ni            (u_if.rst_n),
       .cmd_i             (u_if.cmd),
@@ -77,10 +70,6 @@ module tb_idn_sched;
       .abort_valid_i     (u_if.abort_valid),
       .abort_tag_i       (u_if.abort_tag)
   );
-
-`ifndef IDN_TB_SCHED_CB
-  assign u_if.cb_ready = 1'b0;
-`endif
 
   initial begin
     sched_test t;

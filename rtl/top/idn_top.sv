@@ -497,9 +497,9 @@ module idn_top #(
       .prog_ready_tag_i  (prog_ready_tag),
       .prog_ready_valid_i(prog_ready_valid),
       .prog_ready_err_i  (prog_ready_err),
-      .cb_i              ('0),
-      .cb_valid_i        (1'b0),
-      .cb_ready_o        (),
+      .cb_i              (cb_done),
+      .cb_valid_i        (cb_done_valid),
+      .cb_ready_o        (cb_done_ready),
       .ctl_i             (ctl),
       .abort_valid_i     (abort_valid),
       .abort_tag_i       (abort_tag)
@@ -631,12 +631,6 @@ module idn_top #(
   assign sgl_ready     = sh_sgl_ready[0];
   assign sgl_rsp_valid = sh_sgl_rsp_valid[0];
   assign cpl_req_ready = sh_cpl_ready[0];
-
-  // The scheduler's copyback outcome port (always ready) is wired at integration; until then
-  // the outcome has no reader.
-  logic unused_cb_done;
-  assign cb_done_ready  = 1'b1;
-  assign unused_cb_done = ^{cb_done, cb_done_valid};
 
   idn_rec #(
       .CFG(CFG)
