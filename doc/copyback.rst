@@ -710,60 +710,39 @@ descrambled with the destination's seed).
 Built in this version
 ---------------------
 
-The units are being built one by one; until the scheduler's part is in, the front end completes
-opcode 12 as ``INVALID`` at the top level.
-The front end, as its section above specifies (validation, both credits in one cycle, the
-credit hold, the command with the destination fields, no command in the cycle after it, the
-charge and the completion class), and the DMA's part: a program fetch with ``reenc``
-(re-encode, no scatter-list lookup, no AXI read, one encode job per selected sector with the
-fetch's ``t`` and address tag, ``prog_ready`` after the last ``enc_done``), with ``reenc``
-and ``discard`` (taken in error: chain freed, ``DRAINED``, ``prog_ready_err``) and an abort
-during a re-encode (no further encode job, chain freed, ``DRAINED``, ``prog_ready_err``),
-with its assertions (DMA chapter, Program fetch and Assertions). A valid opcode 12 reaches
-the die scheduler as a command of kind ``COPYBACK``, which this version's scheduler does not
-serve, so firmware must not post one; no scheduler entry sends a re-encode fetch yet.
+Built in every unit, as the sections above specify, with the corrections marked in them:
 
-Recovery engine: built as its section above specifies (state, sector results, attempt end
-and outcome, ``cb_o`` through a four-entry FIFO, completion, error cases), with the rows of
-the Abort and Channel reset tables that concern it; the recovery engine chapter (Copyback)
-says how. Where the section leaves a case open: a ``CUT`` of a copyback's read entry of a
-tag that was not aborted decides ``RESET_ABORT`` (the scheduler cuts a read entry only for
-an abort before the grant, so it is not expected), and only the first end of the program
-half (``OP_DONE``, ``TIMEOUT`` or ``CUT`` of kind program) counts. At the top level the
-port's ready is tied high and its outcome has no reader until the scheduler's ``cb_i`` is
-wired. No test sends a copyback to the engine yet (``rec_cb_{dc,boot}`` are not written);
-the engine's existing unit tests and the boot and datacenter top-level tests run on it
-pass (recovery engine chapter, Verification status).
+* front end: validation of opcode 12, both die credits in one cycle, the credit hold
+  (``idn_fe_cred``; the dispatch bound it gives is in the front-end chapter), the command
+  with the destination fields, no command in the cycle after a copyback, the
+  ``NODATA_CHARGE`` on the program bucket, completion class program;
+* die scheduler: the read entry and the program entry of one tag, the program-class
+  reservation in the program order of both dies (in place of the order FIFO) once the read
+  entry is eligible, ``CB_WAIT``, re-reads on the copyback's own chain (tag-indexed head
+  RAM), the outcome port ``cb_i``, the re-encode and discard fetches, ``CB_BOUND``, and the
+  assertions of What the assertion checks, except that "its chain is never released" holds
+  by the construction of the release logic and has no assertion of its own;
+* recovery engine: the read half without deliveries or frees, whole-mask retries, the
+  outcome once through ``cb_o``, the program half and the completion rules. Where the
+  section leaves a case open: a ``CUT`` of a read entry of a tag that was not aborted decides
+  ``RESET_ABORT``, and only the first end of the program half counts;
+* DMA: the re-encode fetch (no scatter-list lookup, no AXI read, one encode job per sector
+  with the destination's ``t`` and address tag), the discard fetch and the abort during a
+  re-encode;
+* top level: the recovery engine's ``cb_o`` joined to the scheduler's ``cb_i`` in both
+  configurations.
 
-DMA: built as its section above specifies: a program fetch with ``reenc`` (re-encode, no scatter-list
-lookup, no AXI read, one encode job per selected sector with the fetch's ``t`` and address
-tag, ``prog_ready`` after the last ``enc_done``), with ``reenc`` and ``discard`` (taken in
-error: chain freed, ``DRAINED``, ``prog_ready_err``) and an abort during a re-encode (no
-further encode job, chain freed, ``DRAINED``, ``prog_ready_err``), with its assertions (DMA
-chapter, Program fetch and Assertions). No scheduler entry sends such a fetch yet: the
-front end completes opcode 12 as ``INVALID`` (an undefined opcode) and no other unit acts on
-a copyback. None of the tests above exists yet; the DMA's existing unit and top-level tests
-were run on the re-encode change (DMA chapter, Verification status).
-The front end, as its section above specifies (validation, both credits in one cycle, the
-credit hold, the command with the destination fields, no command in the cycle after it, the
-charge and the completion class). No other unit acts on a copyback yet: a valid opcode 12
-reaches the die scheduler as a command of kind ``COPYBACK``, which this version's scheduler
-does not serve, so firmware must not post one. None of the tests above exists yet.
-The die scheduler (``idn_sched``): the sections Die scheduler and Liveness above, with the
-corrections marked there (the program order of both dies in place of the order FIFO, the
-read entry reserved only once eligible, the read entry's state at the grant, the order of
-pending copyback fetches across the dies), the ``CB_BOUND`` parameter and the assertions
-of What the assertion checks (die scheduler chapter, Copyback and Assertions), except that
-"its chain is never released" holds by the construction of the release logic and has no
-assertion of its own. In the top
-its outcome input is tied off (``cb_valid_i`` low) until the recovery engine drives it. The
-scheduler bench's copyback tests are not part of this change; the scheduler's existing
-tests run with ``cb_valid_i`` low and send no copyback.
+Tests (test plans: Die scheduler bench: copyback; Copyback: front-end, recovery-engine and
+DMA benches; top-level Copyback): ``sched_cb_*``, ``fe_cb``, ``rec_cb``, ``dma_cb`` and the
+``top_cb_*`` and ``top_random_cb_*`` tests, each in both configurations, in ``make test`` and
+(the longer datacenter ones and ``top_cb_rate_dc``) ``make test-long``. Results of this
+version are in the README (Status and Measured figures).
 
-The other units: the front end completes opcode 12 as ``INVALID`` (an undefined opcode), so
-no copyback reaches the scheduler in the top; none of the other tests above exists yet.
-wired.
-
-Tests: the unit tests ``fe_cb_{dc,boot}``, ``rec_cb_{dc,boot}`` and ``dma_cb_{dc,boot}``
-exist and pass (test plan, Copyback: front-end, recovery-engine and DMA benches); the
-scheduler bench's and the top-level copyback tests do not exist yet.
+Not built or not tested: the reset test has no case of a copyback program waiting in the
+sequencer behind a cache program; the random copyback test injects no die timeouts; a
+copyback's set features never time out in the scheduler bench; no copyback is posted onto its
+own source page. A ring that posts copybacks back to back records the credit hold again as
+soon as it clears, so the other rings' commands to those dies take only the credits the
+holder leaves (a fairness limit of the hold, not a hang). A program entry in ``CB_WAIT``
+counts as an active program of its die in the program choice, so a program of another
+command avoids that die while the copyback's read runs.

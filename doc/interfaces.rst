@@ -132,9 +132,8 @@ Byte     Field   Meaning
 
 XOR read-out and copyback are operations of the next release; the XOR engine and copyback
 chapters say which parts this version of the RTL builds. This version's front end checks byte
-15 by the rules below; reads with XOR control and XOR read-outs run, while a program with a
-non-zero XOR control byte completes as ``INVALID`` (its data paths are not built); opcode 12
-is validated and dispatched by the front end, and no other unit acts on it yet.
+15 by the rules below; reads and programs with XOR control, XOR read-outs and copybacks
+(opcode 12) run in both configurations.
 
 Sector ``i`` of plane ``p`` of the source goes to sector ``i`` of plane ``p`` of the
 destination. Its completion's ``result`` carries the failed sector mask of the source read

@@ -380,8 +380,8 @@ the engine, the 24 ``tb_idn_rec`` lines of ``dv/tests.txt`` pass, and so do the 
 tests ``top_smoke_boot``, ``top_abort_boot``, ``top_abort_mid_boot``, ``top_retry_boot``,
 ``top_retry_tab_boot``, ``top_retry_slverr_boot``, ``top_retry_many_boot``,
 ``top_retry_faddr_boot`` and ``top_reset_traffic_boot`` and the datacenter ``top_smoke_dc``,
-``top_abort_dc`` and ``top_reset_traffic_dc`` in one run, none of which posts a copyback (the
-front end still completes opcode 12 as ``INVALID``). Lint (Verilator ``-Wall``, slang) of the
+``top_abort_dc`` and ``top_reset_traffic_dc`` in one run, none of which posts a copyback (on
+the engine as first merged; the top-level copyback tests run on the whole copyback version). Lint (Verilator ``-Wall``, slang) of the
 engine's harness in both configurations and of both shipped tops is clean. ``make synth
 RUNS=dc_rec``: 20,137 cells, 10 macros, 5,386 square micrometers, worst setup slack +718.0 ps
 (``sec_res_valid_i`` to ``sec_res_ready_o``); the state word's copyback fields (sector mask,
