@@ -27,3 +27,7 @@ export PRE_FINAL_REPORT_TCL = $(IDN_SYN)/pnr_stage.tcl
 # After the flow's final report: worst setup and hold slack per corner, routing and
 # constraint checks, read by syn/pnr.sh.
 export POST_FINAL_REPORT_TCL = $(IDN_SYN)/pnr_report.tcl
+
+# The platform ships no layout (GDS) of its macros, only their abstracts: the final stream
+# merge keeps every macro, the register files as the RAMs, as an empty cell.
+export GDS_ALLOW_EMPTY = (fakeram|fakeregfile).*
