@@ -7,6 +7,9 @@
 # reports its wall-clock and CPU seconds; any failure, or a missing tool, fails the whole
 # check and its log is printed. IDN_CHECK_ONLY (a shell pattern on "top cfg", e.g.
 # "idn_lint_codec *") limits a run to the matching items, for timing one of them.
+# slang also reads every synthesis and layout unit top of syn/tops in both configurations
+# with an unconnected port of its unit an error, so a unit's new port cannot be left out of
+# the top that make synth and make pnr build.
 set -u
 kind=$1; build=$2; jobs=${3:-2}
 case $kind in
@@ -25,6 +28,14 @@ for cfg in DATACENTER BOOT; do
     case " ${items[*]/%/;} " in *" $top $cfg; "*) ;; *) items+=("$top $cfg");; esac
   done
 done
+if [ "$kind" = slang ]; then
+  for cfg in DATACENTER BOOT; do
+    for f in syn/tops/idn_syn_*.sv; do
+      top=$(basename "$f" .sv)
+      [ "$top" = idn_syn_pkg ] || items+=("$top SYN_$cfg")
+    done
+  done
+fi
 
 if [ -n "${IDN_CHECK_ONLY:-}" ]; then
   sel=()
@@ -47,6 +58,10 @@ one() {  # top cfg
 run_one() {  # top cfg log
   local top=$1 cfg=$2 log=$3 src def
   if [ "$cfg" = SHIP ]; then src=(-f rtl/rtl.f -f rtl/top/top.f); def=()
+  elif [ "${cfg#SYN_}" != "$cfg" ]; then
+    src=(-Werror=unconnected-input-port -Werror=unconnected-output-port -f rtl/rtl.f
+      syn/tops/idn_syn_pkg.sv "syn/tops/$top.sv")
+    def=("-DIDN_CFG=IDN_CFG_${cfg#SYN_}")
   else src=(-f rtl/rtl.f "lint/harness/$top.sv"); def=("-DIDN_CFG=IDN_CFG_$cfg"); fi
   case $kind in
     verilator)

@@ -31,7 +31,9 @@ module idn_syn_codec_disp
     // Accepted job (slot tracking)
     output logic                                                   acc_valid_o,
     output idn_pkg::idn_slot_t                                     acc_slot_o,
-    output idn_pkg::idn_tag_t                                      acc_tag_o
+    output idn_pkg::idn_tag_t                                      acc_tag_o,
+    // Ports added with the copyback, XOR and program-choice changes
+    input  logic                         [      CFG.NUM_LANES-1:0] lane_deep_i
 );
 
   idn_codec_disp #(
@@ -58,7 +60,8 @@ module idn_syn_codec_disp
       .sc_ready_i      (sc_ready_i),
       .acc_valid_o     (acc_valid_o),
       .acc_slot_o      (acc_slot_o),
-      .acc_tag_o       (acc_tag_o)
+      .acc_tag_o       (acc_tag_o),
+      .lane_deep_i     (lane_deep_i)
   );
 
 endmodule

@@ -23,7 +23,11 @@ module idn_syn_lane
     // Encode result
     output idn_pkg::idn_enc_done_t       enc_done_o,
     output logic                         enc_done_valid_o,
-    input  logic                         enc_done_ready_i
+    input  logic                         enc_done_ready_i,
+    // Ports added with the copyback, XOR and program-choice changes
+    output logic                         idle_o,
+    output logic                         ahead_o,
+    output logic                         deep_o
 );
 
   idn_lane #(
@@ -47,7 +51,10 @@ module idn_syn_lane
       .syn_ready_i     (syn_ready_i),
       .enc_done_o      (enc_done_o),
       .enc_done_valid_o(enc_done_valid_o),
-      .enc_done_ready_i(enc_done_ready_i)
+      .enc_done_ready_i(enc_done_ready_i),
+      .idle_o          (idle_o),
+      .ahead_o         (ahead_o),
+      .deep_o          (deep_o)
   );
 
 endmodule

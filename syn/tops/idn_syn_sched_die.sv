@@ -69,7 +69,31 @@ module idn_syn_sched_die
     input logic rel_ready_i,
     output idn_res_rel_t rel_o,
     // Status
-    output logic idle_o
+    output logic idle_o,
+    // Ports added with the copyback, XOR and program-choice changes
+    input logic ins_cb_i,
+    input logic ins_cbp_i,
+    input logic ins_ab_i,
+    input logic [EW-1:0] ins_sent_i,
+    input logic ins_cbsd_i,
+    input logic cbr_cut_i,
+    input logic [EW-1:0] cbr_cut_ent_i,
+    input logic cbr_done_i,
+    input logic [EW-1:0] cbr_done_ent_i,
+    input logic cb_valid_i,
+    input idn_cb_done_t cb_i,
+    input logic cbf_take_i,
+    input logic [CFG.NUM_CH-1:0] ch_rst_i,
+    output logic [N_ENT-1:0] ent_prog_old_o,
+    output logic [N_ENT-1:0] ent_prog_pend_o,
+    output logic prog_act_o,
+    output logic [N_ENT-1:0] ent_cbr_ok_o,
+    output logic prog_old_cb_o,
+    output logic [IDN_DIE_W-1:0] prog_old_sdie_o,
+    output logic [EW-1:0] prog_old_sent_o,
+    output logic cb_hit_o,
+    output logic cbf_valid_o,
+    output sch_cbf_t cbf_o
 );
 
   idn_sched_die #(
@@ -122,7 +146,30 @@ module idn_syn_sched_die
       .rel_valid_o       (rel_valid_o),
       .rel_ready_i       (rel_ready_i),
       .rel_o             (rel_o),
-      .idle_o            (idle_o)
+      .idle_o            (idle_o),
+      .ins_cb_i          (ins_cb_i),
+      .ins_cbp_i         (ins_cbp_i),
+      .ins_ab_i          (ins_ab_i),
+      .ins_sent_i        (ins_sent_i),
+      .ins_cbsd_i        (ins_cbsd_i),
+      .cbr_cut_i         (cbr_cut_i),
+      .cbr_cut_ent_i     (cbr_cut_ent_i),
+      .cbr_done_i        (cbr_done_i),
+      .cbr_done_ent_i    (cbr_done_ent_i),
+      .cb_valid_i        (cb_valid_i),
+      .cb_i              (cb_i),
+      .cbf_take_i        (cbf_take_i),
+      .ch_rst_i          (ch_rst_i),
+      .ent_prog_old_o    (ent_prog_old_o),
+      .ent_prog_pend_o   (ent_prog_pend_o),
+      .prog_act_o        (prog_act_o),
+      .ent_cbr_ok_o      (ent_cbr_ok_o),
+      .prog_old_cb_o     (prog_old_cb_o),
+      .prog_old_sdie_o   (prog_old_sdie_o),
+      .prog_old_sent_o   (prog_old_sent_o),
+      .cb_hit_o          (cb_hit_o),
+      .cbf_valid_o       (cbf_valid_o),
+      .cbf_o             (cbf_o)
   );
 
 endmodule

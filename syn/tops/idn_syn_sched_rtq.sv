@@ -30,7 +30,9 @@ module idn_syn_sched_rtq
     // Hand-over to the die engines' request registers
     output logic           [NUM_DIES-1:0] rt_valid_o,
     input  logic           [NUM_DIES-1:0] rt_ready_i,
-    output sch_rt_t                       rt_o
+    output sch_rt_t                       rt_o,
+    // Ports added with the copyback, XOR and program-choice changes
+    input  idn_slot_t                     ram_head_i
 );
 
   idn_sched_rtq #(
@@ -50,7 +52,8 @@ module idn_syn_sched_rtq
       .ram_data_i   (ram_data_i),
       .rt_valid_o   (rt_valid_o),
       .rt_ready_i   (rt_ready_i),
-      .rt_o         (rt_o)
+      .rt_o         (rt_o),
+      .ram_head_i   (ram_head_i)
   );
 
 endmodule
