@@ -260,7 +260,7 @@ module idn_sched
   // cycle, in which the front end presents no command (asserted). The program entry names
   // its read entry (source die, entry index) for the reservation of the pair.
   // ---------------------------------------------------------------------------------------
-  logic cmd_cb, cbi_v_q, ins_cb;
+  logic cmd_cb, cbi_v_q, cbi_ab_q, ins_cb;
   idn_cmd_t cbi_cmd_q, ins_cmd;
   logic [DW-1:0] cbi_die_q;
   logic [EW-1:0] cbi_sent_q;
@@ -271,10 +271,14 @@ module idn_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cbi_v_q    <= 1'b0;
+      cbi_ab_q   <= 1'b0;
       cbi_die_q  <= '0;
       cbi_sent_q <= '0;
     end else begin
       cbi_v_q <= cmd_cb;
+      // An abort of the copyback's tag in its acceptance cycle: its read entry is marked at
+      // its insert, and its program entry, inserted in the next cycle, with it.
+      cbi_ab_q <= cmd_cb && abort_valid_i && (abort_tag_i == cmd_i.tag);
       if (cmd_cb) begin
         cbi_die_q  <= DW'(cmd_i.dst_die);
         cbi_sent_q <= ins_idx[DW'(cmd_i.die)];
@@ -348,6 +352,7 @@ module idn_sched
         .ins_cmd_i         (ins_cmd),
         .ins_cb_i          (ins_cb),
         .ins_cbp_i         (cbi_v_q),
+        .ins_ab_i          (cbi_ab_q),
         .ins_sent_i        (cbi_sent_q),
         .ins_cbsd_i        (cmd_cb && (cmd_i.dst_die == cmd_i.die)),
         .ins_idx_o         (ins_idx[d]),

@@ -41,6 +41,7 @@ module idn_sched_die
     input idn_cmd_t ins_cmd_i,
     input logic ins_cb_i,  // an entry of a copyback (kind COPYBACK: its read entry)
     input logic ins_cbp_i,  // ... its program entry (kind program)
+    input logic ins_ab_i,  // ... whose copyback was aborted in its acceptance cycle
     input logic [EW-1:0] ins_sent_i,  // a copyback program entry: its read entry's index
     input logic ins_cbsd_i,  // a copyback read entry whose program entry is on the same die
     output logic [EW-1:0] ins_idx_o,  // entry a command would take
@@ -531,9 +532,13 @@ module idn_sched_die
     ins_ent.sdie       = ins_cb_i ? ins_cmd_i.die : '0;
     ins_ent.sent       = ins_cb_i ? ins_sent_i : '0;
     ins_ent.cbsd       = ins_cb_i && ins_cbsd_i;
-    // An abort in the program entry's insert cycle marks its read entry (already queued):
-    // the program entry is marked with it, so the copyback is cut at its turn.
-    ins_ent.abrt       = ins_cbp_i && abort_valid_i && (abort_tag_i == ins_cmd_i.tag);
+    // An abort of the tag in the insert cycle applies to the command inserted (it was accepted
+    // by the front end up to the abort's cycle; the recovery engine and the DMA apply it too):
+    // the new entry is marked, as the entries already queued are. A copyback's program entry,
+    // inserted one cycle after its acceptance, is also marked when the abort came in the
+    // acceptance cycle (its read entry was marked at its insert then).
+    ins_ent.abrt       = (abort_valid_i && (abort_tag_i == ins_cmd_i.tag)) ||
+        (ins_cbp_i && ins_ab_i);
   end
 
   // Per entry, the fields that change are worked on as separate variables and written back

@@ -32,7 +32,7 @@ module idn_syn_codec_disp
     output logic                                                   acc_valid_o,
     output idn_pkg::idn_slot_t                                     acc_slot_o,
     output idn_pkg::idn_tag_t                                      acc_tag_o,
-    // Ports added with the copyback, XOR and program-choice changes
+    // The unit's remaining ports, as in its header
     input  logic                         [      CFG.NUM_LANES-1:0] lane_deep_i
 );
 

@@ -86,7 +86,7 @@ module idn_syn_dma
     input  logic                                               xsw1_ready_i,
     output idn_pkg::idn_xor_poison_t                           xpoison_o,
     output logic                                               xpoison_valid_o,
-    // Ports added with the copyback, XOR and program-choice changes
+    // The unit's remaining ports, as in its header
     input  logic                                               xsw0_ready_i,
     input  logic                                               xrd_ready_i,
     input  idn_pkg::idn_xor_ro_t                               ro_i,

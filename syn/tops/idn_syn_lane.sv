@@ -24,7 +24,7 @@ module idn_syn_lane
     output idn_pkg::idn_enc_done_t       enc_done_o,
     output logic                         enc_done_valid_o,
     input  logic                         enc_done_ready_i,
-    // Ports added with the copyback, XOR and program-choice changes
+    // The unit's remaining ports, as in its header
     output logic                         idle_o,
     output logic                         ahead_o,
     output logic                         deep_o

@@ -48,7 +48,7 @@ module idn_syn_rec
     input  idn_pkg::idn_ctl_t                         ctl_i,
     input  logic                                      abort_valid_i,
     input  idn_pkg::idn_tag_t                         abort_tag_i,
-    // Ports added with the copyback, XOR and program-choice changes
+    // The unit's remaining ports, as in its header
     input  logic                                      cb_ready_i,
     output idn_pkg::idn_cb_done_t                     cb_o,
     output logic                                      cb_valid_o,

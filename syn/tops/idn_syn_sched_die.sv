@@ -70,7 +70,7 @@ module idn_syn_sched_die
     output idn_res_rel_t rel_o,
     // Status
     output logic idle_o,
-    // Ports added with the copyback, XOR and program-choice changes
+    // The unit's remaining ports, as in its header
     input logic ins_cb_i,
     input logic ins_cbp_i,
     input logic ins_ab_i,

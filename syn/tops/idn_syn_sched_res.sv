@@ -46,7 +46,7 @@ module idn_syn_sched_res
     input  logic                                                     fetch_ready_i,
     output idn_tag_t                                                 fetch_tag_o,
     output idn_slot_t                                                fetch_head_o,
-    // Ports added with the copyback, XOR and program-choice changes
+    // The unit's remaining ports, as in its header
     input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_old_i,
     input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_pend_i,
     input  logic         [NUM_DIES-1:0]                              prog_act_i,

@@ -31,7 +31,7 @@ module idn_syn_sched_rtq
     output logic           [NUM_DIES-1:0] rt_valid_o,
     input  logic           [NUM_DIES-1:0] rt_ready_i,
     output sch_rt_t                       rt_o,
-    // Ports added with the copyback, XOR and program-choice changes
+    // The unit's remaining ports, as in its header
     input  idn_slot_t                     ram_head_i
 );
 
