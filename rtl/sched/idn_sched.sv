@@ -275,7 +275,7 @@ module idn_sched
       cbi_die_q  <= '0;
       cbi_sent_q <= '0;
     end else begin
-      cbi_v_q <= cmd_cb;
+      cbi_v_q  <= cmd_cb;
       // An abort of the copyback's tag in its acceptance cycle: its read entry is marked at
       // its insert, and its program entry, inserted in the next cycle, with it.
       cbi_ab_q <= cmd_cb && abort_valid_i && (abort_tag_i == cmd_i.tag);

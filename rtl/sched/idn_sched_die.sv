@@ -518,27 +518,26 @@ module idn_sched_die
   sch_ent_t ins_ent;
 
   always_comb begin
-    ins_ent            = '0;
-    ins_ent.st         = ES_QUEUED;
-    ins_ent.tag        = ins_cmd_i.tag;
-    ins_ent.kind       = (ins_cmd_i.kind == IDN_NOP_COPYBACK) ? IDN_NOP_READ : ins_cmd_i.kind;
-    ins_ent.raw        = ins_cmd_i.raw;
+    ins_ent = '0;
+    ins_ent.st = ES_QUEUED;
+    ins_ent.tag = ins_cmd_i.tag;
+    ins_ent.kind = (ins_cmd_i.kind == IDN_NOP_COPYBACK) ? IDN_NOP_READ : ins_cmd_i.kind;
+    ins_ent.raw = ins_cmd_i.raw;
     ins_ent.plane_mask = ins_cmd_i.plane_mask;
-    ins_ent.block      = ins_cmd_i.block;
-    ins_ent.page       = ins_cmd_i.page;
-    ins_ent.t          = ins_cmd_i.t;
-    ins_ent.cnt        = ins_cnt;
-    ins_ent.cb         = ins_cb_i;
-    ins_ent.sdie       = ins_cb_i ? ins_cmd_i.die : '0;
-    ins_ent.sent       = ins_cb_i ? ins_sent_i : '0;
-    ins_ent.cbsd       = ins_cb_i && ins_cbsd_i;
+    ins_ent.block = ins_cmd_i.block;
+    ins_ent.page = ins_cmd_i.page;
+    ins_ent.t = ins_cmd_i.t;
+    ins_ent.cnt = ins_cnt;
+    ins_ent.cb = ins_cb_i;
+    ins_ent.sdie = ins_cb_i ? ins_cmd_i.die : '0;
+    ins_ent.sent = ins_cb_i ? ins_sent_i : '0;
+    ins_ent.cbsd = ins_cb_i && ins_cbsd_i;
     // An abort of the tag in the insert cycle applies to the command inserted (it was accepted
     // by the front end up to the abort's cycle; the recovery engine and the DMA apply it too):
     // the new entry is marked, as the entries already queued are. A copyback's program entry,
     // inserted one cycle after its acceptance, is also marked when the abort came in the
     // acceptance cycle (its read entry was marked at its insert then).
-    ins_ent.abrt       = (abort_valid_i && (abort_tag_i == ins_cmd_i.tag)) ||
-        (ins_cbp_i && ins_ab_i);
+    ins_ent.abrt = (abort_valid_i && (abort_tag_i == ins_cmd_i.tag)) || (ins_cbp_i && ins_ab_i);
   end
 
   // Per entry, the fields that change are worked on as separate variables and written back
