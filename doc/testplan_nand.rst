@@ -518,7 +518,12 @@ What the bench has for copyback:
        accepted during the re-encode (both: ``ok``, the re-encode answered in error, ``CUT``,
        no program), data ready with die 1 busy and program issued (both: the program runs),
        and in the cycle the reservation port takes its request (runs on as after the grant);
-       then 600 random commands with 30% copybacks and aborts (``+abort_pm=20``).
+       then, with die 0 busy with an erase so that the command is still queued, a copyback
+       aborted in its acceptance cycle and one in the next cycle (its program entry's insert
+       cycle), an erase aborted in its acceptance cycle and one a cycle later: no operation
+       of the command issued, two ``CUT`` events for a copyback (no outcome) and one for an
+       erase, no reservation, every credit back; then 600 random commands with 30% copybacks
+       and aborts (``+abort_pm=20``).
    * - | ``sched_cb_reset_boot``: boot, make test
        | ``sched_cb_reset_dc``: datacenter, make test
      - 1,000 random commands with 40% copybacks, channel timeouts (``+tmo_pm=30``), 20% of

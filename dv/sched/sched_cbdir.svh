@@ -14,7 +14,15 @@
 //   +cbdir=2 (abort): one copyback of die 0 to die 1 aborted at each phase: queued before the
 //     grant (both entries cut, no chain, no outcome), granted and not issued, read issued,
 //     outcome decided and held (CB_WAIT), fetch accepted (re-encode), data ready, program
-//     issued, and in the cycle the reservation port takes its request.
+//     issued, and in the cycle the reservation port takes its request. Then, with die 0 busy
+//     with an erase (which may not be suspended) so that the command is still queued, aborts
+//     at acceptance: (a) a copyback of die 0 to die 1 aborted in its acceptance cycle, (b) one
+//     aborted in the next cycle (its program entry's insert cycle), (c) an erase of die 0
+//     aborted in its acceptance cycle, (d) one aborted a cycle later (control). An abort
+//     applies to the commands of its tag accepted up to its cycle (its own cycle included),
+//     and a queued entry is cut at its turn: no operation of the command is issued, the
+//     CUT events (two for a copyback, one for an erase), no outcome, no reservation, every
+//     credit back.
 //   +cbdir=3 (deadlock, quota at one two-plane page): (1) the queues of dies 0 and 1 filled
 //     with two-plane copybacks from 0 to 1 and from 1 to 0 on crossing blocks, behind an
 //     erase on each die; (2) a copyback whose destination block has a read posted before it
@@ -250,6 +258,46 @@ class sched_cbdir;
     endcase
   endtask
 
+  // One abort at acceptance: the command (a copyback of die 0 to die 1 when cbk, else an
+  // erase of die 0) on block blk, posted while die 0 runs an erase, aborted dly cycles after
+  // the cycle in which the front end presents it (0: its acceptance cycle).
+  task acc_abort(bit cbk, int dly, int blk);
+    int e0, tg;
+    int cut0, qcut0, res0, out0, prog0;
+    string nm = $sformatf("aborted %0d cycles after its acceptance", dly);
+    // A conditional of two string literals is padded to the longer one: an if instead.
+    if (cbk) nm = {"copyback ", nm};
+    else nm = {"erase ", nm};
+    post(op(idn_pkg::IDN_NOP_ERASE, 0, blk + 1, 0, 2'b11), e0);
+    wait_issued(e0);
+    cut0  = t.sb.n_cut;
+    qcut0 = t.sb.n_cb_qcut;
+    res0  = t.sb.n_res;
+    out0  = t.sb.n_cb_out;
+    prog0 = t.sb.n_cb_prog;
+    if (cbk) post(cb(0, blk, 0, 2'b01, 1, blk, 0), tg);
+    else post(op(idn_pkg::IDN_NOP_ERASE, 0, blk, 0, 2'b11), tg);
+    // The front-end model has driven the command in this step: an abort driven now reaches
+    // the scheduler in the same cycle. A copyback's gap cycle follows (no command).
+    repeat (dly) t.cycle();
+    t.vif.abort_valid <= 1'b1;
+    t.vif.abort_tag   <= idn_pkg::idn_tag_t'(tg);
+    t.sb.tags[tg].aborted = 1;
+    t.sb.n_abort++;
+    t.cycle();
+    wait_idle(nm);
+    if (t.sb.tags[tg].busy) t.sb.fail($sformatf("%s: the command did not complete", nm));
+    if (t.sb.tags[tg].n_ops != 0)
+      t.sb.fail($sformatf("%s: %0d operations of the command issued", nm, t.sb.tags[tg].n_ops));
+    if (t.sb.n_cut - cut0 != (cbk ? 2 : 1))
+      t.sb.fail($sformatf("%s: %0d CUT events, %0d expected", nm, t.sb.n_cut - cut0, cbk ? 2 : 1));
+    if (t.sb.n_res != res0) t.sb.fail($sformatf("%s: a reservation was taken", nm));
+    if (!t.fe.credits_full()) t.sb.fail($sformatf("%s: credits not all returned", nm));
+    if (cbk && (!t.sb.tags[tg].r_cut || !t.sb.tags[tg].p_op_done || t.sb.tags[tg].cb_head_v ||
+                t.sb.n_cb_qcut != qcut0 + 1 || t.sb.n_cb_out != out0 || t.sb.n_cb_prog != prog0))
+      t.sb.fail($sformatf("%s: both entries not cut while queued, or an outcome or program", nm));
+  endtask
+
   // While waiting for a phase: the copyback must not end before the abort.
   task tag_wait_check(int tg, longint t0);
     if (!t.sb.tags[tg].busy)
@@ -292,7 +340,13 @@ class sched_cbdir;
     t.fe.rand_en = 0;
     case (t.cfg.cbdir)
       1: order_part();
-      2: for (int ph = 0; ph < 8; ph++) abort_one(ph, 20 + 2 * ph);
+      2: begin
+        for (int ph = 0; ph < 8; ph++) abort_one(ph, 20 + 2 * ph);
+        acc_abort(1, 0, 40);
+        acc_abort(1, 1, 42);
+        acc_abort(0, 0, 44);
+        acc_abort(0, 1, 46);
+      end
       3: dl_part();
       default: t.sb.fail("unknown directed copyback phase");
     endcase

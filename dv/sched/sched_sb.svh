@@ -52,6 +52,7 @@ class sched_sb;
     bit                  cb_ok;         // ... ok
     bit                  cb_disc;       // discard fetch seen
     bit                  rt_rd_iss;     // a re-read of the current retry attempt was issued
+    int                  n_ops;         // operations of the tag issued (any kind)
   } tag_t;
 
   typedef struct {
@@ -86,6 +87,7 @@ class sched_sb;
   // wait statistics: longest acceptance-to-first-issue wait of a program and of a read, in
   // cycles, with its tag and the program reservations granted meanwhile
   int n_pg_res, max_wait[2], max_wait_tag[2], max_wait_pg[2];
+  int n_res;  // reservations granted (both classes)
   int n_land_cut;  // reads whose data output ran and whose channel reset before OP_DONE
   // copybacks: accepted, outcomes (ok), programs issued, discard fetches, both entries cut
   // while queued, read re-issues after a channel reset, re-reads and their re-issues, reads
@@ -111,6 +113,7 @@ class sched_sb;
     n_abort = 0;
     n_rst_done = 0;
     n_pg_res = 0;
+    n_res = 0;
     max_wait = '{0, 0};
     max_wait_tag = '{0, 0};
     max_wait_pg = '{0, 0};
@@ -236,6 +239,7 @@ class sched_sb;
     res[head] = '{valid: 1, cnt: cnt, prog: prog, user: -1, seq: n_pg_res};
     tr($sformatf("grant head %0d count %0d prog %0d", head, cnt, prog));
     if (prog) n_pg_res++;
+    n_res++;
   endfunction
 
   function void fetch(idn_pkg::idn_prog_fetch_t f);
@@ -344,6 +348,8 @@ class sched_sb;
       else n_resume++;
       return;
     end
+    tags[t0].n_ops++;
+    if (merged) tags[t1].n_ops++;
     if (op.kind == idn_pkg::IDN_NOP_SET_FEAT) begin
       tags[t0].n_setf++;
       tags[t0].setf_t = $time;
