@@ -480,6 +480,26 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   (throughput cost not measured). Not tested: a copyback program waiting in the sequencer
   behind a cache program during a channel reset, die timeouts in the random copyback test,
   a timeout of a copyback's set features, a copyback onto its own source page.
+* XOR parity, found by review of this version's program side and confirmed on the boot top
+  in a scratch copy (no project test yet): a parity program aborted while still queued in
+  the scheduler (cut at its turn, never fetched) leaves its context's front-end lock set, so
+  later accumulates and read-outs of that context wait for ever (a hang); an accumulating
+  program aborted after its last data word reached the context but before its data-ready
+  completes `ABORTED` while its data stays in the parity, and the context is not poisoned
+  (the parity programmed then covers a page that was never programmed; the chapter's rule
+  names only an abort before the last word). A parity program taken in error still reads its
+  context (a full sweep, beats dropped; undocumented, and it is what releases the lock); the
+  recovery engine's poisons without cancel for reads that end in error after their final
+  sector may land after a later clear (not verified). Several stream-0 and fill assertions
+  are true by construction; no unit bench covers `idn_dma_prog_xstr`, `idn_dma_prog_xfill`
+  or `idn_xor_rdsel`.
+* Scheduler copyback, found by review: the program take reads the source die's read-entry
+  flag through an unregistered 384-to-1 lookup (`ph_src_ok`, a possible 400 MHz path not yet
+  synthesized); the fetch offer round robin selects by index (a 32-to-1 multiplexer after the
+  arbiter); two copyback assertions restate their own logic (the rule "a suspended die or a
+  retry sequence never runs a copyback read" has no independent RTL check; the scheduler
+  bench's channel model checks it); the insert's sector-count range check skips copyback read
+  entries; a read entry stores a stale partner index (unused).
 * Scheduler bench: `LIVE_BOUND` is now derived with a copyback's grant-to-release time
   (3,833,760 cycles datacenter, 527,520 boot; was 2,039,200 and 303,200), so it is looser
   for the tests without copyback too; `CB_BOUND` (167,040) is the bench's own derivation
