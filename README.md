@@ -414,9 +414,6 @@ Targets missed:
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
-* Scheduler: an abort in the same cycle as the acceptance of its tag's new command applies to
-  the new command in the recovery engine and the DMA; how the scheduler treats that cycle is
-  not checked by a test.
 * Scheduler: the channel share counts a channel's landed sectors from the decode-job
   handshakes and clears the count when a read's data output ends, a timeout or a reset; a
   read aborted during data output leaves its landings counted until then, and a retry
