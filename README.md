@@ -311,15 +311,15 @@ mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/resu
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 461,077 | 27 | 67,946 | +125.3 | `g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/u_slotq.count_o[0]` (61 cells) |
+| boot | this (before the last scheduler commit) | 464,935 | 41 | 70,518 | +211.5 | `g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/u_slotq.g_flop.mem_q[1][0]` (55 cells) |
 | dc_regs | this | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
 | dc_apb_bridge | earlier | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
 | dc_axi_master | earlier | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
 | dc_axi_bridge | earlier | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
-| dc_fe | this | 55,057 | 30 | 13,666 | +41.6 | `ring_regs_i[393] -> cpl_req_ready_o` (21 cells) |
-| dc_dma | this | 86,196 | 12 | 12,699 | +504.8 | `u_unit.u_dlv.u_iss.cur_o[0] -> sgl_tag_o[2]` (22 cells) |
-| dc_sched | this | 773,909 | 6 | 97,272 | +329.4 | `op_ev_i[133] -> g_die[7].u_die/rel_o[5]` (29 cells) |
-| dc_rec | this | 19,246 | 8 | 4,727 | +695.6 | `ev_i[72] -> sec_res_ready_o` (8 cells) |
+| dc_fe | this | 58,931 | 30 | 14,153 | +91.4 | `ring_regs_i[131] -> cpl_req_ready_o` (22 cells) |
+| dc_dma | this | 99,728 | 21 | 17,181 | +590.7 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[3]` (21 cells) |
+| dc_sched | this (before the last scheduler commit) | 931,478 | 6 | 114,519 | **-295.5** | `cmd_i[182] -> g_die[1].u_die/u_cam/reach_o[64]` (16 cells) |
+| dc_rec | this | 20,502 | 10 | 5,413 | +800.9 | `ev_i[71] -> sec_res_ready_o` (6 cells) |
 | dc_chan | earlier | 55,620 | 0 | 7,878 | +420.2 | `ctl_i[810] -> u_unit.u_phy.phy_req_o[11]` (32 cells) |
 | dc_buf | earlier | 176,782 | 480 | 186,619 | +247.2 | `req_i[3700] -> req_ready_o[13]` (14 cells) |
 | dc_kes | earlier | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` (23 cells) |
@@ -327,7 +327,17 @@ mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/resu
 | dc_corr | earlier | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` (20 cells) |
 | dc_lane | this | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
 
-Every run meets its clock. The dc_buf row is from a synthesis top that left some unit
+Every run but dc_sched meets its clock. The datacenter scheduler misses 400 MHz by 295.5 ps
+since copyback (it met with +329.4 ps and 773,909 cells before): the command insert
+multiplexer (a copyback's program entry is inserted in the cycle after its read entry, from
+a register) drives 254 compare inputs of the 32 die engines' block CAMs unbuffered, 1,152 ps
+of the path in this pre-placement timing; the copyback's first synthesis, on an earlier
+commit, missed by 253.3 ps with the command kind's translation also on the path. The next
+fix, a multiplexer per die with its own registered select, is not built. This run is of
+the commit before the last scheduler change (an abort in the insert cycle marks the new
+entry: one compare into the entry register, off this path). The dc_lane row's unit top
+left three of the lane's status outputs unconnected (corrected since, not run again). The
+dc_buf row is from a synthesis top that left some unit
 ports unconnected (the buffer's chain-release ports and program room), so the logic behind
 them was dropped; corrected since, not run again (50 minutes). The datacenter scheduler: the
 program head's choice of this version first missed by 9.3 ps (780,167 cells), from the
@@ -337,7 +347,8 @@ XOR integration first failed synthesis of the boot top and the DMA: its two-sect
 FIFO in flops (10,112 bits in boot, 16,864 in datacenter) passed the flow's memory limit; it
 is in the two-port RAM wrapper now.
 
-Boot cells per unit instance (make synth, hierarchical statistics): scheduler 121,276, both
+Boot cells per unit instance (make synth, hierarchical statistics of the previous version;
+this version's boot top is 464,935 in all, its per-unit figures not extracted): scheduler 121,276, both
 channels 86,370, codec 67,157, front end 44,268, recovery engine 32,575, DMA 30,209, AXI
 bridge 21,662, AXI master 21,117, register file 15,874, buffer manager 6,821 (with 10
 macros), XOR engine 5,329 and its read-out unit 5,092 (473,966 in all before this version's
@@ -369,23 +380,45 @@ design (setup WNS, hold WHS, reset recovery and removal included), at 400 MHz co
 | scheduler part: reservation unit (`pnr_sched_res`) | 4,839 | 518 | 46.1% | +170.9 | +87.5 | +636.9 | +39.0 | 0 | 6 min, 2.5 GB |
 | scheduler part: retry request queue (`pnr_sched_rtq`) | 5,807 | 801 | 41.8% | +1232.8 | +100.3 | +1525.3 | +44.6 | 0 | 7 min, 2.8 GB |
 | scheduler part: event path (`pnr_sched_evq`) | 7,683 | 1,071 | 42.3% | +733.9 | +98.1 | +884.3 | +44.2 | 0 | 9 min, 5.1 GB |
+| codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB |
+| codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB |
+| codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB |
+| channel part: PHY adapter (`pnr_phy`) | 18,557 | 2,575 | 42.0% | +357.7 | +67.9 | +843.0 | +30.7 | 0 | 17 min, 6.5 GB |
+| front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB |
+| front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB |
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
-time and memory are the whole flow's and its largest step's, one run at a time with three
-threads on a shared machine. Each routed every net with no router violation and meets setup
-and hold at both corners. The codec and the scheduler, past what one run fits, are laid out
-by their parts (each distinct sub-module instance once, its ports timed with the same SDC's
-delays; the paths between parts through the unit's glue are timed only by `make synth` of
-the whole unit). Not laid out: the front end (43,550 cells), whose run reached detailed
-routing twice and was killed by the machine running out of memory both times (no row; setup
-slack at WC 50.4 ps at global routing, before routed wires); the recovery engine (31,666), a
-channel (about 42,600), the codec's lane, solver pool and correction unit, and the
-scheduler's per-die engine, whose runs exist and were not started for lack of
-time; the glue of the codec and scheduler between their parts, and the top-level assembly.
-The synthesized boot netlist passes the gate-level checks (make gls: started from X in
-Icarus, every control output known after the reset release; top_smoke_boot on the netlist
-in Verilator); no routed netlist was simulated. Integration chapter, Layout, for the
-settings and the reset checks, and Gate-level checks.
+time and memory are the whole flow's and its largest step's, on a shared machine (this
+version's runs two at a time). Each row routed every net with no router violation and meets
+setup and hold at both corners. The units past what one run fits in this machine's memory
+(front end, channel, codec, scheduler) are laid out by their parts (each distinct
+sub-module instance once, its ports timed with the same SDC's delays; the paths between
+parts through the unit's glue are timed only by `make synth` of the whole unit): the front
+end's whole run was killed twice by the machine running out of memory in detailed routing.
+
+This version's runs, besides the rows: the sequencer (`pnr_seq`, 22,455 cells) routed with
+no violation but missed setup at WC by 143.3 ps on a path from a timing register at its input
+through the tCA compare to the bus outputs at its output, which the part's port delays leave
+1,000 ps; the compares are now registered from the counters' next values (channel tests
+pass), and the run of that RTL SEQ_TEXT. The ring fetch (`pnr_fe_fetch`, 5,765 cells, WNS
++632.5 / +827.2, WHS +83.0 / +36.7 ps, no violation) and the tag table (`pnr_fe_tags`, 3,989
+cells, +1360.3 / +1554.4, +84.1 / +37.8) routed and met timing, but the flow stopped after
+its final report, in the stream merge, on their register-file macros (the platform has no
+layout of its macros, and only the RAMs were allowed empty cells; `syn/pnr.mk` now allows
+both); their reruns did not finish in this session, so they have no row. Found this version:
+the unit tops of the lane, the codec dispatch, the scheduler's reservation unit, die engine
+and retry queue, the DMA and the recovery engine had missed ports their units gained, so
+synthesis dropped the logic behind them (the `pnr_lane` row above is of such a top, three
+status outputs missing; so were the earlier `pnr_codec_disp` and `pnr_sched_res` rows); the
+tops are corrected and `make lint` now fails on an unconnected port of any unit top.
+
+Not laid out on this version: the recovery engine, the DMA, the XOR engine and its read-out
+unit, the ring fetch and tag table (above), the scheduler's parts (the per-die engine never)
+and the earlier rows' units where this version changed them (DMA, scheduler parts); the glue
+of the units laid out by parts and the top-level assembly. The gate-level checks (make gls)
+ran on the synthesized boot netlist two versions back, not on this version's; no routed
+netlist was simulated. Integration chapter, Layout, for the settings and the reset checks,
+and Gate-level checks.
 
 ## Known issues
 
@@ -396,16 +429,23 @@ their target):
 
 Targets missed:
 
-* Layout (make pnr) of the boot configuration: 13 runs routed clean at both corners (Layout
-  results: six units whole, two parts of the codec, five of the scheduler); the front end's run
-  was killed twice by the machine running out of memory in detailed routing; the recovery
-  engine, a channel, three codec parts and the scheduler's per-die engine not yet run; the
-  glue between parts and the assembly not laid out. The gate-level checks of the synthesized
-  boot netlist pass (make gls). Release 1.0 is not declared.
-* Area: the boot top synthesizes to 461,077 cells with the XOR engine (make synth RUNS=boot;
-  445,261 after this version's reduction and before the XOR integration, 473,966 before both),
-  still far past what two channels, 16 tags and one 16-bit lane need: the scheduler is
-  121,276 (was 150,071: the selection muxes the entry array once, the command store keeps
+* Synthesis of the datacenter scheduler at 400 MHz (make synth RUNS=dc_sched): -295.5 ps
+  since copyback (best this version -253.3 ps, on an earlier commit of the copyback; +329.4
+  before copyback), on the command insert multiplexer's unbuffered fanout into the die
+  engines' block CAMs (Synthesis). The next attempt, a multiplexer per die with its own
+  registered select, is not built.
+* Layout (make pnr) of the boot configuration: 19 runs routed clean at both corners (Layout
+  results: six units whole, the codec's five parts, five of the scheduler's, the channel's
+  PHY adapter, two of the front end's four parts); the sequencer's run missed setup by
+  143.3 ps before its RTL fix (rerun: Layout results); the ring fetch and tag table stopped
+  in the final stream merge; the recovery engine, the XOR engine and read-out unit and the
+  scheduler's per-die engine not laid out, nor this version's DMA and scheduler parts; the
+  glue between parts and the assembly not laid out. The gate-level checks ran on an older
+  netlist. Release 1.0 is not declared.
+* Area: the boot top synthesizes to 464,935 cells with the XOR programs and copyback (make
+  synth RUNS=boot; 461,077 in the previous version, 445,261 before its XOR integration),
+  still far past what two channels, 16 tags and one 16-bit lane need: in the previous
+  version's per-unit figures the scheduler is 121,276 (was 150,071: the selection muxes the entry array once, the command store keeps
   only the fields its readers use, entries at the configuration's widths) and the codec
   67,157 (was 69,478: the boot solver folded to five processing elements; the three-entry
   lane job queue adds back some). Below the 60,000 cells of one layout run neither fits;

@@ -6,26 +6,28 @@ with syn/idn.sdc, clk_core 2,500 ps and clk_host 2,000 ps. Area in square microm
 macros included; WNS in ps; depth: cells on the worst path; synthesis: flow run time and
 Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane
 and the datacenter scheduler are hierarchical netlists (cells counted over the whole
-design). RTL: boot, dc_sched, dc_lane, dc_fe, dc_dma, dc_rec and dc_regs were run on this
-version (dc_sched before the last merge, which changed no scheduler file; dc_lane, dc_fe,
-dc_rec and dc_regs before the DMA's stream FIFO moved into the RAM wrapper, which changed no
-file of theirs); dc_chan, dc_apb_bridge, dc_axi_master, dc_axi_bridge, dc_kes, dc_corr,
+design). RTL: dc_fe, dc_dma and dc_rec were run on this version; dc_sched on this version before
+its last scheduler commit (an abort in an insert cycle marks the new entry: one compare into
+the entry register, off the worst path); boot on this version before the same commit and the
+unit-top fixes (it is the shipped top, no unit top); dc_regs and dc_lane on earlier
+versions; dc_chan, dc_apb_bridge, dc_axi_master, dc_axi_bridge, dc_kes, dc_corr,
 dc_buf and dc_chien on earlier versions whose files of those units are the same (the shared
-package changed since by descriptor, XOR and scatter-list types). The dc_buf row is from a
-synthesis top that left some unit ports unconnected, so the logic behind them was dropped;
+package changed since). dc_sched misses its clock (see the README, Synthesis). The dc_buf row
+is from a synthesis top that left some unit ports unconnected, and the dc_lane row from one
+that left three lane status outputs unconnected, so the logic behind them was dropped;
 corrected since, not run again.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
-| boot | idn_top_boot | 461077 | 27 | 67946.253040 | 125.3 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.count_o[0]$_DFFE_PN0P_ | 61 | 7 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
 | dc_regs | idn_regs | 17445 | 0 | 2314.356300 | 841.0 | reg_req_i[39] -> cq_restart_q[3]$_DFF_PN0_ | 18 | 1 min, 0.3 GB |
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
 | dc_axi_bridge | idn_syn_axi_bridge | 95104 | 0 | 13987.454220 | 954.7 | m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]$_DFFE_PP_ | 11 | 7 min, 0.5 GB |
-| dc_fe | idn_syn_fe | 55057 | 30 | 13666.444920 | 41.6 | ring_regs_i[393] -> cpl_req_ready_o | 21 | 2 min, 0.4 GB |
-| dc_dma | idn_syn_dma | 86196 | 12 | 12698.678880 | 504.8 | u_unit.u_dlv.u_iss.cur_o[0]$_DFFE_PP_ -> sgl_tag_o[2] | 22 | 3 min, 0.5 GB |
-| dc_sched | idn_sched | 773909 | 6 | 97272.148020 | 329.4 | op_ev_i[133] -> g_die[7].u_die/rel_o[5]$_DFFE_PP_ | 29 | 36 min, 2.4 GB |
-| dc_rec | idn_rec | 19246 | 8 | 4727.343200 | 695.6 | ev_i[72] -> sec_res_ready_o | 8 | 1 min, 0.3 GB |
+| dc_fe | idn_syn_fe | 58931 | 30 | 14152.979520 | 91.4 | ring_regs_i[131] -> cpl_req_ready_o | 22 | 3 min, 0.4 GB |
+| dc_dma | idn_syn_dma | 99728 | 21 | 17181.185220 | 590.7 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[3] | 21 | 7 min, 0.5 GB |
+| dc_sched | idn_sched | 931478 | 6 | 114519.209100 | -295.5 | cmd_i[182] -> g_die[1].u_die/u_cam/reach_o[64]$_DFF_PN0_ | 16 | 51 min, 2.8 GB |
+| dc_rec | idn_rec | 20502 | 10 | 5412.861220 | 800.9 | ev_i[71] -> sec_res_ready_o | 6 | 4 min, 0.3 GB |
 | dc_chan | idn_syn_chan | 55620 | 0 | 7878.273840 | 420.2 | ctl_i[810] -> u_unit.u_phy.phy_req_o[11]$_SDFFCE_PN0P_ | 32 | 2 min, 0.4 GB |
 | dc_buf | idn_syn_buf | 176782 | 480 | 186618.693660 | 247.2 | req_i[3700] -> req_ready_o[13] | 14 | 50 min, 0.8 GB |
 | dc_kes | idn_syn_kes | 121662 | 0 | 15205.234140 | 1374.9 | u_unit.hp_q$_DFFE_PN0P_ -> u_unit.acc_b_q[10]$_SDFFE_PP0P_ | 23 | 16 min, 0.6 GB |
@@ -38,16 +40,16 @@ instance of idn_top; g_chan[*] sums both channels):
 
 | run | unit | cells | area |
 |-----|------|------:|-----:|
-| boot | u_sched | 121276 | 14978 |
-| boot | g_chan[*] | 86370 | 11457 |
-| boot | u_codec | 67157 | 9419 |
-| boot | u_fe | 44268 | 7212 |
-| boot | u_rec | 32575 | 4551 |
-| boot | u_dma | 30209 | 4630 |
-| boot | u_axi_bridge | 21662 | 2997 |
-| boot | u_axi_master | 21117 | 2957 |
-| boot | u_regs | 15874 | 2178 |
-| boot | u_buf | 6821 | 4326 |
-| boot | u_xor | 5329 | 2138 |
-| boot | u_xor_rdo | 5092 | 656 |
-| boot | (top) | 3327 | 472 |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
