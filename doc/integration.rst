@@ -251,32 +251,36 @@ reservation unit (``pnr_sched_res``, ``u_sched.u_res``; 3,824), retry request qu
 both corners; reset checks: recovery at WC 1628.1, 1832.0, 1723.9, 1719.4 and 1718.3,
 removal at BC 717.8, 687.4, 687.8, 681.4 and 679.9.
 
-Not run. Cells below are those of ``make synth``'s per-unit statistics of the boot top
-and, for a run folder, of the flow's synthesis step of that run alone (``make -C
-$FLOW_HOME DESIGN_CONFIG=syn/pnr_<run>/config.mk synth``, no layout). The front end
-(``pnr_fe``; ``u_fe``, 43,550 cells, 35,816 and 11 two-port table macros after the run's
-synthesis) did not finish. Its first run stopped in detailed placement on the tie cells
-in the halo strip (hence the 100 um reach of its run folder); resumed in the same work
-folder from detailed placement, it reached detailed routing twice and was killed by the
-machine running out of memory both times (peaks of 9.4 GB and 10.3 GB of the router while
-other work took the rest of the 23 GB), so it has no row. At global routing (estimated
-wires) its worst setup slack at WC was 50.4 ps, on the path from the ring registers'
-input port to ``cpl_req_ready_o`` (the completion store's acceptance, which waits while
-the request's ring is popped: input and output delay leave it 40% of the period), and its
-worst hold slack at BC 9.2 ps; neither is a routed figure. The recovery engine
-(``pnr_rec``; ``u_rec``, 31,666, 28,383 after the run's synthesis), a channel
-(``pnr_chan``; ``g_chan[*]``, 85,166 for the two), the codec's lane (``pnr_lane``,
-16,579), solver pool (``pnr_kes_pool``, 20,246) and correction unit (``pnr_corr``,
-18,443), and the scheduler's per-die engine (``pnr_sched_die``, 22,506) have run
-folders and were not started for lack of time: one layout at a time on a machine shared
-with other work. The glue of the codec and of the
-scheduler between their parts is laid out by no run (the boot top's per-unit statistics
-less the parts' cells after their own synthesis, with a repeated part counted per
-instance, leave about 4,200 cells for the codec and 39,000 for the scheduler; the figures
-come from two different syntheses). The assembly of the units at the top level (reset
-synchronizers, interrupt synchronizers and the wiring between units) has not been laid
-out, and no gate-level simulation of a routed netlist has been run. ``make pnr``
-therefore does not yet meet the release requirement.
+Layout runs of the copyback version (figures in the README, Layout results). The front end
+and the channel are laid out by their parts, as the codec and the scheduler are, since their
+whole runs do not fit beside other work in this machine's memory (the front end's whole run
+was killed twice in detailed routing): ``pnr_fe_fetch``, ``pnr_fe_tags``, ``pnr_fe_cpl``,
+``pnr_fe_disp`` and ``pnr_seq``, ``pnr_phy``. The XOR engine and its read-out unit have runs
+of their own (``pnr_xor``, ``pnr_xor_rdo``). Routed clean at both corners in this version:
+the codec's lane, solver pool and correction unit, the PHY adapter, the completion writer and
+the dispatch. The sequencer's first run missed setup by 143.3 ps at WC on the path from a
+timing register through the tCA compare to the bus outputs, which the part's input and
+output delays leave 40% of the period; its compares are now registered from the counters'
+next values. The ring fetch and the tag table routed and met timing, but the flow stopped
+in its final stream merge: the platform has no layout of its macros and the flow allowed
+only the RAMs (``fakeram``) as empty cells, not the register files (``fakeregfile``);
+``syn/pnr.mk`` now allows both.
+
+The unit tops in ``syn/tops`` connect every port of their unit by name; seven of them had
+missed ports their units gained (lane status outputs, codec dispatch lane depth, the
+scheduler's program-choice and copyback ports, the retry queue's head RAM port, the DMA's XOR
+ports, the recovery engine's outcome and poison ports), so synthesis dropped the logic
+behind the unconnected ports in those runs (``pnr_lane`` of this version, ``pnr_codec_disp``
+and ``pnr_sched_res`` of earlier ones, ``make synth`` of ``dc_lane``). They are corrected, and
+``make lint``'s slang pass reads every unit top in both configurations with an unconnected
+port an error.
+
+Not run on this version: the recovery engine, the DMA, the XOR engine and read-out unit,
+the scheduler's parts (its per-die engine never), and reruns of the ring fetch, tag table,
+sequencer and lane; the glue of the units laid out by parts (codec about 4,200 cells and
+scheduler about 39,000 in the earlier estimate, front end and channel not estimated) and
+the assembly of the units at the top level. No gate-level simulation of a routed netlist has
+been run. ``make pnr`` therefore does not yet meet the release requirement.
 
 
 Gate-level checks

@@ -213,6 +213,95 @@ configurations. What runs:
   destination page is checked on the die (data, address tag, CRC and parity of the
   destination t, descrambled with the destination seed) and no AXI data moves for it.
   `doc/testplan_top.rst` lists every top-level test.
+* `make test` (`.ci/run` on a clean clone with an empty HOME, of this version before its last
+  merge, which added directed phases to `sched_cb_abort_{boot,dc}`; they pass in their own
+  run): 466 tests, 466 passed, no known issue listed. The whole `.ci/run` passed in 35.0
+  minutes on a machine shared with a `make test-long`, a synthesis and a layout run (150
+  CPU-minutes).
+* `make test-long` (58 datacenter top-level tests, with the copyback and XOR program ones)
+  on this version before its last scheduler commit (which changes only an abort in a command's
+  insert cycle, a case none of these tests makes): TL_RESULT.
+* `make formal`: SymbiYosys proofs (`dv/formal`): synchronous FIFO, round-robin and weighted
+  round-robin arbiters, credit counter, one-hot encoder, asynchronous FIFO pointers and
+  flags, the buffer manager's all-or-nothing reservation grant and the scheduler's retry
+  request queue; each property also runs as concurrent SVA in the simulations. An undecided
+  or timed-out proof fails the target.
+* `make mutants`: the 30 one-line RTL faults of `dv/mutants/mutants.txt` (deliberate test
+  bugs, drawn once with shuf; command and seed in the table), the four planted by hand
+  before the draw (p1 to p4) and one planted for a directed test (p5), each applied to a
+  copy of the tree and run against its unit test in the smallest configuration that has the
+  line; prints the verdict of every row and the counts, and fails unless every mutant is
+  killed by its test's own check, assertion or cycle watchdog, proved equivalent by eqy, or
+  one of at most two waived rows (each with its reason).
+* `make coverage` (after `make test`): line and branch coverage of `rtl/` merged over every
+  test of `make test`, per unit and in total, against 90% (`COV_MIN`); exclusions with their
+  reasons in `dv/coverage_exclusions.txt`; the covergroup bins of both top benches with the
+  reason for every bin not hit. A missing data file fails the target, except that of a
+  failing test of the known-issues list (its simulation stops first), which is reported and
+  not counted.
+* `make test-long`: the datacenter top-level tests of `dv/tests_long.txt` (the acceptance
+  measurements and the long datacenter list), same runner; not run by CI.
+* `make synth`: synthesis and slow-corner timing per run of `syn/runs.txt` with the stock
+  OpenROAD flow (`$FLOW_HOME`, platform asap7); not run by CI.
+* `make pnr`: layout of the boot configuration's units with the stock flow (see Layout
+  results below); not run by CI.
+* `make gls`: the gate-level checks of the boot configuration (integration chapter,
+  Gate-level checks): the flow's synthesis of `idn_top_boot`, its netlist started from X in
+  Icarus (no X on a control output in 200 core cycles after the reset release) and
+  `top_smoke_boot` on the netlist in Verilator, with the platform's standard-cell models
+  (in Verilator its logic cells and behavioral models of its flops, checked against the
+  platform's by the target); not run by CI. On this version both checks pass (31 minutes
+  with the netlist up to date: X start 1 minute; the test's Verilator build 30 minutes and
+  9.5 GB, its run 23 s).
+* `make vectors`: regenerates the fixed-seed BCH vectors in `dv/tests/cases` with the
+  galois package.
+
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys with yices,
+eqy, the OpenROAD flow, Icarus Verilog 13 (make gls), Python 3 with galois and numpy.
+
+CI time. `make -j4 lint elab test formal` runs four targets side by side: the tests take JOBS
+slots (default: all cores), lint and elaboration a quarter of JOBS each, formal two; then
+`make mutants` (JOBS at a time) and `make coverage` (a merge of the data files, seconds). The
+test runner keeps one pool of JOBS slots for builds and tests, starts the longest chain first
+(costs in `dv/scripts/costs.txt`), compiles the Verilator run-time objects once for all
+benches (`dv/scripts/objcache.sh`) and builds every bench at -O1 with coverage.
+`.ci/run` on a clean clone of this version's RTL and tests with an empty HOME, on this
+8-core machine (synthesis runs beside it): passed in 13.7 minutes wall-clock (target 30),
+about 99 CPU-minutes (so well inside two hours on two cores); the datacenter top bench
+built in 256 s wall (537 CPU-s); make mutants 149 s of it at 8 jobs (723 CPU-s).
+
+## Status
+
+Release 1 (the requirements' features, both configurations) is in the RTL and runs at the
+top level in both shipped configurations; release 1.0 is not declared: make pnr has laid out
+only part of the boot configuration (Layout results) and the known issues below remain. The
+next release has begun: the per-ring bandwidth regulators are built and tested at the top in
+both configurations; XOR parity is built and tested at the top in both configurations for
+reads, accumulate-only reads, the XOR read-out (rebuild of a lost page), accumulating
+programs and parity programs; copyback is built and tested at the top in both
+configurations. What runs:
+
+* Unit benches, each written from the specification: common cells, codec lane, key equation
+  solver, Chien search, the whole codec against galois vectors, buffer manager, die
+  scheduler (liveness assertion on every die-queue entry, a model of the slot pool, retry
+  sequences, a program waiting for its two-plane partner's data), channel with the NAND PHY
+  and die models (read starts, status polls and short operations inserted between the
+  sectors of a data output, several polls at one boundary, cache pipelines, change write
+  column, channel resets and aborts while an output is paused, retry re-reads), recovery
+  engine (tag reuse in the first possible cycle, corrected-bit totals), AXI master and
+  bridge, front end (token buckets and regulated dispatch), DMA (entry counts at 400 cycles
+  of host latency, acceptance of a reused tag, the XOR stream and read-out paths), XOR
+  engine; copyback in the scheduler, front-end, recovery-engine and DMA benches.
+* The top-level class-based environment (AXI memory model and protocol checker, APB agent,
+  firmware model with ring restart and immediate tag reuse, NAND models per channel,
+  reference model with its own BCH codec, scoreboard, unit probe recording t per decode job
+  in the solvers and Chien engines, covergroups) runs end to end against `idn_top` in both
+  configurations; at the end of every test each die must be back at its default read level.
+  An XOR context model checks read-out data and parity pages; the top-level XOR tests
+  rebuild lost pages bit for bit (`doc/testplan_xor.rst`); after every copyback the
+  destination page is checked on the die (data, address tag, CRC and parity of the
+  destination t, descrambled with the destination seed) and no AXI data moves for it.
+  `doc/testplan_top.rst` lists every top-level test.
 * `make test` (`.ci/run` on a clean clone of this version's RTL and tests with an empty
   HOME): 423 tests, 408 passed, 0 failed; the 15 listed known issues (14 XOR tests that need
   accumulating or parity programs, and `top_random_m1_boot`) failed as listed.
@@ -233,33 +322,28 @@ configurations. What runs:
   chapter and the buffer and scheduler chapters.
 * `make mutants`: 30 mutants drawn with `shuf -n 80 --random-source=<(yes 20261219)` over
   5,455 candidate lines (15 control, 15 other, all run in the boot configuration) and the
-  four planted by hand before the draw (p1 to p4): 30 killed by their tests, 1 proved
-  equivalent by eqy, 2 waived with their reasons in the table (m11, a read-modify-write
-  hazard term of the correction unit, and m28, a retry condition of the recovery engine:
-  each differs only on inputs the interface rules exclude; argued, not proved), and 1
-  survivor listed as a known issue (m14). 149 s wall at 8 jobs on a shared machine,
-  723 CPU-seconds (`.ci/run` rehearsal). Rows m07 and m10 follow their lines through a
-  rename. m14 (`run_q` of the codec dispatcher reset to 1: the dispatcher takes jobs while the
-  reset is applied) now has its own test, `codec_reset_offer_boot` (jobs held valid through a
-  reset), which kills it (`IDN_MUTANTS=m14 make mutants`: killed, 48 s wall at one job, 25
-  CPU-seconds); `make mutants` was not run again over all rows.
-* `make coverage` over `make test`: 99.6% of the RTL's lines (5,764 of 5,789) and 98.2% of its
-  branches (2,536 of 2,582), target 90% each (a branch: each arm of an if, with an else that
+  five planted by hand (p1 to p4 before the draw, p5 after it for `dma_drain_edge`): 32
+  killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the table
+  (m11, a read-modify-write hazard term of the correction unit, and m28, a retry condition of
+  the recovery engine: each differs only on inputs the interface rules exclude; argued, not
+  proved), no survivor; 167 s wall at 8 jobs, 833 CPU-seconds (`.ci/run` rehearsal). m14
+  (`run_q` of the codec dispatcher reset to 1: jobs taken while the reset is applied) is
+  killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and m40 follow
+  their lines through a rename or a realignment.
+* `make coverage` over `make test`: 99.5% of the RTL's lines (6,219 of 6,250) and 98.0% of its
+  branches (2,713 of 2,767), target 90% each (a branch: each arm of an if, with an else that
   is not written, each case item and both arms of every `?:`; a line: an RTL line with a
-  Verilator point, hit if any point on it ran); lowest units: regs 98.2% / 96.4%, seq 99.1% /
-  96.9%; the points not hit are listed by the report (mostly unreachable defaults and
+  Verilator point, hit if any point on it ran); lowest units: regs 98.2% / 96.4%, rec 98.9% /
+  95.5%; the points not hit are listed by the report (mostly unreachable defaults and
   single stall arms). Exclusions: code inside the simulation-only guard (assertions, RAM
-  models) and functions called only in localparam initializers. The 15 failing known-issue
-  tests write no data and are not counted (the report says so). Covergroups: boot 74 of 77
-  bins (the three not hit are t = 17, 40 and 72, outside the boot range); datacenter 47 of 77
+  models) and functions called only in localparam initializers. No test failed. Covergroups: boot 74 of 77
+  bins (the three not hit are t = 17, 40 and 72, outside the boot range); datacenter 50 of 77
   from the datacenter tests of `make test`, each bin not hit named with the `make test-long`
-  test that hits its scenario (`make test-long` hits 74 of 77).
+  test that hits its scenario.
 * Planted faults: the four faults planted by hand before the draw are rows p1 to p4 of the
-  mutant table, run by `make mutants` beside the 30 drawn rows: all four killed
-  (`IDN_MUTANTS="p1 p2 p3 p4" bash dv/mutants/run_mutants.sh`, 149 CPU-seconds). Row p5,
-  planted by hand for `dma_drain_edge_boot` (the DMA delivery path's same-cycle inherit term
-  dropped), is killed by it (`IDN_MUTANTS=p5 bash dv/mutants/run_mutants.sh build/mutants 1`,
-  19 s wall, 22 CPU-seconds); `make mutants` was not run over all rows. Drawn rows still to
+  mutant table, and p5 planted by hand after it for `dma_drain_edge_boot` (the DMA delivery
+  path's same-cycle inherit term dropped); `make mutants` runs them beside the 30 drawn rows:
+  all five killed (`.ci/run` rehearsal). Drawn rows still to
   come are drawn by `dv/mutants/draw.sh` (shuf, and a fixed list of fault operators), never
   chosen by hand.
 
@@ -267,9 +351,10 @@ configurations. What runs:
 
 Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
 are the requirements', or the specification's where a row says so. Top-level rows: the
-datacenter top, `make test-long` on this version's RTL (`top_acc_read_lat400_dc` rerun
-after the environment's final-check fix, below); unit-bench rows: `make test` of this
-version (`.ci/run` rehearsal), each test checking its own figure.
+datacenter top, `make test-long` on this version (before its last scheduler commit, an abort
+in a command's insert cycle, which none of these tests makes); unit-bench rows: `make test`
+(`.ci/run` rehearsal), each test checking its own figure, or earlier versions where the unit
+did not change.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
