@@ -220,7 +220,8 @@ configurations. What runs:
   CPU-minutes).
 * `make test-long` (58 datacenter top-level tests, with the copyback and XOR program ones)
   on this version before its last scheduler commit (which changes only an abort in a command's
-  insert cycle, a case none of these tests makes): TL_RESULT.
+  insert cycle, a case none of these tests makes): 58 passed, 0 failed; its cover summary
+  hits 75 of 77 datacenter bins.
 * `make formal`: 21 runs, 20 proofs (property-directed reachability or k-induction, none
   bounded only) and one cover run, all passing in the `.ci/run` rehearsal (213 CPU-seconds
   when measured on two jobs); parameters, properties and engines are in the common cells
@@ -275,6 +276,7 @@ did not change.
 | Top: per-ring regulators, bytes in a 100,000-cycle window, rings 1 and 2 limited to 2 B per cycle with a 32 KiB burst (limit 232,768 + one command), ring 3 under its limit | at most the limit; ring 3 within 2% of its rate unregulated | rings 0..3: 1,081,344 / 196,608 / 196,608 / 819,200 (ring 3: 819,200 unregulated) | `top_regulator_dc` |
 | Top: the read setup of `top_acc_read_dc` with every read accumulating into the four XOR contexts (and the contexts read out and checked): steady / whole run (printed) (specification) | >= 26 B per cycle | 28.06 / 25.72 B per cycle | `top_xor_tput_read_dc` |
 | Top: the program setup of `top_acc_prog_dc` with every program accumulating into the four XOR contexts (and the contexts read out and checked): whole run / steady window (specification) | >= 24 B per cycle | 28.28 / 28.08 B per cycle | `top_xor_tput_prog_dc` |
+| Top: copyback rate, a stream of two-plane copybacks from each die of four source channels to the same die of its pair's destination channel, t = 40 (specification; no figure in the requirements) | printed, not checked (bus bound 14.87 B per cycle) | 36.06 copybacks per 100,000 cycles, 11.82 B of sector data per cycle | `top_cb_rate_dc` |
 | Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 360 / 24 | `codec_latency_dc` |
 | Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 on every lane | `codec_tput_dc` |
 | Codec bench boot: t = 8 with 8 errors / clean sector | (none) | 325 / 15 cycles | `codec_latency_boot` |
@@ -373,6 +375,7 @@ design (setup WNS, hold WHS, reset recovery and removal included), at 400 MHz co
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB |
 | codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB |
+| channel part: sequencer (`pnr_seq`; after the timing fix below) | 22,695 | 2,872 | 43.4% | +233.4 | +83.3 | +712.7 | +34.2 | 0 | 72 min, 9.2 GB |
 | channel part: PHY adapter (`pnr_phy`) | 18,557 | 2,575 | 42.0% | +357.7 | +67.9 | +843.0 | +30.7 | 0 | 17 min, 6.5 GB |
 | front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB |
 | front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB |
@@ -386,11 +389,11 @@ sub-module instance once, its ports timed with the same SDC's delays; the paths 
 parts through the unit's glue are timed only by `make synth` of the whole unit): the front
 end's whole run was killed twice by the machine running out of memory in detailed routing.
 
-This version's runs, besides the rows: the sequencer (`pnr_seq`, 22,455 cells) routed with
+This version's runs, besides the rows: the sequencer (`pnr_seq`, 22,455 cells) first routed with
 no violation but missed setup at WC by 143.3 ps on a path from a timing register at its input
 through the tCA compare to the bus outputs at its output, which the part's port delays leave
 1,000 ps; the compares are now registered from the counters' next values (channel tests
-pass), and the run of that RTL SEQ_TEXT. The ring fetch (`pnr_fe_fetch`, 5,765 cells, WNS
+pass), and the run of that RTL routed clean (the `pnr_seq` row). The ring fetch (`pnr_fe_fetch`, 5,765 cells, WNS
 +632.5 / +827.2, WHS +83.0 / +36.7 ps, no violation) and the tag table (`pnr_fe_tags`, 3,989
 cells, +1360.3 / +1554.4, +84.1 / +37.8) routed and met timing, but the flow stopped after
 its final report, in the stream merge, on their register-file macros (the platform has no
@@ -424,10 +427,10 @@ Targets missed:
   before copyback), on the command insert multiplexer's unbuffered fanout into the die
   engines' block CAMs (Synthesis). The next attempt, a multiplexer per die with its own
   registered select, is not built.
-* Layout (make pnr) of the boot configuration: 19 runs routed clean at both corners (Layout
+* Layout (make pnr) of the boot configuration: 20 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  PHY adapter, two of the front end's four parts); the sequencer's run missed setup by
-  143.3 ps before its RTL fix (rerun: Layout results); the ring fetch and tag table stopped
+  two, two of the front end's four); the sequencer's first run missed setup by 143.3 ps and
+  routes clean after its RTL fix; the ring fetch and tag table stopped
   in the final stream merge; the recovery engine, the XOR engine and read-out unit and the
   scheduler's per-die engine not laid out, nor this version's DMA and scheduler parts; the
   glue between parts and the assembly not laid out. The gate-level checks ran on an older
