@@ -261,7 +261,7 @@ the codec's lane, solver pool and correction unit, the PHY adapter, the completi
 the dispatch. The sequencer's first run missed setup by 143.3 ps at WC on the path from a
 timing register through the tCA compare to the bus outputs, which the part's input and
 output delays leave 40% of the period; its compares are now registered from the counters'
-next values. The ring fetch and the tag table routed and met timing, but the flow stopped
+next values, and the run of that RTL routed clean (WNS +233.4 ps at WC, WHS +34.2 ps at BC). The ring fetch and the tag table routed and met timing, but the flow stopped
 in its final stream merge: the platform has no layout of its macros and the flow allowed
 only the RAMs (``fakeram``) as empty cells, not the register files (``fakeregfile``);
 ``syn/pnr.mk`` now allows both.
@@ -276,8 +276,8 @@ and ``pnr_sched_res`` of earlier ones, ``make synth`` of ``dc_lane``). They are 
 port an error.
 
 Not run on this version: the recovery engine, the DMA, the XOR engine and read-out unit,
-the scheduler's parts (its per-die engine never), and reruns of the ring fetch, tag table,
-sequencer and lane; the glue of the units laid out by parts (codec about 4,200 cells and
+the scheduler's parts (its per-die engine never), and reruns of the ring fetch, tag table
+and lane; the glue of the units laid out by parts (codec about 4,200 cells and
 scheduler about 39,000 in the earlier estimate, front end and channel not estimated) and
 the assembly of the units at the top level. No gate-level simulation of a routed netlist has
 been run. ``make pnr`` therefore does not yet meet the release requirement.
