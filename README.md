@@ -389,21 +389,22 @@ sub-module instance once, its ports timed with the same SDC's delays; the paths 
 parts through the unit's glue are timed only by `make synth` of the whole unit): the front
 end's whole run was killed twice by the machine running out of memory in detailed routing.
 
-This version's runs, besides the rows: the sequencer (`pnr_seq`, 22,455 cells) first routed with
-no violation but missed setup at WC by 143.3 ps on a path from a timing register at its input
-through the tCA compare to the bus outputs at its output, which the part's port delays leave
-1,000 ps; the compares are now registered from the counters' next values (channel tests
-pass), and the run of that RTL routed clean (the `pnr_seq` row). The ring fetch (`pnr_fe_fetch`, 5,765 cells, WNS
-+632.5 / +827.2, WHS +83.0 / +36.7 ps, no violation) and the tag table (`pnr_fe_tags`, 3,989
-cells, +1360.3 / +1554.4, +84.1 / +37.8) routed and met timing, but the flow stopped after
-its final report, in the stream merge, on their register-file macros (the platform has no
-layout of its macros, and only the RAMs were allowed empty cells; `syn/pnr.mk` now allows
-both); their reruns did not finish in this session, so they have no row. Found this version:
-the unit tops of the lane, the codec dispatch, the scheduler's reservation unit, die engine
-and retry queue, the DMA and the recovery engine had missed ports their units gained, so
-synthesis dropped the logic behind them (the `pnr_lane` row above is of such a top, three
-status outputs missing; so were the earlier `pnr_codec_disp` and `pnr_sched_res` rows); the
-tops are corrected and `make lint` now fails on an unconnected port of any unit top.
+This version's runs, besides the rows: the sequencer (`pnr_seq`, 22,455 cells) first routed
+with no violation but missed setup at WC by 143.3 ps on a path from a timing register at its
+input through the tCA compare to the bus outputs at its output, which the part's port delays
+leave 1,000 ps; the compares are now registered from the counters' next values (channel
+tests pass), and the run of that RTL routed clean (the `pnr_seq` row). The ring fetch
+(`pnr_fe_fetch`, 5,765 cells, WNS +632.5 / +827.2, WHS +83.0 / +36.7 ps, no violation) and
+the tag table (`pnr_fe_tags`, 3,989 cells, +1360.3 / +1554.4, +84.1 / +37.8) routed and met
+timing, but the flow stopped after its final report, in the stream merge, on their
+register-file macros (the platform has no layout of its macros, and only the RAMs were
+allowed empty cells; `syn/pnr.mk` now allows both); their reruns did not finish in this
+session, so they have no row. Found this version: the unit tops of the lane, the codec
+dispatch, the scheduler's reservation unit, die engine and retry queue, the DMA and the
+recovery engine had missed ports their units gained, so synthesis dropped the logic behind
+them (the `pnr_lane` row above is of such a top, three status outputs missing; so were the
+earlier `pnr_codec_disp` and `pnr_sched_res` rows); the tops are corrected and `make lint`
+now fails on an unconnected port of any unit top.
 
 Not laid out on this version: the recovery engine, the DMA, the XOR engine and its read-out
 unit, the ring fetch and tag table (above), the scheduler's parts (the per-die engine never)
