@@ -213,15 +213,15 @@ configurations. What runs:
   destination page is checked on the die (data, address tag, CRC and parity of the
   destination t, descrambled with the destination seed) and no AXI data moves for it.
   `doc/testplan_top.rst` lists every top-level test.
-* `make test` (`.ci/run` on a clean clone with an empty HOME, of this version before its last
-  merge, which added directed phases to `sched_cb_abort_{boot,dc}`; they pass in their own
-  run): 466 tests, 466 passed, no known issue listed. The whole `.ci/run` passed in 35.0
+* `make test` (`.ci/run` on a clean clone with an empty HOME, of this version before its
+  last merge, which added directed phases to `sched_cb_abort_{boot,dc}`; they pass in their
+  own run): 466 tests, 466 passed, no known issue listed. The whole `.ci/run` passed in 35.0
   minutes on a machine shared with a `make test-long`, a synthesis and a layout run (150
   CPU-minutes).
 * `make test-long` (58 datacenter top-level tests, with the copyback and XOR program ones)
-  on this version before its last scheduler commit (which changes only an abort in a command's
-  insert cycle, a case none of these tests makes): 58 passed, 0 failed; its cover summary
-  hits 75 of 77 datacenter bins.
+  on this version before its last scheduler commit (which changes only an abort in a
+  command's insert cycle, a case none of these tests makes): 58 passed, 0 failed; its cover
+  summary hits 75 of 77 datacenter bins.
 * `make formal`: 21 runs, 20 proofs (property-directed reachability or k-induction, none
   bounded only) and one cover run, all passing in the `.ci/run` rehearsal (213 CPU-seconds
   when measured on two jobs); parameters, properties and engines are in the common cells
@@ -229,29 +229,28 @@ configurations. What runs:
 * `make mutants`: 30 mutants drawn with `shuf -n 80 --random-source=<(yes 20261219)` over
   5,455 candidate lines (15 control, 15 other, all run in the boot configuration) and the
   five planted by hand (p1 to p4 before the draw, p5 after it for `dma_drain_edge`): 32
-  killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the table
-  (m11, a read-modify-write hazard term of the correction unit, and m28, a retry condition of
-  the recovery engine: each differs only on inputs the interface rules exclude; argued, not
-  proved), no survivor; 167 s wall at 8 jobs, 833 CPU-seconds (`.ci/run` rehearsal). m14
-  (`run_q` of the codec dispatcher reset to 1: jobs taken while the reset is applied) is
-  killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and m40 follow
-  their lines through a rename or a realignment.
-* `make coverage` over `make test`: 99.5% of the RTL's lines (6,219 of 6,250) and 98.0% of its
-  branches (2,713 of 2,767), target 90% each (a branch: each arm of an if, with an else that
-  is not written, each case item and both arms of every `?:`; a line: an RTL line with a
-  Verilator point, hit if any point on it ran); lowest units: regs 98.2% / 96.4%, rec 98.9% /
-  95.5%; the points not hit are listed by the report (mostly unreachable defaults and
-  single stall arms). Exclusions: code inside the simulation-only guard (assertions, RAM
-  models) and functions called only in localparam initializers. No test failed. Covergroups: boot 74 of 77
-  bins (the three not hit are t = 17, 40 and 72, outside the boot range); datacenter 50 of 77
-  from the datacenter tests of `make test`, each bin not hit named with the `make test-long`
-  test that hits its scenario.
+  killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the
+  table (m11, a read-modify-write hazard term of the correction unit, and m28, a retry
+  condition of the recovery engine: each differs only on inputs the interface rules exclude;
+  argued, not proved), no survivor; 167 s wall at 8 jobs, 833 CPU-seconds (`.ci/run`
+  rehearsal). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the reset is
+  applied) is killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and
+  m40 follow their lines through a rename or a realignment.
+* `make coverage` over `make test`: 99.5% of the RTL's lines (6,219 of 6,250) and 98.0% of
+  its branches (2,713 of 2,767), target 90% each (a branch: each arm of an if, with an else
+  that is not written, each case item and both arms of every `?:`; a line: an RTL line with
+  a Verilator point, hit if any point on it ran); lowest units: regs 98.2% / 96.4%, rec
+  98.9% / 95.5%; the points not hit are listed by the report (mostly unreachable defaults
+  and single stall arms). Exclusions: code inside the simulation-only guard (assertions, RAM
+  models) and functions called only in localparam initializers. No test failed. Covergroups:
+  boot 74 of 77 bins (the three not hit are t = 17, 40 and 72, outside the boot range);
+  datacenter 50 of 77 from the datacenter tests of `make test`, each bin not hit named with
+  the `make test-long` test that hits its scenario.
 * Planted faults: the four faults planted by hand before the draw are rows p1 to p4 of the
   mutant table, and p5 planted by hand after it for `dma_drain_edge_boot` (the DMA delivery
-  path's same-cycle inherit term dropped); `make mutants` runs them beside the 30 drawn rows:
-  all five killed (`.ci/run` rehearsal). Drawn rows still to
-  come are drawn by `dv/mutants/draw.sh` (shuf, and a fixed list of fault operators), never
-  chosen by hand.
+  path's same-cycle inherit term dropped); `make mutants` runs them beside the 30 drawn
+  rows: all five killed (`.ci/run` rehearsal). Drawn rows still to come are drawn by
+  `dv/mutants/draw.sh` (shuf, and a fixed list of fault operators), never chosen by hand.
 
 ## Measured figures
 
@@ -340,11 +339,11 @@ FIFO in flops (10,112 bits in boot, 16,864 in datacenter) passed the flow's memo
 is in the two-port RAM wrapper now.
 
 Boot cells per unit instance (make synth, hierarchical statistics of the previous version;
-this version's boot top is 464,935 in all, its per-unit figures not extracted): scheduler 121,276, both
-channels 86,370, codec 67,157, front end 44,268, recovery engine 32,575, DMA 30,209, AXI
-bridge 21,662, AXI master 21,117, register file 15,874, buffer manager 6,821 (with 10
-macros), XOR engine 5,329 and its read-out unit 5,092 (473,966 in all before this version's
-area reduction and XOR integration: scheduler 150,071, codec 69,478).
+this version's boot top is 464,935 in all, its per-unit figures not extracted): scheduler
+121,276, both channels 86,370, codec 67,157, front end 44,268, recovery engine 32,575, DMA
+30,209, AXI bridge 21,662, AXI master 21,117, register file 15,874, buffer manager 6,821
+(with 10 macros), XOR engine 5,329 and its read-out unit 5,092 (473,966 in all before this
+version's area reduction and XOR integration: scheduler 150,071, codec 69,478).
 
 ## Layout results
 
@@ -431,20 +430,21 @@ Targets missed:
 * Layout (make pnr) of the boot configuration: 20 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
   two, two of the front end's four); the sequencer's first run missed setup by 143.3 ps and
-  routes clean after its RTL fix; the ring fetch and tag table stopped
-  in the final stream merge; the recovery engine, the XOR engine and read-out unit and the
-  scheduler's per-die engine not laid out, nor this version's DMA and scheduler parts; the
-  glue between parts and the assembly not laid out. The gate-level checks ran on an older
-  netlist. Release 1.0 is not declared.
+  routes clean after its RTL fix; the ring fetch and tag table stopped in the final stream
+  merge; the recovery engine, the XOR engine and read-out unit and the scheduler's per-die
+  engine not laid out, nor this version's DMA and scheduler parts; the glue between parts
+  and the assembly not laid out. The gate-level checks ran on an older netlist. Release 1.0
+  is not declared.
 * Area: the boot top synthesizes to 464,935 cells with the XOR programs and copyback (make
   synth RUNS=boot; 461,077 in the previous version, 445,261 before its XOR integration),
   still far past what two channels, 16 tags and one 16-bit lane need: in the previous
-  version's per-unit figures the scheduler is 121,276 (was 150,071: the selection muxes the entry array once, the command store keeps
-  only the fields its readers use, entries at the configuration's widths) and the codec
-  67,157 (was 69,478: the boot solver folded to five processing elements; the three-entry
-  lane job queue adds back some). Below the 60,000 cells of one layout run neither fits;
-  that needs architecture work (fewer or shared per-die engines, a cheaper CAM, a smaller per-die candidate record;
-  for the codec the error-word queue in a macro or a restructured solver).
+  version's per-unit figures the scheduler is 121,276 (was 150,071: the selection muxes the
+  entry array once, the command store keeps only the fields its readers use, entries at the
+  configuration's widths) and the codec 67,157 (was 69,478: the boot solver folded to five
+  processing elements; the three-entry lane job queue adds back some). Below the 60,000
+  cells of one layout run neither fits; that needs architecture work (fewer or shared
+  per-die engines, a cheaper CAM, a smaller per-die candidate record; for the codec the
+  error-word queue in a macro or a restructured solver).
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
