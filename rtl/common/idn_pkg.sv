@@ -69,6 +69,39 @@ package idn_pkg;
       RETRY_ENTRIES: 16
   };
 
+  // datacenter with 2 KiB sectors over GF(2^15) and eight PHY beats per cycle: the same
+  // buffer bytes in 192 slots, eight 64-bit lanes for 64 B/cycle of codeword, and five
+  // solvers of 37 PEs (two passes per iteration at t = 72, about 146 cycles per sector,
+  // against one sector per 34 cycles at full read rate; sizing in the codec chapter).
+  localparam idn_cfg_t IDN_CFG_DATACENTER_2K = '{
+      NUM_CH: 8,
+      DIES_PER_CH: 4,
+      AXI_DW: 512,
+      AXI_AW: 48,
+      AXI_IDW: 5,
+      AXI_MAX_RD: 32,
+      AXI_MAX_WR: 16,
+      NUM_TAGS: 256,
+      NUM_SQ: 4,
+      NUM_CQ: 4,
+      PREFETCH: 8,
+      NUM_LANES: 8,
+      LANE_W: 64,
+      NUM_SOLVERS: 5,
+      SOLVER_PE: 37,
+      GF_M: 15,
+      SECTOR_BYTES: 2048,
+      T_MIN: 4,
+      T_MAX: 72,
+      PAGE_BYTES: 16384,
+      PLANES: 2,
+      BUF_SECTORS: 192,
+      BUF_BANKS: 4,
+      DIE_Q_DEPTH: 8,
+      PHY_BEATS: 8,
+      RETRY_ENTRIES: 16
+  };
+
   localparam idn_cfg_t IDN_CFG_BOOT = '{
       NUM_CH: 2,
       DIES_PER_CH: 2,
@@ -203,6 +236,14 @@ package idn_pkg;
     return (idn_stored_bits(c, c.T_MAX) + c.LANE_W - 1) / c.LANE_W;
   endfunction
 
+  // Sector formats of the specification: 512 B over GF(2^13), 1 KiB over GF(2^14), 2 KiB
+  // over GF(2^15). Part of idn_cfg_ok, so every module checks it.
+  function automatic bit idn_sector_fmt_ok(idn_cfg_t c);
+    return ((c.GF_M == 13) && (c.SECTOR_BYTES == 512)) ||
+           ((c.GF_M == 14) && (c.SECTOR_BYTES == 1024)) ||
+           ((c.GF_M == 15) && (c.SECTOR_BYTES == 2048));
+  endfunction
+
   // Checks every module may call at elaboration. Returns 1 when the configuration is legal.
   function automatic bit idn_cfg_ok(idn_cfg_t c);
     bit ok;
@@ -220,6 +261,7 @@ package idn_pkg;
     ok &= (c.LANE_W % 8 == 0) && (c.AXI_DW % c.LANE_W == 0);
     ok &= (c.T_MIN >= 1) && (c.T_MIN <= c.T_MAX) && (c.T_MAX < (1 << IDN_T_W));
     ok &= (c.GF_M >= 13) && (c.GF_M <= 15);
+    ok &= idn_sector_fmt_ok(c);
     ok &= (c.PAGE_BYTES % c.SECTOR_BYTES == 0);
     ok &= (idn_spp(c) <= IDN_SPP_MAX);
     ok &= (c.PLANES >= 1) && (c.PLANES <= IDN_PLANES_MAX);
