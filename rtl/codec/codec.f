@@ -2,6 +2,7 @@ rtl/codec/idn_codec_pkg.sv
 -f rtl/codec/lane.f
 rtl/codec/tables/idn_chien_tab_m14_p64_s1024_t72.sv
 rtl/codec/tables/idn_chien_tab_m13_p16_s512_t8.sv
+rtl/codec/tables/idn_chien_tab_m15_p64_s2048_t72.sv
 rtl/codec/idn_gf_mul.sv
 rtl/codec/idn_kes.sv
 rtl/codec/idn_kes_pool.sv

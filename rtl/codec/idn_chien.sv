@@ -47,13 +47,14 @@ module idn_chien #(
   localparam int unsigned SD_W = TM * M;  // concatenated state
   localparam bit TAB_DC = (M == 14) && (P == 64) && (CFG.SECTOR_BYTES == 1024) && (TM == 72);
   localparam bit TAB_BOOT = (M == 13) && (P == 16) && (CFG.SECTOR_BYTES == 512) && (TM == 8);
+  localparam bit TAB_2K = (M == 15) && (P == 64) && (CFG.SECTOR_BYTES == 2048) && (TM == 72);
 
   typedef logic [M-1:0] gf_t;
 
   if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
     $fatal(1, "idn_chien: illegal configuration");
   end
-  if (!(TAB_DC || TAB_BOOT)) begin : g_check_tab
+  if (!(TAB_DC || TAB_BOOT || TAB_2K)) begin : g_check_tab
     $fatal(1, "idn_chien: no generated table for this field, lane width, S and t_max");
   end
   if ((P & (P - 1)) != 0) begin : g_check_p
@@ -68,11 +69,13 @@ module idn_chien #(
   // ---------------------------------------------------------------------------------------
   function automatic logic [M*M-1:0] tab_ibt(int unsigned j);
     if (TAB_DC) return (M * M)'(idn_chien_tab_m14_p64_s1024_t72::IBT[j]);
+    if (TAB_2K) return (M * M)'(idn_chien_tab_m15_p64_s2048_t72::IBT[j]);
     return (M * M)'(idn_chien_tab_m13_p16_s512_t8::IBT[j]);
   endfunction
 
   function automatic logic [M*M-1:0] tab_step(int unsigned j);
     if (TAB_DC) return (M * M)'(idn_chien_tab_m14_p64_s1024_t72::STEP[j]);
+    if (TAB_2K) return (M * M)'(idn_chien_tab_m15_p64_s2048_t72::STEP[j]);
     return (M * M)'(idn_chien_tab_m13_p16_s512_t8::STEP[j]);
   endfunction
 
@@ -216,6 +219,17 @@ module idn_chien #(
     function automatic logic [P*M-1:0] ev_par(logic [SD_W-1:0] d);
       for (int unsigned i = 0; i < P * M; i++) begin
         ev_par[i] = ^(d & idn_chien_tab_m14_p64_s1024_t72::EV[i]);
+      end
+    endfunction
+    always_ff @(posedge clk_i) begin
+      if (adv && act_q) begin
+        s1_e_q <= {P{loc0_q}} ^ ev_par(d_q);
+      end
+    end
+  end else if (TAB_2K) begin : g_ev_2k
+    function automatic logic [P*M-1:0] ev_par(logic [SD_W-1:0] d);
+      for (int unsigned i = 0; i < P * M; i++) begin
+        ev_par[i] = ^(d & idn_chien_tab_m15_p64_s2048_t72::EV[i]);
       end
     endfunction
     always_ff @(posedge clk_i) begin

@@ -62,12 +62,13 @@ module idn_corr_fold #(
   localparam int unsigned EFIFO_D = 2;
   localparam bit TAB_DC = (CFG.GF_M == 14) && (P == 64) && (S == 1024) && (CFG.T_MAX == 72);
   localparam bit TAB_BOOT = (CFG.GF_M == 13) && (P == 16) && (S == 512) && (CFG.T_MAX == 8);
+  localparam bit TAB_2K = (CFG.GF_M == 15) && (P == 64) && (S == 2048) && (CFG.T_MAX == 72);
   localparam logic [P-1:0] CRC_LAST_MASK = P'({(8 * CRC_LAST_BYTES) {1'b1}});
 
   if (!idn_cfg_ok(CFG)) begin : g_check_cfg
     $fatal(1, "idn_corr_fold: illegal configuration");
   end
-  if (!(TAB_DC || TAB_BOOT)) begin : g_check_tab
+  if (!(TAB_DC || TAB_BOOT || TAB_2K)) begin : g_check_tab
     $fatal(1, "idn_corr_fold: no generated CRC fold table for this configuration");
   end
   if ((P > META_BITS) || (IDN_META_BYTES % PB != 0) || (S % PB != 0)) begin : g_check_meta
@@ -87,16 +88,19 @@ module idn_corr_fold #(
   // ---------------------------------------------------------------------------------------
   function automatic logic [63:0] tab_k(logic [4:0] r);
     if (TAB_DC) return idn_chien_tab_m14_p64_s1024_t72::CRC_K[r];
+    if (TAB_2K) return idn_chien_tab_m15_p64_s2048_t72::CRC_K[r];
     return idn_chien_tab_m13_p16_s512_t8::CRC_K[r];
   endfunction
 
   function automatic logic [63:0] tab_zinv(logic [4:0] r);
     if (TAB_DC) return idn_chien_tab_m14_p64_s1024_t72::CRC_ZINV[r];
+    if (TAB_2K) return idn_chien_tab_m15_p64_s2048_t72::CRC_ZINV[r];
     return idn_chien_tab_m13_p16_s512_t8::CRC_ZINV[r];
   endfunction
 
   function automatic logic [63:0] tab_f(logic [4:0] r);
     if (TAB_DC) return idn_chien_tab_m14_p64_s1024_t72::CRC_F[r];
+    if (TAB_2K) return idn_chien_tab_m15_p64_s2048_t72::CRC_F[r];
     return idn_chien_tab_m13_p16_s512_t8::CRC_F[r];
   endfunction
 

@@ -9,11 +9,12 @@ package idn_lane_tab_pkg;
 
   `include "idn_lane_tables_m14_p64.svh"
   `include "idn_lane_tables_m13_p16.svh"
+  `include "idn_lane_tables_m15_p64.svh"
 
   // Container sizes: the largest shipped table in each dimension.
   localparam int unsigned LT_NSEC_MAX = 72;
   localparam int unsigned LT_P_MAX = 64;
-  localparam int unsigned LT_M_MAX = 14;
+  localparam int unsigned LT_M_MAX = 15;
   localparam int unsigned LT_G_W = LT_P_MAX * LT_M_MAX;
   localparam int unsigned LT_BT_W = LT_M_MAX * LT_M_MAX;
   localparam int unsigned LT_CRC_W = 32;
@@ -32,11 +33,17 @@ package idn_lane_tab_pkg;
     return ((c.GF_M == LT_M14_P64_M) && (c.LANE_W == LT_M14_P64_P) &&
             (c.T_MAX <= LT_M14_P64_NSEC)) ||
            ((c.GF_M == LT_M13_P16_M) && (c.LANE_W == LT_M13_P16_P) &&
-            (c.T_MAX <= LT_M13_P16_NSEC));
+            (c.T_MAX <= LT_M13_P16_NSEC)) ||
+           ((c.GF_M == LT_M15_P64_M) && (c.LANE_W == LT_M15_P64_P) &&
+            (c.T_MAX <= LT_M15_P64_NSEC));
   endfunction
 
   function automatic bit lt_is_m14_p64(idn_pkg::idn_cfg_t c);
     return (c.GF_M == LT_M14_P64_M) && (c.LANE_W == LT_M14_P64_P);
+  endfunction
+
+  function automatic bit lt_is_m15_p64(idn_pkg::idn_cfg_t c);
+    return (c.GF_M == LT_M15_P64_M) && (c.LANE_W == LT_M15_P64_P);
   endfunction
 
   // Degree of the minimal polynomial of each section (section i: M_(2i+1)).
@@ -45,6 +52,8 @@ package idn_lane_tab_pkg;
     for (int i = 0; i < $size(r); i++) r[i] = '0;
     if (lt_is_m14_p64(c)) begin
       for (int i = 0; i < LT_M14_P64_NSEC; i++) r[i] = LT_M14_P64_SEC_DEG[i];
+    end else if (lt_is_m15_p64(c)) begin
+      for (int i = 0; i < LT_M15_P64_NSEC; i++) r[i] = LT_M15_P64_SEC_DEG[i];
     end else begin
       for (int i = 0; i < LT_M13_P16_NSEC; i++) r[i] = LT_M13_P16_SEC_DEG[i];
     end
@@ -57,6 +66,8 @@ package idn_lane_tab_pkg;
     for (int i = 0; i < $size(r); i++) r[i] = '0;
     if (lt_is_m14_p64(c)) begin
       for (int i = 0; i < LT_M14_P64_NSEC; i++) r[i] = LT_M_MAX'(LT_M14_P64_SEC_TAP[i]);
+    end else if (lt_is_m15_p64(c)) begin
+      for (int i = 0; i < LT_M15_P64_NSEC; i++) r[i] = LT_M_MAX'(LT_M15_P64_SEC_TAP[i]);
     end else begin
       for (int i = 0; i < LT_M13_P16_NSEC; i++) r[i] = LT_M_MAX'(LT_M13_P16_SEC_TAP[i]);
     end
@@ -69,6 +80,8 @@ package idn_lane_tab_pkg;
     for (int i = 0; i < $size(r); i++) r[i] = '0;
     if (lt_is_m14_p64(c)) begin
       for (int i = 0; i < LT_M14_P64_NSEC; i++) r[i] = LT_P_MAX'(LT_M14_P64_SEC_H[i]);
+    end else if (lt_is_m15_p64(c)) begin
+      for (int i = 0; i < LT_M15_P64_NSEC; i++) r[i] = LT_P_MAX'(LT_M15_P64_SEC_H[i]);
     end else begin
       for (int i = 0; i < LT_M13_P16_NSEC; i++) r[i] = LT_P_MAX'(LT_M13_P16_SEC_H[i]);
     end
@@ -81,6 +94,8 @@ package idn_lane_tab_pkg;
     for (int i = 0; i < $size(r); i++) r[i] = '0;
     if (lt_is_m14_p64(c)) begin
       for (int i = 0; i < LT_M14_P64_NSEC; i++) r[i] = LT_G_W'(LT_M14_P64_SEC_G[i]);
+    end else if (lt_is_m15_p64(c)) begin
+      for (int i = 0; i < LT_M15_P64_NSEC; i++) r[i] = LT_G_W'(LT_M15_P64_SEC_G[i]);
     end else begin
       for (int i = 0; i < LT_M13_P16_NSEC; i++) r[i] = LT_G_W'(LT_M13_P16_SEC_G[i]);
     end
@@ -93,6 +108,8 @@ package idn_lane_tab_pkg;
     for (int i = 0; i < $size(r); i++) r[i] = '0;
     if (lt_is_m14_p64(c)) begin
       for (int i = 0; i < 2 * LT_M14_P64_NSEC; i++) r[i] = LT_BT_W'(LT_M14_P64_SYN_BT[i]);
+    end else if (lt_is_m15_p64(c)) begin
+      for (int i = 0; i < 2 * LT_M15_P64_NSEC; i++) r[i] = LT_BT_W'(LT_M15_P64_SYN_BT[i]);
     end else begin
       for (int i = 0; i < 2 * LT_M13_P16_NSEC; i++) r[i] = LT_BT_W'(LT_M13_P16_SYN_BT[i]);
     end
@@ -101,19 +118,27 @@ package idn_lane_tab_pkg;
 
   // CRC-32 matrices: over one block (state part, data part) and over four bytes.
   function automatic lt_crc_s_t lt_crc_fs(idn_pkg::idn_cfg_t c);
-    return lt_is_m14_p64(c) ? LT_M14_P64_CRC_FS[0] : LT_M13_P16_CRC_FS[0];
+    if (lt_is_m14_p64(c)) return LT_M14_P64_CRC_FS[0];
+    if (lt_is_m15_p64(c)) return LT_M15_P64_CRC_FS[0];
+    return LT_M13_P16_CRC_FS[0];
   endfunction
 
   function automatic lt_crc_d_t lt_crc_fd(idn_pkg::idn_cfg_t c);
-    return lt_is_m14_p64(c) ? LT_M14_P64_CRC_FD[0] : lt_crc_d_t'(LT_M13_P16_CRC_FD[0]);
+    if (lt_is_m14_p64(c)) return LT_M14_P64_CRC_FD[0];
+    if (lt_is_m15_p64(c)) return LT_M15_P64_CRC_FD[0];
+    return lt_crc_d_t'(LT_M13_P16_CRC_FD[0]);
   endfunction
 
   function automatic lt_crc_s_t lt_crc_4s(idn_pkg::idn_cfg_t c);
-    return lt_is_m14_p64(c) ? LT_M14_P64_CRC_4S[0] : LT_M13_P16_CRC_4S[0];
+    if (lt_is_m14_p64(c)) return LT_M14_P64_CRC_4S[0];
+    if (lt_is_m15_p64(c)) return LT_M15_P64_CRC_4S[0];
+    return LT_M13_P16_CRC_4S[0];
   endfunction
 
   function automatic lt_crc_s_t lt_crc_4d(idn_pkg::idn_cfg_t c);
-    return lt_is_m14_p64(c) ? LT_M14_P64_CRC_4D[0] : LT_M13_P16_CRC_4D[0];
+    if (lt_is_m14_p64(c)) return LT_M14_P64_CRC_4D[0];
+    if (lt_is_m15_p64(c)) return LT_M15_P64_CRC_4D[0];
+    return LT_M13_P16_CRC_4D[0];
   endfunction
 
   // ---------------------------------------------------------------------------------------

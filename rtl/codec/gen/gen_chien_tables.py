@@ -31,9 +31,9 @@ import zlib
 import galois
 
 # Primitive polynomials of the specification (with the x^m term).
-POLY = {13: 0x201B, 14: 0x4443}
+POLY = {13: 0x201B, 14: 0x4443, 15: 0x8003}
 # (m, p, S, t_max) of the shipped configurations.
-TABLES = [(14, 64, 1024, 72), (13, 16, 512, 8)]
+TABLES = [(14, 64, 1024, 72), (13, 16, 512, 8), (15, 64, 2048, 72)]
 PIECE = 256
 
 
@@ -158,7 +158,7 @@ def check_chien(gf, ibt, step, ev, m, p, t):
     """Search random locators of known roots with the tables; compare the roots."""
     g = galois.GF(2**m, irreducible_poly=POLY[m])
     for trial in range(3):
-        n = 8 * 1100 if m == 14 else 8 * 540
+        n = {13: 8 * 540, 14: 8 * 1100, 15: 8 * 2200}[m]   # above n' at t_max
         v = random.randint(1, t)
         pos = random.sample(range(n), v)
         # reversed locator prod (x + alpha^pos) (monic), galois polynomial arithmetic

@@ -24,9 +24,9 @@ import galois
 import numpy as np
 
 # Primitive polynomials of the specification (with the x^m term).
-POLY = {13: 0x201B, 14: 0x4443}
+POLY = {13: 0x201B, 14: 0x4443, 15: 0x8003}
 # (m, p, number of sections): one table per shipped configuration.
-TABLES = [(14, 64, 72), (13, 16, 8)]
+TABLES = [(14, 64, 72), (13, 16, 8), (15, 64, 72)]
 CRC_POLY_REFL = 0xEDB88320
 
 
