@@ -8,7 +8,9 @@ first S + 8 bytes of the sector area (data, address tag little-endian, CRC-32 of
 address tag little-endian), bit 7 of byte 0 first. The parity is u(x) x^(mt) mod g_t(x) in
 m*t bits (specification, chapter Interfaces, section BCH code). When deg g_t = m*t - D is
 below m*t (GF(2^14), t >= 65: M_129 has degree 7), galois encodes u(x) x^D, whose parity
-is the same remainder; the top D parity bits are then zero. The stored area ends with the
+is the same remainder; the top D parity bits are then zero. In GF(2^15) every M_j up to
+t = 72 has degree 15 (the field's only proper subfields above GF(2), GF(2^3) and GF(2^5),
+hold no alpha^j with j below 1057), so D = 0. The stored area ends with the
 e = 8P(t) - mt zero pad bits. Record format: see the codec contract (one record per case):
   case, atag, area, errpos, rx, syn, loc, gal, end; lines starting with '#' are comments.
 Usage: python3 dv/codec/gen_vectors.py dv/tests/cases
@@ -20,9 +22,10 @@ import zlib
 
 import galois
 
-POLY = {13: 0x201B, 14: 0x4443}
+POLY = {13: 0x201B, 14: 0x4443, 15: 0x8003}
 # (m, sector bytes, lane width, t values)
-SETS = [(14, 1024, 64, [4, 17, 40, 72]), (13, 512, 16, [4, 8])]
+SETS = [(14, 1024, 64, [4, 17, 40, 72]), (13, 512, 16, [4, 8]),
+        (15, 2048, 64, [4, 17, 40, 72])]
 _FIELDS = {}
 
 
