@@ -18,7 +18,7 @@ class idn_codec_test;
   endfunction
 
   function void t_list(output int unsigned tv[$]);
-    if (CFG.GF_M == 14) tv = '{4, 17, 40, 72};
+    if (CFG.GF_M == 14 || CFG.GF_M == 15) tv = '{4, 17, 40, 72};
     else if (CFG.GF_M == 13) tv = '{4, 8};
     else $fatal(1, "no vectors for GF(2^%0d)", CFG.GF_M);
   endfunction

@@ -3,10 +3,11 @@
 // the sector is valid on its lane port (the last codeword beat delivered to the lane) to
 // the first cycle of its sector result valid. (a) t = T_MAX with T_MAX errors: every such
 // galois case and a few random sectors; (b) a clean sector at every t of the vectors.
-// Targets (datacenter, specification's acceptance measurements): (a) at most 400 cycles,
-// (b) at most 24; printed in both configurations, checked in the datacenter one.
+// Targets (specification's acceptance measurements): datacenter (a) at most 400 cycles,
+// (b) at most 24; datacenter_2k (2 KiB over GF(2^15)) (a) at most 560, (b) at most 24.
+// Printed in every configuration, checked in those two (boot figures are printed only).
 class idn_codec_test_latency extends idn_codec_test;
-  localparam int unsigned TARGET_TMAX = 400;
+  localparam int unsigned TARGET_TMAX = (CFG.GF_M == 15) ? 560 : 400;
   localparam int unsigned TARGET_CLEAN = 24;
   localparam int unsigned RANDOM_TMAX = 4;
 
@@ -38,7 +39,7 @@ class idn_codec_test_latency extends idn_codec_test;
     longint worst_clean;
     bit dc;
     string note;
-    dc = (CFG.GF_M == 14 && CFG.NUM_LANES == 4);
+    dc = (CFG.GF_M == 14 && CFG.NUM_LANES == 4) || (CFG.GF_M == 15 && CFG.NUM_LANES == 8);
     env.pressure(100, 100, 0);
     t_list(tv);
     worst_tmax  = -1;
@@ -67,7 +68,7 @@ class idn_codec_test_latency extends idn_codec_test;
       if (lat > worst_tmax) worst_tmax = lat;
     end
     if (dc) note = "";
-    else note = ", checked datacenter only";
+    else note = ", checked datacenter and datacenter_2k only";
     $display("IDN-MEAS %s latency t=%0d with %0d errors: %0d cycles max (target %0d%s)", name,
              CFG.T_MAX, CFG.T_MAX, worst_tmax, TARGET_TMAX, note);
     $display("IDN-MEAS %s latency clean sector: %0d cycles max (target %0d%s)", name, worst_clean,

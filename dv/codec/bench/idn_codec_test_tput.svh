@@ -1,9 +1,9 @@
 // idn_codec_test_tput: lane throughput on back-to-back sectors, no back-pressure. Datacenter:
 // t = 40 with 20 errors per sector (the specification's acceptance conditions); boot: t = 8
-// with 4 errors (one 16-bit lane). The first sectors (up to the buffer size) are queued
-// before the first is offered, the others as soon as a result frees a slot (preparing a
-// sector takes no simulated time), spread over every channel port, so the jobs arrive
-// back-to-back for the whole run. A back half slower than the lanes stalls the lanes' reads
+// with 4 errors (one 16-bit lane); plusargs +t and +nerr override both. The first sectors
+// (up to the buffer size) are queued before the first is offered, the others as soon as a
+// result frees a slot (preparing a sector takes no simulated time), spread over every
+// channel port, so the jobs arrive back-to-back for the whole run. A back half slower than the lanes stalls the lanes' reads
 // only once the queues between them are full, which this run need not reach: the result
 // rate below shows it anyway.
 // Figures, with B = ceil(n'/p) p bits per sector (the stored stream with its leading pad
@@ -40,6 +40,12 @@ class idn_codec_test_tput extends idn_codec_test;
       t = CFG.T_MAX;
       nerr = CFG.T_MAX / 2;
     end
+    // +t and +nerr select other conditions (datacenter_2k: t = 72 with 40 errors, the
+    // specification's cache-read condition of that configuration)
+    if ($value$plusargs("t=%d", t) && (t < CFG.T_MIN || t > CFG.T_MAX))
+      $fatal(1, "throughput: t = %0d outside %0d .. %0d", t, CFG.T_MIN, CFG.T_MAX);
+    if ($value$plusargs("nerr=%d", nerr) && nerr > t)
+      $fatal(1, "throughput: %0d errors above t = %0d", nerr, t);
     if (!$value$plusargs("nsec=%d", nsec)) nsec = SECTORS_PER_LANE * CFG.NUM_LANES;
     code = env.sec.code(t);
     bits_per_sector = longint'((code.n_st + CFG.LANE_W - 1) / CFG.LANE_W) * CFG.LANE_W;

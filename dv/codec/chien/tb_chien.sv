@@ -230,7 +230,7 @@ module tb_chien;
     void'($urandom(seed));
     gf  = new(M);
     cyc = 0;
-    if (CFG.GF_M == 14) ts = '{4, 17, 40, 72};
+    if (CFG.GF_M == 14 || CFG.GF_M == 15) ts = '{4, 17, 40, 72};
     else ts = '{4, 8};
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

@@ -201,7 +201,7 @@ module tb_kes;
     void'($urandom(seed));
     gf  = new(M);
     cyc = 0;
-    if (CFG.GF_M == 14) ts = '{4, 17, 40, 72};
+    if (CFG.GF_M == 14 || CFG.GF_M == 15) ts = '{4, 17, 40, 72};
     else ts = '{4, 8};
     foreach (ts[i]) begin
       vec  = new();

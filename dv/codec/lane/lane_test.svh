@@ -130,6 +130,9 @@ class lane_test;
     foreach (jobs[k]) begin
       @(negedge vif.clk);
       if (abort) break;
+      // The previous job was taken at the last rising edge: no offer during the gap, or the
+      // lane would take that job a second time.
+      vif.job_valid = 1'b0;
       while (mode == "single" && $urandom_range(9) == 0) @(negedge vif.clk);
       vif.job = make_job(jobs[k], k);
       vif.job_valid = 1'b1;

@@ -86,7 +86,7 @@ module tb_idn_lane;
     if (!$value$plusargs("jobs=%d", njobs)) njobs = 40;
     void'($urandom(seed));
     if (mode == "mix" || mode == "reset") begin
-      if (CFG.GF_M == 14) ts = '{4, 17, 40, 72};
+      if (CFG.GF_M == 14 || CFG.GF_M == 15) ts = '{4, 17, 40, 72};
       else ts = '{4, 8};
     end else begin
       if (!$value$plusargs("t=%d", tsel)) tsel = CFG.T_MIN;
