@@ -69,14 +69,19 @@ fixed place (one 2:1 multiplexer per PE for the fold). A sector takes one load c
 ``t P`` iteration cycles and one output cycle. Measured by ``tb_kes`` (accepting clock
 edge to result valid, idle solver):
 
-=====================  ==========  =====  ==============
-Configuration          t           P      cycles
-=====================  ==========  =====  ==============
-datacenter (W = 37)    72          2      145
-datacenter (W = 37)    40          2      81
-boot (W = 5)           8           2      17
-boot (W = 5)           4           1      5
-=====================  ==========  =====  ==============
+========================  ==========  =====  ==============
+Configuration             t           P      cycles
+========================  ==========  =====  ==============
+datacenter (W = 37)       72          2      145
+datacenter (W = 37)       40          2      81
+datacenter_2k (W = 37)    72          2      145
+datacenter_2k (W = 37)    40          2      81
+boot (W = 5)              8           2      17
+boot (W = 5)              4           1      5
+========================  ==========  =====  ==============
+
+The datacenter_2k rows are measured by ``kes_2k`` over GF(2^15); the cycle count does not
+depend on the field, only the multipliers widen to 15 bits.
 
 At ``t = 40`` the two passes make a sector take 81 cycles, not 45: four solvers still give
 one sector per 21 cycles, inside the four lanes' rate of one sector per about 35 cycles.
@@ -135,7 +140,7 @@ count that differs from the degree makes the sector uncorrectable.
 Pipeline: state register, grouped transformers (registered), zero detection (registered),
 output FIFO of six blocks and root count. The search advances only while the FIFO has room
 for everything in flight. ``B = ceil(A(t) / (P/8))``: 145 cycles at ``t = 72``
-(datacenter), plus 3 cycles to the first block.
+(datacenter), 274 (datacenter_2k), plus 3 cycles to the first block.
 
 Tables
 ~~~~~~
@@ -143,7 +148,11 @@ Tables
 ``rtl/codec/gen/gen_chien_tables.py`` writes one package per configuration
 (``IBT``, ``STEP``, the position masks ``EV``, and the CRC fold matrices below), checks
 them against direct evaluation with the galois package and against zlib, and marks the
-output generated.
+output generated: ``idn_chien_tab_m14_p64_s1024_t72`` (datacenter),
+``idn_chien_tab_m13_p16_s512_t8`` (boot) and ``idn_chien_tab_m15_p64_s2048_t72``
+(datacenter_2k; ``EV`` is 960 masks of 1,080 bits). ``idn_chien`` and ``idn_corr_fold``
+select the package by field, lane width, sector size and ``T_MAX`` in one generate branch
+each and stop at elaboration when none matches.
 
 Correction and check (``idn_corr``)
 -----------------------------------
@@ -191,9 +200,9 @@ the ``Q`` register and that input register (at most 96 inputs, 7 XOR2 levels); s
 applies ``F`` (32 inputs) from the registered final ``Q`` into the ``crc_lin`` register. No
 combinational path crosses more than one wide matrix.
 
-*Stored fields.* The chunks of bytes ``S .. S+7`` (one chunk datacenter, four boot) are
-kept: ``e_atag`` (bytes ``S .. S+3``) and ``e_crc`` (bytes ``S+4 .. S+7``), little-endian
-like the fields themselves.
+*Stored fields.* The chunks of bytes ``S .. S+7`` (one chunk datacenter and datacenter_2k,
+four boot) are kept: ``e_atag`` (bytes ``S .. S+3``) and ``e_crc`` (bytes ``S+4 .. S+7``),
+little-endian like the fields themselves.
 
 *Checks.* With the root count of the engine (``idn_chien_done_t``, offered after the
 sector's last block): ``roots == deg`` and ``deg != 0`` (a nonzero syndrome with a
@@ -228,13 +237,14 @@ Chien engine's blocks: a word is one read-modify-write on the port, while the bl
 word, up to ``CPW`` of them, would each cost one if applied separately, and the fold stage
 (whose re-alignment and CRC fold need the whole block stream, zero blocks included) already
 merges them. A sector has at most ``MAXW = min(T_MAX, W)`` nonzero words, ``W`` the words of
-the largest area (19 datacenter, 67 boot): every nonzero word holds at least one root, and
-a locator that is searched has a degree of at most ``t``, hence at most ``t`` roots. So
-``MAXW`` is 19 datacenter and 8 boot.
+the largest area (19 datacenter, 35 datacenter_2k, 67 boot): every nonzero word holds at
+least one root, and a locator that is searched has a degree of at most ``t``, hence at most
+``t`` roots. So ``MAXW`` is 19 datacenter, 35 datacenter_2k and 8 boot.
 
 *Storage.* Words: an ``idn_fifo`` with ``USE_RAM`` (two-port RAM wrapper, read-ahead output
 stage) of ``QD = 2 MAXW`` entries of ``IDN_BWORD_W + AXI_DW`` bits: 38 x 519 bits per queue
-datacenter (19,722 bits, 78,888 for the four queues), 16 x 71 boot (1,136 bits: under the
+datacenter (19,722 bits, 78,888 for the four queues; datacenter_2k 70 x 519 bits, 36,330
+per queue and 290,640 for the eight), 16 x 71 boot (1,136 bits: under the
 wrapper's 4,096-bit macro threshold, so a flop array, about a tenth of the boot codec's
 cells; the boot queue depth is set by the liveness rule below, not by the rate, and the
 word mask cannot be narrower than the bus word). Sector records: a
@@ -402,3 +412,64 @@ boot, no back-pressure): every lane reads at 64.00 bits per cycle (boot 16.00) a
 results follow at the same rate, with the error-word queues in place. An earlier Chien
 engine that took its next locator only after its last search cycle measured 63.59 (boot
 15.94).
+
+Sizing of the datacenter_2k codec
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The datacenter_2k configuration (``IDN_CFG_DATACENTER_2K``: 2 KiB sectors over GF(2^15),
+``t`` from 4 to 72, eight channels of eight PHY beats per cycle) reads up to 64 B per cycle
+from flash. The codec is sized so that every stage keeps that rate at ``t = 72``, the
+slowest ``t`` for every stage:
+
+* Sectors per cycle. At ``t = 72`` a sector area is ``A = 2048 + 8 + ceil(15 * 72 / 8) =
+  2,191`` bytes (``n' = 17,528`` bits), so the full read rate brings one sector per
+  ``2191 / 64 = 34.2`` cycles (at ``t = 4``, 2,064 bytes: one per 32.3 cycles).
+* Lanes. A 64-bit lane decodes a sector in ``ceil(A / 8) = 274`` cycles at ``t = 72``;
+  eight lanes (``NUM_LANES = 8``) take one sector per 34.25 cycles, 64 B per cycle. The
+  message is 257 blocks, so the encode side's parity wave (127 cycles at ``t = 72``) ends
+  inside the next sector's message (lane chapter).
+* Solvers. A solver of ``W`` PEs takes ``t ceil((t+1)/W)`` iteration cycles plus a load
+  and an output cycle per sector. With ``W = 37`` (two passes at ``t = 72``) that is 146
+  cycles (145 from the accepting edge to the result, ``kes_2k``), so ``146 / 34.25 = 4.3``
+  sectors are in the solvers at once when every sector has errors: five solvers
+  (``NUM_SOLVERS = 5``, one sector per 29.2 cycles; at ``t = 40``, 81 cycles, one per 16).
+  One pass per iteration (``W = 73``, 74 cycles) would need three solvers, 219 PEs against
+  185; fewer than 37 PEs would need three passes, which the configuration check refuses
+  (two cycles per iteration at most). Every PE has four GF(2^15) multipliers, so five
+  solvers of 37 PEs are the smaller pool.
+* Chien engines. One per lane, 64 positions per cycle over the shortened length only:
+  ``B = ceil(n' / 64) = 274`` cycles at ``t = 72`` (the full length ``2^15 - 1`` would take
+  512), plus 3 to the first block. For every ``t`` a sector takes the same ``B`` cycles in
+  its Chien engine as in its lane, and an engine takes its next locator in its last search
+  cycle, so eight engines keep up with eight lanes.
+* Correction. One read-modify-write port, two port cycles per buffer word with errors
+  (35 words in a slot at ``t = 72``). At ``t = 40`` with 20 random errors (34 words) a
+  sector touches about 15 words, 30 port cycles per 33.3-cycle sector time. At ``t = 72``
+  with 40 random errors (the specification's cache-read condition of this configuration)
+  it touches about 24 words, 48 port cycles per 34.25: the port then limits the decode
+  rate to about 70% of the full read rate. This is not fixed in this version: test
+  ``codec_tput_t72_2k`` measures it (below) and is a listed known issue. A second buffer
+  port for the correction unit, or corrections written through the lanes' ports (at full
+  rate a lane's port carries one read per eight cycles), would remove the limit.
+
+Measured by the codec bench in the datacenter_2k configuration (this version's RTL):
+
+================================================  ========  ======  =====================
+Figure                                            measured  target  test
+================================================  ========  ======  =====================
+latency, ``t = 72`` with 72 errors                515       560     ``codec_latency_2k``
+latency, clean sector, worst of the vector ``t``  24        24      ``codec_latency_2k``
+lane rate, ``t = 40`` with 20 errors              64.00     64      ``codec_tput_2k``
+lane rate, ``t = 72`` with 40 errors              45.80     64      ``codec_tput_t72_2k``
+================================================  ========  ======  =====================
+
+The lane rates are bits per cycle per lane as defined in the codec test plan (the smaller of
+the lanes' read rates and the result rate). At ``t = 72`` with 72 errors nearly every one of
+the 35 words of the area holds an error, and the 515 cycles are about 18 (lane) + 146
+(solver) + 277 (search) + 74 (queue, read-modify-write of up to 35 words and output); the
+clean figure is the lane's, as in the datacenter configuration. The zero-bit count field
+``IDN_ZCNT_W`` (14 bits, shared with the PHY adapter and register ``ERASED_THRESH``) holds
+at most 16,383, below the 17,528 bits of a 2 KiB area at ``t = 72``: the field must widen to
+15 bits before the datacenter_2k top is built, or a sector with more than 16,383 zero bits
+would be counted modulo 16,384. The codec compares the count it is given with the threshold
+and does not depend on the width otherwise.

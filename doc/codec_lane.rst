@@ -16,7 +16,8 @@ Files: ``idn_lane.sv`` (job queue, streams, CRC, decode side, control), ``idn_la
 ``idn_lane_rd.sv`` (buffer port, word FIFO, units), ``idn_lane_cascade.sv`` (sections, token
 chain, parity groups), ``idn_lane_sec.sv`` (one section), ``idn_lane_syn.sv`` (syndromes,
 clean flag), ``idn_lane_wr.sv`` (spare words), ``idn_lane_tab_pkg.sv`` with the generated
-tables ``rtl/codec/tables/idn_lane_tables_m14_p64.svh`` and ``idn_lane_tables_m13_p16.svh``
+tables ``rtl/codec/tables/idn_lane_tables_m14_p64.svh``, ``idn_lane_tables_m13_p16.svh`` and
+``idn_lane_tables_m15_p64.svh`` (the datacenter_2k configuration: GF(2^15), 64-bit lanes)
 (generator ``rtl/codec/gen/gen_lane_tables.py``, which checks every table against direct
 polynomial evaluation and against zlib before writing).
 
@@ -26,13 +27,21 @@ Sections and minimal polynomials
 Section ``i`` (``i = 0 .. T_MAX-1``) implements ``M_(2i+1)``, the minimal polynomial of
 ``alpha^(2i+1)``. In GF(2^14) (``x^14 + x^10 + x^6 + x + 1``) the odd minimal polynomials
 up to ``M_143`` are all distinct; in GF(2^13) (``x^13 + x^4 + x^3 + x + 1``) those up to
-``M_15`` are distinct (checked with the galois package). So ``g_t`` is the product of the
-first ``t`` section polynomials with no repetition. One of them has a degree below ``m``:
+``M_15`` are distinct, and in GF(2^15) (``x^15 + x + 1``) those up to ``M_143`` (checked
+with the galois package). So ``g_t`` is the product of the first ``t`` section polynomials
+with no repetition. One of them has a degree below ``m``:
 ``alpha^129`` lies in the subfield GF(2^7) (``129 = (2^14-1)/(2^7-1)``), so ``M_129`` has
 degree 7, and for ``t >= 65`` ``deg g_t = 14t - 7``. GF(2^13) has no proper subfield
-beyond GF(2).
+beyond GF(2). The proper subfields of GF(2^15) above GF(2) are GF(2^3) and GF(2^5), which
+hold ``alpha^j`` only for ``j`` a multiple of ``(2^15-1)/(2^3-1) = 4681`` or
+``(2^15-1)/(2^5-1) = 1057``; no odd ``j <= 143`` is one, so every section polynomial has
+degree 15 and ``deg g_t = 15t`` for every ``t <= 72``. Two odd ``j, j' <= 143`` are never
+in one cyclotomic coset either: ``j' = j 2^k mod (2^15-1)`` rotates the 15-bit pattern of
+``j``, and a rotation that keeps every set bit within bits 0..7 is a plain left shift,
+which makes ``j'`` even.
 
-Degree deficit. Let ``D(t) = m t - deg g_t`` (0, or 7 for GF(2^14) with ``t >= 65``). The
+Degree deficit. Let ``D(t) = m t - deg g_t`` (0, or 7 for GF(2^14) with ``t >= 65``;
+always 0 in GF(2^13) and GF(2^15)). The
 specification's parity ``p(x) = u(x) x^(mt) mod g_t(x)`` then has degree below
 ``mt - D``: the top ``D`` bits of the ``mt``-bit parity field are zero, and
 ``p = (u x^D) x^(deg g) mod g``, the parity of the message ``u(x) x^D`` in the usual
@@ -78,7 +87,8 @@ the same relations from the same histories (the FIR state of section ``i`` is th
 ``m`` samples of ``x_i``, the IIR state at the end of the message phase), and these
 determine ``x_(t-1), .., x_0`` uniquely. The output of section 1 is ``c``, the parity. The
 FIR form unrolls trivially: output bit ``r`` is ``ext[r] ^ ^(ext[r+1 +: m] & TAP)`` over the
-window ``ext = {state, block}``, at most ``weight(M_i)`` inputs (14 in GF(2^14)).
+window ``ext = {state, block}``, at most ``weight(M_i)`` inputs (14 in GF(2^14), 15 in
+GF(2^15)).
 
 Systolic skew and mode sharing
 ------------------------------
@@ -96,7 +106,8 @@ FIR sections are grouped by two between registers, so the parity of section 1 ap
 ``ceil(t/2)`` cycles after the launch. A sector's parity wave must end before the next
 sector's last message block reloads the FIR states; the lane holds that block otherwise
 (``par_busy``). With ``T_MAX = 72`` the wave ends ``t + ceil(t/2) + 16 + 2 <= 126`` cycles
-after the last message block, inside the 129-130 blocks of the next message: no bubble
+after the last message block (datacenter; 17 parity units and 127 cycles with 2 KiB
+sectors), inside the 129-130 blocks of the next message (257 with 2 KiB sectors): no bubble
 (checked at elaboration).
 
 Syndrome mode: the decode block is registered into one copy per eight sections (fan-out)
@@ -106,15 +117,15 @@ the syndromes to be captured; a decode job waits until no message token is left 
 cascade (at most ``T_MAX`` cycles after the last message block). Back-to-back jobs of one
 kind run without a bubble at any mix of ``t``.
 
-Message alignment. The message ``u`` is ``8(S+8)`` bits, a whole number of blocks in both
-shipped configurations (129 blocks of 64 bits, 260 of 16). With a deficit ``D > 0`` the
-stream ``0^(p-D) u 0^D`` is fed instead (leading zeros leave the zero state unchanged): a
-funnel shift by ``p - D`` and one more block, so the parity phase still starts on a block
-boundary. The spare writer shifts the FIR output right by ``D`` bits (the ``D`` zero bits
-at the top of the field). No mask is needed after the field: with a zero input, section
-``t`` outputs zeros after ``deg M_t`` samples, section ``t-1`` after ``deg M_t + deg M_(t-1)``,
-and the parity stream is zero from sample ``deg g_t`` on, so the ``e`` pad bits and the rest
-of the last block come out zero.
+Message alignment. The message ``u`` is ``8(S+8)`` bits, a whole number of blocks in every
+configuration (129 blocks of 64 bits, 260 of 16, 257 of 64 with 2 KiB sectors). With a
+deficit ``D > 0`` the stream ``0^(p-D) u 0^D`` is fed instead (leading zeros leave the zero
+state unchanged): a funnel shift by ``p - D`` and one more block, so the parity phase still
+starts on a block boundary. The spare writer shifts the FIR output right by ``D`` bits (the
+``D`` zero bits at the top of the field). No mask is needed after the field: with a zero
+input, section ``t`` outputs zeros after ``deg M_t`` samples, section ``t-1`` after
+``deg M_t + deg M_(t-1)``, and the parity stream is zero from sample ``deg g_t`` on, so
+the ``e`` pad bits and the rest of the last block come out zero.
 
 Syndromes from the section states
 ---------------------------------
@@ -245,7 +256,9 @@ Measured (lane test, ``dv/codec/lane``)
 Full rate, no back-pressure, back-to-back jobs of one ``t``: decode takes exactly
 ``ceil(A(t)/BB)`` cycles per sector (datacenter 130 at t = 4, 138 at t = 40, 145 at
 t = 72; boot 264 at t = 4, 267 at t = 8); encode 129 cycles per sector (130 for
-``t >= 65``), boot 260. Last decode block into the sections to ``syn_valid_o``: 2 cycles.
+``t >= 65``), boot 260; datacenter_2k (``lane_2k_rate_t40``, ``lane_2k_rate_t72``) decode
+267 at t = 40 and 274 at t = 72, encode 257. Last decode block into the sections to
+``syn_valid_o``: 2 cycles in every configuration.
 The word FIFO holds three words: two words of read-ahead (16 blocks datacenter) cover the
 buffer latency and bank arbitration at full rate, and bound the time from the last
 buffer response of a sector to its syndromes (the clean-sector latency of the codec

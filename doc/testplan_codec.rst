@@ -148,12 +148,14 @@ that starts at rising edge ``c``.
   on its lane port (the last codeword beat delivered to the lane) to the first cycle in
   which its sector result is valid, one sector alone in the codec, no back-pressure. A
   result registered at the edge that takes the response counts 1. ``t = T_MAX`` with
-  ``T_MAX`` errors (every such galois case and four random sectors; target 400 cycles) and
-  a clean sector at every vector ``t`` (target 24 cycles). The maxima are printed. The
-  targets are the datacenter acceptance measurements and are checked in that
-  configuration only; the boot figures (``t = 8``) are printed.
+  ``T_MAX`` errors (every such galois case and four random sectors; target 400 cycles,
+  560 in datacenter_2k) and a clean sector at every vector ``t`` (target 24 cycles). The
+  maxima are printed. The targets are the acceptance measurements of the datacenter and
+  datacenter_2k configurations and are checked in those two; the boot figures (``t = 8``)
+  are printed.
 * throughput: 40 sectors per lane, spread over every channel port, ``t = 40`` with 20
-  errors each (boot: ``t = 8`` with 4), no back-pressure; the first sectors (up to the
+  errors each (boot: ``t = 8`` with 4; plusargs ``+t`` and ``+nerr`` select others), no
+  back-pressure; the first sectors (up to the
   buffer size) are queued before the first is offered and the others as soon as a result
   frees a slot, so the jobs arrive back-to-back for the whole run. ``B = ceil(n'/p) p``
   bits per sector (the stored stream with its leading pad bits, as the lane consumes it:
@@ -170,8 +172,34 @@ that starts at rising edge ``c``.
     reach).
 
   The figure is the smallest of the read rates and the result rate, printed to 0.01 and
-  compared at that resolution with the target ``LANE_W`` (64 datacenter, 16 boot), in
-  both configurations.
+  compared at that resolution with the target ``LANE_W`` (64 datacenter and datacenter_2k,
+  16 boot), in every configuration.
 
 A figure that misses its target fails its test, which stays in the list and is named in
 the known-issues list with the measured figure.
+
+2 KiB sectors over GF(2^15) (datacenter_2k)
+-------------------------------------------
+
+The configuration ``DATACENTER_2K`` (``IDN_CFG_DATACENTER_2K``: eight 64-bit lanes, five
+solvers, 2 KiB sectors, ``t`` 4..72) runs the same benches with the galois vectors
+``bch_m15_s2048_t<t>.txt`` at ``t = 4, 17, 40, 72``:
+
+* lane bench (``lane_2k_t4``, ``_t17``, ``_t40``, ``_t72``, ``lane_2k_mix``,
+  ``lane_2k_rate_t40``, ``lane_2k_rate_t72``, ``lane_2k_reset``): encoder output (tag,
+  CRC, parity) and syndromes of every vector case bit for bit, rates of ``ceil(A(t)/8)``
+  decode and 257 encode cycles per sector;
+* solver bench (``kes_2k``, ``kes_bp_2k``) and Chien bench (``chien_2k``,
+  ``chien_bp_2k``): every vector case and random locators, with back-pressure;
+* codec bench: ``codec_vectors_2k``, ``codec_random_2k``, ``codec_tswitch_2k``,
+  ``codec_abort_2k``, ``codec_reset_2k``, ``codec_reset_offer_2k``, ``codec_unc_roots_2k``,
+  ``codec_ooo_2k``, ``codec_switch_2k``, the latency figures (``codec_latency_2k``, targets
+  560 and 24 cycles) and the lane rate at ``t = 40`` with 20 errors (``codec_tput_2k``) and
+  at the configuration's cache-read condition, ``t = 72`` with 40 errors
+  (``codec_tput_t72_2k``), both against 64 bits per cycle per lane.
+
+The reference-class test ``ref_bch`` (``dv/ref``) has no datacenter_2k line yet: its list of
+vector ``t`` covers GF(2^13) and GF(2^14) only, so the classes are not checked against
+the GF(2^15) vectors. The codec bench takes the expected verdicts of uncorrectable sectors
+from them; the corrected sectors and encoded areas are checked against the galois vectors
+and, for random sectors, against the reference encoder.
