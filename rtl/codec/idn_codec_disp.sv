@@ -50,6 +50,10 @@ module idn_codec_disp #(
     output idn_pkg::idn_tag_t                                      acc_tag_o
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_codec_disp: illegal configuration");
+  end
+
   import idn_pkg::*;
 
   localparam int unsigned NCH = CFG.NUM_CH;

@@ -29,6 +29,10 @@ module idn_codec_slots #(
     output logic               [CFG.BUF_SECTORS-1:0] kill_o
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_codec_slots: illegal configuration");
+  end
+
   localparam int unsigned NS = CFG.BUF_SECTORS;
   localparam int unsigned SI_W = $clog2(NS);  // slot index into the slot state
 

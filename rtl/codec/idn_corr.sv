@@ -48,6 +48,10 @@ module idn_corr #(
     input  logic                                                           res_ready_i
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_corr: illegal configuration");
+  end
+
   localparam int unsigned DW = CFG.AXI_DW;
 
   logic                  [NE-1:0]                           wrd_end;

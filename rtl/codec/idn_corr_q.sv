@@ -39,6 +39,10 @@ module idn_corr_q #(
     input  logic                                             out_res_ready_i
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_corr_q: illegal configuration");
+  end
+
   import idn_pkg::*;
 
   // Nonzero words of one sector: each holds at least one root of the locator, and a

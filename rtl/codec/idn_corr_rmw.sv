@@ -47,6 +47,10 @@ module idn_corr_rmw #(
     input  logic                                                                  res_ready_i
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_corr_rmw: illegal configuration");
+  end
+
   import idn_pkg::*;
 
   localparam int unsigned NT = 8;  // table entries: words between take and write accept

@@ -25,6 +25,10 @@ module idn_kes_pool #(
     input  logic     loc_ready_i
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_kes_pool: illegal configuration");
+  end
+
   localparam int unsigned NS = CFG.NUM_SOLVERS;
   localparam int unsigned IDX_W = (NS > 1) ? $clog2(NS) : 1;
 

@@ -40,6 +40,13 @@ module idn_lane_cascade #(
     output logic [NSEC-1:0][M-1:0] state_o
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_lane_cascade: illegal configuration");
+  end
+  if (!idn_lane_tab_pkg::lt_has_table(CFG)) begin : g_check_tab
+    $fatal(1, "idn_lane_cascade: no generated table for this field, lane width and T_MAX");
+  end
+
   localparam int unsigned BCAST_GRP = 8;  // sections fed by one copy of a decode block
   localparam int unsigned NBG = (NSEC + BCAST_GRP - 1) / BCAST_GRP;
   localparam int unsigned FIR_GRP = 2;  // FIR sections between two register stages

@@ -57,6 +57,13 @@ module idn_lane_enc #(
     input logic enc_done_ready_i
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_lane_enc: illegal configuration");
+  end
+  if (!idn_lane_tab_pkg::lt_has_table(CFG)) begin : g_check_tab
+    $fatal(1, "idn_lane_enc: no generated table for this field, lane width and T_MAX");
+  end
+
   import idn_lane_tab_pkg::*;
 
   localparam int unsigned BB = P / 8;

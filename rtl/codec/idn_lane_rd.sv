@@ -50,6 +50,10 @@ module idn_lane_rd #(
     input  logic                            buf_rsp_valid_i
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_lane_rd: illegal configuration");
+  end
+
   localparam int unsigned DW = CFG.AXI_DW;
   localparam int unsigned BB = P / 8;  // bytes per unit
   localparam int unsigned UW = DW / P;  // units per word

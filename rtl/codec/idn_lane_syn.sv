@@ -17,6 +17,13 @@ module idn_lane_syn #(
     output logic                                clean_o
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_lane_syn: illegal configuration");
+  end
+  if (!idn_lane_tab_pkg::lt_has_table(CFG)) begin : g_check_tab
+    $fatal(1, "idn_lane_syn: no generated table for this field, lane width and T_MAX");
+  end
+
   localparam idn_lane_tab_pkg::lt_bt_t SYN_BT = idn_lane_tab_pkg::lt_syn_bt(CFG);
   localparam idn_lane_tab_pkg::lt_deg_t SEC_DEG = idn_lane_tab_pkg::lt_sec_deg(CFG);
 

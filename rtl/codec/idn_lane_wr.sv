@@ -41,6 +41,10 @@ module idn_lane_wr #(
     input logic enc_done_ready_i
 );
 
+  if (!idn_pkg::idn_cfg_ok(CFG)) begin : g_check_cfg
+    $fatal(1, "idn_lane_wr: illegal configuration");
+  end
+
   localparam int unsigned DW = CFG.AXI_DW;
   localparam int unsigned BB = P / 8;
   localparam int unsigned UW = DW / P;
