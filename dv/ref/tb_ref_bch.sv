@@ -46,7 +46,7 @@ module tb_ref_bch;
 
   function automatic void t_values(output int unsigned tv[$]);
     tv.delete();
-    if (CFG.GF_M == 14) tv = '{4, 17, 40, 72};
+    if (CFG.GF_M == 15 || CFG.GF_M == 14) tv = '{4, 17, 40, 72};
     else if (CFG.GF_M == 13) tv = '{4, 8};
     else $fatal(1, "tb_ref_bch: no vectors for GF(2^%0d)", CFG.GF_M);
   endfunction
