@@ -4,7 +4,7 @@
 //   command port), the grant held until the request is taken. The engine runs its read-out
 //   sweeps one at a time in the order their requests were taken, so a FIFO of requester
 //   indices (pushed when a request is taken, popped at the last beat of a read-out) routes
-//   each read-out beat to its requester.
+//   each read-out beat to its requester; a request waits while that FIFO is full.
 // Latency: none added (combinational grant and routing).
 // Handshakes: valid/ready on the requests and on the read-out beats; a requester's ready
 //   for a beat comes from that requester only.
@@ -52,10 +52,13 @@ module idn_xor_rdsel #(
       .lock_i   (1'b0)
   );
 
-  assign rd_valid_o = (gnt != '0);
+  // A request goes out only while the owner FIFO has room for its requester index: a read
+  // taken without room would lose the index and misroute its beats. The room only grows
+  // while a request waits (it falls at a take alone), so a presented request stays presented.
+  assign rd_valid_o = (gnt != '0) && own_room;
   assign rd_ctx_o   = rd_ctx_i[gnt_idx];
   assign rd_fire    = rd_valid_o && rd_ready_i;
-  assign rd_ready_o = gnt & {2{rd_ready_i}};
+  assign rd_ready_o = gnt & {2{rd_ready_i && own_room}};
 
   idn_fifo #(
       .T    (logic),
