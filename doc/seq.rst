@@ -15,14 +15,20 @@ Structure
 ==================  =====================================================================
 Module              Function
 ==================  =====================================================================
-``idn_seq``         operation intake, die contexts, job arbitration (common round-robin
-                    arbiter ``idn_rr_arb``), channel reset, program slot frees, event
-                    queue, receive credit counter
+``idn_seq``         operation intake, die contexts, the job offered to the bus engine,
+                    event queue, receive credit counter
 ``idn_seq_die``     one per die: running, pending and suspended operation; job requests;
                     busy-time tracking; timeout; events of the die
-``idn_seq_bus``     bus engine: runs one job (a list of steps), CE# selection, data input
-                    from the transmit FIFO, the PHY bus cycle; pauses a data output for
-                    one short job of another die at a sector boundary
+``idn_seq_arb``     job arbitration (common round-robin arbiter ``idn_rr_arb``): request
+                    classes, the T_RHW hold, the age order of status polls at a boundary
+``idn_seq_rst``     channel reset after a timeout; free-only walks of the programs
+                    flushed before their data input
+``idn_seq_free``    program slot frees: the free queue and its release count
+``idn_seq_bus``     bus engine: runs one job (a list of steps), CE# selection, pauses a
+                    data output for short jobs of other dies at a sector boundary
+``idn_seq_beat``    the bus engine's step execution: the beat of each step (command,
+                    address, data input from the transmit FIFO, short data output, plane
+                    loop) and the PHY bus cycle
 ``idn_seq_tim``     the bus engine's NAND timing counters and their comparisons
 ``idn_seq_runs``    the bus engine's data output of a read: column changes, requests
                     against credits, abort cut
@@ -75,7 +81,7 @@ XFER        data output after ready (reads, get features)
 RESET       FFh to one die (channel reset)
 ==========  ==========================================================================
 
-Arbitration (``idn_rr_arb`` in ``idn_seq``): while the bus engine is idle, POLL requests
+Arbitration (``idn_rr_arb`` in ``idn_seq_arb``): while the bus engine is idle, POLL requests
 go first, then START requests, then XFER requests (the arbiter sees only the requests of
 the first class that has one); within a class the dies take turns (round robin from the
 die after the last grant). Polls go first because each is short and ends a finished die's

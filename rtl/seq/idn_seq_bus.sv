@@ -11,8 +11,8 @@
 //   At a sector boundary of a data output (ins_open_o) status polls of other dies (each die
 //   once per boundary) and at most one read, erase, reset or features start (not before
 //   the last sector) run one after another: CE# switches to each die in turn, then back,
-//   and the output resumes with a column change. Timing counters: idn_seq_tim; read data
-//   output (ST_RUNS): idn_seq_runs.
+//   and the output resumes with a column change. Timing counters: idn_seq_tim; beats of a
+//   step and the bus cycle: idn_seq_beat; read data output (ST_RUNS): idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
 // Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for an
 //   insertable job of another die); results are one-cycle pulses; walker descriptors
@@ -103,7 +103,6 @@ module idn_seq_bus #(
     $fatal(1, "idn_seq_bus: features and ID need four beats in one cycle");
   end
 
-  localparam logic [1:0] WC_DONE = 2'd3;  // 85h and both column bytes issued
   // A start is inserted into a data output only with at least this many sectors of the
   // output left: with one left the start waits less than a sector's output, which is about
   // what the pause costs in bus time. A status poll is inserted also at the boundary before
@@ -158,11 +157,6 @@ module idn_seq_bus #(
   logic [IDN_SECT_W+1:0] left_q;  // sectors of the data output whose descriptor is not taken
 
   idn_chan_step_t stp;
-  idn_opt_e cmd_opt;
-  logic [7:0] cmd_code;
-  logic last_plane;
-  logic [SPP-1:0] scan_mask;
-  logic [CH_ROW_W-1:0] row;
   logic ok_ca;
   logic ok_din;
   logic ok_dout;
@@ -181,34 +175,10 @@ module idn_seq_bus #(
       .step_o(stp)
   );
 
-  assign last_plane = plane_q || !job_q.cop.op.plane_mask[1];
-  assign scan_mask  = job_q.cop.op.sect_mask[IDN_SPP_MAX*plane_q+:SPP];
-  assign row        = job_q.cop.row[(job_q.jk==CH_JOB_POLL)?job_q.pp : plane_q];
   // A single-plane read whose page is still in the page register starts its output at the
   // column of its read command: no column change for its first run. After a cache read
   // command the data sits in the cache register and every run gets a column change.
   assign fast_first = !(&job_q.cop.op.plane_mask) && !job_q.nofast;
-
-  // Command opcode: plane and cache confirms, the poll command.
-  always_comb begin
-    cmd_opt = stp.opt;
-    if (stp.st == ST_CONFIRM) begin
-      if (job_q.cop.op.kind == IDN_NOP_PROGRAM) begin
-        cmd_opt = !last_plane ? IDN_OPT_PROG_2PLANE :
-                  (job_q.cop.op.cache ? IDN_OPT_CACHE_PROG : IDN_OPT_PROG_2);
-      end else begin
-        cmd_opt = !last_plane ? IDN_OPT_READ_2PLANE :
-                  (job_q.c31 ? IDN_OPT_CACHE_SEQ : IDN_OPT_READ_2);
-      end
-    end else if ((job_q.jk == CH_JOB_POLL) && !job_q.use78) begin
-      cmd_opt = IDN_OPT_READ_STATUS;
-    end
-  end
-  assign cmd_code = ctl_i.opt[cmd_opt].code;
-
-  // Bytes of a short data output: status 1, ID and features 4.
-  assign bytes_n = ((job_q.jk == CH_JOB_POLL) ||
-                    (job_q.cop.op.kind == IDN_NOP_READ_STATUS)) ? 8'd1 : 8'd4;
 
   // An abort cuts the data output job also while an inserted job runs.
   assign xpmask = paused_q ? xjob_q.cop.op.plane_mask : job_q.cop.op.plane_mask;
@@ -222,13 +192,12 @@ module idn_seq_bus #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Step execution (combinational): the beat of this cycle and whether the step ends.
+  // Step execution (idn_seq_beat): the beat of this cycle and whether the step ends.
   // ---------------------------------------------------------------------------------------
   logic         beat_ca;  // command or address beat issued
   logic         beat_cmd;
   logic         beat_din;
   logic         beat_re;
-  logic [  7:0] ca_byte;
   logic         step_done;
   logic         step_jump;  // plane loop back
   logic [  4:0] jump_to;
@@ -285,109 +254,68 @@ module idn_seq_bus #(
       .drop_ready_i    (rxd_ready_i)
   );
 
-  always_comb begin
-    beat_ca     = 1'b0;
-    beat_cmd    = 1'b0;
-    beat_din    = 1'b0;
-    beat_re     = 1'b0;
-    ca_byte     = cmd_code;
-    step_done   = 1'b0;
-    step_jump   = 1'b0;
-    jump_to     = '0;
-    scan_adv    = 1'b0;
-    ccs_set     = 1'b0;
-    txq_ready_o = 1'b0;
-    if (bst_q == B_STEP) begin
-      unique case (stp.st)
-        ST_END:  ;
-        ST_SCAN: begin
-          if (scan_mask[scan_pos_q] || (scan_pos_q == POS_W'(SPP - 1))) begin
-            step_done = 1'b1;
-          end else begin
-            scan_adv = 1'b1;
-          end
-        end
-        ST_CMD, ST_CONFIRM: begin
-          if (ok_ca) begin
-            beat_ca   = 1'b1;
-            beat_cmd  = 1'b1;
-            ca_byte   = cmd_code;
-            step_done = 1'b1;
-          end
-        end
-        ST_COL0, ST_COL1, ST_ROW0, ST_ROW1, ST_ROW2, ST_FADDR: begin
-          if ((job_q.jk == CH_JOB_POLL) && !job_q.use78) begin
-            step_done = 1'b1;  // read status (70h) has no address
-          end else if (ok_ca) begin
-            beat_ca   = 1'b1;
-            step_done = 1'b1;
-            unique case (stp.st)
-              ST_COL0: ca_byte = col_q[7:0];
-              ST_COL1: ca_byte = col_q[15:8];
-              ST_ROW0: ca_byte = row[7:0];
-              ST_ROW1: ca_byte = row[15:8];
-              ST_ROW2: ca_byte = row[23:16];
-              default: ca_byte = job_q.cop.op.feat_addr;
-            endcase
-          end
-        end
-        ST_DIN_TX: begin
-          if (pcnt_q[plane_q] == '0) begin
-            step_done = 1'b1;  // a plane without selected sectors sends no data
-          end else if (txq_valid_i && txq_jump_i && (wc_q != WC_DONE)) begin
-            // Change write column: the die keeps the data already in its register and takes
-            // the next bytes from the new column.
-            if (ok_ca) begin
-              beat_ca  = 1'b1;
-              beat_cmd = (wc_q == 2'd0);
-              ccs_set  = (wc_q == 2'd2);
-              unique case (wc_q)
-                2'd0:    ca_byte = ctl_i.opt[IDN_OPT_CHG_WCOL].code;
-                2'd1:    ca_byte = txq_col_i[7:0];
-                default: ca_byte = txq_col_i[15:8];
-              endcase
-            end
-          end else if (txq_valid_i && ((din_open_q && (wc_q == 2'd0)) || ok_din)) begin
-            beat_din    = 1'b1;
-            txq_ready_o = 1'b1;
-            step_done   = txq_last_i;
-          end
-        end
-        ST_DIN_FEAT: begin
-          if (ok_din) begin
-            beat_din  = 1'b1;
-            step_done = 1'b1;
-          end
-        end
-        ST_DOUT_SEQ: begin
-          if (dseq_wait_q) begin
-            step_done = rxs_valid_i;
-          end else if (ok_dout) begin
-            beat_re = 1'b1;
-          end
-        end
-        ST_PLANE, ST_PLANE_NW: begin
-          if (last_plane) begin
-            step_done = 1'b1;
-          end else if ((stp.st == ST_PLANE_NW) || (ok_twb && rb_i[job_q.ldie[IW-1:0]])) begin
-            step_jump = 1'b1;
-            jump_to   = 5'd0;
-          end
-        end
-        ST_RUNS: begin
-          beat_ca   = rn_ca;
-          beat_cmd  = rn_cmd;
-          ca_byte   = rn_byte;
-          ccs_set   = rn_ccs;
-          beat_re   = r_issue;
-          step_done = rn_done;
-        end
-        default: ;
-      endcase
-    end
-  end
+  idn_seq_beat #(
+      .CFG(CFG)
+  ) u_beat (
+      .ctl_i         (ctl_i),
+      .step_en_i     (bst_q == B_STEP),
+      .job_i         (job_q),
+      .stp_i         (stp),
+      .plane_i       (plane_q),
+      .scan_pos_i    (scan_pos_q),
+      .col_i         (col_q),
+      .pcnt_i        (pcnt_q[plane_q]),
+      .wc_i          (wc_q),
+      .din_open_i    (din_open_q),
+      .dseq_wait_i   (dseq_wait_q),
+      .ok_ca_i       (ok_ca),
+      .ok_din_i      (ok_din),
+      .ok_dout_i     (ok_dout),
+      .ok_twb_i      (ok_twb),
+      .rb_i          (rb_i),
+      .rn_ca_i       (rn_ca),
+      .rn_cmd_i      (rn_cmd),
+      .rn_byte_i     (rn_byte),
+      .rn_ccs_i      (rn_ccs),
+      .rn_issue_i    (r_issue),
+      .rn_done_i     (rn_done),
+      .rn_re_mask_i  (re_mask),
+      .rn_rx_first_i (rx_first),
+      .rn_rx_last_i  (rx_last),
+      .rxs_valid_i   (rxs_valid_i),
+      .txq_valid_i   (txq_valid_i),
+      .txq_ready_o   (txq_ready_o),
+      .txq_dq_i      (txq_dq_i),
+      .txq_be_i      (txq_be_i),
+      .txq_last_i    (txq_last_i),
+      .txq_jump_i    (txq_jump_i),
+      .txq_col_i     (txq_col_i),
+      .beat_ca_o     (beat_ca),
+      .beat_cmd_o    (beat_cmd),
+      .beat_din_o    (beat_din),
+      .beat_re_o     (beat_re),
+      .step_done_o   (step_done),
+      .step_jump_o   (step_jump),
+      .jump_to_o     (jump_to),
+      .scan_adv_o    (scan_adv),
+      .ccs_set_o     (ccs_set),
+      .bytes_n_o     (bytes_n),
+      .bus_cle_o     (bus_cle_o),
+      .bus_ale_o     (bus_ale_o),
+      .bus_we_o      (bus_we_o),
+      .bus_re_o      (bus_re_o),
+      .bus_dq_o      (bus_dq_o),
+      .bus_dqs_oe_o  (bus_dqs_oe_o),
+      .bus_rx_seq_o  (bus_rx_seq_o),
+      .bus_rx_first_o(bus_rx_first_o),
+      .bus_rx_last_o (bus_rx_last_o)
+  );
 
-  assign rxd_valid_o = (r_issue && rx_first) || rn_disc;
+  // Bus cycle: CE# of the engine, the beats from the step execution
+  assign bus_ce_en_o  = ce_en_q;
+  assign bus_ce_die_o = ce_die_q;
+
+  assign rxd_valid_o  = (r_issue && rx_first) || rn_disc;
   always_comb begin
     rxd_o      = wd_i.rxd;
     rxd_o.drop = rn_disc;
@@ -395,48 +323,6 @@ module idn_seq_bus #(
   assign cr_take_o = r_issue;
   assign release_o = beat_cmd && (stp.st == ST_CONFIRM) && (job_q.cop.op.kind == IDN_NOP_PROGRAM);
   assign release_cnt_o = pcnt_q[plane_q];
-
-  // Bus cycle
-  always_comb begin
-    bus_ce_en_o    = ce_en_q;
-    bus_ce_die_o   = ce_die_q;
-    bus_cle_o      = beat_ca && beat_cmd;
-    bus_ale_o      = beat_ca && !beat_cmd;
-    bus_we_o       = '0;
-    bus_re_o       = '0;
-    bus_dq_o       = '0;
-    bus_dqs_oe_o   = beat_din;
-    bus_rx_seq_o   = 1'b0;
-    bus_rx_first_o = 1'b0;
-    bus_rx_last_o  = 1'b0;
-    if (beat_ca) begin
-      bus_we_o[0] = 1'b1;
-      bus_dq_o[0] = ca_byte;
-    end
-    if (beat_din) begin
-      if (stp.st == ST_DIN_TX) begin
-        bus_we_o = txq_be_i;
-        bus_dq_o = txq_dq_i;
-      end else begin
-        bus_we_o[3:0] = 4'hF;
-        for (int unsigned j = 0; j < 4; j++) begin
-          bus_dq_o[j] = job_q.cop.op.feat_data[8*j+:8];
-        end
-      end
-    end
-    if (beat_re) begin
-      if (r_issue) begin
-        bus_re_o       = re_mask;
-        bus_rx_first_o = rx_first;
-        bus_rx_last_o  = rx_last;
-      end else begin
-        for (int unsigned j = 0; j < B; j++) begin
-          bus_re_o[j] = (8'(j) < bytes_n);
-        end
-        bus_rx_seq_o = 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // State registers
