@@ -1,16 +1,19 @@
 #!/usr/bin/env bash
 # coverage.sh BUILD_DIR [COV_MIN [LIST]]
 # Code coverage report of a run_tests.sh run (make coverage: the run of make test). The run
-# built every bench with Verilator's --coverage-line and --coverage-user (IDN_COVERAGE=1)
-# and each test wrote logs/<name>.cov.dat; this script only merges and reports, it builds
+# built every bench with Verilator's --coverage-user, and every bench but the datacenter top
+# with --coverage-line too (IDN_COVERAGE=1), and each test wrote logs/<name>.cov.dat; this script only merges and reports, it builds
 # and runs nothing. Scope: the sources under rtl/ (dv/scripts/cov_scope.vlt keeps the
 # testbench out of the instrumentation; points outside rtl/ are dropped here too), less the
 # exclusions of dv/coverage_exclusions.txt, each with its reason (kinds file, guard, match
 # and func).
 #
-# Metrics, per unit (rtl/<unit>) and in total, over both configurations and all benches (a
-# source point counts once: hit when any bench, instance or parameter specialization of its
-# module executed it):
+# Metrics, per unit (rtl/<unit>) and in total, over both configurations and every bench
+# built with line coverage (a source point counts once: hit when any bench, instance or
+# parameter specialization of its module executed it). run_tests.sh builds the datacenter
+# top bench with covergroups only (its line and branch points cost more build and run time
+# than the target needs); its tests are counted and named in the report, their RTL lines and
+# branches are not:
 #   line    an RTL source line that Verilator attributes to a coverage point (the S line set
 #           of a point: the statements of a process or function body, of an if, else or
 #           else-if arm, of a case item, or the line of a ?: operator); hit when at least
@@ -27,7 +30,7 @@
 # per configuration with its reason (cov_summary.sh --strict). Writes BUILD_DIR/coverage/:
 # merged.dat, report.txt and misses.txt (every line and branch not hit, file:line).
 # Fails (exit 1): a test of the run without its coverage data file, a test of LIST that did
-# not run, a bench built without instrumentation, a failed merge, a record or exclusion line
+# not run, a bench built without any instrumentation, a failed merge, a record or exclusion line
 # that does not parse, a bin not hit without a reason, or a target MISSED (after the full
 # report is printed).
 set -u
@@ -50,7 +53,8 @@ if [ -n "$list" ]; then
     echo "coverage: FAIL the run in $build is not the test list $list"; fail=1
   fi
 fi
-files=(); nrun=0; nmiss=0; nknown=0
+files=(); nrun=0; nmiss=0; nknown=0; nuser=0
+declare -A userb
 for t in "${tests[@]}"; do
   read -r name cfg top <<<"$t"
   res=$(cat "$build/logs/$name.log.res" 2>/dev/null)
@@ -59,9 +63,14 @@ for t in "${tests[@]}"; do
     *"(build)"*) echo "coverage: FAIL $name did not run (its build failed)"; fail=1; continue;;
   esac
   nrun=$((nrun + 1))
-  if ! grep -q -- --coverage-line "$build/$top.$cfg/coverage" 2>/dev/null; then
-    echo "coverage: FAIL $top ($cfg) was built without --coverage-line (IDN_COVERAGE=1)"
+  if ! grep -q -- --coverage-user "$build/$top.$cfg/coverage" 2>/dev/null; then
+    echo "coverage: FAIL $top ($cfg) was built without coverage (IDN_COVERAGE=1)"
     fail=1; continue
+  fi
+  # A bench that run_tests.sh builds with covergroups only (no line or branch points)
+  # adds nothing to the line and branch figures: its tests are counted and named here.
+  if ! grep -q -- --coverage-line "$build/$top.$cfg/coverage"; then
+    nuser=$((nuser + 1)); userb["$top ($cfg)"]=1; continue
   fi
   if [ -s "$build/logs/$name.cov.dat" ]; then files+=("$build/logs/$name.cov.dat")
   elif [ "${res%% *}" = FAIL ] && grep -q "^$name " dv/known_issues.txt; then
@@ -200,6 +209,10 @@ touch "$out/misses.txt"
 sort -t: -k1,1 -k2,2n -o "$out/misses.txt" "$out/misses.txt"
 echo "coverage: $nrun tests run, ${#files[@]} data files merged into $out/merged.dat" \
   "($nknown failing known issues without data, not counted)"
+if [ "$nuser" -gt 0 ]; then
+  echo "coverage: lines and branches not counted from $nuser tests of benches built with" \
+    "covergroups only: ${!userb[*]}"
+fi
 cat "$out/report.txt"
 echo "lines and branches not hit: $out/misses.txt ($(wc -l <"$out/misses.txt") entries);" \
   "per file:"

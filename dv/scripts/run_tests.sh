@@ -6,10 +6,11 @@
 # line or the wall-clock limit is a failure. Tests listed in dv/known_issues.txt run and are
 # reported, but their failure does not fail the run; a known issue that passes is reported.
 # LIST lines: name config top filelist [plusargs...]   (config: DATACENTER or BOOT)
-# Coverage (IDN_COVERAGE, default 1): every bench is built once with Verilator's line and
-# branch coverage of the RTL (--coverage-line; dv/scripts/cov_scope.vlt turns it off for the
-# testbench and the Verilator library) and the covergroups (--coverage-user), and every test
-# writes logs/<name>.cov.dat; dv/scripts/coverage.sh merges and reports them. IDN_COVERAGE=0
+# Coverage (IDN_COVERAGE, default 1): every bench is built once with the covergroups
+# (--coverage-user) and, all but the datacenter top bench, with Verilator's line and branch
+# coverage of the RTL (--coverage-line; dv/scripts/cov_scope.vlt turns it off for the
+# testbench and the Verilator library), and every test writes logs/<name>.cov.dat;
+# dv/scripts/coverage.sh merges and reports them. IDN_COVERAGE=0
 # builds without instrumentation and writes no data, to measure its cost: the run's cover
 # summary and coverage.sh then fail.
 set -u
@@ -26,23 +27,37 @@ printf "%s\n" "${tests[@]}" >"$build/tests.lst"
 build_one() {  # top cfg filelist
   local top=$1 cfg=$2 fl=$3 dir="$build/$1.$2" copt=()
   mkdir -p "$dir"
-  # The datacenter top model is about 180 MB of C++: it is left in many small files
-  # (--output-groups 0, instead of one file per build job) so that the C++ build spreads over
-  # the cores, with -O1 for the evaluation code and -O0 for the constructors (OPT_SLOW).
-  # Measured on 8 cores: -O1 builds in about 6 minutes; -O2 takes 10 and runs slower.
+  # The datacenter top model is about 230 MB of C++ in 540 files (with the covergroups only,
+  # below). It is compiled in eight groups (--output-groups 8: each group reads the model's
+  # headers once, not once per file, and eight still spread over eight cores), -O1 for the
+  # evaluation code and -O0 for the constructors (OPT_SLOW). Measured (user+sys CPU-seconds
+  # of the build, on the shared machine with other builds beside it): 1,281 with eight
+  # groups, of which 176 in Verilator; one file per class (--output-groups 0) had taken 600
+  # CPU-seconds of C++ for the first half of the C++ bytes when it was stopped. An earlier
+  # measurement on 8 cores: -O1 builds in about 6 minutes; -O2 takes 10 and runs slower.
   # The other benches compile their evaluation code at -O1 too instead of Verilator's -Os:
   # measured (user CPU-seconds of the build), 65 against 54 on the channel smoke bench, 30
   # against 23 on the boot Chien bench, 67 for both on the boot channel bench; the channel
   # smoke test runs in the same 0.4 CPU-seconds.
   case "$top.$cfg" in
     tb_idn_top.DATACENTER)
-      copt=(--output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");;
+      copt=(--output-groups 8 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1");;
     *) copt=(-MAKEFLAGS "OPT_FAST=-O1");;
   esac
   # The options are written to the build folder: coverage.sh reads which builds are
   # instrumented.
+  # The datacenter top bench gets the covergroups only: its line and branch points cost
+  # build and run time in the longest chain of the run. make coverage then counts the line
+  # and branch points of the other benches only (the boot top bench runs the same RTL
+  # modules, the unit benches their datacenter configurations); coverage.sh names the
+  # benches it does not count.
   local cov=()
-  [ "$IDN_COVERAGE" = 1 ] && cov=(--coverage-line --coverage-user dv/scripts/cov_scope.vlt)
+  if [ "$IDN_COVERAGE" = 1 ]; then
+    case "$top.$cfg" in
+      tb_idn_top.DATACENTER) cov=(--coverage-user);;
+      *) cov=(--coverage-line --coverage-user dv/scripts/cov_scope.vlt);;
+    esac
+  fi
   echo "${cov[*]}" >"$dir/coverage"
   copt+=("${cov[@]}")
   local TIMEFORMAT='%R %U %S' rc
