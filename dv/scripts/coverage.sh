@@ -2,11 +2,11 @@
 # coverage.sh BUILD_DIR [COV_MIN [LIST]]
 # Code coverage report of a run_tests.sh run (make coverage: the run of make test). The run
 # built every bench with Verilator's --coverage-user, and every bench but the datacenter top
-# with --coverage-line too (IDN_COVERAGE=1), and each test wrote logs/<name>.cov.dat; this script only merges and reports, it builds
-# and runs nothing. Scope: the sources under rtl/ (dv/scripts/cov_scope.vlt keeps the
-# testbench out of the instrumentation; points outside rtl/ are dropped here too), less the
-# exclusions of dv/coverage_exclusions.txt, each with its reason (kinds file, guard, match
-# and func).
+# with --coverage-line too (IDN_COVERAGE=1), and each test wrote logs/<name>.cov.dat; this
+# script only merges and reports, it builds and runs nothing. Scope: the sources under rtl/
+# (dv/scripts/cov_scope.vlt keeps the testbench out of the instrumentation; points outside
+# rtl/ are dropped here too), less the exclusions of dv/coverage_exclusions.txt, each with
+# its reason (kinds file, guard, match and func).
 #
 # Metrics, per unit (rtl/<unit>) and in total, over both configurations and every bench
 # built with line coverage (a source point counts once: hit when any bench, instance or
