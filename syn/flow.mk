@@ -32,7 +32,8 @@ export ABC_CLOCK_PERIOD_IN_PS ?= 2500
 IDN_MACROS = fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 \
   fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(IDN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(IDN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+IDN_MACRO_LIBS = $(foreach m,$(IDN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LIBS = $(IDN_MACRO_LIBS)
 
 # Slow corner for synthesis and timing; both corners for the layout.
 export CORNER = WC

@@ -1,0 +1,5 @@
+# Layout, boot configuration: block of the hierarchical codec run (syn/pnr_codec), the lane,
+# with the settings of its part run (syn/pnr_lane) and those of a block (syn/pnr.mk).
+IDN_BLOCK = 1
+include $(dir $(lastword $(MAKEFILE_LIST)))../../pnr_lane/config.mk
+export DESIGN_NICKNAME = idn_pnr_codec_idn_syn_lane
