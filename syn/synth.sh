@@ -94,18 +94,57 @@ for run in "${runs[@]}"; do
     continue
   fi
   awk -v w="$wns" 'BEGIN {exit !(w < 0)}' && violated=1
-  # A hierarchical run's statistics list every kept module with its own cells ("design
-  # hierarchy" section); they are summed per unit instance below the shipped top's idn_top
-  # (u_top.u_top.u_sched, g_chan[0], ...) into BUILD_DIR/syn/RUN/units.md; a unit run (one
-  # unit under its synthesis top) has no such rows.
-  awk -v run="$run" '/=== design hierarchy ===/ {h = 1; next}
-    h && /Count including submodules/ && seen {h = 0}
-    h && $3 ~ /\$/ {seen = 1; p = $3; sub(/^[^$]*\$/, "", p); n = split(p, e, ".")
-      u = "(top)"; for (i = 2; i <= n; i++) if (e[i] != "u_top") {u = e[i]; break}
-      sub(/\[[0-9]+\]$/, "[*]", u); c[u] += $1; a[u] += $2}
-    END {n = 0; for (u in c) n++
-      if (n > 1) for (u in c) printf "| %s | %s | %d | %.0f |\n", run, u, c[u], a[u]}' \
-    "$rep/synth_stat.txt" | sort -t'|' -k4,4nr >"$dir/units.md"
+  # A hierarchical run's statistics have one section per kept module ("=== MODULE ===")
+  # with the module's own cells and area (on its "cells" line, sub-modules excluded) and
+  # its sub-module instances (under "submodules"). Each module's cells, times its instance
+  # count (the top once, any other module the sum over its parents), are summed per unit
+  # instance below the shipped top's idn_top: a module idn_x$idn_top_boot.u_top.u_top.u_sched...
+  # belongs to u_sched, g_chan[1] to g_chan[*], a module outside every unit (idn_top's own
+  # glue, the shipped top) to (top). The rows go to BUILD_DIR/syn/RUN/units.md; a flat run
+  # (one unit) has none. The sum over all modules must be the design's cell count (the
+  # whole-design section), else the per-unit table is a FAIL row.
+  if ! awk -v run="$run" -v total="$cells" '
+    /^=== .* ===$/ {
+      mod = substr($0, 5, length($0) - 8)
+      if (mod == "design hierarchy") mod = ""; else seen[mod] = 1
+      kid = 0
+      next
+    }
+    mod == "" { next }
+    /^ *$/ { kid = 0; next }
+    NF == 3 && $3 == "cells" && !kid { cells[mod] = $1; area[mod] = $2; next }
+    NF == 3 && $3 == "submodules" { kid = 1; next }
+    kid && NF == 3 { nkid[mod, $3] = $1; child[$3] = 1; next }
+    function inst(m,   p, t) {
+      if (m in ninst) return ninst[m]
+      if (!(m in child)) return ninst[m] = 1
+      t = 0
+      for (p in seen) if ((p, m) in nkid) t += nkid[p, m] * inst(p)
+      return ninst[m] = t
+    }
+    END {
+      for (m in seen) {
+        u = "(top)"
+        if (index(m, "$") > 0) {
+          n = split(substr(m, index(m, "$") + 1), e, ".")
+          for (i = 2; i <= n; i++) if (e[i] != "u_top") { u = e[i]; break }
+        }
+        sub(/\[[0-9]+\]$/, "[*]", u)
+        k = inst(m)
+        c[u] += k * cells[m]; a[u] += k * area[m]; sum += k * cells[m]
+      }
+      if (sum != total) {
+        printf "| %s | FAIL: module cells sum to %d, the design has %d | | |\n", run, sum, total
+        exit 1
+      }
+      nu = 0
+      for (u in c) nu++
+      if (nu > 1) for (u in c) printf "| %s | %s | %d | %.0f |\n", run, u, c[u], a[u]
+    }' "$rep/synth_stat.txt" >"$dir/units.tmp"; then
+    failed=1
+  fi
+  sort -t'|' -k4,4nr "$dir/units.tmp" >"$dir/units.md"
+  rm -f "$dir/units.tmp"
   echo "| $run | $top | $cells | $macros | $area | $wns | $(field start) -> $(field end)" \
     "| $(field depth) | $flowrun |" >"$dir/row.md"
 done
@@ -120,8 +159,9 @@ done
 if cat "$out"/*/units.md >/dev/null 2>&1 && [ -n "$(cat "$out"/*/units.md)" ]; then
   {
     echo
-    echo "Cells per unit of the hierarchical runs (each kept module's own cells, summed per"
-    echo "unit instance of idn_top; [*] sums the instances of a generate loop):"
+    echo "Cells per unit of the hierarchical runs (each kept module's own cells times its"
+    echo "instances, summed per unit instance of idn_top; [*] sums the instances of a"
+    echo "generate loop; (top): the glue outside the units):"
     echo
     echo "| run | unit | cells | area |"
     echo "|-----|------|------:|-----:|"
