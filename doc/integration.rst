@@ -171,6 +171,59 @@ at WC, without the wires of a layout), and the glue itself is not laid out. A pa
 leaves one part late and enters another early can meet both parts' budgets and still fail
 in a layout of the whole unit.
 
+Hierarchical runs. A unit laid out by parts can also be laid out whole, with the stock
+flow's block mode: its parts are blocks, each laid out on its own to an abstract, and the
+unit's own run places the blocks as macros and lays out the glue between them. Two such
+runs exist: ``pnr_codec`` (``idn_syn_codec``, the codec: blocks ``idn_syn_codec_disp``,
+``idn_syn_lane``, ``idn_syn_kes_pool``, ``idn_syn_chien`` and ``idn_syn_corr``) and
+``pnr_chan`` (``idn_syn_chan``, one channel: blocks ``idn_syn_seq`` and ``idn_syn_phy``).
+The parent's ``config.mk`` names its blocks in ``BLOCKS`` (the part tops of ``syn/tops``);
+each block has a folder under the parent's, ``syn/pnr_codec/idn_syn_lane/config.mk`` for
+instance, which sets ``IDN_BLOCK = 1``, includes the part's own run
+(``syn/pnr_lane/config.mk``, so its settings are the part's) and takes the nickname
+``<parent nickname>_<block>``, where the stock flow looks for it. The include and the SDC
+are the same as every run's (``syn/pnr.mk``, ``syn/idn.sdc``).
+
+* A block is laid out from synthesis to the final report, like a part, then to its
+  abstract (the flow's ``generate_abstract``): a LEF view of the routed block (its pins
+  and, over its whole area, obstructions on the layers it uses) and a Liberty timing
+  model per corner (``<block>_WC.lib``, ``<block>_BC.lib``) written by OpenSTA from the
+  routed netlist with its extracted parasitics and propagated clock: the delay from the
+  clock pin to each output, the setup and hold requirement of each input (the reset input
+  included) and the delay of every path from an input through to an output
+  without a flop. A block routes up to M5 only (``MAX_ROUTING_LAYER = M5``) under its own
+  power grid (``syn/pnr_block_pdn.tcl``: M1 and M2 rails, M5 stripes that are its power
+  pins, an M4/M5 ring, and the platform's M4-M5 connection of any RAM or register-file
+  macro inside it, as in the correction unit), so that the parent can route and strap
+  over it from M6 on: the parent's power grid is the platform's grid for a design with
+  blocks (M5 and M6 ring and stripes, M6 connected down to each block's M5 pins).
+* The parent's synthesis reads the unit's whole RTL and then, in the flow's canonicalize
+  hook (``syn/pnr_blocks.tcl``), replaces every instance of module ``idn_<part>`` by its
+  block ``idn_syn_<part>``, read by the flow as a black box from the block's timing model;
+  the hook stops when a block stands for no module or a port differs in name, direction
+  or width between the module and the block. The parent's standard cells are its glue.
+  With ``CORNERS`` set, the stock abstract step writes no ``<block>_typ.lib`` that the
+  stock Makefile would add to the libraries: ``syn/pnr.mk`` sets the parent's Liberty
+  lists itself, the blocks' slow models at WC (and in the list synthesis reads), their
+  fast models at BC.
+* ``make pnr RUNS=pnr_codec`` (``syn/pnr.sh``) lays out the blocks first, ``PNR_JOBS``
+  at a time (one when unset), each with its log, exit status, run time and peak memory in
+  ``BUILD/pnr/pnr_codec/<block>.*``, and the parent only when every block finished; a
+  block whose abstract is complete from an earlier run that finished is not run again
+ . Each block has its row
+  (``pnr_codec/<block>``, read from the block's own reports, with its abstract required)
+  and the parent its own, read from the parent's reports with the same checks: every net
+  routed, no router violation, no constraint finding, no negative setup or hold slack at
+  WC and BC, recovery and removal included.
+
+What a hierarchical run checks beyond its parts: the paths between blocks through the
+glue and between the unit's ports and the blocks, with the routed wires of the parent and
+each block's own delays from its routed layout instead of the parts' port budgets. The
+paths inside a block are checked in the block's own run, under the SDC's 30% budgets at
+its ports; the parent does not time them again (the model keeps the block's boundary
+timing only). The models are of the block's timing at each corner with its own clock tree;
+the parent's clock tree ends at each block's clock pin.
+
 Report. After the flow's final report, ``syn/pnr_report.tcl`` writes the worst setup and
 hold slack at each corner (all path groups, recovery and removal included, with the
 parasitics extracted from the routed design), whether every net is routed and the count

@@ -52,6 +52,10 @@ ifneq ($(BLOCKS),)
 # idn_syn_<part> stands for every instance of module idn_<part>.
 export SYNTH_CANONICALIZE_TCL = $(IDN_SYN)/pnr_blocks.tcl
 export IDN_PNR_BLOCKS = $(BLOCKS)
+# The platform's power grid for a design with blocks has an M5/M6 core ring, about 1.7 um
+# wide outside the core (offset and both rings): the margin between core and die is 3 um
+# instead of the flow's 1 um.
+export CORE_MARGIN = 3
 # The blocks' timing models. With CORNERS set, the stock abstract step writes one model per
 # corner (<block>_WC.lib, <block>_BC.lib) and no <block>_typ.lib, which the stock Makefile
 # would add to the libraries: the list is set here (override: the stock Makefile's addition
