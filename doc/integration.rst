@@ -63,8 +63,13 @@ runs a subset. Each run:
 
 The table (``BUILD/syn/results.md``, printed at the end) gives per run the cells, the
 macros, the area (macros included), the worst setup slack, the worst path's start and end
-point and its logic depth. A run whose synthesis, timing or report fails is a FAIL row; a
-FAIL row or a negative slack makes the target fail.
+point and its logic depth. For a hierarchical netlist (the boot top) a second table gives
+the cells and area per unit instance of ``idn_top``: each kept module's own cells, from its
+section of the flow's statistics, times its instance count, summed over the modules of the
+unit's instance path (``g_chan[*]`` sums both channels; ``(top)`` is the glue outside the
+units); the sum over all modules must equal the design's cell count, else that table is a
+FAIL row. A run whose synthesis, timing or report fails is a FAIL row; a FAIL row or a
+negative slack makes the target fail.
 
 Settings shared by every run are in ``syn/flow.mk``: sources from ``rtl/rtl.f``, the
 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, ``CORNER = WC`` (``CORNERS = WC

@@ -35,21 +35,11 @@ corrected since, not run again.
 | dc_corr | idn_syn_corr | 134162 | 36 | 26800.213860 | 453.4 | kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]$_DFFE_PN0P_ | 20 | 7 min, 0.6 GB |
 | dc_lane | idn_syn_lane | 210344 | 0 | 30824.219520 | 978.0 | syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]$_DFFE_PP_ | 23 | 3 min, 0.8 GB |
 
-Cells per unit of the boot top (this version; each kept module's own cells, summed per unit
-instance of idn_top; g_chan[*] sums both channels):
-
-| run | unit | cells | area |
-|-----|------|------:|-----:|
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+Cells per unit of the boot top: not given for this version. The table that stood here
+repeated the boot top's row in every line instead of the units' figures. make synth
+(syn/synth.sh) now takes each kept module's own cells from its section of the hierarchical
+statistics, times its instance count, sums them per unit instance of idn_top and checks the
+sum against the design's total (a mismatch is a FAIL row); the parser was checked against
+statistics in the format of the flow's Yosys (a small hierarchical netlist around a
+synthesized block), and make synth RUNS=boot was not run again with it. The per-unit figures of the
+previous version are in the README (Synthesis).
