@@ -219,7 +219,11 @@ are the same as every run's (``syn/pnr.mk``, ``syn/idn.sdc``).
   (``pnr_codec/<block>``, read from the block's own reports, with its abstract required)
   and the parent its own, read from the parent's reports with the same checks: every net
   routed, no router violation, no constraint finding, no negative setup or hold slack at
-  WC and BC, recovery and removal included.
+  WC and BC, recovery and removal included. The stock rule that builds a block names, beside
+  its LEF view, a ``<block>_typ.lib`` that the abstract step does not write when
+  ``CORNERS`` is set; so the parent's own run writes each block's abstract once more, at
+  its start, from the block's routed layout (the block is not laid out again; the time
+  is in the parent's).
 
 What a hierarchical run checks beyond its parts: the paths between blocks through the
 glue and between the unit's ports and the blocks, with the routed wires of the parent and
