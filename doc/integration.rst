@@ -187,7 +187,8 @@ each block has a folder under the parent's, ``syn/pnr_codec/idn_syn_lane/config.
 instance, which sets ``IDN_BLOCK = 1``, includes the part's own run
 (``syn/pnr_lane/config.mk``, so its settings are the part's) and takes the nickname
 ``<parent nickname>_<block>``, where the stock flow looks for it. The include and the SDC
-are the same as every run's (``syn/pnr.mk``, ``syn/idn.sdc``).
+are the same as every run's (``syn/pnr.mk``, ``syn/idn.sdc``). They are not in
+``syn/pnr_runs.txt``: ``make pnr RUNS=pnr_codec`` runs one by name.
 
 * A block is laid out from synthesis to the final report, like a part, then to its
   abstract (the flow's ``generate_abstract``): a LEF view of the routed block (its pins
@@ -211,19 +212,18 @@ are the same as every run's (``syn/pnr.mk``, ``syn/idn.sdc``).
   stock Makefile would add to the libraries: ``syn/pnr.mk`` sets the parent's Liberty
   lists itself, the blocks' slow models at WC (and in the list synthesis reads), their
   fast models at BC.
-* ``make pnr RUNS=pnr_codec`` (``syn/pnr.sh``) lays out the blocks first, ``PNR_JOBS``
-  at a time (one when unset), each with its log, exit status, run time and peak memory in
-  ``BUILD/pnr/pnr_codec/<block>.*``, and the parent only when every block finished; a
-  block whose abstract is complete from an earlier run that finished is not run again
- . Each block has its row
-  (``pnr_codec/<block>``, read from the block's own reports, with its abstract required)
-  and the parent its own, read from the parent's reports with the same checks: every net
-  routed, no router violation, no constraint finding, no negative setup or hold slack at
-  WC and BC, recovery and removal included. The stock rule that builds a block names, beside
-  its LEF view, a ``<block>_typ.lib`` that the abstract step does not write when
-  ``CORNERS`` is set; so the parent's own run writes each block's abstract once more, at
-  its start, from the block's routed layout (the block is not laid out again; the time
-  is in the parent's).
+* ``make pnr RUNS=pnr_codec`` (``syn/pnr.sh``) lays out the blocks first, ``PNR_JOBS`` at a
+  time (one when unset), each with its log, exit status, run time and peak memory in
+  ``BUILD/pnr/pnr_codec/<block>.*``, and the parent only when every block finished; a block
+  whose abstract is complete from an earlier run that finished is not run again. Each block
+  has its row (``pnr_codec/<block>``, read from the block's own reports, with its abstract
+  required) and the parent its own, read from the parent's reports with the same checks:
+  every net routed, no router violation, no constraint finding, no negative setup or hold
+  slack at WC and BC, recovery and removal included. The stock rule that builds a block
+  names, beside its LEF view, a ``<block>_typ.lib`` that the abstract step does not write
+  when ``CORNERS`` is set; so the parent's own run writes each block's abstract once more,
+  at its start, from the block's routed layout (the block is not laid out again; the time is
+  in the parent's).
 
 What a hierarchical run checks beyond its parts: the paths between blocks through the
 glue and between the unit's ports and the blocks, with the routed wires of the parent and
@@ -323,10 +323,15 @@ the codec's lane, solver pool and correction unit, the PHY adapter, the completi
 the dispatch. The sequencer's first run missed setup by 143.3 ps at WC on the path from a
 timing register through the tCA compare to the bus outputs, which the part's input and
 output delays leave 40% of the period; its compares are now registered from the counters'
-next values, and the run of that RTL routed clean (WNS +233.4 ps at WC, WHS +34.2 ps at BC). The ring fetch and the tag table routed and met timing, but the flow stopped
+next values, and the run of that RTL routed clean (WNS +233.4 ps at WC, WHS +34.2 ps at BC).
+The ring fetch and the tag table routed and met timing, but the flow stopped
 in its final stream merge: the platform has no layout of its macros and the flow allowed
 only the RAMs (``fakeram``) as empty cells, not the register files (``fakeregfile``);
-``syn/pnr.mk`` now allows both.
+``syn/pnr.mk`` now allows both. The ring fetch's run with that setting
+(``make pnr RUNS="pnr_fe_fetch pnr_fe_tags"``) finished: ``pnr_fe_fetch`` 5,765 cells,
+939 um2, 44.0%, WNS +632.5 / +827.2 ps and WHS +83.0 / +36.7 ps at WC / BC, no router
+violation, 59 minutes and 4.1 GB; the tag table's run had not finished when these lines
+were written.
 
 The unit tops in ``syn/tops`` connect every port of their unit by name; seven of them had
 missed ports their units gained (lane status outputs, codec dispatch lane depth, the
@@ -336,6 +341,31 @@ behind the unconnected ports in those runs (``pnr_lane`` of this version, ``pnr_
 and ``pnr_sched_res`` of earlier ones, ``make synth`` of ``dc_lane``). They are corrected, and
 ``make lint``'s slang pass reads every unit top in both configurations with an unconnected
 port an error.
+
+Hierarchical runs of this version (``make pnr RUNS=pnr_codec``, blocks one at a time with
+``NUM_CORES=3`` beside other work on a loaded machine). The codec's dispatch block
+(``pnr_codec/idn_syn_codec_disp``) routed clean under the block settings (M5 the top
+routing layer) and meets setup and hold at both corners: 1,466 cells, 138 um2, 53.4%,
+WNS +230.3 / +645.2 ps and WHS +97.8 / +43.8 ps at WC / BC, no router violation, 13
+minutes and 1.5 GB, abstract written (LEF view, WC and BC models; recovery at WC
+1822.6 ps, removal at BC 699.9 ps). The solver pool's block (``idn_syn_kes_pool``) was
+stopped in its first detailed-routing pass after 71 minutes (its global route had no
+overflow, M4 8.6% and M5 4.1% used; the router's pin access alone took about 13 minutes
+in global routing and 17 in detailed routing), to free the run slot; the lane, Chien
+engine and correction unit blocks and the codec's parent run were not started, nor the
+channel's run (``pnr_chan``), so neither unit has a hierarchical row. The parent's steps
+were run only on a scratch top outside the project (the dispatch block and a register
+stage of glue): the canonicalize hook replaced ``idn_codec_disp`` by the block after the
+port check, the macro placer placed the block with its 2 um halo, the power grid inserted
+the block's connection grid (M6 down to its M5 pins), and placement and the clock tree
+ran, but global routing failed with congestion both times it was tried: overflow 50 at
+the flow's 40% utilization (13 minutes, 0.5 GB) and 827 at 10% (12 minutes), nearly all of
+it within about 10 um of the block. The dispatch block is 18.2 um square with 469 pins
+(about 6.4 pins per um of its edge, on M4 and M5 only), more than the wires around it can
+take; a larger die for such a block, its pins on more layers, or the dispatch left in the
+parent's glue would be the next attempts, none made. So the parent side of a
+hierarchical run (its routing, final report and row) has not finished on any design, and
+the codec's parent would meet the same dispatch block.
 
 Not run on this version: the recovery engine, the DMA, the XOR engine and read-out unit,
 the scheduler's parts (its per-die engine never), and reruns of the ring fetch, tag table
