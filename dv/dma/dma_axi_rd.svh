@@ -67,7 +67,10 @@ class dma_axi_rd;
         sb.rd_pres_on   = chk.wait_q;
         sb.rd_pres_addr = rq.addr;
         if (beat_on && dr) begin
-          if (reqs[beat_req].idx >= 0) sb.rd_beat(reqs[beat_req].idx, beat.err, vif.cycle);
+          if (reqs[beat_req].idx >= 0) begin
+            sb.rd_beat(reqs[beat_req].idx, beat.err, vif.cycle,
+                       reqs[beat_req].q.addr + reqs[beat_req].next * WB);
+          end
           reqs[beat_req].next++;
           if (reqs[beat_req].next == reqs[beat_req].q.beats) reqs.delete(beat_req);
           beat_on = 1'b0;

@@ -10,9 +10,9 @@ class dma_prog_rec;
   idn_prog_fetch_t f;
   idn_sgl_t        sgl;
   int              nsec;
-  int              slots                                                       [$];
-  int              bits                                                        [$];
-  int              dense                                                       [$];
+  int              slots                                                                     [$];
+  int              bits                                                                      [$];
+  int              dense                                                                     [$];
   int unsigned     mbytes;  // bytes per sector in the slot (S or A(t))
   int unsigned     mwords;  // slot words the sector fills
   int unsigned     stride;  // host bytes per sector
@@ -20,18 +20,19 @@ class dma_prog_rec;
   bit              presented;
   bit              accepted;
   longint unsigned acc_cycle;
-  int              words                                                       [$];
+  int              words                                                                     [$];
   bit              wmask[int];  // key k * 128 + word
-  longint unsigned last_wr                                                     [$];
-  bit              enc_seen                                                    [$];
-  bit              enc_done                                                    [$];
+  longint unsigned last_wr                                                                   [$];
+  bit              enc_seen                                                                  [$];
+  bit              enc_done                                                                  [$];
   int              enc_out;
   int              rd_out;  // beats of accepted read requests not yet returned
   int              rd_pres;  // read requests presented, not accepted
   bit              all_done;  // every sector done (raw: landed; ECC: encoded)
   longint unsigned done_cycle;
   // error and abort
-  bit              err_axi;
+  bit              err_axi;  // an error beat was written into a slot
+  bit              err_words[int];  // slot words (k * 128 + word) of beats returned with err
   longint unsigned err_cycle;
   bit              aborted;
   longint unsigned abort_cycle;

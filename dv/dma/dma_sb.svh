@@ -507,16 +507,27 @@ class dma_sb;
     return r.idx;
   endfunction
 
-  function void rd_beat(int idx, bit err, longint unsigned cyc);
+  // A read beat returned. One with err marks its program in error only when it is written
+  // into its slot: the DMA's landing path takes a beat through a register and a FIFO into
+  // the buffer write port (DMA chapter, Program fetch, Data: two cycles from beat to buffer
+  // write, longer while the buffer write port waits), and the beat's error takes effect with
+  // that write. Until then the issuer may still present pieces and sectors may still land
+  // and get their encode jobs. The beat's slot word is recorded here and the mark is set by
+  // buf_write.
+  function void rd_beat(int idx, bit err, longint unsigned cyc, longint unsigned a);
     dma_prog_rec r;
     r = progs[idx];
     r.rd_out--;
     prog_beats++;
     if (first_prog_beat == 0) first_prog_beat = cyc;
     last_prog_beat = cyc;
-    if (err && !r.err_axi) begin
-      r.err_axi   = 1'b1;
-      r.err_cycle = cyc;
+    if (err) begin
+      owner_t o;
+      log($sformatf("read beat %h with err", a));
+      o = owner_of(a);
+      if ((o.kind == OWN_PROG) && (o.idx == idx)) begin
+        r.err_words[o.k*128+(o.uoff*UNIT+a%UNIT)/WB] = 1'b1;
+      end
     end
   endfunction
 
@@ -610,6 +621,12 @@ class dma_sb;
       return;
     end
     key = k * 128 + q.word;
+    // The error beat's write: from here the program is in error (rd_beat).
+    if (r.err_words.exists(key) && !r.err_axi) begin
+      r.err_axi   = 1'b1;
+      r.err_cycle = cyc;
+      log($sformatf("error beat of %s written to slot %0d word %0d", r.name(), q.slot, q.word));
+    end
     if (r.wmask.exists(key)) begin
       fail($sformatf(
            "word %0d of slot %0d (ordinal %0d) of %s written twice", q.word, q.slot, k, r.name()));

@@ -1,7 +1,8 @@
 // tb_idn_dma: testbench top of the DMA unit bench.
 // Function: clock, interface, the DUT (idn_dma), cycle counter and a last-resort watchdog;
-//   runs the test named by +test=<test> under the name +name=<name> with the seed +seed=N
-//   (see dma_test for the list). The test's own watchdog reports what is still pending.
+//   runs the test named by +test=<test> under the name +name=<name> with the seed +seed=N,
+//   shifted by +rand_skip=N draws (see dma_test for the list). The test's own watchdog
+//   reports what is still pending.
 // Latency, handshakes: none.
 module tb_idn_dma;
   import dma_tb_pkg::*;
@@ -139,10 +140,13 @@ module tb_idn_dma;
   initial begin
     dma_test t;
     int unsigned seed;
+    int unsigned skip;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "dma_prog";
     if (!$value$plusargs("name=%s", name)) name = "dma_unnamed";
     void'($urandom(seed));
+    // +rand_skip=N: N draws before the test, a fixed shift of the test's random stream.
+    if ($value$plusargs("rand_skip=%d", skip)) repeat (skip) void'($urandom());
     t = new(dif, name, test);
     t.run();
   end
