@@ -40,7 +40,6 @@ class xprog_prog_rec;
   longint unsigned err_cycle;
   bit has_err_unit;  // an error unit lies in the host range
   bit xp;  // the fill's read-out was poisoned
-  bit xp_either;  // ... within SLACK of another mark: XOR_POISON or not
   longint unsigned xp_cycle;
   // outcome
   int pulse_ok;

@@ -112,7 +112,10 @@ class xprog_sb;
     pres_prog = -1;
     par_q.delete();
     s0_exp.delete();
-    foreach (sweeps[i]) sweeps[i].done = 1'b1;
+    foreach (sweeps[i]) begin
+      sweeps[i].done    = 1'b1;
+      sweeps[i].dropped = 1'b1;
+    end
     sweep_q.delete();
     req_q[0].delete();
     req_q[1].delete();
@@ -235,6 +238,12 @@ class xprog_sb;
     r.acc_cycle       = c;
     tag_prog[r.f.tag] = r.idx;
     if (r.kind == K_PAR) par_q.push_back(r.idx);
+    foreach (par_q[i]) begin
+      if (!open_prog(par_q[i])) begin
+        par_q.delete(i);
+        break;
+      end
+    end
     if (tag_stop.exists(r.f.tag) && tag_stop[r.f.tag]) begin
       r.aborted     = 1'b1;
       r.abort_cycle = c;
@@ -408,9 +417,25 @@ class xprog_sb;
     kw = r.dense[k] * DATA_WORDS + q.word;
     n_fill_words++;
     if (r.sweep < 0) begin
-      fail($sformatf(
-           "sector %0d word %0d of %s written before its context read", k, q.word, r.name()));
-      return;
+      foreach (sweeps[i]) begin
+        if (sweeps[i].req == 1 && !sweeps[i].poison && sweeps[i].prog < 0 &&
+            sweeps[i].take_cycle >= r.acc_cycle && q.wdata === sweeps[i].word(
+                kw
+            )) begin
+          r.sweep        = i;
+          sweeps[i].prog = r.idx;
+          break;
+        end
+      end
+      if (r.sweep < 0) begin
+        fail($sformatf(
+             "sector %0d word %0d of %s: no read-out of the fill has this word", k, q.word, r.name()
+             ));
+        return;
+      end
+      if (sweeps[r.sweep].ctx != r.sgl.xctl.ctx) begin
+        fail($sformatf("%s filled from a read of context %0d", r.name(), sweeps[r.sweep].ctx));
+      end
     end
     if (sweeps[r.sweep].poison || q.wdata !== sweeps[r.sweep].word(kw)) begin
       fail($sformatf(
@@ -634,7 +659,9 @@ class xprog_sb;
     log($sformatf("prog_ready (error %0b) of %s", err, r.name()));
     if (err) begin
       r.pulse_err++;
-      if (!r.in_error()) fail($sformatf("prog_ready with error for %s, not in error", r.name()));
+      if (!r.in_error() && !(r.kind == K_PAR && poison_waiting(r))) begin
+        fail($sformatf("prog_ready with error for %s, not in error", r.name()));
+      end
       // A failed accumulate without its last word retires only after its poison.
       if (r.kind == K_ACC && !r.stream_last && !r.poisoned) begin
         bit last_pend = 1'b0;
@@ -680,7 +707,10 @@ class xprog_sb;
     case (e.ev)
       IDN_DEV_PROG_READY: r.ev_ready++;
       IDN_DEV_AXI_ERR: r.ev_axierr++;
-      IDN_DEV_XOR_POISON: r.ev_xpoison++;
+      IDN_DEV_XOR_POISON: begin
+        r.ev_xpoison++;
+        claim_poison(r);
+      end
       IDN_DEV_DRAINED: r.ev_drained++;
       default: fail($sformatf("event %0d for %s", e.ev, r.name()));
     endcase
@@ -723,21 +753,11 @@ class xprog_sb;
         req_q[q].push_back(s.id);
         n_sweeps[q]++;
         if (pz) n_sweep_poison++;
-        // The issuer serves programs in arrival order and sends one context read per parity
-        // program: the fill's k-th read is the k-th parity program's.
-        if (q == 1) begin
-          if (par_q.size() == 0) begin
-            fail("the fill sends a context read with no parity program in the DMA");
-          end else begin
-            xprog_prog_rec r;
-            r = progs[par_q.pop_front()];
-            s.prog = r.idx;
-            r.sweep = s.id;
-            if (s.ctx != r.sgl.xctl.ctx) begin
-              fail($sformatf("context read of context %0d for %s", s.ctx, r.name()));
-            end
-            if (!open_prog(r.idx)) fail($sformatf("context read for %s after it ended", r.name()));
-          end
+        // A fill's read-out is claimed by its parity program later: by the first slot word
+        // (each read-out has its own image) or by the program's XOR_POISON (a poisoned one).
+        // A parity program in error may read its context or not.
+        if (q == 1 && par_q.size() == 0) begin
+          fail("the fill sends a context read with no parity program in the DMA");
         end
         if (sweep_q.size() > max_q) max_q = sweep_q.size();
         if (sweep_q.size() > RDSEL_DEPTH) begin
@@ -787,7 +807,7 @@ class xprog_sb;
     if (!(vif.ro_ready)) return;
     s.sent++;
     s.got++;
-    if (q == 1 && s.poison) fill_poison(s, c);
+    if (vif.ro.last) s.end_cycle = c;
     if (vif.ro.last) begin
       if (s.got != s.beats()) fail($sformatf("read-out %0d ended after %0d beats", s.id, s.got));
       s.done = 1'b1;
@@ -796,18 +816,39 @@ class xprog_sb;
     end
   endfunction
 
-  // The fill took a poisoned read-out: its program goes into error with XOR_POISON.
-  function void fill_poison(xprog_sweep s, longint unsigned c);
-    xprog_prog_rec r;
-    if (s.prog < 0) return;
-    r = progs[s.prog];
-    if (!open_prog(r.idx)) return;
-    // A program already ended in error drops the beat (no XOR_POISON); within SLACK of its
-    // mark either outcome.
-    if (r.in_error() && (r.mark_cycle() + SLACK < c)) return;
-    if (r.in_error()) r.xp_either = 1'b1;
-    r.xp       = 1'b1;
-    r.xp_cycle = c;
+  // A poisoned read-out of the fill that the parity program may claim by its XOR_POISON.
+  function bit poison_waiting(xprog_prog_rec r);
+    foreach (sweeps[i]) begin
+      if (sweeps[i].req == 1 && sweeps[i].poison && sweeps[i].prog < 0 && sweeps[i].done &&
+          !sweeps[i].dropped && sweeps[i].ctx == r.sgl.xctl.ctx &&
+          sweeps[i].take_cycle >= r.acc_cycle) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // XOR_POISON of a parity program: the oldest poisoned read-out of the fill of its context,
+  // taken after its fetch, finished, and claimed by no other program.
+  function void claim_poison(xprog_prog_rec r);
+    if (r.kind != K_PAR) begin
+      fail($sformatf("XOR_POISON for %s", r.name()));
+      return;
+    end
+    foreach (sweeps[i]) begin
+      if (sweeps[i].req == 1 && sweeps[i].poison && sweeps[i].prog < 0 && sweeps[i].done &&
+          !sweeps[i].dropped && sweeps[i].ctx == r.sgl.xctl.ctx &&
+          sweeps[i].take_cycle >= r.acc_cycle) begin
+        sweeps[i].prog = r.idx;
+        r.sweep        = i;
+        if (!r.xp) begin
+          r.xp       = 1'b1;
+          r.xp_cycle = sweeps[i].end_cycle;
+        end
+        return;
+      end
+    end
+    fail($sformatf("XOR_POISON for %s without a poisoned read-out of its context", r.name()));
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -882,8 +923,10 @@ class xprog_sb;
           fail($sformatf("%s: %0d AXI_ERR events, error beat %0b", n, r.ev_axierr, r.err_axi));
         end
       end
-      if (r.ev_xpoison != (r.xp ? 1 : 0) && !(r.xp_either && r.ev_xpoison == 0)) begin
-        fail($sformatf("%s: %0d XOR_POISON events, poisoned read-out %0b", n, r.ev_xpoison, r.xp));
+      if (r.ev_xpoison > 1 || (r.kind == K_PAR && !r.aborted && r.ev_xpoison == 0)) begin
+        // A parity program has no other cause of error than an abort or its poisoned
+        // context.
+        fail($sformatf("%s: %0d XOR_POISON events", n, r.ev_xpoison));
       end
       if (r.frees != r.nsec) fail($sformatf("%s freed %0d of %0d slots", n, r.frees, r.nsec));
       if (r.kind == K_PAR && r.xp && (r.nwr != 0 || r.enc_jobs != 0)) begin
@@ -929,6 +972,23 @@ class xprog_sb;
       fail($sformatf("%0d stream-0 words never reached the engine", s0_exp.size()));
     if (sweep_q.size() != 0) fail($sformatf("%0d read-outs not finished", sweep_q.size()));
     foreach (progs[i]) if (!progs[i].closed) fail($sformatf("%s not ended", progs[i].name()));
+    // Every read-out of the fill is claimed by a parity program, but for those of parity
+    // programs that ended in error without claiming one (their read-out dropped).
+    begin
+      int unclaimed = 0, may = 0;
+      foreach (sweeps[i])
+      if (sweeps[i].req == 1 && !sweeps[i].dropped && sweeps[i].prog < 0) unclaimed++;
+      foreach (progs[i])
+      if (progs[i].kind == K_PAR && progs[i].pulse_err != 0 && progs[i].sweep < 0) may++;
+      if (unclaimed > may) begin
+        fail($sformatf(
+             "%0d read-outs of the fill claimed by no parity program (%0d %s)",
+             unclaimed,
+             may,
+             "failed parity programs without one"
+             ));
+      end
+    end
     foreach (n_pois[i]) begin
       if (n_endw[i] != n_closed_need[i]) begin
         fail($sformatf(

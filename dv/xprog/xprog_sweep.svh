@@ -9,8 +9,10 @@ class xprog_sweep;
   longint unsigned take_cycle;
   int              sent;  // beats taken by the selector from the engine
   int              got;  // beats taken by the requester
-  int              prog;  // parity fill: program it filled (-1: none found)
+  int              prog;  // parity fill: program that claimed it (-1: none)
+  longint unsigned end_cycle;  // its last beat taken
   bit              done;
+  bit              dropped;  // cut by a reset
 
   function new(int id, int req, int unsigned ctx, bit poison, longint unsigned cyc);
     this.id         = id;
