@@ -14,7 +14,11 @@
 //   accumulate of its ring and context finished, and that no accumulate of a context
 //   registers while one of its waiters, or a waiter posted before it on its ring, has not
 //   read the context. Served parity programs and read-outs (xro) read their context on the
-//   read request port (xrd) before they complete. A copyback (copyback chapter, Front end)
+//   read request port (xrd) before they complete; x_cut_pct of the served parity programs
+//   complete without reading (cut while queued by an abort), and then the context must
+//   unlock at their completion request. An XOR request marked aborted may only come for a
+//   waiter whose tag was aborted since it was posted; it leaves at any count and locks its
+//   context until its completion request. Every accumulate is registered with outc. A copyback (copyback chapter, Front end)
 //   enters two entries, one on its source die and one on its destination die (two on one
 //   die), each served and credited on its own; the command must find both credits in the
 //   cycle it is sent, no command may follow it in the next cycle, and its completion is
@@ -69,6 +73,11 @@ class tb_fe_sched;
   int unsigned n_xpar;
   int unsigned n_xro;
   int unsigned n_xrd;
+  int unsigned x_cut_pct = 0;  // served parity programs that complete without a read
+  bit xab_seen[int unsigned];  // tag -> aborted since it was posted
+  int unsigned n_xab;  // waiters sent out aborted by the front end
+  int unsigned n_xcut;  // parity programs completed without a read
+  int unsigned n_xunlock;  // contexts unlocked by a completion request
 
   function new(virtual tb_fe_if vif, tb_fe_fw fw);
     this.vif = vif;
@@ -246,6 +255,7 @@ class tb_fe_sched;
           xcnt[k]  = 0;
           xpend[k] = -1;
         end
+        xab_seen.delete();
         xacc_v = 0;
         xdec_q.delete();
         xrd_q.delete();
@@ -272,6 +282,12 @@ class tb_fe_sched;
           tb_fail($sformatf("accumulate with clear presented at count %0d", xcnt[vif.xcmd.ctx]));
         end
       end
+      // Aborts of tags posted and not yet sent out (the front end applies one to a waiter
+      // in its aside slot only).
+      if (vif.abort_valid && fw.rec.exists(vif.abort_tag) && !fw.rec[vif.abort_tag].dispatched)
+        xab_seen[vif.abort_tag] = 1;
+      if (vif.xcmd_valid && vif.xcmd.op == IDN_XOR_ACC && !vif.xcmd.outc)
+        tb_fail("accumulate registered without its outcome");
       if (vif.xcmd_valid && vif.xcmd_ready) begin
         if (vif.xcmd.op == IDN_XOR_ACC) begin
           if (vif.xcmd.clear && xcnt[vif.xcmd.ctx] != 0) tb_fail("clear taken at a non-zero count");
@@ -284,7 +300,22 @@ class tb_fe_sched;
             tb_fail("read-out not requested");
         end
       end
-      if (vif.xro_valid && vif.xro_ready) begin
+      if (vif.xro_valid && vif.xro_ready && vif.xro.abort) begin
+        int unsigned t;
+        int unsigned c;
+        t = vif.xro.tag;
+        if (!fw.rec.exists(t) || !is_xwait(fw.rec[t].d) || fw.rec[t].invalid ||
+            fw.rec[t].dispatched || !xab_seen.exists(t)) begin
+          tb_fail($sformatf("aborted XOR request for tag %0d, not an aborted waiter", t));
+        end
+        c = x_ctx(fw.rec[t].d);
+        if (32'(vif.xro.ctx) != c) tb_fail($sformatf("aborted XOR request %0d: context", t));
+        if (xpend[c] >= 0) tb_fail($sformatf("tag %0d released before tag %0d read", t, xpend[c]));
+        fw.rec[t].dispatched = 1;
+        xpend[c] = t;  // locked until its completion request
+        done_q.push_back(t);
+        n_xab++;
+      end else if (vif.xro_valid && vif.xro_ready) begin
         int unsigned t;
         t = vif.xro.tag;
         if (!fw.rec.exists(t) || fw.rec[t].d.hdr.opcode != 11 || fw.rec[t].invalid) begin
@@ -346,6 +377,9 @@ class tb_fe_sched;
             e.tag = t;
             e.t   = now + $urandom_range(dly_max);
             xdec_q.push_back(e);
+          end else if (is_xwait(fw.rec[t].d) && ($urandom_range(99) < x_cut_pct)) begin
+            done_q.push_back(t);  // cut while queued: completes without reading
+            n_xcut++;
           end else if (is_xwait(fw.rec[t].d)) begin
             xrd_q.push_back(t);  // a parity program reads its context once its slots are reserved
           end else begin
@@ -367,6 +401,19 @@ class tb_fe_sched;
       if (cpl_act && vif.cpl_req_ready) begin
         fw.sent[cpl_cur.tag] = cpl_cur;
         cpl_act = 0;
+        // A waiter that completes without having read unlocks its context.
+        if (fw.rec.exists(cpl_cur.tag) && is_xwait(fw.rec[cpl_cur.tag].d) &&
+            !fw.rec[cpl_cur.tag].xread) begin
+          int unsigned c;
+          c = x_ctx(fw.rec[cpl_cur.tag].d);
+          if (xpend[c] != int'(cpl_cur.tag)) begin
+            tb_fail($sformatf("tag %0d completes unread, not holding its context", cpl_cur.tag));
+          end
+          xpend[c] = -1;
+          fw.rec[cpl_cur.tag].xread = 1;
+          n_xunlock++;
+        end
+        if (xab_seen.exists(cpl_cur.tag)) xab_seen.delete(cpl_cur.tag);
       end
       if (!cpl_act && cpl_q.size() > 0 && $urandom_range(99) < req_pct) begin
         cpl_cur = random_cpl(cpl_q.pop_front());

@@ -13,7 +13,10 @@
 //   in flight, then clean traffic), reg (bandwidth regulators: tb_fe_reg_test), xor (XOR
 //   control: accumulates, parity programs, read-outs and invalid XOR bytes on four rings,
 //   against an engine and read-out model: registration order, the per-context wait, the
-//   hold of later accumulates), cb (copyback: tb_fe_cb_test). Every test
+//   hold of later accumulates), xor_abort (the xor traffic with aborts of waiters: one in its
+//   aside slot leaves at once marked aborted and unlocks its context at its completion;
+//   parity programs that complete without a read, as when cut while queued, unlock their
+//   context at their completion request), cb (copyback: tb_fe_cb_test). Every test
 //   ends with all
 //   descriptors resolved, all tags free, the ring heads at the tails and completion
 //   events matching the completions read.
@@ -117,10 +120,21 @@ module tb_idn_fe;
   int unsigned n_xhold_dut;
   always @(posedge clk) if (vif.rst_n && dut.u_disp.act_xhold) n_xhold_dut++;
 
-  // Aborts of random tags: the front end keeps every tag until its completion.
+  // Aborts of random tags: the front end keeps every tag until its completion. With
+  // ab_waiters (xor_abort) most aborts name a posted parity program or read-out not yet
+  // sent out.
+  bit ab_waiters;
   always @(posedge clk) begin
-    vif.abort_valid <= vif.rst_n && ($urandom_range(199) == 0);
+    int unsigned wt[$];
+    wt.delete();
+    vif.abort_valid <= vif.rst_n && ($urandom_range(ab_waiters ? 39 : 199) == 0);
     vif.abort_tag   <= 8'($urandom());
+    if (ab_waiters && fw != null) begin
+      foreach (fw.rec[t]) begin
+        if (!fw.rec[t].invalid && !fw.rec[t].dispatched && is_xwait(fw.rec[t].d)) wt.push_back(t);
+      end
+      if (wt.size() > 0 && $urandom_range(3) != 0) vif.abort_tag <= 8'(wt[$urandom_range(wt.size() - 1)]);
+    end
   end
 
   task automatic wait_cycles(int unsigned n);
@@ -467,6 +481,24 @@ module tb_idn_fe;
       end
       "reg":   test_reg();
       "cb":    test_cb();
+      "xor_abort": begin
+        if (XCTX == 0) tb_fail("configuration without XOR contexts");
+        fw.cq_lag = 3;
+        fw.xor_pct = 60;
+        fw.invalid_pct = 5;
+        sch.x_cut_pct = 30;
+        ab_waiters = 1;
+        vif.fetch_en <= 1'b1;
+        post_n(500, 4'hF);
+        wait_quiet();
+        $display("fe xor_abort: %0d accumulates, %0d parity programs, %0d read-outs, %0d reads",
+                 sch.n_xacc, sch.n_xpar, sch.n_xro, sch.n_xrd);
+        $display("fe xor_abort: %0d aborted in their slot, %0d completed unread, %0d unlocks",
+                 sch.n_xab, sch.n_xcut, sch.n_xunlock);
+        if (sch.n_xab < 3 || sch.n_xcut < 5 || sch.n_xunlock != sch.n_xab + sch.n_xcut) begin
+          tb_fail("too few aborted waiters or unread completions, or an unlock missing");
+        end
+      end
       "xor": begin
         if (XCTX == 0) tb_fail("configuration without XOR contexts");
         fw.cq_lag = 3;

@@ -16,6 +16,8 @@ interface idn_xor_if (
   logic                     [N_STR-1:0] sw_ready;
   idn_pkg::idn_xor_poison_t             poison;
   logic                                 poison_valid;
+  idn_pkg::idn_xor_poison_t             pout;
+  logic                                 pout_valid;
   idn_pkg::idn_xor_ro_t                 ro;
   buf_word_t                            ro_data;
   logic                                 ro_valid;

@@ -23,9 +23,12 @@ module tb_idn_xor;
   end
   always @(posedge clk) xif.cycle <= xif.cycle + 1;
 
+  // The tests poison contexts without a pending outcome (ORDERED off); xor_outcome
+  // registers its accumulates with their outcomes.
   idn_xor #(
-      .CFG   (CFG),
-      .word_t(buf_word_t)
+      .CFG    (CFG),
+      .word_t (buf_word_t),
+      .ORDERED(1'b0)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (xif.rst_n),
@@ -38,6 +41,8 @@ module tb_idn_xor;
       .sw_ready_o    (xif.sw_ready),
       .poison_i      (xif.poison),
       .poison_valid_i(xif.poison_valid),
+      .pout_i        (xif.pout),
+      .pout_valid_i  (xif.pout_valid),
       .ro_o          (xif.ro),
       .ro_data_o     (xif.ro_data),
       .ro_valid_o    (xif.ro_valid),

@@ -8,7 +8,11 @@
 //   errors. Expected values from the interface chapter: the k-th selected sector's words
 //   land at host offset k * S through the list, nothing else is written, the completion is
 //   XOR_POISONED (nothing written), AXI_ERR after an error response, OK otherwise.
-//   Tests (+test=): rdo_rand. Cycle watchdog (+cycles=).
+//   Tests (+test=): rdo_rand; rdo_abort, the same read-outs with aborts: a request marked
+//   aborted by the front end (no lookup, no read request, nothing written), an abort of the
+//   tag at a random cycle from the request's take on (ABORTED when it came before the
+//   completion request; the stream still consumed to its end, every byte written at its
+//   place) and aborts of other tags (no effect). Cycle watchdog (+cycles=).
 // Latency, handshakes: drives after each rising edge, samples at the edge.
 `include "idn_typedefs.svh"
 module tb_idn_xor_rdo;
@@ -45,6 +49,8 @@ module tb_idn_xor_rdo;
   logic wr_rsp_valid, wr_rsp_ready;
   idn_cpl_req_t cpl;
   logic cpl_valid, cpl_ready;
+  logic abort_valid;
+  idn_tag_t abort_tag;
 
   idn_xor_rdo #(
       .CFG       (CFG),
@@ -57,6 +63,8 @@ module tb_idn_xor_rdo;
       .req_i         (req),
       .req_valid_i   (req_valid),
       .req_ready_o   (req_ready),
+      .abort_valid_i (abort_valid),
+      .abort_tag_i   (abort_tag),
       .sgl_tag_o     (sgl_tag),
       .sgl_valid_o   (sgl_valid),
       .sgl_ready_i   (sgl_ready),
@@ -108,6 +116,19 @@ module tb_idn_xor_rdo;
   int unsigned n_err_inj;
   int unsigned bp;  // percent of cycles a ready is low
   int unsigned n_done, n_poison, n_axierr, n_bytes;
+  int unsigned n_ab_flag, n_ab_pulse, n_ab_late, n_ab_other;
+  // Abort of the current read-out: marked by the front end, or a pulse of its tag from the
+  // take until the completion request (applied), or later (not applied).
+  bit taken, cpl_seen, ab_applied, n_lookups, n_reads, ab_sent;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (req_valid && req_ready) taken = 1;
+      if (abort_valid && (abort_tag == cur.tag) && taken && !cpl_seen) ab_applied = 1;
+      if (cpl_valid) cpl_seen = 1;
+      if (sgl_valid && sgl_ready) n_lookups = 1;
+      if (xrd_valid && xrd_ready) n_reads = 1;
+    end
+  end
 
   // Scatter list of n_units 64-byte units (random segment lengths, sometimes one more).
   function automatic idn_sgl_t gen_sgl(int unsigned n_units, idn_smask_t mask);
@@ -256,12 +277,13 @@ module tb_idn_xor_rdo;
   // Injected errors, counted when the response is presented.
   always @(posedge clk) if (rst_n && wr_rsp_valid && wr_rsp.err) n_err_inj++;
 
-  task automatic one_readout(int unsigned tag);
+  task automatic one_readout(int unsigned tag, int unsigned ab_mode);
     idn_smask_t allowed;
     idn_smask_t mask;
     int unsigned nsec;
     int unsigned exp_err;
     longint unsigned t0;  // start of the read-out (for a waveform)
+    idn_cpl_req_t got;
     allowed = '0;
     for (int p = 0; p < CFG.PLANES; p++) allowed |= idn_smask_t'((1 << SPP) - 1) << (16 * p);
     mask = idn_smask_t'($urandom()) & allowed;
@@ -284,26 +306,81 @@ module tb_idn_xor_rdo;
     end
     host.delete();
     exp_err = n_err_inj;
+    cur.abort = (ab_mode == 1);
     // Inputs change at the falling edge; a handshake seen there happens at the next rise.
+    // The monitor's flags are reset there too, clear of the previous completion's edge.
     @(negedge clk);
+    taken = 0;
+    cpl_seen = 0;
+    ab_applied = 0;
+    n_lookups = 0;
+    n_reads = 0;
+    ab_sent = (ab_mode < 2);
     req       = cur;
     req_valid = 1'b1;
+    if (ab_mode >= 2) begin
+      // An abort pulse at a random cycle from the take on (mode 3: of another tag)
+      fork
+        begin
+          repeat ($urandom_range(600)) @(negedge clk);
+          abort_valid = 1'b1;
+          abort_tag   = (ab_mode == 3) ? idn_tag_t'(tag + 1) : cur.tag;
+          @(negedge clk);
+          abort_valid = 1'b0;
+          ab_sent = 1;
+        end
+      join_none
+    end
     while (!req_ready) @(negedge clk);
     @(negedge clk);
     req_valid = 1'b0;
     t0 = cycle;
     while (!(cpl_valid && cpl_ready)) @(negedge clk);
+    got = cpl;
     @(posedge clk);
-    // Completion
-    if (cpl.tag != cur.tag) fail("completion of another tag");
-    if (cur_poison) begin
-      if (cpl.status != IDN_ST_XOR_POISONED) fail($sformatf("status %0d, poisoned", cpl.status));
+    while (!ab_sent) @(negedge clk);
+    // Completion (as taken)
+    if (got.tag != cur.tag) fail("completion of another tag");
+    if (cur.abort || ab_applied) begin
+      if (got.status != IDN_ST_ABORTED) fail($sformatf("status %0d, aborted", got.status));
+      if (cur.abort && (n_lookups || n_reads || (host.size() != 0))) begin
+        fail("a read-out marked aborted looked up its list, read or wrote");
+      end
+      // What was written is at its place (the bytes of the selected sectors only).
+      begin
+        int unsigned k;
+        int unsigned found;
+        k = 0;
+        found = 0;
+        for (int s = 0; s < SECTS; s++) begin
+          idn_sect_t bit_i;
+          bit_i = idn_sect_to_bit(SPP, idn_sect_t'(s));
+          if (!mask[bit_i]) continue;
+          for (int o = 0; o < CFG.SECTOR_BYTES; o++) begin
+            longint unsigned a;
+            a = sgl_addr(cur_sgl, k * CFG.SECTOR_BYTES + o);
+            if (host.exists(a)) begin
+              found++;
+              if (cur_poison || (host[a] != ctx_img[s*DWORDS+o/WB][8*(o%WB)+:8]))
+                fail($sformatf("aborted: sector %0d byte %0d wrong", s, o));
+            end
+          end
+          k++;
+        end
+        if (found != host.size()) fail("aborted: bytes written outside the selected sectors");
+      end
+      if (cur.abort) n_ab_flag++;
+      else n_ab_pulse++;
+    end else if (cur_poison) begin
+      if (got.status != IDN_ST_XOR_POISONED) fail($sformatf("status %0d, poisoned", got.status));
       if (host.size() != 0) fail("bytes written for a poisoned context");
       n_poison++;
     end else begin
       idn_status_e want;
       want = (n_err_inj != exp_err) ? IDN_ST_AXI_ERR : IDN_ST_OK;
-      if (cpl.status != want) fail($sformatf("status %0d, expected %0d", cpl.status, want));
+      if (got.status != want)
+        fail($sformatf("status %0d, expected %0d (abort mode %0d taken %0d cpl %0d)", got.status,
+                       want, ab_mode, taken, cpl_seen));
       if (want == IDN_ST_AXI_ERR) n_axierr++;
       // Every byte of every selected sector, at its place; nothing else.
       begin
@@ -331,6 +408,8 @@ module tb_idn_xor_rdo;
       end
     end
     if (streaming) fail("read-out stream not consumed");
+    if ((ab_mode == 2) && !ab_applied) n_ab_late++;
+    if (ab_mode == 3) n_ab_other++;
     n_done++;
   endtask
 
@@ -347,10 +426,12 @@ module tb_idn_xor_rdo;
     req_valid = 1'b0;
     req       = '0;
     cpl_ready = 1'b0;
+    abort_valid = 1'b0;
+    abort_tag = '0;
     bp        = 30;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
-    if (test != "rdo_rand") fail({"unknown test ", test});
+    if ((test != "rdo_rand") && (test != "rdo_abort")) fail({"unknown test ", test});
     fork
       forever begin
         @(posedge clk);
@@ -360,7 +441,12 @@ module tb_idn_xor_rdo;
     n = 60;
     for (int i = 0; i < n; i++) begin
       bp = (i < n / 2) ? 0 : 40;
-      one_readout(i % CFG.NUM_TAGS);
+      one_readout(i % CFG.NUM_TAGS, (test == "rdo_abort") ? $urandom_range(3) : 0);
+    end
+    if (test == "rdo_abort") begin
+      $display("xor rdo: aborts: %0d marked, %0d applied, %0d after the completion request, %0d of other tags",
+               n_ab_flag, n_ab_pulse, n_ab_late, n_ab_other);
+      if (n_ab_flag == 0 || n_ab_pulse < 4 || n_ab_other == 0) fail("too few aborts of each kind");
     end
     if (n_poison == 0 || n_axierr == 0) fail("no poisoned or no AXI-error read-out");
     $display("xor rdo: %0d read-outs, %0d poisoned, %0d with a write error, %0d bytes checked",

@@ -2,13 +2,16 @@
 // Function: the contents of every context as an associative array of words (a word never
 //   written since the clear reads zero), the poison flag (set by reset and by the poison
 //   port, cleared by a clear) and the outstanding accumulate count (plus one per accepted
-//   accumulate command, minus one per accepted last word and per cancel). Stream words are
+//   accumulate command, minus one per accepted last word and per cancel) and the count of
+//   outcomes pending (plus one per accumulate registered with its outcome, minus one per
+//   outcome). Stream words are
 //   applied when the engine accepts them: XOR commutes, so the order among accepted words
 //   does not change the result.
 class xor_model;
   buf_word_t mem[int];
   bit        poisoned [NCTX];
   int        cnt      [NCTX];
+  int        ocnt     [NCTX];
 
   function new();
     reset();
@@ -18,6 +21,7 @@ class xor_model;
     mem.delete();
     foreach (poisoned[c]) poisoned[c] = 1'b1;
     foreach (cnt[c]) cnt[c] = 0;
+    foreach (ocnt[c]) ocnt[c] = 0;
   endfunction
 
   static function int key(int unsigned ctx, int unsigned sect, int unsigned word);

@@ -24,6 +24,11 @@
 //   xor_random  random accumulates with their words in random order, with and without
 //               clear, aborts, poisons, clears and read-outs on every context, idle cycles on
 //               the streams and back-pressure on the read-out.
+//   xor_outcome accumulates registered with their outcome: a read-out and a clear wait for
+//               the outcomes after every last word is in; an outcome with poison in the
+//               cycle that ends the wait makes the read-out one poisoned beat; a clean one
+//               leaves the data; an outcome with cancel ends an accumulate without its last
+//               word.
 class xor_test;
   virtual idn_xor_if vif;
   string             name;
@@ -33,6 +38,7 @@ class xor_test;
   xor_stream         str   [N_STR];
   xor_ro_sink        sink;
   process            procs [    $];
+  bit                outc_mode;  // accumulates are registered with their outcome
 
   function new(virtual idn_xor_if vif, string name);
     this.vif  = vif;
@@ -48,6 +54,8 @@ class xor_test;
     vif.cmd_valid    = 1'b0;
     vif.poison       = '0;
     vif.poison_valid = 1'b0;
+    vif.pout         = '0;
+    vif.pout_valid   = 1'b0;
     vif.ro_ready     = 1'b0;
     foreach (str[i]) str[i].idle();
   endfunction
@@ -95,10 +103,12 @@ class xor_test;
     vif.cmd.op    = op;
     vif.cmd.ctx   = idn_pkg::IDN_XCTX_W'(ctx);
     vif.cmd.clear = clear;
+    vif.cmd.outc  = (op == idn_pkg::IDN_XOR_ACC) && outc_mode;
     vif.cmd_valid = 1'b1;
     do @(posedge vif.clk); while (!vif.cmd_ready);
     at = vif.cycle;
     if (op == idn_pkg::IDN_XOR_ACC) model.cnt[ctx]++;
+    if ((op == idn_pkg::IDN_XOR_ACC) && outc_mode) model.ocnt[ctx]++;
     if (clear || (op == idn_pkg::IDN_XOR_CLEAR)) model.clear(ctx);
     @(negedge vif.clk);
     vif.cmd_valid = 1'b0;
@@ -125,6 +135,23 @@ class xor_test;
     vif.poison_valid = 1'b0;
   endtask
 
+  // The outcome of one accumulate registered with its outcome (the recovery engine's port).
+  task automatic outcome(int unsigned ctx, bit psn, bit cancel);
+    @(negedge vif.clk);
+    vif.pout        = '0;
+    vif.pout.ctx    = idn_pkg::IDN_XCTX_W'(ctx);
+    vif.pout.cancel = cancel;
+    vif.pout.done   = 1'b1;
+    vif.pout.clean  = !psn;
+    vif.pout_valid  = 1'b1;
+    @(posedge vif.clk);
+    if (psn) model.poisoned[ctx] = 1'b1;
+    if (cancel) model.cnt[ctx]--;
+    model.ocnt[ctx]--;
+    @(negedge vif.clk);
+    vif.pout_valid = 1'b0;
+  endtask
+
   // Waits until both streams sent their queues and the last words are written.
   task wait_streams();
     while (!str[0].empty() || !str[1].empty() || vif.sw_valid[0] || vif.sw_valid[1]) begin
@@ -145,9 +172,10 @@ class xor_test;
     for (int c = 0; c < NCTX; c++) begin
       idn_pkg::idn_xor_state_e exp_state;
       idn_pkg::idn_xor_st_t st = vif.st[c];
+      int exp_cnt = (model.ocnt[c] > model.cnt[c]) ? model.ocnt[c] : model.cnt[c];
       exp_state = model.poisoned[c] ? idn_pkg::IDN_XST_POISONED :
-          (model.cnt[c] != 0) ? idn_pkg::IDN_XST_ACC : idn_pkg::IDN_XST_IDLE;
-      if ((32'(st.cnt) != model.cnt[c]) || (st.cnt_zero != (model.cnt[c] == 0)) ||
+          (exp_cnt != 0) ? idn_pkg::IDN_XST_ACC : idn_pkg::IDN_XST_IDLE;
+      if ((32'(st.cnt) != exp_cnt) || (st.cnt_zero != (exp_cnt == 0)) ||
           (st.state != exp_state) || st.busy) begin
         sb.fail($sformatf(
                 "%s: context %0d cnt %0d zero %0d state %0d busy %0d, expected cnt %0d state %0d",
@@ -157,7 +185,7 @@ class xor_test;
                 st.cnt_zero,
                 st.state,
                 st.busy,
-                model.cnt[c],
+                exp_cnt,
                 exp_state
                 ));
       end
@@ -570,6 +598,73 @@ class xor_test;
     readout_all();
   endtask
 
+  // A command presented that the engine must not take for n cycles.
+  task automatic expect_held(int unsigned n, string what);
+    repeat (n) begin
+      @(posedge vif.clk);
+      if (vif.cmd_valid && vif.cmd_ready) sb.fail($sformatf("%s: taken too early", what));
+    end
+  endtask
+
+  task t_outcome();
+    longint unsigned took;
+    longint unsigned at;
+    bit done;
+    outc_mode = 1'b1;
+    // Two members of a stripe; their last words are in, their outcomes are not.
+    acc(0, 1'b1);
+    acc(0);
+    str[1].page(0);
+    str[0].page(0);
+    wait_streams();
+    check_status("words in, outcomes pending");
+    // The read-out waits for both outcomes; the second poisons in the cycle that ends the
+    // wait, so the read-out is one poisoned beat.
+    done = 1'b0;
+    fork
+      begin
+        readout(0, took);
+        done = 1'b1;
+      end
+    join_none
+    expect_held(40, "read-out before the outcomes");
+    outcome(0, 1'b0, 1'b0);
+    expect_held(40, "read-out before the second outcome");
+    outcome(0, 1'b1, 1'b0);
+    while (!done) @(negedge vif.clk);
+    check_status("poisoned by an outcome");
+    // The next stripe: its clear waits for an accumulate whose words are in but whose
+    // outcome is not; a clean outcome leaves the data.
+    acc(0, 1'b1);
+    str[0].page(0);
+    wait_streams();
+    done = 1'b0;
+    fork
+      begin
+        acc(0, 1'b1);
+        done = 1'b1;
+      end
+    join_none
+    expect_held(40, "clear before the outcome");
+    outcome(0, 1'b0, 1'b0);
+    while (!done) @(negedge vif.clk);
+    check_status("cleared after the outcome");
+    str[1].page(0);
+    wait_streams();
+    outcome(0, 1'b0, 1'b0);
+    check_status("clean stripe");
+    readout(0, took);
+    // An accumulate that ends without its last word: the outcome cancels it and poisons.
+    acc(NCTX - 1, 1'b1);
+    for (int k = 0; k < DWORDS; k++) str[1].q.push_back(item(NCTX - 1, 2, k, 1'b0));
+    wait_streams();
+    check_status("partly accumulated");
+    outcome(NCTX - 1, 1'b1, 1'b1);
+    check_status("cancelled by its outcome");
+    readout(NCTX - 1, took);
+    outc_mode = 1'b0;
+  endtask
+
   task run();
     if (!$value$plusargs("test=%s", test)) test = name;
     reset_dut();
@@ -583,6 +678,7 @@ class xor_test;
       "xor_reset": t_reset();
       "xor_tput": t_tput();
       "xor_random": t_random();
+      "xor_outcome": t_outcome();
       default: sb.fail($sformatf("unknown test %s", test));
     endcase
     check_status("end of test");

@@ -910,6 +910,7 @@ package idn_pkg;
     idn_xor_op_e           op;
     logic [IDN_XCTX_W-1:0] ctx;
     logic                  clear;  // with IDN_XOR_ACC: the first accumulate of a stripe
+    logic                  outc;   // with IDN_XOR_ACC: its outcome follows on the outcome port
   } idn_xor_cmd_t;
 
   // One stream word (beside its data word): sector i of the member page into sector i of
@@ -921,11 +922,15 @@ package idn_pkg;
     logic                   last;
   } idn_xor_sw_t;
 
-  // Poison input: marks the context poisoned; cancel also ends one registered accumulate
-  // (count - 1) that sends no further word (an abort).
+  // Poison and outcome input: marks the context poisoned unless clean is set; cancel ends
+  // the words of one registered accumulate that sends no further word (word count - 1);
+  // done is the outcome of one accumulate registered with outc (outcome count - 1), its
+  // poison applied in the same cycle.
   typedef struct packed {
     logic [IDN_XCTX_W-1:0] ctx;
     logic                  cancel;
+    logic                  done;
+    logic                  clean;  // no poison (an outcome OK, or no word reached the context)
   } idn_xor_poison_t;
 
   // One read-out beat (beside its data word). A poisoned context answers with one beat,
@@ -950,13 +955,15 @@ package idn_pkg;
     idn_tag_t              tag;
     logic [IDN_XCTX_W-1:0] ctx;
     idn_smask_t            sect_mask;  // selected context sectors (bit p * 16 + i)
+    logic                  abort;      // aborted before it left the front end: complete
+                                       // ABORTED, no read (a parity program or a read-out)
   } idn_xro_req_t;
 
   typedef struct packed {
     idn_xor_state_e        state;
     logic                  busy;      // a clear or read-out of this context runs
-    logic                  cnt_zero;  // no outstanding accumulate
-    logic [IDN_XCNT_W-1:0] cnt;       // outstanding accumulates
+    logic                  cnt_zero;  // no outstanding accumulate (words and outcomes)
+    logic [IDN_XCNT_W-1:0] cnt;       // outstanding accumulates (the larger of the counts)
   } idn_xor_st_t;
 
 endpackage

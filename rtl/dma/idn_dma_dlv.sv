@@ -478,6 +478,8 @@ module idn_dma_dlv #(
       xpoison_valid_o  <= do_ret && d_x_q[ret_idx] && d_err_q[ret_idx];
       xpoison_o.ctx    <= d_xctx_q[ret_idx];
       xpoison_o.cancel <= d_info_q[ret_idx].xlast && !d_xlw_q[ret_idx];
+      xpoison_o.done   <= 1'b0;
+      xpoison_o.clean  <= 1'b0;
     end
   end
 

@@ -10,11 +10,11 @@
 //   while the caller uses the next-slot lookup port; lookup_busy_o tells it the port is in use.
 //   A re-encode entry (reenc) skips the scatter list and the pieces: each sector only takes
 //   its slot and a sector entry, which the caller ends at once (no AXI read).
-//   XOR: the scatter list's XOR control goes to the caller (sgl_load_o, xctl_o). A sector of
-//   an accumulating program (xop 1) takes one sector of stream-0 credit (x_room_i) when it
-//   starts and returns the words of pieces not issued. A parity program (xop 2) sends the
-//   context's read request (xrd) once the fill is idle, then per sector issues no AXI read:
-//   it waits in I_XF until the fill wrote the sector (xf_done_i) or the context was poisoned.
+//   XOR: the list's XOR control goes to the caller (sgl_load_o, xctl_o). A sector of an
+//   accumulating program (xop 1) takes a sector of stream-0 credit (x_room_i) at its start
+//   and returns the words of pieces not issued. A parity program (xop 2) sends the context
+//   read (xrd) once the fill is idle (none when in error before it is presented), then per
+//   sector waits in I_XF, no AXI read, until the fill wrote it (xf_done_i) or a poison.
 // Latency: about 6 cycles per sector and 3 per further piece.
 // Handshakes: sgl_o, nxt_* and rd_req_o valid/ready; sgl and lookup responses in order, no
 //   ready; sect_start_o, piece_fire_o, seg_stop_o and sect_stop_o pulses to the caller.
@@ -258,8 +258,15 @@ module idn_dma_prog_iss #(
       I_IDLE:     if (ord_pop_o) iss_d = p_fetch_i[ord_idx_i].reenc ? I_SECT : I_SGL_REQ;
       I_SGL_REQ:  if (sgl_ready_i) iss_d = I_SGL_WAIT;
       I_SGL_WAIT: if (sgl_valid_i) iss_d = I_PFX;
-      I_PFX:      if (sgl_ready) iss_d = cur_xpar_q ? I_XRD : I_SECT;
-      I_XRD:      if (xrd_valid_o && xrd_ready_i) iss_d = I_SECT;
+      // A parity program already in error (aborted, or its fetch cut) reads nothing: it
+      // sends no context read, or withdraws one not yet presented (once presented it is
+      // held until taken, and the fill drops its beats). The front end releases the
+      // context's lock at the program's completion then.
+      I_PFX:      if (sgl_ready) iss_d = (cur_xpar_q && !p_err_i[cur_q]) ? I_XRD : I_SECT;
+      I_XRD: begin
+        if (xrd_valid_o && xrd_ready_i) iss_d = I_SECT;
+        else if (p_err_i[cur_q] && !xrd_valid_o) iss_d = I_SECT;
+      end
       I_SECT: begin
         if (sect_stop) iss_d = I_IDLE;
         else if (sect_start) iss_d = cur_reenc ? I_SECT : I_OFF;

@@ -147,12 +147,44 @@ module idn_dma_prog_xfill #(
       beat_o
   ))
   else $error("idn_dma_prog_xfill: landing beat not held");
-  a_ro_in_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> act_q)
-  else $error("idn_dma_prog_xfill: read-out beat without a context read");
-  a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) xrd_fire_i |-> !act_q)
-  else $error("idn_dma_prog_xfill: context read while one is outstanding");
+  // The read-out of one context read, counted here: its beats come in context order (word
+  // k = sect * XW + word is the k-th beat) and the last is the final word of the context,
+  // or the one poisoned beat; no beat comes outside a context read. The landing beats of a
+  // filled sector come in word order.
+  localparam int unsigned CW = CFG.PLANES * SPP * XW;
+  logic [$clog2(CW)-1:0] rk_q;
+  logic [WW-1:0]         fw_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rk_q <= '0;
+      fw_q <= '0;
+    end else begin
+      if (xrd_fire_i) begin
+        rk_q <= '0;
+      end else if (head_pop) begin
+        rk_q <= rk_q + 1'b1;
+      end
+      if (xrd_fire_i) begin
+        fw_q <= '0;
+      end else if (fill_match && beat_ready_i) begin
+        fw_q <= (32'(fw_q) == XW - 1) ? '0 : fw_q + 1'b1;
+      end
+    end
+  end
+  a_ro_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid && !head.ro.poison |->
+      act_q && (32'(head.ro.sect) * XW + 32'(head.ro.word) == 32'(rk_q)) &&
+      (head.ro.last == (32'(rk_q) == CW - 1)))
+  else $error("idn_dma_prog_xfill: read-out beat out of context order");
+  a_ro_poison_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid && head.ro.poison |-> act_q && (rk_q == '0))
+  else $error("idn_dma_prog_xfill: poisoned beat after data beats");
+  a_fill_word_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_match |-> (head.ro.word == fw_q))
+  else $error("idn_dma_prog_xfill: a filled sector's words out of order");
   a_poison_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_valid && head.ro.poison |-> head.ro.last)

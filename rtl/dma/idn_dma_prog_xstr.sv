@@ -7,8 +7,8 @@
 //   eight sectors (NSEC if fewer). The program's final word carries last when the program
 //   is not in error (words counted per entry against sectors times words). A program that
 //   ends in error without it (AXI error, abort) is held from retiring (hold_o) until its
-//   context is poisoned (xpoison_o) and a zero word with last is in the FIFO: the count
-//   falls only after every word of the accumulate is in the context RAM, behind the poison.
+//   context is poisoned (xpoison_o; only if a word was pushed) and a zero word with last is
+//   in the FIFO: the count falls only after every word is in the context RAM.
 // Latency: slot write to FIFO push 1 cycle; FIFO to engine 1 to 3 cycles.
 // Handshakes: land_fire_i and the credit inputs are pulses; xsw and xpoison valid/ready
 //   (the poison's ready is the cycle free of a delivery poison).
@@ -123,11 +123,18 @@ module idn_dma_prog_xstr #(
   pidx_t cur_q;
 
   assign term_pend        = cur_v_q || !end_none;
-  assign xpoison_valid_o  = cur_v_q && !pois_q[cur_q];
+  // The poison only when a word of the accumulate reached the stream: a program that failed
+  // before its first word leaves its context as it was and only sends the end word.
+  logic cur_words;
+  assign cur_words        = (cnt_q[cur_q] != '0);
+  assign xpoison_valid_o  = cur_v_q && !pois_q[cur_q] && cur_words;
   assign xpoison_o.ctx    = p_xctl_i[cur_q].ctx;
   assign xpoison_o.cancel = 1'b0;
+  assign xpoison_o.done   = 1'b0;
+  assign xpoison_o.clean  = 1'b0;
   assign pois_fire        = xpoison_valid_o && xpoison_ready_i;
-  assign term_push        = cur_v_q && pois_q[cur_q] && !land_acc && (xcred_q != '0);
+  assign term_push        = cur_v_q && (pois_q[cur_q] || !cur_words) && !land_acc &&
+                            (xcred_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,9 +263,29 @@ module idn_dma_prog_xstr #(
   a_take_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_take_i |-> x_room_o)
   else $error("idn_dma_prog_xstr: a sector reserved without room");
-  a_take_term :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(x_take_i && term_push))
-  else $error("idn_dma_prog_xstr: sector credit and end word in one cycle");
+  // Every landing word of an accumulating program had its place reserved by its sector's
+  // credit before its AXI read was issued, and no more words return than were reserved:
+  // counted here from the issuer's and the landing path's pulses alone.
+  logic [XC_W:0] resv_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_q <= '0;
+    end else begin
+      resv_q <= (XC_W + 1)'(32'(resv_q) + (x_take_i ? XW : 0) - (x_ret_i ? 32'(x_ret_n_i) : 0) -
+                            (land_acc ? 1 : 0));
+    end
+  end
+  a_land_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    land_acc |-> (32'(resv_q) + (x_take_i ? XW : 0) >= 1 + (x_ret_i ? 32'(x_ret_n_i) : 0)))
+  else $error("idn_dma_prog_xstr: a stream word landed without a reserved place");
+  a_ret_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    x_ret_i |-> (32'(resv_q) + (x_take_i ? XW : 0) >= 32'(x_ret_n_i)))
+  else $error("idn_dma_prog_xstr: more words returned than reserved");
+  a_resv_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(resv_q) <= XDEPTH)
+  else $error("idn_dma_prog_xstr: more words reserved than the stream FIFO holds");
   a_xsw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     xsw_valid_o && !xsw_ready_i |=> xsw_valid_o && $stable(

@@ -242,7 +242,11 @@ module idn_fe #(
       .xrd_ready_o   (xrd_ready_o),
       .xro_o         (xro_o),
       .xro_valid_o   (xro_valid_o),
-      .xro_ready_i   (xro_ready_i)
+      .xro_ready_i   (xro_ready_i),
+      .abort_valid_i (abort_valid_i),
+      .abort_tag_i   (abort_tag_i),
+      .cpl_fire_i    (cpl_req_valid_i && cpl_req_ready_o),
+      .cpl_tag_i     (cpl_req_i.tag)
   );
 
   idn_fe_tags #(
@@ -359,9 +363,10 @@ module idn_fe #(
     end
   end
 
-  // Only the page bits of the control registers are used here; abort needs no action.
+  // Only the page bits of the control registers are used here; an abort acts only on the
+  // XOR aside slots (dispatch).
   logic unused_inputs;
-  assign unused_inputs = ^{ctl_i, abort_valid_i, abort_tag_i};
+  assign unused_inputs = ^{ctl_i};
 
 `ifndef SYNTHESIS
   a_cmd_die_range :

@@ -9,8 +9,9 @@
 //   makes its ring wait for it. XOR (idn_fe_xor): an accumulate issues in the cycle the
 //   engine takes its IDN_XOR_ACC (one with clear only at its context's count zero); a
 //   parity program or read-out goes into its context's aside slot and leaves it at count
-//   zero (to cmd_o, or to xro_o); from then until its context is read (xrd) the context's
-//   accumulates and second waiters wait. Copyback: both die credits in one cycle, and the
+//   zero (to cmd_o, or to xro_o; an aborted one at once to xro_o, marked aborted); from
+//   then until its context is read (xrd) or it completes the context's accumulates and
+//   second waiters wait. Copyback: both die credits in one cycle, and the
 //   credit hold (idn_fe_cred) for one waiting copyback; no command in the cycle after it.
 // Latency: one descriptor per BPD + 4 cycles (5 at 512 bits), an accumulate one more cycle
 //   at least (the engine's handshake); cmd_o is registered.
@@ -83,7 +84,12 @@ module idn_fe_disp #(
     // XOR read-outs whose context count is zero, to the read-out unit
     output idn_pkg::idn_xro_req_t xro_o,
     output logic xro_valid_o,
-    input logic xro_ready_i
+    input logic xro_ready_i,
+    // Abort by tag and completion requests taken (the aside slots and context locks)
+    input logic abort_valid_i,
+    input idn_pkg::idn_tag_t abort_tag_i,
+    input logic cpl_fire_i,
+    input idn_pkg::idn_tag_t cpl_tag_i
 );
 
   import idn_pkg::*;
@@ -472,6 +478,10 @@ module idn_fe_disp #(
       .aside_ro_i  (chk_xro),
       .aside_cmd_i (chk_cmd),
       .has_credit_i(rel_ok),
+      .abort_valid_i(abort_valid_i),
+      .abort_tag_i (abort_tag_i),
+      .cpl_fire_i  (cpl_fire_i),
+      .cpl_tag_i   (cpl_tag_i),
       .xlock_o     (xlock_q),
       .rel_go_o    (rel_go),
       .rel_prog_o  (rel_prog),

@@ -10,8 +10,8 @@
 //   snoop) completes after its last sector result. A completion waits for its deliveries'
 //   write responses and for the scheduler to take the tag's retry requests; a stopped
 //   command sends a release behind its last delivery and completes after RELEASED. XOR: a
-//   read with XOR control marks its final sector's delivery (xlast) and, completing without
-//   it or in error, poisons its context (xpoison_o). Copyback: read half without deliveries
+//   read with XOR control marks its final sector's delivery (xlast); every accumulate sends
+//   its outcome at its completion (xpoison_o), poisoning when it ends in error. Copyback: read half without deliveries
 //   or frees, whole-mask retries, the outcome once to cb_o, completion after the DMA's answer
 //   and the program's end.
 // Latency: 2 cycles from an input to its outputs. Throughput one input per cycle.
@@ -70,7 +70,7 @@ module idn_rec
     input  idn_ctl_t                         ctl_i,
     input  logic                             abort_valid_i,
     input  idn_tag_t                         abort_tag_i,
-    // XOR engine poison (accumulating reads ending without their final sector, or in error)
+    // XOR engine outcome of every accumulate (poison when in error), one per completion
     output idn_xor_poison_t                  xpoison_o,
     output logic                             xpoison_valid_o
 );
@@ -342,7 +342,8 @@ module idn_rec
       .xp_push_o (xp_push)
   );
 
-  // XOR poison, one per cycle (a completion), registered.
+  // XOR outcome, one per cycle (a completion), registered; the engine takes it in its cycle
+  // (a port of its own), so nothing queues it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       xpoison_valid_o <= 1'b0;

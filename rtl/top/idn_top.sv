@@ -515,18 +515,10 @@ module idn_top #(
   assign xor_sw_data[1]  = dma_xsw1_data;
   assign xor_sw_valid[1] = dma_xsw1_valid;
 
-  idn_xor_pmerge #(
-      .DEPTH(16)
-  ) u_xor_pmerge (
-      .clk_i         (clk_core_i),
-      .rst_ni        (rst_core_n),
-      .p0_i          (dma_xpoison),
-      .p0_valid_i    (dma_xpoison_valid),
-      .p1_i          (rec_xpoison),
-      .p1_valid_i    (rec_xpoison_valid),
-      .poison_o      (xor_poison),
-      .poison_valid_o(xor_poison_valid)
-  );
+  // The DMA's poisons and the recovery engine's outcomes reach the engine on two ports,
+  // each taken in its cycle: no queue between them.
+  assign xor_poison       = dma_xpoison;
+  assign xor_poison_valid = dma_xpoison_valid;
 
   idn_xor #(
       .CFG   (CFG),
@@ -543,6 +535,8 @@ module idn_top #(
       .sw_ready_o    (xor_sw_ready),
       .poison_i      (xor_poison),
       .poison_valid_i(xor_poison_valid),
+      .pout_i        (rec_xpoison),
+      .pout_valid_i  (rec_xpoison_valid),
       .ro_o          (xor_ro),
       .ro_data_o     (xor_ro_data),
       .ro_valid_o    (xor_ro_valid),
@@ -584,6 +578,8 @@ module idn_top #(
       .req_i         (fe_xro),
       .req_valid_i   (fe_xro_valid),
       .req_ready_o   (rdo_req_ready),
+      .abort_valid_i (abort_valid),
+      .abort_tag_i   (abort_tag),
       .sgl_tag_o     (rdo_sgl_tag),
       .sgl_valid_o   (rdo_sgl_valid),
       .sgl_ready_i   (sh_sgl_ready[1]),

@@ -12,10 +12,12 @@
 //   and written at c + 4; the last word of an accumulate lowers the count at c + 5.
 // Handshakes: streams valid/ready through two-entry FIFOs (ready from state only); a
 //   sustained one word per cycle on one stream, the two streams together one word per
-//   cycle; commands valid/ready; read-out valid/ready; poison valid only.
+//   cycle; commands valid/ready; read-out valid/ready; poison and outcome valid only.
 module idn_xor #(
     parameter  idn_pkg::idn_cfg_t CFG    = idn_pkg::IDN_CFG_DATACENTER,
     parameter  type               word_t = logic,
+    // Every accumulate has an outcome and every poison belongs to one (idn_xor_ctx)
+    parameter  bit                ORDERED = 1'b1,
     localparam int unsigned       NCTX   = idn_pkg::idn_xor_ctxs(CFG),
     localparam int unsigned       N_STR  = 2
 ) (
@@ -30,9 +32,11 @@ module idn_xor #(
     input  word_t                    [N_STR-1:0] sw_data_i,
     input  logic                     [N_STR-1:0] sw_valid_i,
     output logic                     [N_STR-1:0] sw_ready_o,
-    // Poison port
+    // Poison port (the DMA) and outcome port (the recovery engine), each always taken
     input  idn_pkg::idn_xor_poison_t             poison_i,
     input  logic                                 poison_valid_i,
+    input  idn_pkg::idn_xor_poison_t             pout_i,
+    input  logic                                 pout_valid_i,
     // Read-out stream
     output idn_pkg::idn_xor_ro_t                 ro_o,
     output word_t                                ro_data_o,
@@ -268,7 +272,8 @@ module idn_xor #(
   logic [idn_pkg::IDN_XCTX_W-1:0] start_ctx;
 
   idn_xor_ctx #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .ORDERED(ORDERED)
   ) u_ctx (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -277,6 +282,8 @@ module idn_xor #(
       .cmd_ready_o     (cmd_ready_o),
       .poison_i        (poison_i),
       .poison_valid_i  (poison_valid_i),
+      .pout_i          (pout_i),
+      .pout_valid_i    (pout_valid_i),
       .dec_valid_i     (v3_q && last3_q),
       .dec_ctx_i       (ctx3_q),
       .sweep_idle_i    (sweep_idle),

@@ -8,7 +8,11 @@
 //   the stream held while a piece's request waits. A poisoned context (one beat with
 //   poison) writes nothing and completes XOR_POISONED; otherwise the completion follows
 //   the last write response: OK, or AXI_ERR after an error response (the rest is still
-//   written). Deadlock: the read request is sent only when the unit can take every beat
+//   written). Abort (the read-out's tag, from its take to its completion request; a
+//   request that the front end marked aborted): before the read request is presented, no
+//   read; after it, the stream is taken and dropped to its last beat, a piece already
+//   requested is written whole and its responses awaited; the completion is ABORTED.
+//   Deadlock: the read request is sent only when the unit can take every beat
 //   (the unit waits on nothing but its own AXI writes and the stream), and its write
 //   requests are presented only after the read request was taken, so a write burst that
 //   waits for stream words never waits behind a sweep that has not started.
@@ -27,6 +31,9 @@ module idn_xor_rdo #(
     input  idn_pkg::idn_xro_req_t                           req_i,
     input  logic                                            req_valid_i,
     output logic                                            req_ready_o,
+    // Abort by tag
+    input  logic                                            abort_valid_i,
+    input  idn_pkg::idn_tag_t                               abort_tag_i,
     // Scatter-list lookup (tag table)
     output idn_pkg::idn_tag_t                               sgl_tag_o,
     output logic                                            sgl_valid_o,
@@ -89,13 +96,17 @@ module idn_xor_rdo #(
     R_REQ,       // write request of the piece
     R_DATA,      // the piece's beats
     R_RSP,       // waiting for the write responses
-    R_CPL        // completion request
+    R_CPL,       // completion request
+    R_DRAIN      // aborted: the rest of the stream dropped
   } st_e;
 
   st_e                               st_q;
   idn_xro_req_t                      cur_q;
   logic                              poison_q;
   logic                              err_q;
+  logic                              ab_q;  // aborted (status ABORTED)
+  logic                              ab_now;  // an abort names the read-out in this cycle
+  logic                              xrd_pres_q;  // the read request is presented
   logic                              last_q;  // the stream's last beat was taken
   pcnt_t                             pieces_q;
   pcnt_t                             rsps_q;
@@ -157,7 +168,8 @@ module idn_xor_rdo #(
   logic piece_fire;
 
   assign take_poison    = (st_q == R_BEAT) && ro_valid_i && ro_i.poison;
-  assign take_skip      = (st_q == R_SKIP) && ro_valid_i;
+  assign take_skip      = ((st_q == R_SKIP) || (st_q == R_DRAIN) || ((st_q == R_BEAT) && ab_q)) &&
+                          ro_valid_i;
   assign take_data      = (st_q == R_DATA) && ro_valid_i && wr_dat_ready_i;
   assign ro_ready_o     = take_poison || take_skip || ((st_q == R_DATA) && wr_dat_ready_i);
   assign wr_dat_valid_o = (st_q == R_DATA) && ro_valid_i;
@@ -177,14 +189,37 @@ module idn_xor_rdo #(
   assign req_ready_o    = (st_q == R_IDLE);
   assign sgl_valid_o    = (st_q == R_SGL_REQ);
   assign sgl_tag_o      = cur_q.tag;
-  assign xrd_valid_o    = (st_q == R_RD) && sgl_ready;
+  // A read request once presented stays presented (the front end holds it on the engine's
+  // port); an abort before that sends none.
+  assign xrd_valid_o    = (st_q == R_RD) && sgl_ready && (!ab_q || xrd_pres_q);
   assign xrd_ctx_o      = cur_q.ctx;
   assign cpl_valid_o    = (st_q == R_CPL);
 
   always_comb begin
     cpl_o        = '0;
     cpl_o.tag    = cur_q.tag;
-    cpl_o.status = poison_q ? IDN_ST_XOR_POISONED : (err_q ? IDN_ST_AXI_ERR : IDN_ST_OK);
+    cpl_o.status = ab_q ? IDN_ST_ABORTED :
+                   (poison_q ? IDN_ST_XOR_POISONED : (err_q ? IDN_ST_AXI_ERR : IDN_ST_OK));
+  end
+
+  // An abort applies from the cycle the request is taken (it names req_i then) until the
+  // completion is requested; the status does not change while the completion waits.
+  assign ab_now = abort_valid_i &&
+      (((st_q == R_IDLE) && (abort_tag_i == req_i.tag)) ||
+       ((st_q != R_IDLE) && (st_q != R_CPL) && (abort_tag_i == cur_q.tag)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xrd_pres_q <= 1'b0;
+      ab_q       <= 1'b0;
+    end else begin
+      xrd_pres_q <= xrd_valid_o && !xrd_ready_i;
+      if ((st_q == R_IDLE) && req_valid_i) begin
+        ab_q <= req_i.abort || ab_now;
+      end else if (ab_now) begin
+        ab_q <= 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,7 +239,9 @@ module idn_xor_rdo #(
       unique case (st_q)
         R_IDLE: begin
           if (req_valid_i) begin
-            st_q     <= R_SGL_REQ;
+            // One the front end aborted (a parity program or read-out that never left its
+            // aside slot) only completes.
+            st_q     <= req_i.abort ? R_CPL : R_SGL_REQ;
             poison_q <= 1'b0;
             err_q    <= 1'b0;
             last_q   <= 1'b0;
@@ -214,9 +251,15 @@ module idn_xor_rdo #(
         end
         R_SGL_REQ:  if (sgl_ready_i) st_q <= R_SGL_WAIT;
         R_SGL_WAIT: if (sgl_valid_i) st_q <= R_RD;
-        R_RD:       if (xrd_valid_o && xrd_ready_i) st_q <= R_BEAT;
+        R_RD: begin
+          if (xrd_valid_o && xrd_ready_i) st_q <= R_BEAT;
+          else if (ab_q && !xrd_pres_q) st_q <= R_CPL;
+        end
         R_BEAT: begin
-          if (ro_valid_i) begin
+          if (ab_q) begin
+            if (take_skip && ro_i.last) st_q <= R_RSP;
+            else if (ro_valid_i) st_q <= R_DRAIN;
+          end else if (ro_valid_i) begin
             if (ro_i.poison) begin
               poison_q <= 1'b1;
               st_q     <= R_RSP;
@@ -231,12 +274,17 @@ module idn_xor_rdo #(
             last_q <= ro_i.last;
           end
         end
+        R_DRAIN:    if (take_skip && ro_i.last) st_q <= R_RSP;
         R_K:        st_q <= R_SEG;
-        R_SEG:      st_q <= R_REQ;
+        // An abort stops the sector before its next piece is requested.
+        R_SEG:      st_q <= ab_q ? R_DRAIN : R_REQ;
         R_REQ:      if (piece_fire) st_q <= R_DATA;
         R_DATA: begin
           if (take_data && (beats_left_q == word_t'(1))) begin
-            if (units_left_q != '0) begin
+            if (ab_q) begin
+              st_q   <= ro_i.last ? R_RSP : R_DRAIN;
+              last_q <= ro_i.last;
+            end else if (units_left_q != '0) begin
               st_q <= R_SEG;
             end else begin
               st_q   <= ro_i.last ? R_RSP : R_BEAT;
@@ -281,10 +329,11 @@ module idn_xor_rdo #(
     end
   end
 
-  // Kept for the waveform: the sector's ordinal and the stream's end; the response's
-  // context (one client, one request at a time in order) is not needed.
+  // Kept for the waveform: the sector's ordinal, the stream's end and the abort mark (used
+  // at the take); the response's context (one client, one request at a time in order) is
+  // not needed.
   logic unused_k;
-  assign unused_k = ^{k_q, last_q, wr_rsp_i.ctx};
+  assign unused_k = ^{k_q, last_q, wr_rsp_i.ctx, cur_q.abort};
 
 `ifndef SYNTHESIS
   a_req_stable :
