@@ -127,7 +127,7 @@ module tb_idn_fe;
   always @(posedge clk) begin
     int unsigned wt[$];
     wt.delete();
-    vif.abort_valid <= vif.rst_n && ($urandom_range(ab_waiters ? 39 : 199) == 0);
+    vif.abort_valid <= vif.rst_n && ($urandom_range(ab_waiters ? 7 : 199) == 0);
     vif.abort_tag   <= 8'($urandom());
     if (ab_waiters && fw != null) begin
       foreach (fw.rec[t]) begin

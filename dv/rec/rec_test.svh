@@ -18,9 +18,12 @@
 //   next command of a tag in the first possible cycle: after a done request without restore
 //   that the scheduler's port holds, and after an abort of the idle tag), rec_xor (XOR
 //   engine chapter, Integration: the final sector of an accumulating read marked xlast, on
-//   its last delivery only, also after a retry; a read without XOR control marks none; an
-//   accumulating read that ends uncorrectable or aborted poisons its context with cancel,
-//   one that ends with an AXI error after its final sector poisons without cancel).
+//   its last delivery only, also after a retry; a read without XOR control marks none;
+//   every accumulate sends one outcome at its completion, with cancel when it ended without
+//   its final word, poisoning when its status is not OK and a word may have reached the
+//   context: uncorrectable after a delivery, aborted with nothing delivered (no poison),
+//   an AXI error after its final sector, aborted after its final sector's delivery; an
+//   accumulating program aborted after its fetch (poison) and before it (cancel only)).
 class rec_test;
   virtual idn_rec_if vif;
   string name;
@@ -998,16 +1001,16 @@ class rec_test;
     return 0;
   endfunction
 
-  function void check_poison(int n0, int exp_n, int ctx, bit cancel, string what);
+  // exp_n outcomes since n0; for one: its context, cancel and poison (clean low), done set.
+  function void check_poison(int n0, int exp_n, int ctx, bit cancel, bit psn, string what);
     check(env.xp_log.size() == n0 + exp_n, $sformatf(
-          "%s: %0d poisons, %0d expected", what, env.xp_log.size() - n0, exp_n));
+          "%s: %0d outcomes, %0d expected", what, env.xp_log.size() - n0, exp_n));
     if (exp_n == 1 && env.xp_log.size() == n0 + 1) begin
-      check((32'(env.xp_log[n0].d.ctx) == ctx) && (env.xp_log[n0].d.cancel == cancel), $sformatf(
-            "%s: poison of context %0d cancel %0d",
-            what,
-            env.xp_log[n0].d.ctx,
-            env.xp_log[n0].d.cancel
-            ));
+      idn_xor_poison_t p;
+      p = env.xp_log[n0].d;
+      check((32'(p.ctx) == ctx) && (p.cancel == cancel) && p.done && (p.clean == !psn),
+            $sformatf("%s: outcome of context %0d cancel %0d done %0d clean %0d", what, p.ctx,
+                      p.cancel, p.done, p.clean));
     end
   endfunction
 
@@ -1036,7 +1039,7 @@ class rec_test;
     for (int s = 0; s < 3; s++) dev(IDN_DEV_DELIVERED, tag, s);
     wait_cpl(tag, x);
     check_cpl(x, IDN_ST_OK, '0, 0);
-    check_poison(n0, 0, ctx, 1'b0, "accumulate that ended OK");
+    check_poison(n0, 1, ctx, 1'b0, 1'b0, "accumulate that ended OK");
     // 2. Accumulate-only (xop 2) with clear, one sector uncorrectable, no retry: no final
     //    sector; UNCORR; poison with cancel.
     tag = 2;
@@ -1052,7 +1055,7 @@ class rec_test;
     wait_cpl(tag, x);
     check_cpl(x, IDN_ST_UNCORR, 'h2, 0);
     check(n_xlast(tag) == 0, "final sector marked on an uncorrectable read");
-    check_poison(n0, 1, ctx, 1'b1, "uncorrectable accumulate");
+    check_poison(n0, 1, ctx, 1'b1, 1'b1, "uncorrectable accumulate after a delivery");
     // 3. Accumulate with a retry: the corrected retry sector is the final one.
     tag = 3;
     n0 = env.xp_log.size();
@@ -1075,7 +1078,7 @@ class rec_test;
     ev(IDN_EV_OP_DONE, IDN_NOP_SET_FEAT, tag, 1'b0, int'(r.retry_idx));
     wait_cpl(tag, x);
     check_cpl(x, IDN_ST_OK, '0, 1);
-    check_poison(n0, 0, ctx, 1'b0, "accumulate corrected by a retry");
+    check_poison(n0, 1, ctx, 1'b0, 1'b0, "accumulate corrected by a retry");
     // 4. A read without XOR control: no mark, no poison (uncorrectable).
     tag = 4;
     n0  = env.xp_log.size();
@@ -1088,8 +1091,9 @@ class rec_test;
     wait_cpl(tag, x);
     check_cpl(x, IDN_ST_UNCORR, 'h2, 0);
     check(n_xlast(tag) == 0, "final sector marked without XOR control");
-    check_poison(n0, 0, ctx, 1'b0, "read without XOR control");
-    // 5. Accumulate aborted with the codec holding its sectors: ABORTED, poison with cancel.
+    check_poison(n0, 0, ctx, 1'b0, 1'b0, "read without XOR control");
+    // 5. Accumulate aborted with the codec holding its sectors: ABORTED, nothing delivered:
+    //    cancel without poison.
     tag = 5;
     n0 = env.xp_log.size();
     c = mk_cmd(IDN_NOP_READ, tag, 5, 'h3, 1'b0, 0, 0);
@@ -1106,7 +1110,7 @@ class rec_test;
     dev(IDN_DEV_RELEASED, tag, 0);
     wait_cpl(tag, x);
     check_cpl(x, IDN_ST_ABORTED, '0, 0);
-    check_poison(n0, 1, ctx, 1'b1, "aborted accumulate");
+    check_poison(n0, 1, ctx, 1'b1, 1'b0, "aborted accumulate, nothing delivered");
     // 6. AXI error on the final sector's delivery: AXI_ERR, poison without cancel (the DMA
     //    cancels an entry that ends without its last word).
     tag = 6;
@@ -1124,7 +1128,59 @@ class rec_test;
     dev(IDN_DEV_RELEASED, tag, 0);
     wait_cpl(tag, x);
     check_cpl(x, IDN_ST_AXI_ERR, '0, 0);
-    check_poison(n0, 1, ctx, 1'b0, "accumulate with an AXI error after its final sector");
+    check_poison(n0, 1, ctx, 1'b0, 1'b1, "accumulate with an AXI error after its final sector");
+    // 7. Aborted after its final sector's delivery was sent, before it was acknowledged:
+    //    ABORTED, its words may be in the context: poison without cancel.
+    tag = 7;
+    n0 = env.xp_log.size();
+    c = mk_cmd(IDN_NOP_READ, tag, 7, 'h1, 1'b0, 0, 0);
+    c.feat_addr = 8'(32'h04 | ctx);
+    env.cmd(c);
+    sec(tag, 0, 83, IDN_SR_CLEAN, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+    check(n_xlast(tag) == 1, "single sector not the final one");
+    env.abort(tag);
+    settle();
+    dev(IDN_DEV_DRAINED, tag, 0);
+    wait_rel(tag, 1);
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    check_poison(n0, 1, ctx, 1'b0, 1'b1, "accumulate aborted after its final sector");
+    // 8. Accumulating program aborted after its fetch (PROG_READY: every word in the
+    //    context), cut while queued: ABORTED, poison without cancel.
+    tag = 8;
+    n0 = env.xp_log.size();
+    c = mk_cmd(IDN_NOP_PROGRAM, tag, 8, 'h3, 1'b0, 0, 0);
+    c.feat_addr = 8'(32'h04 | ctx);
+    env.cmd(c);
+    dev(IDN_DEV_PROG_READY, tag, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    wait_rel(tag, 1);
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    check_poison(n0, 1, ctx, 1'b0, 1'b1, "accumulating program aborted after its fetch");
+    // 9. Accumulating program cut while queued, before the DMA took its fetch (neither
+    //    PROG_READY nor DRAINED, no word): ABORTED, cancel without poison.
+    tag = 9;
+    n0 = env.xp_log.size();
+    c = mk_cmd(IDN_NOP_PROGRAM, tag, 9, 'h3, 1'b0, 0, 0);
+    c.feat_addr = 8'(32'h04 | ctx);
+    env.cmd(c);
+    idle(5);
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    wait_rel(tag, 1);
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_ABORTED, '0, 0);
+    check_poison(n0, 1, ctx, 1'b1, 1'b0, "accumulating program aborted before its fetch");
   endtask
 
   task run();
