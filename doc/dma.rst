@@ -151,10 +151,19 @@ not issued (the program went into error) return at once. The FIFO holds eight se
 Each word the landing path writes into a slot of an accumulating program is pushed one cycle
 later (context, dense sector, word index, ``last`` on the program's final word when the
 program is not in error). A program in error whose final word was not pushed retires only
-after it has poisoned its context (``xpoison``, in a cycle without a delivery poison) and
-pushed a zero word with ``last``; new accumulating sectors wait meanwhile, so that word finds
-room. A parity program (``xop`` 2) sends the context read request (``xrd``) when the issuer
-reaches it and the previous fill has ended, then walks its sectors as for a host fetch but
+after it has poisoned its context (``xpoison``, in a cycle without a delivery poison; only
+when at least one of its words was pushed: one that failed before its first word leaves the
+context as it was) and pushed a zero word with ``last``; new accumulating sectors wait
+meanwhile, so that word finds room. The stream's assertions check the issuer and the
+landing path against a count of their own: every landing word of an accumulating program
+had its place reserved by its sector's credit (``a_land_reserved``), no more words return
+than were reserved (``a_ret_reserved``), reservations never exceed the FIFO
+(``a_resv_bound``), and no word of a program lands after its last or end word
+(``a_land_counted``). A parity program (``xop`` 2) sends the context read request (``xrd``)
+when the issuer reaches it and the previous fill has ended (a parity program already in
+error, aborted or cut, sends none, or withdraws one not yet presented: it reads nothing, and
+the front end unlocks its context at its completion), then walks its sectors as for a host
+fetch but
 issues no AXI read: a started sector waits in the issuer until the fill has written its
 ``S / WB`` words, then counts as one piece of that many words. The fill takes the engine's
 read-out beats through a two-entry FIFO and presents a beat of a selected sector, once the
@@ -163,7 +172,11 @@ issuer has started that sector, to the landing path as a read beat of the sector
 of unselected sectors, and all beats after the issuer ended the program, are dropped, so
 the read-out always runs to its last beat. A poisoned beat puts the program in error (its
 events ``IDN_DEV_XOR_POISON`` and ``DRAINED``, ``prog_ready_err``), its started sector is cut
-and the chain freed; the recovery engine completes it ``XOR_POISONED``.
+and the chain freed; the recovery engine completes it ``XOR_POISONED``. The fill's assertions
+count the read-out themselves: its beats come in context order, the last one on the final
+context word, a poisoned beat alone (``a_ro_order``, ``a_ro_poison_only``), and the landing
+beats of a filled sector in word order (``a_fill_word_order``). Neither the stream-0 path nor
+the fill has a unit bench: both are tested at the top only.
 
 Read delivery
 -------------

@@ -128,7 +128,30 @@ In ``S_IDLE`` an aside slot whose context count is zero leaves before any ring i
 (lowest context first): a parity program to ``cmd_o`` with a die credit, a read-out into the
 ``xro_o`` request register. A reader's read request (``xrd``) goes to ``xcmd_o`` as
 ``IDN_XOR_READOUT`` (a presented command stays until taken) and unlocks the context when the
-engine takes it. The XOR control is stored with the scatter list (``idn_sgl_t.xctl``).
+engine takes it. Every accumulate is registered with ``outc`` set: its count in the engine
+falls only when the recovery engine sends its outcome at its completion. The XOR control is
+stored with the scatter list (``idn_sgl_t.xctl``).
+
+Aborts of XOR waiters (``abort_valid_i``, ``abort_tag_i``). A command in an aside slot is the
+front end's alone (it has not reached the scheduler, the recovery engine or the DMA), so the
+front end applies an abort of its tag: in the cycle of the abort the slot does not leave (a
+parity program released in that cycle would reach the scheduler one cycle later and miss
+the abort), and from the next cycle on it leaves at once, whatever the count, into
+``xro_o`` with ``abort`` set (also a parity program); the read-out unit completes it
+``ABORTED`` without a read. An abort in the cycle the waiter is consumed applies too (the
+command is accepted in that cycle). A read-out request waiting in ``xro_o`` gets ``abort``
+set; one taken in the abort's cycle is aborted by the read-out unit. The tag compare of a
+slot runs beside the die credit select of the release, so it adds no level to the ring
+selection. A locked context is unlocked by the first of two events: the engine takes the
+waiter's read request, or the front end takes the waiter's completion request
+(``cpl_req``, whose tag is the slot's: a waiter that ends without reading, aborted in its
+slot, in the scheduler's queue or in the read-out unit before its read). A waiter that has
+sent a read request completes only after it was taken (``a_cpl_no_read``). Tested by
+``fe_xor_abort`` (both configurations: the ``fe_xor`` traffic with one abort every eight
+cycles on average, most of them of waiters not yet sent out, and 30 % of the served parity
+programs completing without a read: every aborted release names an aborted waiter, leaves
+at any count and holds its context until its completion request; every unread completion
+unlocks its context; the run ends with nothing outstanding).
 
 Die credits and the copyback credit hold
 ----------------------------------------

@@ -5,7 +5,8 @@ The XOR engine (``idn_xor``) accumulates the sector data of the member pages of 
 into a context, for parity across dies and for the rebuild of a lost page: the XOR of a
 stripe's surviving pages (data and parity) is the lost page. It holds the contexts in
 single-port RAM, takes two accumulate streams, clears and reads out contexts on command
-and keeps per context the count of outstanding accumulates and a poison flag. It is built
+and keeps per context two counts of outstanding accumulates (their words, their outcomes)
+and a poison flag. It is built
 as a unit with its own bench and integrated at the top level in both shipped configurations:
 the front end registers the accumulates and orders the parity programs and read-outs, the
 DMA feeds both streams and fills parity programs' slots, the read-out unit writes contexts to
@@ -52,12 +53,16 @@ The port structs are in ``idn_pkg`` (XOR engine block); the data words are the
 Port                 Direction    Content and handshake
 ===================  ===========  ============================================================
 ``cmd_i``            in           ``idn_xor_cmd_t``: ``op`` (``IDN_XOR_ACC``, ``IDN_XOR_CLEAR``,
-                                  ``IDN_XOR_READOUT``), ``ctx``, ``clear``; valid/ready
+                                  ``IDN_XOR_READOUT``), ``ctx``, ``clear``, ``outc``;
+                                  valid/ready
 ``sw_i[2]``          in           ``idn_xor_sw_t``: ``ctx``, ``sect``, ``word``, ``last``, with
                                   ``sw_data_i``; valid/ready; stream 0 program data as fetched,
                                   stream 1 corrected read data as delivered
-``poison_i``         in           ``idn_xor_poison_t``: ``ctx``, ``cancel``; valid only, one per
-                                  cycle, always taken
+``poison_i``         in           ``idn_xor_poison_t``: ``ctx``, ``cancel``, ``done``,
+                                  ``clean``; valid only, one per cycle, always taken (the
+                                  DMA's poisons)
+``pout_i``           in           ``idn_xor_poison_t`` as ``poison_i``, a port of its own
+                                  (the recovery engine's outcomes), taken in the same cycle
 ``ro_o``             out          ``idn_xor_ro_t``: ``sect``, ``word``, ``last``, ``poison``,
                                   with ``ro_data_o``; valid/ready
 ``st_o[NCTX]``       out          ``idn_xor_st_t``: ``state`` (``IDN_XST_IDLE``,
@@ -68,8 +73,9 @@ Port                 Direction    Content and handshake
 Commands
 ~~~~~~~~
 
-* ``IDN_XOR_ACC`` registers one accumulate: the count of the context rises by one in the
-  cycle after the handshake. Without ``clear`` it is taken at once, whatever the count.
+* ``IDN_XOR_ACC`` registers one accumulate: the word count of the context rises by one in
+  the cycle after the handshake, and with ``outc`` the outcome count too (its outcome will
+  come on an outcome port). Without ``clear`` it is taken at once, whatever the counts.
   With ``clear`` (the first accumulate of a stripe) the context is cleared first, as by
   ``IDN_XOR_CLEAR``, then counted.
 * ``IDN_XOR_CLEAR`` writes zero to every word of the context and resets its poison flag.
@@ -78,9 +84,10 @@ Commands
   handshake sends one beat with ``poison`` and ``last`` set and a zero data word, and no
   data.
 
-A clear, an accumulate with clear and a read-out wait (``cmd_ready_o`` low) until the
-count of their context is zero, that is until every accumulate registered before them has
-written its last word or was cancelled, and until no other clear or read-out runs. The
+A clear, an accumulate with clear and a read-out wait (``cmd_ready_o`` low) until both
+counts of their context are zero, that is until every accumulate registered before them has
+written its last word or was cancelled and has had its outcome, and until no other clear
+or read-out runs. The
 command port then holds its head: the integration presents such a command only when the
 context's ``cnt_zero`` is high (the engine reports it per context), so that a waiting
 parity program or read-out holds no other command. ``cmd_ready_o`` depends on the
@@ -100,26 +107,41 @@ commutes, so the accumulates of one context may complete in any order. The engin
 drops or reorders a stream's words; both streams may address the same context word in the
 same cycles (Read-modify-write, below).
 
-Poison
-~~~~~~
+Poison and outcome
+~~~~~~~~~~~~~~~~~~
 
-A poison input marks its context poisoned: an uncorrectable member read, an AXI error on
-an accumulating program's fetch, or the abort of an accumulate. With ``cancel`` set it
-also ends one registered accumulate that sends no further word (count minus one): an abort,
-or a program whose fetch failed before its last word. Poison stays until the next clear
-(or accumulate with clear); a poison in the cycle of that clear's handshake still sets the
-flag. Reset marks every context poisoned, with count zero: the RAM content is undefined
-until the first clear.
+Both ports take one ``idn_xor_poison_t`` per cycle each, always, in the same cycle: a word
+with ``clean`` low marks its context poisoned; ``cancel`` ends the words of one registered
+accumulate that sends no further word (word count minus one); ``done`` is the outcome of one
+accumulate registered with ``outc`` (outcome count minus one), its poison applied in the
+same cycle. In the integration the DMA's poisons come on ``poison_i`` (an accumulating
+delivery or program fetch that failed after a word went to its stream; ``cancel`` for a
+final sector's delivery that ends without its last word) and the recovery engine's
+outcomes on ``pout_i``, one per accumulate at its completion. Poison stays until the next
+clear (or accumulate with clear). Reset marks every context poisoned, with both counts zero:
+the RAM content is undefined until the first clear.
+
+Ordering by construction: a clear, and every waiter, waits for the outcome count at zero,
+and the outcome of an accumulate carries its poison. So a poison of an accumulate reaches
+the flag no later than the cycle its outcome ends the wait, and the wait's command is taken
+at the earliest the cycle after (``cmd_ready_o`` is from the registered counts): a waiter
+sees every poison of the accumulates it waited for. And a poison can come only while an
+outcome of its context is pending (the DMA's poisons precede the DMA's answers, which
+precede the recovery engine's completion), so none lands on a context cleared after its
+accumulate. With ``ORDERED`` set (the default; the unit bench clears it, as its tests poison
+freely) ``a_poison_owned`` checks that every poison or cancel finds a pending outcome, and
+``a_no_poison_at_clear`` that no poison comes in the cycle of a clear.
 
 State
 ~~~~~
 
 ``st_o`` is read as a register: per context ``state`` is ``POISONED`` when the flag is
-set, otherwise ``ACC`` while the count is non-zero, otherwise ``IDLE``; ``busy`` is high
+set, otherwise ``ACC`` while a count is non-zero, otherwise ``IDLE``; ``busy`` is high
 while a clear or read-out of the context runs (from the cycle after the command's
-handshake until the last row is cleared, or the last word read is in the read-out FIFO); ``cnt`` and ``cnt_zero`` are the count. A count over
-``NUM_TAGS`` or below zero is an assertion failure (more accumulates than tags, a last word
-or cancel without an accumulate).
+handshake until the last row is cleared, or the last word read is in the read-out FIFO); ``cnt`` is the larger of the two
+counts and ``cnt_zero`` is high when both are zero. A count over ``NUM_TAGS`` or below zero
+is an assertion failure (more accumulates than tags, a last word, cancel or outcome without
+an accumulate).
 
 Banking
 -------
@@ -212,7 +234,9 @@ At the end of each module: stream and command words held stable while waiting, c
 sector and word indices in range, the grant one-hot, the read and the write of one cycle in
 different banks, no stream word in the banks during a sweep, the read-out FIFO never full
 at a returning word, the read-out beat stable under back-pressure, a sweep started only
-while idle, counts neither below zero nor above ``NUM_TAGS``.
+while idle, counts neither below zero nor above ``NUM_TAGS``, and (``ORDERED``) every
+accumulate registered with its outcome, every poison and cancel with an outcome pending and
+no poison in the cycle of a clear.
 
 Integration
 -----------
@@ -247,7 +271,8 @@ Ordering
 Accumulates are registered with the engine (``IDN_XOR_ACC``, count plus one) when the front
 end dispatches them, in descriptor fetch order. A parity program or an XOR read-out waits in
 the front end until the count of its context is zero, that is until every accumulate of that
-context fetched before it has finished (written its last word, or been cancelled); only that
+context fetched before it has finished (written its last word, or been cancelled) and
+completed (its outcome, with its poison, is in); only that
 command waits: its ring goes on (the front end holds one waiting parity program or read-out
 per context aside; a second one for the same context holds its ring until the first has read
 the context). While a parity program or read-out of a context is dispatched (from its
@@ -259,16 +284,33 @@ The context is read (``IDN_XOR_READOUT``) only once the command's slots are rese
 read-out sweep, which holds both banks, never waits on a buffer reservation: a program that
 waits for slots never blocks the accumulates that free other slots.
 
-Errors
-~~~~~~
+Errors, aborts and poison
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* An accumulating read whose sectors remain uncorrectable after the retry policy, an AXI
-  error on an accumulating program's fetch, an abort of an accumulate before its last word,
-  or any other end of an accumulate without its last word (a timeout, a channel reset of an
-  accumulating read that is not reissued) poisons the context and cancels the accumulate.
-* A parity program or XOR read-out of a context poisoned when it reads the context completes
-  with ``XOR_POISONED`` and moves no data: the parity program issues no NAND operation and
-  frees its slots; the read-out writes nothing to host memory.
+One rule for every cause, as the architecture states it for aborts and failed members:
+
+* *An accumulate whose command completes with any status other than* ``OK`` *poisons its
+  context if any of its words reached the context*, whatever ended it and in whatever phase:
+  an uncorrectable member read after the retry policy, an AXI error on its fetch or
+  delivery, an abort (queued, during its data transfer, after its last word, during its
+  array program), a timeout, a channel reset, a program failure on the array. One that
+  completes with a status other than ``OK`` before any of its words could reach the context
+  (aborted while queued, before its program fetch or its first delivery) leaves the context
+  as it was. Where a word may have reached the context and the block cannot tell (a delivery
+  sent to the DMA and cut there), it poisons.
+* *An abort removes a queued XOR command in any phase*: in the front end's aside slot, in
+  the scheduler's queue, in the read-out unit. *A parity program or XOR read-out aborted in
+  any phase completes* ``ABORTED``, *releases every lock and count it holds and leaves its
+  context as it was* (neither cleared nor poisoned), also when part of its data already
+  moved (part of a parity page programmed, part of a context written to host memory). A
+  parity program or read-out never poisons its own context.
+* *The poison of an accumulate reaches its context before any parity program or read-out
+  that waited for that accumulate reads the context*, so such a waiter completes
+  ``XOR_POISONED`` and moves no data (the parity program issues no NAND operation and frees
+  its slots; the read-out writes nothing to host memory); and *no poison lands on a context
+  cleared after its accumulate was registered*. Both by construction: the count that the
+  waiters and clears wait for falls only with the accumulate's outcome, which carries its
+  poison (Poison and outcome, above).
 * A poison sets ``IRQ_STATUS.XOR_POISON`` (error interrupt when enabled).
 
 Registers
@@ -310,9 +352,13 @@ Where each operation runs:
   port (``idn_xro_req_t``: tag, context, sector mask). From its consumption until the
   context has been read (the reader's ``IDN_XOR_READOUT`` taken by the engine, through the
   front end's read request port ``xrd``, merged with the accumulates onto the command
-  port), the context is *locked*: an accumulate of that context makes its ring wait, and
-  so does a second waiter of that context (a second waiter leaves its ring once the first
-  has read the context). An accumulate with ``clear`` also waits (its ring waits) until
+  port), or until the waiter's completion request if it ends without reading (aborted in
+  its slot, cut in the scheduler's queue, aborted in the read-out unit before its read),
+  the context is *locked*: an accumulate of that context makes its ring wait, and so does a
+  second waiter of that context (a second waiter leaves its ring once the first has read
+  the context or completed). An abort of a waiter in its aside slot is applied there: the
+  slot leaves at once, whatever the count, as a request marked aborted to the read-out unit,
+  which completes it ``ABORTED`` (Front end chapter, Aborts of XOR waiters). An accumulate with ``clear`` also waits (its ring waits) until
   the context's count is zero, so it is presented only at count zero and never holds the
   port. The waits are those of a die credit: the head stays in the prefetch buffer, the
   arbiter's grant is cancelled without a count, the ring is passed over until the
@@ -324,12 +370,17 @@ Where each operation runs:
   copies each delivered sector's data words into stream 1 (all ones for an erased sector);
   an accumulate-only read skips the AXI write and frees the slot once the stream took the
   last word. The recovery engine marks the final sector of the accumulate (every other
-  selected sector delivered: its words carry ``last`` on the final word) and sends a poison
-  with ``cancel`` on an uncorrectable end, abort, timeout or any end without that sector
-  (a poison without ``cancel`` on an end in error after it). The DMA poisons the context of
-  an accumulating delivery that ends in error (abort, write error), with ``cancel`` when it
-  was the final sector and its last word did not reach the stream; an AXI error on an
-  accumulating read therefore poisons its context.
+  selected sector delivered: its words carry ``last`` on the final word). The DMA poisons
+  the context of an accumulating delivery that ends in error (abort, write error), with
+  ``cancel`` when it was the final sector and its last word did not reach the stream.
+* Outcomes (built: the recovery engine's completion, ``pout_i``): every accumulate (read or
+  program) is registered with ``outc`` and sends one outcome at its completion: ``done``;
+  ``cancel`` when it ended without its final word (a read without its final sector's
+  delivery, a program the DMA never fetched); a poison when its status is not ``OK`` and a
+  word may have reached the context (a read with a delivery sent, a program with
+  ``PROG_READY``; after a failed fetch the DMA poisons when a word was pushed). The outcome
+  port takes one per cycle beside the DMA's poison port, so nothing queues the recovery
+  engine's outcomes (the earlier 16-entry poison queue is gone).
 * Accumulates on programs (built: ``idn_dma_prog_xstr``): the program issuer loads the
   command's XOR control with the scatter list; each sector of an accumulating program takes
   one sector of stream-0 credit before its first AXI read is issued (words of pieces not
@@ -346,11 +397,12 @@ Where each operation runs:
   retiring until it has sent a poison without ``cancel`` and then pushed one zero word with
   ``last`` behind its other words. XOR with zero changes nothing, and the count of the
   context falls only when that word is written to the context RAM, so every word of the
-  failed accumulate is in the RAM (and the flag set) before a waiter or a clear can see the
-  count at zero; a ``cancel`` could overtake words still in the two FIFOs and let a clear of
-  the next stripe take them. An accumulating program that the DMA never fetched (cut while
-  queued, by an abort) is cancelled by the recovery engine at its completion (poison with
-  ``cancel``): it saw neither ``PROG_READY`` nor ``DRAINED`` of the tag.
+  failed accumulate is in the RAM before a waiter or a clear can see the word count at zero;
+  a ``cancel`` could overtake words still in the two FIFOs and let a clear of the next stripe
+  take them. The poison is sent only when a word of the program was pushed. An accumulating
+  program that the DMA never fetched (cut while queued, by an abort) is cancelled by the
+  recovery engine's outcome at its completion, without a poison: it saw neither
+  ``PROG_READY`` nor ``DRAINED`` of the tag.
 * Parity program (built: ``idn_dma_prog_xfill``): when the program issuer reaches a parity
   program (its slots are reserved since the scheduler sent the fetch), it sends the context
   read (``xrd``, through ``idn_xor_rdsel`` onto the front end's read request port, shared
@@ -368,7 +420,10 @@ Where each operation runs:
   and the recovery engine completes it with ``XOR_POISONED`` once ``DRAINED`` and the cut
   have arrived, as an AXI error on a fetch, with no NAND operation. A parity program aborted
   during its fill writes the sector being filled, then stops; the fill drops the rest of
-  the read-out, which always runs to its last beat.
+  the read-out, which always runs to its last beat. A parity program already in error when
+  the issuer reaches it (aborted, or cut) sends no context read (or withdraws one not yet
+  presented; one presented is held until taken and its beats dropped): it reads nothing,
+  completes ``ABORTED`` and the front end unlocks its context at its completion request.
 * Timing of the program side at 400 MHz: the engine's read-out FIFO sees the fill's
   two-entry input FIFO, whose ready is its count (no path from the landing path's ready
   into the context RAM's read issue); the landing input's choice between an AXI beat and a
@@ -382,7 +437,12 @@ Where each operation runs:
   goes to host offset ``k * S`` through the scatter list, one AXI write per segment piece
   on its own write client (the stream held while a piece's request waits); it requests
   the completion after the last write response: ``OK``, ``AXI_ERR`` after an error
-  response, or ``XOR_POISONED`` on a poisoned beat with nothing written. The tag table's
+  response, or ``XOR_POISONED`` on a poisoned beat with nothing written. An abort of the
+  read-out's tag from its take until the completion request (or a request the front end
+  marked aborted) completes it ``ABORTED``: before its read request is presented it sends
+  none; after it, the stream is taken to its last beat and dropped, a piece already
+  requested is written whole and its responses awaited. A request marked aborted (a parity
+  program or read-out aborted in its aside slot) is only completed. The tag table's
   lookup port and the front end's completion port are shared with the DMA and the
   recovery engine (``idn_xor_share``: round robin, grants held until taken, lookup
   responses routed by a FIFO of requester indices). One read-out runs at a time.
@@ -422,9 +482,11 @@ read-out may wait, directly or through a shared resource, on a stream word.
   sent by the DMA's program path when it takes the program's fetch), so the sweep never
   waits on a buffer reservation: a program that waits for slots never blocks the
   accumulates that free other slots.
-* The per-context wait ends: the count counts accumulates registered before the waiter was
-  consumed; each is a dispatched command that ends (last word, or cancel) without the
-  waiter. Later accumulates of the context wait in the front end, not in a die queue or the
+* The per-context wait ends: the counts count accumulates registered before the waiter was
+  consumed; each is a dispatched command that ends (last word, or cancel) and completes
+  (its outcome) without the waiter, which holds no die credit, slot or port meanwhile. A
+  lock ends at the waiter's read or at its completion, which needs nothing of the context's
+  later accumulates. Later accumulates of the context wait in the front end, not in a die queue or the
   buffer, so they hold nothing an earlier accumulate needs; a parity program reaches a die
   queue only after count zero, never ahead of an earlier accumulate.
 * The command port: an accumulate without ``clear`` is taken at once; one with ``clear`` and
@@ -449,30 +511,37 @@ Built, with their tests:
   decoded, accumulates registered on the engine's command port at dispatch, the aside slots
   and the per-context wait, the lock of later accumulates, the XOR control in the tag
   table's scatter list entry, the read request port merged onto the command port, the
-  read-out request port (``fe_xor``);
+  read-out request port (``fe_xor``); aborts of waiters in their aside slot and the unlock of
+  a context at its waiter's completion request (``fe_xor_abort``);
 * the DMA's stream 1 producer: the sector-credit FIFO (``idn_dma_dlv_xstr``), accumulating
   and accumulate-only deliveries, the poison of an accumulating entry that ends in error
   (``dma_xor``, ``dma_xor_err``);
-* the recovery engine's final-sector mark and its poison (``rec_xor``);
+* the recovery engine's final-sector mark and the outcome of every accumulate at its
+  completion, with its poison and cancel (``rec_xor``); the engine's outcome count and its
+  wait (``xor_outcome``);
 * the DMA's stream 0 producer (``idn_dma_prog_xstr``: the eight-sector stream FIFO and its
   credits, the copy of accumulating programs' words, the final word's ``last``, the poison
   and end word of a failed accumulate) and the parity fill (``idn_dma_prog_xfill``: context
   read, read-out beats into the parity program's slots, the poisoned context ending the
-  program with ``IDN_DEV_XOR_POISON``); the recovery engine's completion of such a program
-  with ``XOR_POISONED`` and its cancel of an accumulating program the DMA never fetched;
+  program with ``IDN_DEV_XOR_POISON``; no context read for a parity program already in
+  error); the recovery engine's completion of such a program with ``XOR_POISONED`` and its
+  cancel of an accumulating program the DMA never fetched;
   ``idn_xor_rdsel``, which shares the engine's context reads between the read-out unit and
   the fill. No unit bench covers these: they are tested at the top only (below);
 * the read-out unit ``idn_xor_rdo`` (``xor_rdo``: random masks and scatter lists,
-  back-pressure on every port, poisoned contexts, write errors);
+  back-pressure on every port, poisoned contexts, write errors; ``xor_rdo_abort``: the same
+  with requests marked aborted, aborts of the tag at random cycles and aborts of other
+  tags);
 * ``XOR_CTX[c]`` and ``IRQ_STATUS.XOR_POISON`` in the register file (no unit bench: the
   register file is tested at the top);
 * the top level in both configurations: the engine (``idn_xor``, datacenter four contexts,
   boot one), its command port on the front end (``XPRG`` on: programs with XOR control are
-  served), streams 0 and 1 from the DMA, the poisons of the
-  DMA and the recovery engine merged by ``idn_xor_pmerge`` (the DMA's at once, the recovery
-  engine's through a 16-entry queue in the cycles without a DMA poison; poisons commute),
-  the read-out unit on a third AXI write client with ``idn_xor_share``, the status on the
-  register file.
+  served), streams 0 and 1 from the DMA, the DMA's poisons on ``poison_i`` and the recovery
+  engine's outcomes on ``pout_i`` (two ports, each taken in its cycle: no queue; the
+  earlier merge, ``idn_xor_pmerge`` with its 16-entry queue, is no longer instantiated by
+  the top and stays in the sources only for the lint harness that names it), the abort
+  pulse on the read-out unit, the read-out unit on a third AXI write client with
+  ``idn_xor_share``, the status on the register file.
 
 Measured by the unit tests of this version (``bash dv/scripts/run_tests.sh`` on their
 ``dv/tests.txt`` lines): ``fe_xor_dc`` 135 accumulates registered, 52 parity programs and 46

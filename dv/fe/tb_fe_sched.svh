@@ -15,15 +15,16 @@
 //   registers while one of its waiters, or a waiter posted before it on its ring, has not
 //   read the context. Served parity programs and read-outs (xro) read their context on the
 //   read request port (xrd) before they complete; x_cut_pct of the served parity programs
-//   complete without reading (cut while queued by an abort), and then the context must
-//   unlock at their completion request. An XOR request marked aborted may only come for a
-//   waiter whose tag was aborted since it was posted; it leaves at any count and locks its
-//   context until its completion request. Every accumulate is registered with outc. A copyback (copyback chapter, Front end)
-//   enters two entries, one on its source die and one on its destination die (two on one
-//   die), each served and credited on its own; the command must find both credits in the
-//   cycle it is sent, no command may follow it in the next cycle, and its completion is
-//   requested once both entries are served. Dies can be held (not served) and served at
-//   most once every die_gap cycles; the cycle of each credit return is logged per die.
+//   complete without reading (cut while queued by an abort), and then the context must unlock
+//   at their completion request. An XOR request marked aborted may only come for a waiter
+//   whose tag was aborted since it was posted; it leaves at any count and locks its context
+//   until its completion request. Every accumulate is registered with outc. A copyback
+//   (copyback chapter, Front end) enters two entries, one on its source die and one on its
+//   destination die (two on one die), each served and credited on its own; the command must
+//   find both credits in the cycle it is sent, no command may follow it in the next cycle, and
+//   its completion is requested once both entries are served. Dies can be held (not served)
+//   and served at most once every die_gap cycles; the cycle of each credit return is logged
+//   per die.
 // Latency, handshakes: drives after each rising edge, samples at the edge.
 class tb_fe_sched;
   typedef struct {
@@ -304,8 +305,13 @@ class tb_fe_sched;
         int unsigned t;
         int unsigned c;
         t = vif.xro.tag;
-        if (!fw.rec.exists(t) || !is_xwait(fw.rec[t].d) || fw.rec[t].invalid ||
-            fw.rec[t].dispatched || !xab_seen.exists(t)) begin
+        if (!fw.rec.exists(
+                t
+            ) || !is_xwait(
+                fw.rec[t].d
+            ) || fw.rec[t].invalid || fw.rec[t].dispatched || !xab_seen.exists(
+                t
+            )) begin
           tb_fail($sformatf("aborted XOR request for tag %0d, not an aborted waiter", t));
         end
         c = x_ctx(fw.rec[t].d);
@@ -402,8 +408,11 @@ class tb_fe_sched;
         fw.sent[cpl_cur.tag] = cpl_cur;
         cpl_act = 0;
         // A waiter that completes without having read unlocks its context.
-        if (fw.rec.exists(cpl_cur.tag) && is_xwait(fw.rec[cpl_cur.tag].d) &&
-            !fw.rec[cpl_cur.tag].xread) begin
+        if (fw.rec.exists(
+                cpl_cur.tag
+            ) && is_xwait(
+                fw.rec[cpl_cur.tag].d
+            ) && !fw.rec[cpl_cur.tag].xread) begin
           int unsigned c;
           c = x_ctx(fw.rec[cpl_cur.tag].d);
           if (xpend[c] != int'(cpl_cur.tag)) begin

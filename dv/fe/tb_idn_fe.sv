@@ -133,7 +133,8 @@ module tb_idn_fe;
       foreach (fw.rec[t]) begin
         if (!fw.rec[t].invalid && !fw.rec[t].dispatched && is_xwait(fw.rec[t].d)) wt.push_back(t);
       end
-      if (wt.size() > 0 && $urandom_range(3) != 0) vif.abort_tag <= 8'(wt[$urandom_range(wt.size() - 1)]);
+      if (wt.size() > 0 && $urandom_range(3) != 0)
+        vif.abort_tag <= 8'(wt[$urandom_range(wt.size()-1)]);
     end
   end
 

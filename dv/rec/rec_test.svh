@@ -1008,9 +1008,14 @@ class rec_test;
     if (exp_n == 1 && env.xp_log.size() == n0 + 1) begin
       idn_xor_poison_t p;
       p = env.xp_log[n0].d;
-      check((32'(p.ctx) == ctx) && (p.cancel == cancel) && p.done && (p.clean == !psn),
-            $sformatf("%s: outcome of context %0d cancel %0d done %0d clean %0d", what, p.ctx,
-                      p.cancel, p.done, p.clean));
+      check((32'(p.ctx) == ctx) && (p.cancel == cancel) && p.done && (p.clean == !psn), $sformatf(
+            "%s: outcome of context %0d cancel %0d done %0d clean %0d",
+            what,
+            p.ctx,
+            p.cancel,
+            p.done,
+            p.clean
+            ));
     end
   endfunction
 

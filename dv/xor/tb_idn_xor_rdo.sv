@@ -305,19 +305,19 @@ module tb_idn_xor_rdo;
       for (int b = 0; b < CFG.AXI_DW / 32; b++) ctx_img[i][32*b+:32] = $urandom();
     end
     host.delete();
-    exp_err = n_err_inj;
+    exp_err   = n_err_inj;
     cur.abort = (ab_mode == 1);
     // Inputs change at the falling edge; a handshake seen there happens at the next rise.
     // The monitor's flags are reset there too, clear of the previous completion's edge.
     @(negedge clk);
-    taken = 0;
-    cpl_seen = 0;
+    taken      = 0;
+    cpl_seen   = 0;
     ab_applied = 0;
-    n_lookups = 0;
-    n_reads = 0;
-    ab_sent = (ab_mode < 2);
-    req       = cur;
-    req_valid = 1'b1;
+    n_lookups  = 0;
+    n_reads    = 0;
+    ab_sent    = (ab_mode < 2);
+    req        = cur;
+    req_valid  = 1'b1;
     if (ab_mode >= 2) begin
       // An abort pulse at a random cycle from the take on (mode 3: of another tag)
       fork
@@ -379,8 +379,14 @@ module tb_idn_xor_rdo;
       idn_status_e want;
       want = (n_err_inj != exp_err) ? IDN_ST_AXI_ERR : IDN_ST_OK;
       if (got.status != want)
-        fail($sformatf("status %0d, expected %0d (abort mode %0d taken %0d cpl %0d)", got.status,
-                       want, ab_mode, taken, cpl_seen));
+        fail($sformatf(
+             "status %0d, expected %0d (abort mode %0d taken %0d cpl %0d)",
+             got.status,
+             want,
+             ab_mode,
+             taken,
+             cpl_seen
+             ));
       if (want == IDN_ST_AXI_ERR) n_axierr++;
       // Every byte of every selected sector, at its place; nothing else.
       begin
@@ -422,13 +428,13 @@ module tb_idn_xor_rdo;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 2000000;
     void'($urandom(seed));
-    rst_n     = 1'b0;
-    req_valid = 1'b0;
-    req       = '0;
-    cpl_ready = 1'b0;
+    rst_n       = 1'b0;
+    req_valid   = 1'b0;
+    req         = '0;
+    cpl_ready   = 1'b0;
     abort_valid = 1'b0;
-    abort_tag = '0;
-    bp        = 30;
+    abort_tag   = '0;
+    bp          = 30;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     if ((test != "rdo_rand") && (test != "rdo_abort")) fail({"unknown test ", test});
@@ -444,7 +450,7 @@ module tb_idn_xor_rdo;
       one_readout(i % CFG.NUM_TAGS, (test == "rdo_abort") ? $urandom_range(3) : 0);
     end
     if (test == "rdo_abort") begin
-      $display("xor rdo: aborts: %0d marked, %0d applied, %0d after the completion request, %0d of other tags",
+      $display("xor rdo: aborts: %0d marked, %0d applied, %0d after completion, %0d of other tags",
                n_ab_flag, n_ab_pulse, n_ab_late, n_ab_other);
       if (n_ab_flag == 0 || n_ab_pulse < 4 || n_ab_other == 0) fail("too few aborts of each kind");
     end

@@ -35,9 +35,9 @@ class xor_test;
   string             test;
   xor_sb             sb;
   xor_model          model;
-  xor_stream         str   [N_STR];
+  xor_stream         str                                                         [N_STR];
   xor_ro_sink        sink;
-  process            procs [    $];
+  process            procs                                                       [    $];
   bit                outc_mode;  // accumulates are registered with their outcome
 
   function new(virtual idn_xor_if vif, string name);

@@ -930,7 +930,7 @@ package idn_pkg;
     logic [IDN_XCTX_W-1:0] ctx;
     logic                  cancel;
     logic                  done;
-    logic                  clean;  // no poison (an outcome OK, or no word reached the context)
+    logic                  clean;   // no poison (an outcome OK, or no word reached the context)
   } idn_xor_poison_t;
 
   // One read-out beat (beside its data word). A poisoned context answers with one beat,

@@ -153,7 +153,7 @@ module idn_dma_prog_xfill #(
   // filled sector come in word order.
   localparam int unsigned CW = CFG.PLANES * SPP * XW;
   logic [$clog2(CW)-1:0] rk_q;
-  logic [WW-1:0]         fw_q;
+  logic [        WW-1:0] fw_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rk_q <= '0;
@@ -182,8 +182,7 @@ module idn_dma_prog_xfill #(
     head_valid && head.ro.poison |-> act_q && (rk_q == '0))
   else $error("idn_dma_prog_xfill: poisoned beat after data beats");
   a_fill_word_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_match |-> (head.ro.word == fw_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_match |-> (head.ro.word == fw_q))
   else $error("idn_dma_prog_xfill: a filled sector's words out of order");
   a_poison_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

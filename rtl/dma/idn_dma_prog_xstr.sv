@@ -122,19 +122,18 @@ module idn_dma_prog_xstr #(
   logic  cur_v_q;
   pidx_t cur_q;
 
-  assign term_pend        = cur_v_q || !end_none;
+  assign term_pend = cur_v_q || !end_none;
   // The poison only when a word of the accumulate reached the stream: a program that failed
   // before its first word leaves its context as it was and only sends the end word.
   logic cur_words;
-  assign cur_words        = (cnt_q[cur_q] != '0);
-  assign xpoison_valid_o  = cur_v_q && !pois_q[cur_q] && cur_words;
-  assign xpoison_o.ctx    = p_xctl_i[cur_q].ctx;
+  assign cur_words = (cnt_q[cur_q] != '0);
+  assign xpoison_valid_o = cur_v_q && !pois_q[cur_q] && cur_words;
+  assign xpoison_o.ctx = p_xctl_i[cur_q].ctx;
   assign xpoison_o.cancel = 1'b0;
-  assign xpoison_o.done   = 1'b0;
-  assign xpoison_o.clean  = 1'b0;
-  assign pois_fire        = xpoison_valid_o && xpoison_ready_i;
-  assign term_push        = cur_v_q && (pois_q[cur_q] || !cur_words) && !land_acc &&
-                            (xcred_q != '0);
+  assign xpoison_o.done = 1'b0;
+  assign xpoison_o.clean = 1'b0;
+  assign pois_fire = xpoison_valid_o && xpoison_ready_i;
+  assign term_push = cur_v_q && (pois_q[cur_q] || !cur_words) && !land_acc && (xcred_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -11,9 +11,9 @@
 //   write responses and for the scheduler to take the tag's retry requests; a stopped
 //   command sends a release behind its last delivery and completes after RELEASED. XOR: a
 //   read with XOR control marks its final sector's delivery (xlast); every accumulate sends
-//   its outcome at its completion (xpoison_o), poisoning when it ends in error. Copyback: read half without deliveries
-//   or frees, whole-mask retries, the outcome once to cb_o, completion after the DMA's answer
-//   and the program's end.
+//   its outcome at its completion (xpoison_o), poisoning when it ends in error. Copyback:
+//   read half without deliveries or frees, whole-mask retries, the outcome once to cb_o,
+//   completion after the DMA's answer and the program's end.
 // Latency: 2 cycles from an input to its outputs. Throughput one input per cycle.
 // Handshakes: cmd_i and dec_land_i snooped (always accepted); sec_res_i, ev_i, dma_ev_i,
 //   deliver_o, free_o, retry_o, cb_o, cpl_req_o valid/ready; err_ev_o and abort_* pulses.

@@ -508,12 +508,12 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // XOR engine
   // ---------------------------------------------------------------------------------------
-  assign xor_sw[0]       = dma_xsw0;
-  assign xor_sw_data[0]  = dma_xsw0_data;
-  assign xor_sw_valid[0] = dma_xsw0_valid;
-  assign xor_sw[1]       = dma_xsw1;
-  assign xor_sw_data[1]  = dma_xsw1_data;
-  assign xor_sw_valid[1] = dma_xsw1_valid;
+  assign xor_sw[0]        = dma_xsw0;
+  assign xor_sw_data[0]   = dma_xsw0_data;
+  assign xor_sw_valid[0]  = dma_xsw0_valid;
+  assign xor_sw[1]        = dma_xsw1;
+  assign xor_sw_data[1]   = dma_xsw1_data;
+  assign xor_sw_valid[1]  = dma_xsw1_valid;
 
   // The DMA's poisons and the recovery engine's outcomes reach the engine on two ports,
   // each taken in its cycle: no queue between them.

@@ -14,12 +14,12 @@
 //   sustained one word per cycle on one stream, the two streams together one word per
 //   cycle; commands valid/ready; read-out valid/ready; poison and outcome valid only.
 module idn_xor #(
-    parameter  idn_pkg::idn_cfg_t CFG    = idn_pkg::IDN_CFG_DATACENTER,
-    parameter  type               word_t = logic,
+    parameter  idn_pkg::idn_cfg_t CFG     = idn_pkg::IDN_CFG_DATACENTER,
+    parameter  type               word_t  = logic,
     // Every accumulate has an outcome and every poison belongs to one (idn_xor_ctx)
     parameter  bit                ORDERED = 1'b1,
-    localparam int unsigned       NCTX   = idn_pkg::idn_xor_ctxs(CFG),
-    localparam int unsigned       N_STR  = 2
+    localparam int unsigned       NCTX    = idn_pkg::idn_xor_ctxs(CFG),
+    localparam int unsigned       N_STR   = 2
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,

@@ -167,18 +167,18 @@ module idn_xor_rdo #(
   logic take_data;
   logic piece_fire;
 
-  assign take_poison    = (st_q == R_BEAT) && ro_valid_i && ro_i.poison;
+  assign take_poison = (st_q == R_BEAT) && ro_valid_i && ro_i.poison;
   assign take_skip      = ((st_q == R_SKIP) || (st_q == R_DRAIN) || ((st_q == R_BEAT) && ab_q)) &&
                           ro_valid_i;
-  assign take_data      = (st_q == R_DATA) && ro_valid_i && wr_dat_ready_i;
-  assign ro_ready_o     = take_poison || take_skip || ((st_q == R_DATA) && wr_dat_ready_i);
+  assign take_data = (st_q == R_DATA) && ro_valid_i && wr_dat_ready_i;
+  assign ro_ready_o = take_poison || take_skip || ((st_q == R_DATA) && wr_dat_ready_i);
   assign wr_dat_valid_o = (st_q == R_DATA) && ro_valid_i;
-  assign wr_dat_o.data  = ro_data_i;
-  assign wr_dat_o.strb  = '1;
-  assign wr_dat_o.last  = (beats_left_q == word_t'(1));
+  assign wr_dat_o.data = ro_data_i;
+  assign wr_dat_o.strb = '1;
+  assign wr_dat_o.last = (beats_left_q == word_t'(1));
 
   assign wr_req_valid_o = (st_q == R_REQ);
-  assign piece_fire     = wr_req_valid_o && wr_req_ready_i;
+  assign piece_fire = wr_req_valid_o && wr_req_ready_i;
 
   mem_req_t wr_req_q;
   unit_t    piece_units;
@@ -196,8 +196,8 @@ module idn_xor_rdo #(
   assign cpl_valid_o    = (st_q == R_CPL);
 
   always_comb begin
-    cpl_o        = '0;
-    cpl_o.tag    = cur_q.tag;
+    cpl_o = '0;
+    cpl_o.tag = cur_q.tag;
     cpl_o.status = ab_q ? IDN_ST_ABORTED :
                    (poison_q ? IDN_ST_XOR_POISONED : (err_q ? IDN_ST_AXI_ERR : IDN_ST_OK));
   end
