@@ -57,7 +57,9 @@ module idn_xor_ctx #(
   cnt_t [NCTX-1:0] cnt_q;  // accumulates whose last word is not yet written
   cnt_t [NCTX-1:0] ocnt_q;  // accumulates (with outc) whose outcome has not come
   logic [NCTX-1:0] poison_q;
-  logic [NCTX-1:0] cnt_zero;
+  cnt_t [NCTX-1:0] cnt_d;
+  cnt_t [NCTX-1:0] ocnt_d;
+  logic [NCTX-1:0] cnt_zero;  // both counts zero, registered from their next values
   logic            is_acc;
   logic            needs_sweep;
   logic            take;
@@ -77,8 +79,7 @@ module idn_xor_ctx #(
   logic [NCTX-1:0] cmd_sel;
 
   for (genvar c = 0; c < NCTX; c++) begin : g_zero
-    assign cnt_zero[c] = (cnt_q[c] == '0) && (ocnt_q[c] == '0);
-    assign cmd_sel[c]  = (32'(cmd_i.ctx) == c);
+    assign cmd_sel[c] = (32'(cmd_i.ctx) == c);
   end
 
   // A clear, accumulate with clear or read-out of a context waits for both counts to reach
@@ -110,20 +111,21 @@ module idn_xor_ctx #(
     assign dec_out[c] = hit0[c] && poison_i.done;
     assign dec_out1[c] = hit1[c] && pout_i.done;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cnt_q[c] <= '0;
-      end else if (inc[c] || dec_last[c] || dec_cancel[c] || dec_cancel1[c]) begin
-        cnt_q[c] <= cnt_q[c] + cnt_t'(inc[c]) - cnt_t'(dec_last[c]) - cnt_t'(dec_cancel[c]) -
-            cnt_t'(dec_cancel1[c]);
-      end
-    end
+    assign cnt_d[c] = cnt_q[c] + cnt_t'(inc[c]) - cnt_t'(dec_last[c]) - cnt_t'(dec_cancel[c]) -
+        cnt_t'(dec_cancel1[c]);
+    assign ocnt_d[c] = ocnt_q[c] + cnt_t'(inc_out[c]) - cnt_t'(dec_out[c]) - cnt_t'(dec_out1[c]);
 
+    // The zero flag is a register (from the next counts), so the command ready that the
+    // front end's accumulate issue depends on sees no count compare.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ocnt_q[c] <= '0;
-      end else if (inc_out[c] || dec_out[c] || dec_out1[c]) begin
-        ocnt_q[c] <= ocnt_q[c] + cnt_t'(inc_out[c]) - cnt_t'(dec_out[c]) - cnt_t'(dec_out1[c]);
+        cnt_q[c]    <= '0;
+        ocnt_q[c]   <= '0;
+        cnt_zero[c] <= 1'b1;
+      end else begin
+        cnt_q[c]    <= cnt_d[c];
+        ocnt_q[c]   <= ocnt_d[c];
+        cnt_zero[c] <= (cnt_d[c] == '0) && (ocnt_d[c] == '0);
       end
     end
 
@@ -182,6 +184,10 @@ module idn_xor_ctx #(
          32'(dec_last[c]) + 32'(dec_cancel[c]) + 32'(dec_cancel1[c])))
     else
       $error("idn_xor_ctx: context %0d count below zero (word or cancel without an accumulate)", c);
+    a_zero_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cnt_zero[c] == ((cnt_q[c] == '0) && (ocnt_q[c] == '0)))
+    else $error("idn_xor_ctx: context %0d zero flag differs from its counts", c);
     a_no_out_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (dec_out[c] || dec_out1[c]) |->
