@@ -151,10 +151,9 @@ not issued (the program went into error) return at once. The FIFO holds eight se
 Each word the landing path writes into a slot of an accumulating program is pushed one cycle
 later (context, dense sector, word index, ``last`` on the program's final word when the
 program is not in error). A program in error whose final word was not pushed retires only
-after it has poisoned its context (``xpoison``, in a cycle without a delivery poison; only
-when at least one of its words was pushed: one that failed before its first word leaves the
-context as it was) and pushed a zero word with ``last``; new accumulating sectors wait
-meanwhile, so that word finds room. The stream's assertions check the issuer and the
+after it has poisoned its context (``xpoison``, in a cycle without a delivery poison) and
+pushed a zero word with ``last``; new accumulating sectors wait meanwhile, so that word finds
+room. The stream's assertions check the issuer and the
 landing path against a count of their own: every landing word of an accumulating program
 had its place reserved by its sector's credit (``a_land_reserved``), no more words return
 than were reserved (``a_ret_reserved``), reservations never exceed the FIFO

@@ -210,39 +210,37 @@ Rules
   tag's retry requests (Completion order).
 
 XOR (XOR engine chapter, Integration). A read whose command carries XOR control (byte 15 of
-its descriptor in ``feat_addr``, ``xop`` 1 or 2) keeps ``xacc``, its context, ``xdone`` and
-``xany`` in its state word. A delivery pushed when no other sector of the attempt is
-unresolved and none failed is the accumulate's final sector: it carries ``xlast`` (every
-other selected sector was delivered before) and sets ``xdone``; every delivery of an
-accumulating read sets ``xany`` (a word of it may reach the context). Every accumulate sends
-one outcome at its completion, in the completion's pass (``xpoison_o``, registered, on the
-XOR engine's outcome port of its own, which takes one every cycle: nothing queues it):
-``done`` set; ``cancel`` when it ends without its final word (``xdone`` low: uncorrectable
-sectors after the retry policy, an abort, a timeout, an AXI error before the final sector);
-``clean`` low (a poison) when its status is not ``OK`` and ``xany`` is set, whatever ended
-it. The DMA cancels a final sector's delivery that ends without its last word. The engine
-keeps a context from clears and waiters until every outcome of its accumulates has come, so
-the poison is in the context's flag before a waiter of the accumulate reads it and never
-reaches a context cleared after the accumulate (XOR engine chapter, Poison and outcome).
+its descriptor in ``feat_addr``, ``xop`` 1 or 2) keeps ``xacc``, its context and ``xdone`` in
+its state word. A delivery pushed when no other sector of the attempt is unresolved and none
+failed is the accumulate's final sector: it carries ``xlast`` (every other selected sector
+was delivered before) and sets ``xdone``. Every accumulate sends one outcome at its
+completion, in the completion's pass (``xpoison_o``, registered, on the XOR engine's outcome
+port of its own, which takes one every cycle: nothing queues it): ``done`` set; ``cancel``
+when it ends without its final word (``xdone`` low: uncorrectable sectors after the retry
+policy, an abort, a timeout, an AXI error before the final sector); ``clean`` low (a
+poison) when its status is not ``OK``, whatever ended it. The DMA cancels a final sector's
+delivery that ends without its last word. The engine keeps a context from clears and
+waiters until every outcome of its accumulates has come, so the poison is in the context's
+flag before a waiter of the accumulate reads it and never reaches a context cleared after
+the accumulate (XOR engine chapter, Poison and outcome).
 
 A program with ``xop`` 1 (an accumulating program) keeps ``xacc`` too; its words are ended by
-the DMA (stream 0: its last word, or an end word after a failed fetch, with a poison when a
-word of it was pushed), so ``PROG_READY`` and ``DRAINED`` set its ``xdone``; ``PROG_READY``
-(every word fetched into the context) sets ``xany``. Its outcome follows the same rule: one
-aborted after its fetch, cut, timed out or failing on the array poisons; one that completes
-without ``PROG_READY`` or ``DRAINED`` (cut while queued, by an abort: the DMA never took its
-fetch) cancels without a poison. ``IDN_DEV_XOR_POISON`` (a parity program whose context was
-poisoned) is taken like ``AXI_ERR`` with the status ``XOR_POISONED``: the program completes
-once ``DRAINED`` and the scheduler's ``CUT`` have come and its release is answered.
+the DMA (stream 0: its last word, or a poison and an end word after a failed fetch), so
+``PROG_READY`` and ``DRAINED`` set its ``xdone``. Its outcome follows the same rule: one
+aborted after its fetch and cut, timed out or failing on the array poisons; one that
+completes without ``PROG_READY`` or ``DRAINED`` (cut while queued, by an abort: the DMA
+never took its fetch) also cancels. ``IDN_DEV_XOR_POISON`` (a parity program whose context
+was poisoned) is taken like ``AXI_ERR`` with the status ``XOR_POISONED``: the program
+completes once ``DRAINED`` and the scheduler's ``CUT`` have come and its release is answered.
 
 Tested by ``rec_xor`` (both configurations): the mark on the last delivery, also after a
 retry; no mark and no outcome without XOR control; one outcome per accumulate: clean without
-cancel after ``OK`` (also after a retry), poison with cancel after an uncorrectable end that
-delivered a sector, cancel without poison after an abort that delivered nothing, poison
-without cancel after an AXI error on the final sector and after an abort while the final
-sector's delivery was not acknowledged, poison without cancel for an accumulating program
-aborted after ``PROG_READY`` and cut, cancel without poison for one cut before its fetch.
-``IDN_DEV_XOR_POISON`` is not covered by ``rec_xor``; tested at the top (``top_xor_poison_*``).
+cancel after ``OK`` (also after a retry), poison with cancel after an uncorrectable end and
+after an abort that delivered nothing, poison without cancel after an AXI error on the final
+sector and after an abort while the final sector's delivery was not acknowledged, poison
+without cancel for an accumulating program aborted after ``PROG_READY`` and cut, poison with
+cancel for one cut before its fetch. ``IDN_DEV_XOR_POISON`` is not covered by ``rec_xor``;
+tested at the top (``top_xor_poison_*``).
 
 Copyback
 --------

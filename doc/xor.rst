@@ -115,8 +115,8 @@ with ``clean`` low marks its context poisoned; ``cancel`` ends the words of one 
 accumulate that sends no further word (word count minus one); ``done`` is the outcome of one
 accumulate registered with ``outc`` (outcome count minus one), its poison applied in the
 same cycle. In the integration the DMA's poisons come on ``poison_i`` (an accumulating
-delivery or program fetch that failed after a word went to its stream; ``cancel`` for a
-final sector's delivery that ends without its last word) and the recovery engine's
+delivery or program fetch that ended in error; ``cancel`` for a final sector's delivery
+that ends without its last word) and the recovery engine's
 outcomes on ``pout_i``, one per accumulate at its completion. Poison stays until the next
 clear (or accumulate with clear). Reset marks every context poisoned, with both counts zero:
 the RAM content is undefined until the first clear.
@@ -290,14 +290,15 @@ Errors, aborts and poison
 One rule for every cause, as the architecture states it for aborts and failed members:
 
 * *An accumulate whose command completes with any status other than* ``OK`` *poisons its
-  context if any of its words reached the context*, whatever ended it and in whatever phase:
-  an uncorrectable member read after the retry policy, an AXI error on its fetch or
-  delivery, an abort (queued, during its data transfer, after its last word, during its
-  array program), a timeout, a channel reset, a program failure on the array. One that
-  completes with a status other than ``OK`` before any of its words could reach the context
-  (aborted while queued, before its program fetch or its first delivery) leaves the context
-  as it was. Where a word may have reached the context and the block cannot tell (a delivery
-  sent to the DMA and cut there), it poisons.
+  context*, whatever ended it and in whatever phase: an uncorrectable member read after the
+  retry policy, an AXI error on its fetch or delivery, an abort (queued, during its data
+  transfer, after its last word reached the context, during its array program when that
+  changes its status), a timeout, a channel reset, a program failure on the array. This
+  covers the architecture's rule (a poison when any of its words reached the context) and
+  its list of errors (an uncorrectable member, an AXI error on a fetch and an abort of an
+  accumulate poison in every phase): one that failed before any of its words reached the
+  context poisons too, since the stripe then lacks a member. An accumulate that completes
+  ``OK`` never poisons.
 * *An abort removes a queued XOR command in any phase*: in the front end's aside slot, in
   the scheduler's queue, in the read-out unit. *A parity program or XOR read-out aborted in
   any phase completes* ``ABORTED``, *releases every lock and count it holds and leaves its
@@ -376,9 +377,9 @@ Where each operation runs:
 * Outcomes (built: the recovery engine's completion, ``pout_i``): every accumulate (read or
   program) is registered with ``outc`` and sends one outcome at its completion: ``done``;
   ``cancel`` when it ended without its final word (a read without its final sector's
-  delivery, a program the DMA never fetched); a poison when its status is not ``OK`` and a
-  word may have reached the context (a read with a delivery sent, a program with
-  ``PROG_READY``; after a failed fetch the DMA poisons when a word was pushed). The outcome
+  delivery, a program the DMA never fetched); a poison when its status is not ``OK``. The
+  DMA's own poisons (a failed delivery or fetch) come earlier and are redundant with it,
+  but they set the flag as soon as the failure is known. The outcome
   port takes one per cycle beside the DMA's poison port, so nothing queues the recovery
   engine's outcomes (the earlier 16-entry poison queue is gone).
 * Accumulates on programs (built: ``idn_dma_prog_xstr``): the program issuer loads the
@@ -399,10 +400,9 @@ Where each operation runs:
   context falls only when that word is written to the context RAM, so every word of the
   failed accumulate is in the RAM before a waiter or a clear can see the word count at zero;
   a ``cancel`` could overtake words still in the two FIFOs and let a clear of the next stripe
-  take them. The poison is sent only when a word of the program was pushed. An accumulating
-  program that the DMA never fetched (cut while queued, by an abort) is cancelled by the
-  recovery engine's outcome at its completion, without a poison: it saw neither
-  ``PROG_READY`` nor ``DRAINED`` of the tag.
+  take them. An accumulating program that the DMA never fetched (cut while queued, by an
+  abort) is cancelled by the recovery engine's outcome at its completion (with its poison):
+  it saw neither ``PROG_READY`` nor ``DRAINED`` of the tag.
 * Parity program (built: ``idn_dma_prog_xfill``): when the program issuer reaches a parity
   program (its slots are reserved since the scheduler sent the fetch), it sends the context
   read (``xrd``, through ``idn_xor_rdsel`` onto the front end's read request port, shared

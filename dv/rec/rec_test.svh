@@ -20,10 +20,9 @@
 //   engine chapter, Integration: the final sector of an accumulating read marked xlast, on
 //   its last delivery only, also after a retry; a read without XOR control marks none;
 //   every accumulate sends one outcome at its completion, with cancel when it ended without
-//   its final word, poisoning when its status is not OK and a word may have reached the
-//   context: uncorrectable after a delivery, aborted with nothing delivered (no poison),
-//   an AXI error after its final sector, aborted after its final sector's delivery; an
-//   accumulating program aborted after its fetch (poison) and before it (cancel only)).
+//   its final word, poisoning when its status is not OK: uncorrectable after a delivery,
+//   aborted with nothing delivered, an AXI error after its final sector, aborted after its
+//   final sector's delivery; an accumulating program aborted after its fetch and before it).
 class rec_test;
   virtual idn_rec_if vif;
   string name;
@@ -1098,7 +1097,7 @@ class rec_test;
     check(n_xlast(tag) == 0, "final sector marked without XOR control");
     check_poison(n0, 0, ctx, 1'b0, 1'b0, "read without XOR control");
     // 5. Accumulate aborted with the codec holding its sectors: ABORTED, nothing delivered:
-    //    cancel without poison.
+    //    poison with cancel.
     tag = 5;
     n0 = env.xp_log.size();
     c = mk_cmd(IDN_NOP_READ, tag, 5, 'h3, 1'b0, 0, 0);
@@ -1115,7 +1114,7 @@ class rec_test;
     dev(IDN_DEV_RELEASED, tag, 0);
     wait_cpl(tag, x);
     check_cpl(x, IDN_ST_ABORTED, '0, 0);
-    check_poison(n0, 1, ctx, 1'b1, 1'b0, "aborted accumulate, nothing delivered");
+    check_poison(n0, 1, ctx, 1'b1, 1'b1, "aborted accumulate, nothing delivered");
     // 6. AXI error on the final sector's delivery: AXI_ERR, poison without cancel (the DMA
     //    cancels an entry that ends without its last word).
     tag = 6;
@@ -1171,7 +1170,7 @@ class rec_test;
     check_cpl(x, IDN_ST_ABORTED, '0, 0);
     check_poison(n0, 1, ctx, 1'b0, 1'b1, "accumulating program aborted after its fetch");
     // 9. Accumulating program cut while queued, before the DMA took its fetch (neither
-    //    PROG_READY nor DRAINED, no word): ABORTED, cancel without poison.
+    //    PROG_READY nor DRAINED, no word): ABORTED, poison with cancel.
     tag = 9;
     n0 = env.xp_log.size();
     c = mk_cmd(IDN_NOP_PROGRAM, tag, 9, 'h3, 1'b0, 0, 0);
@@ -1185,7 +1184,7 @@ class rec_test;
     dev(IDN_DEV_RELEASED, tag, 0);
     wait_cpl(tag, x);
     check_cpl(x, IDN_ST_ABORTED, '0, 0);
-    check_poison(n0, 1, ctx, 1'b1, 1'b0, "accumulating program aborted before its fetch");
+    check_poison(n0, 1, ctx, 1'b1, 1'b1, "accumulating program aborted before its fetch");
   endtask
 
   task run();

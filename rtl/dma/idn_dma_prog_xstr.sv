@@ -7,8 +7,8 @@
 //   eight sectors (NSEC if fewer). The program's final word carries last when the program
 //   is not in error (words counted per entry against sectors times words). A program that
 //   ends in error without it (AXI error, abort) is held from retiring (hold_o) until its
-//   context is poisoned (xpoison_o; only if a word was pushed) and a zero word with last is
-//   in the FIFO: the count falls only after every word is in the context RAM.
+//   context is poisoned (xpoison_o) and a zero word with last is in the FIFO: the count
+//   falls only after every word of the accumulate is in the context RAM.
 // Latency: slot write to FIFO push 1 cycle; FIFO to engine 1 to 3 cycles.
 // Handshakes: land_fire_i and the credit inputs are pulses; xsw and xpoison valid/ready
 //   (the poison's ready is the cycle free of a delivery poison).
@@ -123,17 +123,13 @@ module idn_dma_prog_xstr #(
   pidx_t cur_q;
 
   assign term_pend = cur_v_q || !end_none;
-  // The poison only when a word of the accumulate reached the stream: a program that failed
-  // before its first word leaves its context as it was and only sends the end word.
-  logic cur_words;
-  assign cur_words = (cnt_q[cur_q] != '0);
-  assign xpoison_valid_o = cur_v_q && !pois_q[cur_q] && cur_words;
+  assign xpoison_valid_o = cur_v_q && !pois_q[cur_q];
   assign xpoison_o.ctx = p_xctl_i[cur_q].ctx;
   assign xpoison_o.cancel = 1'b0;
   assign xpoison_o.done = 1'b0;
   assign xpoison_o.clean = 1'b0;
   assign pois_fire = xpoison_valid_o && xpoison_ready_i;
-  assign term_push = cur_v_q && (pois_q[cur_q] || !cur_words) && !land_acc && (xcred_q != '0);
+  assign term_push = cur_v_q && pois_q[cur_q] && !land_acc && (xcred_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

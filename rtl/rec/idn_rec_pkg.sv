@@ -39,14 +39,11 @@ package idn_rec_pkg;
     idn_status_e            status;
     idn_smask_t             result;
     // XOR: an accumulate (a read or program with XOR control: byte 15 of its descriptor,
-    // the command's feat_addr), its context, whether its words are ended (a read's final
-    // sector's delivery, xlast, was sent; a program's PROG_READY or DRAINED came) and
-    // whether any of its words may have reached the context (a read's delivery sent; a
-    // program's PROG_READY: every word fetched)
+    // the command's feat_addr), its context and whether its words are ended (a read's
+    // final sector's delivery, xlast, was sent; a program's PROG_READY or DRAINED came)
     logic                   xacc;
     logic [IDN_XCTX_W-1:0]  xctx;
     logic                   xdone;
-    logic                   xany;
     // Copyback (kind IDN_NOP_COPYBACK). The read half uses the read fields above, fin being
     // its outcome decided; the program half is below. smask: the selected sectors, which
     // every attempt re-reads on the copyback's one chain.

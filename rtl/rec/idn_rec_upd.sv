@@ -213,7 +213,6 @@ module idn_rec_upd
             // and none failed, so every other selected sector has been delivered.
             dlv_o.xlast  = cur.xacc && (nx.pend == '0) && (cur.fail == '0);
             nx.xdone     = cur.xdone || dlv_o.xlast;
-            nx.xany      = cur.xany || cur.xacc;
             nx.nsent     = cur.nsent + 1'b1;
             nx.ctot      = ctot_sum[IDN_CTOT_W] ? '1 : ctot_sum[IDN_CTOT_W-1:0];
             nx.cmax      = (sec_i.cbits > cur.cmax) ? sec_i.cbits : cur.cmax;
@@ -248,7 +247,6 @@ module idn_rec_upd
           IDN_DEV_PROG_READY: begin
             nx.cb_dma = cur.cb_dma || (cur.valid && is_cb);
             nx.xdone  = cur.xdone || !is_read;
-            nx.xany   = cur.xany || (cur.xacc && !is_read);
           end
           // A parity program of a poisoned XOR context: stopped as by an AXI error.
           IDN_DEV_XOR_POISON: begin
@@ -474,19 +472,18 @@ module idn_rec_upd
         end
         nx.valid = 1'b0;
         // XOR: every accumulate sends its outcome at its completion (done: the engine's
-        // outcome count falls), poisoning its context (clean low) when the status is not OK
-        // and any of its words may have reached the context, whatever ended it: a read with
-        // a delivery sent, a program whose fetch was whole (PROG_READY; after a failed fetch,
-        // DRAINED, the DMA has poisoned the context if a word reached it). The engine keeps
-        // the context from its waiters and clears until this outcome, so the poison is in
-        // the flag before any waiter of this accumulate reads it. One that ends without
-        // its final word (a read without its final sector's delivery; a program the DMA
-        // never fetched) also cancels its words.
+        // outcome count falls), poisoning its context (clean low) when the status is not OK,
+        // whatever ended it and whether or not a word of it reached the context (a member
+        // that failed leaves the stripe incomplete). The engine keeps the context from its
+        // waiters and clears until this outcome, so the poison is in the flag before any
+        // waiter of this accumulate reads it. One that ends without its final word (a read
+        // without its final sector's delivery; a program the DMA never fetched) also
+        // cancels its words.
         xp_push_o = nx.xacc;
         xp_o.ctx = nx.xctx;
         xp_o.cancel = !nx.xdone;
         xp_o.done = 1'b1;
-        xp_o.clean = (cpl_o.status == IDN_ST_OK) || !nx.xany;
+        xp_o.clean = (cpl_o.status == IDN_ST_OK);
       end
     end
   end
