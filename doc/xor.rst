@@ -544,9 +544,14 @@ Built, with their tests:
   ``idn_xor_share``, the status on the register file.
 
 Measured by the unit tests of this version (``bash dv/scripts/run_tests.sh`` on their
-``dv/tests.txt`` lines): ``fe_xor_dc`` 135 accumulates registered, 52 parity programs and 46
-read-outs released, 98 context reads, 94 ordering holds (``fe_xor_boot``: 215, 60, 67, 127,
-98); ``dma_xor_dc`` 3,296 stream words, 13 final sectors, 51 accumulate-only deliveries
+``dv/tests.txt`` lines): ``fe_xor_dc`` 217 accumulates registered, 63 parity programs and 79
+read-outs released, 142 context reads, 88 ordering holds (``fe_xor_boot``: 158, 45, 44, 89,
+79); ``fe_xor_abort_dc`` 11 waiters aborted in their aside slot, 21 parity programs
+completed without a read, 32 unlocks at a completion request (``fe_xor_abort_boot``: 53, 6,
+59); ``xor_rdo_abort_dc`` 16 requests marked aborted, 10 aborts applied after the take, 2
+after the completion request (not applied), 20 aborts of other tags, 633,856 host bytes
+checked (``xor_rdo_abort_boot``: 14, 14, 2, 16, 71,168); ``xor_outcome_dc`` and
+``xor_outcome_boot`` pass; ``dma_xor_dc`` 3,296 stream words, 13 final sectors, 51 accumulate-only deliveries
 (``dma_xor_boot``: 3,767, 17, 26); ``dma_xor_err_dc`` 56 poisons, 2 with ``cancel``
 (``dma_xor_err_boot``: 36, 3); ``xor_rdo_dc`` 60 read-outs, 11 poisoned, 27 with a write
 error, 928,768 host bytes checked (``xor_rdo_boot``: 60, 15, 7, 114,176).

@@ -254,6 +254,7 @@ module idn_top #(
   logic            [           1:0]                 xor_sw_ready;
   idn_xor_poison_t                                  xor_poison;
   logic                                             xor_poison_valid;
+  logic                                             xor_poison_ev;
   idn_xor_ro_t                                      xor_ro;
   logic            [CFG.AXI_DW-1:0]                 xor_ro_data;
   logic                                             xor_ro_valid;
@@ -283,7 +284,7 @@ module idn_top #(
       .irq_cpl_o      (irq_cpl_core),
       .irq_err_o      (irq_err_core),
       .xst_i          (xor_st),
-      .xpoison_i      (xor_poison_valid)
+      .xpoison_i      (xor_poison_ev)
   );
 
   idn_sync #(
@@ -508,17 +509,20 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // XOR engine
   // ---------------------------------------------------------------------------------------
-  assign xor_sw[0]        = dma_xsw0;
-  assign xor_sw_data[0]   = dma_xsw0_data;
-  assign xor_sw_valid[0]  = dma_xsw0_valid;
-  assign xor_sw[1]        = dma_xsw1;
-  assign xor_sw_data[1]   = dma_xsw1_data;
-  assign xor_sw_valid[1]  = dma_xsw1_valid;
+  assign xor_sw[0] = dma_xsw0;
+  assign xor_sw_data[0] = dma_xsw0_data;
+  assign xor_sw_valid[0] = dma_xsw0_valid;
+  assign xor_sw[1] = dma_xsw1;
+  assign xor_sw_data[1] = dma_xsw1_data;
+  assign xor_sw_valid[1] = dma_xsw1_valid;
 
   // The DMA's poisons and the recovery engine's outcomes reach the engine on two ports,
   // each taken in its cycle: no queue between them.
-  assign xor_poison       = dma_xpoison;
+  assign xor_poison = dma_xpoison;
   assign xor_poison_valid = dma_xpoison_valid;
+  // IRQ_STATUS.XOR_POISON: a poison on either port (an outcome without clean poisons).
+  assign xor_poison_ev    = (dma_xpoison_valid && !dma_xpoison.clean) ||
+                            (rec_xpoison_valid && !rec_xpoison.clean);
 
   idn_xor #(
       .CFG   (CFG),
