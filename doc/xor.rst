@@ -564,14 +564,16 @@ figures (one datacenter build of the top bench with the engine in it, also runni
 top bench running the 24 tests below), ``top_acc_prog_dc`` takes 28.32 bytes per cycle from
 AXI over the run and 28.10 in the steady window (target 24).
 
-Throughput with XOR control: ``top_xor_tput_prog_dc`` (the program acceptance setup with
+Throughput with XOR control (the version before the abort rule; this version's run is below):
+``top_xor_tput_prog_dc`` (the program acceptance setup with
 every program accumulating into the four contexts, then the four contexts read out and
 checked against the model, 131,072 host bytes) takes 28.28 bytes per cycle from AXI over
 the run and 28.08 in the steady window (target 24 for both; at most 14 reads outstanding);
 ``top_xor_tput_read_dc`` measures the read figure (README, measured results).
 
-Top-level tests of the XOR paths (``bash dv/scripts/run_tests.sh`` on their lines of
-``dv/tests.txt``): in the boot configuration every ``top_xor_*_boot`` test passes, among them
+Top-level tests of the XOR paths on the version before the abort rule was built (``bash
+dv/scripts/run_tests.sh`` on their lines of ``dv/tests.txt``; this version's runs are under
+Results of this version, below): in the boot configuration every ``top_xor_*_boot`` test passes, among them
 the seven that need accumulating programs and parity programs: ``top_xor_parity_boot`` (two
 stripes, two read-outs equal to the XOR of the host data, 64 sectors checked on flash),
 ``top_xor_parity_wait_boot`` (303 ``XOR_CTX`` samples, the count at most 3, its limit),
@@ -594,15 +596,38 @@ cycle steady, 25.72 over the run, unchanged) and its ``_state`` variant (``dv/te
 pass: 24 tests, all passing. Not run on this version: the other datacenter top-level tests
 and ``make test-long`` lines, synthesis and layout of the new modules.
 
-Aborts of XOR programs at the top (test plan, XOR parity): ``top_xor_abort_acc_boot`` (an
-accumulating program aborted queued before its fetch and at the first read of its fetch
-completes ``ABORTED``, its context poisoned, the waiting parity program and read-out
-``XOR_POISONED``; aborted after its data is in and during its array program it completes
-``OK`` and the stripe is exact) and ``top_xor_abort_par_boot`` (a parity program aborted in
-its aside slot completes ``OK``, the abort applying to no command output by the front end;
-aborted during its fill ``ABORTED`` with the context unchanged; after its fill and during its
-array program ``OK``) pass, and with them every other ``top_xor_*_boot`` line of
-``dv/tests.txt`` and ``dv/tests_long.txt`` (21 tests with the two, all passing; one boot
-build). In the datacenter configuration (one build, one list of the two)
-``top_xor_abort_acc_dc`` and ``top_xor_abort_par_dc`` pass with the same completions; the
-other datacenter lines were not run with them.
+Aborts of XOR programs at the top (test plan, XOR parity), as measured on the version before
+the abort rule of this chapter (Errors, aborts and poison) was built: ``top_xor_abort_acc``
+and ``top_xor_abort_par`` passed in both configurations with a parity program aborted in
+its aside slot completing ``OK`` (the abort then applied to no command output by the front
+end). With the rule built that parity program completes ``ABORTED``, its context left as it
+was, so ``top_xor_abort_par_boot`` and ``top_xor_abort_par_dc``, which expect ``OK`` for
+it, fail on that one completion (Results of this version, below); their expectation is the
+earlier behaviour, not the specification's.
+
+Results of this version (aborts, outcomes and poison)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+RESULTS_PLACEHOLDER
+
+Open in this version
+~~~~~~~~~~~~~~~~~~~~
+
+* A read that ends without its final sector (uncorrectable, aborted, timed out, an AXI
+  error before it) ends its words with the outcome's ``cancel``, on a port of its own. The
+  cancel may overtake words of its delivered sectors still in the DMA's stream-1 FIFO or
+  the engine's input FIFO; a clear of the next stripe taken in that window (both counts at
+  zero) lets those words land in the new stripe after its clear. Its own context is
+  poisoned, so no waiter of it reads them, but the next stripe would be wrong without a
+  poison. Found by reasoning, not by a test; not fixed. The fix by construction is the one
+  stream 0 uses for a failed program: the cancel as a zero word with ``last`` behind the
+  read's words in stream 1 (the recovery engine's cancel of a read through the DMA's
+  stream-1 FIFO, which then needs a bounded queue or a ready towards the recovery engine).
+* The DMA poisons an accumulating delivery that ends in error even when none of its words
+  reached the stream; with every accumulate that completes other than ``OK`` poisoning, this
+  changes nothing.
+* ``ORDERED`` (every poison with a pending outcome, none in a clear's cycle) is checked at
+  the top only; the unit bench clears it, since its tests poison freely.
+* The abort tag compare of the aside slots and the registered zero flag of the engine's
+  counts are argued for 400 MHz above, not synthesized in this version.
+* ``idn_xor_pmerge`` is no longer instantiated by the top; the lint harness still names it.
