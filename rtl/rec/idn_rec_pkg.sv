@@ -38,8 +38,9 @@ package idn_rec_pkg;
                                        // decided, waiting for the attempt's sector results
     idn_status_e            status;
     idn_smask_t             result;
-    // XOR: an accumulating read (byte 15 of its descriptor, the command's feat_addr), its
-    // context, and whether its final sector's delivery (xlast) was sent
+    // XOR: an accumulate (a read or program with XOR control: byte 15 of its descriptor,
+    // the command's feat_addr), its context and whether its words are ended (a read's
+    // final sector's delivery, xlast, was sent; a program's PROG_READY or DRAINED came)
     logic                   xacc;
     logic [IDN_XCTX_W-1:0]  xctx;
     logic                   xdone;

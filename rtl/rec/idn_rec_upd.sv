@@ -471,14 +471,19 @@ module idn_rec_upd
           cpl_o.result = (nx.pg_st == IDN_ST_PROG_FAIL) ? IDN_SMASK_W'(nx.pg_fail) : '0;
         end
         nx.valid = 1'b0;
-        // XOR: an accumulating read that ends without its final sector's delivery (failed
-        // sectors, abort, timeout, AXI error before it) poisons its context and cancels its
-        // accumulate; one that ends in error after it only poisons (the DMA cancels when
-        // that delivery ends in error without its last word).
-        // An accumulating program the DMA never fetched (cut while queued) is cancelled here.
-        xp_push_o = nx.xacc && (!nx.xdone || (is_read && (cpl_o.status != IDN_ST_OK)));
+        // XOR: every accumulate sends its outcome at its completion (done: the engine's
+        // outcome count falls), poisoning its context (clean low) when the status is not OK,
+        // whatever ended it and whether or not a word of it reached the context (a member
+        // that failed leaves the stripe incomplete). The engine keeps the context from its
+        // waiters and clears until this outcome, so the poison is in the flag before any
+        // waiter of this accumulate reads it. One that ends without its final word (a read
+        // without its final sector's delivery; a program the DMA never fetched) also
+        // cancels its words.
+        xp_push_o = nx.xacc;
         xp_o.ctx = nx.xctx;
         xp_o.cancel = !nx.xdone;
+        xp_o.done = 1'b1;
+        xp_o.clean = (cpl_o.status == IDN_ST_OK);
       end
     end
   end

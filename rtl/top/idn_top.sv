@@ -254,6 +254,7 @@ module idn_top #(
   logic            [           1:0]                 xor_sw_ready;
   idn_xor_poison_t                                  xor_poison;
   logic                                             xor_poison_valid;
+  logic                                             xor_poison_ev;
   idn_xor_ro_t                                      xor_ro;
   logic            [CFG.AXI_DW-1:0]                 xor_ro_data;
   logic                                             xor_ro_valid;
@@ -283,7 +284,7 @@ module idn_top #(
       .irq_cpl_o      (irq_cpl_core),
       .irq_err_o      (irq_err_core),
       .xst_i          (xor_st),
-      .xpoison_i      (xor_poison_valid)
+      .xpoison_i      (xor_poison_ev)
   );
 
   idn_sync #(
@@ -508,25 +509,20 @@ module idn_top #(
   // ---------------------------------------------------------------------------------------
   // XOR engine
   // ---------------------------------------------------------------------------------------
-  assign xor_sw[0]       = dma_xsw0;
-  assign xor_sw_data[0]  = dma_xsw0_data;
+  assign xor_sw[0] = dma_xsw0;
+  assign xor_sw_data[0] = dma_xsw0_data;
   assign xor_sw_valid[0] = dma_xsw0_valid;
-  assign xor_sw[1]       = dma_xsw1;
-  assign xor_sw_data[1]  = dma_xsw1_data;
+  assign xor_sw[1] = dma_xsw1;
+  assign xor_sw_data[1] = dma_xsw1_data;
   assign xor_sw_valid[1] = dma_xsw1_valid;
 
-  idn_xor_pmerge #(
-      .DEPTH(16)
-  ) u_xor_pmerge (
-      .clk_i         (clk_core_i),
-      .rst_ni        (rst_core_n),
-      .p0_i          (dma_xpoison),
-      .p0_valid_i    (dma_xpoison_valid),
-      .p1_i          (rec_xpoison),
-      .p1_valid_i    (rec_xpoison_valid),
-      .poison_o      (xor_poison),
-      .poison_valid_o(xor_poison_valid)
-  );
+  // The DMA's poisons and the recovery engine's outcomes reach the engine on two ports,
+  // each taken in its cycle: no queue between them.
+  assign xor_poison = dma_xpoison;
+  assign xor_poison_valid = dma_xpoison_valid;
+  // IRQ_STATUS.XOR_POISON: a poison on either port (an outcome without clean poisons).
+  assign xor_poison_ev    = (dma_xpoison_valid && !dma_xpoison.clean) ||
+                            (rec_xpoison_valid && !rec_xpoison.clean);
 
   idn_xor #(
       .CFG   (CFG),
@@ -543,6 +539,8 @@ module idn_top #(
       .sw_ready_o    (xor_sw_ready),
       .poison_i      (xor_poison),
       .poison_valid_i(xor_poison_valid),
+      .pout_i        (rec_xpoison),
+      .pout_valid_i  (rec_xpoison_valid),
       .ro_o          (xor_ro),
       .ro_data_o     (xor_ro_data),
       .ro_valid_o    (xor_ro_valid),
@@ -584,6 +582,8 @@ module idn_top #(
       .req_i         (fe_xro),
       .req_valid_i   (fe_xro_valid),
       .req_ready_o   (rdo_req_ready),
+      .abort_valid_i (abort_valid),
+      .abort_tag_i   (abort_tag),
       .sgl_tag_o     (rdo_sgl_tag),
       .sgl_valid_o   (rdo_sgl_valid),
       .sgl_ready_i   (sh_sgl_ready[1]),
