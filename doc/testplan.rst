@@ -148,6 +148,139 @@ no outcome); a copyback completed without the DMA's answer (``rec_cb``: completi
 it); a re-encode sector waiting for the encode job register not dropped at an abort
 (``dma_cb``: an encode job presented after the abort).
 
+XOR program side: DMA stream 0, parity fill and context read selector
+----------------------------------------------------------------------
+
+A unit bench of the program side of XOR parity (``dv/xprog``, top ``tb_idn_xprog``), written
+from the DMA chapter (Program fetch: entries, data, errors and abort, XOR stream 0 and the
+parity fill; Stop state and release) and the XOR engine chapter (Ports, Sweeps, Integration:
+accumulates on programs, parity program, deadlock argument). The cluster is ``idn_dma`` (its
+program path holds ``idn_dma_prog_xstr`` and ``idn_dma_prog_xfill``) with ``idn_xor_rdsel``
+between its context read port, a model of the read-out unit and a model of the engine; the
+delivery path carries only releases and its AXI write, buffer read and stream-1 outputs must
+stay idle. Models: the AXI read client (random latency, interleaved beats, error units), the
+buffer's write, next-slot and free ports, the codec, the front end (scatter lists, aborts,
+the acceptance snoop), the scheduler and recovery engine (fetches, events, the release of a
+tag that ended in error before its reuse), the engine (stream 0, context reads, one read-out
+at a time in the order taken, ``CW`` beats or one poisoned beat, each read-out with its own
+image) and the read-out unit (its reads and beats). Every ready into the cluster has random
+back-pressure and every input random gaps; reset from a random initial state, fixed seeds,
+a cycle watchdog.
+
+The scoreboard samples every port once per cycle and checks: each slot word written once, at
+its sector's slot and word, with the host word of its scatter-list offset (plain and
+accumulating programs) or the context word of the read-out the parity program claimed (its
+first word names it), in context order; no AXI read for a parity program; stream 0 equal,
+word for word and in order, to the slot writes of accumulating programs (context, dense
+sector, word, data), ``last`` on the final word of a program not in error and never twice; a
+failed accumulate without its last word poisons its context (no ``cancel``) before its end
+word (zero data, ``last``) reaches the engine and before it retires, counted per context;
+the words reserved by the accumulating sectors started (a read presented) and not yet taken
+by the engine within the FIFO's eight sectors; no read request, and for a parity program no
+new sector, more than three cycles after an abort or error mark (a read error marks its
+program when the error beat is written into its slot); the outcome of every program
+(``prog_ready`` and its error flag, ``PROG_READY`` or ``AXI_ERR`` / ``XOR_POISON`` then
+``DRAINED``, every slot of a failed program freed once with ``prog``, encode jobs only for
+whole sectors with the fetch's ``t`` and address tag); at the selector a context read taken
+from exactly one requester, held until taken, at most ``DEPTH`` (4) outstanding, each
+read-out beat routed to the requester of its read and its ready from that requester, a
+requester never passed over twice while it waits, the fill's next read only after its
+previous read-out ended, and every read-out of the fill claimed by a parity program but for
+those of parity programs that ended in error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test: configuration, list
+     - What it checks
+   * - | ``xprog_acc_dc``: datacenter, make test
+       | ``xprog_acc_boot``: boot, make test
+     - 40 programs, 70% accumulating, random masks and scatter lists (one to eight segments,
+       some across 4 KiB), no error: the slot, stream and credit checks.
+   * - | ``xprog_par_dc``, ``xprog_par_boot``
+     - 40 programs (40% parity, 40% accumulating), read-out unit traffic on the selector,
+       contexts of the engine model poisoned at random: parity programs filled from their
+       read-out or ended with ``XOR_POISON``, ``DRAINED`` and no data moved.
+   * - | ``xprog_abort_dc``, ``xprog_abort_boot``
+     - Directed, one program at a time, for accumulating and parity programs, three times
+       each: an abort before the fetch (tag stopped), in the fetch's acceptance cycle, in the
+       cycle its first AXI read (parity: its context read) is taken, after a random number
+       of its words, after its last word (encode done held back), each followed by a clean
+       program of the same kind; AXI errors on the first, a middle and the last word; then
+       30 programs with random aborts and errors.
+   * - | ``xprog_credit_dc``, ``xprog_credit_boot``
+     - Stream 0 stalled while accumulating programs queue: the reserved words must reach the
+       FIFO's eight sectors (128 words datacenter, 512 boot) and no more; then 20 short
+       stalls among 30 programs.
+   * - | ``xprog_reset_dc``, ``xprog_reset_boot``
+     - Reset twice under traffic of every kind (the scoreboard drops what was in flight,
+       no valid output during reset), then 20 programs.
+   * - | ``xprog_random_dc``, ``xprog_random_boot``
+     - 60 programs of all kinds, random back-pressure per seed, AXI errors, random aborts,
+       poisoned contexts, read-out unit traffic.
+   * - | ``xprog_rdsel_fair_dc``, ``xprog_rdsel_fair_boot``
+     - The selector contended: the read-out unit requesting again as soon as its read-out
+       ends (one outstanding, as it runs), 60 programs (80% parity), the engine's read port
+       at 85% back-pressure: both requesters waiting in the same cycles (counted, must
+       occur), round robin, routing.
+   * - | ``xprog_rdsel_dc``, ``xprog_rdsel_boot`` (known issues)
+     - The same with the read-out unit model keeping up to four reads outstanding, so that
+       with the fill's the selector's owner FIFO fills: no read may be taken beyond
+       ``DEPTH``. Fails (below).
+
+Found by these tests: ``idn_xor_rdsel`` takes a context read while ``DEPTH`` reads are taken
+and not yet read out (``rd_ready_o`` is the grant and the port's ready, without the owner
+FIFO's room): the fifth read's requester index is lost (``a_own_room`` fails, cycle 296 of
+``xprog_rdsel_dc``, 69 of ``xprog_rdsel_boot``). With the read-out unit's one read-out at a
+time and the fill's one, at most two reads are outstanding in the block today, so the fault
+is not reached at the top; the two tests are in ``dv/known_issues.txt``.
+
+Run on this version (``bash dv/scripts/run_tests.sh`` on the ``xprog_*`` and ``dma_*`` lines
+of ``dv/tests.txt``, 53 tests, two jobs, both configurations), on the RTL of the main line
+and again with the XOR program side's abort and poison rules merged: each time 51 pass and
+``xprog_rdsel_dc`` and ``xprog_rdsel_boot`` fail as listed. Measured (datacenter / boot, with
+the rules merged): ``xprog_abort`` 93 programs, 39 / 42 aborts, 18 / 23 failed accumulates
+ended by poison and end word; ``xprog_credit`` 128 / 512 stream-0 words reserved at most
+(the FIFO's eight sectors); ``xprog_par`` 14 / 10 fills, 8 / 1 parity programs ended in
+error; ``xprog_rdsel_fair`` 23 / 9 cycles with both requesters waiting, none passed over
+more than once.
+
+Limitations: the program path's poison port is ready in every cycle (the delivery path sends
+no poison here), so the order of a failed accumulate's poison and its end word under a
+delivery poison is not exercised; poisons and end words name only their context and are
+checked by counts per context; an abort after a program's last word accepts a poison or
+none (the rule is the recovery engine's and the front end's); the credit check sees a
+sector's reservation from its first read request, not from the issuer's state.
+
+Copies of the RTL with a planted bug (in a scratch copy, one at a time, datacenter): a
+sector started with half a sector of stream-0 room (``xprog_credit``, ``xprog_acc``: the
+stream's ``a_xcred_range``), ``last`` on the final word of a program in error
+(``xprog_abort``: stream word with ``last``), the selector's beat ready taken from the fill
+whatever the owner (``xprog_par``, ``xprog_rdsel``: routing), every context sector taken as
+selected by the fill (``xprog_par``, ``xprog_random``: cycle watchdog), a poisoned beat not
+putting its parity program in error (``xprog_par``: ``prog_ready`` without error) and the
+selector's arbiter never acknowledged (``xprog_par``, ``xprog_rdsel``: ``a_req_held`` of
+the arbiter): each failed. The end word pushed without waiting for the poison was not
+caught (equivalent here: the poison is taken in the cycle it is presented).
+
+DMA bench, ``dma_random`` with a shifted random stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dma_random_s2_shift_dc`` is ``dma_random_s2_dc``'s seed with its random stream shifted by
+four draws (``+rand_skip=4``); ``dma_random_s3_dc`` and ``dma_random_s4_dc`` are seeds 129 and
+12, found by a sweep of seeds 1 to 150 (five of them failed: 12, 94, 129, 138, 143). All
+failed on the bench, not on the RTL: the scoreboard took a program's error mark from the
+cycle an AXI beat with ``err`` was handed to the DMA, but the landing path writes a beat into
+its slot through a register and a FIFO (DMA chapter, Program fetch, Data) and the error takes
+effect with that write, later while the buffer write port is back-pressured. In the shifted
+run the error beat came at cycle 17159 and was written into its slot at 17176; a read
+request presented at 17169, before the mark, was reported as a piece after the error;
+seed 129 gave an encode job to a sector that landed between its program's error beat and
+that beat's write (the chapter gives such a sector its job). The scoreboard now sets the mark
+at the error beat's buffer write; the three tests fail before the change and pass after it,
+with every other ``dma_*`` line.
+
 Corner cases
 ------------
 
