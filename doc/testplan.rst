@@ -253,7 +253,8 @@ checked by counts per context; an abort after a program's last word accepts a po
 none (the rule is the recovery engine's and the front end's); the credit check sees a
 sector's reservation from its first read request, not from the issuer's state.
 
-Copies of the RTL with a planted bug (in a scratch copy, one at a time, datacenter): a
+Copies of the RTL with a planted bug (in a scratch copy of the RTL before the abort and poison
+rules were merged, one at a time, datacenter): a
 sector started with half a sector of stream-0 room (``xprog_credit``, ``xprog_acc``: the
 stream's ``a_xcred_range``), ``last`` on the final word of a program in error
 (``xprog_abort``: stream word with ``last``), the selector's beat ready taken from the fill
