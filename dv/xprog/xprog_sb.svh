@@ -222,6 +222,7 @@ class xprog_sb;
     if (vif.dma_ev_valid && vif.dma_ev_ready) dma_ev(vif.dma_ev, c);
     // 6. the read-out beats, then the context read selector (a read taken in the cycle of
     //    the last beat of another finds that one gone)
+    rs_out0 = sweep_q.size();
     ro_step(c);
     rs_step(c);
     foreach (progs[i]) if (open_prog(i)) try_close(progs[i], c);
@@ -719,6 +720,8 @@ class xprog_sb;
   // ---------------------------------------------------------------------------------------
   // Context read selector
   // ---------------------------------------------------------------------------------------
+  int unsigned rs_out0;  // context reads outstanding at the start of the cycle
+
   function void rs_step(longint unsigned c);
     logic [1:0] hs;
     hs = vif.rs_valid & vif.rs_ready;
@@ -733,8 +736,10 @@ class xprog_sb;
       end
     end
     if (vif.rs_ready[0] && vif.rs_ready[1]) fail("both context read requesters granted");
-    if (vif.fe_valid != (vif.rs_valid != 2'b00)) begin
-      fail("the selector's request valid does not follow its requesters");
+    // The selector presents a request while a requester waits and fewer than RDSEL_DEPTH
+    // reads are outstanding at the cycle's start (its owner FIFO has room), and never else.
+    if (vif.fe_valid != ((vif.rs_valid != 2'b00) && (rs_out0 < RDSEL_DEPTH))) begin
+      fail("the selector's request valid does not follow its requesters and its room");
     end
     if (vif.fe_valid && vif.fe_ready && (hs == 2'b00)) begin
       fail("context read taken from no requester");
