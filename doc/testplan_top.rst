@@ -361,6 +361,34 @@ datacenter top; a family's forms run the same test class.
        and while the DMA writes: one ABORTED completion, no host write after it, every buffer
        slot free again, the page reads back afterwards.
 
+   * - | ``top_xor_abort_sched_boot``, ``top_xor_abort_aside_boot``: boot, make test
+       | ``top_xor_abort_ro_wait_boot``, ``top_xor_abort_ro_data_boot``: boot, make test
+       | ``top_xor_abort_last_boot``: boot, make test
+     - Aborts of XOR commands under the rule of the XOR test plan (Top level, Aborts and
+       poisons), ``+test=xor_abort_rule``: a parity program aborted in the scheduler's queue
+       and in its aside slot, a read-out aborted in its aside slot and during its data
+       (``ABORTED``, context as it was, the commands behind them complete, read-outs exact);
+       an accumulating program aborted after its last word (``ABORTED``, context poisoned,
+       waiters after it ``XOR_POISONED``).
+
+   * - | ``top_xor_clear_race_boot``: boot, make test
+     - A poison in the cycle of a clear: an accumulating read ending ``AXI_ERR`` after its
+       final sector, the next stripe with clear posted right after (16 gaps and waiter
+       settings): the waiter ``XOR_POISONED``, the later stripe never poisoned.
+
+   * - | ``top_xor_tmo_boot``: boot, make test
+     - A die timeout of an accumulating read (``TIMEOUT``, poisoned, the read-out behind it
+       ``XOR_POISONED``) and an accumulating read cut by the channel reset and issued again
+       (``OK``, accumulated once).
+
+   * - | ``top_xor_reset_boot``: boot, make test
+     - Reset under XOR traffic at a random moment and during a sweep: contexts poisoned with
+       count zero, read-outs ``XOR_POISONED``, then exact stripes on every context.
+
+   * - | ``top_xor_busy_boot``: boot, make test
+     - ``XOR_CTX.busy`` sampled back to back: high only during a clear, read-out or parity
+       fill of that context, each sweep seen, the clear at most ``CW / 2 + 16`` cycles.
+
    * - | ``top_erased_boot``: boot, make test
        | ``top_erased_dc``: datacenter, make test-long
      - Erased pages with bit errors at or below ERASED_THRESH read as erased (all ones, erased

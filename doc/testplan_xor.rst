@@ -225,10 +225,91 @@ Test (``_boot``, ``_dc``)       What it checks (list)
                                 read-out (tests_long.txt)
 ==============================  ==============================================================
 
-Not checked at the top level: a poison in the cycle of a clear's handshake, a timeout or a
-channel reset of an accumulating read, an AXI error on an accumulating read's host write
-(the chapter does not say whether it poisons), reset in the middle of XOR traffic, and the
-``busy`` bit and the count while a sweep runs (sampled only in ``top_xor_parity_wait`` and,
-as the point of an abort, in ``top_xor_abort_par``). Of the aborts: an abort of an XOR
-read-out, an abort in the cycle a program's fetch or the context read is taken, and an abort
-of a parity program whose context is poisoned are not run.
+Aborts and poisons
+~~~~~~~~~~~~~~~~~~
+
+The tests below expect this rule (XOR engine chapter, Integration, Errors; the
+architecture's XOR parity across dies, Aborts and failed members), not what an RTL version
+does:
+
+* An abort removes a queued command in any phase, the aside slot (a parity program or
+  read-out waiting for its context's accumulates) and the scheduler's queue included. A
+  parity program or read-out aborted in any phase completes ``ABORTED``, releases every lock
+  and count it holds, and leaves its context as it was (neither cleared nor poisoned); if
+  data already moved it still completes ``ABORTED``.
+* Any accumulate (read or program) whose command completes with a status other than ``OK``
+  poisons its context if any of its words reached the context, whatever the phase of the
+  abort or error. A parity program or read-out of a poisoned context completes
+  ``XOR_POISONED`` and moves no data.
+* A poison caused by an accumulate that a waiter waited for reaches the context before the
+  waiter reads its first word (the waiter completes ``XOR_POISONED``). A poison never lands
+  on a context cleared after its accumulate was issued.
+
+Under this rule a parity program aborted in its aside slot completes ``ABORTED``; the
+``wait`` point of ``top_xor_abort_par`` expects ``OK`` there (the abort order rule read as
+applying to no command before the front end outputs it), so that point and
+``top_xor_abort_aside`` cannot both pass.
+
+Every test runs under the cycle watchdog and the progress limit of the environment (a hang
+fails), and its completions, statuses, host buffers and flash pages are checked against the
+reference model by the scoreboard; read-outs are also compared bit for bit with the XOR of
+the host data, computed by the test.
+
+================================  ============================================================
+Test (``_boot``, ``_dc``)         What it checks (list)
+================================  ============================================================
+``top_xor_abort_sched``           a parity program queued in its die's queue (block waiting on
+                                  an erase with a read ahead) holds the context's lock: the
+                                  next stripe's accumulates (no clear) and a read-out posted
+                                  behind it are not registered (count zero, no AXI read of
+                                  their data); aborted: ``ABORTED``, its page erased; then the
+                                  accumulates and the read-out complete, the read-out equal to
+                                  the XOR of both stripes (context neither cleared nor
+                                  poisoned); a fresh stripe after (``+test=xor_abort_rule
+                                  +part=sched``)
+``top_xor_abort_aside``           a parity program in its aside slot (an accumulate held
+                                  queued): ``ABORTED``, page erased, the read-out behind it
+                                  exact, no poison (``+part=aside``)
+``top_xor_abort_ro_wait``         a read-out in its aside slot: ``ABORTED``, nothing written to
+                                  its buffer, a second read-out exact (``+part=ro_wait``)
+``top_xor_abort_ro_data``         a read-out aborted after its first host write (AXI writes at
+                                  25 % ready, ``XOR_CTX.busy`` seen): ``ABORTED``, no write to
+                                  its buffer after its completion, a second read-out exact, no
+                                  poison (``+part=ro_data``)
+``top_xor_abort_last``            an accumulating program aborted after every read of its host
+                                  data was answered and before its program command (sectors
+                                  still in the encoder; datacenter: plain programs on other
+                                  dies load the encoder): ``ABORTED``, context poisoned, the
+                                  parity program and read-out after it ``XOR_POISONED`` with
+                                  nothing moved, both pages erased, ``XOR_POISON`` interrupt
+                                  (``+part=acc_last``)
+``top_xor_clear_race``            a one-sector accumulating read whose host write answers
+                                  SLVERR (``AXI_ERR`` after its final sector) followed by the
+                                  next stripe with clear and its read-out, at gaps of 0 to
+                                  1,500 cycles, with and without a read-out of the failed
+                                  stripe between them: the waiter ``XOR_POISONED``, the later
+                                  stripe never poisoned and exact (16 rounds)
+``top_xor_tmo``                   an accumulating read whose die never becomes ready:
+                                  ``TIMEOUT``, context poisoned, the read-out behind it
+                                  ``XOR_POISONED``, ``CH_RESET`` and ``XOR_POISON``; an
+                                  accumulating read of the other die of the channel cut by the
+                                  channel reset in its array read (confirm seen twice): ``OK``,
+                                  the read-out exact (accumulated once); a stripe over the
+                                  timed-out die exact after
+``top_xor_reset``                 reset under XOR traffic (read and program stripes on every
+                                  context, plain commands beside them, 80 % AXI ready): at a
+                                  random moment and during a sweep; after each, ``XOR_CTX``
+                                  poisoned with count zero, read-outs ``XOR_POISONED``, a read
+                                  stripe and a program stripe with parity program per context
+                                  exact
+``top_xor_busy``                  ``XOR_CTX`` sampled back to back over the whole test: busy
+                                  only inside the window of a clear, read-out or parity fill
+                                  of that context, each seen busy, the clear's busy span at
+                                  most ``CW / 2 + 16`` cycles, not poisoned during a clear,
+                                  idle with count zero during a read-out or fill
+================================  ============================================================
+
+Not checked at the top level: an AXI error on an accumulating read's host write before its
+final sector, an abort in the cycle a program's fetch or the context read is taken, an
+abort of a parity program whose context is poisoned, and a channel reset of an accumulating
+read whose data output had begun.

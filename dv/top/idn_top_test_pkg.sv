@@ -58,6 +58,12 @@ package idn_top_test_pkg;
   `include "idn_test_xor_tput_read.svh"
   `include "idn_xor_ar_watch.svh"
   `include "idn_test_xor_abort.svh"
+  `include "idn_xor_aw_watch.svh"
+  `include "idn_test_xor_abort_rule.svh"
+  `include "idn_test_xor_clear_race.svh"
+  `include "idn_test_xor_tmo.svh"
+  `include "idn_test_xor_reset.svh"
+  `include "idn_test_xor_busy.svh"
   `include "idn_test_cb_base.svh"
   `include "idn_test_cb.svh"
   `include "idn_test_cb_fault.svh"
@@ -272,6 +278,26 @@ package idn_top_test_pkg;
       end
       "xor_tput_read": begin
         idn_test_xor_tput_read x = new(env);
+        return x;
+      end
+      "xor_abort_rule": begin
+        idn_test_xor_abort_rule x = new(env);
+        return x;
+      end
+      "xor_clear_race": begin
+        idn_test_xor_clear_race x = new(env);
+        return x;
+      end
+      "xor_tmo": begin
+        idn_test_xor_tmo x = new(env);
+        return x;
+      end
+      "xor_reset": begin
+        idn_test_xor_reset x = new(env);
+        return x;
+      end
+      "xor_busy": begin
+        idn_test_xor_busy x = new(env);
         return x;
       end
       "cb": begin
