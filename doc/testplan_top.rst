@@ -373,7 +373,7 @@ datacenter top; a family's forms run the same test class.
 
    * - | ``top_xor_clear_race_boot``: boot, make test
      - A poison in the cycle of a clear: an accumulating read ending ``AXI_ERR`` after its
-       final sector, the next stripe with clear posted right after (16 gaps and waiter
+       final sector, the next stripe with clear posted right after (28 gap and waiter
        settings): the waiter ``XOR_POISONED``, the later stripe never poisoned.
 
    * - | ``top_xor_tmo_boot``: boot, make test

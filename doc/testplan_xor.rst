@@ -288,7 +288,7 @@ Test (``_boot``, ``_dc``)         What it checks (list)
                                   next stripe with clear and its read-out, at gaps of 0 to
                                   1,500 cycles, with and without a read-out of the failed
                                   stripe between them: the waiter ``XOR_POISONED``, the later
-                                  stripe never poisoned and exact (16 rounds)
+                                  stripe never poisoned and exact (28 rounds)
 ``top_xor_tmo``                   an accumulating read whose die never becomes ready:
                                   ``TIMEOUT``, context poisoned, the read-out behind it
                                   ``XOR_POISONED``, ``CH_RESET`` and ``XOR_POISON``; an

@@ -45,10 +45,11 @@ class idn_test_xor_abort_rule extends idn_test_xor_abort;
   // An aborted read-out: ABORTED; before its data (nowrite) its buffer keeps its fill.
   function void expect_aborted_ro(idn_cmd c, bit nowrite);
     expect_aborted(c);
-    if (nowrite) foreach (c.exp_chk[j]) begin
-      c.exp_buf[j] = c.fill;
-      c.exp_chk[j] = 1;
-    end
+    if (nowrite)
+      foreach (c.exp_chk[j]) begin
+        c.exp_buf[j] = c.fill;
+        c.exp_chk[j] = 1;
+      end
   endfunction
 
   // XOR of two stripes' host data, computed here.
@@ -162,9 +163,8 @@ class idn_test_xor_abort_rule extends idn_test_xor_abort;
     env.wait_core(6000);
     ctx_raw(cv);
     if (v.done || cv[24:16] == 0 || cv[1:0] != 2'(idn_xor_model::ST_ACC))
-      idn_env_log::err(
-          "xor", $sformatf(
-          "%s: not waiting at the abort (done %0d, XOR_CTX %08h)", what, v.done, cv));
+      idn_env_log::err("xor", $sformatf(
+                       "%s: not waiting at the abort (done %0d, XOR_CTX %08h)", what, v.done, cv));
     env.fw.abort(v.tag);
     q = m;
     q.push_back(v);
@@ -262,7 +262,7 @@ class idn_test_xor_abort_rule extends idn_test_xor_abort;
         env.fw.submit(load[$], RING_B, -1, 0);
       end
     t0 = env.evif.ccyc;
-    v = mk_xp(dv, blk, 2, ctx, IDN_XOP_ACC, 0);
+    v  = mk_xp(dv, blk, 2, ctx, IDN_XOP_ACC, 0);
     env.fw.alloc(v, v.need_bytes());
     arw.watch(v);
     env.fw.submit(v, RING_X, -1, 0);
@@ -286,13 +286,10 @@ class idn_test_xor_abort_rule extends idn_test_xor_abort;
                        v.need_bytes()
                        ));
     env.fw.abort(v.tag);
-    idn_env_log::info("xor", $sformatf(
-                      "%s: abort at %0d, %0d of %0d encode jobs taken before it",
-                      what,
-                      t_ab,
-                      ej.size(),
-                      v.nsect()
-                      ));
+    idn_env_log::info(
+        "xor", $sformatf(
+        "%s: abort at %0d, %0d of %0d encode jobs taken before it", what, t_ab, ej.size(), v.nsect()
+        ));
     wait_done(v);
     // The waiters posted after the aborted accumulate's completion: the context is poisoned.
     pp = mk_xp(dies[n-1], blk, 2, ctx, IDN_XOP_ONLY, 0);

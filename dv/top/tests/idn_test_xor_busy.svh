@@ -53,6 +53,8 @@ class idn_test_xor_busy extends idn_test_xor_base;
         s.cyc = env.evif.ccyc;
         s.ctx = c;
         smp.push_back(s);
+        // One host cycle between reads, so the firmware's register accesses get the port.
+        @(negedge env.evif.clk_host);
       end
     end
   endtask
@@ -103,27 +105,22 @@ class idn_test_xor_busy extends idn_test_xor_base;
     foreach (win[i]) seen.push_back(0);
     foreach (smp[j]) begin
       smp_t s = smp[j];
-      int wi = -1;
+      int   wi = -1;
       if (!s.v[2]) continue;
       n_busy_smp++;
       foreach (win[i]) if (win[i].ctx == s.ctx && s.cyc >= win[i].lo && s.cyc <= win[i].hi) wi = i;
       if (wi < 0) begin
-        idn_env_log::err("xor", $sformatf(
-                         "XOR_CTX[%0d] reads %08h busy at cycle %0d, outside any sweep of it",
-                         s.ctx,
-                         s.v,
-                         s.cyc
-                         ));
+        idn_env_log::err(
+            "xor", $sformatf(
+            "XOR_CTX[%0d] reads %08h busy at cycle %0d, outside any sweep of it", s.ctx, s.v, s.cyc
+            ));
         continue;
       end
       seen[wi]++;
       if (win[wi].kind == 0 && s.v[1:0] == 2'(idn_xor_model::ST_POISONED))
-        idn_env_log::err("xor", $sformatf(
-                         "XOR_CTX[%0d] reads %08h at cycle %0d: poisoned during its clear",
-                         s.ctx,
-                         s.v,
-                         s.cyc
-                         ));
+        idn_env_log::err(
+            "xor", $sformatf(
+            "XOR_CTX[%0d] reads %08h at cycle %0d: poisoned during its clear", s.ctx, s.v, s.cyc));
       if (win[wi].kind != 0 && (s.v[1:0] != 2'(idn_xor_model::ST_IDLE) || s.v[24:16] != 0))
         idn_env_log::err("xor", $sformatf(
                          "XOR_CTX[%0d] reads %08h at cycle %0d: not idle during its %s",
@@ -151,8 +148,13 @@ class idn_test_xor_busy extends idn_test_xor_base;
         if (first < 0) first = smp[j].cyc;
         last = smp[j].cyc;
       end
-      idn_env_log::info("xor", $sformatf("context %0d %s: %0d busy samples over %0d cycles",
-                                         win[i].ctx, kname[win[i].kind], seen[i], last - first));
+      idn_env_log::info("xor", $sformatf(
+                        "context %0d %s: %0d busy samples over %0d cycles",
+                        win[i].ctx,
+                        kname[win[i].kind],
+                        seen[i],
+                        last - first
+                        ));
       if (win[i].kind == 0) begin
         if (last - first > max_clear_span) max_clear_span = last - first;
         if (last - first > CW / 2 + 16)

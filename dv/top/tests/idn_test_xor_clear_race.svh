@@ -8,9 +8,9 @@
 // read-out completes OK, equal bit for bit to the XOR of B's host data, computed here.
 // Rounds with a waiter put a read-out of stripe A between the failed read and stripe B: it
 // waited for the failed accumulate, so it completes XOR_POISONED and moves no data. The gaps
-// sweep 0 to 1,500 cycles, with and without the waiter. XOR_CTX idle after every round; the
-// error interrupt with XOR_POISON expected (not checked per round: a poison dropped by a
-// later clear need not raise it).
+// sweep 0 (four times: the AXI latency is random) to 1,500 cycles, with and without the
+// waiter. XOR_CTX idle after every round; the error interrupt with XOR_POISON expected (not
+// checked per round: a poison dropped by a later clear need not raise it).
 class idn_test_xor_clear_race extends idn_test_xor_base;
   localparam int unsigned RING_X = 0;
   localparam int unsigned BLK = 70;
@@ -36,19 +36,21 @@ class idn_test_xor_clear_race extends idn_test_xor_base;
     idn_cmd bad, wa, ro;
     byte unsigned x[];
     logic [31:0] one;
-    string what = $sformatf("round %0d (gap %0d, %s)", n_round, gap, waiter ? "waiter" :
-                            "no waiter");
+    string what = $sformatf(
+        "round %0d (gap %0d, %s)", n_round, gap, waiter ? "waiter" : "no waiter"
+    );
     // Stripe A: the pages but the last as full reads, the first with clear.
-    for (int k = 0; k < n - 2; k++) qa.push_back(mk_xr(pa[k].die, BLK, 0, ctx, IDN_XOP_ACC, k == 0
-                                                 ));
+    for (int k = 0; k < n - 2; k++)
+      qa.push_back(mk_xr(pa[k].die, BLK, 0, ctx, IDN_XOP_ACC, k == 0));
     // The failed member: one sector of the last page, its host write answered SLVERR.
     one = '0;
     one[n_round%SPP] = 1;
     bad = mk(IDN_OPC_READ, pa[n-2].die, 2'b01, BLK, 0, one, t);
     bad.feat_addr = xctl(ctx, IDN_XOP_ACC, 0);
     env.fw.alloc(bad, bad.need_bytes());
-    env.mem.add_err(bad.seg[0].addr, bad.seg[0].addr + 64 * bad.seg[0].len, IDN_AXI_SLVERR, 0, 1,
-                    -1);
+    foreach (bad.seg[j])
+      env.mem.add_err(bad.seg[j].addr, bad.seg[j].addr + 64 * bad.seg[j].len, IDN_AXI_SLVERR, 0, 1,
+                      -1);
     foreach (qa[i]) env.fw.submit(qa[i], RING_X, -1, 0);
     env.fw.submit(bad, RING_X, -1, 0);
     env.refm.expect_axi_err(bad);
@@ -89,7 +91,7 @@ class idn_test_xor_clear_race extends idn_test_xor_base;
   endtask
 
   task body();
-    int unsigned gaps[$] = '{0, 0, 20, 60, 150, 400, 800, 1500};
+    int unsigned gaps[$] = '{0, 0, 0, 0, 10, 20, 40, 60, 100, 150, 250, 400, 800, 1500};
     n = stripe_n();
     stripe_dies(n, 0, dies);
     fast_nand();

@@ -3,9 +3,11 @@
 // top_reset_traffic). Two rounds; in each, stripes run on every context: accumulating reads
 // (xop 1 and 2, the first with clear) and a read-out, and, unless +no_xprog=1, accumulating
 // programs and a parity program; plain reads and programs beside them. Round 0 resets both
-// clock domains at a random moment (fixed seed); round 1 resets while XOR_CTX.busy shows a
-// sweep (a clear or a read-out) of a context that is not poisoned. After each reset the firmware forgets what was in flight (pages cut by
-// the reset are not checked again), reprograms the block, resets every die, and then:
+// clock domains at a random moment (fixed seed); round 1 (AXI writes at 10 % ready) resets
+// while a read-out sweep runs (XOR_CTX busy on an idle context with count zero, and still busy
+// right before the reset). After each reset the
+// firmware forgets what was in flight (pages cut by the reset are not checked again),
+// reprograms the block, resets every die, and then:
 // XOR_CTX of every context reads poisoned, not busy, count zero; a read-out of each context
 // completes XOR_POISONED and writes nothing; a stripe with clear on each context is read out
 // equal bit for bit to the XOR of its programmed data (computed here), and with the program
@@ -50,15 +52,25 @@ class idn_test_xor_reset extends idn_test_xor_base;
       end
       submit_batch(q, c % 3);
     end
-    for (int k = 0; k < n; k++) env.fw.submit(mk(IDN_OPC_READ, dies[k], PLANES_ALL, blk, 0, '0, t
-                                                 ), 3);
+    for (int k = 0; k < n; k++)
+      env.fw.submit(mk(IDN_OPC_READ, dies[k], PLANES_ALL, blk, 0, '0, t), 3);
   endtask
 
   // Reset with commands in flight: the firmware stops, both resets assert, what was in
   // flight is forgotten, the block is reprogrammed and every die reset.
-  task cut(string what);
+  task cut(string what, bit in_sweep = 0);
     env.fw.stop_reaper = 1;
     env.wait_core(400);
+    // During a sweep: a context still reads busy right before the reset.
+    if (in_sweep) begin
+      bit busy = 0;
+      for (int c = 0; c < NCTX; c++) begin
+        logic [31:0] v;
+        rd_ctx(c, v);
+        if (v[2]) busy = 1;
+      end
+      if (!busy) idn_env_log::err("xor", $sformatf("%s: no sweep running at the reset", what));
+    end
     env.sb.allow_stray = 1;
     env.reset();
     foreach (env.fw.by_tag[tg]) begin
@@ -66,8 +78,8 @@ class idn_test_xor_reset extends idn_test_xor_base;
       if (o.is_pg()) env.refm.expect_axi_err(o);  // page content unknown
       env.sb.drop_cmd(o);
     end
-    idn_env_log::info("xor", $sformatf("%s: reset with %0d commands in flight", what,
-                                       env.fw.n_outstanding));
+    idn_env_log::info("xor", $sformatf(
+                      "%s: reset with %0d commands in flight", what, env.fw.n_outstanding));
     env.refm.xm.reset();
     env.init();
     fast_nand();
@@ -87,12 +99,9 @@ class idn_test_xor_reset extends idn_test_xor_base;
       if (c >= NCTX) continue;
       rd_ctx(c, v);
       if (v != 32'(idn_xor_model::ST_POISONED))
-        idn_env_log::err("xor", $sformatf(
-                         "%s: XOR_CTX[%0d] reads %08h after reset, poisoned idle expected",
-                         what,
-                         c,
-                         v
-                         ));
+        idn_env_log::err(
+            "xor", $sformatf(
+            "%s: XOR_CTX[%0d] reads %08h after reset, poisoned idle expected", what, c, v));
     end
     chk_ctx_all($sformatf("%s: after reset", what));
     for (int c = 0; c < NCTX; c++) begin
@@ -133,11 +142,9 @@ class idn_test_xor_reset extends idn_test_xor_base;
       env.fw.wait_idle();
       xor_of(xp, x);
       if (!same(x, par.wdata))
-        idn_env_log::err("xor", $sformatf(
-                         "%s: model: the parity page of context %0d is not the XOR of its stripe",
-                         what,
-                         c
-                         ));
+        idn_env_log::err(
+            "xor", $sformatf(
+            "%s: model: the parity page of context %0d is not the XOR of its stripe", what, c));
       cmp_host(ro, x, $sformatf("%s: program stripe on context %0d", what, c));
       n_ro_checked++;
       // The parity page read back.
@@ -165,17 +172,21 @@ class idn_test_xor_reset extends idn_test_xor_base;
       longint w0;
       logic [31:0] v;
       bit hit = 0;
+      // AXI writes at 10 % ready: a read-out sweep lasts thousands of cycles.
+      env.cfg.w_ready_pct = 10;
       traffic(BLK + 2, ros);
       w0 = env.evif.ccyc;
       while (!hit && env.evif.ccyc - w0 < 400_000) begin
         for (int c = 0; c < NCTX && !hit; c++) begin
           rd_ctx(c, v);
-          if (v[2] && v[1:0] != 2'(idn_xor_model::ST_POISONED)) hit = 1;
+          // A read-out or fill: busy on an idle context with count zero.
+          if (v[2] && v[1:0] == 2'(idn_xor_model::ST_IDLE) && v[24:16] == 0) hit = 1;
         end
         if (env.fw.n_outstanding == 0) break;
       end
-      if (!hit) idn_env_log::err("xor", "round 1: no sweep seen running before the reset");
-      cut("round 1 (during a sweep)");
+      if (!hit) idn_env_log::err("xor", "round 1: no read-out sweep seen before the reset");
+      cut("round 1 (during a read-out sweep)", 1);
+      env.cfg.w_ready_pct = 80;
       after(BLK + 3, "round 1");
     end
     $display("IDN-MEASURE xor_reset: 2 resets under XOR traffic, %0d read-outs compared",

@@ -81,12 +81,11 @@ class idn_test_xor_tmo extends idn_test_base;
       idn_env_log::err("xor", $sformatf("%s: %s did not complete OK", what, ro.str()));
       return;
     end
-    foreach (a.wdata[j])
-    if (env.mem.rd8(ro.host_addr(j)) != (a.wdata[j] ^ b.wdata[j])) bad++;
+    foreach (a.wdata[j]) if (env.mem.rd8(ro.host_addr(j)) != (a.wdata[j] ^ b.wdata[j])) bad++;
     if (bad != 0)
-      idn_env_log::err("xor", $sformatf(
-                       "%s: %0d of %0d read-out bytes differ from the XOR", what, bad, a.wdata.size()
-                       ));
+      idn_env_log::err(
+          "xor", $sformatf(
+          "%s: %0d of %0d read-out bytes differ from the XOR", what, bad, a.wdata.size()));
     else
       idn_env_log::info("xor", $sformatf("%s: %0d bytes equal bit for bit", what, a.wdata.size()));
   endfunction
@@ -150,11 +149,9 @@ class idn_test_xor_tmo extends idn_test_base;
     nc = n_confirm(1, t0);
     idn_env_log::info("xor", $sformatf("%s: %0d read confirms on die 1", what, nc));
     if (nc < 2)
-      idn_env_log::err("xor", $sformatf(
-                       "%s: the accumulating read was not cut and issued again (%0d confirms)",
-                       what,
-                       nc
-                       ));
+      idn_env_log::err(
+          "xor", $sformatf(
+          "%s: the accumulating read was not cut and issued again (%0d confirms)", what, nc));
     wait_irq(idn_reg_model::IRQ_CH_RESET, what);
     cmp_ro(ro, px[1], p1[1], what);
     env.xfw.check_ctx(CTX, what);
