@@ -372,9 +372,10 @@ datacenter top; a family's forms run the same test class.
        waiters after it ``XOR_POISONED``).
 
    * - | ``top_xor_clear_race_boot``: boot, make test
-     - A poison in the cycle of a clear: an accumulating read ending ``AXI_ERR`` after its
-       final sector, the next stripe with clear posted right after (28 gap and waiter
-       settings): the waiter ``XOR_POISONED``, the later stripe never poisoned.
+     - A poison in the cycle of a clear: an accumulating read ending ``AXI_ERR`` or
+       ``ABORTED`` after its final sector, the next stripe with clear posted right after (32
+       rounds of gap, cause and waiter): the waiter ``XOR_POISONED``, the later stripe never
+       poisoned.
 
    * - | ``top_xor_tmo_boot``: boot, make test
      - A die timeout of an accumulating read (``TIMEOUT``, poisoned, the read-out behind it

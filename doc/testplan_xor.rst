@@ -283,12 +283,13 @@ Test (``_boot``, ``_dc``)         What it checks (list)
                                   parity program and read-out after it ``XOR_POISONED`` with
                                   nothing moved, both pages erased, ``XOR_POISON`` interrupt
                                   (``+part=acc_last``)
-``top_xor_clear_race``            a one-sector accumulating read whose host write answers
-                                  SLVERR (``AXI_ERR`` after its final sector) followed by the
-                                  next stripe with clear and its read-out, at gaps of 0 to
-                                  1,500 cycles, with and without a read-out of the failed
+``top_xor_clear_race``            a one-sector accumulating read that ends in error after its
+                                  final sector (its host write answers SLVERR: ``AXI_ERR``; or
+                                  it is aborted at its first host write: ``ABORTED``), followed
+                                  by the next stripe with clear and its read-out, at gaps of 0
+                                  to 1,500 cycles, with and without a read-out of the failed
                                   stripe between them: the waiter ``XOR_POISONED``, the later
-                                  stripe never poisoned and exact (28 rounds)
+                                  stripe never poisoned and exact (32 rounds)
 ``top_xor_tmo``                   an accumulating read whose die never becomes ready:
                                   ``TIMEOUT``, context poisoned, the read-out behind it
                                   ``XOR_POISONED``, ``CH_RESET`` and ``XOR_POISON``; an

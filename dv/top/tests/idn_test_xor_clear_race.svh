@@ -1,16 +1,19 @@
 // idn_test_xor_clear_race: a poison in the cycle of a clear (XOR test plan, Top level, Aborts
 // and poisons). Per round on context NCTX-1 (ring 0): stripe A, accumulating reads (xop 1,
-// the first with clear) of programmed pages, the last of them a one-sector read whose host
-// write answers SLVERR, so that it ends AXI_ERR after its final (only) sector reached the
-// context; right behind it (same batch and doorbell, or a doorbell `gap` core cycles later)
-// stripe B, accumulating reads of other pages with clear, and a read-out. The accumulate that
-// ended in error poisons stripe A, never the context cleared after it was issued: stripe B's
-// read-out completes OK, equal bit for bit to the XOR of B's host data, computed here.
-// Rounds with a waiter put a read-out of stripe A between the failed read and stripe B: it
-// waited for the failed accumulate, so it completes XOR_POISONED and moves no data. The gaps
-// sweep 0 (four times: the AXI latency is random) to 1,500 cycles, with and without the
-// waiter. XOR_CTX idle after every round; the error interrupt with XOR_POISON expected (not
-// checked per round: a poison dropped by a later clear need not raise it).
+// the first with clear) of programmed pages, the last of them a one-sector read that ends in
+// error after its final (only) sector reached the context: its host write answers SLVERR
+// (AXI_ERR), or it is aborted at its first host write address (ABORTED; write responses come
+// up to 200 host cycles after the data, so the abort lands before the write is answered).
+// Right behind it (same batch and doorbell, or a doorbell `gap` core cycles later) stripe B,
+// accumulating reads of other pages with clear, and a read-out. The failed accumulate poisons
+// stripe A, never the context cleared after it was issued: stripe B's read-out completes OK,
+// equal bit for bit to the XOR of B's host data, computed here. Rounds with a waiter put a
+// read-out of stripe A between the failed read and stripe B: it waited for the failed
+// accumulate, so it completes XOR_POISONED and moves no data. Gaps 0 (three times: the AXI
+// latency is random), 20, 60, 150, 400 and 1,500 cycles, each with both causes, with and
+// without the waiter (32 rounds). XOR_CTX idle after every round; the error interrupt with
+// XOR_POISON expected (not checked per round: a poison dropped by a later clear need not
+// raise it).
 class idn_test_xor_clear_race extends idn_test_xor_base;
   localparam int unsigned RING_X = 0;
   localparam int unsigned BLK = 70;
@@ -21,40 +24,63 @@ class idn_test_xor_clear_race extends idn_test_xor_base;
   idn_cmd pb[$];
   int unsigned n_round;
   int unsigned n_wait_poisoned;
+  int unsigned n_abort_late;  // aborts that found the failed read's writes all answered
+  idn_xor_aw_watch aww;
 
   function new(idn_env env);
     super.new(env);
   endfunction
 
   virtual function void configure();
-    env.set_watchdog(4_000_000);
+    env.cfg.lat_max = 200;  // write responses up to 200 host cycles after the data
+    env.set_watchdog(6_000_000);
   endfunction
 
-  // One round: gap core cycles between the failed read's doorbell and stripe B's.
-  task round(int unsigned gap, bit waiter);
+  // One round: gap core cycles between the failed read's doorbell and stripe B's. abort: the
+  // failed read is aborted at its first host write address instead of answered SLVERR.
+  task round(int unsigned gap, bit waiter, bit abort);
     idn_cmd qa[$], qb[$], all[$], rb[$];
     idn_cmd bad, wa, ro;
     byte unsigned x[];
     logic [31:0] one;
     string what = $sformatf(
-        "round %0d (gap %0d, %s)", n_round, gap, waiter ? "waiter" : "no waiter"
+        "round %0d (gap %0d, %s, %s)",
+        n_round,
+        gap,
+        waiter ? "waiter" : "no waiter",
+        abort ? "abort" : "SLVERR"
     );
     // Stripe A: the pages but the last as full reads, the first with clear.
     for (int k = 0; k < n - 2; k++)
       qa.push_back(mk_xr(pa[k].die, BLK, 0, ctx, IDN_XOP_ACC, k == 0));
-    // The failed member: one sector of the last page, its host write answered SLVERR.
+    // The failed member: one sector of the last page, its host write answered SLVERR or the
+    // read aborted when its write starts.
     one = '0;
     one[n_round%SPP] = 1;
     bad = mk(IDN_OPC_READ, pa[n-2].die, 2'b01, BLK, 0, one, t);
     bad.feat_addr = xctl(ctx, IDN_XOP_ACC, 0);
     env.fw.alloc(bad, bad.need_bytes());
-    foreach (bad.seg[j])
-      env.mem.add_err(bad.seg[j].addr, bad.seg[j].addr + 64 * bad.seg[j].len, IDN_AXI_SLVERR, 0, 1,
-                      -1);
+    aww.watch(bad);
+    if (!abort)
+      foreach (bad.seg[j])
+        env.mem.add_err(bad.seg[j].addr, bad.seg[j].addr + 64 * bad.seg[j].len, IDN_AXI_SLVERR, 0,
+                        1, -1);
     foreach (qa[i]) env.fw.submit(qa[i], RING_X, -1, 0);
     env.fw.submit(bad, RING_X, -1, 0);
-    env.refm.expect_axi_err(bad);
-    env.refm.xor_cancel(bad, "AXI error on its host write after its final sector");
+    if (abort) expect_aborted(bad);
+    else begin
+      env.refm.expect_axi_err(bad);
+      env.refm.xor_cancel(bad, "AXI error on its host write after its final sector");
+    end
+    if (abort)
+      fork
+        begin
+          longint w0 = env.evif.ccyc;
+          while (aww.first_cyc < 0 && env.evif.ccyc - w0 < 400_000) @(negedge env.evif.clk_host);
+          env.fw.abort(bad.tag);
+          if (bad.done) n_abort_late++;
+        end
+      join_none
     if (waiter) begin
       wa = mk_ro(ctx);
       env.fw.submit(wa, RING_X, -1, 0);
@@ -91,7 +117,7 @@ class idn_test_xor_clear_race extends idn_test_xor_base;
   endtask
 
   task body();
-    int unsigned gaps[$] = '{0, 0, 0, 0, 10, 20, 40, 60, 100, 150, 250, 400, 800, 1500};
+    int unsigned gaps[$] = '{0, 0, 0, 20, 60, 150, 400, 1500};
     n = stripe_n();
     stripe_dies(n, 0, dies);
     fast_nand();
@@ -105,12 +131,12 @@ class idn_test_xor_clear_race extends idn_test_xor_base;
     end
     env.fw.wait_idle();
     foreach (pa[k]) add_errors(pa[k], t / 2);
-    foreach (gaps[i]) begin
-      round(gaps[i], 0);
-      round(gaps[i], 1);
-    end
-    $display("IDN-MEASURE xor_clear_race: %0d rounds, %0d waiters XOR_POISONED, %0d read-outs",
-             n_round, n_wait_poisoned, n_ro_checked);
+    aww = new();
+    env.mem.lis.push_back(aww);
+    foreach (gaps[i]) for (int k = 0; k < 4; k++) round(gaps[i], k % 2, k / 2);
+    $display("IDN-MEASURE xor_clear_race: %0d rounds, %0d waiters XOR_POISONED, %0d read-outs, %s",
+             n_round, n_wait_poisoned, n_ro_checked, $sformatf("%0d aborts after the completion",
+                                                               n_abort_late));
     report();
   endtask
 endclass
