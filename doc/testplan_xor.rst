@@ -310,6 +310,25 @@ Test (``_boot``, ``_dc``)         What it checks (list)
                                   idle with count zero during a read-out or fill
 ================================  ============================================================
 
+Run (``bash dv/scripts/run_tests.sh`` on the boot lines of ``dv/tests.txt``, one boot build
+each): on the RTL of this version before the fix of the rule, ``top_xor_clear_race_boot``,
+``top_xor_tmo_boot``, ``top_xor_reset_boot`` and ``top_xor_busy_boot`` pass; the five
+abort tests fail: ``top_xor_abort_sched_boot`` hangs (the aborted parity program completes
+but the accumulates held behind its lock are never registered: progress limit), the aside,
+read-out and read-out-data aborts complete ``OK`` instead of ``ABORTED``, and after the
+abort of ``top_xor_abort_last_boot`` (``ABORTED``) the context is not poisoned, so the
+parity program and read-out after it complete ``OK``. With the fix of the rule merged (its
+state of this run), the five abort tests but ``top_xor_abort_last_boot`` pass, and so do
+``top_xor_clear_race_boot`` (32 rounds, 16 waiters ``XOR_POISONED``),
+``top_xor_reset_boot`` and ``top_xor_busy_boot`` (clear busy over at most 252 sampled
+cycles); ``top_xor_abort_last_boot`` and ``top_xor_tmo_boot`` fail, listed as known issues:
+the poison is in (the waiters complete ``XOR_POISONED``) but no ``XOR_POISON`` error
+interrupt comes, since at the top only the DMA's poisons reach ``IRQ_STATUS.XOR_POISON``,
+not the recovery engine's outcome poisons. The same missing interrupt fails the existing
+``top_xor_abort_acc_boot`` and ``top_xor_poison_abort_boot`` on that RTL, and
+``top_xor_abort_par_boot`` fails at its ``wait`` point (``ABORTED`` where it expects
+``OK``, as stated above).
+
 Not checked at the top level: an AXI error on an accumulating read's host write before its
 final sector, an abort in the cycle a program's fetch or the context read is taken, an
 abort of a parity program whose context is poisoned, and a channel reset of an accumulating
