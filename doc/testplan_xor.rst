@@ -317,8 +317,9 @@ abort tests fail: ``top_xor_abort_sched_boot`` hangs (the aborted parity program
 but the accumulates held behind its lock are never registered: progress limit), the aside,
 read-out and read-out-data aborts complete ``OK`` instead of ``ABORTED``, and after the
 abort of ``top_xor_abort_last_boot`` (``ABORTED``) the context is not poisoned, so the
-parity program and read-out after it complete ``OK``. With the fix of the rule merged (its
-state of this run), the five abort tests but ``top_xor_abort_last_boot`` pass, and so do
+parity program and read-out after it complete ``OK``. With the fix of the rule merged (as it
+stood at this run), four of the five abort tests pass (all but ``top_xor_abort_last_boot``),
+and so do
 ``top_xor_clear_race_boot`` (32 rounds, 16 waiters ``XOR_POISONED``),
 ``top_xor_reset_boot`` and ``top_xor_busy_boot`` (clear busy over at most 252 sampled
 cycles); ``top_xor_abort_last_boot`` and ``top_xor_tmo_boot`` fail, listed as known issues:
