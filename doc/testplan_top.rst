@@ -364,6 +364,9 @@ datacenter top; a family's forms run the same test class.
    * - | ``top_xor_abort_sched_boot``, ``top_xor_abort_aside_boot``: boot, make test
        | ``top_xor_abort_ro_wait_boot``, ``top_xor_abort_ro_data_boot``: boot, make test
        | ``top_xor_abort_last_boot``: boot, make test
+       | ``top_xor_abort_sched_dc``, ``top_xor_abort_aside_dc``: datacenter, make test-long
+       | ``top_xor_abort_ro_wait_dc``, ``top_xor_abort_ro_data_dc``: datacenter, make test-long
+       | ``top_xor_abort_last_dc``: datacenter, make test-long
      - Aborts of XOR commands under the rule of the XOR test plan (Top level, Aborts and
        poisons), ``+test=xor_abort_rule``: a parity program aborted in the scheduler's queue
        and in its aside slot, a read-out aborted in its aside slot and during its data
@@ -372,21 +375,25 @@ datacenter top; a family's forms run the same test class.
        waiters after it ``XOR_POISONED``).
 
    * - | ``top_xor_clear_race_boot``: boot, make test
+       | ``top_xor_clear_race_dc``: datacenter, make test-long
      - A poison in the cycle of a clear: an accumulating read ending ``AXI_ERR`` or
        ``ABORTED`` after its final sector, the next stripe with clear posted right after (32
        rounds of gap, cause and waiter): the waiter ``XOR_POISONED``, the later stripe never
        poisoned.
 
    * - | ``top_xor_tmo_boot``: boot, make test
+       | ``top_xor_tmo_dc``: datacenter, make test-long
      - A die timeout of an accumulating read (``TIMEOUT``, poisoned, the read-out behind it
        ``XOR_POISONED``) and an accumulating read cut by the channel reset and issued again
        (``OK``, accumulated once).
 
    * - | ``top_xor_reset_boot``: boot, make test
+       | ``top_xor_reset_dc``: datacenter, make test-long
      - Reset under XOR traffic at a random moment and during a sweep: contexts poisoned with
        count zero, read-outs ``XOR_POISONED``, then exact stripes on every context.
 
    * - | ``top_xor_busy_boot``: boot, make test
+       | ``top_xor_busy_dc``: datacenter, make test-long
      - ``XOR_CTX.busy`` sampled back to back: high only during a clear, read-out or parity
        fill of that context, each sweep seen, the clear at most ``CW / 2 + 16`` cycles.
 

@@ -330,6 +330,10 @@ not the recovery engine's outcome poisons. The same missing interrupt fails the 
 ``top_xor_abort_par_boot`` fails at its ``wait`` point (``ABORTED`` where it expects
 ``OK``, as stated above).
 
+The datacenter lines (``_dc``) are in ``dv/tests_long.txt``: their cost was not measured, so
+none is in ``dv/tests.txt``. Not run: the datacenter build of this run did not finish in
+the time available, so no ``_dc`` line of these tests has been run.
+
 Not checked at the top level: an AXI error on an accumulating read's host write before its
 final sector, an abort in the cycle a program's fetch or the context read is taken, an
 abort of a parity program whose context is poisoned, and a channel reset of an accumulating
