@@ -318,17 +318,15 @@ but the accumulates held behind its lock are never registered: progress limit), 
 read-out and read-out-data aborts complete ``OK`` instead of ``ABORTED``, and after the
 abort of ``top_xor_abort_last_boot`` (``ABORTED``) the context is not poisoned, so the
 parity program and read-out after it complete ``OK``. With the fix of the rule merged (as it
-stood at this run), four of the five abort tests pass (all but ``top_xor_abort_last_boot``),
-and so do
-``top_xor_clear_race_boot`` (32 rounds, 16 waiters ``XOR_POISONED``),
-``top_xor_reset_boot`` and ``top_xor_busy_boot`` (clear busy over at most 252 sampled
-cycles); ``top_xor_abort_last_boot`` and ``top_xor_tmo_boot`` fail, listed as known issues:
-the poison is in (the waiters complete ``XOR_POISONED``) but no ``XOR_POISON`` error
-interrupt comes, since at the top only the DMA's poisons reach ``IRQ_STATUS.XOR_POISON``,
-not the recovery engine's outcome poisons. The same missing interrupt fails the existing
-``top_xor_abort_acc_boot`` and ``top_xor_poison_abort_boot`` on that RTL, and
-``top_xor_abort_par_boot`` fails at its ``wait`` point (``ABORTED`` where it expects
-``OK``, as stated above).
+stood at the last merge of this run) all nine pass: ``top_xor_abort_sched_boot``,
+``top_xor_abort_aside_boot``, ``top_xor_abort_ro_wait_boot``, ``top_xor_abort_ro_data_boot``,
+``top_xor_abort_last_boot``, ``top_xor_clear_race_boot`` (32 rounds, 16 waiters
+``XOR_POISONED``), ``top_xor_tmo_boot`` (the cut read's confirm seen twice),
+``top_xor_reset_boot`` and ``top_xor_busy_boot`` (the clear busy over at most 252 sampled
+cycles). An earlier state of the fix failed ``top_xor_abort_last_boot`` and
+``top_xor_tmo_boot``: the poison was in, but only the DMA's poisons reached
+``IRQ_STATUS.XOR_POISON``. On the merged fix ``top_xor_abort_par_boot`` fails at its
+``wait`` point (``ABORTED`` where it expects ``OK``, as stated above).
 
 The datacenter lines (``_dc``) are in ``dv/tests_long.txt``: their cost was not measured, so
 none is in ``dv/tests.txt``. Not run: the datacenter build of this run did not finish in
