@@ -311,8 +311,9 @@ Test (``_boot``, ``_dc``)         What it checks (list)
 ================================  ============================================================
 
 Run (``bash dv/scripts/run_tests.sh`` on the boot lines of ``dv/tests.txt``, one boot build
-each): on the RTL of this version before the fix of the rule, ``top_xor_clear_race_boot``,
-``top_xor_tmo_boot``, ``top_xor_reset_boot`` and ``top_xor_busy_boot`` pass; the five
+each): on the RTL of this version before the fix of the rule, ``top_xor_clear_race_boot``
+(in an earlier form: 28 rounds, the SLVERR cause only; the abort cause was not run on that
+RTL), ``top_xor_tmo_boot``, ``top_xor_reset_boot`` and ``top_xor_busy_boot`` pass; the five
 abort tests fail: ``top_xor_abort_sched_boot`` hangs (the aborted parity program completes
 but the accumulates held behind its lock are never registered: progress limit), the aside,
 read-out and read-out-data aborts complete ``OK`` instead of ``ABORTED``, and after the
