@@ -16,9 +16,10 @@
 //   Poisoned phases: XOR_CTX reads poisoned with count zero, IRQ_STATUS.XOR_POISON comes,
 //   the aborted page and the parity page stay erased.
 // +part=par: the abort of the parity program:
-//   wait:   while it waits in its context's aside slot for an accumulate held queued: the
-//           front end has not output it, so (recovery engine chapter, Abort order; DMA
-//           chapter, Stop state) the abort applies to no command: it completes OK, exact;
+//   wait:   while it waits in its context's aside slot for an accumulate held queued: an
+//           abort removes a queued command in any phase, the aside slot included (XOR engine
+//           chapter, Integration: Errors, aborts and poison): ABORTED, page erased, the context unchanged (the
+//           read-out after it is exact);
 //   fill:   while XOR_CTX.busy shows its context read: ABORTED, page erased, the context
 //           unchanged (a read-out and a second parity program from it are exact);
 //   ready:  after its fill, while its die erases the block: runs on, OK, exact;
@@ -312,7 +313,7 @@ class idn_test_xor_abort extends idn_test_xor_base;
     t0 = env.evif.ccyc;
     pp = mk_xp(dp, blk, 2, ctx, IDN_XOP_ONLY, 0);
     env.fw.submit(pp, RING_X, -1, 0);
-    if (ph == "fill") expect_aborted_prog(pp);
+    if (ph == "fill" || ph == "wait") expect_aborted_prog(pp);
     ro = mk_ro(ctx);
     env.fw.submit(ro, RING_X, -1, 0);
     env.fw.doorbell(RING_X);
@@ -365,7 +366,7 @@ class idn_test_xor_abort extends idn_test_xor_base;
     env.refm.die[dp].t_prog = t_prog;
     chk_ro(ro, m, what);
     chk_clean(what);
-    if (ph == "fill") begin
+    if (ph == "fill" || ph == "wait") begin
       idn_cmd p2 = mk_xp(dp, blk, 3, ctx, IDN_XOP_ONLY, 0);
       do_cmd(p2, RING_X);
       chk_erased(dp, blk, 2, $sformatf("%s: the aborted parity page", what));
