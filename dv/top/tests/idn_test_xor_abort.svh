@@ -17,9 +17,9 @@
 //   the aborted page and the parity page stay erased.
 // +part=par: the abort of the parity program:
 //   wait:   while it waits in its context's aside slot for an accumulate held queued: an
-//           abort removes a queued command in any phase, the aside slot included (XOR engine
-//           chapter, Integration: Errors, aborts and poison): ABORTED, page erased, the context unchanged (the
-//           read-out after it is exact);
+//           abort removes a queued command in any phase, the aside slot included (XOR
+//           engine chapter, Integration: Errors, aborts and poison): ABORTED, page erased,
+//           the context unchanged (the read-out after it is exact);
 //   fill:   while XOR_CTX.busy shows its context read: ABORTED, page erased, the context
 //           unchanged (a read-out and a second parity program from it are exact);
 //   ready:  after its fill, while its die erases the block: runs on, OK, exact;
