@@ -255,15 +255,22 @@ module idn_sched
   );
 
   // ---------------------------------------------------------------------------------------
-  // Copyback insert: the read entry on the source die in the acceptance cycle, the program
-  // entry (destination block, page and t, kind program) on the destination die in the next
-  // cycle, in which the front end presents no command (asserted). The program entry names
-  // its read entry (source die, entry index) for the reservation of the pair.
+  // Insert. Each die engine registers the command of its die and inserts it in the next
+  // cycle, so the block CAM compares of all dies start from their own insert register, not
+  // from cmd_i (one cycle more insert latency). A copyback's read entry is loaded into the
+  // source die's register in the acceptance cycle (the command as it arrives, kind COPYBACK:
+  // the CAM compares it as a read, the entry stores kind read) and inserted in the next
+  // cycle; its program entry (destination block, page and t, kind program) is loaded into
+  // the destination die's register in that next cycle, in which the front end presents no
+  // command (asserted), and inserted one cycle later. The program entry names its read
+  // entry (source die, the entry index the source die's insert takes in the cycle it loads).
+  // An abort of the tag in any cycle from the acceptance to the insert marks the entry: the
+  // load carries the aborts seen before its register, the die compares the insert cycle's.
   // ---------------------------------------------------------------------------------------
-  logic cmd_cb, cbi_v_q, cbi_ab_q, ins_cb;
+  logic cmd_cb, cbi_v_q, cbi_ab_q, ins_cb, ins_ab;
   idn_cmd_t cbi_cmd_q, ins_cmd;
-  logic [DW-1:0] cbi_die_q;
-  logic [EW-1:0] cbi_sent_q;
+  logic [DW-1:0] cbi_die_q, cbi_sdie_q;
+  logic [EW-1:0] ins_sent;
   logic [NUM_DIES-1:0][EW-1:0] ins_idx;
 
   assign cmd_cb = cmd_valid_i && (cmd_i.kind == IDN_NOP_COPYBACK);
@@ -273,15 +280,14 @@ module idn_sched
       cbi_v_q    <= 1'b0;
       cbi_ab_q   <= 1'b0;
       cbi_die_q  <= '0;
-      cbi_sent_q <= '0;
+      cbi_sdie_q <= '0;
     end else begin
       cbi_v_q  <= cmd_cb;
-      // An abort of the copyback's tag in its acceptance cycle: its read entry is marked at
-      // its insert, and its program entry, inserted in the next cycle, with it.
+      // An abort of the copyback's tag in its acceptance cycle marks its program entry too.
       cbi_ab_q <= cmd_cb && abort_valid_i && (abort_tag_i == cmd_i.tag);
       if (cmd_cb) begin
         cbi_die_q  <= DW'(cmd_i.dst_die);
-        cbi_sent_q <= ins_idx[DW'(cmd_i.die)];
+        cbi_sdie_q <= DW'(cmd_i.die);
       end
     end
   end
@@ -296,11 +302,12 @@ module idn_sched
     end
   end
 
-  // The read entry is inserted with the command as it arrives (kind COPYBACK: the CAM
-  // compares it as a read, the entry stores kind read), so nothing but this multiplexer
-  // with a registered select lies between cmd_i and the block CAM compares.
-  assign ins_cmd = cbi_v_q ? cbi_cmd_q : cmd_i;
-  assign ins_cb  = cbi_v_q || cmd_cb;
+  // The load of the dies' insert registers (a multiplexer with a registered select). The
+  // read entry is inserted in the cycle the program entry loads: its index then.
+  assign ins_cmd  = cbi_v_q ? cbi_cmd_q : cmd_i;
+  assign ins_cb   = cbi_v_q || cmd_cb;
+  assign ins_ab   = (abort_valid_i && (abort_tag_i == ins_cmd.tag)) || (cbi_v_q && cbi_ab_q);
+  assign ins_sent = ins_idx[cbi_sdie_q];
 
   // Copyback outcome, registered: it acts on the entries in the next cycle.
   logic         cbo_v_q;
@@ -352,8 +359,8 @@ module idn_sched
         .ins_cmd_i         (ins_cmd),
         .ins_cb_i          (ins_cb),
         .ins_cbp_i         (cbi_v_q),
-        .ins_ab_i          (cbi_ab_q),
-        .ins_sent_i        (cbi_sent_q),
+        .ins_ab_i          (ins_ab),
+        .ins_sent_i        (ins_sent),
         .ins_cbsd_i        (cmd_cb && (cmd_i.dst_die == cmd_i.die)),
         .ins_idx_o         (ins_idx[d]),
         .credit_o          (credit[d]),
@@ -502,11 +509,14 @@ module idn_sched
       .pri_o     (res_pri)
   );
 
-  // Pending copyback fetches: one die's offer at a time, round-robin, into one register
-  // (destination die, the program entry's fields); its take clears the die's pending flag.
+  // Pending copyback fetches: one die's offer at a time, round-robin; the grant is
+  // registered and the granted die's fields (read from its entry in the cycle after its
+  // take) are loaded into one register (destination die, the program entry's fields) in the
+  // next cycle, so the multiplexer across the dies starts from a register, not from the
+  // arbiter. The take clears the die's pending flag.
   logic [NUM_DIES-1:0] cbf_gnt;
-  logic [DW-1:0] cbf_gnt_idx, cbr_die_q;
-  logic cbr_v_q, cbf_load, fs_cb, fs_cb_q, cb_turn_q;
+  logic [DW-1:0] cbf_gnt_idx, cbf_die_q, cbr_die_q;
+  logic cbr_v_q, cbf_load, cbf_ld_q, fs_cb, fs_cb_q, cb_turn_q;
   sch_cbf_t cbr_q;
 
   idn_rr_arb #(
@@ -514,7 +524,7 @@ module idn_sched
   ) u_cbf_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (cbf_valid & {NUM_DIES{!cbr_v_q}}),
+      .req_i    (cbf_valid & {NUM_DIES{!cbr_v_q && !cbf_ld_q}}),
       .gnt_o    (cbf_gnt),
       .gnt_idx_o(cbf_gnt_idx),
       .ack_i    (cbf_load),
@@ -539,15 +549,21 @@ module idn_sched
       cb_turn_q <= 1'b0;
       cbr_v_q   <= 1'b0;
       cbr_die_q <= '0;
+      cbf_ld_q  <= 1'b0;
+      cbf_die_q <= '0;
     end else begin
       pf_pend_q <= ram_gnt[R_FETCH];
       if (ram_gnt[R_FETCH]) begin
         fs_cb_q   <= fs_cb;
         cb_turn_q <= !fs_cb;
       end
+      cbf_ld_q <= cbf_load;
       if (cbf_load) begin
+        cbf_die_q <= cbf_gnt_idx;
+      end
+      if (cbf_ld_q) begin
         cbr_v_q   <= 1'b1;
-        cbr_die_q <= cbf_gnt_idx;
+        cbr_die_q <= cbf_die_q;
       end else if (ram_gnt[R_FETCH] && fs_cb) begin
         cbr_v_q <= 1'b0;
       end
@@ -555,8 +571,8 @@ module idn_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (cbf_load) begin
-      cbr_q <= cbf[cbf_gnt_idx];
+    if (cbf_ld_q) begin
+      cbr_q <= cbf[cbf_die_q];
     end
   end
 

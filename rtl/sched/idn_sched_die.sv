@@ -10,11 +10,11 @@
 //   entry on the destination die, reserved together in the destination die's program order;
 //   the program entry waits in CB_WAIT for the recovery engine's outcome (cb_i) and offers its
 //   re-encode or discard fetch.
-// Latency: a command inserted in cycle n is visible to reservation and dispatch in n+1; a
-//   take (reservation, program, candidate) in cycle n acts on the entries in n+1 (no offer
-//   in n+1), so no take pulse reaches the entry array or the CAM in its grant cycle. The
-//   offers are registered: the reservation offer and the candidate chosen in n are offered
-//   in n+1.
+// Latency: a command presented in cycle n is registered, inserted in n+1 and visible to
+//   reservation and dispatch in n+2; a take (reservation, program, candidate) in cycle n
+//   acts on the entries in n+1 (no offer in n+1), so no take pulse reaches the entry array
+//   or the CAM in its grant cycle. The offers are registered: the reservation offer and the
+//   candidate chosen in n are offered in n+1.
 // Handshakes: res_valid_o/cand_valid_o are requests taken by one-cycle take pulses (the
 //   taker takes them in the cycle it grants them); issued_i marks the channel accepting the
 //   operation taken last; cut_valid_o/cut_ready_i a request taken in the cycle it is
@@ -36,15 +36,16 @@ module idn_sched_die
     input logic clk_i,
     input logic rst_ni,
     input idn_ctl_t ctl_i,
-    // Command insert (commands of this die) and queue credits
+    // Command insert (commands of this die, registered here, inserted in the next cycle) and
+    // queue credits
     input logic ins_valid_i,
     input idn_cmd_t ins_cmd_i,
     input logic ins_cb_i,  // an entry of a copyback (kind COPYBACK: its read entry)
     input logic ins_cbp_i,  // ... its program entry (kind program)
-    input logic ins_ab_i,  // ... whose copyback was aborted in its acceptance cycle
+    input logic ins_ab_i,  // its tag was aborted since its acceptance, this cycle included
     input logic [EW-1:0] ins_sent_i,  // a copyback program entry: its read entry's index
     input logic ins_cbsd_i,  // a copyback read entry whose program entry is on the same die
-    output logic [EW-1:0] ins_idx_o,  // entry a command would take
+    output logic [EW-1:0] ins_idx_o,  // entry the registered command takes this cycle
     output logic credit_o,
     // Program reservations, in command order (shared logic walks its order FIFO)
     output idn_tag_t [N_ENT-1:0] ent_tag_o,
@@ -88,7 +89,7 @@ module idn_sched_die
     input idn_cb_done_t cb_i,
     output logic cb_hit_o,  // the outcome found a program entry of the die in CB_WAIT
     output logic cbf_valid_o,
-    output sch_cbf_t cbf_o,
+    output sch_cbf_t cbf_o,  // the fetch taken in the previous cycle
     input logic cbf_take_i,
     // Channels in reset (levels; for the copyback wait check of the assertions)
     input logic [CFG.NUM_CH-1:0] ch_rst_i,
@@ -201,14 +202,48 @@ module idn_sched_die
 
   assign ins_idx_o = ins_idx;
 
+  // Insert register: the command presented in cycle n is compared and written in n+1, so
+  // the block CAM compares start from this register (the load is a multiplexer of the
+  // front end's command with the scheduler's copyback register, shared by all dies). The
+  // command fields are datapath (enable); the flags select the entry written, so reset.
+  logic iq_v_q, iq_cb_q, iq_cbp_q, iq_ab_q, iq_cbsd_q;
+  logic     [EW-1:0] iq_sent_q;
+  idn_cmd_t          iq_cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_v_q    <= 1'b0;
+      iq_cb_q   <= 1'b0;
+      iq_cbp_q  <= 1'b0;
+      iq_ab_q   <= 1'b0;
+      iq_cbsd_q <= 1'b0;
+      iq_sent_q <= '0;
+    end else begin
+      iq_v_q <= ins_valid_i;
+      if (ins_valid_i) begin
+        iq_cb_q   <= ins_cb_i;
+        iq_cbp_q  <= ins_cbp_i;
+        iq_ab_q   <= ins_ab_i;
+        iq_cbsd_q <= ins_cbsd_i;
+        iq_sent_q <= ins_sent_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ins_valid_i) begin
+      iq_cmd_q <= ins_cmd_i;
+    end
+  end
+
   idn_sched_cam #(
       .CFG(CFG)
   ) u_cam (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .ins_valid_i(ins_valid_i),
-      .ins_cmd_i  (ins_cmd_i),
-      .ins_cbp_i  (ins_cbp_i),
+      .ins_valid_i(iq_v_q),
+      .ins_cmd_i  (iq_cmd_q),
+      .ins_cbp_i  (iq_cbp_q),
       .ins_idx_o  (ins_idx),
       .ins_cnt_o  (ins_cnt),
       .ent_i      (ent_q),
@@ -403,14 +438,17 @@ module idn_sched_die
     end
   end
 
+  // The fields of the fetch taken in the previous cycle (the scheduler reads them in the
+  // cycle after the take, from its registered grant): the entry is still in FETCH with its
+  // pending flag set then, its fields unchanged.
   assign cbf_valid_o = cbo_v_q;
   assign cbf_o = '{
-          tag: ent_q[cbo_idx_q].tag,
-          head: ent_q[cbo_idx_q].head,
-          block: ent_q[cbo_idx_q].block,
-          page: ent_q[cbo_idx_q].page,
-          t: ent_q[cbo_idx_q].t,
-          ok: ent_q[cbo_idx_q].cbok
+          tag: ent_q[cbf_tk_ent_q].tag,
+          head: ent_q[cbf_tk_ent_q].head,
+          block: ent_q[cbf_tk_ent_q].block,
+          page: ent_q[cbf_tk_ent_q].page,
+          t: ent_q[cbf_tk_ent_q].t,
+          ok: ent_q[cbf_tk_ent_q].cbok
       };
 
   // Copyback outcome: the program entry of the tag in CB_WAIT (at most one in all dies).
@@ -508,7 +546,7 @@ module idn_sched_die
     assign is_cred[i] = issued_i && pres_norm && !ent_q[i].credited &&
                         ((pres_c_q.ent0 == I) || (pres_c_q.merged && (pres_c_q.ent1 == I)));
     assign cut_hit[i] = cut_valid_o && cut_ready_i && (cut_idx == I);
-    assign ins_hit[i] = ins_valid_i && (ins_idx == I);
+    assign ins_hit[i] = iq_v_q && (ins_idx == I);
     assign cbc_hit[i] = cbr_cut_q && (cbr_cut_ent_q == I);
     assign cbd_hit[i] = cbr_done_i && (cbr_done_ent_i == I);
     assign cbt_hit[i] = cbf_tk_q && (cbf_tk_ent_q == I);
@@ -520,24 +558,25 @@ module idn_sched_die
   always_comb begin
     ins_ent = '0;
     ins_ent.st = ES_QUEUED;
-    ins_ent.tag = ins_cmd_i.tag;
-    ins_ent.kind = (ins_cmd_i.kind == IDN_NOP_COPYBACK) ? IDN_NOP_READ : ins_cmd_i.kind;
-    ins_ent.raw = ins_cmd_i.raw;
-    ins_ent.plane_mask = ins_cmd_i.plane_mask;
-    ins_ent.block = ins_cmd_i.block;
-    ins_ent.page = ins_cmd_i.page;
-    ins_ent.t = ins_cmd_i.t;
+    ins_ent.tag = iq_cmd_q.tag;
+    ins_ent.kind = (iq_cmd_q.kind == IDN_NOP_COPYBACK) ? IDN_NOP_READ : iq_cmd_q.kind;
+    ins_ent.raw = iq_cmd_q.raw;
+    ins_ent.plane_mask = iq_cmd_q.plane_mask;
+    ins_ent.block = iq_cmd_q.block;
+    ins_ent.page = iq_cmd_q.page;
+    ins_ent.t = iq_cmd_q.t;
     ins_ent.cnt = ins_cnt;
-    ins_ent.cb = ins_cb_i;
-    ins_ent.sdie = ins_cb_i ? ins_cmd_i.die : '0;
-    ins_ent.sent = ins_cb_i ? ins_sent_i : '0;
-    ins_ent.cbsd = ins_cb_i && ins_cbsd_i;
-    // An abort of the tag in the insert cycle applies to the command inserted (it was accepted
-    // by the front end up to the abort's cycle; the recovery engine and the DMA apply it too):
-    // the new entry is marked, as the entries already queued are. A copyback's program entry,
-    // inserted one cycle after its acceptance, is also marked when the abort came in the
-    // acceptance cycle (its read entry was marked at its insert then).
-    ins_ent.abrt = (abort_valid_i && (abort_tag_i == ins_cmd_i.tag)) || (ins_cbp_i && ins_ab_i);
+    ins_ent.cb = iq_cb_q;
+    ins_ent.sdie = iq_cb_q ? iq_cmd_q.die : '0;
+    ins_ent.sent = iq_cb_q ? iq_sent_q : '0;
+    ins_ent.cbsd = iq_cb_q && iq_cbsd_q;
+    // An abort of the tag from the command's acceptance up to its insert applies to the
+    // command inserted (it was accepted by the front end up to the abort's cycle; the
+    // recovery engine and the DMA apply it too): the new entry is marked, as the entries
+    // already queued are. The register carries the aborts before the insert cycle (for a
+    // copyback's program entry, inserted two cycles after its acceptance, those of both
+    // cycles); the insert cycle's own abort is compared here.
+    ins_ent.abrt = iq_ab_q || (abort_valid_i && (abort_tag_i == iq_cmd_q.tag));
   end
 
   // Per entry, the fields that change are worked on as separate variables and written back
@@ -925,8 +964,8 @@ module idn_sched_die
   // What an entry stores fits the widths of the configuration (sch_ent_fit drops nothing).
   a_fit_ins :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ins_valid_i |-> (32'(ins_cmd_i.tag) < (1 << FIT_TAG_W)) &&
-                    (!((ins_cmd_i.kind == IDN_NOP_READ) || (ins_cmd_i.kind == IDN_NOP_PROGRAM)) ||
+    iq_v_q |-> (32'(iq_cmd_q.tag) < (1 << FIT_TAG_W)) &&
+               (!((iq_cmd_q.kind == IDN_NOP_READ) || (iq_cmd_q.kind == IDN_NOP_PROGRAM)) ||
                      (32'(ins_cnt) < (1 << FIT_CNT_W))));
   // The dispatch rule bounds the entries in flight.
   a_infl_bound :
@@ -1036,6 +1075,9 @@ module idn_sched_die
   a_cbf_offer_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cbf_valid_o |-> ent_q[cbo_idx_q].cbf && (ent_q[cbo_idx_q].st == ES_FETCH) && !cbf_tk_q);
+  a_cbf_taken_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cbf_tk_q |-> ent_q[cbf_tk_ent_q].cbf && (ent_q[cbf_tk_ent_q].st == ES_FETCH));
   a_cb_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cb_hit));
   // Liveness: every entry in use is issued, cut or freed within LIVE_BOUND cycles while its

@@ -192,7 +192,7 @@ module idn_sched_res
   logic ph_cb_q;
   logic [DW-1:0] ph_sdie_q;
   logic [EW-1:0] ph_sent_q;
-  logic ph_src_ok;
+  logic ph_src_ok, ph_stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,11 +330,32 @@ module idn_sched_res
 
   // The head is live while its entry is still the die's oldest queued program and allowed
   // to reserve; otherwise it is dropped and chosen again.
-  // A copyback's head also needs its read entry allowed to be reserved (or aborted).
-  assign ph_src_ok = !ph_cb_q || ent_cbr_ok_i[ph_sdie_q][ph_sent_q];
-  assign ph_live = ph_v_q && ent_prog_q_i[ph_die_q][ph_ent_q] &&
-                   ent_prog_old_i[ph_die_q][ph_ent_q] && ent_prog_ok_i[ph_die_q][ph_ent_q] &&
-                   ph_src_ok;
+  // A copyback's head also needs its read entry allowed to be reserved (or aborted). That
+  // flag, looked up among all entries of all dies, is registered (src_ok_q, from the head's
+  // registered read entry; src_chk_q: it names the head in force): a copyback head waits
+  // one cycle after its load for it. The flag of a read entry stays set until the entry's
+  // own copyback is taken (it is queued, eligible and the oldest of its die's program
+  // order, each of which only its own take ends), so the flag of the previous cycle is the
+  // flag of this one while the head is not taken (asserted at every take).
+  logic src_ok_q, src_chk_q, ph_prog_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_ok_q  <= 1'b0;
+      src_chk_q <= 1'b0;
+    end else begin
+      src_ok_q  <= ent_cbr_ok_i[ph_sdie_q][ph_sent_q];
+      src_chk_q <= !ph_load;
+    end
+  end
+
+  assign ph_prog_live = ph_v_q && ent_prog_q_i[ph_die_q][ph_ent_q] &&
+                        ent_prog_old_i[ph_die_q][ph_ent_q] && ent_prog_ok_i[ph_die_q][ph_ent_q];
+  assign ph_src_ok = !ph_cb_q || (src_chk_q && src_ok_q);
+  assign ph_live = ph_prog_live && ph_src_ok;
+  // Dropped when its entry is no longer the program offered, or its read entry's flag is
+  // known to be clear; it is kept while that flag is not yet known.
+  assign ph_stale = ph_v_q && (!ph_prog_live || (ph_cb_q && src_chk_q && !src_ok_q));
 
   // ---------------------------------------------------------------------------------------
   // Choice of the next reservation
@@ -420,7 +441,7 @@ module idn_sched_res
       ph_cb_q   <= prog_old_cb_i[pr_idx];
       ph_sdie_q <= DW'(prog_old_sdie_i[pr_idx]);
       ph_sent_q <= prog_old_sent_i[pr_idx];
-    end else if (pick_prog || pq_drop || !ph_live) begin
+    end else if (pick_prog || pq_drop || ph_stale) begin
       ph_v_q <= 1'b0;
     end
   end
@@ -592,6 +613,10 @@ module idn_sched_res
   ));
   // A copyback head taken names its own read entry: the entry on the source die has the tag
   // of the head's program entry.
+  // The registered flag of a copyback head's read entry is the live one when it is taken.
+  a_cb_head_src_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pick_prog || pq_drop) && ph_cb_q |-> ent_cbr_ok_i[ph_sdie_q][ph_sent_q]);
   a_cb_head_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pick_prog || pq_drop) && ph_cb_q |->
