@@ -1,28 +1,21 @@
 // idn_sched: die scheduler.
-// Function: one idn_sched_die engine per die (queue, block CAM, merge, suspend, cache,
-//   retry, reset state), the command store (idn_ram_tp of NUM_TAGS commands written at
-//   acceptance, read when an operation is built, a program fetch is sent or a retry request
-//   is completed), buffer reservations (idn_sched_res), channel arbitration and operation
-//   building (idn_sched_bld), the channel share of read reservations (idn_sched_share) and
-//   the event path to the recovery engine (idn_sched_evq).
-//   The command store read port serves the builder, then program fetches, then retries.
-//   A copyback (kind COPYBACK) is entered as a read entry on its source die in the cycle it
-//   is accepted and as a program entry on its destination die in the next; its grant's
-//   chain head is kept in a tag-indexed head RAM (read with the command store) for its
-//   retries; its outcome (cb_i) makes its program entry's re-encode or discard fetch, which
-//   the fetch sender alternates with the fetches of granted programs.
-// Latency: a command is eligible the cycle after acceptance; a ready operation reaches its
-//   channel 4 to 5 cycles after its die is chosen; events reach rec_ev_o 2 cycles after the
-//   pulse. Timeout and reset-done pulses act on the die state in the next cycle, and so do
-//   the take pulses of the builder and the reservation unit (registered in the die engine);
-//   a die's offers (read or retry reservation, candidate operation) are registered (offered
-//   the cycle after they are chosen), so the choices across the dies start from flops.
+// Function: one idn_sched_die engine per die (entries, block CAM, merge, suspend, cache,
+//   retry, reset state), the command store and copyback head RAM (idn_sched_cst, one read
+//   port: builder, then program fetches, then retries), buffer reservations (idn_sched_res),
+//   the program fetch sender (idn_sched_pf), channel arbitration and operation building
+//   (idn_sched_bld), the channel share of read reservations (idn_sched_share), the retry
+//   request port (idn_sched_rtq) and the event path to the recovery engine (idn_sched_evq).
+//   A copyback is a read entry on its source die and a program entry on its destination die
+//   (loaded one cycle later); its outcome (cb_i) makes the program entry's fetch.
+// Latency: a command is inserted at its die the cycle after acceptance (eligible one cycle
+//   later); a ready operation reaches its channel 4 to 5 cycles after its die is chosen;
+//   events reach rec_ev_o 2 cycles after the pulse. Timeout, reset-done and take pulses act
+//   on the die state in the next cycle; a die's offers are registered.
 // Handshakes: cmd_i credited per die (cmd_credit_o one pulse per freed entry); op_o,
 //   rec_ev_o, retry_i, res_req_o, res_rsp_i, res_rel_o and prog_fetch_o valid/ready;
 //   op_ev_i, prog_ready_* (err: the fetch failed or was aborted, the DMA freed the chain),
-//   abort_* pulses; buf_free_i and buf_prog_room_i levels from the buffer manager; land_i
-//   one pulse per sector a channel landed (its decode job taken); cb_i valid/ready with
-//   cb_ready_o constant high (registered, acts on the entries one cycle later).
+//   abort_* pulses; buf_free_i and buf_prog_room_i levels; land_i one pulse per sector a
+//   channel landed; cb_i valid/ready with cb_ready_o constant high (registered).
 module idn_sched
   import idn_pkg::*;
   import idn_sched_pkg::*;
@@ -94,7 +87,6 @@ module idn_sched
   localparam int unsigned DPC = CFG.DIES_PER_CH;
   localparam int unsigned DW = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
   localparam int unsigned TW = $clog2(CFG.NUM_TAGS);
-  localparam int unsigned PF_Q = 2;
 
   if (!idn_cfg_ok(CFG)) begin : g_check_cfg
     $fatal(1, "idn_sched: illegal configuration");
@@ -109,98 +101,36 @@ module idn_sched
   end
 
   // ---------------------------------------------------------------------------------------
-  // Command store
+  // Command store and head RAM; its read port serves the builder, then program fetches, then
+  // retries (fixed priority)
   // ---------------------------------------------------------------------------------------
   localparam int unsigned R_BLD = 0;
   localparam int unsigned R_FETCH = 1;
   localparam int unsigned R_RETRY = 2;
 
-  // A stored command: the fields its readers use (the builder: sector mask and feature
-  // bytes; program fetches: raw, die, block, page, sector mask, t; retries: raw, plane mask,
-  // block, page, t), the die at the width of the configuration, and whether the command is
-  // a copyback (retries: a copyback's re-read runs on its own chain). A copyback's word holds
-  // its source; its destination is in its program entry. The tag is the address of its
-  // word; the kind otherwise and the retry policy are not read from the store.
-  typedef struct packed {
-    logic                   cb;
-    logic                   raw;
-    logic [DW-1:0]          die;
-    logic [1:0]             plane_mask;
-    logic [IDN_BLOCK_W-1:0] block;
-    logic [IDN_PAGE_W-1:0]  page;
-    idn_smask_t             sect_mask;
-    idn_t_t                 t;
-    logic [7:0]             feat_addr;
-    logic [IDN_FEAT_W-1:0]  feat_data;
-  } st_cmd_t;
-
   logic [2:0] ram_req, ram_gnt;
-  idn_tag_t [   2:0] ram_tag;
-  logic     [TW-1:0] ram_addr;
-  logic     [TW-1:0] ram_addr_q;  // address of the word on the read data
-  st_cmd_t           st_wr;
-  st_cmd_t           st_rd;
-  idn_cmd_t          ram_data;
+  idn_tag_t [2:0] ram_tag;
+  idn_cmd_t ram_data;
+  idn_slot_t ram_head, res_head;
+  logic cb_head_wr;
+  idn_tag_t cb_head_tag;
 
-  always_comb begin
-    ram_gnt[R_BLD] = ram_req[R_BLD];
-    ram_gnt[R_FETCH] = ram_req[R_FETCH] && !ram_req[R_BLD];
-    ram_gnt[R_RETRY] = ram_req[R_RETRY] && !ram_req[R_BLD] && !ram_req[R_FETCH];
-    ram_addr = ram_req[R_BLD] ? TW'(ram_tag[R_BLD]) :
-               ram_req[R_FETCH] ? TW'(ram_tag[R_FETCH]) : TW'(ram_tag[R_RETRY]);
-  end
-
-  always_comb begin
-    st_wr.cb         = cmd_i.kind == IDN_NOP_COPYBACK;
-    st_wr.raw        = cmd_i.raw;
-    st_wr.die        = DW'(cmd_i.die);
-    st_wr.plane_mask = cmd_i.plane_mask;
-    st_wr.block      = cmd_i.block;
-    st_wr.page       = cmd_i.page;
-    st_wr.sect_mask  = cmd_i.sect_mask;
-    st_wr.t          = cmd_i.t;
-    st_wr.feat_addr  = cmd_i.feat_addr;
-    st_wr.feat_data  = cmd_i.feat_data;
-  end
-
-  idn_ram_tp #(
-      .WIDTH($bits(st_cmd_t)),
-      .DEPTH(CFG.NUM_TAGS)
-  ) u_cmd_store (
-      .clk_i    (clk_i),
-      .wr_en_i  (cmd_valid_i),
-      .wr_addr_i(TW'(cmd_i.tag)),
-      .wr_data_i(st_wr),
-      .rd_en_i  (ram_req != '0),
-      .rd_addr_i(ram_addr),
-      .rd_data_o(st_rd)
+  idn_sched_cst #(
+      .CFG(CFG)
+  ) u_cst (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_i      (cmd_i),
+      .cmd_valid_i(cmd_valid_i),
+      .head_wr_i  (cb_head_wr),
+      .head_tag_i (cb_head_tag),
+      .head_i     (res_head),
+      .ram_req_i  (ram_req),
+      .ram_tag_i  (ram_tag),
+      .ram_gnt_o  (ram_gnt),
+      .ram_data_o (ram_data),
+      .ram_head_o (ram_head)
   );
-
-  // The read address selects the tag of the word read (it indexes the store, so it is
-  // reset although only used with read data).
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ram_addr_q <= '0;
-    end else if (ram_req != '0) begin
-      ram_addr_q <= ram_addr;
-    end
-  end
-
-  // The command read, as its readers see it: kind COPYBACK or zero, retry policy zero.
-  always_comb begin
-    ram_data            = '0;
-    ram_data.kind       = st_rd.cb ? IDN_NOP_COPYBACK : idn_nop_e'(0);
-    ram_data.tag        = idn_tag_t'(ram_addr_q);
-    ram_data.raw        = st_rd.raw;
-    ram_data.die        = IDN_DIE_W'(st_rd.die);
-    ram_data.plane_mask = st_rd.plane_mask;
-    ram_data.block      = st_rd.block;
-    ram_data.page       = st_rd.page;
-    ram_data.sect_mask  = st_rd.sect_mask;
-    ram_data.t          = st_rd.t;
-    ram_data.feat_addr  = st_rd.feat_addr;
-    ram_data.feat_data  = st_rd.feat_data;
-  end
 
   // ---------------------------------------------------------------------------------------
   // Die engines
@@ -226,33 +156,13 @@ module idn_sched
   sch_cand_t [NUM_DIES-1:0] cand;
   sch_cut_t [NUM_DIES-1:0] cut;
   logic [EW-1:0] prog_take_ent, prog_done_ent;
-  idn_slot_t res_head;
-  sch_rt_t   rt_give;
+  sch_rt_t rt_give;
   logic [CFG.NUM_CH-1:0] chan_tmo, chan_rst_done;
 
   for (genvar c = 0; c < CFG.NUM_CH; c++) begin : g_chev
     assign chan_tmo[c]      = op_ev_valid_i[c] && (op_ev_i[c].ev == IDN_EV_TIMEOUT);
     assign chan_rst_done[c] = op_ev_valid_i[c] && (op_ev_i[c].ev == IDN_EV_RESET_DONE);
   end
-
-  // Head RAM: the chain of each copyback, written at its grant and read with the command
-  // store (same address and enable), so its word arrives with the command's.
-  logic      cb_head_wr;
-  idn_tag_t  cb_head_tag;
-  idn_slot_t ram_head;
-
-  idn_ram_tp #(
-      .WIDTH(IDN_SLOT_W),
-      .DEPTH(CFG.NUM_TAGS)
-  ) u_cb_head (
-      .clk_i    (clk_i),
-      .wr_en_i  (cb_head_wr),
-      .wr_addr_i(TW'(cb_head_tag)),
-      .wr_data_i(res_head),
-      .rd_en_i  (ram_req != '0),
-      .rd_addr_i(ram_addr),
-      .rd_data_o(ram_head)
-  );
 
   // ---------------------------------------------------------------------------------------
   // Insert. Each die engine registers the command of its die and inserts it in the next
@@ -431,11 +341,9 @@ module idn_sched
   // ---------------------------------------------------------------------------------------
   // Reservations and program fetches
   // ---------------------------------------------------------------------------------------
-  logic fetch_valid, fetch_ready, pf_pend_q, pf_in_ready;
-  idn_tag_t fetch_tag;
-  idn_slot_t fetch_head, pf_head_q;
-  idn_prog_fetch_t                      pf_new;
-  logic            [$clog2(PF_Q+1)-1:0] pf_count;
+  logic fetch_valid, fetch_ready;
+  idn_tag_t  fetch_tag;
+  idn_slot_t fetch_head;
 
   idn_sched_res #(
       .CFG(CFG)
@@ -509,121 +417,27 @@ module idn_sched
       .pri_o     (res_pri)
   );
 
-  // Pending copyback fetches: one die's offer at a time, round-robin; the grant is
-  // registered and the granted die's fields (read from its entry in the cycle after its
-  // take) are loaded into one register (destination die, the program entry's fields) in the
-  // next cycle, so the multiplexer across the dies starts from a register, not from the
-  // arbiter. The take clears the die's pending flag.
-  logic [NUM_DIES-1:0] cbf_gnt;
-  logic [DW-1:0] cbf_gnt_idx, cbf_die_q, cbr_die_q;
-  logic cbr_v_q, cbf_load, cbf_ld_q, fs_cb, fs_cb_q, cb_turn_q;
-  sch_cbf_t cbr_q;
-
-  idn_rr_arb #(
-      .N(NUM_DIES)
-  ) u_cbf_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (cbf_valid & {NUM_DIES{!cbr_v_q && !cbf_ld_q}}),
-      .gnt_o    (cbf_gnt),
-      .gnt_idx_o(cbf_gnt_idx),
-      .ack_i    (cbf_load),
-      .lock_i   (1'b0)
-  );
-
-  assign cbf_load         = cbf_gnt != '0;
-  assign cbf_take         = cbf_gnt;
-
-  // The fetch sender: granted programs (fetch queue) and pending copyback fetches take the
-  // command store in turn when both wait. A fetch is completed from the command store only
-  // when the output queue is empty, so the store data always has room the cycle it arrives.
-  assign fs_cb            = cbr_v_q && (!fetch_valid || cb_turn_q);
-  assign ram_req[R_FETCH] = (fetch_valid || cbr_v_q) && !pf_pend_q && (pf_count == '0);
-  assign ram_tag[R_FETCH] = fs_cb ? cbr_q.tag : fetch_tag;
-  assign fetch_ready      = ram_gnt[R_FETCH] && !fs_cb;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_pend_q <= 1'b0;
-      fs_cb_q   <= 1'b0;
-      cb_turn_q <= 1'b0;
-      cbr_v_q   <= 1'b0;
-      cbr_die_q <= '0;
-      cbf_ld_q  <= 1'b0;
-      cbf_die_q <= '0;
-    end else begin
-      pf_pend_q <= ram_gnt[R_FETCH];
-      if (ram_gnt[R_FETCH]) begin
-        fs_cb_q   <= fs_cb;
-        cb_turn_q <= !fs_cb;
-      end
-      cbf_ld_q <= cbf_load;
-      if (cbf_load) begin
-        cbf_die_q <= cbf_gnt_idx;
-      end
-      if (cbf_ld_q) begin
-        cbr_v_q   <= 1'b1;
-        cbr_die_q <= cbf_die_q;
-      end else if (ram_gnt[R_FETCH] && fs_cb) begin
-        cbr_v_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cbf_ld_q) begin
-      cbr_q <= cbf[cbf_die_q];
-    end
-  end
-
-  // Fields of the fetch whose store word arrives: a copyback's destination and chain are
-  // captured from its register at the grant (the register may be reloaded meanwhile).
-  sch_cbf_t          pf_cb_q;
-  logic     [DW-1:0] pf_cb_die_q;
-
-  always_ff @(posedge clk_i) begin
-    if (ram_gnt[R_FETCH]) begin
-      pf_head_q   <= fetch_head;
-      pf_cb_q     <= cbr_q;
-      pf_cb_die_q <= cbr_die_q;
-    end
-  end
-
-  always_comb begin
-    pf_new           = '0;
-    pf_new.tag       = ram_data.tag;
-    pf_new.raw       = ram_data.raw;
-    pf_new.sect_mask = ram_data.sect_mask;
-    if (fs_cb_q) begin
-      pf_new.head_slot = pf_cb_q.head;
-      pf_new.t         = pf_cb_q.t;
-      pf_new.die       = IDN_DIE_W'(pf_cb_die_q);
-      pf_new.block     = pf_cb_q.block;
-      pf_new.page      = pf_cb_q.page;
-      pf_new.reenc     = 1'b1;
-      pf_new.discard   = !pf_cb_q.ok;
-    end else begin
-      pf_new.head_slot = pf_head_q;
-      pf_new.t         = ram_data.t;
-      pf_new.die       = ram_data.die;
-      pf_new.block     = ram_data.block;
-      pf_new.page      = ram_data.page;
-    end
-  end
-
-  idn_fifo #(
-      .T    (idn_prog_fetch_t),
-      .DEPTH(PF_Q)
-  ) u_pf_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (pf_pend_q),
-      .in_ready_o (pf_in_ready),
-      .in_data_i  (pf_new),
-      .out_valid_o(prog_fetch_valid_o),
-      .out_ready_i(prog_fetch_ready_i),
-      .out_data_o (prog_fetch_o),
-      .count_o    (pf_count)
+  // Program fetch sender: granted programs and pending copyback fetches, completed from the
+  // command store.
+  idn_sched_pf #(
+      .CFG(CFG)
+  ) u_pf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fetch_valid_i     (fetch_valid),
+      .fetch_ready_o     (fetch_ready),
+      .fetch_tag_i       (fetch_tag),
+      .fetch_head_i      (fetch_head),
+      .cbf_valid_i       (cbf_valid),
+      .cbf_i             (cbf),
+      .cbf_take_o        (cbf_take),
+      .ram_req_o         (ram_req[R_FETCH]),
+      .ram_tag_o         (ram_tag[R_FETCH]),
+      .ram_gnt_i         (ram_gnt[R_FETCH]),
+      .ram_data_i        (ram_data),
+      .prog_fetch_o      (prog_fetch_o),
+      .prog_fetch_valid_o(prog_fetch_valid_o),
+      .prog_fetch_ready_i(prog_fetch_ready_i)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -735,7 +549,7 @@ module idn_sched
   );
 
   logic unused;
-  assign unused = ^{die_idle, pf_in_ready, cb_hit, cb_head_tag};
+  assign unused = ^{die_idle, cb_hit};
 
 `ifndef SYNTHESIS
   // Copyback: the outcome port is always ready, the front end presents no command in the
@@ -749,16 +563,9 @@ module idn_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) cbo_v_q |-> (cb_hit != '0))
   else
     $error("idn_sched: copyback outcome for tag %0d finds no program entry in CB_WAIT", cbo_q.tag);
-  a_cb_fetch_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pf_pend_q && fs_cb_q |-> (ram_data.tag == pf_cb_q.tag));
-  a_cbf_load_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cbf_gnt));
   a_cb_insert_die :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_cb |-> (32'(cmd_i.dst_die) < NUM_DIES));
-  a_pf_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_pend_q |-> pf_in_ready);
   a_cmd_die_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i |-> (32'(cmd_i.die) < NUM_DIES));
@@ -770,11 +577,6 @@ module idn_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_rel_valid_o && !res_rel_ready_i |=> res_rel_valid_o && $stable(
       res_rel_o
-  ));
-  a_prog_fetch_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prog_fetch_valid_o && !prog_fetch_ready_i |=> prog_fetch_valid_o && $stable(
-      prog_fetch_o
   ));
   // The chain release of a timed-out read assumes that a read times out only in its busy
   // phase, before any sector lands (the sequencer's timeout covers the busy phase only).

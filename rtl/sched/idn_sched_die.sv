@@ -1,25 +1,21 @@
 // idn_sched_die: per-die engine of the die scheduler.
-// Function: holds the die's entries (DIE_Q_DEPTH queued plus SCH_INFL in-flight entries in
-//   one array) and updates them on inserts, reservations, dispatch, channel events, fetch
-//   results and aborts; returns queue credits and offers CUT events. Its parts: the block
-//   CAM and order matrices (idn_sched_cam), the classification, reservation choice and
-//   candidate selection (idn_sched_sel), the die state: active operation, suspend, cache
-//   follower, channel reset (idn_sched_dst), and the retry sequence (idn_sched_retry). It
-//   offers one read reservation and one candidate operation at a time to the shared logic.
-//   A copyback is two entries of one tag (cb): a read entry on the source die and a program
-//   entry on the destination die, reserved together in the destination die's program order;
-//   the program entry waits in CB_WAIT for the recovery engine's outcome (cb_i) and offers its
-//   re-encode or discard fetch.
-// Latency: a command presented in cycle n is registered, inserted in n+1 and visible to
-//   reservation and dispatch in n+2; a take (reservation, program, candidate) in cycle n
-//   acts on the entries in n+1 (no offer in n+1), so no take pulse reaches the entry array
-//   or the CAM in its grant cycle. The offers are registered: the reservation offer and the
-//   candidate chosen in n are offered in n+1.
-// Handshakes: res_valid_o/cand_valid_o are requests taken by one-cycle take pulses (the
-//   taker takes them in the cycle it grants them); issued_i marks the channel accepting the
-//   operation taken last; cut_valid_o/cut_ready_i a request taken in the cycle it is
-//   granted (it may change while not taken); credit_o one pulse per freed queue entry;
-//   rt_valid_i/rt_ready_o valid/ready; rel_valid_o/rel_ready_i like cut_valid_o.
+// Function: the die's entries, block CAM and their updates (idn_sched_ent), the entry
+//   classification, reservation choice and candidate selection (idn_sched_sel), the die
+//   state: active operation, suspend, cache follower, channel reset (idn_sched_dst), and
+//   the retry sequence (idn_sched_retry). It registers the take pulses of the shared logic
+//   (they act one cycle later) and its offers: one read or retry reservation, one candidate
+//   operation and one copyback fetch at a time; it returns queue credits, offers CUT events
+//   and chain releases. A copyback is two entries of one tag: a read entry on the source
+//   die and a program entry on the destination die, which waits in CB_WAIT for the
+//   recovery engine's outcome (cb_i) and then offers its re-encode or discard fetch.
+// Latency: a command presented in cycle n is inserted in n+1 and visible to reservation and
+//   dispatch in n+2; a take (reservation, program, candidate, copyback fetch) in n acts on
+//   the entries in n+1 (no offer of its kind in n+1); an offer chosen in n is offered in n+1.
+// Handshakes: res_valid_o/cand_valid_o/cbf_valid_o are requests taken by one-cycle take
+//   pulses in the cycle they are granted; issued_i marks the channel accepting the operation
+//   taken last; cut_valid_o/cut_ready_i and rel_valid_o/rel_ready_i requests taken in the
+//   cycle they are granted (they may change while not taken); credit_o one pulse per freed
+//   queue entry; rt_valid_i/rt_ready_o valid/ready.
 module idn_sched_die
   import idn_pkg::*;
   import idn_sched_pkg::*;
@@ -47,7 +43,7 @@ module idn_sched_die
     input logic ins_cbsd_i,  // a copyback read entry whose program entry is on the same die
     output logic [EW-1:0] ins_idx_o,  // entry the registered command takes this cycle
     output logic credit_o,
-    // Program reservations, in command order (shared logic walks its order FIFO)
+    // Program reservations: the die's queued programs, its oldest, their take and done pulses
     output idn_tag_t [N_ENT-1:0] ent_tag_o,
     output logic [N_ENT-1:0][IDN_SECT_W:0] ent_cnt_o,  // selected sectors
     output logic [N_ENT-1:0] ent_prog_q_o,  // queued program without slots
@@ -124,11 +120,7 @@ module idn_sched_die
     output logic idle_o
 );
 
-  localparam int unsigned CRED_W = $clog2(N_ENT + 1);
   localparam int unsigned INFL_W = $clog2(N_ENT + 1);
-  // Widths an entry needs in this configuration (see sch_ent_fit), for the assertions.
-  localparam int unsigned FIT_TAG_W = $clog2(CFG.NUM_TAGS);
-  localparam int unsigned FIT_CNT_W = $clog2(CFG.PLANES * idn_spp(CFG) + 1);
 
   if (N_ENT > (1 << EW)) begin : g_check_ent
     $fatal(1, "idn_sched_die: DIE_Q_DEPTH + SCH_INFL exceeds the entry index width");
@@ -137,8 +129,6 @@ module idn_sched_die
   // ---------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------
-  sch_ent_t [N_ENT-1:0] ent_q, ent_d;
-
   sch_cand_t pres_c_q;
   logic [EW-1:0] res_e0_q, res_e1_q;
   logic res_pair_q;
@@ -169,15 +159,13 @@ module idn_sched_die
   sch_cand_t cof_q;
   logic cand_want, cand_want_read;
   sch_cand_t cand_sel;
-  logic [CRED_W-1:0] owed_q, owed_d;
 
   // ---------------------------------------------------------------------------------------
-  // Block CAM and order matrices; classification and selection
+  // Entry array with its block CAM and order matrices; classification and selection
   // ---------------------------------------------------------------------------------------
+  sch_ent_t [N_ENT-1:0] ent_q;
   logic [N_ENT-1:0][N_ENT-1:0] dep_q, reach_q, before_q, mrg_q;
-  logic [N_ENT-1:0] v_vec, rd_vec, pe_vec, freed;
-  logic [EW-1:0] ins_idx;
-  logic [IDN_SECT_W:0] ins_cnt;
+  logic [N_ENT-1:0] v_vec, rd_vec, pe_vec, ev_match, ab_hit;
   logic suspv, quiet, mw_inc;
   logic [INFL_W-1:0] infl;
   logic rt_act;  // retry sequence active: the die is exclusive
@@ -200,58 +188,88 @@ module idn_sched_die
   assign opt_cache_rd = ctl_i.opt[IDN_OPT_CACHE_SEQ].en && ctl_i.opt[IDN_OPT_CACHE_END].en;
   assign opt_cache_pg = ctl_i.opt[IDN_OPT_CACHE_PROG].en;
 
-  assign ins_idx_o = ins_idx;
+  logic ev_act;
+  logic pres_norm;  // the operation taken last is of queue entries
+  logic res_rd_take;  // a read reservation taken last cycle acts now
+  logic res_rd_done;  // ... and its chain arrives
+  logic cand_tk;  // the candidate taken last cycle acts now (not cancelled)
+  // The copyback cut of the read entry, registered like the program take it comes with.
+  logic cbr_cut_q;
+  logic [EW-1:0] cbr_cut_ent_q;
+  logic cbf_tk_q;
+  logic [EW-1:0] cbf_tk_ent_q;
 
-  // Insert register: the command presented in cycle n is compared and written in n+1, so
-  // the block CAM compares start from this register (the load is a multiplexer of the
-  // front end's command with the scheduler's copyback register, shared by all dies). The
-  // command fields are datapath (enable); the flags select the entry written, so reset.
-  logic iq_v_q, iq_cb_q, iq_cbp_q, iq_ab_q, iq_cbsd_q;
-  logic     [EW-1:0] iq_sent_q;
-  idn_cmd_t          iq_cmd_q;
+  assign pres_norm   = pres_c_q.ck == CK_NORMAL;
+  assign res_rd_take = res_tk_q && !res_tk_rt_q;
+  assign res_rd_done = res_done_i && !dst.res_rt;
+  // A channel timeout in the cycle after the take cancels the build: the take never acts.
+  assign cand_tk     = cand_tk_q && !cancel_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iq_v_q    <= 1'b0;
-      iq_cb_q   <= 1'b0;
-      iq_cbp_q  <= 1'b0;
-      iq_ab_q   <= 1'b0;
-      iq_cbsd_q <= 1'b0;
-      iq_sent_q <= '0;
-    end else begin
-      iq_v_q <= ins_valid_i;
-      if (ins_valid_i) begin
-        iq_cb_q   <= ins_cb_i;
-        iq_cbp_q  <= ins_cbp_i;
-        iq_ab_q   <= ins_ab_i;
-        iq_cbsd_q <= ins_cbsd_i;
-        iq_sent_q <= ins_sent_i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ins_valid_i) begin
-      iq_cmd_q <= ins_cmd_i;
-    end
-  end
-
-  idn_sched_cam #(
-      .CFG(CFG)
-  ) u_cam (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ins_valid_i(iq_v_q),
-      .ins_cmd_i  (iq_cmd_q),
-      .ins_cbp_i  (iq_cbp_q),
-      .ins_idx_o  (ins_idx),
-      .ins_cnt_o  (ins_cnt),
-      .ent_i      (ent_q),
-      .freed_i    (freed),
-      .dep_o      (dep_q),
-      .reach_o    (reach_q),
-      .before_o   (before_q),
-      .mrg_o      (mrg_q)
+  idn_sched_ent #(
+      .CFG       (CFG),
+      .LIVE_BOUND(LIVE_BOUND),
+      .CB_BOUND  (CB_BOUND)
+  ) u_ent (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ins_valid_i       (ins_valid_i),
+      .ins_cmd_i         (ins_cmd_i),
+      .ins_cb_i          (ins_cb_i),
+      .ins_cbp_i         (ins_cbp_i),
+      .ins_ab_i          (ins_ab_i),
+      .ins_sent_i        (ins_sent_i),
+      .ins_cbsd_i        (ins_cbsd_i),
+      .ins_idx_o         (ins_idx_o),
+      .ent_o             (ent_q),
+      .v_vec_i           (v_vec),
+      .rd_vec_i          (rd_vec),
+      .pe_vec_i          (pe_vec),
+      .dep_o             (dep_q),
+      .reach_o           (reach_q),
+      .before_o          (before_q),
+      .mrg_o             (mrg_q),
+      .ev_valid_i        (ev_valid_i),
+      .ev_i              (ev_i),
+      .chan_tmo_i        (chan_tmo_i),
+      .chan_rst_done_i   (chan_rst_done_i),
+      .dst_i             (dst),
+      .ev_act_i          (ev_act),
+      .ev_match_o        (ev_match),
+      .pt_i              (pt_q),
+      .pt_ent_i          (pt_ent_q),
+      .pt_drop_i         (pt_drop_q),
+      .res_rd_take_i     (res_rd_take),
+      .res_e0_i          (res_e0_q),
+      .res_e1_i          (res_e1_q),
+      .res_pair_i        (res_pair_q),
+      .cand_tk_i         (cand_tk),
+      .pres_c_i          (pres_c_q),
+      .issued_i          (issued_i),
+      .cancel_i          (cancel_i),
+      .cbr_cut_i         (cbr_cut_q),
+      .cbr_cut_ent_i     (cbr_cut_ent_q),
+      .cbf_tk_i          (cbf_tk_q),
+      .cbf_tk_ent_i      (cbf_tk_ent_q),
+      .res_rd_done_i     (res_rd_done),
+      .prog_done_i       (prog_done_i),
+      .prog_done_ent_i   (prog_done_ent_i),
+      .cbr_done_i        (cbr_done_i),
+      .cbr_done_ent_i    (cbr_done_ent_i),
+      .res_head_i        (res_head_i),
+      .prog_ready_valid_i(prog_ready_valid_i),
+      .prog_ready_tag_i  (prog_ready_tag_i),
+      .prog_ready_err_i  (prog_ready_err_i),
+      .cb_valid_i        (cb_valid_i),
+      .cb_i              (cb_i),
+      .cb_hit_o          (cb_hit_o),
+      .abort_valid_i     (abort_valid_i),
+      .abort_tag_i       (abort_tag_i),
+      .ab_hit_o          (ab_hit),
+      .cut_valid_o       (cut_valid_o),
+      .cut_ready_i       (cut_ready_i),
+      .cut_o             (cut_o),
+      .credit_o          (credit_o),
+      .ch_rst_i          (ch_rst_i)
   );
 
   idn_sched_sel #(
@@ -334,14 +352,7 @@ module idn_sched_die
   // which the take then keeps running, as when abort and take fall into one cycle. A
   // channel timeout or reset done drops the offer; the selection offers no read in reset.
   // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0] ab_hit;
-  logic             off_kill;
-
-  always_comb begin
-    for (int i = 0; i < N_ENT; i++) begin
-      ab_hit[i] = abort_valid_i && (ent_q[i].tag == abort_tag_i);
-    end
-  end
+  logic off_kill;
 
   assign off_kill = chan_tmo_i || chan_rst_done_i ||
                     (!res_rt_want && (ab_hit[res_r] || (res_has_p && ab_hit[res_p])));
@@ -417,8 +428,8 @@ module idn_sched_die
   // the die offers none (the flag is still set then). The entry stays in FETCH with its
   // fields unchanged until the DMA answers the fetch, so the offer stays valid.
   // ---------------------------------------------------------------------------------------
-  logic cbo_v_q, cbf_tk_q;
-  logic [EW-1:0] cbo_idx_q, cbf_tk_ent_q;
+  logic cbo_v_q;
+  logic [EW-1:0] cbo_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -451,309 +462,8 @@ module idn_sched_die
           ok: ent_q[cbf_tk_ent_q].cbok
       };
 
-  // Copyback outcome: the program entry of the tag in CB_WAIT (at most one in all dies).
-  logic [N_ENT-1:0] cb_hit;
-
-  always_comb begin
-    for (int i = 0; i < N_ENT; i++) begin
-      cb_hit[i] = cb_valid_i && ent_q[i].cb && (ent_q[i].kind == IDN_NOP_PROGRAM) &&
-                  (ent_q[i].st == ES_CB_WAIT) && (ent_q[i].tag == cb_i.tag);
-    end
-  end
-
-  assign cb_hit_o = cb_hit != '0;
-
   // ---------------------------------------------------------------------------------------
-  // CUT output: the first entry waiting to report its CUT
-  // ---------------------------------------------------------------------------------------
-  logic [N_ENT-1:0] cut_vec;
-  logic [   EW-1:0] cut_idx;
-  logic             cut_none;
-
-  always_comb begin
-    for (int i = 0; i < N_ENT; i++) begin
-      cut_vec[i] = ent_q[i].st == ES_CUT;
-    end
-  end
-
-  idn_lzc #(
-      .WIDTH(N_ENT)
-  ) u_cut_idx (
-      .in_i   (cut_vec),
-      .cnt_o  (cut_idx),
-      .empty_o(cut_none)
-  );
-
-  assign cut_valid_o      = !cut_none;
-  assign cut_o.tag        = ent_q[cut_idx].tag;
-  assign cut_o.kind       = ent_q[cut_idx].kind;
-  assign cut_o.plane_mask = ent_q[cut_idx].plane_mask;
-
-  // ---------------------------------------------------------------------------------------
-  // Entry updates, in order of precedence within a cycle. Each entry has its own update,
-  // selected by one-hot compares of the entry indices the pulses carry (no variable-indexed
-  // writes into the entry array).
-  // ---------------------------------------------------------------------------------------
-  logic [ N_ENT-1:0] ev_match;
-  logic              ev_act;
-  logic [CRED_W-1:0] cred_add;
-  logic              pres_norm;  // the operation taken last is of queue entries
-  logic              res_rd_take;  // a read reservation taken last cycle acts now
-  logic              res_rd_done;  // ... and its chain arrives
-  logic              cand_tk;  // the candidate taken last cycle acts now (not cancelled)
-
-  assign pres_norm   = pres_c_q.ck == CK_NORMAL;
-  assign res_rd_take = res_tk_q && !res_tk_rt_q;
-  assign res_rd_done = res_done_i && !dst.res_rt;
-  // A channel timeout in the cycle after the take cancels the build: the take never acts.
-  assign cand_tk     = cand_tk_q && !cancel_i;
-
-  always_comb begin
-    for (int i = 0; i < N_ENT; i++) begin
-      ev_match[i] = v_vec[i] && ((ent_q[i].tag == ev_i.tag[0]) || (ent_q[i].tag == ev_i.tag[1]));
-    end
-  end
-
-  // Queue credits returned this cycle: the entries the channel accepted (a merged
-  // operation's second entry only when merged, else it is the first) and a CUT taken.
-  always_comb begin
-    cred_add = '0;
-    if (issued_i && pres_norm) begin
-      cred_add += CRED_W'(!ent_q[pres_c_q.ent0].credited);
-      cred_add += CRED_W'(pres_c_q.merged && !ent_q[pres_c_q.ent1].credited);
-    end
-    if (cut_valid_o && cut_ready_i) begin
-      cred_add += CRED_W'(!ent_q[cut_idx].credited);
-    end
-  end
-
-  // One-hot selects of the entry indices carried by the pulses.
-  logic [N_ENT-1:0] pt_hit, pd_hit, rr_hit, rp_hit, rd_hit, ct_hit, is_hit, is_cred;
-  logic [N_ENT-1:0] cut_hit, ins_hit, cbc_hit, cbd_hit, cbt_hit;
-  // The copyback cut of the read entry, registered like the program take it comes with.
-  logic cbr_cut_q;
-  logic [EW-1:0] cbr_cut_ent_q;
-
-  for (genvar i = 0; i < N_ENT; i++) begin : g_hit
-    localparam logic [EW-1:0] I = EW'(i);
-    assign pt_hit[i] = pt_q && (pt_ent_q == I);
-    assign pd_hit[i] = prog_done_i && (prog_done_ent_i == I);
-    assign rr_hit[i] = res_rd_take && (res_e0_q == I);
-    assign rp_hit[i] = res_rd_take && res_pair_q && (res_e1_q == I);
-    assign rd_hit[i] = res_rd_done && ((res_e0_q == I) || (res_pair_q && (res_e1_q == I)));
-    assign ct_hit[i] = cand_tk && pres_norm && ((pres_c_q.ent0 == I) || (pres_c_q.ent1 == I));
-    assign is_hit[i] = issued_i && pres_norm && ((pres_c_q.ent0 == I) || (pres_c_q.ent1 == I));
-    assign is_cred[i] = issued_i && pres_norm && !ent_q[i].credited &&
-                        ((pres_c_q.ent0 == I) || (pres_c_q.merged && (pres_c_q.ent1 == I)));
-    assign cut_hit[i] = cut_valid_o && cut_ready_i && (cut_idx == I);
-    assign ins_hit[i] = iq_v_q && (ins_idx == I);
-    assign cbc_hit[i] = cbr_cut_q && (cbr_cut_ent_q == I);
-    assign cbd_hit[i] = cbr_done_i && (cbr_done_ent_i == I);
-    assign cbt_hit[i] = cbf_tk_q && (cbf_tk_ent_q == I);
-  end
-
-  // The entry a new command takes.
-  sch_ent_t ins_ent;
-
-  always_comb begin
-    ins_ent = '0;
-    ins_ent.st = ES_QUEUED;
-    ins_ent.tag = iq_cmd_q.tag;
-    ins_ent.kind = (iq_cmd_q.kind == IDN_NOP_COPYBACK) ? IDN_NOP_READ : iq_cmd_q.kind;
-    ins_ent.raw = iq_cmd_q.raw;
-    ins_ent.plane_mask = iq_cmd_q.plane_mask;
-    ins_ent.block = iq_cmd_q.block;
-    ins_ent.page = iq_cmd_q.page;
-    ins_ent.t = iq_cmd_q.t;
-    ins_ent.cnt = ins_cnt;
-    ins_ent.cb = iq_cb_q;
-    ins_ent.sdie = iq_cb_q ? iq_cmd_q.die : '0;
-    ins_ent.sent = iq_cb_q ? iq_sent_q : '0;
-    ins_ent.cbsd = iq_cb_q && iq_cbsd_q;
-    // An abort of the tag from the command's acceptance up to its insert applies to the
-    // command inserted (it was accepted by the front end up to the abort's cycle; the
-    // recovery engine and the DMA apply it too): the new entry is marked, as the entries
-    // already queued are. The register carries the aborts before the insert cycle (for a
-    // copyback's program entry, inserted two cycles after its acceptance, those of both
-    // cycles); the insert cycle's own abort is compared here.
-    ins_ent.abrt = iq_ab_q || (abort_valid_i && (abort_tag_i == iq_cmd_q.tag));
-  end
-
-  // Per entry, the fields that change are worked on as separate variables and written back
-  // once; the other fields change only with a new command.
-  always_comb begin
-    ent_d = ent_q;
-    for (int i = 0; i < N_ENT; i++) begin
-      sch_est_e st;
-      logic intr, dd, credited, abrt, paired, cbf, cbok;
-      logic      [EW-1:0] pair;
-      idn_slot_t          head;
-      logic               taken_now;  // a take of last cycle (reservation, builder) acts now
-      st        = ent_q[i].st;
-      intr      = ent_q[i].intr;
-      dd        = ent_q[i].data_done;
-      credited  = ent_q[i].credited;
-      abrt      = ent_q[i].abrt;
-      paired    = ent_q[i].paired;
-      pair      = ent_q[i].pair;
-      head      = ent_q[i].head;
-      cbf       = ent_q[i].cbf;
-      cbok      = ent_q[i].cbok;
-      taken_now = 1'b0;
-      // Channel events.
-      if (ev_valid_i && ev_match[i] && ((ent_q[i].st == ES_ISSUED) || (ent_q[i].st == ES_SUSP)))
-      begin
-        case (ev_i.ev)
-          // Only the entry's own operation ends it: a SUSPEND or RESUME that times out
-          // carries the tags of the suspended operation, which the channel reset then cuts.
-          IDN_EV_OP_DONE, IDN_EV_TIMEOUT: begin
-            if (ev_i.kind == ent_q[i].kind) st = ES_FREE;
-          end
-          IDN_EV_DATA_DONE: begin
-            if (ev_i.kind == ent_q[i].kind) dd = 1'b1;
-          end
-          IDN_EV_SUSPENDED: begin
-            if ((dst.susp == SS_SUSPENDING) && ev_act) st = ES_SUSP;
-          end
-          IDN_EV_RESUMED: begin
-            if ((dst.susp == SS_RESUMING) && ev_act) st = ES_ISSUED;
-          end
-          default: ;
-        endcase
-      end
-      // A timeout on the channel: everything issued on the die is interrupted by the reset
-      // that follows. Operations accepted from this cycle on run after the reset.
-      if (chan_tmo_i && ((st == ES_ISSUED) || (st == ES_SUSP))) begin
-        intr = 1'b1;
-      end
-      // Reset done: destroyed programs and erases report CUT; reads and other operations run
-      // again (a read whose data was all out is complete).
-      if (chan_rst_done_i) begin
-        if (intr && ((st == ES_ISSUED) || (st == ES_SUSP))) begin
-          if (pe_vec[i]) begin
-            st = ES_CUT;
-          end else if (rd_vec[i] && dd) begin
-            st = ES_FREE;
-          end else begin
-            st = rd_vec[i] ? ES_READY : ES_QUEUED;
-          end
-        end
-        intr = 1'b0;
-        dd   = 1'b0;
-      end
-      // Program data encoded in the buffer; a failed or aborted fetch removes the entry (its
-      // CUT event is reported and its credit returned when the CUT is taken).
-      if (prog_ready_valid_i && (ent_q[i].st == ES_FETCH) && (ent_q[i].tag == prog_ready_tag_i))
-      begin
-        st = prog_ready_err_i ? ES_CUT : ES_READY;
-      end
-      // Reservations.
-      // A program taken at its turn in program order: reserved, or cut when it was aborted
-      // in the take cycle (the reservation unit then reserved nothing).
-      if (pt_hit[i]) begin
-        st        = pt_drop_q ? ES_CUT : ES_RESV;
-        taken_now = 1'b1;
-      end
-      // A program's chain: its fetch follows; a copyback's program entry waits in CB_WAIT for
-      // its read's outcome, its read entry (on the source die) is ready on the same chain.
-      if (pd_hit[i]) begin
-        st   = ent_q[i].cb ? ES_CB_WAIT : ES_FETCH;
-        head = res_head_i;
-      end
-      if (cbd_hit[i]) begin
-        st   = ES_READY;
-        head = res_head_i;
-      end
-      if (cbc_hit[i]) begin
-        st = ES_CUT;
-      end
-      // Copyback outcome: the fetch (re-encode, or discard when the read failed) is pending;
-      // its take clears the flag.
-      if (cb_hit[i]) begin
-        st   = ES_FETCH;
-        cbf  = 1'b1;
-        cbok = cb_i.ok;
-      end
-      if (cbt_hit[i]) begin
-        cbf = 1'b0;
-      end
-      if (rr_hit[i]) begin
-        st        = ES_RESV;
-        paired    = res_pair_q;
-        pair      = res_e1_q;
-        taken_now = 1'b1;
-      end
-      if (rp_hit[i]) begin
-        st        = ES_RESV;
-        paired    = 1'b1;
-        pair      = res_e0_q;
-        taken_now = 1'b1;
-      end
-      if (rd_hit[i]) begin
-        st   = ES_READY;
-        head = res_head_i;
-      end
-      // Candidate taken by the builder, then accepted by the channel, or dropped by the
-      // builder on a channel timeout (offered again after the reset).
-      if (cancel_i && pres_norm && (ent_q[i].st == ES_PRES)) begin
-        st = (rd_vec[i] || (ent_q[i].kind == IDN_NOP_PROGRAM)) ? ES_READY : ES_QUEUED;
-      end
-      if (ct_hit[i]) begin
-        st        = ES_PRES;
-        taken_now = 1'b1;
-      end
-      if (is_hit[i]) begin
-        st = ES_ISSUED;
-      end
-      if (is_cred[i]) begin
-        credited = 1'b1;
-      end
-      // Abort: an entry that holds no slots is removed (a cache follower always holds its
-      // slots); any other is left running to the channel and codec. A queued program is cut
-      // when its turn in program order comes, so the order FIFO never holds a stale element
-      // and its NUM_TAGS entries always suffice. Any other queued entry is marked in the
-      // abort cycle and cut in the next one unless a take of the abort cycle acts on it then
-      // (the take is not known in its own cycle); the selection offers no marked entry, so
-      // no later take can name it.
-      // A copyback's read entry is cut with its program entry, at the copyback's turn.
-      if (ent_q[i].abrt && (ent_q[i].st == ES_QUEUED) && (ent_q[i].kind != IDN_NOP_PROGRAM) &&
-          !ent_q[i].cb && !taken_now) begin
-        st = ES_CUT;
-      end
-      if (ab_hit[i] && (ent_q[i].st == ES_QUEUED) && !taken_now) begin
-        abrt = 1'b1;
-      end
-      // CUT reported.
-      if (cut_hit[i]) begin
-        st = ES_FREE;
-      end
-      // New command, else the changed fields.
-      if (ins_hit[i]) begin
-        ent_d[i] = ins_ent;
-      end else begin
-        ent_d[i].st        = st;
-        ent_d[i].intr      = intr;
-        ent_d[i].data_done = dd;
-        ent_d[i].credited  = credited;
-        ent_d[i].abrt      = abrt;
-        ent_d[i].paired    = paired;
-        ent_d[i].pair      = pair;
-        ent_d[i].head      = head;
-        ent_d[i].cbf       = cbf;
-        ent_d[i].cbok      = cbok;
-      end
-    end
-  end
-
-  // Entries that leave this cycle (a new command only takes an entry that was free).
-  always_comb begin
-    for (int i = 0; i < N_ENT; i++) begin
-      freed[i] = v_vec[i] && (ent_d[i].st == ES_FREE);
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Die state and queue credits
+  // Die state
   // ---------------------------------------------------------------------------------------
   idn_sched_dst #(
       .CFG(CFG)
@@ -779,12 +489,6 @@ module idn_sched_die
       .dst_o          (dst),
       .ev_act_o       (ev_act)
   );
-
-  always_comb begin
-    owed_d = owed_q + cred_add - CRED_W'(credit_o);
-  end
-
-  assign credit_o = owed_q != '0;
 
   // ---------------------------------------------------------------------------------------
   // Retry sequence: set feature, re-read, hold the die until the next attempt or done
@@ -870,31 +574,12 @@ module idn_sched_die
   assign rel_valid_o = rel_v_q;
   assign rel_o = rel_q;
 
-  // The channels' reset levels serve the assertions only (copyback wait check).
-  logic unused_ch_rst;
-  assign unused_ch_rst = ^ch_rst_i;
-
   assign idle_o = (v_vec == '0) && !rt_act && !dst_v.pres && !dst_v.res_out && !pt_q && !off_v_q &&
                   !cof_v_q;
 
   // ---------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------
-  // Entries are stored at the widths of the configuration (sch_ent_fit). Compares against
-  // full-width tags (aborts, events, program data) still see the zero upper bits, so a tag
-  // outside the configuration never matches an entry.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ent_q  <= '0;
-      owed_q <= '0;
-    end else begin
-      for (int i = 0; i < N_ENT; i++) begin
-        ent_q[i] <= sch_ent_fit(CFG, ent_d[i]);
-      end
-      owed_q <= owed_d;
-    end
-  end
-
   // Take pulses, registered (see the state declarations).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -961,12 +646,6 @@ module idn_sched_die
     end
   end
 `ifndef SYNTHESIS
-  // What an entry stores fits the widths of the configuration (sch_ent_fit drops nothing).
-  a_fit_ins :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    iq_v_q |-> (32'(iq_cmd_q.tag) < (1 << FIT_TAG_W)) &&
-               (!((iq_cmd_q.kind == IDN_NOP_READ) || (iq_cmd_q.kind == IDN_NOP_PROGRAM)) ||
-                     (32'(ins_cnt) < (1 << FIT_CNT_W))));
   // The dispatch rule bounds the entries in flight.
   a_infl_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(infl) <= SCH_INFL);
@@ -1036,8 +715,6 @@ module idn_sched_die
                                  (!off_has_p_q || (ent_q[off_p_q].st == ES_QUEUED)) &&
                                  !dst.in_reset)) &&
                     !res_tk_q && !dst.res_out);
-  a_owed_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(owed_q) <= N_ENT);
   a_rel_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_set |-> !rel_v_q || rel_ready_i);
   a_rel_take :
@@ -1047,94 +724,11 @@ module idn_sched_die
     rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(
       rel_o
   ));
-  a_cut_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_ready_i |-> cut_valid_o);
-  a_credit_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_o |-> (owed_q != '0));
-  // Copyback: its program entry enters CB_WAIT only from its copyback's grant, every outcome
-  // finds it there, the copyback's read entry is cut or made ready only while queued, the
-  // pending fetch is taken only when offered, and the DMA answers only a fetch sent.
-  for (genvar i = 0; i < N_ENT; i++) begin : g_sva_cb
-    a_cb_wait_from_grant :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ent_q[i].st != ES_CB_WAIT) && (ent_d[i].st == ES_CB_WAIT) |->
-        pd_hit[i] && ent_q[i].cb && (ent_q[i].st == ES_RESV));
-    a_cbr_turn :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cbc_hit[i] || cbd_hit[i] |->
-        ent_q[i].cb && (ent_q[i].kind == IDN_NOP_READ) && (ent_q[i].st == ES_QUEUED));
-    a_cbr_cut_aborted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) cbc_hit[i] |-> ent_q[i].abrt);
-    a_cb_ready_sent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prog_ready_valid_i && (ent_q[i].st == ES_FETCH) && (ent_q[i].tag == prog_ready_tag_i) |->
-        !ent_q[i].cbf);
-  end
   a_cbf_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cbf_take_i |-> cbf_valid_o);
   a_cbf_offer_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cbf_valid_o |-> ent_q[cbo_idx_q].cbf && (ent_q[cbo_idx_q].st == ES_FETCH) && !cbf_tk_q);
-  a_cbf_taken_fields :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cbf_tk_q |-> ent_q[cbf_tk_ent_q].cbf && (ent_q[cbf_tk_ent_q].st == ES_FETCH));
-  a_cb_hit_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cb_hit));
-  // Liveness: every entry in use is issued, cut or freed within LIVE_BOUND cycles while its
-  // channel is not in reset (an entry waits for reservations, fetches, its dependencies,
-  // its die and its channel; a suspended operation waits to be resumed). Verilator does
-  // not check [->N] or within: one counter per entry and a plain assertion.
-  for (genvar i = 0; i < N_ENT; i++) begin : g_live
-    int unsigned wait_q;
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q <= 0;
-      end else if ((ent_q[i].st == ES_FREE) || (ent_q[i].st == ES_ISSUED) ||
-                   (ent_q[i].st == ES_CUT) || dst.in_reset) begin
-        wait_q <= 0;
-      end else if (ent_q[i].st == ES_CB_WAIT) begin
-        // Not counted while the program entry waits for its read's outcome.
-        wait_q <= wait_q;
-      end else begin
-        wait_q <= wait_q + 1;
-      end
-    end
-    a_live :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < LIVE_BOUND)
-    else
-      $error(
-          "idn_sched_die: entry %0d (tag %0d, state %0d) waited %0d cycles",
-          i,
-          ent_q[i].tag,
-          ent_q[i].st,
-          wait_q
-      );
-    // A copyback's program entry leaves CB_WAIT within CB_BOUND cycles while its source
-    // channel is not in reset (it waits for the read, its retries and the outcome).
-    if (CB_BOUND != 0) begin : g_cb_live
-      int unsigned cbw_q;
-      logic        src_rst;
-      assign src_rst = ch_rst_i[32'(ent_q[i].sdie)/CFG.DIES_PER_CH];
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          cbw_q <= 0;
-        end else if ((ent_q[i].st != ES_CB_WAIT) || src_rst) begin
-          cbw_q <= 0;
-        end else begin
-          cbw_q <= cbw_q + 1;
-        end
-      end
-      a_cb_live :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) cbw_q < CB_BOUND)
-      else
-        $error(
-            "idn_sched_die: copyback program entry %0d (tag %0d) waited %0d cycles in CB_WAIT",
-            i,
-            ent_q[i].tag,
-            cbw_q
-        );
-    end
-  end
 `endif
 
 endmodule

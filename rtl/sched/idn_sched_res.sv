@@ -4,20 +4,18 @@
 //   Reads: the read or retry request of one die, chosen round-robin into the read head
 //   (dies with channel-share priority first), which waits until its count fits the free
 //   slots (without priority: and leaves MAX_RD free). Programs: each die offers its oldest
-//   queued program (programs of a die reserve in command order); the program head is chosen
-//   among the idle dies whose channel holds the fewest programs with slots and data not yet
-//   in (round-robin among them; every FAIR_EVERY-th take round-robin over all offering dies)
-//   once some offer fits, and waits until its count fits the free slots and the program
-//   room. A class that waits does not hold the other; they alternate when both fit. A
-//   program's granted chain is passed on as a fetch request (tag, head slot) for its data.
-//   A copyback is a program of its destination die: its head also needs its read entry (on
-//   the source die) allowed to be reserved; its grant's done pulse goes to both dies (the
-//   read entry by its index) and its chain is written to the head RAM instead of the fetch
-//   queue; cut at its turn, the cut goes to both dies.
-// Latency: a read or program is chosen into its head one cycle before it can be taken; a
-//   request is taken in the cycle it is chosen and registered to res_req_o; the die sees its
-//   take pulse in that cycle and its done pulse with the head in the cycle the response is
-//   accepted. The channel counts of the program choice are two registers behind the dies.
+//   queued program; the program head is chosen among the idle dies whose channel holds the
+//   fewest programs with slots and data not yet in (round-robin among them; every
+//   FAIR_EVERY-th take round-robin over all offering dies) once some offer fits, and waits
+//   until it fits the free slots and the program room. A class that waits does not hold the
+//   other; they alternate when both fit. A program's chain goes on as a fetch request. A
+//   copyback is a program of its destination die whose head also needs its read entry (on
+//   the source die) allowed to be reserved; its done pulse or cut goes to both dies, and its
+//   chain to the head RAM instead of the fetch queue.
+// Latency: a read or program is chosen into its head one cycle before it can be taken (a
+//   copyback head two); a request is taken in the cycle it is chosen and registered to
+//   res_req_o; the die sees its take pulse then and its done pulse with the head in the
+//   cycle the response is accepted. The program choice's channel counts lag two registers.
 // Handshakes: res_req_o and res_rsp_i valid/ready; fetch_o valid/ready (FIFO output);
 //   take and done pulses to the dies.
 module idn_sched_res

@@ -7,12 +7,9 @@
 //   exactly when its restore is set (even if the address was disabled meanwhile). A
 //   channel reset during the sequence sets the level again before the re-read and repeats an
 //   operation of the sequence that was cut (one accepted in the timeout cycle itself is not
-//   cut: the channel runs it after the reset; a re-read whose DATA_DONE was seen is complete).
-//   Offers the sequence's next operation as a candidate to the die engine, which gives it
-//   priority while the sequence is active.
-//   A copyback's re-read (rt_i.cb) reserves nothing: it runs on the copyback's own chain
-//   (rt_i.head), and that chain is never released on a timeout (the recovery engine's
-//   outcome makes its discard fetch free it).
+//   cut; a re-read whose DATA_DONE was seen is complete). Its next operation is a candidate
+//   with priority while the sequence is active. A copyback's re-read (rt_i.cb) reserves
+//   nothing and runs on the copyback's chain (rt_i.head), never released on a timeout.
 //   A one-entry request register takes the next request while an attempt runs; further
 //   requests of the die wait in its queue in the retry request port (idn_sched_rtq).
 // Latency: a request is taken in its valid cycle when the register is free, and starts the
