@@ -24,30 +24,55 @@ package idn_sched_tb_pkg;
   // then the decode latency.
   localparam int unsigned T_ATT = SETF_MAX + READ_MAX + 2 * CH_OP + DEC_MAX;
   // Cycles a queue entry may wait while its channel is healthy (the scheduler's liveness
-  // assertion), derived from the configuration and the models:
-  // - Ahead of an entry: programs reserve in command order, and an entry of a die waits for
-  //   the older programs of its die (block order, die-wide operations), so at most the
-  //   entries queued when it arrives go first: NUM_DIES * DIE_Q_DEPTH (the front end's
-  //   credits; entries in flight already hold their slots). Later commands are behind it.
-  // - Per program ahead one grant: the lowest program quota of any test is one two-plane
-  //   page (MAX_RD slots), so one program may hold the whole quota, from its grant to its
-  //   OP_DONE (the pool model frees it then): its fetch, the wait for its die (at most the
-  //   erase running there), its array time and the channel time. A copyback holds its slots
-  //   longer, from its grant to its program's OP_DONE: the source die's wait (an erase), its
-  //   attempts, the re-encode, the destination die's wait (an erase), the program's array
-  //   time and the channel time; the longer of the two is counted per grant.
-  // - Then its own die: the die's other entries (DIE_Q_DEPTH + SCH_INFL) one after the
-  //   other, each at most an erase and the channel time (a copyback read's attempts take
-  //   less: CB_ATT * T_ATT).
-  // Datacenter: 256 * 14,760 + 12 * 4,600 = 3,833,760 cycles; boot: 32 * 14,760 + 55,200 =
-  // 527,520. The cycle watchdog is raised above the bound (sched_cfg), so a stall fires this
-  // assertion first.
+  // rule, Die scheduler chapter, Liveness), derived per kind of test from the configuration,
+  // the models and the program choice (Die scheduler chapter, Reservations):
+  // - A die offers only its oldest queued program, and an offering die is taken within
+  //   FAIR_EVERY * NUM_DIES program takes (every FAIR_EVERY-th head is chosen round-robin
+  //   over all offering dies). An entry waits for the older programs of its die (program
+  //   order, block order, die-wide operations), at most the DIE_Q_DEPTH queued ones including
+  //   itself, so at most DIE_Q_DEPTH * FAIR_EVERY * NUM_DIES grants go before it. With
+  //   copybacks the program order of a die also holds copyback read entries, granted with
+  //   their program entry in the destination die's order, so the entries waited for run
+  //   across dies: at most every older command (NUM_TAGS, or the queue entries of all dies if
+  //   fewer), each within FAIR_EVERY * NUM_DIES takes of the one it waits for.
+  // - Per grant: a program holds its slots from its grant to its OP_DONE (the pool model frees
+  //   them then): its fetch, the wait for its die (at most the erase running there), its array
+  //   time and the channel time. A copyback holds its slots longer, from its grant to its
+  //   program's OP_DONE: the source die's wait (an erase), its attempts, the re-encode, the
+  //   destination die's wait, the program's array time and the channel time (copyback tests:
+  //   the longer of the two). Grants wait for the program room only: with a quota of q slots
+  //   at least q / MAX_RD programs hold slots at once (the quota in force, at most
+  //   BUF_SECTORS - MAX_RD), so the grants take ceil(grants / (q / MAX_RD)) grant times; the
+  //   tests without the pool model grant without waiting for slots and are bounded alike.
+  // - Then its own die: the die's other entries (DIE_Q_DEPTH + SCH_INFL) one after the other,
+  //   each at most an erase and the channel time (a copyback read's attempts take less).
+  // The read reservations an entry may wait for are not counted: their slots drain within a
+  // read's data output (as in the chapter's argument). The RTL's own assertion is built with
+  // the largest bound of the configuration (LIVE_BOUND_MAX: copybacks at the lowest quota);
+  // the bench checks every entry against the bound of its test (tb_idn_sched, live_bound).
+  localparam int unsigned FAIR_EVERY = 16;
+  localparam int unsigned T_TAKE = FAIR_EVERY * NUM_DIES;
+  localparam int unsigned N_OLD = (CFG.NUM_TAGS < NUM_DIES * CFG.DIE_Q_DEPTH) ? CFG.NUM_TAGS :
+      NUM_DIES * CFG.DIE_Q_DEPTH;
   localparam int unsigned T_GRANT_PG = FETCH_MAX + ERASE_MAX + PROG_MAX + CH_OP;
   localparam int unsigned T_GRANT_CB = ERASE_MAX + CB_ATT * T_ATT + REENC_MAX + ERASE_MAX +
       PROG_MAX + CH_OP;
-  localparam int unsigned T_GRANT = (T_GRANT_CB > T_GRANT_PG) ? T_GRANT_CB : T_GRANT_PG;
   localparam int unsigned T_OWN = (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) * (ERASE_MAX + CH_OP);
-  localparam int unsigned LIVE_BOUND = NUM_DIES * CFG.DIE_Q_DEPTH * T_GRANT + T_OWN;
+
+  // The bound of a test: with or without copybacks, at a program quota register value.
+  function automatic longint unsigned live_bound(bit cb, int unsigned quota);
+    longint unsigned q = (quota < CFG.BUF_SECTORS - MAX_RD) ? quota : CFG.BUF_SECTORS - MAX_RD;
+    longint unsigned k = (q / MAX_RD > 0) ? q / MAX_RD : 1;
+    longint unsigned g = (cb ? N_OLD : CFG.DIE_Q_DEPTH) * T_TAKE;
+    longint unsigned t = (cb && (T_GRANT_CB > T_GRANT_PG)) ? T_GRANT_CB : T_GRANT_PG;
+    return ((g + k - 1) / k) * t + T_OWN;
+  endfunction
+  // Datacenter: 31,799,200 cycles without copybacks at a quota of one two-plane page,
+  // 5,348,450 at the default quota (half the buffer), 1,934,677,920 with copybacks at one
+  // page and 322,502,160 at the default quota; boot (default quota one page): 4,023,200 and
+  // 15,169,440.
+  localparam longint unsigned LIVE_BOUND_L = live_bound(1'b1, MAX_RD);
+  localparam int unsigned LIVE_BOUND_MAX = 32'(LIVE_BOUND_L);
   // Cycles a copyback program entry may stay in CB_WAIT (from its copyback's grant to the
   // outcome on cb_i) while the source channel is healthy. The read entry is eligible at the
   // grant (copyback chapter, Reservation), so it waits only for its die: each other entry of

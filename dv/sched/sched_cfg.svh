@@ -23,8 +23,10 @@ class sched_cfg;
   int unsigned cb_pairs = 0;  // copybacks and programs on die pairs (2d, 2d+1), two planes
   int unsigned cbdir = 0;  // directed copyback phase (1: order, 2: abort, 3: deadlock)
   int unsigned trace = 0;  // print commands, operations, events, grants, fetches, outcomes
-  // Above the liveness bounds, so that a stall fires the scheduler's assertion first.
-  int unsigned watchdog = (LIVE_BOUND + 500000 > 3000000) ? LIVE_BOUND + 500000 : 3000000;
+  // The liveness bound of this test's kind (idn_sched_tb_pkg::live_bound) and the cycle
+  // watchdog, above it so that a stall fires the liveness check first.
+  longint unsigned live = 0;
+  longint unsigned watchdog = 0;
   string name = "sched";
 
   // A copyback test: the copyback checks of the scoreboard are on.
@@ -56,7 +58,9 @@ class sched_cfg;
     void'($value$plusargs("cb_pairs=%d", cb_pairs));
     void'($value$plusargs("cbdir=%d", cbdir));
     void'($value$plusargs("trace=%d", trace));
-    void'($value$plusargs("watchdog=%d", watchdog));
+    live = live_bound(cb_on(), quota);
+    if (!$value$plusargs("watchdog=%d", watchdog))
+      watchdog = (live + 500000 > 3000000) ? live + 500000 : 3000000;
     void'($value$plusargs("name=%s", name));
   endfunction
 endclass

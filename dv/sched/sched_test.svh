@@ -262,8 +262,7 @@ class sched_test;
                $sformatf("reissued), %0d read timeouts, %0d programs cut by a reset,",
                          sb.n_cb_rdtmo, sb.n_cb_pcut));
       $display("sched: %0d programs of aborted copybacks, %0d reads ended by a reset; %s",
-               sb.n_cb_ab_prog, sb.n_cb_land_cut, $sformatf("LIVE_BOUND %0d, CB_BOUND %0d",
-                                                            LIVE_BOUND, CB_BOUND));
+               sb.n_cb_ab_prog, sb.n_cb_land_cut, $sformatf("CB_BOUND %0d", CB_BOUND));
     end
     $display("IDN-TEST PASS %s", cfg.name);
     $finish;

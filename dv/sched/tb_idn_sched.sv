@@ -26,7 +26,7 @@ module tb_idn_sched;
   idn_sched #(
       .CFG       (CFG),
       .CB_BOUND  (CB_BOUND),
-      .LIVE_BOUND(LIVE_BOUND)
+      .LIVE_BOUND(LIVE_BOUND_MAX)
   ) u_dut (
       .cb_i              (u_if.cb),
       .cb_valid_i        (u_if.cb_valid),
@@ -71,10 +71,44 @@ module tb_idn_sched;
       .abort_tag_i       (u_if.abort_tag)
   );
 
+  sched_test t;
+
   initial begin
-    sched_test t;
     u_if.rst_n = 1'b0;
     t = new(u_if);
     t.run();
+  end
+
+  // Liveness: the die engines count, per entry, the cycles it waits while its channel is not
+  // in reset (the scheduler's liveness rule; their own assertion holds the largest bound of
+  // the configuration); each entry is checked here against the bound of this test's kind.
+  localparam int unsigned N_ENT = CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL;
+  longint unsigned live_max_q[NUM_DIES][N_ENT];  // longest wait seen, per entry
+
+  for (genvar d = 0; d < NUM_DIES; d++) begin : g_live_die
+    for (genvar i = 0; i < N_ENT; i++) begin : g_live_ent
+      initial live_max_q[d][i] = 0;
+      always @(posedge clk) begin
+        if (u_if.rst_n && (t != null)) begin
+          if (longint'(u_dut.g_die[d].u_die.u_ent.g_live[i].wait_q) >= t.cfg.live)
+            t.sb.fail($sformatf(
+                      "liveness: die %0d entry %0d waited %0d cycles (bound %0d)",
+                      d,
+                      i,
+                      u_dut.g_die[d].u_die.u_ent.g_live[i].wait_q,
+                      t.cfg.live
+                      ));
+          if (longint'(u_dut.g_die[d].u_die.u_ent.g_live[i].wait_q) > live_max_q[d][i])
+            live_max_q[d][i] <= longint'(u_dut.g_die[d].u_die.u_ent.g_live[i].wait_q);
+        end
+      end
+    end
+  end
+
+  final begin
+    longint unsigned m = 0;
+    foreach (live_max_q[d, i]) if (live_max_q[d][i] > m) m = live_max_q[d][i];
+    if (t != null)
+      $display("sched: liveness bound %0d cycles, longest entry wait %0d cycles", t.cfg.live, m);
   end
 endmodule
