@@ -97,8 +97,8 @@ program entry's when the program is issued or cut (scheduler, below).
 sector mask, ``t`` and retry policy of the source, and the destination in new fields
 ``dst_die``, ``dst_block``, ``dst_page``, ``dst_t`` (Interface changes, below). The front
 end presents no command in the cycle after a copyback (its dispatch takes at least
-``BPD + 4`` cycles per descriptor; asserted), so the scheduler may insert the program entry
-in that cycle.
+``BPD + 4`` cycles per descriptor; asserted), so the scheduler may load the program entry
+into its die's insert register in that cycle.
 
 *Regulators.* A copyback moves no host data: it is charged ``NODATA_CHARGE`` to the ring's
 program bucket (it takes a die's program time, as an erase does).
@@ -115,11 +115,12 @@ Die scheduler
 Two entries of one tag
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The command is entered as two entries: in the acceptance cycle the *read entry* on the
-source die (kind read, the ``cb`` flag, source block, page, plane mask, sector mask and
-``t``), and in the next cycle the *program entry* on the destination die (kind program, the
-``cb`` flag, destination block and page, the source's plane and sector masks, destination
-``t``). Each takes a queue entry of its die and its die's credit. Every other entry treats
+The command is entered as two entries: the *read entry* on the source die (kind read, the
+``cb`` flag, source block, page, plane mask, sector mask and ``t``), loaded into the source
+die's insert register in the acceptance cycle and inserted in the next, and the *program
+entry* on the destination die (kind program, the ``cb`` flag, destination block and page,
+the source's plane and sector masks, destination ``t``), loaded in the next cycle and
+inserted one cycle after the read entry (scheduler chapter, Structure: insert register). Each takes a queue entry of its die and its die's credit. Every other entry treats
 them as a read and a program of that die, except where this section says otherwise.
 
 Entry states of the two entries:
@@ -602,8 +603,8 @@ room only, which draining reads reach.
 *Front end.* Both credits in one cycle, one credit hold at a time (Front end, above): no
 cycle of holders, and the scheduler drains its queues without the front end.
 
-*What the assertion checks.* ``idn_sched_die`` keeps one counter per entry (the
-``LIVE_BOUND`` check). For a copyback:
+*What the assertion checks.* Each die engine's entry array (``idn_sched_ent``) keeps one
+counter per entry (the ``LIVE_BOUND`` check). For a copyback:
 
 * read entry: as any entry, issued, cut or freed within ``LIVE_BOUND`` cycles of its insert
   while its channel is not in reset;
@@ -618,10 +619,13 @@ cycle of holders, and the scheduler drains its queues without the front end.
   cache follower; the read entry is never offered to the read class and its chain is never
   released (``res_rel_o``).
 
-In the scheduler bench ``LIVE_BOUND`` is derived as today with the copyback's grant-to-release
-time in place of a program's where it is longer: the source die's wait (an erase), the
-attempts (array time, channel time and the recovery model's latency each), the DMA model's
-re-encode latency, the destination die's wait (an erase) and its channel time.
+In the scheduler bench the bound of a test with copybacks counts the copyback's
+grant-to-release time in place of a program's where it is longer (the source die's wait, an
+erase; the attempts, array time, channel time and the recovery model's latency each; the DMA
+model's re-encode latency; the destination die's wait, an erase; its channel time), and the
+grants ahead across the dies that copyback read entries chain through the program order of
+their source dies; tests without copybacks keep the program bound (scheduler chapter,
+Test).
 
 Throughput and the copyback rate
 --------------------------------

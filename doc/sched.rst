@@ -2,10 +2,13 @@ Die scheduler
 =============
 
 ``idn_sched`` takes validated commands from the front end (credited per die), keeps them per
-die, and hands NAND operations to the channel sequencers. Files: ``idn_sched`` (top, command
-store, copyback insert and head RAM, retry lookup, program and copyback fetches),
-``idn_sched_die`` (one per die: the entries and their updates, credits, CUT events), inside
-it ``idn_sched_cam`` (block CAM, dependency, age and merge matrices), ``idn_sched_sel``
+die, and hands NAND operations to the channel sequencers. Files: ``idn_sched`` (top, insert
+and copyback insert, copyback outcome register, chain release output), ``idn_sched_cst``
+(command store and copyback head RAM with their read port), ``idn_sched_pf`` (program and
+copyback fetch sender), ``idn_sched_die`` (one per die: take records, offers, chain release),
+inside it ``idn_sched_ent`` (the entry array: insert register, entry updates, credits, CUT
+events, the liveness counters) with ``idn_sched_cam`` (block CAM, dependency, age and merge
+matrices), ``idn_sched_sel``
 (entry classification, reservation choice, candidate selection), ``idn_sched_dst`` (die
 state: active program or erase, suspend, cache follower, channel reset) and
 ``idn_sched_retry`` (the retry sequence of the die), ``idn_sched_rtq`` (the retry request
@@ -76,9 +79,10 @@ The rules that keep each wait pointing down the list:
   (255 cycles), reads per suspend (four), suspends per operation (``susp_max``).
 
 So slots and quota always drain, the port always moves, and every queue entry is issued.
-``idn_sched_die`` checks it: every entry in use is issued, cut or freed within
+``idn_sched_ent`` checks it: every entry in use is issued, cut or freed within
 ``LIVE_BOUND`` cycles (a parameter of ``idn_sched``) while its channel is not in reset (one
-counter per entry and a plain assertion). Changing ``prog_quota`` to a lower value while
+counter per entry and a plain assertion; the bench checks the same counters against the
+bound of its test, see Test). Changing ``prog_quota`` to a lower value while
 programs hold slots may hold a program at the port until program slots free; it does not
 stop the block, since program slots drain without the port.
 
@@ -124,10 +128,23 @@ reset. In ``CB_WAIT`` it is never a candidate, partner or follower, and every ou
 Structure
 ---------
 
-* **Command store**: an ``idn_ram_tp`` of ``NUM_TAGS`` commands, written at acceptance, read
-  when an operation is built (sector masks, feature bytes), when a program fetch is sent and
-  when a retry request is completed. Its read port serves the builder, then fetches, then
-  retries (fixed priority; every client waits at most a few cycles).
+* **Command store** (``idn_sched_cst``): an ``idn_ram_tp`` of ``NUM_TAGS`` commands, written
+  at acceptance, read when an operation is built (sector masks, feature bytes), when a
+  program fetch is sent (``idn_sched_pf``) and when a retry request is completed. Its read
+  port serves the builder, then fetches, then retries (fixed priority; every client waits at
+  most a few cycles).
+* **Insert register**: each die engine registers the command of its die (``ins_valid_i``,
+  the command and its copyback flags) and inserts it in the next cycle: the block CAM
+  compares and the entry write read the die's own register, not ``cmd_i`` (see Timing). A
+  command is therefore inserted one cycle after its acceptance and visible to reservation
+  and dispatch one cycle after that. The queue credits need no change: a command in the
+  register is counted by the front end as outstanding and holds no entry, so the entries
+  queued plus the command in the register stay within ``DIE_Q_DEPTH``, and the in-flight
+  bound keeps a free entry for it. An abort of the tag in any cycle from the acceptance up
+  to the insert marks the new entry: the load carries the aborts before the register (the
+  acceptance cycle's, and for a copyback's program entry those of both cycles before its
+  insert), and the die compares the insert cycle's abort with the registered tag; from the
+  next cycle on the entry is queued and an abort marks it as any queued entry.
 * **Retry request port** (``idn_sched_rtq``): three ``idn_ram_tp`` of ``NUM_TAGS`` words
   indexed by tag: the die of each command (written at acceptance, read at the port), the
   request (written at the port) and the next pointer of the per-die lists. Per die a list
@@ -244,8 +261,8 @@ Structure
     sequence, suspend or resume) is chosen first and the normal candidate made from the
     one entry and partner it names, so the array is multiplexed once, not once per kind.
 
-* **Block CAM**: in the cycle a command is accepted, its die engine compares it with all of
-  its entries (queued and in flight) and records a dependency on every older entry to the same
+* **Block CAM**: in the cycle after a command is accepted, its die engine compares it (from
+  its insert register) with all of its entries (queued and in flight) and records a dependency on every older entry to the same
   block with an overlapping plane mask. Reset, read ID, read status, set and get features are
   die-wide and depend on, and are depended on by, everything of the die. A freed entry clears
   its column. An entry is eligible when its row is zero; rows never gain bits, so eligibility
@@ -502,15 +519,16 @@ Copyback
 --------
 
 A command of kind ``COPYBACK`` (copyback chapter) is entered as two entries of its tag, both
-with the ``cb`` flag: in the acceptance cycle a *read entry* on the source die (kind read,
-the source block, page, plane mask and ``t``), and in the next cycle, in which the front end
-presents no command (asserted), a *program entry* on the destination die (kind program, the
-destination block, page and ``t``; ``idn_sched`` registers the command and moves its
-destination into those fields). The read entry reaches the block CAM with the command as it
-arrives (kind ``COPYBACK``, compared as a read, stored as kind read), so no logic but the
-insert multiplexer lies between ``cmd_i`` and the compares. The program entry also stores
-its read entry's die and entry index (``sdie``, ``sent``; the source die's free entry of the
-acceptance cycle). The command store keeps the source and a copyback flag; a tag-indexed
+with the ``cb`` flag: in the acceptance cycle the source die's insert register loads the
+*read entry* (the command as it arrives, kind ``COPYBACK``: compared as a read, stored as
+kind read, with the source block, page, plane mask and ``t``), inserted in the next cycle;
+in that next cycle, in which the front end presents no command (asserted), the destination
+die's insert register loads the *program entry* (kind program, the destination block, page
+and ``t``; ``idn_sched`` registers the command and moves its destination into those
+fields), inserted one cycle later. The loads are one multiplexer (registered select) of
+``cmd_i`` and that register in front of the dies' insert registers. The program entry also
+stores its read entry's die and entry index (``sdie``, ``sent``; the entry the source die's
+insert takes in the cycle the program entry loads). The command store keeps the source and a copyback flag; a tag-indexed
 head RAM (``NUM_TAGS`` words of ``IDN_SLOT_W`` bits, written at the copyback's grant) is
 read with the same address and enable as the command store, so the retry request port
 completes a copyback's retry request with its flag and chain head.
@@ -526,8 +544,9 @@ again after a channel reset that cut it before its ``DATA_DONE``, or ``CUT`` at 
 copyback's turn when aborted before the grant. Program entry: ``QUEUED`` -> ``RESV`` (taken
 at its turn) -> ``CB_WAIT`` at the done pulse -> ``FETCH`` (with the pending fetch flag
 ``cbf`` and the outcome ``cbok``) on the recovery engine's outcome -> ``READY`` or ``CUT``
-on ``prog_ready`` -> as a program. An abort in the cycle the program entry is inserted marks
-both entries (the read entry as a queued entry, the program entry at its insert).
+on ``prog_ready`` -> as a program. An abort of the tag in the acceptance cycle, in the read
+entry's insert cycle or in the program entry's insert cycle marks both entries (each at its
+insert, or as a queued entry once inserted; see Structure, Insert register).
 
 *Reservation.* The copyback is a program of its destination die: that die offers it as its
 oldest queued program (``ent_prog_old_o``) with its read entry's die and index
@@ -536,7 +555,13 @@ may be reserved (``ent_cbr_ok_o``: queued, the oldest member of its die's progra
 unless its program entry is on the same die, and eligible, also when aborted: its cut at the
 copyback's turn then waits for that; a read reserved by the read class is eligible too, so
 every ready read is, asserted). The program head keeps the read entry's die and index and is
-live only while that flag holds, so the flags of both dies gate the head; the destination
+live only while that flag holds, so the flags of both dies gate the head. The flag is looked
+up among all entries of all dies from the head's registered die and index into a register
+(``src_ok_q``), so a copyback head waits one cycle after its load for it and is dropped only
+when it is known to be clear; the flag of the previous cycle is the flag of the current one
+while the head is not taken, since a read entry's flag, once set, stays set until its own
+copyback's turn (it is queued, eligible and the oldest of its die's program order, and only
+that turn ends any of them; asserted at every take against the live flag); the destination
 die's offer also includes the flag (from registered copies of each die's oldest-program
 copyback fields and of the flags, one cycle old), since a head that cannot go live would be
 dropped and, its die keeping its rank, chosen again at once, keeping every other die's
@@ -570,12 +595,16 @@ re-read or of its set features.
 
 *Outcome and fetch.* ``cb_i`` is registered and then compared with every entry of every die
 (one program entry in ``CB_WAIT`` matches, asserted): it goes to ``FETCH`` with ``cbf`` set.
-Each die offers its oldest entry with ``cbf`` from an offer register (index; the fields are
-read from the entry, which does not change while in ``FETCH``); a round-robin over the dies
-loads one offer into the copyback fetch register, and its take, registered in the die,
-clears ``cbf`` in the next cycle (the die offers none in that cycle). The fetch sender
-completes from the command store (tag, raw, sector mask) either the head of the granted
-programs' fetch queue or the copyback fetch register, in turn when both wait. A copyback's
+Each die offers its oldest entry with ``cbf`` from an offer register (index); a round-robin
+over the dies takes one offer, and its take, registered in the die, clears ``cbf`` in the
+next cycle (the die offers none in that cycle). The fetch sender (``idn_sched_pf``)
+registers the grant, and in the next cycle loads the copyback fetch register from the
+granted die's fields, which the die reads from the taken entry (its index registered at the
+take; the entry is still in ``FETCH`` with ``cbf`` set and its fields unchanged, asserted),
+so the multiplexer across the dies starts from registers, not from the arbiter; no other
+offer is granted meanwhile. It completes from the command store (tag, raw, sector mask)
+either the head of the granted programs' fetch queue or the copyback fetch register, in turn
+when both wait. A copyback's
 ``idn_prog_fetch_t`` has the destination die, block, page and ``t``, the chain head,
 ``reenc = 1`` and ``discard = !ok``. ``prog_ready`` then acts as on any fetch.
 
@@ -705,25 +734,50 @@ never issued, and its credit returned), suspend only when enabled, no second ope
 busy die except a cache follower or a read of a suspended die, credits, one outcome per
 command and the forwarding of every event. A directed phase checks read priority with and
 without suspend; one test resets the block under traffic; every test has a cycle watchdog.
-The scheduler's liveness assertion runs in every test with ``LIVE_BOUND`` derived from the
-configuration and the models' settings (``idn_sched_tb_pkg``): an entry waits at most for
-the entries queued when it arrives (``NUM_DIES * DIE_Q_DEPTH``; programs reserve in command
-order and an entry waits for the older programs of its die), one program grant each, and
-then for its own die's other entries. With the lowest quota of any test (one two-plane
-page) one program may hold the whole quota from its grant to its ``OP_DONE``: its fetch (150
-cycles at most in the DMA model), the erase that may run on its die (4,500), its array time
-(3,000) and the channel time of an operation (100), 7,750 cycles per grant. Each entry of
-the die then takes at most an erase and the channel time (4,600, twelve entries). So
-``LIVE_BOUND`` is 256 * 7,750 + 55,200 = 2,039,200 cycles (datacenter) and 32 * 7,750 +
-55,200 = 303,200 (boot), below the cycle watchdog of 3,000,000. Since the copyback tests,
-the bound counts per grant the longer of this and a copyback's grant-to-release time, 14,760
-cycles (NAND test plan, Die scheduler bench: copyback): 3,833,760 (datacenter) and 527,520
-(boot), with the datacenter watchdog raised to 4,333,760; the figures below were measured
-with the earlier bound. Measured in
-``sched_pool_quota_dc`` (470,491 cycles): the longest wait to a first issue is 126,319
-cycles, behind 140 program grants (about 900 cycles each), well within the bound; a
-planted stall (a program that never reserves, on a copy) still fires the
-assertion. The channel model fails a cache operation whose follower does not reach it
+The liveness rule (see Liveness) is checked in every test against a bound derived for the
+kind of the test from the configuration, the models' settings and the program choice
+(``idn_sched_tb_pkg``, ``live_bound``): the die engines count each entry's wait (their own
+assertion is built with the largest bound of the configuration, ``LIVE_BOUND``), and the
+bench checks every counter against the bound of its test, which it prints at the end with
+the longest wait seen. The derivation:
+
+* Grants ahead. A die offers only its oldest queued program, and an offering die is taken
+  within ``16 * NUM_DIES`` program takes (Reservations, rule 3). An entry waits for the
+  older programs of its die (program order, block order, die-wide operations), at most the
+  ``DIE_Q_DEPTH`` queued ones including itself, so at most ``DIE_Q_DEPTH * 16 * NUM_DIES``
+  grants go before it (4,096 datacenter, 512 boot). In a test with copybacks a die's program
+  order also holds copyback read entries, granted with their program entries in the
+  destination die's order (Copyback, Reservation), so the entries waited for run across the
+  dies: at most every older command (``NUM_TAGS``, or all queue entries if fewer: 256
+  datacenter, 16 boot), each within ``16 * NUM_DIES`` takes of the one it waits for
+  (131,072 and 1,024 grants).
+* Time per grant. A program holds its slots from its grant to its ``OP_DONE``: its fetch
+  (150 cycles at most in the DMA model), the erase that may run on its die (4,500), its
+  array time (3,000) and the channel time of an operation (100), 7,750 cycles. A copyback
+  holds them from its grant to its program's ``OP_DONE``: the source die's wait (an erase),
+  its read attempts, the re-encode, the destination die's wait, the program's array time and
+  the channel time, 14,760 cycles (NAND test plan, Die scheduler bench: copyback); a test
+  with copybacks counts the longer. Grants wait only for the program room: at a quota of
+  ``q`` slots (the register value, at most ``BUF_SECTORS - MAX_RD``) at least
+  ``q / MAX_RD`` programs hold slots at once, so the grants take ``ceil(grants / (q /
+  MAX_RD))`` grant times; a test without the slot pool model grants without waiting for
+  slots and is bounded alike.
+* Then its own die: the die's other entries one after the other (``DIE_Q_DEPTH + SCH_INFL``
+  = 12), each at most an erase and the channel time, 55,200 cycles.
+
+The bounds: datacenter without copybacks 5,348,450 cycles at the default quota (192 slots,
+six pages) and 31,799,200 at a quota of one two-plane page (``sched_pool_quota_dc``,
+``sched_dl1_dc``, ``sched_dl2_dc``); with copybacks 322,502,160 at the default quota and
+1,934,677,920 at one page (``sched_cb_dir_dc``, ``sched_cb_quota_dc``, ``sched_cb_dl_dc``);
+boot (default quota one page) 4,023,200 without and 15,169,440 with copybacks. The cycle
+watchdog of a test is 500,000 cycles above its bound (at least 3,000,000). The read
+reservations an entry may wait for are not counted: their slots drain within a read's data
+output, as in the argument of Liveness. These are worst cases of the choice's fairness rule,
+far above the waits the tests reach (see Known limits). Measured with the bound of
+command-order reservations (before the program choice) in ``sched_pool_quota_dc`` (470,491
+cycles): the longest wait to a first issue was 126,319 cycles, behind 140 program grants; a
+planted stall (a program that never reserves, on a copy) fired the assertion then.
+The channel model fails a cache operation whose follower does not reach it
 within 20,000 cycles; the recovery model fails a retry request held at the port for a
 single cycle (the port queues every request for its die), records each request's wait and
 sets ``restore`` in a done request as the recovery engine does (a retry level of the tag
@@ -794,12 +848,10 @@ Known limits
   the default read level (the recovery engine then sees the attempt fail and may retry).
 * A retry request waits in its die's queue for the die's earlier requests: a die runs one
   attempt at a time.
-* The bench's ``LIVE_BOUND`` (Test) counts the program grants ahead of an entry as the
-  entries queued when it arrives, which held while programs reserved in command order. With
-  the program choice (Reservations) a die's oldest program is taken within
-  ``16 * NUM_DIES`` program takes while it offers, so in the worst case an entry waits that
-  long for each older program of its die and for itself, more grants than the bound counts;
-  the bound was not derived again. Measured in ``sched_pool_quota_dc`` with the choice
-  (476,334 cycles; 470,491 with command order): the longest wait to a first issue is 409,456
-  cycles for a program, behind 386 program grants (126,319 behind 140 with command order),
-  and 233,664 for a read, within the bound of 2,039,200 the test asserts.
+* The liveness bounds of the bench (Test) are worst cases of the program choice's fairness
+  rule and of the copyback chains across dies, tens to thousands of times the longest waits
+  the tests reach (measured in ``sched_pool_quota_dc`` with the choice: 409,456 cycles for a
+  program to its first issue, behind 386 program grants, and 233,664 for a read, against a
+  bound of 31,799,200). A stall is therefore reported by the liveness check only after that
+  many cycles, and in the datacenter copyback tests the test runner's wall-clock limit ends
+  a stalled run before the check or the cycle watchdog fires (a time-out is a failure).

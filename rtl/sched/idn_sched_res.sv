@@ -609,12 +609,12 @@ module idn_sched_res
     fetch_valid_o && !fetch_ready_i |=> fetch_valid_o && $stable(
       {fetch_tag_o, fetch_head_o}
   ));
-  // A copyback head taken names its own read entry: the entry on the source die has the tag
-  // of the head's program entry.
   // The registered flag of a copyback head's read entry is the live one when it is taken.
   a_cb_head_src_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pick_prog || pq_drop) && ph_cb_q |-> ent_cbr_ok_i[ph_sdie_q][ph_sent_q]);
+  // A copyback head taken names its own read entry: the entry on the source die has the tag
+  // of the head's program entry.
   a_cb_head_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pick_prog || pq_drop) && ph_cb_q |->
