@@ -644,7 +644,10 @@ copyback read, a suspended die or a retry sequence never runs one (except the ca
 follower owed); every ready read is eligible; a read entry is cut or made ready only while
 queued, cut only when aborted; a copyback head taken names its own read entry (same tag);
 the retry sequence of a copyback never reserves; the copyback fetch offer is taken only when
-offered and names an entry with its fetch pending; the DMA answers only a fetch sent;
+offered and names an entry with its fetch pending, and the fields read in the cycle after its
+take are of an entry still in ``FETCH`` with its fetch pending; a copyback head's registered
+read-entry flag is the live flag at its take; the command store's read port grants one
+client at a time, and every tag written or read is below ``NUM_TAGS``; the DMA answers only a fetch sent;
 ``CB_BOUND`` (see Liveness). No chain release of a copyback follows from the release logic
 of the die and of the retry sequence, which exclude copyback entries; it has no assertion of
 its own.
@@ -714,9 +717,32 @@ copyback read entry was inserted through a kind translation (copyback to read) i
 the block CAM gave 917,650 cells, 6 macros, area 113,012.8 square micrometers and WNS
 -253.3 ps, on a path from ``cmd_i`` to a die's merge matrix (13 cells); the copyback head
 RAM took 13,909 cells (flops: 2,560 bits) and the die engines 765,561. The insert was then
-changed so that only the insert multiplexer (registered select) lies between ``cmd_i`` and
-the compares (see Copyback); that version was not synthesized again, so its slack is not
-measured. The target is the 400 MHz core clock (WNS not negative).
+changed so that only the insert multiplexer (registered select) lay between ``cmd_i`` and
+the compares; that version gave 931,478 cells, 6 macros, area 114,519.2 and WNS -295.5 ps,
+from ``cmd_i[182]`` to ``g_die[1].u_die/u_cam/reach_o[64]`` (16 cells): the multiplexer
+drove the block CAM compares of all 32 die engines, each compare of all twelve entries,
+from an input that has 70% of the period.
+
+Since then, three registers take cross-die choices and wide fan-outs out of single cycles:
+
+* Insert: each die engine registers the command of its die (Structure, Insert register), so
+  ``cmd_i`` and the insert multiplexer reach only the 32 insert registers (a compare of the
+  die per register's enable), and the block CAM compares, the matrix rows and the entry
+  write start from the die's own register. One cycle more insert latency.
+* Copyback program head: the read entry's flag, a lookup among all entries of all dies, is
+  registered (Copyback, Reservation), so the head's take does not wait for the source die's
+  selection and a 384-to-1 multiplexer in its cycle. A copyback head waits one cycle more.
+* Copyback fetch offer: the round-robin grant over the dies is registered and the granted
+  die's fields are loaded in the next cycle (Copyback, Outcome and fetch), so the 32-to-1
+  multiplexer of the offers no longer follows the arbiter in one cycle. A copyback fetch is
+  sent one cycle later.
+
+Not measured yet: one run of ``make synth RUNS=dc_sched`` on the version with these three
+registers (before the split of the die engine and the top into their parts, which does not
+change the logic) had not finished its synthesis after more than 90 minutes on a shared
+machine, against 51 minutes for the run above, and a second run on the split version was
+stopped unfinished; so the slack of this version is not known, and the figures above are of
+earlier versions. The target is the 400 MHz core clock (WNS not negative).
 
 Test
 ----
