@@ -802,7 +802,11 @@ output, as in the argument of Liveness. These are worst cases of the choice's fa
 far above the waits the tests reach (see Known limits). Measured with the bound of
 command-order reservations (before the program choice) in ``sched_pool_quota_dc`` (470,491
 cycles): the longest wait to a first issue was 126,319 cycles, behind 140 program grants; a
-planted stall (a program that never reserves, on a copy) fired the assertion then.
+planted stall (a program that never reserves, on a copy) fired the assertion then. With the
+bounds per kind (this version, datacenter, ``make test`` runs of the tests named): the
+longest entry wait is 112,310 cycles in ``sched_dl2_dc`` and 89,104 in ``sched_dl1_dc``
+(bound 31,799,200), and 11,260 to 44,655 cycles in the datacenter tests at the default
+quota that ran (bound 5,348,450). The planted stall was not run again with these bounds.
 The channel model fails a cache operation whose follower does not reach it
 within 20,000 cycles; the recovery model fails a retry request held at the port for a
 single cycle (the port queues every request for its die), records each request's wait and
@@ -874,6 +878,15 @@ Known limits
   the default read level (the recovery engine then sees the attempt fail and may retry).
 * A retry request waits in its die's queue for the die's earlier requests: a die runs one
   attempt at a time.
+* ``sched_land_dc`` fails in this version: a retry attempt of a read whose set features
+  had been done, whose re-read's chain was granted and whose channel then timed out (on
+  another die's program) before the re-read was issued, set its level again after the reset;
+  that set features timed out too, so the attempt ended and the die released the chain it
+  held (as the rule above, Suspend, events and channel reset, requires: no sector of it
+  landed). The slot pool model accepts the release of a retry attempt's chain only when it
+  knows the chain from an issued re-read of the tag, so it failed the release of a chain
+  that no operation had carried. The one-cycle insert latency moved the test's random
+  sequence onto this case; the model is to accept it (not changed in this version).
 * The liveness bounds of the bench (Test) are worst cases of the program choice's fairness
   rule and of the copyback chains across dies, tens to thousands of times the longest waits
   the tests reach (measured in ``sched_pool_quota_dc`` with the choice: 409,456 cycles for a
