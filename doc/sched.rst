@@ -882,8 +882,9 @@ Known limits
   had been done, whose re-read's chain was granted and whose channel then timed out (on
   another die's program) before the re-read was issued, set its level again after the reset;
   that set features timed out too, so the attempt ended and the die released the chain it
-  held (as the rule above, Suspend, events and channel reset, requires: no sector of it
-  landed). The slot pool model accepts the release of a retry attempt's chain only when it
+  held (read from the trace of the run: the release followed that set features' timeout;
+  the rule of Suspend, events and channel reset names a re-read cut by a reset, and its
+  reason, no sector landed, holds for a chain not yet read into as well). The slot pool model accepts the release of a retry attempt's chain only when it
   knows the chain from an issued re-read of the tag, so it failed the release of a chain
   that no operation had carried. The one-cycle insert latency moved the test's random
   sequence onto this case; the model is to accept it (not changed in this version).
