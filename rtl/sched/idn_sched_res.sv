@@ -4,20 +4,18 @@
 //   Reads: the read or retry request of one die, chosen round-robin into the read head
 //   (dies with channel-share priority first), which waits until its count fits the free
 //   slots (without priority: and leaves MAX_RD free). Programs: each die offers its oldest
-//   queued program (programs of a die reserve in command order); the program head is chosen
-//   among the idle dies whose channel holds the fewest programs with slots and data not yet
-//   in (round-robin among them; every FAIR_EVERY-th take round-robin over all offering dies)
-//   once some offer fits, and waits until its count fits the free slots and the program
-//   room. A class that waits does not hold the other; they alternate when both fit. A
-//   program's granted chain is passed on as a fetch request (tag, head slot) for its data.
-//   A copyback is a program of its destination die: its head also needs its read entry (on
-//   the source die) allowed to be reserved; its grant's done pulse goes to both dies (the
-//   read entry by its index) and its chain is written to the head RAM instead of the fetch
-//   queue; cut at its turn, the cut goes to both dies.
-// Latency: a read or program is chosen into its head one cycle before it can be taken; a
-//   request is taken in the cycle it is chosen and registered to res_req_o; the die sees its
-//   take pulse in that cycle and its done pulse with the head in the cycle the response is
-//   accepted. The channel counts of the program choice are two registers behind the dies.
+//   queued program; the program head is chosen among the idle dies whose channel holds the
+//   fewest programs with slots and data not yet in (round-robin among them; every
+//   FAIR_EVERY-th take round-robin over all offering dies) once some offer fits, and waits
+//   until it fits the free slots and the program room. A class that waits does not hold the
+//   other; they alternate when both fit. A program's chain goes on as a fetch request. A
+//   copyback is a program of its destination die whose head also needs its read entry (on
+//   the source die) allowed to be reserved; its done pulse or cut goes to both dies, and its
+//   chain to the head RAM instead of the fetch queue.
+// Latency: a read or program is chosen into its head one cycle before it can be taken (a
+//   copyback head two); a request is taken in the cycle it is chosen and registered to
+//   res_req_o; the die sees its take pulse then and its done pulse with the head in the
+//   cycle the response is accepted. The program choice's channel counts lag two registers.
 // Handshakes: res_req_o and res_rsp_i valid/ready; fetch_o valid/ready (FIFO output);
 //   take and done pulses to the dies.
 module idn_sched_res
@@ -192,7 +190,7 @@ module idn_sched_res
   logic ph_cb_q;
   logic [DW-1:0] ph_sdie_q;
   logic [EW-1:0] ph_sent_q;
-  logic ph_src_ok;
+  logic ph_src_ok, ph_stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,11 +328,32 @@ module idn_sched_res
 
   // The head is live while its entry is still the die's oldest queued program and allowed
   // to reserve; otherwise it is dropped and chosen again.
-  // A copyback's head also needs its read entry allowed to be reserved (or aborted).
-  assign ph_src_ok = !ph_cb_q || ent_cbr_ok_i[ph_sdie_q][ph_sent_q];
-  assign ph_live = ph_v_q && ent_prog_q_i[ph_die_q][ph_ent_q] &&
-                   ent_prog_old_i[ph_die_q][ph_ent_q] && ent_prog_ok_i[ph_die_q][ph_ent_q] &&
-                   ph_src_ok;
+  // A copyback's head also needs its read entry allowed to be reserved (or aborted). That
+  // flag, looked up among all entries of all dies, is registered (src_ok_q, from the head's
+  // registered read entry; src_chk_q: it names the head in force): a copyback head waits
+  // one cycle after its load for it. The flag of a read entry stays set until the entry's
+  // own copyback is taken (it is queued, eligible and the oldest of its die's program
+  // order, each of which only its own take ends), so the flag of the previous cycle is the
+  // flag of this one while the head is not taken (asserted at every take).
+  logic src_ok_q, src_chk_q, ph_prog_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_ok_q  <= 1'b0;
+      src_chk_q <= 1'b0;
+    end else begin
+      src_ok_q  <= ent_cbr_ok_i[ph_sdie_q][ph_sent_q];
+      src_chk_q <= !ph_load;
+    end
+  end
+
+  assign ph_prog_live = ph_v_q && ent_prog_q_i[ph_die_q][ph_ent_q] &&
+                        ent_prog_old_i[ph_die_q][ph_ent_q] && ent_prog_ok_i[ph_die_q][ph_ent_q];
+  assign ph_src_ok = !ph_cb_q || (src_chk_q && src_ok_q);
+  assign ph_live = ph_prog_live && ph_src_ok;
+  // Dropped when its entry is no longer the program offered, or its read entry's flag is
+  // known to be clear; it is kept while that flag is not yet known.
+  assign ph_stale = ph_v_q && (!ph_prog_live || (ph_cb_q && src_chk_q && !src_ok_q));
 
   // ---------------------------------------------------------------------------------------
   // Choice of the next reservation
@@ -420,7 +439,7 @@ module idn_sched_res
       ph_cb_q   <= prog_old_cb_i[pr_idx];
       ph_sdie_q <= DW'(prog_old_sdie_i[pr_idx]);
       ph_sent_q <= prog_old_sent_i[pr_idx];
-    end else if (pick_prog || pq_drop || !ph_live) begin
+    end else if (pick_prog || pq_drop || ph_stale) begin
       ph_v_q <= 1'b0;
     end
   end
@@ -590,6 +609,10 @@ module idn_sched_res
     fetch_valid_o && !fetch_ready_i |=> fetch_valid_o && $stable(
       {fetch_tag_o, fetch_head_o}
   ));
+  // The registered flag of a copyback head's read entry is the live one when it is taken.
+  a_cb_head_src_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pick_prog || pq_drop) && ph_cb_q |-> ent_cbr_ok_i[ph_sdie_q][ph_sent_q]);
   // A copyback head taken names its own read entry: the entry on the source die has the tag
   // of the head's program entry.
   a_cb_head_pair :
