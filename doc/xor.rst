@@ -608,7 +608,21 @@ earlier behaviour, not the specification's.
 Results of this version (aborts, outcomes and poison)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-RESULTS_PLACEHOLDER
+Run on this version (``bash dv/scripts/run_tests.sh`` with 2 jobs on the lines named, one
+list): the unit tests ``xor_*`` (24, both configurations, with ``xor_outcome`` and
+``xor_rdo_abort``), ``rec_*`` (28, with the outcomes of ``rec_xor``) pass; in an earlier run
+of this version's front end and DMA, every ``fe_*`` test but the bucket benches (26, with
+``fe_xor_abort``) and every ``dma_*`` test of ``dv/tests.txt`` (26) pass. On one boot build of
+the top bench, 20 of the 21 ``top_xor_*_boot`` lines of ``dv/tests.txt`` pass, among them
+``top_xor_abort_acc_boot``, ``top_xor_poison_unc_boot``, ``top_xor_poison_axi_boot``,
+``top_xor_poison_abort_boot`` (and their ``_ro`` and ``_state`` variants), ``top_xor_parity_boot``,
+``top_xor_parity_wait_boot``, ``top_xor_random_boot`` and ``top_xor_stripe_all_boot``;
+``top_xor_abort_par_boot`` fails on one completion only: its parity program aborted in the
+aside slot completes ``ABORTED``, where the test expects the earlier ``OK`` (above). Not run
+on this version: the datacenter top-level tests (the build of the datacenter top bench was
+stopped unfinished after 50 minutes of wall-clock time, on a machine loaded far beyond its
+cores; no datacenter figure of this section is of this version), the top-level tests that
+are written from this chapter's rule in parallel with it, synthesis and layout.
 
 Open in this version
 ~~~~~~~~~~~~~~~~~~~~
