@@ -601,9 +601,9 @@ the abort rule of this chapter (Errors, aborts and poison) was built: ``top_xor_
 and ``top_xor_abort_par`` passed in both configurations with a parity program aborted in
 its aside slot completing ``OK`` (the abort then applied to no command output by the front
 end). With the rule built that parity program completes ``ABORTED``, its context left as it
-was, so ``top_xor_abort_par_boot`` and ``top_xor_abort_par_dc``, which expect ``OK`` for
-it, fail on that one completion (Results of this version, below); their expectation is the
-earlier behaviour, not the specification's.
+was, so the version of ``top_xor_abort_par_boot`` and ``top_xor_abort_par_dc`` that expects
+``OK`` for it fails on that one completion (Results of this version, below); that expectation
+is the earlier behaviour, not the specification's.
 
 Results of this version (aborts, outcomes and poison)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -617,8 +617,10 @@ the top bench, 20 of the 21 ``top_xor_*_boot`` lines of ``dv/tests.txt`` pass, a
 ``top_xor_abort_acc_boot``, ``top_xor_poison_unc_boot``, ``top_xor_poison_axi_boot``,
 ``top_xor_poison_abort_boot`` (and their ``_ro`` and ``_state`` variants), ``top_xor_parity_boot``,
 ``top_xor_parity_wait_boot``, ``top_xor_random_boot`` and ``top_xor_stripe_all_boot``;
-``top_xor_abort_par_boot`` fails on one completion only: its parity program aborted in the
-aside slot completes ``ABORTED``, where the test expects the earlier ``OK`` (above). Not run
+``top_xor_abort_par_boot`` (the version of the test on this branch) fails on one completion
+only: its parity program aborted in the aside slot completes ``ABORTED``, where that version
+expects the earlier ``OK`` (above); a later version of the test, written from the rule,
+expects ``ABORTED`` and was not run here. Not run
 on this version: the datacenter top-level tests (the build of the datacenter top bench was
 stopped unfinished after 50 minutes of wall-clock time, on a machine loaded far beyond its
 cores; no datacenter figure of this section is of this version), the top-level tests that
