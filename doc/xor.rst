@@ -601,14 +601,30 @@ the abort rule of this chapter (Errors, aborts and poison) was built: ``top_xor_
 and ``top_xor_abort_par`` passed in both configurations with a parity program aborted in
 its aside slot completing ``OK`` (the abort then applied to no command output by the front
 end). With the rule built that parity program completes ``ABORTED``, its context left as it
-was, so ``top_xor_abort_par_boot`` and ``top_xor_abort_par_dc``, which expect ``OK`` for
-it, fail on that one completion (Results of this version, below); their expectation is the
-earlier behaviour, not the specification's.
+was, so the version of ``top_xor_abort_par_boot`` and ``top_xor_abort_par_dc`` that expects
+``OK`` for it fails on that one completion (Results of this version, below); that expectation
+is the earlier behaviour, not the specification's.
 
 Results of this version (aborts, outcomes and poison)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-RESULTS_PLACEHOLDER
+Run on this version (``bash dv/scripts/run_tests.sh`` with 2 jobs on the lines named, one
+list): the unit tests ``xor_*`` (24, both configurations, with ``xor_outcome`` and
+``xor_rdo_abort``), ``rec_*`` (28, with the outcomes of ``rec_xor``) pass; in an earlier run
+of this version's front end and DMA, every ``fe_*`` test but the bucket benches (26, with
+``fe_xor_abort``) and every ``dma_*`` test of ``dv/tests.txt`` (26) pass. On one boot build of
+the top bench, 20 of the 21 ``top_xor_*_boot`` lines of ``dv/tests.txt`` pass, among them
+``top_xor_abort_acc_boot``, ``top_xor_poison_unc_boot``, ``top_xor_poison_axi_boot``,
+``top_xor_poison_abort_boot`` (and their ``_ro`` and ``_state`` variants), ``top_xor_parity_boot``,
+``top_xor_parity_wait_boot``, ``top_xor_random_boot`` and ``top_xor_stripe_all_boot``;
+``top_xor_abort_par_boot`` (the version of the test on this branch) fails on one completion
+only: its parity program aborted in the aside slot completes ``ABORTED``, where that version
+expects the earlier ``OK`` (above); a later version of the test, written from the rule,
+expects ``ABORTED`` and was not run here. Not run
+on this version: the datacenter top-level tests (the build of the datacenter top bench was
+stopped unfinished after 50 minutes of wall-clock time, on a machine loaded far beyond its
+cores; no datacenter figure of this section is of this version), the top-level tests that
+are written from this chapter's rule in parallel with it, synthesis and layout.
 
 Open in this version
 ~~~~~~~~~~~~~~~~~~~~
