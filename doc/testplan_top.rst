@@ -257,7 +257,7 @@ datacenter top; a family's forms run the same test class.
        packing against the shared struct.
 
    * - | ``top_regs_reset_boot``: boot, make test
-       | ``top_regs_reset_dc``: datacenter, make test
+       | ``top_regs_reset_dc``: datacenter, make test-long
      - Reset values before any register write: every register of the register chapter
        (identity, configuration, control, status, interrupt, error log, abort, command and
        DQ-busy counters, the four submission and completion rings, the bandwidth regulator
@@ -269,9 +269,9 @@ datacenter top; a family's forms run the same test class.
 
    * - | ``top_ecc_t4_boot``: boot, make test
        | ``top_ecc_t8_boot``: boot, make test
-       | ``top_ecc_t17_dc``: datacenter, make test
-       | ``top_ecc_t40_dc``: datacenter, make test
-       | ``top_ecc_t4_dc``: datacenter, make test
+       | ``top_ecc_t17_dc``: datacenter, make test-long
+       | ``top_ecc_t40_dc``: datacenter, make test-long
+       | ``top_ecc_t4_dc``: datacenter, make test-long
        | ``top_ecc_t72_dc``: datacenter, make test
      - Reads at strength t with 0, 1, t/2, t and t+1 errors per sector, errors in the parity
        bytes and in the last lane block; t+1 sectors reported uncorrectable in the result mask
@@ -309,13 +309,13 @@ datacenter top; a family's forms run the same test class.
        sector carries the tag, sector and t of its slot's decode job, every take is released.
 
    * - | ``top_prog_fail_boot``: boot, make test
-       | ``top_prog_fail_dc``: datacenter, make test
+       | ``top_prog_fail_dc``: datacenter, make test-long
      - Program status failure: a two-plane program failing on plane 1 completes PROG_FAIL with
        plane mask 10b and plane 0 reads back; a one-plane failure gives 01b; no retry of a
        failed program.
 
    * - | ``top_erase_fail_boot``: boot, make test
-       | ``top_erase_fail_dc``: datacenter, make test
+       | ``top_erase_fail_dc``: datacenter, make test-long
      - Erase status failure: a two-plane erase failing on plane 0 completes ERASE_FAIL with
        01b; a repeated erase passes and the page reads as erased.
 
@@ -334,7 +334,7 @@ datacenter top; a family's forms run the same test class.
    * - | ``top_axi_rd_slverr_boot``: boot, make test
        | ``top_axi_wr_decerr_boot``: boot, make test
        | ``top_axi_rd_decerr_dc``: datacenter, make test-long
-       | ``top_axi_wr_slverr_dc``: datacenter, make test
+       | ``top_axi_wr_slverr_dc``: datacenter, make test-long
      - SLVERR and DECERR on a read's data write and on a program's data read: AXI_ERR, no data
        write after the completion, the block usable afterwards (the same page read again,
        another program).
@@ -403,7 +403,7 @@ datacenter top; a family's forms run the same test class.
        mask); a page programmed on plane 0 only, read on both planes.
 
    * - | ``top_retry_boot``: boot, make test
-       | ``top_retry_dc``: datacenter, make test
+       | ``top_retry_dc``: datacenter, make test-long
      - Read retry with the feature address enabled: a t+1 sector cleared at table entry first+1
        completes OK with two attempts; with one attempt allowed it completes UNCORR, unwritten;
        the die is back at the default level after each sequence.
@@ -462,7 +462,7 @@ datacenter top; a family's forms run the same test class.
        its data output, every buffer slot free after each round.
 
    * - | ``top_regs_ctl_boot``: boot, make test
-       | ``top_regs_ctl_dc``: datacenter, make test
+       | ``top_regs_ctl_dc``: datacenter, make test-long
      - PROG_QUOTA at a value in range, at BUF - PLANES x SPP and above it (refused: the value
        stays, QUOTA_ERR set, cleared by writing 1); ADDR_FMT readback; SQ_WEIGHT written 0
        reads back in 1..255; PSLVERR past a ring's last register; DQ_BUSY non-zero after a
@@ -487,7 +487,7 @@ datacenter top; a family's forms run the same test class.
        | ``top_random_s5_boot``: boot, make test
        | ``top_random_s6_boot``: boot, make test
        | ``top_random_s1_dc``: datacenter, make test
-       | ``top_random_s1_dc_x2``: datacenter, make test
+       | ``top_random_s1_dc_x2``: datacenter, make test-long
        | ``top_random_s2_dc``: datacenter, make test-long
        | ``top_random_s2_dc_x2``: datacenter, make test-long
        | ``top_random_f1_boot`` .. ``top_random_f4_boot``: boot, make test
@@ -522,7 +522,7 @@ datacenter top; a family's forms run the same test class.
        allowed). It draws no random value, so the other seeds keep their trajectories.
 
    * - | ``top_reset_traffic_boot``: boot, make test
-       | ``top_reset_traffic_dc``: datacenter, make test
+       | ``top_reset_traffic_dc``: datacenter, make test-long
      - Both resets asserted at a random moment with commands in flight on every die; afterwards
        the block is idle, reprogrammed from its reset values, every die gets a reset command,
        and new programs and reads complete and check.
@@ -723,7 +723,7 @@ read entry offered while its block CAM dependency was open).
        ``OK``, no AXI data, the destination page on the die as above, and a read of the
        destination page posted after the completion returns the source data clean.
    * - | ``top_cb_tswitch_boot``: boot, make test
-       | ``top_cb_tswitch_dc``: datacenter, make test
+       | ``top_cb_tswitch_dc``: datacenter, make test-long
      - ``t`` changing: source 40 to destination 72 and 72 to 40 (boot: 4 to 8 and 8 to 4), one
        and two planes, on one channel and across channels: destination areas at columns
        ``i * A(t_dst)`` with the parity of ``t_dst``; every byte the die received for the
@@ -787,7 +787,7 @@ read entry offered while its block CAM dependency was open).
        had to copy.
    * - | ``top_random_cb_s1_boot``: boot, make test
        | ``top_random_cb_f1_boot``: boot, make test
-       | ``top_random_cb_s1_dc``: datacenter, make test
+       | ``top_random_cb_s1_dc``: datacenter, make test-long
        | ``top_random_cb_f1_dc``: datacenter, make test-long
      - Random traffic with copybacks mixed in (``+test=cb_random +cb_pct=15``): programs,
        reads with bit errors, copybacks to any die at a random destination ``t`` and erases
