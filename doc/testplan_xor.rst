@@ -106,6 +106,10 @@ accumulating reads but no read-out, and the ``_ro`` variants (``+no_xprog=1``) l
 accumulating and parity programs, for RTL that has reads and read-outs but not the program
 stream.
 
+The list named in a row (tests.txt) is that of the ``_boot`` test; of the datacenter
+variants only ``top_xor_rebuild_dc`` runs in ``make test``, the others in ``make test-long``
+(``dv/tests_long.txt``), to keep CI within its time.
+
 ==============================  ==============================================================
 Test (``_boot``, ``_dc``)       What it checks (list)
 ==============================  ==============================================================
