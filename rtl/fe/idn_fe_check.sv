@@ -10,8 +10,9 @@
 //   block and classified: an accumulate registers with the XOR engine at dispatch, a parity
 //   program or XOR read-out waits for its context's count to reach zero. A copyback (opcode
 //   12) is checked as a read without a scatter list plus its destination (idn_cb_dst_t in
-//   bytes 16..23: die, t, page, reserved bytes 17 and 23) and bytes 24..63 zero; its command
-//   carries the destination in the dst_* fields (zero for every other kind).
+//   bytes 16..23: die, t, page, reserved bytes 17 and 23) and bytes 24..63 zero, and a
+//   destination equal to its source page (die, block, page) is invalid; its command carries
+//   the destination in the dst_* fields (zero for every other kind).
 // Latency: start_i to valid_o 2 cycles; the result holds until the next start_i.
 // Handshakes: start_i is a pulse with desc_i stable in that cycle.
 module idn_fe_check #(
@@ -97,6 +98,7 @@ module idn_fe_check #(
   logic                       is_raw;
   logic                       is_cb;  // copyback: a read's source checks, no scatter list
   logic                       cb_bad;  // its destination or reserved bytes
+  logic                       cb_self;  // its destination is its source page
   logic                       bad1;
   logic     [IDN_SMASK_W-1:0] allowed;
   logic     [     NSEC_W-1:0] nsec;
@@ -188,7 +190,10 @@ module idn_fe_check #(
   end
 
   // Copyback destination: die and t in range, page within the page bits, reserved bytes 17,
-  // 23 and 24..63 zero. The front end does not compare it with the source.
+  // 23 and 24..63 zero. Of the source it is compared only for a copyback onto its own
+  // source page (same die, block and page: the scheduler would order the program behind
+  // the read of the same block while the read's data waits for the program); that compare
+  // is registered on its own and joins the result in stage 2.
   always_comb begin
     cb_bad = (32'(dst.die) >= NDIES);
     cb_bad |= (32'(dst.t) < CFG.T_MIN) || (32'(dst.t) > CFG.T_MAX);
@@ -196,6 +201,9 @@ module idn_fe_check #(
     cb_bad |= (dst.rsvd17 != '0) || (dst.rsvd23 != '0);
     cb_bad |= (desc_i[511:CB_RSVD_LSB] != CB_RSVD_W'(0));
   end
+
+  assign cb_self = (dst.die == hdr.die) && (IDN_BLOCK_W'(dst.block) == IDN_BLOCK_W'(hdr.block)) &&
+      (IDN_PAGE_W'(dst.page) == IDN_PAGE_W'(hdr.page));
 
   // Sectors that the plane mask allows.
   always_comb begin
@@ -289,6 +297,7 @@ module idn_fe_check #(
 
   logic               s1_valid_q;
   logic               s1_bad_q;
+  logic               s1_self_q;  // a copyback onto its own source page
   logic               s1_data_q;
   logic [ NSEC_W-1:0] s1_nsec_q;
   logic [UNITS_W-1:0] s1_units_q;
@@ -311,6 +320,7 @@ module idn_fe_check #(
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       s1_bad_q        <= bad1;
+      s1_self_q       <= is_cb && cb_self;
       s1_data_q       <= (is_data && !x_only) || is_ro;  // commands whose list is checked
       s1_nsec_q       <= nsec;
       s1_units_q      <= seg_units;
@@ -337,7 +347,7 @@ module idn_fe_check #(
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      invalid_o <= s1_bad_q || (s1_data_q && (NEED_W'(s1_units_q) < need));
+      invalid_o <= s1_bad_q || s1_self_q || (s1_data_q && (NEED_W'(s1_units_q) < need));
     end
   end
 

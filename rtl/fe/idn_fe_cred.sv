@@ -5,14 +5,15 @@
 //   an aside parity program one of its die. The credit hold register (ring, source die,
 //   destination die) is recorded by a copyback that found a credit missing while it was
 //   empty, and cleared when its ring's head is consumed, when its ring is disabled, or at
-//   reset. The holder (the copyback of the hold's ring) may take any credit; every other
-//   command only credits beyond those the holder needs. From this rule: cred_ok_o for the
-//   checked command, wake_o for the rings that wait for a credit, rel_ok_o for the aside
-//   parity programs (none in the cycle after a copyback's issue: the scheduler enters the
-//   copyback's program entry then).
-// Latency: per-die flags registered from the next credit count (a credit returned in a
-//   cycle can be taken in the next; after a change of the hold the flags of non-holders are
-//   low for one cycle); cred_ok_o registered at sample_i.
+//   reset. The holder may take any credit; every other command only credits beyond those
+//   the holder needs. A hold cleared by its ring's consumption bars that ring from recording
+//   it again until every other ring then waiting for a held die has consumed its head, or
+//   other commands have taken as many credits of those dies as the other rings' weights
+//   sum to. Outputs: cred_ok_o for the checked command, wake_o for the rings that wait for a
+//   credit, rel_ok_o for the aside parity programs (none in the cycle after a copyback).
+// Latency: per-die flags registered from the next credit count; after a change of the hold
+//   the flags of non-holders are low for one cycle; cred_ok_o registered at sample_i; the
+//   bar ends one cycle after its condition.
 // Handshakes: takes only against the flags (asserted); returns never above the credits
 //   outstanding (asserted).
 module idn_fe_cred #(
@@ -23,8 +24,9 @@ module idn_fe_cred #(
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    // Ring enables (SQ size not zero)
+    // Ring enables (SQ size not zero) and dispatch weights (SQ_WEIGHT)
     input  logic [  NSQ-1:0]            ring_en_i,
+    input  logic [  NSQ-1:0][      7:0] weight_i,
     // Checked command: its ring, dies and kind; sampled for cred_ok_o, issued, or recorded
     // in the hold when it is a copyback that waits (taken only while the hold is empty)
     input  logic [      1:0]            cmd_ring_i,
@@ -84,6 +86,23 @@ module idn_fe_cred #(
   logic                         hold_clr;
   logic                         hold_chg_q;  // the hold changed in the last cycle
   logic                         cb_iss_q;  // a copyback was issued in the last cycle
+  logic                         hold_rel;  // the hold clears by its ring's consumption
+  // Bar after a release: ring bring_q records no hold while it stands.
+  localparam int unsigned WSUM_W = 10;  // sum of up to four weights of 1..255
+  localparam int unsigned BCNT_W = WSUM_W + 1;
+  logic              bar_q;
+  logic [       1:0] bring_q;
+  logic [ DIE_W-1:0] bsrc_q;  // the dies the released hold held
+  logic [ DIE_W-1:0] bdst_q;
+  logic [   NSQ-1:0] pend_q;  // rings owed a dispatch before ring bring_q records
+  logic [BCNT_W-1:0] bcnt_q;  // credits of those dies other commands took since
+  logic [WSUM_W-1:0] btgt_q;  // the other rings' weights, max(W, 1) each, summed
+  logic [WSUM_W-1:0] btgt;
+  logic [   NSQ-1:0] wt_q;  // the ring's head has waited for a credit
+  logic [   NSQ-1:0] pend_set;
+  logic [       2:0] bar_take;
+  logic              bar_end;
+  logic              barred_rec;  // the checked command's ring is barred
 
   // ---------------------------------------------------------------------------------------
   // Credits taken per die in this cycle (an issue and a release never share a cycle)
@@ -147,7 +166,8 @@ module idn_fe_cred #(
 
   // A copyback that waits while another one holds wakes also when the hold is empty, so
   // that it can record it; not on a disabled ring, which does not record (its copyback
-  // would otherwise be selected again at once, and keep the grant from the other rings).
+  // would otherwise be selected again at once, and keep the grant from the other rings),
+  // and not on the barred ring, for the same reason, until the bar ends.
   always_comb begin
     for (int unsigned r = 0; r < NSQ; r++) begin
       wake_o[r] = need_met(
@@ -160,7 +180,7 @@ module idn_fe_cred #(
         a2_q,
         f1,
         f2
-      ) || (blk_cb_i[r] && !hold_q && ring_en_i[r]);
+      ) || (blk_cb_i[r] && !hold_q && ring_en_i[r] && !(bar_q && (bring_q == 2'(r))));
     end
   end
 
@@ -189,13 +209,15 @@ module idn_fe_cred #(
     end
   end
 
-  assign rel_ok_o = f1 & ~{NDIES{cb_iss_q}};
+  assign rel_ok_o   = f1 & ~{NDIES{cb_iss_q}};
 
   // ---------------------------------------------------------------------------------------
   // Credit hold register
   // ---------------------------------------------------------------------------------------
-  assign hold_set = rec_i && cmd_cb_i && !hold_q;
-  assign hold_clr = hold_q && ((pop_i && (pop_ring_i == hring_q)) || !ring_en_i[hring_q]);
+  assign barred_rec = bar_q && (cmd_ring_i == bring_q);
+  assign hold_set   = rec_i && cmd_cb_i && !hold_q && !barred_rec;
+  assign hold_rel   = hold_q && pop_i && (pop_ring_i == hring_q);
+  assign hold_clr   = hold_rel || (hold_q && !ring_en_i[hring_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,6 +235,99 @@ module idn_fe_cred #(
         hdst_q  <= cmd_dst_i;
       end else if (hold_clr) begin
         hold_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Bar after a release. Without it a ring that posts copybacks back to back records the
+  // hold again in its next action, and the other rings' commands to the held dies get only
+  // the credits beyond the holder's need. When the hold clears by its ring's consumption,
+  // the bar records that ring, the held dies and the other rings whose head then waits for a
+  // credit of one of them (pend_q); the ring records no hold until each of those has
+  // consumed its head (a ring disabled drops out), or until commands other than the barred
+  // ring's have taken btgt_q credits of those dies (the other rings' turns of the weighted
+  // round robin, so that a ring overtaken on its die cannot stretch the bar). A later
+  // release replaces the bar. The barred ring's copyback may still be issued with its
+  // credits, as any waiting descriptor.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wt_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NSQ; r++) begin
+        if (!ring_en_i[r] || (pop_i && (pop_ring_i == 2'(r)))) begin
+          wt_q[r] <= 1'b0;
+        end else if (rec_i && (cmd_ring_i == 2'(r))) begin
+          wt_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The other rings' weights at a release (weights are registers: three 8-bit adds).
+  always_comb begin
+    btgt = '0;
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      if (hring_q != 2'(r)) begin
+        btgt = btgt + ((weight_i[r] == '0) ? WSUM_W'(1) : WSUM_W'(weight_i[r]));
+      end
+    end
+  end
+
+  function automatic logic held_die(logic [DIE_W-1:0] d, logic [DIE_W-1:0] a, logic [DIE_W-1:0] b);
+    return (d == a) || (d == b);
+  endfunction
+
+  // Rings owed a dispatch at a release: waiting for a credit of a held die (a copyback for
+  // one of its two dies).
+  always_comb begin
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      pend_set[r] = wt_q[r] && ring_en_i[r] && (hring_q != 2'(r)) &&
+          (held_die(blk_src_i[r], hsrc_q, hdst_q) ||
+           (blk_cb_i[r] && held_die(blk_dst_i[r], hsrc_q, hdst_q)));
+    end
+  end
+
+  // Credits of the barred dies taken in this cycle by commands other than the barred ring's.
+  assign bar_take = 3'(iss_i && (cmd_ring_i != bring_q) && held_die(
+      cmd_src_i, bsrc_q, bdst_q
+  )) + 3'(iss_i && (cmd_ring_i != bring_q) && cmd_cb_i && held_die(
+      cmd_dst_i, bsrc_q, bdst_q
+  )) + 3'(rel_i && held_die(
+      rel_die_i, bsrc_q, bdst_q
+  ));
+  assign bar_end = (pend_q == '0) || (bcnt_q >= BCNT_W'(btgt_q)) || !ring_en_i[bring_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bar_q   <= 1'b0;
+      bring_q <= '0;
+      bsrc_q  <= '0;
+      bdst_q  <= '0;
+      pend_q  <= '0;
+      bcnt_q  <= '0;
+      btgt_q  <= '0;
+    end else if (hold_rel) begin
+      bar_q   <= 1'b1;
+      bring_q <= hring_q;
+      bsrc_q  <= hsrc_q;
+      bdst_q  <= hdst_q;
+      pend_q  <= pend_set;
+      bcnt_q  <= '0;
+      btgt_q  <= btgt;
+    end else if (bar_q) begin
+      if (bar_end) begin
+        bar_q <= 1'b0;
+      end
+      for (int unsigned r = 0; r < NSQ; r++) begin
+        if (!ring_en_i[r] || (pop_i && (pop_ring_i == 2'(r)))) begin
+          pend_q[r] <= 1'b0;
+        end
+      end
+      // Stops counting at the target (the bar then ends): no wrap.
+      if (bcnt_q < BCNT_W'(btgt_q)) begin
+        bcnt_q <= bcnt_q + BCNT_W'(bar_take);
       end
     end
   end
@@ -269,6 +384,37 @@ module idn_fe_cred #(
   // No parity program leaves its slot in the cycle after a copyback.
   a_no_rel_after_cb :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cb_iss_q |-> !rel_i);
+  // Bar: the released ring is not owed a dispatch by itself; a ring owed one still waits
+  // with the head it had at the release; the bar never counts past its target by more than
+  // one cycle's takes, and it ends in the cycle after its condition unless a release
+  // replaces it.
+  a_bar_not_self :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_q |-> !pend_q[bring_q]);
+  a_pend_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pend_q & ~wt_q) == '0 || !bar_q);
+  a_bar_cnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bcnt_q) <= 32'(btgt_q) + 3);
+  a_bar_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_q && bar_end && !hold_rel |=> !bar_q);
+  // While the barred ring is barred its copyback records no hold, and it is woken only by
+  // its credits.
+  a_bar_no_rec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_i && cmd_cb_i && !hold_q && bar_q && (cmd_ring_i == bring_q) |=> !hold_q);
+  a_bar_wake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bar_q && !hold_q && blk_cb_i[bring_q] && wake_o[bring_q] |->
+      need_met(
+      blk_cb_i[bring_q],
+      blk_same_i[bring_q],
+      1'b0,
+      blk_src_i[bring_q],
+      blk_dst_i[bring_q],
+      a1_q,
+      a2_q,
+      f1,
+      f2
+  ));
 `endif
 
 endmodule

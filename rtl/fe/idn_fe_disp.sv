@@ -506,6 +506,7 @@ module idn_fe_disp #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .ring_en_i   (ring_en),
+      .weight_i    (weight),
       .cmd_ring_i  (ring_q),
       .cmd_src_i   (chk_cmd.die[DIE_W-1:0]),
       .cmd_dst_i   (chk_cmd.dst_die[DIE_W-1:0]),
