@@ -90,19 +90,33 @@ module idn_fe_cred #(
   // Bar after a release: ring bring_q records no hold while it stands.
   localparam int unsigned WSUM_W = 10;  // sum of up to four weights of 1..255
   localparam int unsigned BCNT_W = WSUM_W + 1;
-  logic              bar_q;
-  logic [       1:0] bring_q;
-  logic [ DIE_W-1:0] bsrc_q;  // the dies the released hold held
-  logic [ DIE_W-1:0] bdst_q;
-  logic [   NSQ-1:0] pend_q;  // rings owed a dispatch before ring bring_q records
-  logic [BCNT_W-1:0] bcnt_q;  // credits of those dies other commands took since
-  logic [WSUM_W-1:0] btgt_q;  // the other rings' weights, max(W, 1) each, summed
-  logic [WSUM_W-1:0] btgt;
-  logic [   NSQ-1:0] wt_q;  // the ring's head has waited for a credit
-  logic [   NSQ-1:0] pend_set;
-  logic [       2:0] bar_take;
-  logic              bar_end;
-  logic              barred_rec;  // the checked command's ring is barred
+  logic                   bar_q;
+  logic [       1:0]      bring_q;
+  logic [ DIE_W-1:0]      bsrc_q;  // the dies the released hold held
+  logic [ DIE_W-1:0]      bdst_q;
+  logic [   NSQ-1:0][7:0] pcnt_q;  // dispatches still owed to the ring in the bar
+  logic [   NSQ-1:0]      pend;  // rings owed a dispatch before ring bring_q records
+  logic [   NSQ-1:0]      touch;  // the ring's waiting command needs a credit of a barred die
+  logic [   NSQ-1:0]      bar_blk;  // the ring is held off the barred dies (owed to others)
+  logic                   bar_blk_cmd;  // the checked command likewise
+  logic                   resv;  // a ring owed a dispatch waits for a barred die
+  logic [       7:0]      hcnt_q;  // holds its ring released in a row (ring lring_q)
+  logic [       1:0]      lring_q;
+  logic                   lrel_q;
+  logic [       7:0]      hcnt_next;
+  logic                   bar_go;  // this release starts a bar
+  logic [BCNT_W-1:0]      bcnt_q;  // credits of those dies other commands took since
+  logic [WSUM_W-1:0]      btgt_q;  // the other rings' weights, max(W, 1) each, summed
+  logic [WSUM_W-1:0]      btgt;
+  logic [   NSQ-1:0]      wt_q;  // the ring's head has waited for a credit
+
+  function automatic logic [7:0] wmax(logic [7:0] w);
+    return (w == '0) ? 8'd1 : w;
+  endfunction
+  logic [NSQ-1:0] pend_set;
+  logic [    2:0] bar_take;
+  logic           bar_end;
+  logic           barred_rec;  // the checked command's ring is barred
 
   // ---------------------------------------------------------------------------------------
   // Credits taken per die in this cycle (an issue and a release never share a cycle)
@@ -167,7 +181,8 @@ module idn_fe_cred #(
   // A copyback that waits while another one holds wakes also when the hold is empty, so
   // that it can record it; not on a disabled ring, which does not record (its copyback
   // would otherwise be selected again at once, and keep the grant from the other rings),
-  // and not on the barred ring, for the same reason, until the bar ends.
+  // and not on the barred ring, for the same reason, until the bar ends. A ring held off
+  // the barred dies (below) is not woken for them.
   always_comb begin
     for (int unsigned r = 0; r < NSQ; r++) begin
       wake_o[r] = need_met(
@@ -180,7 +195,8 @@ module idn_fe_cred #(
         a2_q,
         f1,
         f2
-      ) || (blk_cb_i[r] && !hold_q && ring_en_i[r] && !(bar_q && (bring_q == 2'(r))));
+      ) && !bar_blk[r] ||
+          (blk_cb_i[r] && !hold_q && ring_en_i[r] && !bar_blk[r] && !(bar_q && (bring_q == 2'(r))));
     end
   end
 
@@ -204,7 +220,7 @@ module idn_fe_cred #(
             a2_q,
             f1,
             f2
-        );
+        ) && !bar_blk_cmd;
       end
     end
   end
@@ -215,7 +231,7 @@ module idn_fe_cred #(
   // Credit hold register
   // ---------------------------------------------------------------------------------------
   assign barred_rec = bar_q && (cmd_ring_i == bring_q);
-  assign hold_set   = rec_i && cmd_cb_i && !hold_q && !barred_rec;
+  assign hold_set   = rec_i && cmd_cb_i && !hold_q && !barred_rec && !bar_blk_cmd;
   assign hold_rel   = hold_q && pop_i && (pop_ring_i == hring_q);
   assign hold_clr   = hold_rel || (hold_q && !ring_en_i[hring_q]);
 
@@ -242,14 +258,19 @@ module idn_fe_cred #(
   // ---------------------------------------------------------------------------------------
   // Bar after a release. Without it a ring that posts copybacks back to back records the
   // hold again in its next action, and the other rings' commands to the held dies get only
-  // the credits beyond the holder's need. When the hold clears by its ring's consumption,
-  // the bar records that ring, the held dies and the other rings whose head then waits for a
-  // credit of one of them (pend_q); the ring records no hold until each of those has
-  // consumed its head (a ring disabled drops out), or until commands other than the barred
-  // ring's have taken btgt_q credits of those dies (the other rings' turns of the weighted
-  // round robin, so that a ring overtaken on its die cannot stretch the bar). A later
-  // release replaces the bar. The barred ring's copyback may still be issued with its
-  // credits, as any waiting descriptor.
+  // the credits beyond the holder's need. A ring may record the hold max(W, 1) times in a
+  // row (its turn of the weighted round robin); the release that ends its turn starts a bar:
+  // it records the ring (bring_q), the held dies, and owes max(W_r, 1) dispatches to every
+  // other ring r whose head then waits for a credit of one of those dies. While a ring owed
+  // dispatches waits for a barred die, every other command that needs a credit of a barred
+  // die waits (it is not woken for it, and a copyback records no hold), so the owed rings
+  // take the returned credits in their weighted round robin order. A ring's debt falls by
+  // one at each of its dispatches and ends when it is disabled, or when another ring
+  // dispatches while its own head does not wait for a barred die (its turn has passed, as
+  // in the arbiter). The bar ends when no debt is left, or when the other commands have
+  // taken btgt_q credits of the barred dies (a bound on the bar), and the barred ring may
+  // record the hold again. Its copyback may be issued with its credits while the bar stands
+  // and no owed ring waits for a barred die, as any waiting descriptor.
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,7 +291,7 @@ module idn_fe_cred #(
     btgt = '0;
     for (int unsigned r = 0; r < NSQ; r++) begin
       if (hring_q != 2'(r)) begin
-        btgt = btgt + ((weight_i[r] == '0) ? WSUM_W'(1) : WSUM_W'(weight_i[r]));
+        btgt = btgt + WSUM_W'(wmax(weight_i[r]));
       end
     end
   end
@@ -279,13 +300,44 @@ module idn_fe_cred #(
     return (d == a) || (d == b);
   endfunction
 
-  // Rings owed a dispatch at a release: waiting for a credit of a held die (a copyback for
+  // Rings owed dispatches at a release: waiting for a credit of a held die (a copyback for
   // one of its two dies).
   always_comb begin
     for (int unsigned r = 0; r < NSQ; r++) begin
       pend_set[r] = wt_q[r] && ring_en_i[r] && (hring_q != 2'(r)) &&
           (held_die(blk_src_i[r], hsrc_q, hdst_q) ||
            (blk_cb_i[r] && held_die(blk_dst_i[r], hsrc_q, hdst_q)));
+    end
+  end
+
+  // Rings whose waiting command needs a barred die; the rings held off them.
+  always_comb begin
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      pend[r] = (pcnt_q[r] != '0);
+      touch[r] = held_die(blk_src_i[r], bsrc_q, bdst_q) ||
+          (blk_cb_i[r] && held_die(blk_dst_i[r], bsrc_q, bdst_q));
+    end
+    resv = bar_q && ((pend & wt_q & touch) != '0);
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      bar_blk[r] = resv && !pend[r] && touch[r];
+    end
+    bar_blk_cmd = resv && !pend[cmd_ring_i] &&
+        (held_die(cmd_src_i, bsrc_q, bdst_q) || (cmd_cb_i && held_die(cmd_dst_i, bsrc_q, bdst_q)));
+  end
+
+  // Releases of one ring in a row; the one that ends its turn starts the bar.
+  assign hcnt_next = (lrel_q && (lring_q == hring_q) && (hcnt_q != '1)) ? hcnt_q + 8'd1 : 8'd1;
+  assign bar_go = hold_rel && (hcnt_next >= wmax(weight_i[hring_q]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hcnt_q  <= '0;
+      lring_q <= '0;
+      lrel_q  <= 1'b0;
+    end else if (hold_rel) begin
+      hcnt_q  <= bar_go ? 8'd0 : hcnt_next;
+      lring_q <= hring_q;
+      lrel_q  <= !bar_go;
     end
   end
 
@@ -297,7 +349,7 @@ module idn_fe_cred #(
   )) + 3'(rel_i && held_die(
       rel_die_i, bsrc_q, bdst_q
   ));
-  assign bar_end = (pend_q == '0) || (bcnt_q >= BCNT_W'(btgt_q)) || !ring_en_i[bring_q];
+  assign bar_end = (pend == '0) || (bcnt_q >= BCNT_W'(btgt_q)) || !ring_en_i[bring_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,24 +357,32 @@ module idn_fe_cred #(
       bring_q <= '0;
       bsrc_q  <= '0;
       bdst_q  <= '0;
-      pend_q  <= '0;
+      pcnt_q  <= '0;
       bcnt_q  <= '0;
       btgt_q  <= '0;
-    end else if (hold_rel) begin
+    end else if (bar_go) begin
       bar_q   <= 1'b1;
       bring_q <= hring_q;
       bsrc_q  <= hsrc_q;
       bdst_q  <= hdst_q;
-      pend_q  <= pend_set;
       bcnt_q  <= '0;
       btgt_q  <= btgt;
+      for (int unsigned r = 0; r < NSQ; r++) begin
+        pcnt_q[r] <= pend_set[r] ? wmax(weight_i[r]) : 8'd0;
+      end
     end else if (bar_q) begin
       if (bar_end) begin
-        bar_q <= 1'b0;
-      end
-      for (int unsigned r = 0; r < NSQ; r++) begin
-        if (!ring_en_i[r] || (pop_i && (pop_ring_i == 2'(r)))) begin
-          pend_q[r] <= 1'b0;
+        bar_q  <= 1'b0;
+        pcnt_q <= '0;
+      end else begin
+        for (int unsigned r = 0; r < NSQ; r++) begin
+          if (!ring_en_i[r]) begin
+            pcnt_q[r] <= '0;
+          end else if (pop_i && (pop_ring_i == 2'(r)) && pend[r]) begin
+            pcnt_q[r] <= pcnt_q[r] - 8'd1;
+          end else if (pop_i && (pop_ring_i != 2'(r)) && !(wt_q[r] && touch[r])) begin
+            pcnt_q[r] <= '0;
+          end
         end
       end
       // Stops counting at the target (the bar then ends): no wrap.
@@ -384,18 +444,29 @@ module idn_fe_cred #(
   // No parity program leaves its slot in the cycle after a copyback.
   a_no_rel_after_cb :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cb_iss_q |-> !rel_i);
-  // Bar: the released ring is not owed a dispatch by itself; a ring owed one still waits
-  // with the head it had at the release; the bar never counts past its target by more than
-  // one cycle's takes, and it ends in the cycle after its condition unless a release
-  // replaces it.
+  // Bar: the barred ring is owed nothing; no ring is owed more than its weight; the bar
+  // never counts past its target by more than one cycle's takes, and it ends in the cycle
+  // after its condition unless a release replaces it.
   a_bar_not_self :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_q |-> !pend_q[bring_q]);
-  a_pend_waits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (pend_q & ~wt_q) == '0 || !bar_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_q |-> !pend[bring_q]);
+  for (genvar r = 0; r < NSQ; r++) begin : g_a_pend
+    a_pend_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pcnt_q[r] <= wmax(weight_i[r]));
+  end
   a_bar_cnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bcnt_q) <= 32'(btgt_q) + 3);
   a_bar_ends :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_q && bar_end && !hold_rel |=> !bar_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_q && bar_end && !bar_go |=> !bar_q);
+  // While a ring owed a dispatch waits for a barred die, no other command takes a credit of
+  // a barred die (the parity program releases aside).
+  a_bar_resv :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resv && iss_i && !pend[cmd_ring_i] |->
+      !held_die(
+      cmd_src_i, bsrc_q, bdst_q
+  ) && !(cmd_cb_i && held_die(
+      cmd_dst_i, bsrc_q, bdst_q
+  )));
   // While the barred ring is barred its copyback records no hold, and it is woken only by
   // its credits.
   a_bar_no_rec :
