@@ -131,17 +131,19 @@ class tb_fe_fw;
     for (int p = 0; p < 2; p++) if (d.hdr.plane_mask[p]) allowed |= ((1 << SPP) - 1) << (16 * p);
     d.hdr.sect_mask = $urandom() & allowed;
     if (d.hdr.sect_mask == 0) d.hdr.sect_mask = allowed & ~(allowed - 1);
-    x          = '0;
-    x.die      = 8'((dst >= 0) ? dst : $urandom_range(NDIES - 1));
-    x.block    = IDN_BLOCK_W'($urandom());
-    x.page     = IDN_PAGE_W'($urandom_range((1 << PAGE_BITS) - 1));
-    x.t        = 8'(CFG.T_MIN + $urandom_range(CFG.T_MAX - CFG.T_MIN));
+    x       = '0;
+    x.die   = 8'((dst >= 0) ? dst : $urandom_range(NDIES - 1));
+    x.block = IDN_BLOCK_W'($urandom());
+    x.page  = IDN_PAGE_W'($urandom_range((1 << PAGE_BITS) - 1));
+    x.t     = 8'(CFG.T_MIN + $urandom_range(CFG.T_MAX - CFG.T_MIN));
+    // Not onto its own source page (invalid: rule 19 below).
+    if (x.die == d.hdr.die && x.block == d.hdr.block && x.page == d.hdr.page) x.block += 1;
     d[191:128] = x;
     return d;
   endfunction
 
-  // A copyback with the invalid rule k of the interface chapter made wrong (0..18); the
-  // reference rules confirm it.
+  // A copyback with the invalid rule k of the interface chapter made wrong (0..19; 19: the
+  // destination is the source page); the reference rules confirm it.
   function automatic idn_desc_t gen_cb_invalid(int unsigned tag, int unsigned k);
     idn_desc_t   d;
     idn_cb_dst_t x;
@@ -182,6 +184,12 @@ class tb_fe_fw;
         15: x.page = IDN_PAGE_W'((1 << PAGE_BITS) + $urandom_range(16'hFFFF - (1 << PAGE_BITS)));
         16: x.rsvd17 = 8'(1 + $urandom_range(254));
         17: x.rsvd23 = 8'(1 + $urandom_range(254));
+        19: begin
+          // Onto its own source page: same die, block and page (two planes or one)
+          x.die   = d.hdr.die;
+          x.block = d.hdr.block;
+          x.page  = d.hdr.page;
+        end
         default: begin
           // One byte of 24..63 not zero
           int unsigned b;
@@ -189,7 +197,7 @@ class tb_fe_fw;
           d[8*b+:8] = 8'(1 + $urandom_range(254));
         end
       endcase
-      if (k >= 13 && k <= 17) d[191:128] = x;
+      if ((k >= 13 && k <= 17) || k == 19) d[191:128] = x;
       n++;
       if (n > 100) tb_fail($sformatf("generator: copyback rule %0d never invalid", k));
     end while (!ref_invalid(

@@ -60,7 +60,7 @@ package tb_fe_pkg;
     return (d.hdr.opcode inside {1, 2}) && x_op(d) == 2;
   endfunction
 
-  localparam int unsigned CB_RULES = 19;  // invalid rules of opcode 12 the generator makes
+  localparam int unsigned CB_RULES = 20;  // invalid rules of opcode 12 the generator makes
 
   // Copyback destination (idn_cb_dst_t, descriptor bytes 16..23) and the byte i of a
   // descriptor (interface chapter, Descriptor).
@@ -141,6 +141,8 @@ package tb_fe_pkg;
       if ((x.page >> page_bits) != 0) return 1;
       if (x.rsvd17 != 0 || x.rsvd23 != 0) return 1;
       if (d[511:192] != 0) return 1;
+      // A copyback onto its own source page (same die, block and page).
+      if (x.die == h.die && x.block == h.block && x.page == h.page) return 1;
       return 0;
     end
     if (is_data_op(opc) || opc == 3) begin

@@ -13,7 +13,8 @@
 //   in flight, then clean traffic), reg (bandwidth regulators: tb_fe_reg_test), xor (XOR
 //   control: accumulates, parity programs, read-outs and invalid XOR bytes on four rings,
 //   against an engine and read-out model: registration order, the per-context wait, the
-//   hold of later accumulates), cb (copyback: tb_fe_cb_test). Every test
+//   hold of later accumulates), cb (copyback: tb_fe_cb_test), cbfair and cbfair_rand
+//   (fairness of the copyback credit hold: tb_fe_cbfair_test, tb_fe_cbfair_rand_test). Every test
 //   ends with all
 //   descriptors resolved, all tags free, the ring heads at the tails and completion
 //   events matching the completions read.
@@ -248,6 +249,13 @@ module tb_idn_fe;
         w = '{1, 8, 8, 8};
         foreach (sq_l[r]) sq_l[r] = 5;
       end
+      "cbfair", "cbfair_rand": begin
+        // Equal weights (the random test draws its own per round); rings of 32 entries.
+        w = '{1, 1, 1, 1};
+        foreach (sq_l[r]) sq_l[r] = 5;
+        sch.dly_min = 0;
+        sch.dly_max = 4;
+      end
       "reg": begin
         w = '{1, 1, 1, 1};
         foreach (sq_l[r]) begin
@@ -467,6 +475,8 @@ module tb_idn_fe;
       end
       "reg":   test_reg();
       "cb":    test_cb();
+      "cbfair": test_cbfair();
+      "cbfair_rand": test_cbfair_rand();
       "xor": begin
         if (XCTX == 0) tb_fail("configuration without XOR contexts");
         fw.cq_lag = 3;
@@ -494,4 +504,6 @@ module tb_idn_fe;
 
   `include "tb_fe_reg_test.svh"
   `include "tb_fe_cb_test.svh"
+  `include "tb_fe_cbfair_test.svh"
+  `include "tb_fe_cbfair_rand_test.svh"
 endmodule
