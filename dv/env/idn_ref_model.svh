@@ -368,11 +368,14 @@ class idn_ref_model;
       if (have < need) return 1;
     end
     if (!ro && c.page >= (1 << regs.get(idn_reg_model::ADDR_FMT) [3:0])) return 1;
-    // Copyback destination (idn_cb_dst_t): die, t, page bits, reserved bytes 17 and 23.
+    // Copyback destination (idn_cb_dst_t): die, t, page bits, reserved bytes 17 and 23, not
+    // the source page.
     if (c.is_cb()) begin
       if (c.dst_die >= NUM_DIES || c.cb_rsvd) return 1;
       if (c.dst_t < CFG.T_MIN || c.dst_t > CFG.T_MAX) return 1;
       if (c.dst_page >= (1 << regs.get(idn_reg_model::ADDR_FMT) [3:0])) return 1;
+      // Onto its own source page: same die, block and page.
+      if (c.dst_die == c.die && c.dst_block == c.block && c.dst_page == c.page) return 1;
     end
     return 0;
   endfunction

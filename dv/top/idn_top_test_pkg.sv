@@ -63,6 +63,12 @@ package idn_top_test_pkg;
   `include "idn_test_cb_fault.svh"
   `include "idn_test_cb_rate.svh"
   `include "idn_test_cb_random.svh"
+  `include "idn_test_cb_fair.svh"
+  `include "idn_test_cb_self.svh"
+  `include "idn_test_cb_prog_mix.svh"
+  `include "idn_test_cb_feat_tmo.svh"
+  `include "idn_test_cb_cache_reset.svh"
+  `include "idn_test_cb_random_tmo.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -284,6 +290,30 @@ package idn_top_test_pkg;
       end
       "cb_rate": begin
         idn_test_cb_rate x = new(env);
+        return x;
+      end
+      "cb_fair": begin
+        idn_test_cb_fair x = new(env);
+        return x;
+      end
+      "cb_self": begin
+        idn_test_cb_self x = new(env);
+        return x;
+      end
+      "cb_prog_mix": begin
+        idn_test_cb_prog_mix x = new(env);
+        return x;
+      end
+      "cb_feat_tmo": begin
+        idn_test_cb_feat_tmo x = new(env);
+        return x;
+      end
+      "cb_cache_reset": begin
+        idn_test_cb_cache_reset x = new(env);
+        return x;
+      end
+      "cb_random_tmo": begin
+        idn_test_cb_random_tmo x = new(env);
         return x;
       end
       "cb_random": begin

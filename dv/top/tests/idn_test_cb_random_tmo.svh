@@ -1,0 +1,192 @@
+// idn_test_cb_random_tmo: the random copyback test (idn_test_cb_random) with die timeouts
+// (+tmo_pm, per mille of the draws, default 30, and at least 1 + 3 n / ncmd after n
+// commands). A timeout is a read that never becomes ready, posted as a plain read or (every
+// second one, when a destination page on another channel is free) as a copyback's source
+// read, of a programmed page on a die with nothing outstanding, one at a time: the command
+// completes TIMEOUT (a copyback without its program: the destination stays erased), its
+// channel is reset (CH_RESET on the error interrupt). From the posting of the hanging
+// command until 5,000 cycles after its completion (the window) every command outstanding or
+// posted that touches the channel (its die, or a copyback's destination die, on it) may be
+// cut by the reset (copyback chapter, Channel reset and timeouts; scheduler chapter): it may
+// complete OK, RESET_ABORT or (reads and copybacks) UNCORR, a command of the hung die also
+// TIMEOUT, with its result fields and data unchecked, and the pages it writes (an erase:
+// its block) are unknown from then on (never read or copied, erased before reuse). Status
+// failures and aborts are not combined with timeouts here (a status failure must be consumed
+// by the program it was injected for, which a reset may cut). Otherwise as the random
+// copyback test: every other completion, host byte and programmed or copied page is
+// checked against the reference model; at the end every buffer slot is free. Plusargs:
+// +ncmd, +cb_pct, +unc_pm, +bp as the random copyback test, +tmo_pm.
+class idn_test_cb_random_tmo extends idn_test_cb_random;
+  int unsigned tmo_pm = 30;
+  int unsigned n_tmo, n_relax, n_tmo_cb;
+  idn_cmd hung;
+  longint win_end = -1;
+  int unsigned hch;
+
+  function new(idn_env env);
+    super.new(env);
+  endfunction
+
+  function bit win_open();
+    if (hung == null) return 0;
+    if (hung.done && win_end < 0) win_end = env.evif.ccyc + 5000;
+    return !(hung.done && env.evif.ccyc >= win_end);
+  endfunction
+
+  function bit touches(idn_cmd c, int unsigned ch);
+    return (c.die / DPC == ch) || (c.is_cb() && c.dst_die / DPC == ch);
+  endfunction
+
+  // A command that a channel reset may cut: any of its outcomes, nothing of it checked,
+  // what it writes unknown.
+  function void relax_cmd(idn_cmd c);
+    if (c == hung) return;
+    n_relax++;
+    writes_unknown(c);
+    if (c.opc == IDN_OPC_ERASE) begin
+      for (int p = 0; p < 2; p++) begin
+        if (!c.plane_mask[p]) continue;
+        for (int g = 0; g < PAGES; g++) begin
+          idn_ref_page r = env.refm.pg(c.die, p, c.block, g);
+          for (int i = 0; i < SPP; i++) r.st[i] = idn_ref_page::PG_UNKNOWN;
+        end
+      end
+    end
+    allow(c, IDN_ST_OK);
+    allow(c, IDN_ST_RESET_ABORT);
+    if (c.is_rd() || c.is_cb()) allow(c, IDN_ST_UNCORR);
+    if (c.die == hung.die) allow(c, IDN_ST_TIMEOUT);
+    c.chk_result  = 0;
+    c.chk_cbits   = 0;
+    c.chk_retries = 0;
+    if (c.is_rd()) foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
+    if (c.is_cb()) c.cb_prog = null;
+  endfunction
+
+  function bit die_idle(int unsigned d);
+    foreach (outs[i]) begin
+      if (outs[i].done) continue;
+      if (outs[i].die == d || (outs[i].is_cb() && outs[i].dst_die == d)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Posts one hanging read (or copyback) of block k on ring k when a die is idle and has a
+  // programmed page in block k; opens the window.
+  task hang_one();
+    int unsigned d0 = $urandom_range(NUM_DIES - 1, 0);
+    int unsigned b0 = $urandom_range(NBLK - 1, 0);
+    // Pass 0 takes only a copyback when one is due; pass 1 any.
+    for (int k = 0; k < 2 * NUM_DIES * NBLK; k++) begin
+      bit pass1 = k >= NUM_DIES * NBLK;
+      int unsigned d = (d0 + (k % (NUM_DIES * NBLK)) / NBLK) % NUM_DIES;
+      int unsigned b = (b0 + k) % NBLK;
+      int unsigned blk = BLK0 + b;
+      int unsigned t, t2;
+      int g, g2;
+      idn_cmd c;
+      if (!die_idle(d)) continue;
+      g = find_page(d, 2'b01, blk, 1, t);
+      if (g < 0) continue;
+      c = null;
+      if (n_tmo % 2 == 1) begin
+        // Every second timeout a copyback's source read, to a die of another channel.
+        int unsigned dd = ((d / DPC + 1) % NUM_CH) * DPC + $urandom_range(DPC - 1, 0);
+        g2 = find_page(dd, 2'b01, blk, 0, t2);
+        if (g2 >= 0 && NUM_CH > 1) c = mk_cb(d, 2'b01, blk, g, '0, t, dd, blk, g2, rnd_t());
+      end
+      if (c == null && n_tmo % 2 == 1 && !pass1) continue;
+      if (c == null) c = mk(IDN_OPC_READ, d, 2'b01, blk, g, '0, t);
+      hung = c;
+      hch = d / DPC;
+      win_end = -1;
+      foreach (outs[i]) if (!outs[i].done && touches(outs[i], hch)) relax_cmd(outs[i]);
+      env.refm.die[d].hang_read = 1;
+      env.fw.submit(c, b);
+      if (c.is_cb()) begin
+        env.refm.cb_cancel(c, IDN_ST_TIMEOUT);
+        n_tmo_cb++;
+      end else begin
+        c.exp_status  = IDN_ST_TIMEOUT;
+        c.chk_result  = 0;
+        c.chk_cbits   = 0;
+        c.chk_retries = 0;
+        foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
+      end
+      outs.push_back(c);
+      n_tmo++;
+      idn_env_log::info("test", $sformatf("die timeout injected: %s", c.str()));
+      return;
+    end
+  endtask
+
+  task body();
+    int unsigned ncmd = 120, n = 0;
+    void'($value$plusargs("ncmd=%d", ncmd));
+    n_target = ncmd;
+    void'($value$plusargs("cb_pct=%d", cb_pct));
+    void'($value$plusargs("unc_pm=%d", unc_pm));
+    void'($value$plusargs("tmo_pm=%d", tmo_pm));
+    env.sb.expect_err_irq = 1000;  // CH_RESET after each timeout
+    env.regs.write(idn_reg_model::TIM0 + 16'(4 * IDN_TIM_RST), 1200);
+    env.regs.write(idn_reg_model::TMO0 + 16'(4 * IDN_TMO_READ), 20000);
+    env.sync_ctl();
+    retry_setup();
+    fast_nand();
+    for (int d = 0; d < NUM_DIES; d++)
+      for (int b = 0; b < NBLK; b++) begin
+        idn_cmd p = mk(IDN_OPC_PROGRAM, d, planes2, BLK0 + b, 0, '0, rnd_t());
+        env.fw.submit(p, b, -1, 0);
+        outs.push_back(p);
+      end
+    for (int r = 0; r < 4; r++) env.fw.doorbell(r);
+    for (int tries = 0; n < ncmd && tries < 50 * ncmd; tries++) begin
+      int unsigned nb = $urandom_range(4, 1);
+      bit used[4] = '{0, 0, 0, 0};
+      // One timeout at a time, drawn, or due when fewer than 1 + 3 n / ncmd were injected (a
+      // due one waits for an idle die).
+      if (!win_open() && (draw(tmo_pm) || n_tmo < 1 + 3 * n / ncmd)) begin
+        hang_one();
+      end
+      for (int k = 0; k < nb; k++) begin
+        int unsigned b = $urandom_range(NBLK - 1, 0);
+        bit ok;
+        idn_cmd c;
+        one(b, ok, c);
+        if (ok) begin
+          if (win_open() && touches(c, hch)) relax_cmd(c);
+          used[b] = 1;
+          n++;
+          n_done = n;
+        end
+      end
+      for (int r = 0; r < 4; r++) if (used[r]) env.fw.doorbell(r);
+      if ($urandom_range(3, 0) == 0) env.wait_core($urandom_range(3000, 100));
+      for (int i = outs.size() - 1; i >= 0; i--)
+      if (outs[i].done && outs[i] != hung) outs.delete(i);
+    end
+    env.fw.wait_idle(10_000_000);
+    idn_env_log::info("test", $sformatf(
+                      "%0d programs, %0d reads, %0d copybacks, %0d erases; %0d die timeouts %s",
+                      n_kind[0],
+                      n_kind[1],
+                      n_kind[2],
+                      n_kind[3],
+                      n_tmo,
+                      $sformatf(
+                          "(%0d copybacks), %0d commands relaxed by a reset; %0d %s",
+                          n_tmo_cb,
+                          n_relax,
+                          env.sb.n_cb,
+                          "copybacks checked"
+                      )
+                      ));
+    if (n_kind[2] == 0) idn_env_log::err("test", "no copyback posted");
+    if (n_tmo < 3 || n_tmo_cb == 0)
+      idn_env_log::err(
+          "test", $sformatf(
+          "%0d die timeouts injected (%0d copybacks): at least 3 and one copyback", n_tmo, n_tmo_cb
+          ));
+    chk_free("at the end");
+  endtask
+endclass
