@@ -61,9 +61,13 @@ zero (a copyback carries no XOR control); the destination die below the die coun
 destination ``t`` in ``T_MIN..T_MAX``, the destination page inside the page bits, bytes 17
 and 23 zero, and bytes 24..63 zero (they are reserved: a copyback has no scatter list).
 There is no scatter-list length check (stage 2 passes). An invalid copyback completes
-``INVALID`` at once and reaches no die, as any invalid descriptor. The front end does not
-compare source and destination: a destination page that is already programmed is the
-firmware's error, as for a program.
+``INVALID`` at once and reaches no die, as any invalid descriptor. Source and destination
+are compared for one case only: a copyback onto its own source page (destination die,
+block and page equal to the source's die, block and page) is invalid. Entered, its program
+entry would wait in the block CAM behind its own read entry (same die, same block) while the
+read's data waits for that program; refusing it at the check costs one registered compare.
+Any other destination page that is already programmed is the firmware's error, as for a
+program.
 
 *Credits on two die queues.* A copyback is dispatched only in a cycle in which it can take
 both credits: one of the source die and one of the destination die, or two of the die when
@@ -88,6 +92,16 @@ the scheduler's liveness bound and the copyback goes at its ring's next turn of 
 weighted round robin (the front-end chapter gives the bound in cycles). A second copyback
 that finds a credit missing while the hold is taken waits like a plain descriptor, and its
 ring is woken also when the hold clears, so that it can record the hold.
+
+A ring that posts copybacks back to back would record the hold again as soon as it clears,
+and the other rings' commands to those dies would get only the credits the holder leaves.
+So a ring records the hold at most its weight's number of times in a row; the release that
+ends its turn starts a bar (front-end chapter, Bar after a release): the ring records no
+hold until every other ring that was waiting for a held die has had its turn of dispatches
+(each up to its weight, in the weighted round robin's order, the other commands to those
+dies held off meanwhile), or until other commands have taken as many credits of those dies
+as the other rings' weights sum to. The front-end chapter states the shares this gives and
+the bound ``B`` within which the barred ring's next copyback is dispatched.
 
 The copyback takes at most two credits of one die (``DIE_Q_DEPTH`` is 8). Its credits come
 back one per entry: the read entry's when the read is issued to the channel or cut, the
@@ -685,9 +699,9 @@ Known limits
 * A copyback takes no part in XOR parity (its byte 15 must be zero): when firmware moves a
   member page of a stripe by copyback, it keeps the stripe's parity itself (the page data
   is unchanged, only its place).
-* The block does not check that the destination differs from the source: a copyback onto its
-  own source page, or onto any page already programmed, is the firmware's error (the die
-  reports what it reports), as for a program.
+* The block refuses a copyback onto its own source page (``INVALID``) but checks nothing
+  else of the destination's state: a copyback onto any other page already programmed is the
+  firmware's error (the die reports what it reports), as for a program.
 
 Verification
 ------------
@@ -712,8 +726,9 @@ Built in this version
 
 Built in every unit, as the sections above specify, with the corrections marked in them:
 
-* front end: validation of opcode 12, both die credits in one cycle, the credit hold
-  (``idn_fe_cred``; the dispatch bound it gives is in the front-end chapter), the command
+* front end: validation of opcode 12 (a copyback onto its own source page invalid), both die
+  credits in one cycle, the credit hold and its bar after a release (``idn_fe_cred``; the
+  shares and the dispatch bounds they give are in the front-end chapter), the command
   with the destination fields, no command in the cycle after a copyback, the
   ``NODATA_CHARGE`` on the program bucket, completion class program;
 * die scheduler: the read entry and the program entry of one tag, the program-class
@@ -738,11 +753,20 @@ DMA benches; top-level Copyback): ``sched_cb_*``, ``fe_cb``, ``rec_cb``, ``dma_c
 (the longer datacenter ones and ``top_cb_rate_dc``) ``make test-long``. Results of this
 version are in the README (Status and Measured figures).
 
-Not built or not tested: the reset test has no case of a copyback program waiting in the
-sequencer behind a cache program; the random copyback test injects no die timeouts; a
-copyback's set features never time out in the scheduler bench; no copyback is posted onto its
-own source page. A ring that posts copybacks back to back records the credit hold again as
-soon as it clears, so the other rings' commands to those dies take only the credits the
-holder leaves (a fairness limit of the hold, not a hang). A program entry in ``CB_WAIT``
-counts as an active program of its die in the program choice, so a program of another
-command avoids that die while the copyback's read runs.
+Tested at the top level in this version besides the tests above: a copyback program waiting
+in the sequencer behind a cache program during a channel reset (``top_cb_cache_reset``), die
+timeouts in the random copyback test (``top_random_cb_t1``), a timeout of a copyback's set
+features in its retry sequence (``top_cb_feat_tmo``), a copyback onto its own source page
+(``top_cb_self``; front-end bench ``fe_cb``) and the fairness of the credit hold and its bar
+(``top_cb_fair``; front-end bench ``fe_cbfair``, ``fe_cbfair_rand``). Not tested: a
+copyback's set features timeout in the scheduler bench (its recovery model does not model
+an attempt ended by its own set features); status failures and aborts combined with die
+timeouts in one random run. Seen, not analysed further: with reads of three rings streaming
+to a copyback stream's destination die as well as to its source die (``top_cb_fair`` with
+``+rd=both`` in boot, the run on seed 414), ring 0's copybacks stayed open long enough that
+the ring sat at its tag limit and one copyback was accepted 189,906 cycles after the
+previous one (one copyback in the 200,000-cycle window); on seed 418 the same setup had 29.
+The scheduler gives the destination die's reads priority over the copybacks' program entries
+there, which fits; the front end had no copyback to dispatch in that time. A program entry
+in ``CB_WAIT`` counts as an active program of its die in the program choice, so a program
+of another command avoids that die while the copyback's read runs.

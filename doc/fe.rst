@@ -76,7 +76,11 @@ Accumulate-only reads and parity programs get no scatter list checks. A copyback
 gets the source checks of a read, no scatter list check, and the destination checks of the
 descriptor section on ``idn_cb_dst_t`` (bytes 16..23): destination die below the die count,
 destination ``t`` in ``T_MIN..T_MAX``, destination page inside the page bits, bytes 17 and
-23 zero, and bytes 24..63 zero; source and destination are not compared. Its command has
+23 zero, and bytes 24..63 zero; source and destination are compared only for a copyback
+onto its own source page (destination die, block and page equal to the source's), which is
+invalid (the scheduler would order the program behind the read of its own block while the
+read's data waits for the program; the compare is registered on its own in stage 1 and
+joins the result in stage 2). Its command has
 kind ``IDN_NOP_COPYBACK`` and the destination in ``dst_die``, ``dst_block``, ``dst_page`` and
 ``dst_t`` (zero for every other kind). Raw operations get the
 ``t`` and sector checks too: their sector stride ``A(t)`` rounded to 64 bytes depends on
@@ -154,8 +158,73 @@ the holder's ring is disabled (``SQ_SIZE`` 0), or at reset. The need is computed
 registered hold, so in the cycle after a change of the register the non-holder flags are held
 low. A copyback that waits while another copyback holds waits as a plain descriptor and
 wakes also when the register is empty (its ring enabled), so that its next action can
-record it. A holder that waits for its bucket (action 4) keeps the hold; the held credits
-then wait with it.
+record it (not while its ring is barred or held off, below). A holder that waits for its
+bucket (action 4) keeps the hold; the held credits then wait with it.
+
+*Bar after a release (fairness).* Without more, a ring that posts copybacks back to back
+records the hold again in its next action after each release, and the other rings' commands
+to the held dies get only the credits beyond the holder's need (a scratch run before this
+rule: 219 reads against 4,639 copybacks in 200,000 cycles). So a ring may record the hold
+``max(W_h, 1)`` times in a row, its turn of the weighted round robin (``W`` the ring's
+``SQ_WEIGHT``); the release that ends its turn starts a *bar*: one register (ring ``h``, the
+two held dies, and per ring ``r`` a count of dispatches owed, ``max(W_r, 1)`` for every other
+ring whose head waits for a credit of a held die at that release, zero for the others). While
+the bar stands:
+
+* ring ``h`` records no hold (its copyback is not woken by the empty register either);
+* while a ring owed dispatches waits for a barred die, every command of a ring not owed any
+  that needs a credit of a barred die waits as for a missing credit (it is not woken for it,
+  and a copyback records no hold), so the owed rings take the returned credits, in the order
+  of the weighted round robin among them;
+* a ring's count falls by one at each of its dispatches (any descriptor consumed), and drops
+  to zero when its ring is disabled or when another ring consumes a descriptor while its own
+  head does not wait for a barred die (its turn has passed, as in the arbiter);
+* the bar ends when no count is left, or when commands other than ring ``h``'s (parity
+  program releases included) have taken ``T = SUM_{r != h} max(W_r, 1)`` credits of the
+  barred dies since it started, or when ring ``h`` is disabled; a later bar replaces it.
+
+Ring ``h``'s copyback may be dispatched with its credits while the bar stands and no owed
+ring waits for a barred die, as any waiting descriptor. Cost: per ring an 8-bit count and a
+flag, one 8-bit count of ``h``'s releases, an 11-bit count of credits taken and the 10-bit
+``T``, all registered; the held-off condition is a compare of the waiting command's dies
+with the two barred dies (the same compares as the hold's), beside the flag lookup of the
+wake logic.
+
+*Shares.* With every ring backlogged on the held dies, a round of the hold and its bar gives
+ring ``h`` ``max(W_h, 1)`` copybacks and every other ring up to its weight, in the weighted
+round robin's order, plus the credits beyond the holder's need that the other rings take while
+the hold waits; so the dispatches to the held dies follow the weight shares. The tolerance
+the tests apply: with every ring backlogged on the held dies and equal weights, each ring's
+share of the dispatches to them within 25 % of its weight share (the ``fe_wrr`` tolerance);
+with unequal weights the same 25 % when no ring is held by its tags (``fe_cbfair_rand``,
+datacenter). Not bounded: the shares among rings that wait for the same die outside a bar
+(a ring whose head waits for a credit does not request, and the arbiter's turn passes it, as
+for any die credit wait).
+
+*Bound after a release.* Let copyback ``C`` of ring ``h`` come to its ring's head when a bar
+of ring ``h`` starts, with ``Q = DIE_Q_DEPTH``, ``L = LIVE_BOUND`` and ``DMAX`` the ``D`` of
+above with the sum over all rings (the longest wait of a ring that requests dispatch
+continuously). Split the bar into windows of ``L + DMAX`` cycles. In each window either a
+ring's count falls, or ``C`` is dispatched, or at least ``Q`` credits of a barred die were
+taken by other commands: take a ring ``r`` still owed dispatches; if its head waits for a
+barred die ``X``, every entry that was in ``X``'s queue at the start of the window has left
+within ``L``; if ``X`` then has a free credit throughout the last ``DMAX`` cycles, ``r`` is
+woken throughout (the other rings are held off ``X``), is selected and dispatched, and its
+count falls; otherwise ``X``'s queue was full at some point, with ``Q`` entries taken in the
+window. If ``r``'s head does not wait for a barred die, its count drops at the next
+dispatch of another ring, and with no other ring dispatching the barred dies drain within
+``L`` and ``C`` is dispatched with its credits within ``DMAX``. The counts sum to at most
+``T`` and ``T`` taken credits end the bar, so the bar ends within ``(T + ceil(T / Q)) * (L +
+DMAX)`` cycles; ``C`` is then woken by the empty register and acts within ``DMAX`` cycles
+(recording the hold), and is dispatched within ``L + 1 + D`` cycles after that (above). So
+``C`` is dispatched within
+
+``B = (T + ceil(T / Q)) * (L + DMAX) + DMAX + L + 1 + D``
+
+cycles of its ring's previous copyback, when no other ring's copyback records the hold
+meanwhile (each such hold adds its own ``L + 1 + D``). A copyback that does not come after a
+bar of its ring has the bound of above (``LIVE_BOUND + 1 + D`` from its record). With four
+rings of weight 1 (``T`` = 3, ``Q`` = 8): ``B`` = 4 ``L`` + 5 ``DMAX`` + 1 + ``D``.
 
 *Bound.* Let copyback ``C`` of ring ``h`` record the hold in cycle ``t0``, with both its die
 queues full. From ``t0`` no other command takes a credit that ``C`` needs: a take by another
@@ -311,10 +380,15 @@ available (``idn_fe_cred``); a copyback's issue taking one credit of each of its
 of its one die, in one cycle; while the hold is recorded, every take other than the holder's
 leaving each die the credits the holder needs; the hold recorded only while empty and with
 its ring enabled, stable until it clears, acted on only with the holder's copyback and
-cleared by its issue; no command in the cycle after a copyback and no parity program release
-then; the destination fields zero on every other kind; a bucket charged only while eligible, its
-level never above the burst limit it was computed with and never below minus one largest
-charge; a dispatch charge registered before the check result.
+cleared by its issue; the bar: the barred ring owed nothing, no ring owed more than its
+weight, the taken-credit count never past its target by more than one cycle's takes, the bar
+ended in the cycle after its condition, no hold recorded by the barred ring, the barred
+ring's copyback woken only by its credits, and while an owed ring waits for a barred die no
+command of a ring not owed any taking a credit of a barred die; no command in the cycle
+after a copyback and no parity program release then; the destination fields zero on every
+other kind; a bucket charged only while eligible, its level never above the burst limit it
+was computed with and never below minus one largest charge; a dispatch charge registered
+before the check result.
 
 Tests
 -----
@@ -344,6 +418,24 @@ another opcode's fields), never 12. Measured (``fe_cb_dc``, ``fe_cb_boot``, ring
 ``cmd_o`` at most 112 cycles (datacenter, ``D`` = 161) and 27 cycles (boot, ``D`` = 340)
 after its last needed credit was back; a read bucket at zero let three copybacks and one
 read through, a program bucket of 3.5 ``NODATA_CHARGE`` four copybacks.
+
+``fe_cbfair`` and ``fe_cbfair_rand`` (both configurations; fairness of the hold, its bar and
+the bound ``B``). The stub serves each of the two dies once every ``gap`` cycles (credits
+scarce), a ring posts copybacks from die ``a`` to die ``b`` back to back and the other rings
+post reads to ``a`` and ``b``, each ring holding up to a quarter of the tags; over a window
+the test counts each ring's dispatches to the two dies and each copyback's time from its
+ring's previous copyback on ``cmd_o``, and checks the shares (25 %, above) and ``B`` (with
+the stub's liveness bound ``Q * (gap + dly_max) + 1`` for ``L``). ``fe_cbfair``: weights 1,
+1, 1, 1, 40,000 cycles, the copyback ring 0 on two channels, on one channel and on one die,
+then ring 2. ``fe_cbfair_rand``: six rounds, random weights 1..8, copyback ring, dies (one
+die in a quarter), gap, readers and a part of their reads to other dies; the shares are
+checked in datacenter and printed in boot (16 tags, four per ring: a ring's open commands,
+not the arbiter, limit a copyback ring's share there). Measured: ``fe_cbfair_dc`` shares of
+ring 0 (copybacks) 0.225, 0.226, 0.251 and (ring 2) 0.257, the readers 0.242 to 0.275,
+longest copyback wait 126 cycles (``B`` 1,366 at gap 24); ``fe_cbfair_boot`` ring 0 0.238,
+0.243, 0.250, (ring 2) 0.235, readers 0.246 to 0.260, longest wait 273 (``B`` 2,713 at gap
+52); ``fe_cbfair_rand_dc`` worst share 1.25 times its weight share (ring 1 of weight 3,
+0.374 against 0.300), longest wait 210 (``B`` 2,436).
 
 Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
 backlogged, fast scheduler): 534, 268, 132 and 66 of 1,000 commands (datacenter) and 532,

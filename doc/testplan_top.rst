@@ -739,8 +739,9 @@ read entry offered while its block CAM dependency was open).
        ``OP_DONE`` before it, else ``OK``; one round must cut it); the source read's own
        timeout with source and destination on one channel (``TIMEOUT``, no program); the
        destination program's own timeout (``TIMEOUT``). Every slot free after, ``CH_RESET``
-       per timeout, a copyback on each die involved afterwards. Not built: the program
-       waiting in the sequencer behind a cache program, the error log contents.
+       per timeout, a copyback on each die involved afterwards. The program waiting in the
+       sequencer behind a cache program is ``top_cb_cache_reset`` (below); not built here:
+       the error log contents.
    * - | ``top_cb_order_boot``: boot, make test
        | ``top_cb_order_dc``: datacenter, make test-long
      - A read of the destination block (the copied page and another page) posted right after
@@ -759,7 +760,7 @@ read entry offered while its block CAM dependency was open).
        ``f1``: with destination and program status failures, t+1 sectors read or copied with
        and without retry, and aborts. The reference model tracks page contents through the
        copybacks; every completion, host byte and programmed or copied page checked, no slot
-       leak. Not built: die timeouts in the copyback random test.
+       leak. Die timeouts: ``top_random_cb_t1`` (below).
    * - | ``top_cb_rate_boot``: boot, make test
        | ``top_cb_rate_dc``: datacenter, make test-long
      - Copyback rate (printed, not checked: the requirements give no copyback figure): a
@@ -772,3 +773,70 @@ read entry offered while its block CAM dependency was open).
        100,000 cycles, bytes of sector data per cycle and the bus bound of the copyback
        chapter (14.87 datacenter, 3.84 boot). Data checked as in ``top_cb_basic``; the last
        destination page of each die is read back.
+   * - | ``top_cb_fair_boot``: boot, make test
+       | ``top_cb_fair_both_boot``: boot, make test
+       | ``top_cb_fair_dc``: datacenter, make test-long
+       | ``top_cb_fair_both_dc``: datacenter, make test-long
+     - Fairness of the copyback credit hold (front-end chapter, Bar after a release, Shares,
+       Bound after a release; ``+test=cb_fair``): ring 0 posts one-plane copybacks from die
+       0 to the first die of channel 1 back to back, rings 1..3 reads of their own pages
+       (``+rd=src``: of die 0 only; ``+rd=both``: of both dies), weights 1, each ring up to
+       a quarter of the tags open, a window of 200,000 cycles after 20,000 of warm-up.
+       Checked: each ring's share of the commands the scheduler accepts (unit probe) within
+       25 % of its weight share, the lower limit only for a ring at its tag limit in less
+       than a tenth of the window's cycles, and at least half of it for every ring; the
+       longest interval between two of ring 0's copybacks within ``B`` (with the top level's
+       ``LIVE_BOUND`` of 1,000,000: 5,000,468 cycles in boot); every completion and page as
+       in ``top_cb_basic``. Measured, boot (both passed): ``+rd=src`` accepted 23 / 47 / 46 /
+       45 commands of rings 0..3 (shares 0.143 / 0.292 / 0.286 / 0.280), every ring at its
+       tag limit in 99 % of the window's cycles (16 tags: the die, not the front end, was
+       the bound), longest copyback interval 11,083 cycles (mean 8,782); ``+rd=both`` 29 /
+       46 / 43 / 38 (0.186 / 0.295 / 0.276 / 0.244), longest interval 14,754. The datacenter
+       forms were not run to their end in this version (stopped for machine time).
+   * - | ``top_cb_self_boot``: boot, make test
+     - A copyback onto its own source page (one and two planes, destination ``t`` equal to
+       the source's and not): ``INVALID``, no page read command on the source die, no
+       program command; the source page reads back with its data; copybacks that differ in
+       the page, the block or the die only complete ``OK`` and read back. Passed.
+   * - | ``top_cb_prog_mix_dc``: datacenter, make test-long
+     - What copybacks cost the programs of their dies (printed, not checked: the 24 bytes per
+       cycle of the requirements are for programs alone): the program acceptance setup
+       (``top_acc_prog_dc``: 12 two-plane pages on every die, ``t`` = 40, tPROG 12,000,
+       ``PROG_QUOTA`` 352, no back-pressure) with a two-plane copyback after pages 1, 4, 7
+       and 10 of each die, from that die to the same die of the next channel. Printed: the
+       programs' AXI bytes per cycle over the whole run and the steady window (as in
+       ``top_acc_prog_dc``) beside 24; checked: every copyback ``OK``, every completion and
+       page.
+   * - | ``top_cb_feat_tmo_boot``: boot, make test
+       | ``top_cb_feat_tmo_dc``: datacenter, make test-long (``+mode=same``)
+     - A timeout of a copyback's set features in its retry sequence: a t+1 source sector
+       cleared at retry entry 3, retry from entry 2, the die's first set features after the
+       first attempt never ends: ``TIMEOUT``, no program command, ``CH_RESET``, ``ERR_LOG``
+       with the die timeout of the source die and the tag, every slot free; the same
+       copyback again without the fault ``OK`` after two retries, read back; a read of the
+       source die ``OK``. Boot: destination on the other channel; datacenter: on the source's
+       channel. Boot passed; the datacenter form was not run in this version.
+   * - | ``top_cb_cache_reset_boot``: boot, make test
+       | ``top_cb_cache_reset_dc``: datacenter, make test-long
+     - A copyback program waiting in the sequencer behind a cache program during a channel
+       reset: die 1 held by a long erase while a program and a copyback (from the first die
+       of channel 1) to it are posted, so the program runs as a cache program with the
+       copyback's program as its follower; the read timeout of a hanging read of die 0 is
+       placed (calibration round) between the channel's take of the copyback program and its
+       data input. Per round the program and the copyback ``RESET_ABORT`` when taken before
+       the ``TIMEOUT`` event without ``OP_DONE`` before it, else ``OK``; ``CH_RESET``; every
+       slot free. One round must hit the copyback program waiting (taken, no data input).
+       Boot passed: calibration took the program (cache) at cycle 20,299 and the copyback's
+       program at 20,305, its data input at 21,014; the first reset round's ``TIMEOUT`` at
+       20,485 found the copyback program taken and waiting, both completed ``RESET_ABORT``.
+       The datacenter form was not run in this version.
+   * - | ``top_random_cb_t1_boot``: boot, make test
+       | ``top_random_cb_t1_dc``: datacenter, make test-long
+     - The random copyback test with die timeouts (``+test=cb_random_tmo +tmo_pm=30
+       +unc_pm=100``): one at a time, a read that never becomes ready on an idle die, every
+       second one a copyback's source read; the command completes ``TIMEOUT`` (a copyback
+       without its program); from its posting until 5,000 cycles after its completion every
+       command touching its channel may be cut (any of ``OK``, ``RESET_ABORT``, ``UNCORR``,
+       ``TIMEOUT`` on the hung die; unchecked, its pages unknown after). At least three
+       timeouts, one of them a copyback. Status failures and aborts are not combined with
+       timeouts in this test.
