@@ -1,8 +1,9 @@
 // idn_test_cb_random_tmo: the random copyback test (idn_test_cb_random) with die timeouts
 // (+tmo_pm, per mille of the draws, default 30, and at least 1 + 3 n / ncmd after n
-// commands). A timeout is a read that never becomes ready, posted as a plain read or (every
-// second one, when a destination page on another channel is free) as a copyback's source
-// read, of a programmed page on a die with nothing outstanding, one at a time: the command
+// commands: a due one waits for an idle die, posting nothing meanwhile). A timeout is a
+// read that never becomes ready, posted as a plain read or (every second one, when a
+// destination page on another channel is free) as a copyback's source read, of a programmed
+// page on a die with nothing outstanding, one at a time: the command
 // completes TIMEOUT (a copyback without its program: the destination stays erased), its
 // channel is reset (CH_RESET on the error interrupt). From the posting of the hanging
 // command until 5,000 cycles after its completion (the window) every command outstanding or
@@ -72,10 +73,23 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
   endfunction
 
   // Posts one hanging read (or copyback) of block k on ring k when a die is idle and has a
-  // programmed page in block k; opens the window.
-  task hang_one();
+  // programmed page in block k; opens the window. A due timeout waits up to 100,000
+  // cycles for an idle die, posting nothing meanwhile.
+  task hang_one(bit due);
+    for (int w = 0; w < 200; w++) begin
+      bit ok;
+      hang_try(ok);
+      if (ok || !due) return;
+      env.wait_core(500);
+      for (int i = outs.size() - 1; i >= 0; i--)
+      if (outs[i].done && outs[i] != hung) outs.delete(i);
+    end
+  endtask
+
+  task hang_try(output bit ok);
     int unsigned d0 = $urandom_range(NUM_DIES - 1, 0);
     int unsigned b0 = $urandom_range(NBLK - 1, 0);
+    ok = 0;
     // Pass 0 takes only a copyback when one is due; pass 1 any.
     for (int k = 0; k < 2 * NUM_DIES * NBLK; k++) begin
       bit pass1 = k >= NUM_DIES * NBLK;
@@ -116,6 +130,7 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
       outs.push_back(c);
       n_tmo++;
       idn_env_log::info("test", $sformatf("die timeout injected: %s", c.str()));
+      ok = 1;
       return;
     end
   endtask
@@ -146,7 +161,7 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
       // One timeout at a time, drawn, or due when fewer than 1 + 3 n / ncmd were injected (a
       // due one waits for an idle die).
       if (!win_open() && (draw(tmo_pm) || n_tmo < 1 + 3 * n / ncmd)) begin
-        hang_one();
+        hang_one(n_tmo < 1 + 3 * n / ncmd);
       end
       for (int k = 0; k < nb; k++) begin
         int unsigned b = $urandom_range(NBLK - 1, 0);
