@@ -3,7 +3,8 @@
 // commands: a due one waits for an idle die, posting nothing meanwhile). A timeout is a
 // read that never becomes ready, posted as a plain read or (every second one, when a
 // destination page on another channel is free) as a copyback's source read, of a programmed
-// page on a die with nothing outstanding, one at a time: the command
+// page on a die with nothing outstanding, one at a time (nothing more is posted until its
+// read has reached its channel, so no other read of the die takes the hang): the command
 // completes TIMEOUT (a copyback without its program: the destination stays erased), its
 // channel is reset (CH_RESET on the error interrupt). From the posting of the hanging
 // command until 5,000 cycles after its completion (the window) every command outstanding or
@@ -62,6 +63,18 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
     c.chk_retries = 0;
     if (c.is_rd()) foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
     if (c.is_cb()) c.cb_prog = null;
+  endfunction
+
+  // The hanging command's read was offered to or taken by its channel (unit probe): only
+  // then may other commands reach its die, which could otherwise take the hang first (a
+  // plain read passes a copyback's read that waits for its program-order reservation).
+  function bit hung_issued();
+    foreach (idn_unit_probe::chev[j]) begin
+      idn_unit_probe::chev_t e = idn_unit_probe::chev[j];
+      if (!(e.what inside {0, 3}) || e.ch != hung.die / DPC || e.ldie != hung.die % DPC) continue;
+      if (e.cyc >= hung.submit_cyc && (e.tag0 == hung.tag || e.tag1 == hung.tag)) return 1;
+    end
+    return 0;
   endfunction
 
   function bit die_idle(int unsigned d);
@@ -163,6 +176,8 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
       if (!win_open() && (draw(tmo_pm) || n_tmo < 1 + 3 * n / ncmd)) begin
         hang_one(n_tmo < 1 + 3 * n / ncmd);
       end
+      // Nothing posted while the hanging command's read has not reached its channel.
+      while (hung != null && !hung.done && !hung_issued()) env.wait_core(100);
       for (int k = 0; k < nb; k++) begin
         int unsigned b = $urandom_range(NBLK - 1, 0);
         bit ok;
