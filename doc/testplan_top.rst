@@ -806,7 +806,8 @@ read entry offered while its block CAM dependency was open).
        and 10 of each die, from that die to the same die of the next channel. Printed: the
        programs' AXI bytes per cycle over the whole run and the steady window (as in
        ``top_acc_prog_dc``) beside 24; checked: every copyback ``OK``, every completion and
-       page.
+       page. Not measured in this version: its one run had not ended (over 22 CPU-minutes
+       on a loaded machine) when the results were taken.
    * - | ``top_cb_feat_tmo_boot``: boot, make test
        | ``top_cb_feat_tmo_dc``: datacenter, make test-long (``+mode=same``)
      - A timeout of a copyback's set features in its retry sequence: a t+1 source sector
@@ -839,4 +840,6 @@ read entry offered while its block CAM dependency was open).
        command touching its channel may be cut (any of ``OK``, ``RESET_ABORT``, ``UNCORR``,
        ``TIMEOUT`` on the hung die; unchecked, its pages unknown after). At least three
        timeouts, one of them a copyback. Status failures and aborts are not combined with
-       timeouts in this test.
+       timeouts in this test. Boot passed (three timeouts, one a copyback's source read; 33
+       commands relaxed by a reset; 140 completions checked); the datacenter form was not
+       run in this version.
