@@ -16,7 +16,9 @@
 //   hold of later accumulates), xor_abort (the xor traffic with aborts of waiters: one in its
 //   aside slot leaves at once marked aborted and unlocks its context at its completion;
 //   parity programs that complete without a read, as when cut while queued, unlock their
-//   context at their completion request), cb (copyback: tb_fe_cb_test). Every test
+//   context at their completion request), cb (copyback: tb_fe_cb_test), cbfair and
+//   cbfair_rand (fairness of the copyback credit hold: tb_fe_cbfair_test,
+//   tb_fe_cbfair_rand_test). Every test
 //   ends with all
 //   descriptors resolved, all tags free, the ring heads at the tails and completion
 //   events matching the completions read.
@@ -263,6 +265,13 @@ module tb_idn_fe;
         w = '{1, 8, 8, 8};
         foreach (sq_l[r]) sq_l[r] = 5;
       end
+      "cbfair", "cbfair_rand": begin
+        // Equal weights (the random test draws its own per round); rings of 32 entries.
+        w = '{1, 1, 1, 1};
+        foreach (sq_l[r]) sq_l[r] = 5;
+        sch.dly_min = 0;
+        sch.dly_max = 4;
+      end
       "reg": begin
         w = '{1, 1, 1, 1};
         foreach (sq_l[r]) begin
@@ -500,6 +509,8 @@ module tb_idn_fe;
           tb_fail("too few aborted waiters or unread completions, or an unlock missing");
         end
       end
+      "cbfair": test_cbfair();
+      "cbfair_rand": test_cbfair_rand();
       "xor": begin
         if (XCTX == 0) tb_fail("configuration without XOR contexts");
         fw.cq_lag = 3;
@@ -527,4 +538,6 @@ module tb_idn_fe;
 
   `include "tb_fe_reg_test.svh"
   `include "tb_fe_cb_test.svh"
+  `include "tb_fe_cbfair_test.svh"
+  `include "tb_fe_cbfair_rand_test.svh"
 endmodule

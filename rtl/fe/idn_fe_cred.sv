@@ -5,14 +5,15 @@
 //   an aside parity program one of its die. The credit hold register (ring, source die,
 //   destination die) is recorded by a copyback that found a credit missing while it was
 //   empty, and cleared when its ring's head is consumed, when its ring is disabled, or at
-//   reset. The holder (the copyback of the hold's ring) may take any credit; every other
-//   command only credits beyond those the holder needs. From this rule: cred_ok_o for the
-//   checked command, wake_o for the rings that wait for a credit, rel_ok_o for the aside
-//   parity programs (none in the cycle after a copyback's issue: the scheduler enters the
-//   copyback's program entry then).
-// Latency: per-die flags registered from the next credit count (a credit returned in a
-//   cycle can be taken in the next; after a change of the hold the flags of non-holders are
-//   low for one cycle); cred_ok_o registered at sample_i.
+//   reset. The holder may take any credit; every other command only credits beyond those
+//   the holder needs. A hold cleared by its ring's consumption bars that ring from recording
+//   it again until every other ring then waiting for a held die has consumed its head, or
+//   other commands have taken as many credits of those dies as the other rings' weights
+//   sum to. Outputs: cred_ok_o for the checked command, wake_o for the rings that wait for a
+//   credit, rel_ok_o for the aside parity programs (none in the cycle after a copyback).
+// Latency: per-die flags registered from the next credit count; after a change of the hold
+//   the flags of non-holders are low for one cycle; cred_ok_o registered at sample_i; the
+//   bar ends one cycle after its condition.
 // Handshakes: takes only against the flags (asserted); returns never above the credits
 //   outstanding (asserted).
 module idn_fe_cred #(
@@ -23,8 +24,9 @@ module idn_fe_cred #(
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    // Ring enables (SQ size not zero)
+    // Ring enables (SQ size not zero) and dispatch weights (SQ_WEIGHT)
     input  logic [  NSQ-1:0]            ring_en_i,
+    input  logic [  NSQ-1:0][      7:0] weight_i,
     // Checked command: its ring, dies and kind; sampled for cred_ok_o, issued, or recorded
     // in the hold when it is a copyback that waits (taken only while the hold is empty)
     input  logic [      1:0]            cmd_ring_i,
@@ -84,6 +86,37 @@ module idn_fe_cred #(
   logic                         hold_clr;
   logic                         hold_chg_q;  // the hold changed in the last cycle
   logic                         cb_iss_q;  // a copyback was issued in the last cycle
+  logic                         hold_rel;  // the hold clears by its ring's consumption
+  // Bar after a release: ring bring_q records no hold while it stands.
+  localparam int unsigned WSUM_W = 10;  // sum of up to four weights of 1..255
+  localparam int unsigned BCNT_W = WSUM_W + 1;
+  logic                   bar_q;
+  logic [       1:0]      bring_q;
+  logic [ DIE_W-1:0]      bsrc_q;  // the dies the released hold held
+  logic [ DIE_W-1:0]      bdst_q;
+  logic [   NSQ-1:0][7:0] pcnt_q;  // dispatches still owed to the ring in the bar
+  logic [   NSQ-1:0]      pend;  // rings owed a dispatch before ring bring_q records
+  logic [   NSQ-1:0]      touch;  // the ring's waiting command needs a credit of a barred die
+  logic [   NSQ-1:0]      bar_blk;  // the ring is held off the barred dies (owed to others)
+  logic                   bar_blk_cmd;  // the checked command likewise
+  logic                   resv;  // a ring owed a dispatch waits for a barred die
+  logic [       7:0]      hcnt_q;  // holds its ring released in a row (ring lring_q)
+  logic [       1:0]      lring_q;
+  logic                   lrel_q;
+  logic [       7:0]      hcnt_next;
+  logic                   bar_go;  // this release starts a bar
+  logic [BCNT_W-1:0]      bcnt_q;  // credits of those dies other commands took since
+  logic [WSUM_W-1:0]      btgt_q;  // the other rings' weights, max(W, 1) each, summed
+  logic [WSUM_W-1:0]      btgt;
+  logic [   NSQ-1:0]      wt_q;  // the ring's head has waited for a credit
+
+  function automatic logic [7:0] wmax(logic [7:0] w);
+    return (w == '0) ? 8'd1 : w;
+  endfunction
+  logic [NSQ-1:0] pend_set;
+  logic [    2:0] bar_take;
+  logic           bar_end;
+  logic           barred_rec;  // the checked command's ring is barred
 
   // ---------------------------------------------------------------------------------------
   // Credits taken per die in this cycle (an issue and a release never share a cycle)
@@ -147,7 +180,9 @@ module idn_fe_cred #(
 
   // A copyback that waits while another one holds wakes also when the hold is empty, so
   // that it can record it; not on a disabled ring, which does not record (its copyback
-  // would otherwise be selected again at once, and keep the grant from the other rings).
+  // would otherwise be selected again at once, and keep the grant from the other rings),
+  // and not on the barred ring, for the same reason, until the bar ends. A ring held off
+  // the barred dies (below) is not woken for them.
   always_comb begin
     for (int unsigned r = 0; r < NSQ; r++) begin
       wake_o[r] = need_met(
@@ -160,7 +195,8 @@ module idn_fe_cred #(
         a2_q,
         f1,
         f2
-      ) || (blk_cb_i[r] && !hold_q && ring_en_i[r]);
+      ) && !bar_blk[r] ||
+          (blk_cb_i[r] && !hold_q && ring_en_i[r] && !bar_blk[r] && !(bar_q && (bring_q == 2'(r))));
     end
   end
 
@@ -184,18 +220,20 @@ module idn_fe_cred #(
             a2_q,
             f1,
             f2
-        );
+        ) && !bar_blk_cmd;
       end
     end
   end
 
-  assign rel_ok_o = f1 & ~{NDIES{cb_iss_q}};
+  assign rel_ok_o   = f1 & ~{NDIES{cb_iss_q}};
 
   // ---------------------------------------------------------------------------------------
   // Credit hold register
   // ---------------------------------------------------------------------------------------
-  assign hold_set = rec_i && cmd_cb_i && !hold_q;
-  assign hold_clr = hold_q && ((pop_i && (pop_ring_i == hring_q)) || !ring_en_i[hring_q]);
+  assign barred_rec = bar_q && (cmd_ring_i == bring_q);
+  assign hold_set   = rec_i && cmd_cb_i && !hold_q && !barred_rec && !bar_blk_cmd;
+  assign hold_rel   = hold_q && pop_i && (pop_ring_i == hring_q);
+  assign hold_clr   = hold_rel || (hold_q && !ring_en_i[hring_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,6 +251,143 @@ module idn_fe_cred #(
         hdst_q  <= cmd_dst_i;
       end else if (hold_clr) begin
         hold_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Bar after a release. Without it a ring that posts copybacks back to back records the
+  // hold again in its next action, and the other rings' commands to the held dies get only
+  // the credits beyond the holder's need. A ring may record the hold max(W, 1) times in a
+  // row (its turn of the weighted round robin); the release that ends its turn starts a bar:
+  // it records the ring (bring_q), the held dies, and owes max(W_r, 1) dispatches to every
+  // other ring r whose head then waits for a credit of one of those dies. While a ring owed
+  // dispatches waits for a barred die, every other command that needs a credit of a barred
+  // die waits (it is not woken for it, and a copyback records no hold), so the owed rings
+  // take the returned credits in their weighted round robin order. A ring's debt falls by
+  // one at each of its dispatches and ends when it is disabled, or when another ring
+  // dispatches while its own head does not wait for a barred die (its turn has passed, as
+  // in the arbiter). The bar ends when no debt is left, or when the other commands have
+  // taken btgt_q credits of the barred dies (a bound on the bar), and the barred ring may
+  // record the hold again. Its copyback may be issued with its credits while the bar stands
+  // and no owed ring waits for a barred die, as any waiting descriptor.
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wt_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NSQ; r++) begin
+        if (!ring_en_i[r] || (pop_i && (pop_ring_i == 2'(r)))) begin
+          wt_q[r] <= 1'b0;
+        end else if (rec_i && (cmd_ring_i == 2'(r))) begin
+          wt_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The other rings' weights at a release (weights are registers: three 8-bit adds).
+  always_comb begin
+    btgt = '0;
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      if (hring_q != 2'(r)) begin
+        btgt = btgt + WSUM_W'(wmax(weight_i[r]));
+      end
+    end
+  end
+
+  function automatic logic held_die(logic [DIE_W-1:0] d, logic [DIE_W-1:0] a, logic [DIE_W-1:0] b);
+    return (d == a) || (d == b);
+  endfunction
+
+  // Rings owed dispatches at a release: waiting for a credit of a held die (a copyback for
+  // one of its two dies).
+  always_comb begin
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      pend_set[r] = wt_q[r] && ring_en_i[r] && (hring_q != 2'(r)) &&
+          (held_die(blk_src_i[r], hsrc_q, hdst_q) ||
+           (blk_cb_i[r] && held_die(blk_dst_i[r], hsrc_q, hdst_q)));
+    end
+  end
+
+  // Rings whose waiting command needs a barred die; the rings held off them.
+  always_comb begin
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      pend[r] = (pcnt_q[r] != '0);
+      touch[r] = held_die(blk_src_i[r], bsrc_q, bdst_q) ||
+          (blk_cb_i[r] && held_die(blk_dst_i[r], bsrc_q, bdst_q));
+    end
+    resv = bar_q && ((pend & wt_q & touch) != '0);
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      bar_blk[r] = resv && !pend[r] && touch[r];
+    end
+    bar_blk_cmd = resv && !pend[cmd_ring_i] &&
+        (held_die(cmd_src_i, bsrc_q, bdst_q) || (cmd_cb_i && held_die(cmd_dst_i, bsrc_q, bdst_q)));
+  end
+
+  // Releases of one ring in a row; the one that ends its turn starts the bar.
+  assign hcnt_next = (lrel_q && (lring_q == hring_q) && (hcnt_q != '1)) ? hcnt_q + 8'd1 : 8'd1;
+  assign bar_go = hold_rel && (hcnt_next >= wmax(weight_i[hring_q]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hcnt_q  <= '0;
+      lring_q <= '0;
+      lrel_q  <= 1'b0;
+    end else if (hold_rel) begin
+      hcnt_q  <= bar_go ? 8'd0 : hcnt_next;
+      lring_q <= hring_q;
+      lrel_q  <= !bar_go;
+    end
+  end
+
+  // Credits of the barred dies taken in this cycle by commands other than the barred ring's.
+  assign bar_take = 3'(iss_i && (cmd_ring_i != bring_q) && held_die(
+      cmd_src_i, bsrc_q, bdst_q
+  )) + 3'(iss_i && (cmd_ring_i != bring_q) && cmd_cb_i && held_die(
+      cmd_dst_i, bsrc_q, bdst_q
+  )) + 3'(rel_i && held_die(
+      rel_die_i, bsrc_q, bdst_q
+  ));
+  assign bar_end = (pend == '0) || (bcnt_q >= BCNT_W'(btgt_q)) || !ring_en_i[bring_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bar_q   <= 1'b0;
+      bring_q <= '0;
+      bsrc_q  <= '0;
+      bdst_q  <= '0;
+      pcnt_q  <= '0;
+      bcnt_q  <= '0;
+      btgt_q  <= '0;
+    end else if (bar_go) begin
+      bar_q   <= 1'b1;
+      bring_q <= hring_q;
+      bsrc_q  <= hsrc_q;
+      bdst_q  <= hdst_q;
+      bcnt_q  <= '0;
+      btgt_q  <= btgt;
+      for (int unsigned r = 0; r < NSQ; r++) begin
+        pcnt_q[r] <= pend_set[r] ? wmax(weight_i[r]) : 8'd0;
+      end
+    end else if (bar_q) begin
+      if (bar_end) begin
+        bar_q  <= 1'b0;
+        pcnt_q <= '0;
+      end else begin
+        for (int unsigned r = 0; r < NSQ; r++) begin
+          if (!ring_en_i[r]) begin
+            pcnt_q[r] <= '0;
+          end else if (pop_i && (pop_ring_i == 2'(r)) && pend[r]) begin
+            pcnt_q[r] <= pcnt_q[r] - 8'd1;
+          end else if (pop_i && (pop_ring_i != 2'(r)) && !(wt_q[r] && touch[r])) begin
+            pcnt_q[r] <= '0;
+          end
+        end
+      end
+      // Stops counting at the target (the bar then ends): no wrap.
+      if (bcnt_q < BCNT_W'(btgt_q)) begin
+        bcnt_q <= bcnt_q + BCNT_W'(bar_take);
       end
     end
   end
@@ -269,6 +444,48 @@ module idn_fe_cred #(
   // No parity program leaves its slot in the cycle after a copyback.
   a_no_rel_after_cb :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cb_iss_q |-> !rel_i);
+  // Bar: the barred ring is owed nothing; no ring is owed more than its weight; the bar
+  // never counts past its target by more than one cycle's takes, and it ends in the cycle
+  // after its condition unless a release replaces it.
+  a_bar_not_self :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_q |-> !pend[bring_q]);
+  for (genvar r = 0; r < NSQ; r++) begin : g_a_pend
+    a_pend_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pcnt_q[r] <= wmax(weight_i[r]));
+  end
+  a_bar_cnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bcnt_q) <= 32'(btgt_q) + 3);
+  a_bar_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_q && bar_end && !bar_go |=> !bar_q);
+  // While a ring owed a dispatch waits for a barred die, no other command takes a credit of
+  // a barred die (the parity program releases aside).
+  a_bar_resv :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resv && iss_i && !pend[cmd_ring_i] |->
+      !held_die(
+      cmd_src_i, bsrc_q, bdst_q
+  ) && !(cmd_cb_i && held_die(
+      cmd_dst_i, bsrc_q, bdst_q
+  )));
+  // While the barred ring is barred its copyback records no hold, and it is woken only by
+  // its credits.
+  a_bar_no_rec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_i && cmd_cb_i && !hold_q && bar_q && (cmd_ring_i == bring_q) |=> !hold_q);
+  a_bar_wake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bar_q && !hold_q && blk_cb_i[bring_q] && wake_o[bring_q] |->
+      need_met(
+      blk_cb_i[bring_q],
+      blk_same_i[bring_q],
+      1'b0,
+      blk_src_i[bring_q],
+      blk_dst_i[bring_q],
+      a1_q,
+      a2_q,
+      f1,
+      f2
+  ));
 `endif
 
 endmodule
