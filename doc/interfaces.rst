@@ -151,7 +151,8 @@ XOR control byte is not zero on an opcode other than read, program with ECC and 
 read-out, names a context the configuration does not have, has ``xop`` 3, a reserved bit,
 ``clear`` without an accumulate or on a parity program, or on an XOR read-out ``xop`` or
 ``clear`` set; for a copyback the destination die is out of range, the destination ``t``
-outside ``T_MIN..T_MAX``, the destination page does not fit ``ADDR_FMT``, or a reserved
+outside ``T_MIN..T_MAX``, the destination page does not fit ``ADDR_FMT``, the destination
+die, block and page are the source's (a copyback onto its own source page), or a reserved
 destination byte (17, 23) or any of bytes 24..63 is not zero. A descriptor whose tag is
 still busy is consumed, not executed and not completed (a completion by that tag would be
 confused with the running command's): the error log records ring, index and tag, and the
