@@ -18,3 +18,6 @@ rtl/common/idn_rr_arb.sv
 rtl/common/idn_wrr_arb.sv
 rtl/common/idn_credit_cnt.sv
 rtl/common/idn_clk_gate.sv
+rtl/common/idn_secded_pkg.sv
+rtl/common/idn_secded_enc.sv
+rtl/common/idn_secded_dec.sv
