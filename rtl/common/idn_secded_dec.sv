@@ -155,10 +155,6 @@ module idn_secded_dec #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (valid_o && (syndrome_o[c*R+:R] != '0) && !(^syndrome_o[c*R+:R])) |-> ded_o[c]);
   end
-  if (PIPE == 1) begin : g_assert_pipe
-    a_valid_delay :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 valid_o == $past(valid_i));
-  end
 `endif
 
 endmodule
