@@ -308,6 +308,99 @@ Combinational helpers
   ``clk_i`` and ``rst_ni`` clock only its assertions: ``a_onehot_in`` (at most one bit
   set) and ``a_bin_set`` (the index names the set bit).
 
+idn_secded_enc, idn_secded_dec
+------------------------------
+
+SECDED encoder and decoder (single error corrected, double error detected) for the RAMs
+that hold sector data; the code, the codeword size per RAM and the error handling are in
+the data-path protection chapter. This version has the cells only: no RAM uses them yet.
+
+Code
+  Hsiao code: every column of the parity-check matrix has odd weight, the check-bit
+  columns are the unit vectors. ``idn_secded_pkg`` builds the data columns at elaboration
+  (``idn_secded_h``: the smallest odd weight first, rows kept balanced; the exact rule is
+  in the protection chapter) and gives the check-bit count (``idn_secded_r``); both cells
+  call it with the same arguments.
+
+Parameters
+  ``DATA_W`` (8 to 512), ``CW_DATA_W`` (codeword data bits, 8 to 128, default 64);
+  ``idn_secded_dec`` also ``PIPE`` (0 or 1). A word is ``NCW = DATA_W / K`` codewords of
+  ``K = min(CW_DATA_W, DATA_W)`` data bits; ``DATA_W`` must be a multiple of ``K``. ``R``
+  check bits per codeword: 5, 6, 7, 8, 9 for ``K`` = 8, 16, 32, 64, 128 (the smallest
+  ``R`` with ``2^(R-1) - R >= K``). Illegal values stop elaboration with ``$fatal``.
+
+Layout
+  Codeword ``c`` holds data bits ``c*K`` to ``c*K+K-1`` and check bits ``c*R`` to
+  ``c*R+R-1`` of the check vector (``NCW*R`` bits). The data bits are stored as they are
+  (systematic code); the check vector is stored beside them.
+
+``idn_secded_enc`` ports
+  ``data_i`` (``DATA_W``), ``check_o`` (``NCW*R``); combinational. ``clk_i`` and
+  ``rst_ni`` clock only the assertion.
+
+``idn_secded_dec`` ports
+  ``valid_i``, ``data_i``, ``check_i`` (the stored word); ``valid_o``, ``data_o``
+  (corrected data), ``sec_o`` (per codeword: one error corrected, in a data or a check
+  bit), ``ded_o`` (per codeword: uncorrectable, the stored data passed on), ``syndrome_o``
+  (per codeword, ``R`` bits). No back-pressure: ``valid_i`` qualifies a word, ``valid_o``
+  the outputs.
+
+Decoding
+  The syndrome is the stored check bits XOR the check bits of the stored data. Zero: no
+  error, no flag. Odd weight and equal to a data column: that data bit is inverted,
+  ``sec_o``. A unit vector: a check bit was wrong, the data is right, ``sec_o``. Any other
+  non-zero syndrome: ``ded_o``, data as stored. Two errors always give a non-zero even
+  syndrome, so they are always flagged; three or more errors may give an odd syndrome
+  equal to a column and be miscorrected (the code's limit; ``ded_o`` is set only when the
+  syndrome matches no column).
+
+Latency and timing
+  ``PIPE = 0``: combinational, ``valid_o`` is ``valid_i``. ``PIPE = 1``: one cycle; the
+  stage register (valid reset, data and syndrome loaded only with ``valid_i``) sits after
+  the syndrome trees. Logic depth for 64 + 8 (the row weights of the matrix, printed by
+  ``cells_secded``: 26 data bits per row): a syndrome bit is an XOR of 27 inputs, five
+  levels of two-input XOR; the match of a data column is an 8-input AND (three levels of
+  two-input gates) and the correction one XOR; ``sec_o`` an OR of 72 matches (seven
+  levels), ``ded_o`` a non-zero test (three levels) and the inverse of ``sec_o``. In all
+  about 9 levels to ``data_o`` and 13 to the flags without the stage, 5 before and 4 (data)
+  or 8 (flags) after it with ``PIPE = 1``. For 128 + 9 the rows hold 52 or 53 data bits:
+  six levels. These are gate levels of the source, not a timing run: no synthesis of the
+  cells at the slow corner has been made, so 400 MHz is not yet shown; ``PIPE = 1`` is the
+  form meant to follow a RAM's read data.
+
+Assertions
+  Encoder: ``a_check_parity`` (each codeword's check bits have the parity of its data
+  bits, since every column has odd weight). Decoder, per codeword: ``a_one_flag`` (never
+  both flags), ``a_zero_syn_clean`` (zero syndrome: no flag, data unchanged),
+  ``a_sec_one_bit`` (a correction inverts at most one data bit), ``a_ded_unchanged`` (an
+  uncorrectable word is passed as stored), ``a_even_syn_ded`` (a non-zero even syndrome
+  is uncorrectable).
+
+Test
+  ``cells_secded`` (``dv/common/tb_cells_secded.sv``): eight encoder-decoder pairs. 64/64
+  combinational and staged and 128/128 staged: every single error position of the
+  codeword (72 or 137, data and check bits) on 100 random words, every double error on
+  four words (2,556 or 9,316 pairs each) and 5,000 random double errors; 8-bit words
+  exhaustive (256 words, no error, all 13 single and all 78 double errors); 16/16 staged,
+  96/32 combinational and 512/64 in both forms: 20,000 cycles of random words with zero
+  to four errors per codeword, 20 % idle cycles and, staged, a reset in mid-traffic.
+  Expected check bits, data, flags and syndromes come from ``cells_secded_model``, which
+  builds the matrix from the definition in the protection chapter; in addition no error
+  must come out clean, one corrected and two flagged with the stored data, also as
+  concurrent assertions. The model's matrix is checked for distinct odd-weight columns and
+  rows within one of each other. Three or four errors are checked against the model only.
+
+Proof
+  ``dv/formal/idn_secded.sby``: encoder and decoder in series, a free word, zero, one or
+  two inverted bits at free positions of the data and check bits; for every word and
+  position: no error gives the word and no flag, one error the word and only ``sec_o``,
+  two errors in a codeword only ``ded_o`` and the stored data; the check bits' parity.
+  Tasks: 16 data bits combinational and staged, 32 data bits in two codewords of 16,
+  combinational; k-induction with Bitwuzla (the combinational form has no state, the staged
+  form's state is set by the previous cycle's inputs; yices stalled on the 16-bit
+  induction step for more than five minutes). Not proved: the widths
+  above 32 (simulated only) and the classification of three or more errors.
+
 Verification
 ------------
 

@@ -20,6 +20,7 @@ Idaho-NFC NAND flash controller
    fe
    xor
    copyback
+   protection
    integration
    testplan
    testplan_nand
