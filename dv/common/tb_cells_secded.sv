@@ -14,7 +14,7 @@ module tb_cells_secded;
   import cells_secded_pkg::*;
 
   localparam int unsigned NUM_CFG = 8;
-  localparam int unsigned WATCHDOG = 400000;  // cycles; the longest pair needs about 60,000
+  localparam int unsigned WATCHDOG = 400000;  // cycles; the longest pair needs about 64,000
 
   // Pair g: data width, codeword data width, decoder stage, stimulus mode.
   localparam int unsigned MODE_SWEEP = 0;  // every single error; double errors
