@@ -361,9 +361,9 @@ Latency and timing
   ``cells_secded``: 26 data bits per row): a syndrome bit is an XOR of 27 inputs, five
   levels of two-input XOR; the match of a data column is an 8-input AND (three levels of
   two-input gates) and the correction one XOR; ``sec_o`` an OR of 72 matches (seven
-  levels), ``ded_o`` a non-zero test (three levels) and the inverse of ``sec_o``. In all
-  about 9 levels to ``data_o`` and 13 to the flags without the stage, 5 before and 4 (data)
-  or 8 (flags) after it with ``PIPE = 1``. For 128 + 9 the rows hold 52 or 53 data bits:
+  levels), ``ded_o`` a non-zero syndrome without ``sec_o`` (one more gate). In all about 9
+  levels to ``data_o`` and 16 to the flags without the stage; with ``PIPE = 1``, 5 before
+  it and 4 (data) or 11 (flags) after it. For 128 + 9 the rows hold 52 or 53 data bits:
   six levels. These are gate levels of the source, not a timing run: no synthesis of the
   cells at the slow corner has been made, so 400 MHz is not yet shown; ``PIPE = 1`` is the
   form meant to follow a RAM's read data.

@@ -10,8 +10,8 @@
 // Latency: PIPE = 0: combinational, valid_o is valid_i. PIPE = 1: one cycle; the stage
 //   register holds the data and the syndrome (syndrome XOR trees before it, column match,
 //   correction and flags after it). For 64 + 8: syndrome five levels of two-input XOR;
-//   match an 8-input AND (three levels), correction one XOR; sec_o and ded_o an OR of 72
-//   matches (seven levels) or a parity and OR of the 8 syndrome bits (three levels).
+//   match an 8-input AND (three levels), correction one XOR; sec_o an OR of the 72 matches
+//   (seven levels after them), ded_o a non-zero syndrome without sec_o.
 // Handshakes: valid_i qualifies the input word (no back-pressure); valid_o qualifies the
 //   outputs and the flags.
 module idn_secded_dec #(
