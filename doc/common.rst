@@ -323,11 +323,13 @@ Code
   call it with the same arguments.
 
 Parameters
-  ``DATA_W`` (8 to 512), ``CW_DATA_W`` (codeword data bits, 8 to 128, default 64);
+  ``DATA_W`` (8 to 512), ``CW_DATA_W`` (codeword data bits, 8 to 64, default 64);
   ``idn_secded_dec`` also ``PIPE`` (0 or 1). A word is ``NCW = DATA_W / K`` codewords of
   ``K = min(CW_DATA_W, DATA_W)`` data bits; ``DATA_W`` must be a multiple of ``K``. ``R``
-  check bits per codeword: 5, 6, 7, 8, 9 for ``K`` = 8, 16, 32, 64, 128 (the smallest
-  ``R`` with ``2^(R-1) - R >= K``). Illegal values stop elaboration with ``$fatal``.
+  check bits per codeword: 5, 6, 7, 8 for ``K`` = 8, 16, 32, 64 (the smallest ``R`` with
+  ``2^(R-1) - R >= K``). Illegal values stop elaboration with ``$fatal``. Codewords stop
+  at 64 data bits: for 128 the matrix construction exceeds the constant-evaluation step
+  limit of the synthesis front end (Yosys ``read_slang``).
 
 Layout
   Codeword ``c`` holds data bits ``c*K`` to ``c*K+K-1`` and check bits ``c*R`` to
@@ -363,8 +365,7 @@ Latency and timing
   two-input gates) and the correction one XOR; ``sec_o`` an OR of 72 matches (seven
   levels), ``ded_o`` a non-zero syndrome without ``sec_o`` (one more gate). In all about 9
   levels to ``data_o`` and 16 to the flags without the stage; with ``PIPE = 1``, 5 before
-  it and 4 (data) or 11 (flags) after it. For 128 + 9 the rows hold 52 or 53 data bits:
-  six levels. These are gate levels of the source, not a timing run: no synthesis of the
+  it and 4 (data) or 11 (flags) after it. These are gate levels of the source, not a timing run: no synthesis of the
   cells at the slow corner has been made, so 400 MHz is not yet shown; ``PIPE = 1`` is the
   form meant to follow a RAM's read data.
 
@@ -378,9 +379,9 @@ Assertions
 
 Test
   ``cells_secded`` (``dv/common/tb_cells_secded.sv``): eight encoder-decoder pairs. 64/64
-  combinational and staged and 128/128 staged: every single error position of the
-  codeword (72 or 137, data and check bits) on 100 random words, every double error on
-  four words (2,556 or 9,316 pairs each) and 5,000 random double errors; 8-bit words
+  combinational and staged and 32/32 staged: every single error position of the codeword
+  (72 or 39, data and check bits) on 100 random words, every double error on four words
+  (2,556 or 741 pairs each) and 5,000 random double errors; 8-bit words
   exhaustive (256 words, no error, all 13 single and all 78 double errors); 16/16 staged,
   96/32 combinational and 512/64 in both forms: 20,000 cycles of random words with zero
   to four errors per codeword, 20 % idle cycles and, staged, a reset in mid-traffic.

@@ -49,7 +49,6 @@ data bits ``K``   ``R``  rows   data bits per row  syndrome depth (two-input XOR
 16                6      6      8                  4
 32                7      7      13 or 14           4
 64                8      8      26                 5
-128               9      9      52 or 53           6
 ================  =====  =====  =================  =================================
 
 The row weights and depths are printed by ``cells_secded`` from its model of the matrix
@@ -66,8 +65,9 @@ Codeword size
   64 data + 8 check bits (``CW_DATA_W = 64``) on every data RAM: the buffer word is 512
   bits (datacenter) or 64 (boot), a multiple of 64 in both. 128 + 9 would save 64 - 36 =
   28 bits per 512-bit word but the buffer bank still needs the same macro columns (below),
-  corrects one error per 128 bits instead of per 64, and its syndrome bit is a 54-input
-  XOR (six levels).
+  corrects one error per 128 bits instead of per 64, and its syndrome bit would be a
+  54-input XOR (six levels). The cells stop at 64 data bits per codeword (common cells
+  chapter).
 
 Check bits per RAM
 ------------------

@@ -1,10 +1,11 @@
 // tb_cells_secded: unit test of idn_secded_enc and idn_secded_dec.
 // Function: eight encoder-decoder pairs (data width, codeword data width, decoder stage):
-//   64/64 combinational and staged, every single-bit error position of the 72-bit codeword
-//   (data and check bits) on random words, every double-bit error on some words and a
-//   random sample of double-bit errors on others; 8/8 exhaustive (every word, no error,
-//   every single and every double error); 16/16, 128/128, 96/32 and 512/64 random words with
-//   zero to four errors per codeword, gaps in valid_i and, staged, a reset in mid-traffic.
+//   64/64 combinational and staged and 32/32 staged, every single-bit error position of the
+//   72- or 39-bit codeword (data and check bits) on random words, every double-bit error on
+//   some words and a random sample of double-bit errors on others; 8/8 exhaustive (every
+//   word, no error, every single and every double error); 16/16, 96/32 and 512/64 random
+//   words with zero to four errors per codeword, gaps in valid_i and, staged, a reset in
+//   mid-traffic.
 //   Expected values come from cells_secded_model, built from the code's definition: the
 //   check bits, corrected data, flags and syndromes of every codeword, and against the
 //   error-free word: no error is clean, one error is corrected, two are detected and passed
@@ -14,14 +15,14 @@ module tb_cells_secded;
   import cells_secded_pkg::*;
 
   localparam int unsigned NUM_CFG = 8;
-  localparam int unsigned WATCHDOG = 400000;  // cycles; the longest pair needs about 64,000
+  localparam int unsigned WATCHDOG = 400000;  // cycles; the longest pair needs about 26,000
 
   // Pair g: data width, codeword data width, decoder stage, stimulus mode.
   localparam int unsigned MODE_SWEEP = 0;  // every single error; double errors
   localparam int unsigned MODE_EXHAUST = 1;  // every word, every single and double error
   localparam int unsigned MODE_RANDOM = 2;  // random words and error counts
-  localparam int unsigned CFG_DW[NUM_CFG] = '{64, 64, 8, 16, 128, 96, 512, 512};
-  localparam int unsigned CFG_CW[NUM_CFG] = '{64, 64, 64, 16, 128, 32, 64, 64};
+  localparam int unsigned CFG_DW[NUM_CFG] = '{64, 64, 8, 16, 32, 96, 512, 512};
+  localparam int unsigned CFG_CW[NUM_CFG] = '{64, 64, 64, 16, 32, 32, 64, 64};
   localparam int unsigned CFG_PIPE[NUM_CFG] = '{0, 1, 0, 1, 1, 0, 0, 1};
   localparam int unsigned CFG_MODE[NUM_CFG] = '{
       MODE_SWEEP,
@@ -41,7 +42,6 @@ module tb_cells_secded;
       16: return 6;
       32: return 7;
       64: return 8;
-      128: return 9;
       default: return 0;
     endcase
   endfunction

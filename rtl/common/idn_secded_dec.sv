@@ -37,13 +37,14 @@ module idn_secded_dec #(
 );
 
   localparam idn_secded_pkg::idn_secded_h_t H = idn_secded_pkg::idn_secded_h(K, R);
+  localparam idn_secded_pkg::idn_secded_rows_t ROWS = idn_secded_pkg::idn_secded_rows(K, R);
 
   if ((DATA_W < 8) || (DATA_W > 512)) begin : g_check_data_w
     $fatal(1, "idn_secded_dec: DATA_W must be 8 to 512");
   end
   if ((CW_DATA_W < idn_secded_pkg::IDN_SECDED_MIN_K) ||
       (CW_DATA_W > idn_secded_pkg::IDN_SECDED_MAX_K)) begin : g_check_cw_w
-    $fatal(1, "idn_secded_dec: CW_DATA_W must be 8 to 128");
+    $fatal(1, "idn_secded_dec: CW_DATA_W must be 8 to 64");
   end
   if ((DATA_W % K) != 0) begin : g_check_split
     $fatal(1, "idn_secded_dec: DATA_W must be a multiple of CW_DATA_W");
@@ -56,14 +57,9 @@ module idn_secded_dec #(
   logic [NCW*R-1:0] syn_d;
 
   always_comb begin
-    syn_d = check_i;
     for (int unsigned c = 0; c < NCW; c++) begin
-      for (int unsigned j = 0; j < K; j++) begin
-        for (int unsigned i = 0; i < R; i++) begin
-          if (H[j][i]) begin
-            syn_d[c*R+i] ^= data_i[c*K+j];
-          end
-        end
+      for (int unsigned i = 0; i < R; i++) begin
+        syn_d[c*R+i] = check_i[c*R+i] ^ (^(data_i[c*K+:K] & ROWS[i][K-1:0]));
       end
     end
   end

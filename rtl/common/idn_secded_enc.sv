@@ -20,14 +20,14 @@ module idn_secded_enc #(
     output logic [ NCW*R-1:0] check_o
 );
 
-  localparam idn_secded_pkg::idn_secded_h_t H = idn_secded_pkg::idn_secded_h(K, R);
+  localparam idn_secded_pkg::idn_secded_rows_t ROWS = idn_secded_pkg::idn_secded_rows(K, R);
 
   if ((DATA_W < 8) || (DATA_W > 512)) begin : g_check_data_w
     $fatal(1, "idn_secded_enc: DATA_W must be 8 to 512");
   end
   if ((CW_DATA_W < idn_secded_pkg::IDN_SECDED_MIN_K) ||
       (CW_DATA_W > idn_secded_pkg::IDN_SECDED_MAX_K)) begin : g_check_cw_w
-    $fatal(1, "idn_secded_enc: CW_DATA_W must be 8 to 128");
+    $fatal(1, "idn_secded_enc: CW_DATA_W must be 8 to 64");
   end
   if ((DATA_W % K) != 0) begin : g_check_split
     $fatal(1, "idn_secded_enc: DATA_W must be a multiple of CW_DATA_W");
@@ -36,12 +36,8 @@ module idn_secded_enc #(
   always_comb begin
     check_o = '0;
     for (int unsigned c = 0; c < NCW; c++) begin
-      for (int unsigned j = 0; j < K; j++) begin
-        for (int unsigned i = 0; i < R; i++) begin
-          if (H[j][i]) begin
-            check_o[c*R+i] ^= data_i[c*K+j];
-          end
-        end
+      for (int unsigned i = 0; i < R; i++) begin
+        check_o[c*R+i] = ^(data_i[c*K+:K] & ROWS[i][K-1:0]);
       end
     end
   end

@@ -8,17 +8,20 @@
 //   whose set rows have the smallest sum of the row weights so far; a tie goes to the
 //   smallest column value. All columns are distinct, non-zero and of odd weight, so a
 //   single error gives an odd-weight syndrome equal to its column and a double error a
-//   non-zero even-weight syndrome.
+//   non-zero even-weight syndrome. Codewords stop at 64 data bits: the synthesis front end's
+//   limit on constant-function steps is exceeded by the construction for 128.
 // Latency, handshakes: none (constant functions).
 package idn_secded_pkg;
 
   localparam int unsigned IDN_SECDED_MIN_K = 8;  // smallest codeword data width
-  localparam int unsigned IDN_SECDED_MAX_K = 128;  // largest codeword data width
-  localparam int unsigned IDN_SECDED_MAX_R = 9;  // check bits of the largest codeword
+  localparam int unsigned IDN_SECDED_MAX_K = 64;  // largest codeword data width
+  localparam int unsigned IDN_SECDED_MAX_R = 8;  // check bits of the largest codeword
   localparam int unsigned IDN_SECDED_NCAND = 1 << IDN_SECDED_MAX_R;  // column values
 
   typedef logic [IDN_SECDED_MAX_R-1:0] idn_secded_col_t;
   typedef idn_secded_col_t [IDN_SECDED_MAX_K-1:0] idn_secded_h_t;
+  typedef logic [IDN_SECDED_MAX_K-1:0] idn_secded_row_t;
+  typedef idn_secded_row_t [IDN_SECDED_MAX_R-1:0] idn_secded_rows_t;
 
   // Odd-weight columns of weight 3 or more in r rows: 2^(r-1) - r. The smallest r with at
   // least k of them.
@@ -87,6 +90,22 @@ package idn_secded_pkg;
       end
     end
     return h;
+  endfunction
+
+  // The same matrix by rows: bit j of row i is row i of data column j. The cells XOR the
+  // data bits under each row mask, which keeps their loops to codewords x rows (the
+  // synthesis front end limits the unrolled iterations of a block).
+  function automatic idn_secded_rows_t idn_secded_rows(int unsigned k, int unsigned r);
+    idn_secded_h_t    h;
+    idn_secded_rows_t rows;
+    h    = idn_secded_h(k, r);
+    rows = '0;
+    for (int unsigned j = 0; j < k; j++) begin
+      for (int unsigned i = 0; i < r; i++) begin
+        rows[i][j] = h[j][i];
+      end
+    end
+    return rows;
   endfunction
 
 endpackage
