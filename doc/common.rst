@@ -398,8 +398,9 @@ Proof
   two errors in a codeword only ``ded_o`` and the stored data; the check bits' parity.
   Tasks: 16 data bits combinational and staged, 32 data bits in two codewords of 16,
   combinational; k-induction with Bitwuzla (the combinational form has no state, the staged
-  form's state is set by the previous cycle's inputs; yices stalled on the 16-bit
-  induction step for more than five minutes). Not proved: the widths
+  form's state is set by the previous cycle's inputs; on an earlier form of the cells, with
+  a loop per data bit and row, yices stalled on the 16-bit induction step for more than
+  five minutes). Not proved: the widths
   above 32 (simulated only) and the classification of three or more errors.
 
 Verification

@@ -14,7 +14,7 @@ depth 2
 [engines]
 # k-induction: the combinational form has no state and the staged form's state is set by
 # the previous cycle's inputs alone, so the properties are inductive as written. Bitwuzla:
-# yices stalls on the XOR network of the 16-bit induction step.
+# yices stalled on the XOR network of the 16-bit induction step (earlier form of the cells).
 smtbmc bitwuzla
 
 [script]
