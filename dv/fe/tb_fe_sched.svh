@@ -301,7 +301,7 @@ class tb_fe_sched;
             tb_fail("read-out not requested");
         end
       end
-      if (vif.xro_valid && vif.xro_ready && vif.xro.abort) begin
+      if (vif.xro_valid && vif.xro_ready && vif.xro.aborted) begin
         int unsigned t;
         int unsigned c;
         t = vif.xro.tag;

@@ -305,8 +305,8 @@ module tb_idn_xor_rdo;
       for (int b = 0; b < CFG.AXI_DW / 32; b++) ctx_img[i][32*b+:32] = $urandom();
     end
     host.delete();
-    exp_err   = n_err_inj;
-    cur.abort = (ab_mode == 1);
+    exp_err = n_err_inj;
+    cur.aborted = (ab_mode == 1);
     // Inputs change at the falling edge; a handshake seen there happens at the next rise.
     // The monitor's flags are reset there too, clear of the previous completion's edge.
     @(negedge clk);
@@ -341,9 +341,9 @@ module tb_idn_xor_rdo;
     while (!ab_sent) @(negedge clk);
     // Completion (as taken)
     if (got.tag != cur.tag) fail("completion of another tag");
-    if (cur.abort || ab_applied) begin
+    if (cur.aborted || ab_applied) begin
       if (got.status != IDN_ST_ABORTED) fail($sformatf("status %0d, aborted", got.status));
-      if (cur.abort && (n_lookups || n_reads || (host.size() != 0))) begin
+      if (cur.aborted && (n_lookups || n_reads || (host.size() != 0))) begin
         fail("a read-out marked aborted looked up its list, read or wrote");
       end
       // What was written is at its place (the bytes of the selected sectors only).
@@ -369,7 +369,7 @@ module tb_idn_xor_rdo;
         end
         if (found != host.size()) fail("aborted: bytes written outside the selected sectors");
       end
-      if (cur.abort) n_ab_flag++;
+      if (cur.aborted) n_ab_flag++;
       else n_ab_pulse++;
     end else if (cur_poison) begin
       if (got.status != IDN_ST_XOR_POISONED) fail($sformatf("status %0d, poisoned", got.status));

@@ -420,6 +420,45 @@ module idn_lint_common;
       .bin_o   (oh_bin)
   );
 
+  // SECDED on a buffer word: the encoder's check bits, disturbed by the stimulus, into the
+  // staged decoder.
+  localparam int unsigned SD_W = $bits(buf_word_t);
+  localparam int unsigned SD_NCW = SD_W / 64;
+  localparam int unsigned SD_R = idn_secded_pkg::idn_secded_r(64);
+  logic [SD_NCW*SD_R-1:0] sd_check;
+  logic                   sd_valid;
+  logic [       SD_W-1:0] sd_data;
+  logic [     SD_NCW-1:0] sd_sec;
+  logic [     SD_NCW-1:0] sd_ded;
+  logic [SD_NCW*SD_R-1:0] sd_syn;
+
+  idn_secded_enc #(
+      .DATA_W   (SD_W),
+      .CW_DATA_W(64)
+  ) u_secded_enc (
+      .clk_i  (clk_core),
+      .rst_ni (rst_core_n),
+      .data_i (buf_word_stim),
+      .check_o(sd_check)
+  );
+
+  idn_secded_dec #(
+      .DATA_W   (SD_W),
+      .CW_DATA_W(64),
+      .PIPE     (1)
+  ) u_secded_dec (
+      .clk_i     (clk_core),
+      .rst_ni    (rst_core_n),
+      .valid_i   (lfsr_core_q[5]),
+      .data_i    (buf_word_stim ^ SD_W'(stim_core[STIM_W-1:STIM_W-SD_W])),
+      .check_i   (sd_check ^ stim_core[SD_NCW*SD_R-1:0]),
+      .valid_o   (sd_valid),
+      .data_o    (sd_data),
+      .sec_o     (sd_sec),
+      .ded_o     (sd_ded),
+      .syndrome_o(sd_syn)
+  );
+
   // ---------------------------------------------------------------------------------------
   // Output fold
   // ---------------------------------------------------------------------------------------
@@ -438,7 +477,8 @@ module idn_lint_common;
                        pulse_dst, hs_dst_valid, hs_dst_data, ram_big_rdata,
                        ram_small_rdata, ram_tp_rdata, rr_gnt, rr_gnt_idx, wrr_gnt,
                        wrr_gnt_idx, credit_avail, gated_q, pop_cnt, tz_cnt, tz_empty,
-                       lz_cnt, lz_empty, oh_bin};
+                       lz_cnt, lz_empty, oh_bin, sd_valid, sd_data, sd_sec, sd_ded,
+                       sd_syn};
     end
   end
 

@@ -997,7 +997,7 @@ package idn_pkg;
     idn_tag_t              tag;
     logic [IDN_XCTX_W-1:0] ctx;
     idn_smask_t            sect_mask;  // selected context sectors (bit p * 16 + i)
-    logic                  abort;      // aborted before it left the front end: complete
+    logic                  aborted;    // aborted before it left the front end: complete
                                        // ABORTED, no read (a parity program or a read-out)
   } idn_xro_req_t;
 

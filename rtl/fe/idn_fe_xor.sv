@@ -176,11 +176,11 @@ module idn_fe_xor #(
       xro_o.tag       <= aside_cmd_q[rel_idx].tag;
       xro_o.ctx       <= IDN_XCTX_W'(rel_idx);
       xro_o.sect_mask <= aside_cmd_q[rel_idx].sect_mask;
-      xro_o.abort     <= rel_abt;
+      xro_o.aborted   <= rel_abt;
     end else if (ab_xro) begin
       // Not taken yet: the read-out unit sees the abort with the request. One taken in the
       // abort's cycle is aborted by the read-out unit itself.
-      xro_o.abort <= 1'b1;
+      xro_o.aborted <= 1'b1;
     end
   end
 
@@ -232,8 +232,8 @@ module idn_fe_xor #(
   ) && $stable(
       xro_o.sect_mask
   ) && ($past(
-      xro_o.abort
-  ) -> xro_o.abort));
+      xro_o.aborted
+  ) -> xro_o.aborted));
   // A lock released by a completion has no read request of its context presented: a
   // waiter's completion comes after its read request was taken, if it sent one.
   for (genvar c = 0; c < XN; c++) begin : g_sva_cpl

@@ -215,7 +215,7 @@ module idn_xor_rdo #(
     end else begin
       xrd_pres_q <= xrd_valid_o && !xrd_ready_i;
       if ((st_q == R_IDLE) && req_valid_i) begin
-        ab_q <= req_i.abort || ab_now;
+        ab_q <= req_i.aborted || ab_now;
       end else if (ab_now) begin
         ab_q <= 1'b1;
       end
@@ -241,7 +241,7 @@ module idn_xor_rdo #(
           if (req_valid_i) begin
             // One the front end aborted (a parity program or read-out that never left its
             // aside slot) only completes.
-            st_q     <= req_i.abort ? R_CPL : R_SGL_REQ;
+            st_q     <= req_i.aborted ? R_CPL : R_SGL_REQ;
             poison_q <= 1'b0;
             err_q    <= 1'b0;
             last_q   <= 1'b0;
@@ -333,7 +333,7 @@ module idn_xor_rdo #(
   // at the take); the response's context (one client, one request at a time in order) is
   // not needed.
   logic unused_k;
-  assign unused_k = ^{k_q, last_q, wr_rsp_i.ctx, cur_q.abort};
+  assign unused_k = ^{k_q, last_q, wr_rsp_i.ctx, cur_q.aborted};
 
 `ifndef SYNTHESIS
   a_req_stable :
