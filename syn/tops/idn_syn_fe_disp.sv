@@ -67,7 +67,12 @@ module idn_syn_fe_disp
     // XOR read-outs to the read-out unit
     output idn_pkg::idn_xro_req_t                                     xro_o,
     output logic                                                      xro_valid_o,
-    input  logic                                                      xro_ready_i
+    input  logic                                                      xro_ready_i,
+    // Abort by tag and completion requests taken (the aside slots and context locks)
+    input  logic                                                      abort_valid_i,
+    input  idn_pkg::idn_tag_t                                         abort_tag_i,
+    input  logic                                                      cpl_fire_i,
+    input  idn_pkg::idn_tag_t                                         cpl_tag_i
 );
 
   idn_fe_disp #(
@@ -119,7 +124,11 @@ module idn_syn_fe_disp
       .xrd_ready_o   (xrd_ready_o),
       .xro_o         (xro_o),
       .xro_valid_o   (xro_valid_o),
-      .xro_ready_i   (xro_ready_i)
+      .xro_ready_i   (xro_ready_i),
+      .abort_valid_i (abort_valid_i),
+      .abort_tag_i   (abort_tag_i),
+      .cpl_fire_i    (cpl_fire_i),
+      .cpl_tag_i     (cpl_tag_i)
   );
 
 endmodule

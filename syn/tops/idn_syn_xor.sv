@@ -19,9 +19,11 @@ module idn_syn_xor
     input  buf_word_t                [N_STR-1:0] sw_data_i,
     input  logic                     [N_STR-1:0] sw_valid_i,
     output logic                     [N_STR-1:0] sw_ready_o,
-    // Poison port
+    // Poison port (the DMA) and outcome port (the recovery engine)
     input  idn_pkg::idn_xor_poison_t             poison_i,
     input  logic                                 poison_valid_i,
+    input  idn_pkg::idn_xor_poison_t             pout_i,
+    input  logic                                 pout_valid_i,
     // Read-out stream
     output idn_pkg::idn_xor_ro_t                 ro_o,
     output buf_word_t                            ro_data_o,
@@ -46,6 +48,8 @@ module idn_syn_xor
       .sw_ready_o    (sw_ready_o),
       .poison_i      (poison_i),
       .poison_valid_i(poison_valid_i),
+      .pout_i        (pout_i),
+      .pout_valid_i  (pout_valid_i),
       .ro_o          (ro_o),
       .ro_data_o     (ro_data_o),
       .ro_valid_o    (ro_valid_o),

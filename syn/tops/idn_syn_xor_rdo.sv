@@ -10,6 +10,9 @@ module idn_syn_xor_rdo
     input  idn_pkg::idn_xro_req_t                           req_i,
     input  logic                                            req_valid_i,
     output logic                                            req_ready_o,
+    // Abort by tag
+    input  logic                                            abort_valid_i,
+    input  idn_pkg::idn_tag_t                               abort_tag_i,
     // Scatter-list lookup (tag table)
     output idn_pkg::idn_tag_t                               sgl_tag_o,
     output logic                                            sgl_valid_o,
@@ -52,6 +55,8 @@ module idn_syn_xor_rdo
       .req_i         (req_i),
       .req_valid_i   (req_valid_i),
       .req_ready_o   (req_ready_o),
+      .abort_valid_i (abort_valid_i),
+      .abort_tag_i   (abort_tag_i),
       .sgl_tag_o     (sgl_tag_o),
       .sgl_valid_o   (sgl_valid_o),
       .sgl_ready_i   (sgl_ready_i),
