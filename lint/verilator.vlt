@@ -16,6 +16,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/codec/idn_codec_pkg.sv"
 // The RAM macro table lists every macro of the platform; a build maps only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/idn_ram_pkg.sv"
 
+// The SECDED package is read by every lint top (the common file list); its width limits are
+// used by the SECDED cells only, which only the common-cell harness instantiates.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/idn_secded_pkg.sv"
+
 // The simulation model of the clock gate is a latch transparent while the clock is low;
 // the lint tool does not recognize the clock level as a latch enable and reports no latch.
 lint_off -rule NOLATCH -file "*rtl/common/idn_clk_gate.sv"
