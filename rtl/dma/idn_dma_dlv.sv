@@ -12,11 +12,11 @@
 //   entry: it ends the tag's stop state and waits in a four-entry release queue, answered
 //   in order by IDN_DEV_RELEASED once no entry of its tag is busy and the program path holds
 //   nothing of it. XOR: accumulating sectors are copied to stream 1 (idn_dma_dlv_xstr, a
-//   sector of credit taken before a sector starts), accumulate-only ones only there (freed
-//   once streamed); an accumulating entry that retires in error poisons its context.
+//   sector of credit taken first), accumulate-only ones only there; an entry retires once
+//   its stream words left that FIFO, and an accumulating one in error poisons its context.
 // Latency: about 8 cycles plus the scatter-list lookup to issue a sector; one data beat per
 //   cycle, buffer read latency hidden by the credits; free and event 1 cycle after the last
-//   write response.
+//   write response (and after the entry's last stream word left the stream FIFO).
 // Handshakes: valid/ready on every port; buffer read data and sgl responses without ready.
 module idn_dma_dlv #(
     parameter idn_pkg::idn_cfg_t CFG = idn_pkg::IDN_CFG_DATACENTER,
@@ -123,6 +123,7 @@ module idn_dma_dlv #(
   logic [NDLV-1:0][IDN_XCTX_W-1:0] d_xctx_q;
   logic [NDLV-1:0] d_xjob_q;  // an accumulate-only job still reads the slot
   logic [NDLV-1:0] d_xlw_q;  // its word with last reached the stream FIFO
+  logic [NDLV-1:0] x_held;  // a stream word of the entry is still in the stream FIFO
 
   didx_t d_alloc;
   logic d_alloc_none;
@@ -322,7 +323,8 @@ module idn_dma_dlv #(
   // XOR stream FIFO and its credits
   // ---------------------------------------------------------------------------------------
   idn_dma_dlv_xstr #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .NDLV(NDLV)
   ) u_xstr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -333,6 +335,8 @@ module idn_dma_dlv #(
       .sw_push_i  (sw_push),
       .sw_i       (sw),
       .sw_data_i  (sw_data),
+      .sw_ent_i   (x_ent),
+      .held_o     (x_held),
       .xsw_o      (xsw_o),
       .xsw_data_o (xsw_data_o),
       .xsw_valid_o(xsw_valid_o),
@@ -372,7 +376,7 @@ module idn_dma_dlv #(
       rsp_tag_hit[i] = d_busy_q[i] && (d_info_q[i].tag == rsp_tag);
       abort_hit[i] = abort_valid_i && d_busy_q[i] && (d_info_q[i].tag == abort_tag_i);
       d_retire[i]    = d_busy_q[i] && d_issue_end_q[i] && !d_axi_pend_q[i]
-                       && (d_rsp_q[i] == d_pieces_q[i]) && !d_xjob_q[i];
+                       && (d_rsp_q[i] == d_pieces_q[i]) && !d_xjob_q[i] && !x_held[i];
     end
   end
 
@@ -598,6 +602,13 @@ module idn_dma_dlv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_fire || issue_end |-> d_busy_q[cur] && !d_issue_end_q[cur])
   else $error("idn_dma_dlv: issue for an idle or ended delivery entry");
+  // The end of an accumulating delivery (its retire, and so the poison and the recovery
+  // engine's completion after it) comes after its stream words: none is pushed in the cycle
+  // of its retire (the held count, registered, would miss it).
+  a_ret_after_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_ret |-> !(sw_push && (x_ent == ret_idx)))
+  else $error("idn_dma_dlv: delivery entry retired before its stream words left");
 `endif
 
 endmodule

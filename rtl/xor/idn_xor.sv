@@ -147,6 +147,9 @@ module idn_xor #(
   logic                              f3_q;
   logic                              f4_q;
   logic    [idn_pkg::IDN_XCTX_W-1:0] ctx3_q;
+  logic                              str1_q;  // the word in S1 (S2, S3) is of stream 1
+  logic                              str2_q;
+  logic                              str3_q;
   logic                              last3_q;
   xaddr_t                            a3_q;
   word_t                             res3_q;
@@ -197,12 +200,14 @@ module idn_xor #(
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      s1_q <= s0;
-      a1_q <= a0;
+      s1_q   <= s0;
+      a1_q   <= a0;
+      str1_q <= gnt[1];
     end
     if (v1_q) begin
       s2_q   <= s1_q;
       a2_q   <= a1_q;
+      str2_q <= str1_q;
       old2_q <= bank_rdata[a1_q[0]];
       // S2 of now is S3 when this word is in S2; S3 of now is S4 then.
       f3_q   <= v2_q && (a2_q == a1_q);
@@ -211,6 +216,7 @@ module idn_xor #(
     if (v2_q) begin
       ctx3_q <= s2_q.sw.ctx;
       last3_q <= s2_q.sw.last;
+      str3_q <= str2_q;
       a3_q <= a2_q;
       res3_q <= s2_q.data ^ old2;
     end
@@ -222,6 +228,39 @@ module idn_xor #(
   // The RAM read of the word in S2 missed the writes of the two words issued just before
   // it (in S3 and S4 now): the youngest matching one gives the old value.
   assign old2 = f3_q ? res3_q : (f4_q ? res4_q : old2_q);
+
+  // ---------------------------------------------------------------------------------------
+  // Stream-1 words per context from the input FIFO to the write in S3
+  // ---------------------------------------------------------------------------------------
+  // A cancel ends the words of an accumulate that sends no further word; for a read (stream
+  // 1) the words it ends may still be in flight. The DMA retires a delivery only once its
+  // stream words left its FIFO, so the words of a read that ends with a cancel are in this
+  // engine (input FIFO to S3) or written when the cancel comes. The context unit holds a
+  // cancel while its context has a stream-1 word here: the count falls only once the
+  // read's words are written, and no clear can put them into the next stripe.
+  localparam int unsigned H_W = 3;  // two FIFO entries and S1..S3: at most five words
+  typedef logic [H_W-1:0] hcnt_t;
+
+  hcnt_t [NCTX-1:0] h1_q;
+  logic  [NCTX-1:0] held1_q;  // registered from the next count
+
+  for (genvar c = 0; c < NCTX; c++) begin : g_held
+    logic  hin;
+    logic  hout;
+    hcnt_t h1_d;
+    assign hin  = sw_valid_i[1] && sw_ready_o[1] && (32'(sw_i[1].ctx) == c);
+    assign hout = v3_q && str3_q && (32'(ctx3_q) == c);
+    assign h1_d = h1_q[c] + hcnt_t'(hin) - hcnt_t'(hout);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        h1_q[c]    <= '0;
+        held1_q[c] <= 1'b0;
+      end else begin
+        h1_q[c]    <= h1_d;
+        held1_q[c] <= (h1_d != '0);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // RAM banks: bank b holds the context words with data word bit 0 = b
@@ -286,6 +325,7 @@ module idn_xor #(
       .pout_valid_i    (pout_valid_i),
       .dec_valid_i     (v3_q && last3_q),
       .dec_ctx_i       (ctx3_q),
+      .held1_i         (held1_q),
       .sweep_idle_i    (sweep_idle),
       .sweep_busy_i    (!sweep_idle),
       .sweep_ctx_i     (sweep_ctx),
@@ -322,6 +362,13 @@ module idn_xor #(
   );
 
 `ifndef SYNTHESIS
+  function automatic int unsigned held_sum();
+    int unsigned n;
+    n = 0;
+    for (int c = 0; c < NCTX; c++) n += 32'(h1_q[c]);
+    return n;
+  endfunction
+
   for (genvar i = 0; i < N_STR; i++) begin : g_sva_in
     a_sw_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -343,6 +390,9 @@ module idn_xor #(
   a_bank_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue && v3_q |-> (a0[0] != a3_q[0]))
   else $error("idn_xor: the read and the write of one cycle hit one bank");
+  a_held_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_sum() <= 5)
+  else $error("idn_xor: more stream-1 words counted than the input FIFO and pipeline hold");
   a_no_issue_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_own |-> !issue && !v3_q)
   else $error("idn_xor: stream word in the banks during a sweep");

@@ -4,7 +4,8 @@
 //   A clear, an accumulate with clear and a read-out wait until both counts of the context
 //   are zero and the sweep unit is free; then the clear resets the poison flag (and the
 //   accumulate counts itself) and the sweep starts. The word count falls when the last word
-//   of an accumulate is written (dec_valid_i) and for each cancel; the outcome count for
+//   of an accumulate is written (dec_valid_i) and for each cancel, a cancel held while a
+//   stream-1 word of its context is in the engine (held1_i); the outcome count for
 //   each done, whose poison (clean low) is applied in the same cycle. Two poison ports
 //   (DMA, recovery engine), each always taken. Reset marks every context poisoned: its RAM
 //   content is undefined until the first clear.
@@ -33,6 +34,8 @@ module idn_xor_ctx #(
     // Last word of an accumulate written (from the read-modify-write pipeline)
     input  logic                                               dec_valid_i,
     input  logic                     [idn_pkg::IDN_XCTX_W-1:0] dec_ctx_i,
+    // A stream-1 word of the context is between the input FIFO and its write (registered)
+    input  logic                     [               NCTX-1:0] held1_i,
     // Sweep unit: free for a start, context it works on
     input  logic                                               sweep_idle_i,
     input  logic                                               sweep_busy_i,
@@ -56,6 +59,9 @@ module idn_xor_ctx #(
 
   cnt_t [NCTX-1:0] cnt_q;  // accumulates whose last word is not yet written
   cnt_t [NCTX-1:0] ocnt_q;  // accumulates (with outc) whose outcome has not come
+  cnt_t [NCTX-1:0] pcan_q;  // cancels held until the context's stream-1 words are written
+  cnt_t [NCTX-1:0] ncan;  // held cancels with the ones of this cycle
+  cnt_t [NCTX-1:0] rcan;  // cancels applied to the word count in this cycle
   logic [NCTX-1:0] poison_q;
   cnt_t [NCTX-1:0] cnt_d;
   cnt_t [NCTX-1:0] ocnt_d;
@@ -111,8 +117,15 @@ module idn_xor_ctx #(
     assign dec_out[c] = hit0[c] && poison_i.done;
     assign dec_out1[c] = hit1[c] && pout_i.done;
 
-    assign cnt_d[c] = cnt_q[c] + cnt_t'(inc[c]) - cnt_t'(dec_last[c]) - cnt_t'(dec_cancel[c]) -
-        cnt_t'(dec_cancel1[c]);
+    // A cancel can overtake stream-1 words of its read (the read's words go through the
+    // DMA's stream FIFO, its cancel comes on a poison port). The DMA retires a delivery
+    // only after its words left that FIFO, so when a cancel comes its read's words are in
+    // this engine or written: the cancels of a context wait while it has a stream-1 word in
+    // the engine (in the cycle they come when it has none), so the count reaches zero, and
+    // a clear is taken, only after the read's last word is written.
+    assign ncan[c] = pcan_q[c] + cnt_t'(dec_cancel[c]) + cnt_t'(dec_cancel1[c]);
+    assign rcan[c] = held1_i[c] ? '0 : ncan[c];
+    assign cnt_d[c] = cnt_q[c] + cnt_t'(inc[c]) - cnt_t'(dec_last[c]) - rcan[c];
     assign ocnt_d[c] = ocnt_q[c] + cnt_t'(inc_out[c]) - cnt_t'(dec_out[c]) - cnt_t'(dec_out1[c]);
 
     // The zero flag is a register (from the next counts), so the command ready that the
@@ -121,10 +134,12 @@ module idn_xor_ctx #(
       if (!rst_ni) begin
         cnt_q[c]    <= '0;
         ocnt_q[c]   <= '0;
+        pcan_q[c]   <= '0;
         cnt_zero[c] <= 1'b1;
       end else begin
         cnt_q[c]    <= cnt_d[c];
         ocnt_q[c]   <= ocnt_d[c];
+        pcan_q[c]   <= ncan[c] - rcan[c];
         cnt_zero[c] <= (cnt_d[c] == '0) && (ocnt_d[c] == '0);
       end
     end
@@ -179,11 +194,20 @@ module idn_xor_ctx #(
   for (genvar c = 0; c < NCTX; c++) begin : g_sva
     a_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (dec_last[c] || dec_cancel[c] || dec_cancel1[c]) |->
-        (32'(cnt_q[c]) + 32'(inc[c]) >=
-         32'(dec_last[c]) + 32'(dec_cancel[c]) + 32'(dec_cancel1[c])))
+      (dec_last[c] || (rcan[c] != '0)) |->
+        (32'(cnt_q[c]) + 32'(inc[c]) >= 32'(dec_last[c]) + 32'(rcan[c])))
     else
       $error("idn_xor_ctx: context %0d count below zero (word or cancel without an accumulate)", c);
+    // Held cancels are part of the word count (their accumulates are still counted).
+    a_held_in_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pcan_q[c] <= cnt_q[c])
+    else $error("idn_xor_ctx: context %0d holds more cancels than accumulates", c);
+    // The ordering of a read's end behind its words: no clear, read-out or accumulate with
+    // clear of a context is taken while a stream-1 word of it is still in the engine.
+    a_no_sweep_held1 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && needs_sweep && cmd_sel[c] |-> !held1_i[c])
+    else $error("idn_xor_ctx: context %0d cleared or read with a stream-1 word in flight", c);
     a_zero_flag :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       cnt_zero[c] == ((cnt_q[c] == '0) && (ocnt_q[c] == '0)))
