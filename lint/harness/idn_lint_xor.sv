@@ -36,6 +36,7 @@ module idn_lint_xor;
   buf_word_t                [N_STR-1:0] sw_data;
   logic                     [N_STR-1:0] sw_ready;
   idn_pkg::idn_xor_poison_t             poison;
+  idn_pkg::idn_xor_poison_t             pout;
   idn_pkg::idn_xor_ro_t                 ro;
   buf_word_t                            ro_data;
   logic                                 ro_valid;
@@ -44,12 +45,16 @@ module idn_lint_xor;
   assign cmd.op    = idn_pkg::idn_xor_op_e'(stim_q[1:0]);
   assign cmd.ctx   = stim_q[3:2];
   assign cmd.clear = stim_q[4];
+  assign cmd.outc  = stim_q[5];
   for (genvar i = 0; i < N_STR; i++) begin : g_sw
     assign sw[i]      = idn_pkg::idn_xor_sw_t'(stim_q[i+10+:$bits(idn_pkg::idn_xor_sw_t)]);
     assign sw_data[i] = buf_word_t'({(CFG.AXI_DW / 64) {stim_q ^ 64'(i)}});
   end
   assign poison.ctx    = stim_q[6:5];
   assign poison.cancel = stim_q[7];
+  assign poison.done   = stim_q[32];
+  assign poison.clean  = stim_q[33];
+  assign pout          = idn_pkg::idn_xor_poison_t'(stim_q[30+:$bits(idn_pkg::idn_xor_poison_t)]);
 
   idn_xor #(
       .CFG   (CFG),
@@ -66,6 +71,8 @@ module idn_lint_xor;
       .sw_ready_o    (sw_ready),
       .poison_i      (poison),
       .poison_valid_i(stim_q[9]),
+      .pout_i        (pout),
+      .pout_valid_i  (stim_q[61]),
       .ro_o          (ro),
       .ro_data_o     (ro_data),
       .ro_valid_o    (ro_valid),
@@ -73,25 +80,23 @@ module idn_lint_xor;
       .st_o          (st)
   );
 
-  // Read-out unit and poison merge of the integration
+  // Read-out unit of the integration
   logic [1023:0] stim_w;
   assign stim_w = {16{stim_q}};
 
-  idn_pkg::idn_tag_t                                  r_sgl_tag;
-  logic                                               r_sgl_valid;
-  logic                                               r_req_ready;
-  logic                     [idn_pkg::IDN_XCTX_W-1:0] r_xrd_ctx;
-  logic                                               r_xrd_valid;
-  logic                                               r_ro_ready;
-  mem_req_t                                           r_wr_req;
-  logic                                               r_wr_req_valid;
-  mem_wdat_t                                          r_wr_dat;
-  logic                                               r_wr_dat_valid;
-  logic                                               r_wr_rsp_ready;
-  idn_pkg::idn_cpl_req_t                              r_cpl;
-  logic                                               r_cpl_valid;
-  idn_pkg::idn_xor_poison_t                           m_poison;
-  logic                                               m_poison_valid;
+  idn_pkg::idn_tag_t                               r_sgl_tag;
+  logic                                            r_sgl_valid;
+  logic                                            r_req_ready;
+  logic                  [idn_pkg::IDN_XCTX_W-1:0] r_xrd_ctx;
+  logic                                            r_xrd_valid;
+  logic                                            r_ro_ready;
+  mem_req_t                                        r_wr_req;
+  logic                                            r_wr_req_valid;
+  mem_wdat_t                                       r_wr_dat;
+  logic                                            r_wr_dat_valid;
+  logic                                            r_wr_rsp_ready;
+  idn_pkg::idn_cpl_req_t                           r_cpl;
+  logic                                            r_cpl_valid;
 
   idn_xor_rdo #(
       .CFG       (CFG),
@@ -104,6 +109,8 @@ module idn_lint_xor;
       .req_i         (idn_pkg::idn_xro_req_t'(stim_w[100+:$bits(idn_pkg::idn_xro_req_t)])),
       .req_valid_i   (stim_q[43]),
       .req_ready_o   (r_req_ready),
+      .abort_valid_i (stim_q[63]),
+      .abort_tag_i   (idn_pkg::idn_tag_t'(stim_w[400+:$bits(idn_pkg::idn_tag_t)])),
       .sgl_tag_o     (r_sgl_tag),
       .sgl_valid_o   (r_sgl_valid),
       .sgl_ready_i   (stim_q[44]),
@@ -130,27 +137,13 @@ module idn_lint_xor;
       .cpl_ready_i   (stim_q[60])
   );
 
-  idn_xor_pmerge #(
-      .DEPTH(16)
-  ) u_pmerge (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .p0_i          (poison),
-      .p0_valid_i    (stim_q[61]),
-      .p1_i          (idn_pkg::idn_xor_poison_t'(stim_q[30+:3])),
-      .p1_valid_i    (stim_q[62]),
-      .poison_o      (m_poison),
-      .poison_valid_o(m_poison_valid)
-  );
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fold_q <= 1'b0;
     end else begin
       fold_q <= ^{cmd_ready, sw_ready, ro, ro_data, ro_valid, st, r_sgl_tag, r_sgl_valid,
                   r_req_ready, r_xrd_ctx, r_xrd_valid, r_ro_ready, r_wr_req, r_wr_req_valid,
-                  r_wr_dat, r_wr_dat_valid, r_wr_rsp_ready, r_cpl, r_cpl_valid, m_poison,
-                  m_poison_valid};
+                  r_wr_dat, r_wr_dat_valid, r_wr_rsp_ready, r_cpl, r_cpl_valid};
     end
   end
 
