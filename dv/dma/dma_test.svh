@@ -689,7 +689,9 @@ class dma_test;
         xor_pct    = 70;
         werr_pct   = 25;
         abort_pct  = 35;
-        batch(4, 60);
+        // 120 reads: a final sector that ends in error before its last word (the cancel) is
+        // rare; 60 reads gave none on this seed once retires waited for the stream FIFO.
+        batch(4, 120);
         begin
           int unsigned nc;
           nc = 0;

@@ -29,6 +29,12 @@
 //               cycle that ends the wait makes the read-out one poisoned beat; a clean one
 //               leaves the data; an outcome with cancel ends an accumulate without its last
 //               word.
+//   xor_s1_cancel a read's words on stream 1, then its outcome with cancel and the next
+//               stripe's clear right behind: the words sent before the cancel belong to the
+//               cancelled stripe, the next stripe's read-out holds only its own words. With
+//               two or more contexts a read-out of another context holds the words in the
+//               engine's stream input while the cancel and the clear come (one context:
+//               nothing holds them, the words are in flight for a few cycles only).
 class xor_test;
   virtual idn_xor_if vif;
   string             name;
@@ -665,6 +671,50 @@ class xor_test;
     outc_mode = 1'b0;
   endtask
 
+  task t_s1_cancel();
+    longint unsigned took;
+    longint unsigned at;
+    bit held;
+    bit ro_done;
+    outc_mode = 1'b1;
+    if (NCTX > 1) clear(1, at);
+    for (int r = 0; r < 6; r++) begin
+      int unsigned nw = 1 + (r % 2);  // words of the failing read: one or two
+      // Stripe A: one member whose read ends before its final sector.
+      acc(0, 1'b1);
+      held = (NCTX > 1) && (r < 4);
+      ro_done = 1'b1;
+      if (held) begin
+        // A read-out of context 1 under back-pressure: its sweep owns the banks, so the
+        // stream words wait in the engine's input.
+        ro_done = 1'b0;
+        sink.busy_pct = 80;
+        fork
+          begin
+            readout(1, took);
+            ro_done = 1'b1;
+          end
+        join_none
+        while (!vif.st[1].busy) @(negedge vif.clk);
+      end
+      for (int k = 0; k < nw; k++) str[1].q.push_back(item(0, r % SECTS, k, 1'b0));
+      while (!str[1].empty() || vif.sw_valid[1]) @(negedge vif.clk);
+      if (held && !vif.st[1].busy) sb.fail("read-out of context 1 ended before the words came");
+      // The read fails: its outcome poisons and cancels; the next stripe's clear at once.
+      outcome(0, 1'b1, 1'b1);
+      acc(0, 1'b1);
+      if (model.poisoned[0]) sb.fail("stripe B poisoned after its clear");
+      str[0].page(0);
+      while (!ro_done) @(negedge vif.clk);
+      sink.busy_pct = 0;
+      wait_streams();
+      outcome(0, 1'b0, 1'b0);
+      check_status($sformatf("round %0d: stripe B in", r));
+      readout(0, took);
+    end
+    outc_mode = 1'b0;
+  endtask
+
   task run();
     if (!$value$plusargs("test=%s", test)) test = name;
     reset_dut();
@@ -679,6 +729,7 @@ class xor_test;
       "xor_tput": t_tput();
       "xor_random": t_random();
       "xor_outcome": t_outcome();
+      "xor_s1_cancel": t_s1_cancel();
       default: sb.fail($sformatf("unknown test %s", test));
     endcase
     check_status("end of test");
