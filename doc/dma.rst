@@ -228,13 +228,29 @@ FIFO. Words of pieces not issued (an entry that goes into error) return their cr
 once. The FIFO feeds the engine (``xsw1``) at the engine's pace; a sector once started never
 waits on the engine. An accumulating entry that retires in error sends a poison of its
 context (``xpoison``), with ``cancel`` when the delivery carried ``xlast`` and its last word
-did not reach the FIFO. Tested by ``dma_xor`` (both configurations: stream words against the
+did not reach the FIFO.
+
+Ordering of a read's end behind its words: each FIFO word carries its delivery entry, and
+a count per entry of its words in the FIFO gives a registered flag per entry; an entry
+retires (slot free, ``DELIVERED`` or ``DRAINED``, its poison) only once the flag is low,
+that is once the engine has taken its last word. The end of a read that fails before its
+final sector is a ``cancel`` on a poison port, either the DMA's at the retire or the
+recovery engine's at the completion, which comes after the DMA's answers; either comes
+after the read's words have left this FIFO. The engine holds such a cancel while a
+stream-1 word of its context is still in its input FIFO or pipeline (XOR engine chapter,
+Poison and outcome), so a cancel never lowers the word count ahead of the words it ends,
+and a clear of the next stripe cannot be taken while one of them is in flight. The retire
+waits only for words already in the FIFO (at most two sectors ahead of the engine), not
+for later pushes, so it is bounded by the engine's pace. ``a_held_pop`` and
+``a_held_sum`` check the per-entry counts against the FIFO; ``a_ret_after_words`` that no
+word of an entry is pushed in the cycle it retires. Tested by ``dma_xor`` (both configurations: stream words against the
 slot images in acceptance order, accumulate-only deliveries with no host write, no poison
 without an error, 40 % back-pressure on the stream) and ``dma_xor_err`` (the same with write
 errors and aborts: streams of deliveries in error end early, each accumulating delivery that
 retires without ``DELIVERED`` poisons its context, with ``cancel`` when it carried ``xlast``
-and its last word was not streamed; measured 56 poisons, 2 with cancel, datacenter, and 36,
-3, boot).
+and its last word was not streamed; 120 reads since retires wait for the stream FIFO, with
+60 the datacenter seed no longer met a cancel; the measured figures are under Results of
+this version in the XOR engine chapter).
 
 Stop state and release
 ----------------------

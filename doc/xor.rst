@@ -121,6 +121,22 @@ outcomes on ``pout_i``, one per accumulate at its completion. Poison stays until
 clear (or accumulate with clear). Reset marks every context poisoned, with both counts zero:
 the RAM content is undefined until the first clear.
 
+A cancel can end a read whose words are still on their way: they pass the DMA's stream-1
+FIFO, the cancel comes on a poison port (the recovery engine's at the read's completion,
+the DMA's at a final sector's retire). The DMA retires a delivery only once its words have
+left its stream FIFO (DMA chapter, XOR stream 1), so when the cancel comes every word of the
+read is in the engine's stream-1 input FIFO or pipeline, or written. The engine counts per
+context its stream-1 words from the input FIFO to the write in S3 (at most five); a cancel of
+a context with such a word is held (a count of held cancels per context) and lowers the word
+count in the first cycle the context has none, a cancel of a context without one in the
+cycle it comes. So the word count reaches zero, and a clear, read-out or accumulate with
+clear of the context is taken, only after the cancelled read's last word is written: none
+of its words can land in the next stripe. ``a_no_sweep_held1`` checks that no such command
+of a context is taken while a stream-1 word of it is in the engine; ``a_held_in_count`` that
+held cancels never exceed the word count. The hold adds no cycle when the read's words are
+already written; a cancel held waits at most for the words in the engine (five) and for the
+sweep that holds them.
+
 Ordering by construction: a clear, and every waiter, waits for the outcome count at zero,
 and the outcome of an accumulate carries its poison. So a poison of an accumulate reaches
 the flag no later than the cycle its outcome ends the wait, and the wait's command is taken
@@ -538,8 +554,7 @@ Built, with their tests:
   boot one), its command port on the front end (``XPRG`` on: programs with XOR control are
   served), streams 0 and 1 from the DMA, the DMA's poisons on ``poison_i`` and the recovery
   engine's outcomes on ``pout_i`` (two ports, each taken in its cycle: no queue; the
-  earlier merge, ``idn_xor_pmerge`` with its 16-entry queue, is no longer instantiated by
-  the top and stays in the sources only for the lint harness that names it), the abort
+  earlier merge with its 16-entry queue is removed from the sources), the abort
   pulse on the read-out unit, the read-out unit on a third AXI write client with
   ``idn_xor_share``, the status on the register file.
 
@@ -630,15 +645,14 @@ Open in this version
 ~~~~~~~~~~~~~~~~~~~~
 
 * A read that ends without its final sector (uncorrectable, aborted, timed out, an AXI
-  error before it) ends its words with the outcome's ``cancel``, on a port of its own. The
-  cancel may overtake words of its delivered sectors still in the DMA's stream-1 FIFO or
-  the engine's input FIFO; a clear of the next stripe taken in that window (both counts at
-  zero) lets those words land in the new stripe after its clear. Its own context is
-  poisoned, so no waiter of it reads them, but the next stripe would be wrong without a
-  poison. Found by reasoning, not by a test; not fixed. The fix by construction is the one
-  stream 0 uses for a failed program: the cancel as a zero word with ``last`` behind the
-  read's words in stream 1 (the recovery engine's cancel of a read through the DMA's
-  stream-1 FIFO, which then needs a bounded queue or a ready towards the recovery engine).
+  error before it) ends its words with a ``cancel`` on a poison port. That cancel could
+  overtake words of its delivered sectors still in the DMA's stream-1 FIFO or the engine's
+  input FIFO, and a clear of the next stripe taken in that window would let them land in
+  the new stripe. Fixed in this version by ordering (Poison and outcome, above; DMA chapter,
+  XOR stream 1): the DMA retires a delivery only after its stream words left its FIFO, and
+  the engine holds a cancel while its context has a stream-1 word in the engine. The
+  timing of the added paths (the held-cancel subtract into the word count, the per-entry
+  counts of the DMA's stream FIFO) is argued, not synthesized in this version.
 * The DMA poisons an accumulating delivery that ends in error even when none of its words
   reached the stream; with every accumulate that completes other than ``OK`` poisoning, this
   changes nothing.
@@ -646,4 +660,5 @@ Open in this version
   the top only; the unit bench clears it, since its tests poison freely.
 * The abort tag compare of the aside slots and the registered zero flag of the engine's
   counts are argued for 400 MHz above, not synthesized in this version.
-* ``idn_xor_pmerge`` is no longer instantiated by the top; the lint harness still names it.
+* The earlier poison merge is removed from the sources; the lint harness of the engine
+  names the engine's current ports (with ``pout_i``) and the read-out unit's abort port.
