@@ -641,6 +641,32 @@ stopped unfinished after 50 minutes of wall-clock time, on a machine loaded far 
 cores; no datacenter figure of this section is of this version), the top-level tests that
 are written from this chapter's rule in parallel with it, synthesis and layout.
 
+Results of the stream-1 ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run on the version with the ordering of a failed read's cancel (``bash
+dv/scripts/run_tests.sh`` on the lines named, at most 2 jobs): every ``xor_*`` (26, with
+``xor_s1_cancel_dc`` and ``xor_s1_cancel_boot``), ``dma_*`` (37) and ``rec_*`` (26) line of
+``dv/tests.txt`` passes; ``dma_xor_err`` (120 reads) streams 12,544 words with 97 poisons, 2
+with ``cancel`` (datacenter) and 9,536, 87, 13 (boot); ``dma_xor`` 3,152 stream words, 14
+final sectors, 101 accumulate-only deliveries (datacenter) and 3,776, 18, 26 (boot). On one
+boot build of the top bench all 31 ``top_xor_*_boot`` lines pass, among them
+``top_xor_clear_race_boot`` (32 rounds, 32 read-outs) and ``top_xor_clear_race_unc_boot``
+(7 rounds, each a member read ending ``UNCORR`` before its final sector with the next
+stripe's clear posted at once, 7 read-outs equal to the XOR of the host data).
+
+The unit test makes the race: with the engine's cancel hold removed from a copy of the RTL,
+``xor_s1_cancel`` fails in both configurations on ``a_no_sweep_held1``, and with that
+assertion also removed, on the next stripe's read-out (a word of the cancelled read in the
+new stripe). The top-level variant does not make it: on the version before the fix (RTL of
+the previous merge, the same bench) both ``top_xor_clear_race_boot`` and
+``top_xor_clear_race_unc_boot`` pass, as the read's words have left the stream FIFOs long
+before its completion (after its write responses) in these rounds; the variant stays as the
+directed end-to-end check. No bench makes the DMA half of the race (a completion while the
+DMA's stream FIFO still holds the read's words): the DMA's retire wait is checked by its
+assertions and the ``dma_*`` runs only. Not run on this version: the datacenter top-level
+tests, synthesis and layout.
+
 Open in this version
 ~~~~~~~~~~~~~~~~~~~~
 
