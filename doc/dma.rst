@@ -250,7 +250,7 @@ errors and aborts: streams of deliveries in error end early, each accumulating d
 retires without ``DELIVERED`` poisons its context, with ``cancel`` when it carried ``xlast``
 and its last word was not streamed; 120 reads since retires wait for the stream FIFO, with
 60 the datacenter seed no longer met a cancel; the measured figures are under Results of
-this version in the XOR engine chapter).
+the stream-1 ordering in the XOR engine chapter).
 
 Stop state and release
 ----------------------
