@@ -121,6 +121,22 @@ outcomes on ``pout_i``, one per accumulate at its completion. Poison stays until
 clear (or accumulate with clear). Reset marks every context poisoned, with both counts zero:
 the RAM content is undefined until the first clear.
 
+A cancel can end a read whose words are still on their way: they pass the DMA's stream-1
+FIFO, the cancel comes on a poison port (the recovery engine's at the read's completion,
+the DMA's at a final sector's retire). The DMA retires a delivery only once its words have
+left its stream FIFO (DMA chapter, XOR stream 1), so when the cancel comes every word of the
+read is in the engine's stream-1 input FIFO or pipeline, or written. The engine counts per
+context its stream-1 words from the input FIFO to the write in S3 (at most five); a cancel of
+a context with such a word is held (a count of held cancels per context) and lowers the word
+count in the first cycle the context has none, a cancel of a context without one in the
+cycle it comes. So the word count reaches zero, and a clear, read-out or accumulate with
+clear of the context is taken, only after the cancelled read's last word is written: none
+of its words can land in the next stripe. ``a_no_sweep_held1`` checks that no such command
+of a context is taken while a stream-1 word of it is in the engine; ``a_held_in_count`` that
+held cancels never exceed the word count. The hold adds no cycle when the read's words are
+already written; a cancel held waits at most for the words in the engine (five) and for the
+sweep that holds them.
+
 Ordering by construction: a clear, and every waiter, waits for the outcome count at zero,
 and the outcome of an accumulate carries its poison. So a poison of an accumulate reaches
 the flag no later than the cycle its outcome ends the wait, and the wait's command is taken
@@ -538,8 +554,7 @@ Built, with their tests:
   boot one), its command port on the front end (``XPRG`` on: programs with XOR control are
   served), streams 0 and 1 from the DMA, the DMA's poisons on ``poison_i`` and the recovery
   engine's outcomes on ``pout_i`` (two ports, each taken in its cycle: no queue; the
-  earlier merge, ``idn_xor_pmerge`` with its 16-entry queue, is no longer instantiated by
-  the top and stays in the sources only for the lint harness that names it), the abort
+  earlier merge with its 16-entry queue is removed from the sources), the abort
   pulse on the read-out unit, the read-out unit on a third AXI write client with
   ``idn_xor_share``, the status on the register file.
 
@@ -626,19 +641,44 @@ stopped unfinished after 50 minutes of wall-clock time, on a machine loaded far 
 cores; no datacenter figure of this section is of this version), the top-level tests that
 are written from this chapter's rule in parallel with it, synthesis and layout.
 
+Results of the stream-1 ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run on the version with the ordering of a failed read's cancel (``bash
+dv/scripts/run_tests.sh`` on the lines named, at most 2 jobs): every ``xor_*`` (26, with
+``xor_s1_cancel_dc`` and ``xor_s1_cancel_boot``), ``dma_*`` (37) and ``rec_*`` (26) line of
+``dv/tests.txt`` passes; ``dma_xor_err`` (120 reads) streams 12,544 words with 97 poisons, 2
+with ``cancel`` (datacenter) and 9,536, 87, 13 (boot); ``dma_xor`` 3,152 stream words, 14
+final sectors, 101 accumulate-only deliveries (datacenter) and 3,776, 18, 26 (boot). On one
+boot build of the top bench all 31 ``top_xor_*_boot`` lines pass, among them
+``top_xor_clear_race_boot`` (32 rounds, 32 read-outs) and ``top_xor_clear_race_unc_boot``
+(7 rounds, each a member read ending ``UNCORR`` before its final sector with the next
+stripe's clear posted at once, 7 read-outs equal to the XOR of the host data).
+
+The unit test makes the race: with the engine's cancel hold removed from a copy of the RTL,
+``xor_s1_cancel`` fails in both configurations on ``a_no_sweep_held1``, and with that
+assertion also removed, on the next stripe's read-out (a word of the cancelled read in the
+new stripe). The top-level variant does not make it: on the version before the fix (RTL of
+the previous merge, the same bench) both ``top_xor_clear_race_boot`` and
+``top_xor_clear_race_unc_boot`` pass, as the read's words have left the stream FIFOs long
+before its completion (after its write responses) in these rounds; the variant stays as the
+directed end-to-end check. No bench makes the DMA half of the race (a completion while the
+DMA's stream FIFO still holds the read's words): the DMA's retire wait is checked by its
+assertions and the ``dma_*`` runs only. Not run on this version: the datacenter top-level
+tests, synthesis and layout.
+
 Open in this version
 ~~~~~~~~~~~~~~~~~~~~
 
 * A read that ends without its final sector (uncorrectable, aborted, timed out, an AXI
-  error before it) ends its words with the outcome's ``cancel``, on a port of its own. The
-  cancel may overtake words of its delivered sectors still in the DMA's stream-1 FIFO or
-  the engine's input FIFO; a clear of the next stripe taken in that window (both counts at
-  zero) lets those words land in the new stripe after its clear. Its own context is
-  poisoned, so no waiter of it reads them, but the next stripe would be wrong without a
-  poison. Found by reasoning, not by a test; not fixed. The fix by construction is the one
-  stream 0 uses for a failed program: the cancel as a zero word with ``last`` behind the
-  read's words in stream 1 (the recovery engine's cancel of a read through the DMA's
-  stream-1 FIFO, which then needs a bounded queue or a ready towards the recovery engine).
+  error before it) ends its words with a ``cancel`` on a poison port. That cancel could
+  overtake words of its delivered sectors still in the DMA's stream-1 FIFO or the engine's
+  input FIFO, and a clear of the next stripe taken in that window would let them land in
+  the new stripe. Fixed in this version by ordering (Poison and outcome, above; DMA chapter,
+  XOR stream 1): the DMA retires a delivery only after its stream words left its FIFO, and
+  the engine holds a cancel while its context has a stream-1 word in the engine. The
+  timing of the added paths (the held-cancel subtract into the word count, the per-entry
+  counts of the DMA's stream FIFO) is argued, not synthesized in this version.
 * The DMA poisons an accumulating delivery that ends in error even when none of its words
   reached the stream; with every accumulate that completes other than ``OK`` poisoning, this
   changes nothing.
@@ -646,4 +686,5 @@ Open in this version
   the top only; the unit bench clears it, since its tests poison freely.
 * The abort tag compare of the aside slots and the registered zero flag of the engine's
   counts are argued for 400 MHz above, not synthesized in this version.
-* ``idn_xor_pmerge`` is no longer instantiated by the top; the lint harness still names it.
+* The earlier poison merge is removed from the sources; the lint harness of the engine
+  names the engine's current ports (with ``pout_i``) and the read-out unit's abort port.
