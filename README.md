@@ -48,7 +48,10 @@ clk_core (400 MHz) carries everything else. Every crossing goes through a common
 | buffer slots                  | 384                               | 16                    |
 
 Both are values of one configuration struct (`idn_cfg_t` in `rtl/common/idn_pkg.sv`);
-`idn_top` takes it and the struct types as parameters.
+`idn_top` takes it and the struct types as parameters. A third value, `IDN_CFG_DATACENTER_2K`
+(datacenter with 2 KiB sectors over GF(2^15), eight 64-bit lanes, five solvers of 37 PEs,
+192 slots, eight PHY beats), is defined for the next release; only the codec units build and
+run in it so far (codec unit benches), and it has no shipped top.
 
 ## Features
 
@@ -89,7 +92,11 @@ Both are values of one configuration struct (`idn_cfg_t` in `rtl/common/idn_pkg.
   configurations; copyback with decode and re-encode (opcode 12: the source page read,
   corrected and retried as any read, then re-encoded in its slots with the destination's t,
   address tag and scrambler seed and programmed, no host data moved; `doc/copyback.rst`),
-  in both configurations.
+  in both configurations, with a fairness bar on the front end's copyback credit hold and
+  a copyback onto its own source page refused as invalid. Started: the codec at 2 KiB
+  sectors over GF(2^15) (generated tables, galois vectors, codec unit benches; no top yet)
+  and the SECDED encoder and decoder cells for data-path protection (`doc/protection.rst`;
+  not yet on any RAM).
 
 ## Layout
 
@@ -130,12 +137,16 @@ make -j4 lint elab test formal && make mutants coverage
 * `make elab`: Yosys (`read_slang`) on the same tops: no latch, no combinational loop, no
   undriven or multiply driven net.
 * `make test`: every test of `dv/tests.txt` under Verilator with assertions on, each bench
-  built once with line, branch and covergroup coverage; tests in `dv/known_issues.txt` run
-  and are reported without failing the target.
+  built once with line, branch and covergroup coverage (the datacenter top bench with its
+  covergroups only: its line and branch points are not built); tests in
+  `dv/known_issues.txt` run and are reported without failing the target. Of the datacenter
+  top-level tests, six run here (smoke, t = 72, random traffic, XOR rebuild, copyback,
+  abort); the others are in `make test-long`, and their boot versions are here.
 * `make formal`: SymbiYosys proofs (`dv/formal`): synchronous FIFO, round-robin and weighted
   round-robin arbiters, credit counter, one-hot encoder, asynchronous FIFO pointers and
-  flags, the buffer manager's all-or-nothing reservation grant and the scheduler's retry
-  request queue; each property also runs as concurrent SVA in the simulations. An undecided
+  flags, the buffer manager's all-or-nothing reservation grant, the scheduler's retry
+  request queue and the SECDED cells (every single error corrected, every double error
+  flagged, at 16 and 32 data bits); each property also runs as concurrent SVA in the simulations. An undecided
   or timed-out proof fails the target.
 * `make mutants`: the 30 one-line RTL faults of `dv/mutants/mutants.txt` (deliberate test
   bugs, drawn once with shuf; command and seed in the table), the four planted by hand
@@ -145,7 +156,8 @@ make -j4 lint elab test formal && make mutants coverage
   killed by its test's own check, assertion or cycle watchdog, proved equivalent by eqy, or
   one of at most two waived rows (each with its reason).
 * `make coverage` (after `make test`): line and branch coverage of `rtl/` merged over every
-  test of `make test`, per unit and in total, against 90% (`COV_MIN`); exclusions with their
+  test of `make test` whose bench has line points (all but the datacenter top bench, which
+  the report names), per unit and in total, against 90% (`COV_MIN`); exclusions with their
   reasons in `dv/coverage_exclusions.txt`; the covergroup bins of both top benches with the
   reason for every bin not hit. A missing data file fails the target, except that of a
   failing test of the known-issues list (its simulation stops first), which is reported and
@@ -155,7 +167,9 @@ make -j4 lint elab test formal && make mutants coverage
 * `make synth`: synthesis and slow-corner timing per run of `syn/runs.txt` with the stock
   OpenROAD flow (`$FLOW_HOME`, platform asap7); not run by CI.
 * `make pnr`: layout of the boot configuration's units with the stock flow (see Layout
-  results below); not run by CI.
+  results below); a run with `BLOCKS` (the flow's block mode: `pnr_codec`, `pnr_chan`, run by
+  name) lays out its parts as blocks first and then the parent's glue with the blocks as
+  macros; not run by CI.
 * `make gls`: the gate-level checks of the boot configuration (integration chapter,
   Gate-level checks): the flow's synthesis of `idn_top_boot`, its netlist started from X in
   Icarus (no X on a control output in 200 core cycles after the reset release) and
@@ -167,8 +181,8 @@ make -j4 lint elab test formal && make mutants coverage
 * `make vectors`: regenerates the fixed-seed BCH vectors in `dv/tests/cases` with the
   galois package.
 
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys with yices,
-eqy, the OpenROAD flow, Icarus Verilog 13 (make gls), Python 3 with galois and numpy.
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys with yices
+and bitwuzla, eqy, the OpenROAD flow, Icarus Verilog 13 (make gls), Python 3 with galois and numpy.
 
 CI time. `make -j4 lint elab test formal` runs four targets side by side: the tests take JOBS
 slots (default: all cores), lint and elaboration a quarter of JOBS each, formal two; then
@@ -473,22 +487,23 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   sectors, not their raw bytes; the guarantee is rate x window + burst + one command.
 * XOR engine: its two streams share one word per cycle; a clear or read-out holds the
   streams of every context, and while an accumulate with clear waits for a sweep the front
-  end's dispatch waits (up to a whole context read-out); a poison that arrives after a
-  read-out's command was accepted does not stop that read-out; an abort of a read-out tag is
-  ignored (the read-out completes); the recovery engine's 16-entry poison queue is bounded by
-  an assertion only; an accumulate issues in the cycle the engine's command ready rises (a
-  possible 400 MHz path, not synthesized); the program side (stream 0, parity fill) has no
-  unit bench and is tested at the top only; not tested at the top: a poison in the cycle of
-  a clear, a timeout or channel reset of an accumulating read, an abort of a read-out, an
-  abort in the cycle a program's fetch or context read is taken, reset during XOR traffic,
-  the busy bit during a sweep. An abort of a parity program that still waits in its aside
-  slot (its accumulates not finished) is not applied: the command has not reached the
-  scheduler, so the abort finds nothing, and the parity program later runs and completes
-  `OK` (`top_xor_abort_par_*` expect this); the architecture's abort rule ("a queued command
-  is removed") reads the other way, and the specification is to settle it.
-  Left open by the specification and avoided by the tests: whether an erased sector counts
-  as good for an accumulate-only read, whether an AXI error on an accumulating read's host
-  write poisons (the RTL poisons), whether die, page and t are checked on a read-out.
+  end's dispatch waits (up to a whole context read-out). Every accumulate whose command ends
+  with any status but OK poisons its context, also when none of its words reached the
+  context (an accumulate aborted while queued or timed out before its data): stricter than
+  the rule's "if any of its words reached it", so such a stripe's parity must be rebuilt by
+  firmware although it is intact. The stream-1 ordering of a failed read (its delivery entry
+  retires only after its stream words left the DMA; the engine holds a cancel while a
+  stream-1 word of the context is in flight) is made by the unit bench on the engine's side
+  only (`xor_s1_cancel`); no bench makes the DMA's half of that race (its assertions and the
+  `dma_*` runs check it), and `top_xor_clear_race_unc_boot` passes on the RTL without the
+  fix too (its read's words drain long before its completion). The timing of the new paths
+  (the held cancel into the word count, the per-entry word counts, the outcome count's
+  compare) is argued, not yet laid out; `idn_dma_dlv` is 614 lines with comments. Left open
+  by the specification and avoided by the tests: whether an erased sector counts as good for
+  an accumulate-only read, whether die, page and t are checked on a read-out. The program
+  side's bench (`xprog_*`) drives the whole DMA with the selector beside it; it checks
+  poisons and end words per context by count, not per program, and covers no raw program,
+  copyback fetch or stream-1 delivery.
 * Scheduler: programs reserve by a channel-balanced choice (each die's oldest queued program;
   an idle die on the least loaded channel first; every sixteenth take round-robin over all
   offering dies). The scheduler bench's liveness bound was derived for command order and not
@@ -498,43 +513,43 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   programs is the one that fails, and `top_random_m1`'s retry reads and status failure rely
   on in-run fallbacks (its aborted timed-out read is now posted by the test itself after the
   last command when none occurred; about half of its draws are skipped behind its two
-  program timeouts); `dma_random_s2_dc` fails when the bench's random stream is shifted
-  (also on the RTL before the XOR changes), not analysed.
-* Copyback: a ring that posts copybacks back to back records the front end's credit hold
-  again as soon as it clears, so the other rings' commands to those dies get only the credits
-  the holder leaves (in a scratch front-end bench run, not a project test: 219 reads of the
-  other rings against 4,639 copybacks in 200,000 cycles); a holder waiting on its own bucket
-  keeps the hold. A program entry waiting for its read's outcome (`CB_WAIT`) counts as an
-  active program of its die in the program choice, so programs of other commands avoid that
-  die meanwhile; pending copyback fetches are taken oldest first per die, round-robin over the
-  dies; a die whose oldest entry in program order is a copyback read offers no program
-  (throughput cost not measured). Not tested: a copyback program waiting in the sequencer
-  behind a cache program during a channel reset, die timeouts in the random copyback test,
-  a timeout of a copyback's set features, a copyback onto its own source page.
-* XOR parity, found by review of this version's program side and confirmed on the boot top
-  in a scratch copy (no project test yet): a parity program aborted while still queued in
-  the scheduler (cut at its turn, never fetched) leaves its context's front-end lock set, so
-  later accumulates and read-outs of that context wait for ever (a hang); an accumulating
-  program aborted after its last data word reached the context but before its data-ready
-  completes `ABORTED` while its data stays in the parity, and the context is not poisoned
-  (the parity programmed then covers a page that was never programmed; the chapter's rule
-  names only an abort before the last word). A parity program taken in error still reads its
-  context (a full sweep, beats dropped; undocumented, and it is what releases the lock); the
-  recovery engine's poisons without cancel for reads that end in error after their final
-  sector may land after a later clear (not verified). Several stream-0 and fill assertions
-  are true by construction; no unit bench covers `idn_dma_prog_xstr`, `idn_dma_prog_xfill`
-  or `idn_xor_rdsel`.
-* Scheduler copyback, found by review: the program take reads the source die's read-entry
-  flag through an unregistered 384-to-1 lookup (`ph_src_ok`, a possible 400 MHz path not yet
-  synthesized); the fetch offer round robin selects by index (a 32-to-1 multiplexer after the
-  arbiter); two copyback assertions restate their own logic (the rule "a suspended die or a
-  retry sequence never runs a copyback read" has no independent RTL check; the scheduler
-  bench's channel model checks it); the insert's sector-count range check skips copyback read
-  entries; a read entry stores a stale partner index (unused).
-* Scheduler bench: `LIVE_BOUND` is now derived with a copyback's grant-to-release time
-  (3,833,760 cycles datacenter, 527,520 boot; was 2,039,200 and 303,200), so it is looser
-  for the tests without copyback too; `CB_BOUND` (167,040) is the bench's own derivation
-  (twice the read's wait plus its attempts).
+  program timeouts). (`dma_random_s2_dc` failed when the bench's random stream was shifted:
+  the DMA bench's scoreboard marked a program in error when its error beat reached the DMA,
+  the DMA marks it when that beat is written into its slot; fixed in the bench, and the
+  shifted stream and two seeds of a sweep that also failed are tests now:
+  `dma_random_s2_shift_dc`, `dma_random_s3_dc`, `dma_random_s4_dc`.)
+* Copyback: the front end's credit hold now has a fairness bar (a ring records the hold at
+  most its weight's number of times in a row; then every other ring waiting for a held die
+  gets its weight's dispatches first; front-end chapter, with the bound of a copyback's
+  wait): in `fe_cbfair_*` every ring is within 25% of its weight share, but outside a bar
+  rings waiting for the same die have no share guarantee (a waiting ring does not request,
+  so the arbiter's turn passes it). A holder waiting on its own bucket keeps the hold. With
+  reads to a copyback's destination die as well (seed 414 of `top_cb_fair`, not a listed
+  test), the copyback's program waited 189,906 cycles behind the reads' priority (not
+  analysed; the listed `top_cb_fair_boot` reads the source dies only). A program entry
+  waiting for its read's outcome (`CB_WAIT`) counts as an active program of its die in the
+  program choice; pending copyback fetches are taken oldest first per die, round-robin over
+  the dies; a die whose oldest entry in program order is a copyback read offers no program:
+  its cost to programs is measured by `top_cb_prog_mix_dc` (make test-long; see Measured
+  figures). `top_random_cb_t1` never combines timeouts with status failures or aborts, and
+  commands on the reset channel are accepted with any outcome; a timeout of a copyback's set
+  features is tested at the top (`top_cb_feat_tmo`) but not in the scheduler bench.
+* Scheduler copyback: two copyback assertions restate their own logic (the rule "a
+  suspended die or a retry sequence never runs a copyback read" has no independent RTL
+  check; the scheduler bench's channel model checks it); the insert's sector-count range
+  check skips copyback read entries; a read entry stores a stale partner index (unused);
+  the copyback head's read-entry flag and the fetch grant are now registered (one cycle
+  more each) without a timing report that showed them.
+* Scheduler bench: the liveness bound is derived per kind of test (scheduler chapter,
+  Liveness: an offering die is taken within 16 x NUM_DIES program takes, an entry has at
+  most DIE_Q_DEPTH programs of its die ahead; with copybacks the chain of waits crosses
+  dies): datacenter 5,348,450 cycles without copyback at the default quota, 31,799,200 at a
+  one-page quota, 322,502,160 and 1,934,677,920 with copybacks; boot 4,023,200 and
+  15,169,440. They are sound but far looser than the single 3,833,760 of the last version,
+  so a stall is caught much later, and in a datacenter copyback test the wall-clock limit
+  ends a stalled run first; the RTL assertion holds the configuration's largest bound.
+  `CB_BOUND` (167,040) is the bench's own derivation (twice the read's wait plus its
+  attempts).
 * Gate-level checks (make gls): zero-delay simulations; the Verilator run uses the project's
   own models of the platform's flops (the platform's did not build in the machine's memory),
   compared with the platform's in Icarus on every run; the X check holds the AXI ready
