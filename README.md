@@ -392,6 +392,9 @@ design (setup WNS, hold WHS, reset recovery and removal included), at 400 MHz co
 | channel part: PHY adapter (`pnr_phy`) | 18,557 | 2,575 | 42.0% | +357.7 | +67.9 | +843.0 | +30.7 | 0 | 17 min, 6.5 GB |
 | front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB |
 | front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB |
+| front-end part: ring fetch (`pnr_fe_fetch`) | 5,765 | 939 | 44.0% | +632.5 | +83.0 | +827.2 | +36.7 | 0 | 59 min, 4.1 GB |
+| front-end part: tag table (`pnr_fe_tags`) | 3,989 | 1,473 | 43.9% | +1360.3 | +84.1 | +1554.4 | +37.8 | 0 | 71 min, 3.4 GB |
+| codec block: dispatch (`pnr_codec` block `idn_syn_codec_disp`, block mode, abstract written) | 1,466 | 138 | 53.4% | +230.3 | +97.8 | +645.2 | +43.8 | 0 | 13 min, 1.5 GB |
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (this
@@ -402,30 +405,30 @@ sub-module instance once, its ports timed with the same SDC's delays; the paths 
 parts through the unit's glue are timed only by `make synth` of the whole unit): the front
 end's whole run was killed twice by the machine running out of memory in detailed routing.
 
-This version's runs, besides the rows: the sequencer (`pnr_seq`, 22,455 cells) first routed
-with no violation but missed setup at WC by 143.3 ps on a path from a timing register at its
-input through the tCA compare to the bus outputs at its output, which the part's port delays
-leave 1,000 ps; the compares are now registered from the counters' next values (channel
-tests pass), and the run of that RTL routed clean (the `pnr_seq` row). The ring fetch
-(`pnr_fe_fetch`, 5,765 cells, WNS +632.5 / +827.2, WHS +83.0 / +36.7 ps, no violation) and
-the tag table (`pnr_fe_tags`, 3,989 cells, +1360.3 / +1554.4, +84.1 / +37.8) routed and met
-timing, but the flow stopped after its final report, in the stream merge, on their
-register-file macros (the platform has no layout of its macros, and only the RAMs were
-allowed empty cells; `syn/pnr.mk` now allows both); their reruns did not finish in this
-session, so they have no row. Found this version: the unit tops of the lane, the codec
-dispatch, the scheduler's reservation unit, die engine and retry queue, the DMA and the
-recovery engine had missed ports their units gained, so synthesis dropped the logic behind
-them (the `pnr_lane` row above is of such a top, three status outputs missing; so were the
-earlier `pnr_codec_disp` and `pnr_sched_res` rows); the tops are corrected and `make lint`
-now fails on an unconnected port of any unit top.
+This version's runs (make pnr; rows above, on a machine shared with seven simulation jobs
+and a synthesis): the ring fetch and the tag table reruns, now to the end of the flow (their
+RTL is unchanged since the earlier runs that stopped in the stream merge); the block mode of
+the stock flow for a unit laid out by parts (`syn/pnr.mk`, `syn/pnr_blocks.tcl`,
+`syn/pnr_block_pdn.tcl`; runs `pnr_codec` with the dispatch, lane, solver pool, Chien
+engine and correction unit as blocks, and `pnr_chan` with the sequencer and PHY adapter):
+each block routes up to M5 under its own power grid and becomes a LEF abstract with a
+timing model per corner, and the parent's synthesis replaces each laid-out sub-module by its
+block after checking their ports. Of it, only the codec's dispatch block ran to its abstract
+(the row). The solver pool block was stopped after 71 minutes in its first detailed-routing
+pass; a scratch parent (outside the project: the dispatch block and a register of glue) got
+through block substitution, macro placement, the block's power connection, placement and
+clock tree, and then failed global routing on congestion twice (overflow 50 at 40%
+utilization, 827 at 10%), nearly all of it within 10 um of the block: the dispatch block is
+18.2 um square with 469 pins on M4 and M5 (6.4 pins per um of edge). Not tried: a larger die
+for such a block, pins on more layers, or the dispatch left in the parent's glue.
 
-Not laid out on this version: the recovery engine, the DMA, the XOR engine and its read-out
-unit, the ring fetch and tag table (above), the scheduler's parts (the per-die engine never)
-and the earlier rows' units where this version changed them (DMA, scheduler parts); the glue
-of the units laid out by parts and the top-level assembly. The gate-level checks (make gls)
-ran on the synthesized boot netlist two versions back, not on this version's; no routed
-netlist was simulated. Integration chapter, Layout, for the settings and the reset checks,
-and Gate-level checks.
+Not laid out on this version: the codec and channel parents (`pnr_codec`, `pnr_chan`), the
+recovery engine, the DMA, the XOR engine and its read-out unit, the scheduler's parts (the
+per-die engine never) and the earlier rows' units where this version changed them (DMA,
+scheduler parts, front-end dispatch, sequencer); the boot top as one run with unit blocks.
+The gate-level checks (make gls) ran on the synthesized boot netlist of an earlier version,
+not on this version's; no routed netlist was simulated. Integration chapter, Layout, for the
+settings, the block mode and the reset checks, and Gate-level checks.
 
 ## Known issues
 

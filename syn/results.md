@@ -6,7 +6,7 @@ with syn/idn.sdc, clk_core 2,500 ps and clk_host 2,000 ps. Area in square microm
 macros included; WNS in ps; depth: cells on the worst path; synthesis: flow run time and
 Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane
 and the datacenter scheduler are hierarchical netlists (cells counted over the whole
-design). RTL: dc_fe, dc_dma and dc_rec were run on this version; dc_sched on this version before
+design). RTL: dc_xor and dc_xor_rdo were run on this version (first rows of these units); dc_fe, dc_dma and dc_rec on the previous version; dc_sched on this version before
 its last scheduler commit (an abort in an insert cycle marks the new entry: one compare into
 the entry register, off the worst path); boot on this version before the same commit and the
 unit-top fixes (it is the shipped top, no unit top); dc_regs and dc_lane on earlier
@@ -28,6 +28,8 @@ corrected since, not run again.
 | dc_dma | idn_syn_dma | 99728 | 21 | 17181.185220 | 590.7 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[3] | 21 | 7 min, 0.5 GB |
 | dc_sched | idn_sched | 931478 | 6 | 114519.209100 | -295.5 | cmd_i[182] -> g_die[1].u_die/u_cam/reach_o[64]$_DFF_PN0_ | 16 | 51 min, 2.8 GB |
 | dc_rec | idn_rec | 20502 | 10 | 5412.861220 | 800.9 | ev_i[71] -> sec_res_ready_o | 6 | 4 min, 0.3 GB |
+| dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
+| dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
 | dc_chan | idn_syn_chan | 55620 | 0 | 7878.273840 | 420.2 | ctl_i[810] -> u_unit.u_phy.phy_req_o[11]$_SDFFCE_PN0P_ | 32 | 2 min, 0.4 GB |
 | dc_buf | idn_syn_buf | 176782 | 480 | 186618.693660 | 247.2 | req_i[3700] -> req_ready_o[13] | 14 | 50 min, 0.8 GB |
 | dc_kes | idn_syn_kes | 121662 | 0 | 15205.234140 | 1374.9 | u_unit.hp_q$_DFFE_PN0P_ -> u_unit.acc_b_q[10]$_SDFFE_PP0P_ | 23 | 16 min, 0.6 GB |
