@@ -8,13 +8,15 @@
 // program room, fails a reservation presented that does not fit them (the port must never
 // hold one), frees a read's chain when its data output has run (the DMA frees the slots of
 // the sectors it delivers) and a program's at its OP_DONE, TIMEOUT, CUT or failed fetch,
-// expects the release of the chain of a read that timed out, and at the end finds every
-// slot free. Copyback fetches (reenc) move no host data: a re-encode is answered with
-// prog_ready after a random latency (up to REENC_MAX), in error when the tag was aborted
-// before the answer (the DMA's stop state); a discard is answered at once in error; both
-// error answers free the chain. A copyback's chain is freed only by its program's end
-// (OP_DONE, TIMEOUT, CUT after issue) or by such an error answer, never at its read's data
-// output or by a chain release (a release of a program-class chain fails).
+// expects the release of the chain of a read that timed out (or of a retry attempt ended by
+// the timeout of its set features, holding a chain no sector landed in), and at the end finds
+// every slot free; a read issued on a released chain fails. Copyback fetches (reenc) move no
+// host data: a re-encode is answered with prog_ready after a random latency (up to
+// REENC_MAX), in error when the tag was aborted before the answer (the DMA's stop state); a
+// discard is answered at once in error; both error answers free the chain. A copyback's
+// chain is freed only by its program's end (OP_DONE, TIMEOUT, CUT after issue) or by such an
+// error answer, never at its read's data output or by a chain release (a release of a
+// program-class chain fails).
 class sched_mem;
   virtual idn_sched_if #(.NCH(CFG.NUM_CH), .ND(NUM_DIES)) vif;
   sched_sb                                                sb;
@@ -34,10 +36,23 @@ class sched_mem;
   bit                                                     r_prog     [1 << idn_pkg::IDN_SLOT_W];
   bit                                                     r_live     [1 << idn_pkg::IDN_SLOT_W];
   bit                                                     r_rel      [1 << idn_pkg::IDN_SLOT_W];
+  longint                                                 r_t        [1 << idn_pkg::IDN_SLOT_W];
   int                                                     free_head  [                       $];
   int                                                     free_due   [                       $];
   // Directed: abort this tag in the cycle the port takes the next program-class request.
   int                                                     take_abort;
+
+  // Releases allowed for retry attempts ended by their set features' timeout before their
+  // re-read was issued: one release per attempt, of one of the chains it may hold (rel_cand:
+  // the attempt's number and a chain); rel_open: the attempt's release not yet seen.
+  typedef struct {
+    int id;
+    int h;
+  } rel_cand_t;
+  rel_cand_t rel_cand      [$];
+  bit        rel_open[int];
+  int        n_rel_att;
+  int        n_rel_att_rel;
 
   function new(
   virtual idn_sched_if #(
@@ -51,6 +66,8 @@ class sched_mem;
     cfg = c;
     n_ferr = 0;
     n_rel = 0;
+    n_rel_att = 0;
+    n_rel_att_rel = 0;
     take_abort = -1;
     reset();
   endfunction
@@ -70,6 +87,8 @@ class sched_mem;
     end
     free_head.delete();
     free_due.delete();
+    rel_cand.delete();
+    rel_open.delete();
   endfunction
 
   function int quota_eff();
@@ -123,12 +142,58 @@ class sched_mem;
             int h = sb.tags[tg].rd_head;
             if (r_live[h]) r_rel[h] = 1;
           end
+          // The same holds for the chain granted to the attempt when a channel reset came
+          // before its re-read was issued: the level is set again after the reset, and if that
+          // set features times out the attempt ends holding a chain that no operation carried
+          // (no sector landed), which the die releases. The bench does not see which die a
+          // read-class grant went to, so the attempt may release one chain among those that
+          // can be its own: read class, live, of the attempt's sector count, granted since
+          // its request was taken and carried by no operation. One release per such attempt;
+          // a chain of another entry released in its place is read later (a read on a
+          // released chain fails) or leaves the attempt's own chain held (the end check).
+          if (k == 0 && e.kind == idn_pkg::IDN_NOP_SET_FEAT && e.ev == idn_pkg::IDN_EV_TIMEOUT &&
+              cfg.pool && sb.tags[tg].busy && sb.tags[tg].in_retry && !sb.tags[tg].rt_final &&
+              !sb.tags[tg].rt_rd_iss)
+            allow_attempt_release(tg);
           if (e.kind == idn_pkg::IDN_NOP_PROGRAM && sb.tags[tg].fetched &&
               (e.ev == idn_pkg::IDN_EV_OP_DONE || e.ev == idn_pkg::IDN_EV_TIMEOUT))
             free_later(sb.tags[tg].fetch_head);
         end
       end
     end
+  endfunction
+
+  // A retry attempt of tag tg ended before its re-read was issued (see snoop_events).
+  function void allow_attempt_release(int tg);
+    int n = 0;
+    int cnt = sb.cnt1(sb.tags[tg].rt_mask);
+    foreach (r_live[h]) begin
+      if (r_live[h] && !r_prog[h] && sb.res[h].valid && sb.res[h].user == -1 && r_cnt[h] == cnt &&
+          r_t[h] >= sb.tags[tg].rt_acc_t) begin
+        rel_cand.push_back('{id: n_rel_att, h: h});
+        n++;
+      end
+    end
+    sb.tr($sformatf("attempt of tag %0d ended by its set features' timeout: %0d chains", tg, n));
+    if (n != 0) rel_open[n_rel_att] = 1;
+    n_rel_att++;
+  endfunction
+
+  // A release of chain h allowed for an attempt ended before its re-read (the chain still
+  // carried by no operation): takes that attempt's one release.
+  function bit take_attempt_release(int h);
+    int id = -1;
+    if (sb.res[h].user != -1) return 0;
+    foreach (rel_cand[i]) begin
+      if (id < 0 && rel_cand[i].h == h && rel_open.exists(rel_cand[i].id)) id = rel_cand[i].id;
+    end
+    if (id < 0) return 0;
+    rel_open.delete(id);
+    n_rel_att_rel++;
+    for (int i = rel_cand.size() - 1; i >= 0; i--) begin
+      if (rel_cand[i].id == id || rel_cand[i].h == h) rel_cand.delete(i);
+    end
+    return 1;
   endfunction
 
   // Programs cut by a channel reset give their slots back (recovery-side CUT).
@@ -188,6 +253,7 @@ class sched_mem;
       r_prog[next_head] = vif.res_req.prog;
       r_live[next_head] = 1;
       r_rel[next_head]  = 0;
+      r_t[next_head]    = $time;
       if (cfg.pool) begin
         pool_free -= vif.res_req.count;
         if (vif.res_req.prog) prog_held += vif.res_req.count;
@@ -200,10 +266,12 @@ class sched_mem;
       if (!sb.res[h].valid || sb.res[h].prog || sb.res[h].cnt != vif.res_rel.count)
         sb.fail($sformatf("release of %0d slots at %0d: no such read chain", vif.res_rel.count, h));
       if (cfg.pool) begin
-        if (!r_live[h] || !r_rel[h])
+        if (!r_live[h] || !(r_rel[h] || take_attempt_release(h)))
           sb.fail($sformatf("release of chain %0d that did not time out or is already free", h));
         r_rel[h] = 0;
         free_later(h);
+        // No operation may carry a released chain again.
+        sb.res[h].valid = 0;
       end
     end
     vif.res_rel_ready <= ($urandom_range(0, 99) < 70);

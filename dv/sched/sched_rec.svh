@@ -88,6 +88,7 @@ class sched_rec;
       sb.tags[tg].rt_mask   = m;
       sb.tags[tg].rt_idx    = r.retry_idx;
       sb.tags[tg].rt_landed = 0;
+      sb.tags[tg].rt_rd_iss = 0;
     end else begin
       sb.tags[tg].rt_final = 1;
       r.restore = sb.tags[tg].lvl_set || sb.ctl.opt[idn_pkg::IDN_OPT_RETRY_FADDR].en;
@@ -291,6 +292,7 @@ class sched_rec;
     if (vif.retry_valid && vif.retry_ready) begin
       if (!(rq[0].done && !rq[0].restore)) sb.tags[rq[0].tag].rt_queued = 1;
       rq_acc_t[rq[0].tag] = $time;
+      if (!rq[0].done) sb.tags[rq[0].tag].rt_acc_t = $time;
       void'(rq.pop_front());
       if (rq_wait > rq_wait_max) rq_wait_max = rq_wait;
       rq_wait = 0;

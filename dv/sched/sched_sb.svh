@@ -52,6 +52,7 @@ class sched_sb;
     bit                  cb_ok;         // ... ok
     bit                  cb_disc;       // discard fetch seen
     bit                  rt_rd_iss;     // a re-read of the current retry attempt was issued
+    longint              rt_acc_t;      // time the port took the current attempt's request
     int                  n_ops;         // operations of the tag issued (any kind)
   } tag_t;
 
@@ -398,6 +399,7 @@ class sched_sb;
           n_cb_rt++;
         end else begin
           check_res(op.head_slot, cnt1(op.sect_mask), t0);
+          tags[t0].rt_rd_iss = 1;
         end
         tags[t0].rd_head_v = 1;
         tags[t0].rd_head   = op.head_slot;

@@ -254,6 +254,13 @@ class sched_test;
              $sformatf("program reservations meanwhile), read %0d cycles (tag %0d, %0d)",
                        sb.max_wait[1], sb.max_wait_tag[1], sb.max_wait_pg[1]));
     $display("sched: %0d reads ended by a channel reset after their data output", sb.n_land_cut);
+    if (cfg.pool)
+      $display(
+          "sched: %0d retry attempts ended by a set features timeout before the re-read, %0d %s",
+          mem.n_rel_att,
+          mem.n_rel_att_rel,
+          "of their chains released"
+      );
     if (cfg.cb_on()) begin
       $display("sched: %0d copybacks, %0d outcomes (%0d ok), %0d programs, %0d discards,", sb.n_cb,
                sb.n_cb_out, sb.n_cb_ok, sb.n_cb_prog, sb.n_cb_disc);
