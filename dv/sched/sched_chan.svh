@@ -85,12 +85,17 @@ class sched_chan;
     if (mem != null) mem.land(op);
   endfunction
 
-  // Another die of the channel with an operation running (not a suspend or resume), or -1.
+  // Another die of the channel with an operation running (not a suspend or resume, nor a
+  // copyback's set features), or -1.
   function int other_busy(int d);
-    for (int o = 0; o < CFG.DIES_PER_CH; o++)
-    if (o != d && cur_v[o] && cur[o].left > 0 && cur[o].op.kind != idn_pkg::IDN_NOP_SUSPEND &&
-        cur[o].op.kind != idn_pkg::IDN_NOP_RESUME)
-      return o;
+    for (int o = 0; o < CFG.DIES_PER_CH; o++) begin
+      // A copyback's set features timing out is not modelled (see the header): the recovery
+      // model would decide no outcome for the copyback.
+      if (o != d && cur_v[o] && cur[o].left > 0 && cur[o].op.kind != idn_pkg::IDN_NOP_SUSPEND &&
+          cur[o].op.kind != idn_pkg::IDN_NOP_RESUME &&
+          !(cur[o].op.kind == idn_pkg::IDN_NOP_SET_FEAT && sb.tags[cur[o].op.tag[0]].cb))
+        return o;
+    end
     return -1;
   endfunction
 
