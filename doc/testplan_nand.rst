@@ -452,15 +452,46 @@ What the bench has for copyback:
   program of both its dies, copyback chapter, Reservation). At the end: one outcome per
   copyback not cut while queued, every credit back, no slot held (``+pool=1``), every event
   forwarded.
-* Liveness: ``LIVE_BOUND`` (``idn_sched_tb_pkg``) counts per grant ahead of an entry the longer
-  of a program's grant-to-release time (7,750 cycles) and a copyback's: the source die's wait
-  (an erase, 4,500), ``CB_ATT`` = 4 attempts of ``T_ATT`` = 590 cycles each (set features 50,
-  re-read 240, two channel times of 100, the decode latency 100), the re-encode (300), the
+* Liveness: the bench checks the wait of every queue entry (counted by the die engines while
+  its channel is not in reset) against the bound of its test's kind, ``live_bound`` of
+  ``idn_sched_tb_pkg``, derived in the scheduler chapter (Test) from the configuration, the
+  models' settings and the program choice; the scheduler's own liveness assertion is built
+  with the largest bound of the configuration (``LIVE_BOUND_MAX``: copybacks at a quota of one
+  two-plane page). A bound is the grants that may go before an entry, times the time one
+  grant holds its slots, divided by the programs that hold slots at once at the test's quota
+  (``q / MAX_RD``), plus the entry's own die (its twelve other entries, each an erase and the
+  channel time: 55,200 cycles). Grants ahead: ``DIE_Q_DEPTH * 16 * NUM_DIES`` without
+  copybacks (4,096 datacenter, 512 boot); with copybacks every older command, each within
+  ``16 * NUM_DIES`` program takes of the one it waits for (131,072 and 1,024). Time per grant:
+  a program's grant-to-release time, 7,750 cycles (fetch 150, an erase on its die 4,500, array
+  time 3,000, channel time 100); in a copyback test the copyback's, 14,760: the source die's
+  wait (an erase, 4,500), ``CB_ATT`` = 4 attempts of ``T_ATT`` = 590 cycles each (set features
+  50, re-read 240, two channel times of 100, the decode latency 100), the re-encode (300), the
   destination die's wait (an erase, 4,500), the program's array time (3,000) and the channel
-  time (100): 14,760 cycles. ``LIVE_BOUND`` is 256 * 14,760 + 55,200 = 3,833,760 cycles
-  (datacenter) and 32 * 14,760 + 55,200 = 527,520 (boot); the cycle watchdog of every test
-  of the bench is ``LIVE_BOUND + 500,000`` when that is above 3,000,000 (datacenter
-  4,333,760; boot keeps 3,000,000). ``CB_BOUND`` counts from the copyback's grant: its read
+  time (100). The bounds: datacenter 5,348,450 cycles without copybacks at the default quota
+  (192 slots) and 31,799,200 at one two-plane page (``sched_pool_quota_dc``, ``sched_dl1_dc``,
+  ``sched_dl2_dc``); with copybacks 322,502,160 at the default quota and 1,934,677,920 at one
+  page (``sched_cb_dir_dc``, ``sched_cb_quota_dc``, ``sched_cb_dl_dc``); boot (default quota
+  one page) 4,023,200 without and 15,169,440 with copybacks. Each test prints its bound and
+  the longest wait seen. The cycle watchdog of a test is its bound plus 500,000 cycles (at
+  least 3,000,000), so that a stall fires the liveness check first.
+
+  These bounds are much looser than the single ``LIVE_BOUND`` of earlier versions (256 *
+  14,760 + 55,200 = 3,833,760 cycles datacenter, 32 * 14,760 + 55,200 = 527,520 boot, with the
+  watchdog at ``LIVE_BOUND + 500,000``, at least 3,000,000): from 1.4 times it (datacenter,
+  no copybacks, default quota) to 505 times (datacenter copybacks at one page), 7.6 and 29
+  times in boot. A stall is therefore caught much later, and the test runner's wall-clock
+  limit (1,800 s) may end a stalled run first: the datacenter tests of the run below simulated
+  1,064 to 1,140 cycles per CPU-second (``sched_cb_quota_dc``, ``sched_cb_dir_dc``,
+  ``sched_cb_rand_dc``, ``sched_pool_quota_dc``, ``sched_dl1_dc``, ``sched_dl2_dc``), so
+  about 2,000,000 cycles in the limit, below every datacenter bound (5,348,450 and up: a
+  stalled copyback test would need about 300,000 to 1,800,000 CPU-seconds to reach its
+  check); the boot tests ran 11,909 (``sched_pool_quota_boot``) and 12,884
+  (``sched_cb_quota_boot``) cycles per CPU-second, about 21,000,000 cycles in the limit,
+  above the boot bounds. The speed of a stalled run was not measured (a run with less
+  traffic simulates faster). A time-out is a failure of the test, but it names no stalled
+  entry.
+  ``CB_BOUND`` counts from the copyback's grant: its read
   entry is eligible then (copyback chapter, Reservation), so it waits only for its die, each
   other entry of the die once (twelve entries, each at most an erase and the channel time,
   4,600, or a read's four attempts, 2,360), then its own attempts; twice that, for re-runs
@@ -548,6 +579,28 @@ What the bench has for copyback:
 Results
 ~~~~~~~
 
+This version (the scheduler with the registered insert at each die engine, split into
+``idn_sched_ent``, ``idn_sched_cst`` and ``idn_sched_pf``, and the liveness bounds per kind
+of test): ``bash dv/scripts/run_tests.sh`` on the 57 ``sched_*`` lines of ``dv/tests.txt``
+with 3 jobs (Verilator, assertions on, random initial state, coverage builds). With the
+bench as it was, 55 pass and ``sched_cb_reset_dc`` and ``sched_cb_reset_boot`` fail on the
+scheduler's copyback liveness assertion (a program entry 167,040 cycles in ``CB_WAIT``): the
+channel model's ``+land_tmo`` path timed out the set features of a copyback's retry
+attempt, which the recovery model does not model, so the copyback got no outcome (a bench
+fault; the channel model now never picks a copyback's set features there). With that
+change the four tests it can touch (the ``+land_tmo`` tests: ``sched_cb_reset_dc``,
+``sched_cb_reset_boot``, ``sched_land_dc``, ``sched_land_boot``) were run again and pass
+(104, 55, 35 and 20 CPU-seconds); the other 53 were not run again (the change picks a
+different operation only when a copyback's set features is running, and only with
+``+land_tmo``).
+``sched_land_dc`` passes with the slot pool model's rule for a retry attempt ended by its
+set features' timeout before its re-read was issued (the release of the chain granted to
+it, in which no sector landed, is accepted; 3 such attempts in the test, 1 of them with
+a chain granted, which was released). ``sched_pool_quota_dc`` passed within the limit: 399 CPU-seconds
+(439 s), 443,819 cycles, longest entry wait 281,767 cycles (bound 31,799,200);
+``sched_cb_quota_dc`` 469 CPU-seconds, longest wait 491,024 cycles (bound 1,934,677,920).
+The 57 tests of the first run took 3,425 CPU-seconds, builds apart (datacenter bench 672, boot 167).
+
 Run with ``bash dv/scripts/run_tests.sh`` on the 57 ``sched_*`` lines of ``dv/tests.txt`` (the
 43 earlier scheduler tests and the 14 above; Verilator, assertions on, random initial state),
 against the scheduler of commit f09ff55: all 57 pass. On earlier forms of the copyback
@@ -577,7 +630,8 @@ Test                        Result
 ``sched_cb_dl_dc``          scenarios (1) 22,529, (2) 8,053, (3) 4,438 cycles (limit 60,000)
 ``sched_cb_dl_boot``        scenarios (1) 21,561, (2) 7,225, (3) 4,717 cycles
 ``sched_cb_quota_dc``       108 copybacks, all programmed, 840,722 cycles; longest wait to a
-                            first issue 594,958 cycles (a program; the bound is 3,833,760);
+                            first issue 594,958 cycles (a program; the single bound of
+                            that version, 3,833,760);
                             357 CPU-seconds, the longest scheduler test
 ``sched_cb_quota_boot``     276 copybacks, 1,098,096 cycles; longest wait 56,164 cycles
 ``sched_cb_rand_dc``        191 copybacks, 15 discards, 68 re-reads, 113,235 cycles
