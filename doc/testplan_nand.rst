@@ -595,11 +595,12 @@ different operation only when a copyback's set features is running, and only wit
 ``+land_tmo``).
 ``sched_land_dc`` passes with the slot pool model's rule for a retry attempt ended by its
 set features' timeout before its re-read was issued (the release of the chain granted to
-it, in which no sector landed, is accepted; 3 such attempts in the test, 1 of them with
-a chain granted, which was released). ``sched_pool_quota_dc`` passed within the limit: 399 CPU-seconds
-(439 s), 443,819 cycles, longest entry wait 281,767 cycles (bound 31,799,200);
+it, in which no sector landed, is accepted; 3 such attempts in the test, 1 of them with a
+chain granted, which was released). ``sched_pool_quota_dc`` passed within the limit: 399
+CPU-seconds (439 s), 443,819 cycles, longest entry wait 281,767 cycles (bound 31,799,200);
 ``sched_cb_quota_dc`` 469 CPU-seconds, longest wait 491,024 cycles (bound 1,934,677,920).
-The 57 tests of the first run took 3,425 CPU-seconds, builds apart (datacenter bench 672, boot 167).
+The 57 tests of the first run took 3,425 CPU-seconds, builds apart (datacenter bench 672,
+boot 167).
 
 Run with ``bash dv/scripts/run_tests.sh`` on the 57 ``sched_*`` lines of ``dv/tests.txt`` (the
 43 earlier scheduler tests and the 14 above; Verilator, assertions on, random initial state),
