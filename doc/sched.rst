@@ -462,7 +462,8 @@ busy phase, so none of its sectors landed and no client frees its chain: the die
 chain release (``res_rel_o``: head and count; a merged read's one chain once) to the buffer
 manager, which walks and frees it. The same release follows a retry attempt whose set
 features times out while the attempt still holds the chain of a re-read that an earlier
-channel reset cut before its ``DATA_DONE`` (no sector of it landed): the attempt ends there,
+channel reset cut before its ``DATA_DONE``, or of a re-read whose chain was granted but which
+was not yet issued (no sector of it landed in either case): the attempt ends there,
 and the die's next attempt reserves its own chain. One register per die (one timeout per
 die and channel reset); the dies' releases share one output register, round-robin.
 
@@ -838,7 +839,8 @@ With ``+pool=1`` the reservation model is the slot pool of the buffer manager ch
 ``BUF_SECTORS - MAX_RD``), ``buf_free_i`` and ``buf_prog_room_i`` driven from it. It fails a
 request presented that does not fit (the port must never hold one), frees a read's chain at
 its ``DATA_DONE`` and a program's at its end, cut or failed fetch, accepts a release only for
-the whole chain of a read that timed out, and at the end of the test requires every slot
+the whole chain of a read that timed out, or for one chain of a retry attempt ended by a set
+features timeout before its re-read (Known limits), and at the end of the test requires every slot
 back (no leak). Tests ``sched_pool_*`` run it with random traffic (``quota``: the quota at one
 two-plane page; ``all``: suspend, retry, timeouts, aborts and failed fetches; ``tmo``:
 timeouts, so releases; ``retry``: many retry sequences). ``sched_dl1`` and ``sched_dl2`` are
@@ -878,16 +880,16 @@ Known limits
   the default read level (the recovery engine then sees the attempt fail and may retry).
 * A retry request waits in its die's queue for the die's earlier requests: a die runs one
   attempt at a time.
-* ``sched_land_dc`` fails in this version: a retry attempt of a read whose set features
-  had been done, whose re-read's chain was granted and whose channel then timed out (on
-  another die's program) before the re-read was issued, set its level again after the reset;
-  that set features timed out too, so the attempt ended and the die released the chain it
-  held (read from the trace of the run: the release followed that set features' timeout;
-  the rule of Suspend, events and channel reset names a re-read cut by a reset, and its
-  reason, no sector landed, holds for a chain not yet read into as well). The slot pool model accepts the release of a retry attempt's chain only when it
-  knows the chain from an issued re-read of the tag, so it failed the release of a chain
-  that no operation had carried. The one-cycle insert latency moved the test's random
-  sequence onto this case; the model is to accept it (not changed in this version).
+* A retry attempt whose re-read's chain was granted and whose channel then timed out (on
+  another die's operation) before the re-read was issued sets its level again after the
+  reset; when that set features times out too, the attempt ends and the die releases the
+  chain, which no operation carried (seen in ``sched_land_dc``). The bench cannot see which
+  die a read-class grant goes to, so its slot-pool model accepts exactly one such release
+  per attempt ended by a set features timeout before its re-read: a read-class chain still
+  held, of the attempt's sector count, granted since the attempt's request was taken and
+  never used by an operation; a chain so released no longer counts as a reservation, so a
+  wrong release is caught when the chain is used again or by the end-of-test leak check,
+  not at the release port.
 * The liveness bounds of the bench (Test) are worst cases of the program choice's fairness
   rule and of the copyback chains across dies, tens to thousands of times the longest waits
   the tests reach (measured in ``sched_pool_quota_dc`` with the choice: 409,456 cycles for a
