@@ -302,6 +302,9 @@ did not change.
 | DMA bench: delivery to host memory, 100 / 400 cycles of fixed memory latency | 26 B per cycle | 62.21 / 35.54 B per cycle (16 writes outstanding at 400) | `dma_tput_dc`, `dma_tput_lat400_dc` |
 | DMA bench: program fetch from host memory, 100 / 400 cycles | 24 B per cycle | 64.00 / 60.04 B per cycle (32 reads outstanding) | `dma_tput_prog_dc`, `dma_tput_prog_lat400_dc` |
 | XOR engine bench: one accumulate stream, 1,024 words | one word per cycle | 1,024 cycles, no stall | `xor_tput_dc` |
+| Codec bench, datacenter_2k configuration (2 KiB over GF(2^15), eight lanes): last codeword beat to sector result, t = 72 with 72 errors / clean sector (specification) | <= 560 / <= 24 cycles | 515 / 24 | `codec_latency_2k` |
+| Codec bench, datacenter_2k: eight lanes, back-to-back sectors, t = 40 with 20 errors / t = 72 with 40 errors (specification) | 64 bits per cycle per lane | 64.00 / **45.80** (known issue) | `codec_tput_2k`, `codec_tput_t72_2k` |
+| Front-end bench: copyback credit hold, one ring posting copybacks back to back and three posting to the held dies, equal weights: each ring's share of dispatches / longest copyback wait against the bound (specification) | within 25% of 0.25 / within the bound | 0.225 to 0.275 / 126 of 1,366 cycles (boot: 0.235 to 0.260 / 273 of 2,713) | `fe_cbfair_dc`, `fe_cbfair_boot` |
 
 The top-level codec latency counts from the decode job (the last codeword beat has landed)
 to the sector result, less the lane's streaming time of the codeword.
