@@ -224,17 +224,21 @@ those of parity programs that ended in error.
        ends (one outstanding, as it runs), 60 programs (80% parity), the engine's read port
        at 85% back-pressure: both requesters waiting in the same cycles (counted, must
        occur), round robin, routing.
-   * - | ``xprog_rdsel_dc``, ``xprog_rdsel_boot`` (known issues)
+   * - | ``xprog_rdsel_dc``, ``xprog_rdsel_boot``
      - The same with the read-out unit model keeping up to four reads outstanding, so that
        with the fill's the selector's owner FIFO fills: no read may be taken beyond
-       ``DEPTH``. Fails (below).
+       ``DEPTH``, and the selector presents a request exactly while a requester waits and
+       fewer than ``DEPTH`` reads are outstanding.
 
 Found by these tests: ``idn_xor_rdsel`` takes a context read while ``DEPTH`` reads are taken
 and not yet read out (``rd_ready_o`` is the grant and the port's ready, without the owner
 FIFO's room): the fifth read's requester index is lost (``a_own_room`` fails, cycle 296 of
 ``xprog_rdsel_dc``, 69 of ``xprog_rdsel_boot``). With the read-out unit's one read-out at a
 time and the fill's one, at most two reads are outstanding in the block today, so the fault
-is not reached at the top; the two tests are in ``dv/known_issues.txt``.
+is not reached at the top. Fixed: a request now waits while the owner FIFO is full (its
+valid and the requesters' ready are gated by the FIFO's room); the scoreboard's rule that the
+selector's request follows its requesters was written before the fix and now also requires
+that room. Both tests pass on the fixed selector (two jobs, both configurations).
 
 Run on this version (``bash dv/scripts/run_tests.sh`` on the ``xprog_*`` and ``dma_*`` lines
 of ``dv/tests.txt``, 53 tests, two jobs, both configurations), on the RTL of the main line
