@@ -438,7 +438,9 @@ settings, the block mode and the reset checks, and Gate-level checks.
 Failing tests (listed in `dv/known_issues.txt`; they run and are reported, and do not fail
 their target):
 
-* None.
+* `codec_tput_t72_2k`: the datacenter_2k codec's lane rate at t = 72 with 40 errors, 45.80
+  bits per cycle per lane against 64 (the correction unit's one buffer port; Targets
+  missed).
 
 Targets missed:
 
@@ -447,14 +449,19 @@ Targets missed:
   before copyback), on the command insert multiplexer's unbuffered fanout into the die
   engines' block CAMs (Synthesis). The next attempt, a multiplexer per die with its own
   registered select, is not built.
-* Layout (make pnr) of the boot configuration: 20 runs routed clean at both corners (Layout
+* Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, two of the front end's four); the sequencer's first run missed setup by 143.3 ps and
-  routes clean after its RTL fix; the ring fetch and tag table stopped in the final stream
-  merge; the recovery engine, the XOR engine and read-out unit and the scheduler's per-die
-  engine not laid out, nor this version's DMA and scheduler parts; the glue between parts
-  and the assembly not laid out. The gate-level checks ran on an older netlist. Release 1.0
-  is not declared.
+  two, the front end's four) and one block of the block mode (the codec's dispatch); the
+  block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
+  reached (a scratch parent failed global routing on the pin density at its block twice);
+  the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
+  not laid out, nor this version's DMA, scheduler parts, dispatch and sequencer. The
+  gate-level checks ran on an older netlist. Release 1.0 is not declared.
+* datacenter_2k codec: the lane rate at t = 72 with 40 errors is 45.80 bits per cycle per lane
+  against 64 (`codec_tput_t72_2k`, known issue): the correction unit writes every word in
+  error through one buffer port at two port cycles per word, about 48 port cycles per
+  34-cycle sector time; a second correction port (buffer manager and top) or corrections
+  through the lanes' ports is the fix, not started.
 * Area: the boot top synthesizes to 464,935 cells with the XOR programs and copyback (make
   synth RUNS=boot; 461,077 in the previous version, 445,261 before its XOR integration),
   still far past what two channels, 16 tags and one 16-bit lane need: in the previous

@@ -6,7 +6,7 @@ with syn/idn.sdc, clk_core 2,500 ps and clk_host 2,000 ps. Area in square microm
 macros included; WNS in ps; depth: cells on the worst path; synthesis: flow run time and
 Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane
 and the datacenter scheduler are hierarchical netlists (cells counted over the whole
-design). RTL: dc_xor and dc_xor_rdo were run on this version (first rows of these units); dc_fe, dc_dma and dc_rec on the previous version; dc_sched on this version before
+design). RTL: dc_xor, dc_xor_rdo (first rows of these units), dc_fe, dc_dma and dc_rec were run on this version; dc_sched on this version before
 its last scheduler commit (an abort in an insert cycle marks the new entry: one compare into
 the entry register, off the worst path); boot on this version before the same commit and the
 unit-top fixes (it is the shipped top, no unit top); dc_regs and dc_lane on earlier
@@ -24,10 +24,10 @@ corrected since, not run again.
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
 | dc_axi_bridge | idn_syn_axi_bridge | 95104 | 0 | 13987.454220 | 954.7 | m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]$_DFFE_PP_ | 11 | 7 min, 0.5 GB |
-| dc_fe | idn_syn_fe | 58931 | 30 | 14152.979520 | 91.4 | ring_regs_i[131] -> cpl_req_ready_o | 22 | 3 min, 0.4 GB |
-| dc_dma | idn_syn_dma | 99728 | 21 | 17181.185220 | 590.7 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[3] | 21 | 7 min, 0.5 GB |
+| dc_fe | idn_syn_fe | 60729 | 30 | 14334.296400 | 23.6 | ring_regs_i[393] -> cpl_req_ready_o | 22 | 6 min, 0.4 GB |
+| dc_dma | idn_syn_dma | 101448 | 21 | 17361.335700 | 653.1 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[0] | 20 | 6 min, 0.5 GB |
 | dc_sched | idn_sched | 931478 | 6 | 114519.209100 | -295.5 | cmd_i[182] -> g_die[1].u_die/u_cam/reach_o[64]$_DFF_PN0_ | 16 | 51 min, 2.8 GB |
-| dc_rec | idn_rec | 20502 | 10 | 5412.861220 | 800.9 | ev_i[71] -> sec_res_ready_o | 6 | 4 min, 0.3 GB |
+| dc_rec | idn_rec | 20170 | 10 | 5382.418180 | 711.6 | sec_res_valid_i -> sec_res_ready_o | 8 | 6 min, 0.3 GB |
 | dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
 | dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
 | dc_chan | idn_syn_chan | 55620 | 0 | 7878.273840 | 420.2 | ctl_i[810] -> u_unit.u_phy.phy_req_o[11]$_SDFFCE_PN0P_ | 32 | 2 min, 0.4 GB |
