@@ -595,4 +595,25 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Elaboration: the Yosys check let a temporary double driver pass during development
   (Verilator and slang caught it); it is not a complete multiple-driver check on its own.
 
-Not built yet (next release): 2 KiB sectors over GF(2^15), eight PHY beats per cycle.
+* datacenter_2k, found while building its codec: the zero-bit count field (`IDN_ZCNT_W`, 14
+  bits) cannot count the 17,528 bits of a 2 KiB codeword at t = 72, so the PHY's count would
+  wrap and a sector with many zeros could be taken as erased; the field, the PHY counter and
+  `ERASED_THRESH` need 15 bits (not changed: it changes a register field of the shipped
+  configurations). Outside the codec the units are not simulated in datacenter_2k; slang
+  elaborates every lint harness in it except the front end (`idn_fe_disp`: its 16-bit
+  regulator charge cannot hold 32 sectors of 2 KiB).
+* SECDED cells: the codeword stops at 64 data bits (a 128-bit codeword's matrix exceeds
+  slang's constant-evaluation limit); the logic depths in the protection chapter are counted
+  from the source, not synthesized; three or more errors can be miscorrected (the code's
+  limit), checked against the bench's model only; the cells' proof uses the bitwuzla solver
+  (yices stalled on an earlier form of the cells).
+* Layout block mode: a block's pin count sets its smallest size (the codec's dispatch block,
+  469 pins on 18.2 um of edge, congests its parent); blocks are routed up to M5, which made
+  pin access slow; every parent run regenerates each block's abstract at its start (the
+  stock rule names a `_typ.lib` that the two-corner abstract step does not write); whether
+  the timing models' reset-pin checks carry recovery and removal was not verified; the
+  channel parent lacks the R/B# synchronizer's exception, which sits inside the PHY block.
+
+Not built yet (next release): the datacenter_2k top and every unit but the codec at 2 KiB
+sectors, eight PHY beats per cycle, data-path protection on the RAMs (only the SECDED cells
+are built), its registers and the read-refresh hint.
