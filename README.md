@@ -203,8 +203,13 @@ only part of the boot configuration (Layout results) and the known issues below 
 next release has begun: the per-ring bandwidth regulators are built and tested at the top in
 both configurations; XOR parity is built and tested at the top in both configurations for
 reads, accumulate-only reads, the XOR read-out (rebuild of a lost page), accumulating
-programs and parity programs; copyback is built and tested at the top in both
-configurations. What runs:
+programs and parity programs, with the abort and outcome rules of the XOR engine chapter
+(an abort removes a waiter in any phase and releases its lock; every accumulate that does
+not end OK poisons its context before any waiter reads it; no poison or word of a failed
+read lands after the next clear), each tested at the top in boot; copyback is built and
+tested at the top in both configurations, with a fairness bar on its credit hold. Of 2 KiB
+sectors over GF(2^15) the codec is built and tested in its unit benches; of data-path
+protection the SECDED cells. What runs:
 
 * Unit benches, each written from the specification: common cells, codec lane, key equation
   solver, Chien search, the whole codec against galois vectors, buffer manager, die
