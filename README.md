@@ -221,7 +221,11 @@ protection the SECDED cells. What runs:
   engine (tag reuse in the first possible cycle, corrected-bit totals), AXI master and
   bridge, front end (token buckets and regulated dispatch), DMA (entry counts at 400 cycles
   of host latency, acceptance of a reused tag, the XOR stream and read-out paths), XOR
-  engine; copyback in the scheduler, front-end, recovery-engine and DMA benches.
+  engine (with the stream-1 cancel race, `xor_s1_cancel`), the XOR program side (stream 0,
+  parity fill and context read selector with aborts at every phase, `xprog_*`), SECDED
+  cells (every single and double error of a 64-bit codeword); copyback in the scheduler,
+  front-end (with the credit hold's fairness), recovery-engine and DMA benches; the codec
+  units in the datacenter_2k configuration against GF(2^15) galois vectors.
 * The top-level class-based environment (AXI memory model and protocol checker, APB agent,
   firmware model with ring restart and immediate tag reuse, NAND models per channel,
   reference model with its own BCH codec, scoreboard, unit probe recording t per decode job
