@@ -450,6 +450,10 @@ their target):
 * `codec_tput_t72_2k`: the datacenter_2k codec's lane rate at t = 72 with 40 errors, 45.80
   bits per cycle per lane against 64 (the correction unit's one buffer port; Targets
   missed).
+* `fe_cbfair_rand_dc`: in its first round (ring weights 1, 3, 6, 7) ring 0 took 0.095 of the
+  dispatches to the held dies against its weight share of 0.071, above the specification's
+  25% tolerance (a share above the weight's, not a starved ring); new in this version, it
+  passed on the front end before the XOR abort changes were merged into it; not analysed.
 
 Targets missed:
 
