@@ -454,6 +454,11 @@ their target):
   dispatches to the held dies against its weight share of 0.071, above the specification's
   25% tolerance (a share above the weight's, not a starved ring); new in this version, it
   passed on the front end before the XOR abort changes were merged into it; not analysed.
+* `top_cb_fair_both_boot`: one ring posting copybacks and three posting reads to both the
+  copybacks' source and destination dies: no copyback completed in the 200,000-cycle window
+  (the destination die's program waits behind the reads' priority; with reads to the source
+  dies only, `top_cb_fair_boot` passes); new in this version, it passed on its branch before
+  this version's merges; not analysed further.
 
 Targets missed:
 
