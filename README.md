@@ -189,11 +189,19 @@ slots (default: all cores), lint and elaboration a quarter of JOBS each, formal 
 `make mutants` (JOBS at a time) and `make coverage` (a merge of the data files, seconds). The
 test runner keeps one pool of JOBS slots for builds and tests, starts the longest chain first
 (costs in `dv/scripts/costs.txt`), compiles the Verilator run-time objects once for all
-benches (`dv/scripts/objcache.sh`) and builds every bench at -O1 with coverage.
-`.ci/run` on a clean clone of this version's RTL and tests with an empty HOME, on this
-8-core machine (synthesis runs beside it): passed in 13.7 minutes wall-clock (target 30),
-about 99 CPU-minutes (so well inside two hours on two cores); the datacenter top bench
-built in 256 s wall (537 CPU-s); make mutants 149 s of it at 8 jobs (723 CPU-s).
+benches (`dv/scripts/objcache.sh`) and builds every bench at -O1, with line, branch and
+covergroup coverage (the datacenter top bench with its covergroups only, in eight output
+groups). Measured on this version (`.ci/run` rehearsal on a clean clone with an empty HOME,
+8 cores, a synthesis and a low-priority `make test-long` beside it): `make -j4 lint elab
+test formal` 45.3 minutes wall-clock, 240 CPU-minutes (user and system time of the whole
+run); of `make test`, builds 96.5 CPU-minutes (datacenter top 22.2, datacenter scheduler
+11.7, datacenter_2k codec 9.9, boot top 7.9) and tests 105.6 (the datacenter tests 56.9, of
+them the six datacenter top tests 12.2); `make mutants` MUTANT_CPU. On a shared machine CPU
+time runs above its figure on a quiet one (the boot top bench built in 474 CPU-seconds here
+against 223 on a quiet machine), so a quiet run is expected lower, but not measured. The
+target is 30 minutes on 8 cores and 90 on 2; from these CPU-minutes, two cores would take
+about TWO_CORE minutes: missed (Known issues). The last version's run took 311 CPU-minutes
+(make test 246, of which the datacenter tests 148).
 
 ## Status
 
