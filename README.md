@@ -196,12 +196,13 @@ groups). Measured on this version (`.ci/run` rehearsal on a clean clone with an 
 test formal` 45.3 minutes wall-clock, 240 CPU-minutes (user and system time of the whole
 run); of `make test`, builds 96.5 CPU-minutes (datacenter top 22.2, datacenter scheduler
 11.7, datacenter_2k codec 9.9, boot top 7.9) and tests 105.6 (the datacenter tests 56.9, of
-them the six datacenter top tests 12.2); `make mutants` MUTANT_CPU. On a shared machine CPU
+them the six datacenter top tests 12.2); `make mutants` (run after it, at four jobs, with four
+simulation jobs of `make test-long` beside it) 16.3 minutes wall-clock, 54 CPU-minutes. On a shared machine CPU
 time runs above its figure on a quiet one (the boot top bench built in 474 CPU-seconds here
 against 223 on a quiet machine), so a quiet run is expected lower, but not measured. The
 target is 30 minutes on 8 cores and 90 on 2; from these CPU-minutes, two cores would take
-about TWO_CORE minutes: missed (Known issues). The last version's run took 311 CPU-minutes
-(make test 246, of which the datacenter tests 148).
+about 147 minutes (294 CPU-minutes): missed (Known issues). The last version's run took 311
+CPU-minutes on a quiet machine (make test 246, of which the datacenter tests 148).
 
 ## Status
 
@@ -266,8 +267,10 @@ protection the SECDED cells. What runs:
   killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the
   table (m11, a read-modify-write hazard term of the correction unit, and m28, a retry
   condition of the recovery engine: each differs only on inputs the interface rules exclude;
-  argued, not proved), no survivor; 167 s wall at 8 jobs, 833 CPU-seconds (`.ci/run`
-  rehearsal). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the reset is
+  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 975 s wall at 4
+  jobs, 3,253 CPU-seconds on the loaded machine; m01's eqy proof had hit the 900 s
+  wall-clock limit in an earlier run of this version on a more loaded machine, a failure,
+  and proved equivalent in the rehearsal). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the reset is
   applied) is killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and
   m40 follow their lines through a rename or a realignment.
 * `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,412 of
@@ -487,6 +490,14 @@ Targets missed:
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
   not laid out, nor this version's DMA, scheduler parts, dispatch and sequencer. The
   gate-level checks ran on an older netlist. Release 1.0 is not declared.
+* CI time: the `.ci/run` rehearsal of this version took 294 CPU-minutes (45.3 minutes wall for
+  lint, elaboration, tests and proofs at 8 jobs, then 16.3 for the mutants at 4) on a machine
+  shared with a synthesis and `make test-long` jobs, so about 147 minutes on two cores
+  against the target of 90 (and CI's limit of 120); within 30 minutes on 8 cores only if run
+  alone (not measured). First attempt: the datacenter top tests moved to `make test-long`
+  (datacenter tests 148 to 57 CPU-minutes) and the datacenter top bench built without line
+  points; the builds (96.5 CPU-minutes, the datacenter top bench 22) and the mutants are
+  now the largest parts, and a quiet-machine measurement is still to make.
 * datacenter_2k codec: the lane rate at t = 72 with 40 errors is 45.80 bits per cycle per lane
   against 64 (`codec_tput_t72_2k`, known issue): the correction unit writes every word in
   error through one buffer port at two port cycles per word, about 48 port cycles per
