@@ -474,6 +474,12 @@ their target):
   (the destination die's program waits behind the reads' priority; with reads to the source
   dies only, `top_cb_fair_boot` passes); new in this version, it passed on its branch before
   this version's merges; not analysed further.
+* `top_xor_abort_last_dc` (make test-long): the accumulating program the test aborts after
+  its last word and before its program command completed OK, was programmed and did not
+  poison its context, which is the rule's outcome for an abort after the confirm: the test
+  aims its abort by the host read timing and the encode jobs seen, and in datacenter the
+  abort landed later than its phase point (its boot version passes); not traced to the
+  cycle.
 
 Targets missed:
 
