@@ -341,52 +341,54 @@ to the sector result, less the lane's streaming time of the codeword.
 slow corner WC on the synthesized netlist, ideal clocks, no wire load; clk_core 2,500 ps,
 clk_host 2,000 ps). The boot top, the datacenter lane and the datacenter scheduler are
 mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/results.md`
-("this" is this version; "earlier" a version whose files of that unit are the same).
+("this" is this version; "earlier" an earlier version whose logic of that unit is the same:
+this version added to the codec only elaboration checks and GF(2^15) generate branches, and
+split the sequencer without a change of behaviour).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this (before the last scheduler commit) | 464,935 | 41 | 70,518 | +211.5 | `g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/u_slotq.g_flop.mem_q[1][0]` (55 cells) |
-| dc_regs | this | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
+| boot | this | 476,631 | 41 | 72,067 | +211.0 | `g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/nxt_slot_o[0]` (59 cells) |
+| dc_regs | earlier | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
 | dc_apb_bridge | earlier | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
 | dc_axi_master | earlier | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
 | dc_axi_bridge | earlier | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
-| dc_fe | this | 58,931 | 30 | 14,153 | +91.4 | `ring_regs_i[131] -> cpl_req_ready_o` (22 cells) |
-| dc_dma | this | 99,728 | 21 | 17,181 | +590.7 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[3]` (21 cells) |
-| dc_sched | this (before the last scheduler commit) | 931,478 | 6 | 114,519 | **-295.5** | `cmd_i[182] -> g_die[1].u_die/u_cam/reach_o[64]` (16 cells) |
-| dc_rec | this | 20,502 | 10 | 5,413 | +800.9 | `ev_i[71] -> sec_res_ready_o` (6 cells) |
+| dc_fe | this | 60,729 | 30 | 14,334 | +23.6 | `ring_regs_i[393] -> cpl_req_ready_o` (22 cells) |
+| dc_dma | this | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
+| dc_sched | this | 976,188 | 6 | 121,243 | +134.7 | `op_ev_i[350] -> g_die[18].u_die/rel_o[5]` (32 cells) |
+| dc_rec | this | 20,170 | 10 | 5,382 | +711.6 | `sec_res_valid_i -> sec_res_ready_o` (8 cells) |
+| dc_xor | this | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
+| dc_xor_rdo | this | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
 | dc_chan | earlier | 55,620 | 0 | 7,878 | +420.2 | `ctl_i[810] -> u_unit.u_phy.phy_req_o[11]` (32 cells) |
 | dc_buf | earlier | 176,782 | 480 | 186,619 | +247.2 | `req_i[3700] -> req_ready_o[13]` (14 cells) |
 | dc_kes | earlier | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` (23 cells) |
 | dc_chien | earlier | 157,794 | 0 | 24,787 | +1054.3 | `u_unit.nblk_q[0] -> loc_ready_o` (12 cells) |
 | dc_corr | earlier | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` (20 cells) |
-| dc_lane | this | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
+| dc_lane | earlier | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
 
-Every run but dc_sched meets its clock. The datacenter scheduler misses 400 MHz by 295.5 ps
-since copyback (it met with +329.4 ps and 773,909 cells before): the command insert
-multiplexer (a copyback's program entry is inserted in the cycle after its read entry, from
-a register) drives 254 compare inputs of the 32 die engines' block CAMs unbuffered, 1,152 ps
-of the path in this pre-placement timing; the copyback's first synthesis, on an earlier
-commit, missed by 253.3 ps with the command kind's translation also on the path. The next
-fix, a multiplexer per die with its own registered select, is not built. This run is of
-the commit before the last scheduler change (an abort in the insert cycle marks the new
-entry: one compare into the entry register, off this path). The dc_lane row's unit top
-left three of the lane's status outputs unconnected (corrected since, not run again). The
-dc_buf row is from a synthesis top that left some unit
-ports unconnected (the buffer's chain-release ports and program room), so the logic behind
-them was dropped; corrected since, not run again (50 minutes). The datacenter scheduler: the
-program head's choice of this version first missed by 9.3 ps (780,167 cells), from the
-buffer manager's free count through a compare per die and the rank choice into the head
-register; the fit is now registered with each die's offer (scheduler chapter, Timing). The
-XOR integration first failed synthesis of the boot top and the DMA: its two-sector stream
-FIFO in flops (10,112 bits in boot, 16,864 in datacenter) passed the flow's memory limit; it
-is in the two-port RAM wrapper now.
+Every run meets its clock. The datacenter scheduler meets 400 MHz again (+134.7 ps, 976,188
+cells; the last version missed by 295.5 ps, 931,478 cells): the command is registered at
+each die engine before its block CAM compare and entry write (one cycle more insert
+latency), so the insert multiplexer drives 32 insert registers instead of 254 compare
+inputs; its worst path is now an operation event into a die engine's chain release
+(scheduler chapter, Timing). The scheduler's parts in this netlist: the 32 die engines
+824,782 cells, the reservation unit 49,759, the event path 29,131, the retry queue 25,737.
+The dc_lane row's unit top left three of the lane's status outputs unconnected, and the
+dc_buf row's the buffer's chain-release ports and program room, so the logic behind them was
+dropped; both tops are corrected, neither run again. The XOR engine and its read-out unit
+have rows for the first time (the accumulate that issues in the cycle the engine's command
+ready rises was a suspected path: the worst path of dc_xor is the command port's ready, 6
+cells, +822.5 ps). The channel (dc_chan) was not rerun after the sequencer's split
+(behaviour-neutral; the boot configuration's sequencer proved equivalent by Yosys). The
+boot top grew from 464,935 to 476,631 cells with this version's scheduler insert registers,
+XOR outcome and stream-1 counts and the copyback fairness bar.
 
-Boot cells per unit instance (make synth, hierarchical statistics of the previous version;
-this version's boot top is 464,935 in all, its per-unit figures not extracted): scheduler
-121,276, both channels 86,370, codec 67,157, front end 44,268, recovery engine 32,575, DMA
-30,209, AXI bridge 21,662, AXI master 21,117, register file 15,874, buffer manager 6,821
-(with 10 macros), XOR engine 5,329 and its read-out unit 5,092 (473,966 in all before this
-version's area reduction and XOR integration: scheduler 150,071, codec 69,478).
+Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
+cells times its instances in the hierarchical statistics, checked against the total):
+scheduler 147,260, both channels 86,325, codec 66,811, front end 48,740, DMA 35,170, AXI
+bridge 21,738, AXI master 21,353, register file 15,570, recovery engine 14,156, buffer
+manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,941. The
+last version's figures came from another reading of the statistics and are not comparable
+line by line.
 
 ## Layout results
 
@@ -485,11 +487,6 @@ their target):
 
 Targets missed:
 
-* Synthesis of the datacenter scheduler at 400 MHz (make synth RUNS=dc_sched): -295.5 ps
-  since copyback (best this version -253.3 ps, on an earlier commit of the copyback; +329.4
-  before copyback), on the command insert multiplexer's unbuffered fanout into the die
-  engines' block CAMs (Synthesis). The next attempt, a multiplexer per die with its own
-  registered select, is not built.
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
   two, the front end's four) and one block of the block mode (the codec's dispatch); the
@@ -511,8 +508,8 @@ Targets missed:
   error through one buffer port at two port cycles per word, about 48 port cycles per
   34-cycle sector time; a second correction port (buffer manager and top) or corrections
   through the lanes' ports is the fix, not started.
-* Area: the boot top synthesizes to 464,935 cells with the XOR programs and copyback (make
-  synth RUNS=boot; 461,077 in the previous version, 445,261 before its XOR integration),
+* Area: the boot top synthesizes to 476,631 cells (make synth RUNS=boot of this version;
+  464,935 in the previous version, 445,261 before its XOR integration),
   still far past what two channels, 16 tags and one 16-bit lane need: in the previous
   version's per-unit figures the scheduler is 121,276 (was 150,071: the selection muxes the
   entry array once, the command store keeps only the fields its readers use, entries at the

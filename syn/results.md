@@ -6,27 +6,26 @@ with syn/idn.sdc, clk_core 2,500 ps and clk_host 2,000 ps. Area in square microm
 macros included; WNS in ps; depth: cells on the worst path; synthesis: flow run time and
 Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane
 and the datacenter scheduler are hierarchical netlists (cells counted over the whole
-design). RTL: dc_xor, dc_xor_rdo (first rows of these units), dc_fe, dc_dma and dc_rec were run on this version; dc_sched on this version before
-its last scheduler commit (an abort in an insert cycle marks the new entry: one compare into
-the entry register, off the worst path); boot on this version before the same commit and the
-unit-top fixes (it is the shipped top, no unit top); dc_regs and dc_lane on earlier
-versions; dc_chan, dc_apb_bridge, dc_axi_master, dc_axi_bridge, dc_kes, dc_corr,
-dc_buf and dc_chien on earlier versions whose files of those units are the same (the shared
-package changed since). dc_sched misses its clock (see the README, Synthesis). The dc_buf row
-is from a synthesis top that left some unit ports unconnected, and the dc_lane row from one
-that left three lane status outputs unconnected, so the logic behind them was dropped;
-corrected since, not run again.
+design). RTL: boot, dc_sched, dc_fe, dc_dma, dc_rec, dc_xor and dc_xor_rdo (the last two
+the first rows of these units) were run on this version; dc_regs, dc_chan, dc_apb_bridge,
+dc_axi_master, dc_axi_bridge, dc_kes, dc_corr, dc_buf, dc_chien and dc_lane on earlier
+versions whose logic of those units is the same (this version added to the codec only
+elaboration checks and GF(2^15) generate branches, and split the sequencer without a change
+of behaviour). Every row meets its clock. The dc_buf row is from a synthesis top that left
+some unit ports unconnected, and the dc_lane row from one that left three lane status
+outputs unconnected, so the logic behind them was dropped; corrected since, not run again.
+The machine ran simulations beside these runs, so the synthesis times are long.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
-| boot | idn_top_boot | 464935 | 41 | 70517.780160 | 211.5 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 55 | 16 min, 1.5 GB |
+| boot | idn_top_boot | 476631 | 41 | 72066.992640 | 211.0 | u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/nxt_slot_o[0]$_DFFE_PP_ | 59 | 19 min, 1.6 GB |
 | dc_regs | idn_regs | 17445 | 0 | 2314.356300 | 841.0 | reg_req_i[39] -> cq_restart_q[3]$_DFF_PN0_ | 18 | 1 min, 0.3 GB |
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
 | dc_axi_bridge | idn_syn_axi_bridge | 95104 | 0 | 13987.454220 | 954.7 | m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]$_DFFE_PP_ | 11 | 7 min, 0.5 GB |
 | dc_fe | idn_syn_fe | 60729 | 30 | 14334.296400 | 23.6 | ring_regs_i[393] -> cpl_req_ready_o | 22 | 6 min, 0.4 GB |
 | dc_dma | idn_syn_dma | 101448 | 21 | 17361.335700 | 653.1 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[0] | 20 | 6 min, 0.5 GB |
-| dc_sched | idn_sched | 931478 | 6 | 114519.209100 | -295.5 | cmd_i[182] -> g_die[1].u_die/u_cam/reach_o[64]$_DFF_PN0_ | 16 | 51 min, 2.8 GB |
+| dc_sched | idn_sched | 976188 | 6 | 121243.198920 | 134.7 | op_ev_i[350] -> g_die[18].u_die/rel_o[5]$_DFFE_PP_ | 32 | 129 min, 2.9 GB |
 | dc_rec | idn_rec | 20170 | 10 | 5382.418180 | 711.6 | sec_res_valid_i -> sec_res_ready_o | 8 | 6 min, 0.3 GB |
 | dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
 | dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
@@ -37,11 +36,22 @@ corrected since, not run again.
 | dc_corr | idn_syn_corr | 134162 | 36 | 26800.213860 | 453.4 | kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]$_DFFE_PN0P_ | 20 | 7 min, 0.6 GB |
 | dc_lane | idn_syn_lane | 210344 | 0 | 30824.219520 | 978.0 | syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]$_DFFE_PP_ | 23 | 3 min, 0.8 GB |
 
-Cells per unit of the boot top: not given for this version. The table that stood here
-repeated the boot top's row in every line instead of the units' figures. make synth
-(syn/synth.sh) now takes each kept module's own cells from its section of the hierarchical
-statistics, times its instance count, sums them per unit instance of idn_top and checks the
-sum against the design's total (a mismatch is a FAIL row); the parser was checked against
-statistics in the format of the flow's Yosys (a small hierarchical netlist around a
-synthesized block), and make synth RUNS=boot was not run again with it. The per-unit figures of the
-previous version are in the README (Synthesis).
+Cells per unit of the hierarchical runs (make synth of this version: each kept module's own
+cells times its instances, summed per unit instance, checked against the design's total; [*]
+sums the instances of a generate loop; (top): the glue outside the units):
+
+| run | unit | cells | area |
+|-----|------|------:|-----:|
+| boot | u_sched | 147260 | 17984 |
+| boot | g_chan[*] | 86325 | 11436 |
+| boot | u_codec | 66811 | 9425 |
+| boot | u_fe | 48740 | 7755 |
+| boot | u_dma | 35170 | 7478 |
+| boot | u_axi_bridge | 21738 | 2997 |
+| boot | u_axi_master | 21353 | 2984 |
+| boot | u_regs | 15570 | 2144 |
+| boot | u_rec | 14156 | 2436 |
+| boot | u_buf | 6785 | 4324 |
+| boot | u_xor | 5542 | 2168 |
+| boot | u_xor_rdo | 5240 | 670 |
+| boot | (top) | 1941 | 276 |
