@@ -55,3 +55,13 @@ sums the instances of a generate loop; (top): the glue outside the units):
 | boot | u_xor | 5542 | 2168 |
 | boot | u_xor_rdo | 5240 | 670 |
 | boot | (top) | 1941 | 276 |
+| dc_sched | g_die[*] | 824782 | 100812 |
+| dc_sched | u_res | 49759 | 5003 |
+| dc_sched | u_evq | 29131 | 3998 |
+| dc_sched | u_rtq | 25737 | 4060 |
+| dc_sched | u_share | 14435 | 1870 |
+| dc_sched | u_cst | 13917 | 3021 |
+| dc_sched | u_bld | 9720 | 1458 |
+| dc_sched | u_pf | 5218 | 587 |
+| dc_sched | (top) | 2867 | 309 |
+| dc_sched | u_rel_arb | 622 | 78 |
