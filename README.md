@@ -255,9 +255,12 @@ protection the SECDED cells. What runs:
   run to its end on this version. A first run on an intermediate commit (before the
   copyback fairness bar and the XOR stream-1 ordering) was stopped after 17 tests: 15
   passed, `top_acc_read_dc` and `top_random_cb_s1_dc` hit the 1,800 s wall-clock limit at
-  539 and 509 CPU-seconds on the loaded machine (no verdict of their own checks). The tests
-  that this version's RTL changes bear on most were run on the final RTL (Measured
-  figures).
+  539 and 509 CPU-seconds on the loaded machine (no verdict of their own checks). On the
+  final RTL ten of its tests were run on their own: `top_acc_read_dc`, `top_acc_prog_dc`,
+  `top_acc_dq_dc`, `top_acc_codec_dc`, `top_xor_tput_read_dc`, `top_xor_tput_prog_dc` and
+  `top_xor_abort_sched_dc` passed (Measured figures), `top_xor_abort_last_dc` failed (Known
+  issues), `top_cb_prog_mix_dc` and `top_cb_fair_dc` did not finish before the session's
+  end. The other 91 were not run on this version.
 * `make formal`: 24 runs, all passing in the `.ci/run` rehearsal (the three new ones prove
   the SECDED cells with bitwuzla); parameters, properties and engines are in the common cells
   chapter and the buffer and scheduler chapters.
@@ -589,8 +592,8 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   waiting for its read's outcome (`CB_WAIT`) counts as an active program of its die in the
   program choice; pending copyback fetches are taken oldest first per die, round-robin over
   the dies; a die whose oldest entry in program order is a copyback read offers no program:
-  its cost to programs is measured by `top_cb_prog_mix_dc` (make test-long; see Measured
-  figures). `top_random_cb_t1` never combines timeouts with status failures or aborts, and
+  its cost to programs is to be measured by `top_cb_prog_mix_dc` (make test-long), whose
+  runs in this version did not finish before its end (no figure), like `top_cb_fair_dc`. `top_random_cb_t1` never combines timeouts with status failures or aborts, and
   commands on the reset channel are accepted with any outcome; a timeout of a copyback's set
   features is tested at the top (`top_cb_feat_tmo`) but not in the scheduler bench.
 * Scheduler copyback: two copyback assertions restate their own logic (the rule "a
