@@ -175,7 +175,8 @@ Byte       Field         Meaning
 3          retries       read-retry attempts used
 4..7       result        read: failed (uncorrectable) sector mask; program or erase
                          fail: plane mask; read ID: four ID bytes; read status: the status
-                         byte; get features: P1..P4
+                         byte; get features: P1..P4; reset, set features: the status
+                         byte of its last status read
 8..11      erased_mask   sectors delivered as erased (all ones)
 12..13     tot_cbits     bits corrected in the command (saturating)
 14         max_cbits     most bits corrected in one sector

@@ -93,10 +93,10 @@ Attempts
 
 The first read of a command runs with ``retry = 0``; retry attempt ``k`` (``k`` = retries once
 its request is sent) runs its set features and its re-read with table entry
-``first + k - 1`` (the re-read with ``retry = 1``); the restore of the done request uses
-entry ``first + retries``, which no attempt of the command uses (at most 15 attempts). The
-channel echoes the operation's ``retry`` and ``retry_idx`` in every event
-(``idn_op_ev_t.retry``, ``retry_idx``), so an event names its attempt. A read's
+``first + k - 1`` (modulo 16; the re-read with ``retry = 1``); the restore of the done
+request uses entry ``first + retries`` (modulo 16), which no attempt of the command uses (at
+most 15 attempts). The channel echoes the operation's ``retry`` and ``retry_idx`` in every
+event (``idn_op_ev_t.retry``, ``retry_idx``), so an event names its attempt. A read's
 ``DATA_DONE``, ``OP_DONE`` and ``TIMEOUT`` count only when they name the current attempt; a
 set features event counts as the current attempt's only with its entry, as the restore only
 with the restore's entry. A late ``OP_DONE`` of an attempt that ended on ``DATA_DONE``

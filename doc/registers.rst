@@ -21,7 +21,8 @@ Offset    Name               Acc   Reset         Fields
 0x0000    ID                 RO    494E4401      block identity ``IDN`` and version 1
 0x0004    CFG0               RO    config        [7:0] channels, [15:8] dies per channel,
                                                  [23:16] T_MAX, [31:24] GF m
-0x0008    CFG1               RO    config        [15:0] sector bytes, [31:16] page bytes / 8
+0x0008    CFG1               RO    config        [15:0] sector bytes, [31:16] bytes of one
+                                                 plane's page / 8
 0x000C    CFG2               RO    config        [15:0] tags, [31:16] buffer slots
 0x0010    CFG3               RO    config        [15:0] AXI data width, [23:16] lanes,
                                                  [31:24] solvers
@@ -43,8 +44,11 @@ Offset    Name               Acc   Reset         Fields
                                                  and sets QUOTA_ERR
 0x0030    ADDR_FMT           RW    00000008      [3:0] PB: page bits of the row address
 0x0034    SUSP_CTRL          RW    040003E8      [23:0] minimum run time of a program or
-                                                 erase before a suspend (cycles, 1000);
-                                                 [27:24] suspends allowed per operation (4)
+                                                 erase before a suspend (cycles since the
+                                                 operation was issued to the channel, its
+                                                 data input included, or since its resume;
+                                                 1000); [27:24] suspends allowed per
+                                                 operation (4)
 0x0040    IRQ_STATUS         W1C   0             [0] CPL: coalesced completion interrupt;
                                                  [8] SQ_FETCH_ERR; [9] CQ_WRITE_ERR;
                                                  [10] TAG_BUSY; [11] CH_RESET: a channel was
@@ -63,15 +67,20 @@ Offset    Name               Acc   Reset         Fields
                                                  [31:16] ring index of the last logged error
 0x0054    ERR_LOG1           RO    0             [7:0] error code (1 tag busy, 2 SQ fetch
                                                  AXI error, 3 CQ write AXI error, 4 die
-                                                 timeout), [15:8] die
+                                                 timeout), [15:8] die (code 4; zero for the
+                                                 other codes)
 0x0058    ABORT              WO    0             [7:0] tag: abort the command with this tag
-0x0060    CMD_COUNT[0..4]    RO    0             completed commands per class: 0x60 reads,
-                                                 0x64 programs (copybacks included), 0x68
-                                                 erases, 0x6C other,
+0x0060    CMD_COUNT[0..4]    RO    0             completed commands per class: 0x60 reads
+                                                 (raw reads and XOR read-outs included),
+                                                 0x64 programs (raw programs and copybacks
+                                                 included), 0x68 erases, 0x6C other
+                                                 (undefined opcodes included),
                                                  0x70 completed with a non-OK status
-0x0080    DQ_BUSY[0..7]      RO    0             per channel: core cycles with the DQ bus
-                                                 busy (wraps); any write to 0x0080 clears
-                                                 all eight
+0x0080    DQ_BUSY[0]         RO/W  0             channel 0: core cycles with the DQ bus busy
+                                                 (wraps); a read returns the count, a write
+                                                 clears all the DQ_BUSY counters and is
+                                                 answered without PSLVERR
+0x0084    DQ_BUSY[1..7]      RO    0             channels 1 to 7: as DQ_BUSY[0], read-only
 ========  =================  ====  ============  ==============================================
 
 Rings

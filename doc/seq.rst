@@ -284,7 +284,8 @@ T_CCS         change column confirm (E0h) to the first data-out request; last co
 T_RR          start of the data-output job (the die was seen ready) to the first request
 T_RHW         last requested byte returned (receive path idle) to the next write beat
 T_CS          CE# low to the first beat
-T_CH          last beat (and last returned byte) to CE# high
+T_CH          last beat to CE# high; CE# rises only after every requested byte has
+              returned
 T_WB          last command beat to R/B# trusted: every R/B# check waits ``T_WB + 4``
               cycles (PHY input flop, two-flop synchronizer, one cycle margin)
 T_FEAT        set features and get features: first busy check after the operation
