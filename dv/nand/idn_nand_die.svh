@@ -25,7 +25,9 @@
 // Checks: commands only when ready (except status, reset and suspend), address cycle
 // counts (2 column + 3 row), sequence order, data output only in an output mode.
 // Injection: bit errors per page position (tied to the read level), program or erase
-// status failure per plane or per page, and a hang (the die stays busy until a reset).
+// status failure per plane or per page, and a hang (the die stays busy until a reset): of
+// the next read, program, erase or features operation, or (hang_plane) at the next
+// two-plane queue command (32h, 11h), after which R/B# stays low until a reset.
 class idn_nand_die;
   typedef enum int {
     P_NONE,
@@ -104,6 +106,7 @@ class idn_nand_die;
   bit fail_prog_at[longint];  // the program of this page (key()) reports FAIL, once
   int unsigned fail_erase[2];
   bit hang_read, hang_prog, hang_erase, hang_feat;  // next operation of the kind never ends
+  bit hang_plane;  // the next 32h or 11h leaves the die busy until a reset
 
   // Command decoding state
   pend_e pend;
@@ -215,6 +218,7 @@ class idn_nand_die;
     hang_prog = 0;
     hang_erase = 0;
     hang_feat = 0;
+    hang_plane = 0;
   endfunction
 
   function void err(string msg);
@@ -392,6 +396,21 @@ class idn_nand_die;
     end
   endfunction
 
+  // Busy time after a two-plane queue command (32h, 11h): t_dbsy, or until a reset when
+  // hang_plane is set.
+  function void plane_busy();
+    if (hang_plane) begin
+      hang_plane = 0;
+      io_busy = 1;
+      io_wait_arr = 0;
+      io_end = 64'h7FFF_FFFF_FFFF_FFFF;
+    end else if (t_dbsy > 0) begin
+      io_busy = 1;
+      io_wait_arr = 0;
+      io_end = now + t_dbsy;
+    end
+  endfunction
+
   function void io_start(xfer_e x, bit tied, longint extra);
     t_confirm = now;
     io_busy = 1;
@@ -470,11 +489,7 @@ class idn_nand_die;
       if (!pend_full(P_READ, c)) return;
       q_planes.push_back(dec_full());
       pend = P_NONE;
-      if (t_dbsy > 0) begin
-        io_busy = 1;
-        io_wait_arr = 0;
-        io_end = now + t_dbsy;
-      end
+      plane_busy();
     end else if (is_op(c, IDN_OPT_CACHE_SEQ)) begin
       if (pend == P_READ && nadr == nadr_need) begin  // random cache read
         a = dec_full();
@@ -549,11 +564,7 @@ class idn_nand_die;
       q_planes.push_back(prog_tgt);
       pend = P_NONE;
       if (is_op(c, IDN_OPT_PROG_2PLANE)) begin
-        if (t_dbsy > 0) begin
-          io_busy = 1;
-          io_wait_arr = 0;
-          io_end = now + t_dbsy;
-        end
+        plane_busy();
       end else begin
         chk_planes("program");
         if (is_op(c, IDN_OPT_PROG_2)) io_start(X_PROG, 1'b1, 0);
@@ -735,6 +746,7 @@ class idn_nand_die;
     hang_prog = 0;
     hang_erase = 0;
     hang_feat = 0;
+    hang_plane = 0;
     fail_pl = '{0, 0};
     fail_pl_prev = '{0, 0};
     out_mode = O_NONE;

@@ -6,12 +6,17 @@
 // in request order; bytes whose return cycle has dqs_gate low are dropped and reported.
 // R/B# of each die follows the die's RDY with a sub-cycle random skew, and a busy edge is
 // delayed by a random 0 .. T_WB - rb_fall_margin cycles (room for the two-flop synchronizer),
-// so a controller that does not wait T_WB after the command sees a stale ready. Checks (each
+// so a controller that does not wait T_WB after the command sees a stale ready (rb_fall_dly
+// set: every busy edge delayed by exactly that many cycles instead). Checks (each
 // violation is an error): one chip enable at a time, no we with re, no cle with ale, one beat
 // per command/address cycle, dq_oe with we, dqs_oe with data-in, beats only with a chip
 // enable low, the timing registers T_CS, T_CH, T_CA, T_ADL, T_WHR, T_RHW, T_CCS (data out
 // after a change read column, data in after a change write column), T_RR and T_WB against
-// the programmed values. Counts DQ-busy cycles (any we or re beat). With log_en set it
+// the programmed values; with chk_susp set, every suspend command no earlier than T_WB plus
+// the R/B# synchronizer latency (SYNC_LAT) after the die's last busy command and only while
+// the die's synchronized R/B# is low (its pin low SYNC_LAT cycles before the command: a
+// program that ends within the synchronizer latency is the race the scheduler chapter
+// allows). Counts DQ-busy cycles (any we or re beat). With log_en set it
 // keeps a bus log: every command cycle, and the first data-out cycle of each burst of page
 // data (a burst ends with any other beat or a chip enable change). Poll latency monitor
 // (always on): for each R/B# rise of a die (its RDY going high) while another die's page
@@ -39,6 +44,14 @@ class idn_nand_phy;
   idn_nand_die die[ND];
   int unsigned lat = 4;
   int unsigned rb_fall_margin = 4;  // R/B# shows busy by T_WB - margin cycles after the command
+  int rb_fall_dly = -1;  // >= 0: every busy edge of R/B# exactly this many cycles late
+  // Suspend check (off by default): PHY input flop and two-flop synchronizer of the
+  // sequencer chapter's T_WB row.
+  localparam int unsigned SYNC_LAT = 3;
+  bit chk_susp;
+  int unsigned n_susp_chk;  // suspend commands checked
+  longint rb_fall_c[ND], rb_rise_c[ND];  // last R/B# pin edges seen (core cycles)
+  bit rb_pin[ND];
   int unsigned skew_max = CLK_HALF_PERIOD - 2;  // sub-cycle skew of R/B# edges
   idn_pkg::idn_ctl_t ctl;  // programmed opcode table and timings
   longint cyc;
@@ -111,6 +124,9 @@ class idn_nand_phy;
       die[d] = new($sformatf("%s.die%0d", name, d), d, ch * ND + d, page_size);
       prev_rdy[d] = 1;
       rdy_d[d] = -1000000;
+      rb_pin[d] = 1;
+      rb_fall_c[d] = -1000000;
+      rb_rise_c[d] = -1000000;
     end
     for (int i = 0; i < IDN_OPT_NUM; i++) ctl.opt[i] = idn_pkg::idn_opt_reset_value(idn_opt_e'(i));
     clear_state();
@@ -158,6 +174,32 @@ class idn_nand_phy;
       conf_poll[d]  = IDN_TIM_POLL_E;
     end
     if (conf_valid[d]) conf_d[d] = cyc;
+  endfunction
+
+  // A suspend command to die d in this cycle: T_WB plus SYNC_LAT after the die's last busy
+  // command, and the die's R/B# pin low SYNC_LAT cycles ago (its synchronized level low).
+  function void check_susp(int d);
+    longint s = cyc - longint'(SYNC_LAT);
+    bit low_sync = rb_fall_c[d] <= s && (!rb_pin[d] || rb_rise_c[d] > s);
+    n_susp_chk++;
+    if (wb_valid[d] && cyc - wb_d[d] < longint'(tim(IDN_TIM_WB) + SYNC_LAT))
+      err($sformatf(
+          "suspend to die %0d %0d cycles after its busy command, T_WB + %0d = %0d required",
+          d,
+          cyc - wb_d[d],
+          SYNC_LAT,
+          tim(
+              IDN_TIM_WB
+          ) + SYNC_LAT
+          ));
+    if (!low_sync)
+      err($sformatf(
+          "suspend to die %0d with its synchronized R/B# high (pin %0b, fall %0d, rise %0d)",
+          d,
+          rb_pin[d],
+          rb_fall_c[d],
+          rb_rise_c[d]
+          ));
   endfunction
 
   function bit is_colchg(logic [7:0] b);
@@ -327,7 +369,8 @@ class idn_nand_phy;
     forever begin
       @(negedge vif.clk);
       if (die[d].ready() != vif.rb_n[d]) begin
-        if (!die[d].ready() && tim(IDN_TIM_WB) > rb_fall_margin)
+        if (!die[d].ready() && rb_fall_dly >= 0) repeat (rb_fall_dly) @(negedge vif.clk);
+        else if (!die[d].ready() && tim(IDN_TIM_WB) > rb_fall_margin)
           repeat ($urandom_range(tim(IDN_TIM_WB) - rb_fall_margin, 0)) @(negedge vif.clk);
         #($urandom_range(skew_max, 1));
         vif.rb_n[d] = die[d].ready();
@@ -360,6 +403,11 @@ class idn_nand_phy;
         plat_rise(d);
       end
       prev_rdy[d] = die[d].ready();
+      if (vif.rb_n[d] !== rb_pin[d]) begin
+        rb_pin[d] = vif.rb_n[d];
+        if (rb_pin[d]) rb_rise_c[d] = cyc;
+        else rb_fall_c[d] = cyc;
+      end
     end
     if (!vif.rst_n) begin
       vif.dq_valid = '0;
@@ -477,6 +525,8 @@ class idn_nand_phy;
                   IDN_TIM_WB
               )
               ));
+        if (chk_susp && ctl.opt[IDN_OPT_SUSPEND].en && b == ctl.opt[IDN_OPT_SUSPEND].code)
+          check_susp(sel);
         was_rdy = die[sel].ready();
         if (trace) idn_nand_log::info(name, $sformatf("die %0d command %02Xh", sel, b));
         check_poll(sel, b);
