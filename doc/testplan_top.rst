@@ -190,6 +190,17 @@ top_retry_faddr_boot        retry feature address disabled mid-sequence and enab
                             recovery rules' completion, default level before it, tag reuse
 top_prog_reset_{dc,boot}    die timeout during another die's two-plane program data input:
                             RESET_ABORT when interrupted, no slot leak, dies usable after
+top_plane_tmo_{dc,boot}     a die busy after the first plane's confirm (32h, 11h) of a two-plane
+                            read and program: TIMEOUT within the limit, channel reset, the
+                            other die's reads delivered
+top_read_hot_{dc,boot}      programs of a die with five reads in flight: each completes within
+                            20,000 cycles
+top_susp_wb_{dc,boot}       program suspend only T_WB plus the R/B# synchronizer latency after
+                            the confirm and with R/B# low (PHY model check)
+top_abort_hole_{dc,boot}    a two-plane read with sector holes aborted in its tR while decode
+                            jobs queue up: ABORTED, one decode job and result per sector
+top_abort_cut_{dc,boot}     a program aborted in its data input and cut by another die's
+                            timeout reset after its confirm: RESET_ABORT, never ABORTED
 top_read_tmo_data_boot      die timeout while other reads are in data output and in the codec:
                             re-issued reads deliver their data, TIMEOUT, no slot leak
 top_tag_reuse_{dc,boot}     a tag reposted in the first cycle its completion is visible (zero AXI
@@ -441,6 +452,59 @@ datacenter top; a family's forms run the same test class.
        data input on the same channel: the read TIMEOUT, the program RESET_ABORT when the
        reset interrupted it (OK otherwise), CH_RESET, every buffer slot free after each round,
        then programs and reads on both dies.
+
+   * - | ``top_plane_tmo_boot``: boot, make test
+       | ``top_plane_tmo_dc``: datacenter, make test-long
+     - A die that pulls R/B# low after the first plane's confirm of a two-plane operation and
+       keeps it low until a reset (die model ``hang_plane``): a two-plane read (TMO read 6,000,
+       ``00h addr 32h``), then likewise a two-plane program (TMO program 8,000, ``80h addr
+       data 11h``), each with two reads of the other die of the channel posted after the
+       confirm. Each completes TIMEOUT within its limit plus 10,000 cycles of the confirm (the
+       phase fails at 30,000 cycles), CH_RESET with ERR_LOG0/1, FFh on the die, the other die's
+       reads delivered with their data, every buffer slot free; both dies program and read
+       afterwards (registers chapter, Timeouts).
+
+   * - | ``top_read_hot_boot``: boot, make test
+       | ``top_read_hot_dc``: datacenter, make test-long
+     - Four pages of die 0 programmed; tR 400, tPROG 800; rings 1 to 3 keep five two-sector
+       reads of the die in flight over the four blocks (each posted again when one
+       completes); 2,000 cycles later ring 0 posts three two-sector programs to three other
+       blocks of the die. Each program must complete within 20,000 cycles of its posting
+       (scheduler chapter, Liveness: reads first for at most 255 cycles; the reads completed
+       meanwhile are printed); then the reads stop and every command is checked.
+
+   * - | ``top_susp_wb_boot``: boot, make test
+       | ``top_susp_wb_dc``: datacenter, make test-long
+     - Program suspend with SUSPEND 61h and RESUME D1h, minimum run 100, T_WB 40, tPROG 15,000;
+       every die's R/B# falls exactly T_WB cycles after a busy command (PHY model
+       ``rb_fall_dly``) and the PHY model checks each suspend command (``chk_susp``): at least
+       T_WB plus the synchronizer latency (3 cycles: input flop and two-flop synchronizer,
+       sequencer chapter, CE# and timing rules) after the die's last busy command, with the
+       die's R/B# pin low that latency earlier. Three rounds of a two-sector single-plane
+       program with a read of the same die posted 50, 150 and 250 cycles after its 80h (during
+       its data input): the read first, the program suspended and resumed on the die, both
+       read back.
+
+   * - | ``top_abort_hole_boot``: boot, make test
+       | ``top_abort_hole_dc``: datacenter, make test-long
+     - Channel 0: three one-plane page reads of die 0 with t errors per sector, host writes
+       slowed (10 % ready) and a page read on the first die of every other channel, so the
+       codec's lanes are shared and decode jobs queue in the PHY adapter; die 1 gets a
+       two-plane read with holes (sect_mask 00020008h) and then a program; the read of die 1
+       is aborted 150 to 850 cycles after its 30h (eight rounds, in its tR). Per round:
+       ABORTED, one decode job and one sector result for each of its two sectors (sequencer
+       chapter, Abort by tag), every other command delivered, every buffer slot free, no
+       assertion (``a_dec_room``).
+
+   * - | ``top_abort_cut_boot``: boot, make test
+       | ``top_abort_cut_dc``: datacenter, make test-long
+     - Channel 0, POLL_FIRST_P 8,000, TMO read 6,000, tPROG 1,000: die 1's read hangs after
+       30h; a four-sector program of die 0 posted 300 cycles later is aborted when its 80h is
+       on the die, its data input runs to 10h and the array finishes, then die 1's timeout
+       resets the channel before die 0's first status poll. The program completes RESET_ABORT
+       (OK only if a poll of die 0 came between its 10h and the FFh), never ABORTED once its
+       10h reached the die (architecture chapter, Errors and recovery); the read TIMEOUT with
+       CH_RESET and ERR_LOG; both dies program and read afterwards.
 
    * - | ``top_tag_reuse_boot``: boot, make test
        | ``top_tag_reuse_dc``: datacenter, make test-long

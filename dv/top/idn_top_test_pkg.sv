@@ -75,11 +75,37 @@ package idn_top_test_pkg;
   `include "idn_test_cb_feat_tmo.svh"
   `include "idn_test_cb_cache_reset.svh"
   `include "idn_test_cb_random_tmo.svh"
+  `include "idn_nand_ops.svh"
+  `include "idn_test_plane_tmo.svh"
+  `include "idn_test_read_hot.svh"
+  `include "idn_test_susp_wb.svh"
+  `include "idn_test_abort_hole.svh"
+  `include "idn_test_abort_cut.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
       "regulator": begin
         idn_test_regulator x = new(env);
+        return x;
+      end
+      "plane_tmo": begin
+        idn_test_plane_tmo x = new(env);
+        return x;
+      end
+      "read_hot": begin
+        idn_test_read_hot x = new(env);
+        return x;
+      end
+      "susp_wb": begin
+        idn_test_susp_wb x = new(env);
+        return x;
+      end
+      "abort_hole": begin
+        idn_test_abort_hole x = new(env);
+        return x;
+      end
+      "abort_cut": begin
+        idn_test_abort_cut x = new(env);
         return x;
       end
       "smoke": begin
