@@ -66,8 +66,12 @@ Per entry popped, in one cycle:
 
 A completed word (or the area's last) goes to a two-entry word queue with its slot and word
 index; the area's last word carries the decode job (``zero_cnt``, ``atag``, ``ch = CH``).
-It is loaded into the buffer request register only with room in the four-entry decode job
-queue, and the job is queued when the buffer accepts that word: the codeword has landed.
+It is loaded into the buffer request register only while the four-entry decode job queue
+has a free entry beyond the one kept for a job word already in that register, and the job
+is queued when the buffer accepts that word: the codeword has landed. So every job word in
+the register has an entry of its own, also when job words follow back to back (the
+single-word writes of dropped jobs below) and one is offered in the cycle the register's
+job word is accepted.
 
 Abort: every selected sector of a read gets exactly one decode job, so that the codec
 returns one result per sector and the recovery engine frees every slot of an aborted read
@@ -136,8 +140,9 @@ Assertions
 
 Request tag room; every return requested; returned beats contiguous; receive FIFO room on
 every push (credits); sector framing (first cycle only with no open sector); decode job
-room; handshake stability of descriptors, decode jobs, buffer requests, receive words,
-transmit reads and the transmit FIFO output; staging room on every response, no
+room on every push, and the jobs queued plus a job word in the buffer request never above
+the queue's four entries; handshake stability of descriptors, decode jobs, buffer requests,
+receive words, transmit reads and the transmit FIFO output; staging room on every response, no
 unrequested response, read tags room and one per read in flight, grants only on requests,
 non-empty areas; ``we`` and ``re`` never
 together, CLE and ALE never together, at most one CE# low, returns only inside the DQS

@@ -301,6 +301,7 @@ module idn_phy #(
       .wrd_valid_o    (wrd_valid),
       .wrd_ready_i    (wrd_ready),
       .job_push_i     (job_push),
+      .job_pend_i     (req_job_v_q),
       .job_i          (req_job_q),
       .dec_job_o      (dec_job_o),
       .dec_job_valid_o(dec_job_valid_o),
@@ -341,8 +342,10 @@ module idn_phy #(
   // ---------------------------------------------------------------------------------------
   // Buffer port: one registered request, loaded when empty or being accepted. Receive
   // writes go first (they hold receive credits); a word carrying a decode job is loaded
-  // only with room in the decode job queue, and the job is queued when the buffer accepts
-  // the word (the codeword has then landed).
+  // only while the decode job queue has a free entry beyond the one the job word in the
+  // request holds (dec_room), and the job is queued when the buffer accepts the word (the
+  // codeword has then landed). So a job word loaded in the cycle the request's own job word
+  // is accepted waits for an entry of its own.
   // ---------------------------------------------------------------------------------------
 
   assign load      = !req_valid_q || buf_req_ready_i;

@@ -54,6 +54,7 @@ module idn_phy_rx #(
     input  logic                                     wrd_ready_i,
     // Decode job of a sector whose last word the buffer accepted
     input  logic                                     job_push_i,
+    input  logic                                     job_pend_i,       // a job word in the request
     input  idn_pkg::idn_dec_job_t                    job_i,
     // Decode jobs
     output idn_pkg::idn_dec_job_t                    dec_job_o,
@@ -75,6 +76,7 @@ module idn_phy_rx #(
   localparam int unsigned GRP_W = (GPW > 1) ? $clog2(GPW) : 1;
   localparam int unsigned TAG_DEPTH = IDN_PHY_LAT_MAX + 4;
   localparam int unsigned DEC_DEPTH = 4;
+  localparam int unsigned DEC_CW = $clog2(DEC_DEPTH + 1) + 1;
   localparam int unsigned ABORT_N = 4;  // recently aborted tags remembered
   localparam int unsigned POP_W = $clog2(8 * B + 1);
 
@@ -415,7 +417,9 @@ module idn_phy_rx #(
       .count_o    (dec_cnt)
   );
 
-  assign dec_room_o = dec_in_ready;
+  // Room for one more job word: the queue has a free entry beyond the one kept for the job
+  // word in the buffer request (queued when the buffer accepts it).
+  assign dec_room_o = ({1'b0, dec_cnt} + DEC_CW'(job_pend_i)) < DEC_CW'(DEC_DEPTH);
 
 `ifndef SYNTHESIS
   // Requests never exceed the tag FIFO: the PHY latency bounds the cycles in flight.
@@ -435,9 +439,13 @@ module idn_phy_rx #(
   a_rx_framing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rf_pop |-> (rf_out.first ? !open_q : open_q));
-  // Decode jobs are pushed only with room (the word is held until there is).
+  // Decode jobs are pushed only with room (the word is held until there is), and every job
+  // word in the buffer request has a free entry kept for it.
   a_dec_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push_i |-> dec_in_ready);
+  a_dec_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ({1'b0, dec_cnt} + DEC_CW'(job_pend_i)) <= DEC_CW'(DEC_DEPTH));
   // A cut pulse comes once per sector cut: at most two are open (one per plane).
   a_cut_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_i |-> (cut_n_q != 2'd3));
