@@ -13,7 +13,8 @@ The per-tag state is one word of an ``idn_ram_tp`` (``NUM_TAGS`` words): valid, 
 die, pending / failed / erased sector masks of the current attempt, deliveries sent and
 acknowledged, corrected bits total (saturating) and maximum, retries used (the current
 attempt number), retry policy, and the flags data-out, in-retry, restore running, level set,
-AXI error, drained, CUT seen, aborted, release owed, releases outstanding (a 3-bit count),
+AXI error, drained, CUT seen, aborted, on the die (a program or erase, or a copyback's
+program, reached the die), release owed, releases outstanding (a 3-bit count),
 outcome decided, timed out with results to come, with status and result; for a copyback
 also its sector mask, its destination die and its program half (Copyback, below). Beside the
 RAM, one
@@ -25,8 +26,9 @@ event, DMA event, sector result, in that priority) and reads the tag's word; sta
 (``idn_rec_upd``) updates it, writes it back and pushes outputs. The RAM does not return a
 word written in the cycle it is read, so stage 1 takes the word written in the previous
 cycle when the tags match (one level of forwarding suffices: older writes are in the RAM). A
-merged event (two tags) takes two passes. Suspend, resume and reset-done events need no
-state and are consumed directly.
+merged event (two tags) takes two passes. ``SUSPENDED`` takes a pass for the tags it
+names (the program or erase suspended); ``RESUMED``, ``RESET_DONE`` and the other events of
+a suspend or resume operation need no state and are consumed directly.
 
 Output FIFOs (four entries) hold deliveries, slot frees, retry requests, copyback outcomes
 and completions. Only a sector result pushes a delivery or a free, so only sector results
@@ -136,7 +138,15 @@ Rules
   tag (``tag[p]`` owns plane ``p`` of a merged operation), else ``OK``. Read ID, read status and
   get features: the event's result bytes. ``TIMEOUT``: ``TIMEOUT`` and an error log event
   (die timeout, tag, die), with the rule for reads below. ``CUT``: ``ABORTED`` if the tag
-  was aborted, else ``RESET_ABORT``;
+  was aborted and its operation never reached the die, else ``RESET_ABORT``. A program
+  (or a copyback's program) has reached the die once its ``DATA_DONE`` (last confirm
+  issued) or a ``SUSPENDED`` naming its tag has come, an erase once a ``SUSPENDED`` naming
+  its tag has come (the engine records either in the on-the-die flag). So an aborted
+  program or erase cut by a channel reset after it reached the die completes
+  ``RESET_ABORT`` (its page or block is in doubt), or its real status where its
+  ``OP_DONE`` (status poll) came first; ``ABORTED`` only when it never reached the die
+  (removed while queued, its fetch failed or aborted, or flushed by a reset before its data
+  input; see Known limits for an erase);
   a program whose fetch failed on an AXI error keeps ``AXI_ERR`` and completes once both the
   scheduler's ``CUT`` and the DMA's ``DRAINED`` have arrived, in either order.
 * Timeout of a read: a read whose data output began (a decode job of the current attempt was
@@ -193,8 +203,9 @@ Rules
   freed by the engine (a delivery sent before the abort frees its own slot in the DMA),
   so every slot of the read is freed exactly once, after nothing can write it (a dropped
   job is queued after the last write of its slot), and no result of the command can reach
-  a later command of the tag. An aborted program reports its real status (or ``ABORTED``
-  after a ``CUT``). An abort of a tag with no command changes nothing (see Abort order).
+  a later command of the tag. An aborted program or erase reports its real status, or the
+  status of its ``CUT`` (above). An abort of a tag with no command changes nothing (see
+  Abort order).
 * Stopped commands: an abort or an AXI error marks a release owed. Once the outcome is
   decided, the release is requested; every later abort or AXI error of the command owes
   another (the DMA may have stopped the tag again after an earlier release). The command
@@ -267,8 +278,9 @@ the sector mask as pending, the sector mask kept apart (``smask``) and the desti
 * *Program half.* ``PROG_READY`` or ``DRAINED`` is the DMA's answer to the fetch
   (``cb_dma``); the first ``OP_DONE``, ``TIMEOUT`` or ``CUT`` of kind program ends it
   (``pg_end``) with its status: ``OK`` or ``PROG_FAIL`` with the failing planes,
-  ``TIMEOUT`` with an error log event naming the destination die, ``ABORTED`` or
-  ``RESET_ABORT`` for a ``CUT`` of an aborted tag or not.
+  ``TIMEOUT`` with an error log event naming the destination die, or the status of a
+  ``CUT`` (Rules): ``ABORTED`` for an aborted tag whose program never reached the die (no
+  program ``DATA_DONE`` and no ``SUSPENDED``), else ``RESET_ABORT``.
 * *Completion.* Once the read half is decided, the program half has ended and, when an
   outcome was sent, the DMA has answered, an aborted copyback requests its release; the
   completion then follows the rules of every command (release answered, retry restore
@@ -301,7 +313,7 @@ Verification status
 Lint (Verilator ``-Wall``) of ``lint/harness/idn_lint_rec.sv`` in both configurations.
 The unit bench ``dv/rec/tb_idn_rec`` (class-based: queued sources with random gaps for the
 codec's results and the scheduler's and DMA's events, pulses for the snoop and aborts,
-monitors with random ready back-pressure, a cycle watchdog, fixed seeds) has ten directed
+monitors with random ready back-pressure, a cycle watchdog, fixed seeds) has eleven directed
 tests, each in both configurations; expected values are written out per case from this
 chapter:
 
@@ -362,6 +374,17 @@ chapter:
   (two deliveries, no release, ``OK``); a read snooped in the cycle of an abort of its tag is
   aborted (no delivery, its slot freed, release, ``ABORTED`` after ``RELEASED``).
 
+* ``rec_abort_cut``: aborted programs, erases and copybacks cut by a channel reset
+  (Rules, ``CUT``). A program aborted after its ``DATA_DONE`` and then cut: ``RESET_ABORT``;
+  aborted after its ``DATA_DONE`` and then polled (``OP_DONE``): ``OK``; aborted after
+  ``PROG_READY`` and cut without a ``DATA_DONE`` (flushed before its data input):
+  ``ABORTED``. An erase aborted while suspended (``SUSPENDED`` naming its tag) and then cut:
+  ``RESET_ABORT``; an erase aborted while queued and cut: ``ABORTED``. A copyback whose read
+  half ended ``ok``, aborted after ``PROG_READY`` and its program's ``DATA_DONE`` and then
+  cut: ``RESET_ABORT``; one aborted during the re-encode (``DRAINED``, ``CUT``):
+  ``ABORTED``. Each completes once, after its release's ``RELEASED``, with no delivery and
+  no slot freed by the engine.
+
 All twenty pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines). Copies
 of the engine with a planted bug (deliberate test bugs, not in the product) were run on
 ``rec_tag_reuse`` in both configurations: one that presents a completion without waiting for
@@ -395,10 +418,16 @@ the engine as first merged; the top-level copyback tests run on the whole copyba
 engine's harness in both configurations and of both shipped tops is clean. ``make synth
 RUNS=dc_rec``: 20,137 cells, 10 macros, 5,386 square micrometers, worst setup slack +718.0 ps
 (``sec_res_valid_i`` to ``sec_res_ready_o``); the state word's copyback fields (sector mask,
-destination die, program half) widen the state RAM by two macros.
+destination die, program half) widen the state RAM by two macros. That run predates the
+on-the-die flag, which widens the state word from 274 to 275 bits (still five 64-bit macro
+columns); ``make synth RUNS=dc_rec`` was not run again with it.
 
 Known limits:
 
+* An erase gets no event at its confirm (sequencer chapter, Events: ``DATA_DONE`` is a read's
+  or a program's), so the engine knows that an erase reached the die only from a
+  ``SUSPENDED`` naming its tag: an aborted erase that was issued and never suspended, then
+  cut by a channel reset, completes ``ABORTED`` although its block may be partly erased.
 * The scheduler's chain release of a timed-out read frees the read's whole chain; it is
   right only while the read's data never came out, which holds for today's channel (it times
   out busy phases only; the scheduler asserts at the channel boundary that a read's

@@ -22,7 +22,9 @@
 //   every accumulate sends one outcome at its completion, with cancel when it ended without
 //   its final word, poisoning when its status is not OK: uncorrectable after a delivery,
 //   aborted with nothing delivered, an AXI error after its final sector, aborted after its
-//   final sector's delivery; an accumulating program aborted after its fetch and before it).
+//   final sector's delivery; an accumulating program aborted after its fetch and before it),
+//   rec_abort_cut (an aborted program, erase or copyback program cut by a channel reset after
+//   it reached the die, or before; a program aborted after its confirm and polled).
 class rec_test;
   virtual idn_rec_if vif;
   string name;
@@ -1187,6 +1189,133 @@ class rec_test;
     check_poison(n0, 1, ctx, 1'b1, 1'b1, "accumulating program aborted before its fetch");
   endtask
 
+  // ---------------------------------------------------------------------------------------
+  // An aborted program, erase or copyback program cut by a channel reset (architecture,
+  // Errors and recovery: a program past its confirm finishes and reports its real status,
+  // interrupted or suspended programs and erases complete RESET_ABORT; recovery engine
+  // chapter, Rules: CUT)
+  // ---------------------------------------------------------------------------------------
+
+  // One stopped command's end: its release, RELEASED, then the completion with status st.
+  task end_stopped(idn_tag_t tag, idn_status_e st, string what);
+    rec_xfer #(idn_cpl_req_t) x;
+    wait_rel(tag, 1);
+    no_cpl(tag, 40, "before RELEASED");
+    dev(IDN_DEV_RELEASED, tag, 0);
+    wait_cpl(tag, x);
+    if (x != null) begin
+      check(x.d.status == st, $sformatf(
+            "%s (tag %0d): status %s, expected %s", what, tag, x.d.status.name(), st.name()));
+      check(x.d.result == '0, $sformatf("%s (tag %0d): result %08h", what, tag, x.d.result));
+    end
+    check(n_dlv(tag, 1'b0) == 0, $sformatf("%s (tag %0d): a delivery", what, tag));
+    check(n_cpl(tag) == 1, $sformatf("%s (tag %0d): %0d completions", what, tag, n_cpl(tag)));
+  endtask
+
+  // A copyback whose read half ends ok (both sectors clean, DATA_DONE), the outcome sent.
+  task cb_read_ok(idn_tag_t tag, int die, int dst, int slot);
+    idn_cmd_t c;
+    c           = mk_cmd(IDN_NOP_COPYBACK, tag, die, 'h3, 1'b0, 0, 0);
+    c.dst_die   = IDN_DIE_W'(dst);
+    c.dst_block = IDN_BLOCK_W'(16'h0321);
+    c.dst_page  = IDN_PAGE_W'(3);
+    c.dst_t     = idn_t_t'(CFG.T_MAX);
+    env.cmd(c);
+    sec(tag, 0, slot, IDN_SR_CLEAN, 0);
+    sec(tag, 1, slot + 1, IDN_SR_CLEAN, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_READ, tag, 1'b0, 0);
+    settle();
+  endtask
+
+  // A suspend of the tag's program or erase took effect (the event of the suspend names it).
+  function void ev_susp(idn_tag_t tag);
+    ev(IDN_EV_SUSPENDED, IDN_NOP_SUSPEND, tag, 1'b0, 0);
+  endfunction
+
+  // Program: aborted after its DATA_DONE (last confirm issued) and cut by a channel reset
+  // before any status poll: RESET_ABORT; aborted after its DATA_DONE with a status poll
+  // first: its real status (OP_DONE: OK); aborted after its fetch and cut before its data
+  // input (no DATA_DONE): ABORTED. Erase: aborted while suspended and cut by a channel reset:
+  // RESET_ABORT; aborted while queued and cut: ABORTED. Copyback: outcome ok, program issued
+  // (PROG_READY, program DATA_DONE), aborted and cut by the destination channel's reset:
+  // RESET_ABORT; aborted during the re-encode (DRAINED, CUT): ABORTED. Each stopped command
+  // completes after its release's RELEASED; no delivery, one completion each.
+  task t_abort_cut();
+    idn_tag_t tag;
+    // Program past its confirm, cut by the reset.
+    tag = 1;
+    env.cmd(mk_cmd(IDN_NOP_PROGRAM, tag, 2, 'h3, 1'b0, 0, 0));
+    dev(IDN_DEV_PROG_READY, tag, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_RESET_ABORT, "program aborted after its confirm, cut by a reset");
+    // Program past its confirm, status polled: its real status.
+    tag = 2;
+    env.cmd(mk_cmd(IDN_NOP_PROGRAM, tag, 2, 'h1, 1'b0, 0, 0));
+    dev(IDN_DEV_PROG_READY, tag, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_OP_DONE, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_OK, "program aborted after its confirm, polled");
+    // Program flushed before its data input: it never reached the die.
+    tag = 3;
+    env.cmd(mk_cmd(IDN_NOP_PROGRAM, tag, 3, 'h3, 1'b0, 0, 0));
+    dev(IDN_DEV_PROG_READY, tag, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_ABORTED, "program aborted before its data input, cut by a reset");
+    // Erase suspended on the die, aborted, cut by the reset.
+    tag = 4;
+    env.cmd(mk_cmd(IDN_NOP_ERASE, tag, 1, '0, 1'b0, 0, 0));
+    ev_susp(tag);
+    settle();
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_ERASE, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_RESET_ABORT, "erase aborted while suspended, cut by a reset");
+    // Erase aborted while queued.
+    tag = 5;
+    env.cmd(mk_cmd(IDN_NOP_ERASE, tag, 1, '0, 1'b0, 0, 0));
+    idle(5);
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_ERASE, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_ABORTED, "erase aborted while queued");
+    // Copyback program issued, aborted, cut by the destination channel's reset.
+    tag = 6;
+    cb_read_ok(tag, 0, 2, 20);
+    dev(IDN_DEV_PROG_READY, tag, 0);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_RESET_ABORT, "copyback program aborted after its confirm, reset");
+    // Copyback aborted during the re-encode.
+    tag = 7;
+    cb_read_ok(tag, 1, 3, 24);
+    env.abort(tag);
+    settle();
+    dev(IDN_DEV_DRAINED, tag, 0);
+    ev(IDN_EV_CUT, IDN_NOP_PROGRAM, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_ABORTED, "copyback aborted during the re-encode");
+    check(env.free_log.size() == 0, "a slot freed by the engine (programs and copybacks)");
+  endtask
+
   task run();
     idn_ctl_t c;
     env.idle_inputs();
@@ -1211,6 +1340,7 @@ class rec_test;
       "rec_tmo_nodata": t_tmo_nodata();
       "rec_tag_reuse": t_tag_reuse();
       "rec_xor": t_xor();
+      "rec_abort_cut": t_abort_cut();
       default: fail($sformatf("unknown test %s", test));
     endcase
     idle(50);

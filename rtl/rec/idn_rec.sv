@@ -167,10 +167,12 @@ module idn_rec
   assign room = (32'(rq_cnt) + 2 <= OQ) && (32'(pq_cnt) + 2 <= OQ) && (32'(bq_cnt) + 2 <= OQ);
   assign room_sec = room && (32'(dq_cnt) + 2 <= OQ) && (32'(fq_cnt) + 2 <= OQ) && !rel_hold;
   assign ev_two = ev_i.tag[0] != ev_i.tag[1];
-  // Events that change no command: consumed without a state access.
-  assign ev_skip = (ev_i.ev == IDN_EV_RESET_DONE) || (ev_i.ev == IDN_EV_SUSPENDED) ||
-                   (ev_i.ev == IDN_EV_RESUMED) || (ev_i.kind == IDN_NOP_SUSPEND) ||
-                   (ev_i.kind == IDN_NOP_RESUME);
+  // Events that change no command: consumed without a state access. SUSPENDED (of kind
+  // suspend, with the tags of the program or erase suspended) marks that operation on the
+  // die; the other events of a suspend or resume change nothing.
+  assign ev_skip = (ev_i.ev == IDN_EV_RESET_DONE) || (ev_i.ev == IDN_EV_RESUMED) ||
+                   (((ev_i.kind == IDN_NOP_SUSPEND) || (ev_i.kind == IDN_NOP_RESUME)) &&
+                    (ev_i.ev != IDN_EV_SUSPENDED));
 
   always_comb begin
     s0_op  = REC_OP_NONE;

@@ -31,6 +31,9 @@ package idn_rec_pkg;
     logic                   drained;   // DRAINED of a program's failed fetch
     logic                   cut;       // CUT seen (a program whose fetch failed)
     logic                   aborted;
+    logic                   on_die;    // the program or erase (a copyback: its program)
+                                       // reached the die: its DATA_DONE (last confirm
+                                       // issued) or SUSPENDED came
     logic                   rel_need;  // stopped: a release must still be sent to the DMA
     logic [REC_REL_W-1:0]   rel_out;   // releases sent, RELEASED not yet seen
     logic                   fin;       // outcome decided, waiting for acknowledgements

@@ -11,6 +11,8 @@
 //   its read half as a read without deliveries or frees (its slots stay in the chain), every
 //   attempt on the whole sector mask, and pushes its outcome once (cb_o: ok or not); its
 //   program half waits for the DMA's answer and the program's end before the completion.
+//   A CUT completes an aborted command ABORTED only when its program or erase never reached
+//   the die (no program DATA_DONE, no SUSPENDED), else RESET_ABORT.
 // Latency: combinational (idn_rec registers the input and the outputs).
 // Handshakes: none; each push is taken by an output FIFO with room (checked by idn_rec).
 module idn_rec_upd
@@ -126,6 +128,12 @@ module idn_rec_upd
   // Planes of this tag in a merged event: tag[p] owns plane p.
   assign my_planes = (ev_i.tag[0] == ev_i.tag[1]) ? 2'b11 : (half_i ? 2'b10 : 2'b01);
   assign plane_fail = (ev_i.fail_planes & my_planes) != 2'b00;
+
+  // Status of a CUT: ABORTED for an aborted command whose operation never reached the die
+  // (removed while queued, its fetch failed or aborted, or flushed before its data input),
+  // else RESET_ABORT (cut by a channel reset).
+  idn_status_e cut_st;
+  assign cut_st = (cur.aborted && !cur.on_die) ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
 
   always_comb begin
     nx           = cur;
@@ -264,8 +272,18 @@ module idn_rec_upd
       end
       REC_OP_EV: begin
         case (ev_i.ev)
+          // A read's DATA_DONE: its data is out. A program's (a copyback's program half's):
+          // its last confirm was issued, so the page is being written, whatever comes next.
           IDN_EV_DATA_DONE: begin
             if (rd_half && ev_own) nx.data_out = 1'b1;
+            if (ev_pg || (!rd_half && ev_own && (cur.kind == IDN_NOP_PROGRAM))) begin
+              nx.on_die = cur.valid;
+            end
+          end
+          // A suspend took effect on the program or erase (the event names its tags): it is on
+          // the die. Reads are never suspended, so for a copyback it is the program half.
+          IDN_EV_SUSPENDED: begin
+            if (kind_pe(cur.kind) || is_cb) nx.on_die = cur.valid;
           end
           IDN_EV_OP_DONE: begin
             if (ev_pg) begin
@@ -335,21 +353,24 @@ module idn_rec_upd
             // an abort before the grant, or by a reset of its channel after its issue; its
             // read entry only by an abort before the grant, when no chain exists and no
             // outcome is owed (the scheduler cuts the program entry with it).
+            // An aborted program or erase completes ABORTED only while it never reached the
+            // die; one cut by a channel reset after its last confirm (or while suspended)
+            // leaves its page or block in doubt: RESET_ABORT, as without an abort.
             nx.cut = 1'b1;
             if (ev_pg) begin
               if (!cur.pg_end) begin
                 nx.pg_end = 1'b1;
-                nx.pg_st  = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
+                nx.pg_st  = cut_st;
               end
             end else if (is_cb) begin
               if ((ev_i.kind == IDN_NOP_READ) && !cur.fin) begin
                 nx.fin      = 1'b1;
                 nx.cb_nochn = 1'b1;
-                nx.status   = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
+                nx.status   = cut_st;
               end
             end else if (!cur.axi_err && !cur.tmo) begin
               nx.fin    = 1'b1;
-              nx.status = cur.aborted ? IDN_ST_ABORTED : IDN_ST_RESET_ABORT;
+              nx.status = cut_st;
             end
           end
           default: ;
