@@ -385,7 +385,7 @@ chapter:
   ``ABORTED``. Each completes once, after its release's ``RELEASED``, with no delivery and
   no slot freed by the engine.
 
-All twenty pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines). Copies
+All twenty-two pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines). Copies
 of the engine with a planted bug (deliberate test bugs, not in the product) were run on
 ``rec_tag_reuse`` in both configurations: one that presents a completion without waiting for
 the port fails (``a_cpl_after_done_taken`` fires at the held done request), one that takes
@@ -421,6 +421,13 @@ RUNS=dc_rec``: 20,137 cells, 10 macros, 5,386 square micrometers, worst setup sl
 destination die, program half) widen the state RAM by two macros. That run predates the
 on-the-die flag, which widens the state word from 274 to 275 bits (still five 64-bit macro
 columns); ``make synth RUNS=dc_rec`` was not run again with it.
+
+With the on-the-die flag, the 28 ``rec_*`` lines of ``dv/tests.txt`` (``rec_abort_cut``
+included) pass, and so do the 21 boot top-level tests of ``dv/tests.txt`` whose names
+contain ``abort``, ``reset`` or ``timeout``, in one ``bash dv/scripts/run_tests.sh`` run;
+the datacenter top-level tests were not run with it. ``rec_abort_cut`` fails on the engine
+without the flag (the program, the suspended erase and the copyback cut after their
+confirm complete ``ABORTED``).
 
 Known limits:
 
