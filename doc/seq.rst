@@ -193,7 +193,8 @@ Hazards and how they are kept:
 * Channel reset: it is not started while a job runs; the arbiter offers no insert once a
   timeout is being handled (a die's poll is withdrawn when its timeout expires), and the
   flush waits for the paused output to resume and finish (its ``DATA_DONE`` queued), as
-  for any running job.
+  for any running job. An inserted two-plane read start whose die stays busy after 32h
+  ends at that die's timeout (see Timeout and channel reset), so the output resumes.
 
 The extra bus time of one insert is the CE# switch twice (``T_CH``, one cycle,
 ``T_CS``), ``T_RHW``, the inserted job (a read start: seven command and address beats,
@@ -558,8 +559,21 @@ real status.
 Timeout and channel reset
 -------------------------
 
-Each die context counts its busy phase down from the limit of its kind (``TMO`` read,
-program, erase, reset, other). Expiry is checked only between bus jobs. The channel then:
+Each die context counts every wait for its die down from the limit of its operation's kind
+(``TMO`` read, program, erase, reset, other):
+
+* the busy phase after a start job, from the end of the job;
+* the wait for R/B# inside a two-plane read or program start after the first plane's
+  confirm (32h, 11h; also in a cache read's 31h start and in a start inserted into another
+  die's data output), from the first cycle of the wait, with the read or program limit. The
+  busy phase after the job's last confirm then has the full limit again.
+
+Expiry is checked in the busy phase between bus jobs and in the wait inside a job. A job
+that times out in its wait ends without another beat: its remaining command and address
+steps are skipped, and a program's remaining data (its second plane) is taken from the PHY
+adapter's transmit FIFO and not sent, so every slot of the program is read and freed as
+for a data input that ran to its confirm (the program reports no ``DATA_DONE``). An
+inserted read start ends so, and the data output it paused resumes. The channel then:
 
 1. reports ``IDN_EV_TIMEOUT`` with the timed-out operation (lowest die when several);
 2. stops granting jobs, waits for the running job to finish and for every read whose data
@@ -592,7 +606,7 @@ OP_DONE         operation finished; ``nstat`` final status (FAIL ORed over plane
                 status is valid
 SUSPENDED       suspend: status RDY after the suspend command
 RESUMED         resume command issued
-TIMEOUT         busy phase limit reached
+TIMEOUT         limit of a wait for the die reached (busy phase, or wait inside a start)
 RESET_DONE      channel reset finished
 ==============  ===============================================================
 
@@ -620,7 +634,9 @@ insertable job (poll, read start, short start) of another die taken during a dat
 a poll when only one sector is left; at most one poll per die and one start per boundary;
 no request, discard, descriptor take or cut while a data output is paused, and no credit,
 descriptor, walker start or transmit FIFO read by the inserted job; a resumed output
-issues a column change before its next data-out request. Sequencer: an inserted job is
+issues a column change before its next data-out request; a wait for the die inside a job
+lasts at most the read or program limit (plus four cycles); no beat after a timeout in such
+a wait. Sequencer: an inserted job is
 an insertable job that its die requests and is granted; while a poll of a die not yet
 polled at the boundary waits, the inserted job is such a poll; the oldest waiting poll is
 one die; one grant at most. Timing counters: one beat kind per cycle, column change (E0h, or the
@@ -628,11 +644,12 @@ last column beat of 85h) only on a command or address beat. Data output: descrip
 only when offered, no request together with a command or address beat. Die context:
 pending register push only when empty; grants only with a request; job requests stable
 until granted (only the cut planes of a read grow, a timeout withdraws a poll); results
-only for the running job of this die; events stable until taken. Sequencer: operation die
+only for the running job of this die (also after its timeout in the job's wait); a wait
+inside a job only while the die's job runs; events stable until taken. Sequencer: operation die
 in range and stable; frees stable; released slots queued and a read report only for a
 queued slot not yet released; a slot freed only after its read report and read once per
-free (no program slot freed twice); at a plane's confirm every slot of the plane has been
-read; at the end of a program's data input the walker is idle and every slot of the program
+free (no program slot freed twice); at a plane's confirm (or its step skipped after a
+timeout) every slot of the plane has been read; at the end of a program's data input the walker is idle and every slot of the program
 freed or released in the queue; jobs taken when offered; reset results only during the
 channel reset. Walker: start when idle, slot queue room, lookup
 responses expected, handshake stability. Arbiter and credit counter (common cells):
@@ -651,7 +668,7 @@ Choices where the specification leaves room
   every run after a cache read command, gets 05h-col-E0h; two-plane reads use
   06h-col-row-E0h for the first run of each plane.
 * Two-plane read and program wait for R/B# high after the first plane's confirm (32h, 11h)
-  with the bus held; two-plane erase is 60h-row-60h-row-D0h.
+  with the bus held, at most until the operation's timeout; two-plane erase is 60h-row-60h-row-D0h.
 * Holes in a program's sector mask are skipped by change write column (85h, two column
   cycles: the column within the page register of the plane last addressed); with that
   entry disabled they are sent as FFh.

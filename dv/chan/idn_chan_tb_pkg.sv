@@ -48,4 +48,5 @@ package idn_chan_tb_pkg;
   `include "idn_chan_test_prog_free.svh"
   `include "idn_chan_test_reset_prog.svh"
   `include "idn_chan_test_reset_pend.svh"
+  `include "idn_chan_test_tmo_plane.svh"
 endpackage

@@ -226,6 +226,10 @@ module tb_idn_chan;
         idn_chan_test_reset_pend t = new(env);
         return t;
       end
+      "chan_tmo_plane": begin
+        idn_chan_test_tmo_plane t = new(env);
+        return t;
+      end
       "chan_reset_traffic": begin
         idn_chan_test_reset_traffic t = new(env);
         return t;

@@ -4,9 +4,10 @@
 //   derived once at intake), arbitrates the dies' bus jobs onto one bus engine so that
 //   commands and data of one die run while others are busy, walks sector positions and
 //   slot chains for data transfers, frees each program slot once the PHY adapter has read
-//   its last word from the buffer, times out busy phases and then resets the channel (FFh
-//   to every die, T_RST, RESET_DONE; the slots of programs flushed before their data input
-//   are freed by free-only walks first), and emits the operation events.
+//   its last word from the buffer, times out every wait for a die (busy phases, the R/B#
+//   wait inside a two-plane start) and then resets the channel (FFh to every die, T_RST,
+//   RESET_DONE; the slots of programs flushed before their data input are freed by
+//   free-only walks first), and emits the operation events.
 // Submodules: die contexts (idn_seq_die), job arbitration (idn_seq_arb), channel reset
 //   (idn_seq_rst), bus engine (idn_seq_bus), sector walker (idn_seq_walk), slot frees
 //   (idn_seq_free).
@@ -170,6 +171,7 @@ module idn_seq #(
   logic           [ D-1:0] req_ins;
   logic           [ D-1:0] req_poll;
   logic           [ D-1:0] data_ev;
+  logic           [ D-1:0] bus_rb_wait;
   logic           [ D-1:0] fl_cur;
   logic           [ D-1:0] fl_pend;
   idn_op_t        [ D-1:0] pend_op;
@@ -193,6 +195,7 @@ module idn_seq #(
         .jres_i       (jres),
         .rb_i         (rb_i[d]),
         .watch_i      (bus_out_run),
+        .jw_i         (bus_rb_wait[d]),
         .abort_valid_i(abort_valid_i),
         .abort_tag_i  (abort_tag_i),
         .ev_o         (dev[d]),
@@ -371,6 +374,8 @@ module idn_seq #(
       .txq_jump_i    (txq_jump_i),
       .txq_col_i     (txq_col_i),
       .rb_i          (rb_i),
+      .tmo_i         (tmo),
+      .rb_wait_o     (bus_rb_wait),
       .abort_valid_i (abort_valid_i),
       .abort_tag_i   (abort_tag_i)
   );

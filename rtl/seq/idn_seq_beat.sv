@@ -4,9 +4,11 @@
 //   by plane, cache and retry flags; 85h col col before a data-input sector after a hole),
 //   data-in beats from the PHY adapter's transmit FIFO or the four features bytes, the
 //   short data output of a status, ID or features read, the plane loop back of a two-plane
-//   operation (after T_WB and R/B#), the sector scan for the first column, and the beats of
-//   a read's data output from idn_seq_runs; then the bus cycle of these beats towards the
-//   PHY adapter (CLE, ALE, WE#, RE#, DQ, DQS enable, receive flags).
+//   operation (after T_WB and R/B#, or the die's timeout), the sector scan for the first
+//   column, and the beats of a read's data output from idn_seq_runs; then the bus cycle of
+//   these beats towards the PHY adapter (CLE, ALE, WE#, RE#, DQ, DQS enable, receive flags).
+//   After a timeout in the plane loop's wait (mute) the job's remaining steps issue no beat:
+//   a program's remaining data leaves the transmit FIFO unsent.
 // Latency: combinational from the job and step registers and the timing predicates.
 // Handshakes: txq_ready_o takes a transmit FIFO word in the cycle of its data-in beat.
 module idn_seq_beat #(
@@ -35,8 +37,10 @@ module idn_seq_beat #(
     input logic ok_din_i,
     input logic ok_dout_i,
     input logic ok_twb_i,
-    // Synchronized R/B# (1: ready)
+    // Synchronized R/B# (1: ready); the job's die has timed out; no beats after that
     input logic [D-1:0] rb_i,
+    input logic tmo_i,
+    input logic mute_i,
     // Data output of a read (idn_seq_runs)
     input logic rn_ca_i,
     input logic rn_cmd_i,
@@ -64,6 +68,7 @@ module idn_seq_beat #(
     output logic beat_re_o,
     output logic step_done_o,
     output logic step_jump_o,  // plane loop
+    output logic rb_wait_o,  // the plane loop waits for the die (T_WB, R/B#)
     output logic [4:0] jump_to_o,
     output logic scan_adv_o,
     output logic ccs_set_o,
@@ -127,6 +132,7 @@ module idn_seq_beat #(
     ca_byte     = cmd_code;
     step_done_o = 1'b0;
     step_jump_o = 1'b0;
+    rb_wait_o   = 1'b0;
     jump_to_o   = '0;
     scan_adv_o  = 1'b0;
     ccs_set_o   = 1'b0;
@@ -142,7 +148,9 @@ module idn_seq_beat #(
           end
         end
         ST_CMD, ST_CONFIRM: begin
-          if (ok_ca_i) begin
+          if (mute_i) begin
+            step_done_o = 1'b1;
+          end else if (ok_ca_i) begin
             beat_ca_o = 1'b1;
             beat_cmd_o = 1'b1;
             ca_byte = cmd_code;
@@ -150,7 +158,7 @@ module idn_seq_beat #(
           end
         end
         ST_COL0, ST_COL1, ST_ROW0, ST_ROW1, ST_ROW2, ST_FADDR: begin
-          if ((job_i.jk == CH_JOB_POLL) && !job_i.use78) begin
+          if (((job_i.jk == CH_JOB_POLL) && !job_i.use78) || mute_i) begin
             step_done_o = 1'b1;  // read status (70h) has no address
           end else if (ok_ca_i) begin
             beat_ca_o   = 1'b1;
@@ -168,6 +176,9 @@ module idn_seq_beat #(
         ST_DIN_TX: begin
           if (pcnt_i == '0) begin
             step_done_o = 1'b1;  // a plane without selected sectors sends no data
+          end else if (mute_i) begin
+            txq_ready_o = txq_valid_i;
+            step_done_o = txq_valid_i && txq_last_i;
           end else if (txq_valid_i && txq_jump_i && (wc_i != WC_DONE)) begin
             // Change write column: the die keeps the data already in its register and takes
             // the next bytes from the new column.
@@ -203,9 +214,13 @@ module idn_seq_beat #(
         ST_PLANE, ST_PLANE_NW: begin
           if (last_plane) begin
             step_done_o = 1'b1;
-          end else if ((stp_i.st == ST_PLANE_NW) || (ok_twb_i && rb_i[job_i.ldie[IW-1:0]])) begin
-            step_jump_o = 1'b1;
-            jump_to_o   = 5'd0;
+          end else begin
+            rb_wait_o = (stp_i.st == ST_PLANE);
+            if ((stp_i.st == ST_PLANE_NW) || (ok_twb_i && rb_i[job_i.ldie[IW-1:0]]) || tmo_i ||
+                mute_i) begin
+              step_jump_o = 1'b1;
+              jump_to_o   = 5'd0;
+            end
           end
         end
         ST_RUNS: begin

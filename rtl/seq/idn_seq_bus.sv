@@ -4,15 +4,15 @@
 //   CE# (T_CH before CE# high, T_CS after CE# low) and spaces every beat by the NAND timing
 //   registers (T_CA, T_ADL, T_WHR, T_CCS, T_RR, T_RHW; T_WB plus the R/B# synchronizer
 //   latency before R/B# is trusted). Data output streams PHY_BEATS bytes per cycle against
-//   receive credits, one sector area after the other (the area's last cycle carries its
-//   remaining bytes), with one column change per run of contiguous selected sectors; an
-//   abort of the plane's tag cuts it at the next cycle. Data input drains the PHY adapter's
-//   transmit FIFO, with a change write column (85h col col) before a sector after a hole.
-//   At a sector boundary of a data output (ins_open_o) status polls of other dies (each die
-//   once per boundary) and at most one read, erase, reset or features start (not before
-//   the last sector) run one after another: CE# switches to each die in turn, then back,
-//   and the output resumes with a column change. Timing counters: idn_seq_tim; beats of a
-//   step and the bus cycle: idn_seq_beat; read data output (ST_RUNS): idn_seq_runs.
+//   receive credits, a sector area after the other, one column change per run of selected
+//   sectors; an abort of the plane's tag cuts it at the next cycle. Data input drains the
+//   PHY adapter's transmit FIFO, with 85h col col before a sector after a hole. At a sector
+//   boundary of a data output (ins_open_o) status polls of other dies (each once) and at
+//   most one read, erase, reset or features start (not before the last sector) run one after
+//   another, CE# switching to each die, and the output resumes with a column change. A wait
+//   for the die in a job (the plane loop after 32h or 11h) ends at the die's timeout; the
+//   rest of the job issues no beat (a program's remaining data leaves the transmit FIFO
+//   unsent). Timing: idn_seq_tim; step beats: idn_seq_beat; read data output: idn_seq_runs.
 // Latency: one beat per cycle at most; a job ends one cycle after its last step.
 // Handshakes: job valid/ready (ready in the idle state, and with ins_open_o for an
 //   insertable job of another die); results are one-cycle pulses; walker descriptors
@@ -51,8 +51,8 @@ module idn_seq_bus #(
     input  idn_chan_pkg::idn_chan_wd_t                                  wd_i,
     input  logic                                                        wd_valid_i,
     output logic                                                        wd_ready_o,
-    // A program plane's confirm command and its slot count (checks only: program slots are
-    // released as the PHY adapter reads them, idn_seq)
+    // A program plane's confirm command (or its muted step) and its slot count (checks only:
+    // program slots are released as the PHY adapter reads them, idn_seq)
     output logic                                                        release_o,
     output logic                         [  idn_pkg::IDN_SECT_W:0]      release_cnt_o,
     // Bus cycle towards the PHY adapter
@@ -87,6 +87,10 @@ module idn_seq_bus #(
     input  idn_chan_pkg::idn_chan_col_t                                 txq_col_i,
     // Synchronized R/B# (1: ready)
     input  logic                         [                  D-1:0]      rb_i,
+    // Die timeouts (held until the channel reset); the running job waits in its plane loop
+    // for the die's R/B# (registered, per die): the die context's timer runs
+    input  logic                         [                  D-1:0]      tmo_i,
+    output logic                         [                  D-1:0]      rb_wait_o,
     // Abort by tag
     input  logic                                                        abort_valid_i,
     input  idn_pkg::idn_tag_t                                           abort_tag_i
@@ -200,6 +204,10 @@ module idn_seq_bus #(
   logic         beat_re;
   logic         step_done;
   logic         step_jump;  // plane loop back
+  logic         rb_wait;  // the plane loop waits for the die
+  logic         job_tmo;  // the running job's die has timed out
+  logic         mute_q;  // the job timed out in its plane loop: no further beats
+  logic [D-1:0] rb_wait_q;
   logic [  4:0] jump_to;
   logic         scan_adv;
   logic         ccs_set;
@@ -273,6 +281,8 @@ module idn_seq_bus #(
       .ok_dout_i     (ok_dout),
       .ok_twb_i      (ok_twb),
       .rb_i          (rb_i),
+      .tmo_i         (job_tmo),
+      .mute_i        (mute_q),
       .rn_ca_i       (rn_ca),
       .rn_cmd_i      (rn_cmd),
       .rn_byte_i     (rn_byte),
@@ -296,6 +306,7 @@ module idn_seq_bus #(
       .beat_re_o     (beat_re),
       .step_done_o   (step_done),
       .step_jump_o   (step_jump),
+      .rb_wait_o     (rb_wait),
       .jump_to_o     (jump_to),
       .scan_adv_o    (scan_adv),
       .ccs_set_o     (ccs_set),
@@ -311,6 +322,22 @@ module idn_seq_bus #(
       .bus_rx_last_o (bus_rx_last_o)
   );
 
+  // A wait for the die inside a job ends at the die's timeout; the rest of the job is mute.
+  assign job_tmo   = tmo_i[job_q.ldie[IW-1:0]];
+  assign rb_wait_o = rb_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mute_q    <= 1'b0;
+      rb_wait_q <= '0;
+    end else begin
+      if (accept || resume || (bst_q == B_DONE)) mute_q <= 1'b0;
+      else if (rb_wait && job_tmo) mute_q <= 1'b1;
+      rb_wait_q <= '0;
+      if (rb_wait && !job_tmo) rb_wait_q[job_q.ldie[IW-1:0]] <= 1'b1;
+    end
+  end
+
   // Bus cycle: CE# of the engine, the beats from the step execution
   assign bus_ce_en_o  = ce_en_q;
   assign bus_ce_die_o = ce_die_q;
@@ -321,7 +348,9 @@ module idn_seq_bus #(
     rxd_o.drop = rn_disc;
   end
   assign cr_take_o = r_issue;
-  assign release_o = beat_cmd && (stp.st == ST_CONFIRM) && (job_q.cop.op.kind == IDN_NOP_PROGRAM);
+  // A muted confirm (after a timeout in the plane loop) ends its plane's data input too.
+  assign release_o = (beat_cmd || (mute_q && step_done)) && (stp.st == ST_CONFIRM) &&
+      (job_q.cop.op.kind == IDN_NOP_PROGRAM);
   assign release_cnt_o = pcnt_q[plane_q];
 
   // ---------------------------------------------------------------------------------------
@@ -614,6 +643,21 @@ module idn_seq_bus #(
     job_valid_i && !job_ready_o |=> job_valid_i && $stable(
       job_i
   ));
+  // A wait for the die inside a job ends by the limit of the operation's kind (the die
+  // context's timer loads as the wait begins and counts every cycle of it), and after a
+  // timeout in the wait the job issues no beat.
+  logic [idn_pkg::IDN_TMR_W:0] chk_wait_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) chk_wait_q <= '0;
+    else if (rb_wait && !step_jump) chk_wait_q <= chk_wait_q + 1'b1;
+    else chk_wait_q <= '0;
+  end
+  a_wait_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rb_wait |-> chk_wait_q <= {1'b0, ctl_i.tmo[(job_q.cop.op.kind == IDN_NOP_PROGRAM) ?
+      IDN_TMO_PROG : IDN_TMO_READ]} + (IDN_TMR_W + 1)'(4));
+  a_mute_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mute_q |-> !bus_beat && job_tmo);
 `endif
 
 endmodule

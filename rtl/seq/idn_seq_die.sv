@@ -11,8 +11,8 @@
 //   free, the die's next program starts while the array still programs the page, which
 //   stays here as the previous program until a status read after the next confirm shows
 //   it finished (FAILC its result); with no next program, status reads wait for ARDY.
-//   Times out the busy phase with the per-kind limit and raises tmo_o until the channel
-//   reset flushes it. Emits the operation's events.
+//   Times out the busy phase, and a wait in its start job (two-plane 32h or 11h), with the
+//   per-kind limit and raises tmo_o until the channel reset flushes it. Emits events.
 // Latency: a pending operation starts the cycle after the running one ends.
 // Handshakes: operation push only when pend_full_o is low; job requests are granted by a
 //   one-cycle pulse; job results are one-cycle pulses; events valid/ready.
@@ -39,6 +39,9 @@ module idn_seq_die #(
     input  logic                         rb_i,
     // A data output runs on the bus (running or paused): R/B# is checked every cycle
     input  logic                         watch_i,
+    // The bus engine runs this die's job and waits in it for the die's R/B# (the plane loop
+    // after 32h or 11h); the wait ends when this die times out (tmo_o)
+    input  logic                         jw_i,
     // Abort by tag
     input  logic                         abort_valid_i,
     input  idn_pkg::idn_tag_t            abort_tag_i,
@@ -154,6 +157,7 @@ module idn_seq_die #(
   logic                            bchk;  // R/B# check in the busy phase this cycle
   logic                            armed_q;  // first check of the busy phase past
   logic                            tmo_exp;
+  logic                            jw_q;  // jw_i of the last cycle: the wait's timer is loaded
   logic          [            1:0] abort_hit;
   logic          [            1:0] pend_abort_hit;
 
@@ -173,9 +177,12 @@ module idn_seq_die #(
   // R/B# instead of up to POLL_INT later. Outside data outputs the checks keep POLL_INT.
   assign bchk = poll_due || (watch_i && armed_q && need_stat_q);
   assign poll_int_m1 = (poll_int == '0) ? '0 : poll_int - IDN_TIM_W'(1);
-  // Only between bus jobs: a job in flight for this die always completes first.
-  assign tmo_exp = busy_q && (tmo_q == '0) &&
-      ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY) || (st_q == S_CWAIT));
+  // In the busy phase between bus jobs, and in a wait for the die inside this die's bus job
+  // (the plane loop after 32h or 11h, whose timer is loaded as the wait begins): the bus
+  // engine ends the waiting job at the die's timeout without further beats.
+  assign tmo_exp = (tmo_q == '0) &&
+      ((busy_q && ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY) ||
+                   (st_q == S_CWAIT))) || ((st_q == S_RUN) && jw_i && jw_q));
   assign pend_full_o = pend_v_q;
   assign tmo_o = (st_q == S_TMO);
   assign cur_op_o = cop_q.op;
@@ -260,7 +267,7 @@ module idn_seq_die #(
     busy_delay = ctl_i.tim[IDN_TIM_POLL_R];
     busy_tmo   = IDN_TMO_OTHER;
     busy_stat  = 1'b1;
-    if (jres_valid_i && (rjk_q == CH_JOB_START) && !runp_q && !cend_q) begin
+    if (jres_valid_i && (st_q == S_RUN) && (rjk_q == CH_JOB_START) && !runp_q && !cend_q) begin
       busy_start = 1'b1;
       unique case (kind)
         IDN_NOP_READ: begin
@@ -448,7 +455,9 @@ module idn_seq_die #(
       tmo_q       <= '0;
       need_stat_q <= 1'b0;
       armed_q     <= 1'b0;
+      jw_q        <= 1'b0;
     end else begin
+      jw_q <= jw_i;
       if (take_pend || swap_susp || promote || take_fol) begin
         cop_q   <= pend_q;
         nstat_q <= NSTAT_READY;
@@ -544,7 +553,11 @@ module idn_seq_die #(
       end else if (promote || (jres_valid_i && (runp_q || cend_q))) begin
         tmo_q       <= ctl_i.tmo[IDN_TMO_READ];
         need_stat_q <= 1'b0;
-      end else if (busy_q && (tmo_q != '0)) begin
+      end else if (jw_i && !jw_q) begin
+        // A wait for the die inside its start job (two-plane read or program) has the limit
+        // of the operation's kind; the busy phase after the job has its own.
+        tmo_q <= ctl_i.tmo[(kind==IDN_NOP_PROGRAM)?IDN_TMO_PROG : IDN_TMO_READ];
+      end else if ((busy_q || jw_i) && (tmo_q != '0)) begin
         tmo_q <= tmo_q - IDN_TMR_W'(1);
       end
     end
@@ -616,8 +629,13 @@ module idn_seq_die #(
   a_jres_die :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     jres_valid_i |-> (jres_i.ldie == IDN_LDIE_W'(LDIE)) && (jres_i.jk == rjk_q));
+  // A job that timed out in its wait for the die ends after the timeout.
   a_jres_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) jres_valid_i |-> (st_q == S_RUN));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jres_valid_i |-> (st_q == S_RUN) || (st_q == S_TMO));
+  a_jw_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jw_i |-> (st_q == S_RUN) || (st_q == S_TMO));
   // A job request waits for its grant with its job unchanged; only the cut planes of a read
   // may grow (abort), and a timeout withdraws a waiting poll (in the cycle it expires,
   // tmo_exp, the cycle before tmo_o).
