@@ -286,8 +286,9 @@ T_RR          start of the data-output job (the die was seen ready) to the first
 T_RHW         last requested byte returned (receive path idle) to the next write beat
 T_CS          CE# low to the first beat
 T_CH          last beat (and last returned byte) to CE# high
-T_WB          last command beat to R/B# trusted: every R/B# check waits ``T_WB + 4``
-              cycles (PHY input flop, two-flop synchronizer, one cycle margin)
+T_WB          last command beat to R/B# trusted: every R/B# check, and a suspend, waits
+              ``T_WB + 4`` cycles (PHY input flop, two-flop synchronizer, one cycle
+              margin)
 T_FEAT        set features and get features: first busy check after the operation
 T_RST         reset operation: first check after FFh; channel reset: wait after the last FFh
 POLL_FIRST_*  first busy check after a read, program or erase confirm
@@ -615,7 +616,14 @@ A suspend or resume carries the tags of the program or erase it acts on. A suspe
 nothing to suspend (the operation has ended, or suspend is not enabled), or a resume with
 nothing suspended, is dropped without an event, so no event of it can be taken for the
 program's own. A pending suspend waits until the die's program or erase is in its busy
-phase between status reads.
+phase between status reads and R/B# shows it: the suspend is taken only once ``T_WB + 4``
+cycles (``CH_RB_LAT``, the R/B# synchronizer latency) have passed since the job that began
+the busy phase ended (the start job with the confirm, or the resume), and only while the
+die's synchronized R/B# is low. A die whose synchronized R/B# is high has finished or is
+about to be polled: its next check reads its status, the operation ends, and the suspend is
+then dropped. Left open by design: R/B# rising within the synchronizer latency before the
+suspend is taken, when the suspend reaches a die that has just finished (the die scheduler
+chapter, Suspend, events and channel reset).
 
 DQ busy
 -------
@@ -645,7 +653,9 @@ only when offered, no request together with a command or address beat. Die conte
 pending register push only when empty; grants only with a request; job requests stable
 until granted (only the cut planes of a read grow, a timeout withdraws a poll); results
 only for the running job of this die (also after its timeout in the job's wait); a wait
-inside a job only while the die's job runs; events stable until taken. Sequencer: operation die
+inside a job only while the die's job runs; a suspend taken only from a program or erase,
+``T_WB + 4`` cycles or more after the job that began the busy phase, with R/B# low; events
+stable until taken. Sequencer: operation die
 in range and stable; frees stable; released slots queued and a read report only for a
 queued slot not yet released; a slot freed only after its read report and read once per
 free (no program slot freed twice); at a plane's confirm (or its step skipped after a

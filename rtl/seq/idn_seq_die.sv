@@ -12,7 +12,8 @@
 //   stays here as the previous program until a status read after the next confirm shows
 //   it finished (FAILC its result); with no next program, status reads wait for ARDY.
 //   Times out the busy phase, and a wait in its start job (two-plane 32h or 11h), with the
-//   per-kind limit and raises tmo_o until the channel reset flushes it. Emits events.
+//   per-kind limit and raises tmo_o until the channel reset flushes it. Takes a pending
+//   suspend only T_WB + CH_RB_LAT after the busy phase began, with R/B# low. Emits events.
 // Latency: a pending operation starts the cycle after the running one ends.
 // Handshakes: operation push only when pend_full_o is low; job requests are granted by a
 //   one-cycle pulse; job results are one-cycle pulses; events valid/ready.
@@ -158,6 +159,8 @@ module idn_seq_die #(
   logic                            armed_q;  // first check of the busy phase past
   logic                            tmo_exp;
   logic                            jw_q;  // jw_i of the last cycle: the wait's timer is loaded
+  logic          [  IDN_TIM_W-1:0] wb_q;  // cycles until R/B# shows the busy phase
+  logic                            susp_gate;
   logic          [            1:0] abort_hit;
   logic          [            1:0] pend_abort_hit;
 
@@ -183,6 +186,10 @@ module idn_seq_die #(
   assign tmo_exp = (tmo_q == '0) &&
       ((busy_q && ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY) ||
                    (st_q == S_CWAIT))) || ((st_q == S_RUN) && jw_i && jw_q));
+  // A suspend is sent only once R/B# shows the busy phase: T_WB plus the R/B# synchronizer
+  // latency after the start job (or the resume) ended, and while the synchronized R/B# is
+  // low (a die whose R/B# rose has finished, or finishes, without a suspend).
+  assign susp_gate = (wb_q == '0) && !rb_i;
   assign pend_full_o = pend_v_q;
   assign tmo_o = (st_q == S_TMO);
   assign cur_op_o = cop_q.op;
@@ -255,7 +262,7 @@ module idn_seq_die #(
         endcase
       end else if ((st_q == S_BUSY) && (pend_q.op.kind == IDN_NOP_SUSPEND) && susp_ok &&
                    !susp_v_q && ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE)) &&
-                   !cprog && !prev_v_q && !tmo_exp) begin
+                   !cprog && !prev_v_q && !tmo_exp && susp_gate) begin
         swap_susp = 1'b1;
       end
     end
@@ -456,8 +463,16 @@ module idn_seq_die #(
       need_stat_q <= 1'b0;
       armed_q     <= 1'b0;
       jw_q        <= 1'b0;
+      wb_q        <= '0;
     end else begin
       jw_q <= jw_i;
+      // R/B# valid for the suspend gate: T_WB plus the synchronizer latency after the start
+      // job that began the busy phase, or after the resume.
+      if (busy_start || restore) begin
+        wb_q <= twb_lat;
+      end else if (wb_q != '0) begin
+        wb_q <= wb_q - IDN_TIM_W'(1);
+      end
       if (take_pend || swap_susp || promote || take_fol) begin
         cop_q   <= pend_q;
         nstat_q <= NSTAT_READY;
@@ -636,6 +651,18 @@ module idn_seq_die #(
   a_jw_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     jw_i |-> (st_q == S_RUN) || (st_q == S_TMO));
+  // Suspend gate: a suspend is taken only T_WB plus the R/B# synchronizer latency or more
+  // after the job that began the busy phase (or the resume) ended, with R/B# low.
+  logic [IDN_TIM_W-1:0] chk_since_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) chk_since_q <= '0;
+    else if (busy_start || restore) chk_since_q <= '0;
+    else if (chk_since_q != '1) chk_since_q <= chk_since_q + IDN_TIM_W'(1);
+  end
+  a_susp_gate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    swap_susp |-> !rb_i && (chk_since_q >= twb_lat) && ((kind == IDN_NOP_PROGRAM) ||
+      (kind == IDN_NOP_ERASE)));
   // A job request waits for its grant with its job unchanged; only the cut planes of a read
   // may grow (abort), and a timeout withdraws a waiting poll (in the cycle it expires,
   // tmo_exp, the cycle before tmo_o).
