@@ -11,8 +11,9 @@
 //   free, the die's next program starts while the array still programs the page, which
 //   stays here as the previous program until a status read after the next confirm shows
 //   it finished (FAILC its result); with no next program, status reads wait for ARDY.
-//   Times out the busy phase with the per-kind limit and raises tmo_o until the channel
-//   reset flushes it. Emits the operation's events.
+//   Times out the busy phase, and a wait in its start job (two-plane 32h or 11h), with the
+//   per-kind limit and raises tmo_o until the channel reset flushes it. Takes a pending
+//   suspend only T_WB + CH_RB_LAT after the busy phase began, with R/B# low. Emits events.
 // Latency: a pending operation starts the cycle after the running one ends.
 // Handshakes: operation push only when pend_full_o is low; job requests are granted by a
 //   one-cycle pulse; job results are one-cycle pulses; events valid/ready.
@@ -39,6 +40,9 @@ module idn_seq_die #(
     input  logic                         rb_i,
     // A data output runs on the bus (running or paused): R/B# is checked every cycle
     input  logic                         watch_i,
+    // The bus engine runs this die's job and waits in it for the die's R/B# (the plane loop
+    // after 32h or 11h); the wait ends when this die times out (tmo_o)
+    input  logic                         jw_i,
     // Abort by tag
     input  logic                         abort_valid_i,
     input  idn_pkg::idn_tag_t            abort_tag_i,
@@ -154,6 +158,9 @@ module idn_seq_die #(
   logic                            bchk;  // R/B# check in the busy phase this cycle
   logic                            armed_q;  // first check of the busy phase past
   logic                            tmo_exp;
+  logic                            jw_q;  // jw_i of the last cycle: the wait's timer is loaded
+  logic          [  IDN_TIM_W-1:0] wb_q;  // cycles until R/B# shows the busy phase
+  logic                            susp_gate;
   logic          [            1:0] abort_hit;
   logic          [            1:0] pend_abort_hit;
 
@@ -173,9 +180,16 @@ module idn_seq_die #(
   // R/B# instead of up to POLL_INT later. Outside data outputs the checks keep POLL_INT.
   assign bchk = poll_due || (watch_i && armed_q && need_stat_q);
   assign poll_int_m1 = (poll_int == '0) ? '0 : poll_int - IDN_TIM_W'(1);
-  // Only between bus jobs: a job in flight for this die always completes first.
-  assign tmo_exp = busy_q && (tmo_q == '0) &&
-      ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY) || (st_q == S_CWAIT));
+  // In the busy phase between bus jobs, and in a wait for the die inside this die's bus job
+  // (the plane loop after 32h or 11h, whose timer is loaded as the wait begins): the bus
+  // engine ends the waiting job at the die's timeout without further beats.
+  assign tmo_exp = (tmo_q == '0) &&
+      ((busy_q && ((st_q == S_BUSY) || (st_q == S_POLL) || (st_q == S_CBUSY) ||
+                   (st_q == S_CWAIT))) || ((st_q == S_RUN) && jw_i && jw_q));
+  // A suspend is sent only once R/B# shows the busy phase: T_WB plus the R/B# synchronizer
+  // latency after the start job (or the resume) ended, and while the synchronized R/B# is
+  // low (a die whose R/B# rose has finished, or finishes, without a suspend).
+  assign susp_gate = (wb_q == '0) && !rb_i;
   assign pend_full_o = pend_v_q;
   assign tmo_o = (st_q == S_TMO);
   assign cur_op_o = cop_q.op;
@@ -248,7 +262,7 @@ module idn_seq_die #(
         endcase
       end else if ((st_q == S_BUSY) && (pend_q.op.kind == IDN_NOP_SUSPEND) && susp_ok &&
                    !susp_v_q && ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE)) &&
-                   !cprog && !prev_v_q && !tmo_exp) begin
+                   !cprog && !prev_v_q && !tmo_exp && susp_gate) begin
         swap_susp = 1'b1;
       end
     end
@@ -260,7 +274,7 @@ module idn_seq_die #(
     busy_delay = ctl_i.tim[IDN_TIM_POLL_R];
     busy_tmo   = IDN_TMO_OTHER;
     busy_stat  = 1'b1;
-    if (jres_valid_i && (rjk_q == CH_JOB_START) && !runp_q && !cend_q) begin
+    if (jres_valid_i && (st_q == S_RUN) && (rjk_q == CH_JOB_START) && !runp_q && !cend_q) begin
       busy_start = 1'b1;
       unique case (kind)
         IDN_NOP_READ: begin
@@ -448,7 +462,17 @@ module idn_seq_die #(
       tmo_q       <= '0;
       need_stat_q <= 1'b0;
       armed_q     <= 1'b0;
+      jw_q        <= 1'b0;
+      wb_q        <= '0;
     end else begin
+      jw_q <= jw_i;
+      // R/B# valid for the suspend gate: T_WB plus the synchronizer latency after the start
+      // job that began the busy phase, or after the resume.
+      if (busy_start || restore) begin
+        wb_q <= twb_lat;
+      end else if (wb_q != '0) begin
+        wb_q <= wb_q - IDN_TIM_W'(1);
+      end
       if (take_pend || swap_susp || promote || take_fol) begin
         cop_q   <= pend_q;
         nstat_q <= NSTAT_READY;
@@ -544,7 +568,11 @@ module idn_seq_die #(
       end else if (promote || (jres_valid_i && (runp_q || cend_q))) begin
         tmo_q       <= ctl_i.tmo[IDN_TMO_READ];
         need_stat_q <= 1'b0;
-      end else if (busy_q && (tmo_q != '0)) begin
+      end else if (jw_i && !jw_q) begin
+        // A wait for the die inside its start job (two-plane read or program) has the limit
+        // of the operation's kind; the busy phase after the job has its own.
+        tmo_q <= ctl_i.tmo[(kind==IDN_NOP_PROGRAM)?IDN_TMO_PROG : IDN_TMO_READ];
+      end else if ((busy_q || jw_i) && (tmo_q != '0)) begin
         tmo_q <= tmo_q - IDN_TMR_W'(1);
       end
     end
@@ -616,8 +644,25 @@ module idn_seq_die #(
   a_jres_die :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     jres_valid_i |-> (jres_i.ldie == IDN_LDIE_W'(LDIE)) && (jres_i.jk == rjk_q));
+  // A job that timed out in its wait for the die ends after the timeout.
   a_jres_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) jres_valid_i |-> (st_q == S_RUN));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jres_valid_i |-> (st_q == S_RUN) || (st_q == S_TMO));
+  a_jw_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jw_i |-> (st_q == S_RUN) || (st_q == S_TMO));
+  // Suspend gate: a suspend is taken only T_WB plus the R/B# synchronizer latency or more
+  // after the job that began the busy phase (or the resume) ended, with R/B# low.
+  logic [IDN_TIM_W-1:0] chk_since_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) chk_since_q <= '0;
+    else if (busy_start || restore) chk_since_q <= '0;
+    else if (chk_since_q != '1) chk_since_q <= chk_since_q + IDN_TIM_W'(1);
+  end
+  a_susp_gate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    swap_susp |-> !rb_i && (chk_since_q >= twb_lat) && ((kind == IDN_NOP_PROGRAM) ||
+      (kind == IDN_NOP_ERASE)));
   // A job request waits for its grant with its job unchanged; only the cut planes of a read
   // may grow (abort), and a timeout withdraws a waiting poll (in the cycle it expires,
   // tmo_exp, the cycle before tmo_o).
