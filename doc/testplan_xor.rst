@@ -280,13 +280,18 @@ Test (``_boot``, ``_dc``)         What it checks (list)
                                   25 % ready, ``XOR_CTX.busy`` seen): ``ABORTED``, no write to
                                   its buffer after its completion, a second read-out exact, no
                                   poison (``+part=ro_data``)
-``top_xor_abort_last``            an accumulating program aborted after every read of its host
-                                  data was answered and before its program command (sectors
-                                  still in the encoder; datacenter: plain programs on other
-                                  dies load the encoder): ``ABORTED``, context poisoned, the
-                                  parity program and read-out after it ``XOR_POISONED`` with
-                                  nothing moved, both pages erased, ``XOR_POISON`` interrupt
-                                  (``+part=acc_last``)
+``top_xor_abort_last``            an accumulating program aborted as soon as every read of its
+                                  host data is answered (all its bytes requested, no burst of
+                                  its buffer left at the bench's AXI memory after its last R
+                                  beat), so while the sector of that beat is still encoded
+                                  (its encode reads the slot at the lane width after its last
+                                  word: 128 core cycles per sector in datacenter, 256 in boot;
+                                  datacenter: plain programs on other dies load the encoder)
+                                  and before ``PROG_READY`` and its program command; it fails
+                                  when the program is done or its command was seen at the
+                                  abort: ``ABORTED``, context poisoned, the parity program and
+                                  read-out after it ``XOR_POISONED`` with nothing moved, both
+                                  pages erased, ``XOR_POISON`` interrupt (``+part=acc_last``)
 ``top_xor_clear_race``            a one-sector accumulating read that ends in error after its
                                   final sector (its host write answers SLVERR: ``AXI_ERR``; or
                                   it is aborted at its first host write: ``ABORTED``), followed
@@ -336,6 +341,16 @@ cycles). An earlier state of the fix failed ``top_xor_abort_last_boot`` and
 The datacenter lines (``_dc``) are in ``dv/tests_long.txt``: their cost was not measured, so
 none is in ``dv/tests.txt``. Not run: the datacenter build of this run did not finish in
 the time available, so no ``_dc`` line of these tests has been run.
+
+``top_xor_abort_last`` was run with ``bash dv/scripts/run_tests.sh`` on a list of its two
+lines and the boot lines of ``top_xor_abort_sched``, ``_aside``, ``_ro_wait`` and
+``_ro_data`` (one build of each top, with coverage as make test and make test-long build
+them): all six pass. ``top_xor_abort_last_dc`` (make test-long) writes its abort 12 core
+cycles after the last read of the program's host data was answered, with 28 of the
+program's 32 encode jobs taken by the codec; ``top_xor_abort_last_boot`` (make test) 12
+cycles, 5 of 8. The same benches run by hand at two more seeds (``+seed=366`` and ``367`` in
+datacenter, ``356`` and ``357`` in boot) pass as well. The other ``_dc`` lines of these
+tests were not run with it.
 
 Not checked at the top level: an AXI error on an accumulating read's host write before its
 final sector, an abort in the cycle a program's fetch or the context read is taken, an

@@ -20,13 +20,14 @@
 //   ro_data:  a read-out whose first write to host memory was seen (AXI writes slowed to
 //             25 % ready): ABORTED, no write to its buffer after its completion; a second
 //             read-out exact;
-//   acc_last: an accumulating program, the last member of its stripe, aborted after every
-//             read of its host data has been answered and before its die saw the program
-//             command (its sectors still in the encoder; datacenter: plain programs on the
-//             other dies keep the encoder busy): ABORTED, the context poisoned; the parity
-//             program and the read-out posted after it complete XOR_POISONED and move no
-//             data, XOR_CTX poisoned with count zero, the error interrupt with XOR_POISON,
-//             the aborted page and the parity page erased.
+//   acc_last: an accumulating program, the last member of its stripe, aborted as soon as
+//             every read of its host data has been answered (the last R beat taken at the
+//             AXI memory) and so before its die saw the program command (the sector of that
+//             beat still in the encoder; datacenter: plain programs on the other dies keep
+//             the encoder busy): ABORTED, the context poisoned; the parity program and the
+//             read-out posted after it complete XOR_POISONED and move no data, XOR_CTX
+//             poisoned with count zero, the error interrupt with XOR_POISON, the aborted
+//             page and the parity page erased.
 // Every phase ends with a clear and a fresh stripe checked bit for bit; the cycle watchdog
 // and the progress limit catch a hang.
 class idn_test_xor_abort_rule extends idn_test_xor_abort;
@@ -69,6 +70,18 @@ class idn_test_xor_abort_rule extends idn_test_xor_abort;
       idn_env_log::err("xor", $sformatf("%s: XOR_CTX[%0d] reads %08h, idle expected", what, ctx, v
                        ));
   endtask
+
+  // Every read of the watched buffer (arw) requested and answered: c's bytes requested and no
+  // read burst of the buffer left at the AXI memory (it drops a burst with its last R beat).
+  function bit reads_answered(idn_cmd c);
+    if (arw.n_bytes < c.need_bytes()) return 0;
+    foreach (env.mem.rq[i]) begin
+      longint lo = env.mem.rq[i].addr;
+      longint hi = lo + env.mem.rq[i].len * WB;
+      foreach (arw.lo[j]) if (lo < arw.hi[j] && hi > arw.lo[j]) return 0;
+    end
+    return 1;
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // A parity program aborted in the scheduler's queue
@@ -269,15 +282,21 @@ class idn_test_xor_abort_rule extends idn_test_xor_abort;
     expect_aborted_prog(v);
     if (NUM_CH >= 8) env.fw.doorbell(RING_B);
     env.fw.doorbell(RING_X);
-    // Every read of its host data requested, then answered: the read latency (400 host
-    // cycles, 320 core cycles) and the bursts' beats are well within 1,000 core cycles.
+    // Aimed by what the bench sees: every read of its host data requested and answered (no
+    // burst of its buffer left at the AXI memory, which drops a burst with its last R beat).
+    // The sector of that beat is still in the codec then: its encode job starts after its
+    // last word is written and reads the slot at LANE_W bits per cycle (128 core cycles per
+    // sector in datacenter, 256 in boot), and the program's PROG_READY waits for that encode
+    // (an abort after PROG_READY runs on: OK); in datacenter the plain programs on the other
+    // dies keep the lanes and the encode job register busy as well.
     w0 = env.evif.ccyc;
-    while (arw.n_bytes < v.need_bytes() && !v.done && env.evif.ccyc - w0 < POLL_MAX)
+    forever begin
+      if (reads_answered(v) || v.done || env.evif.ccyc - w0 >= POLL_MAX) break;
       @(negedge env.evif.clk_host);
-    env.wait_core(1000);
-    idn_unit_probe::ejobs(v.tag, t0, ej);
+    end
     t_ab = env.evif.ccyc;
-    if (v.done || arw.n_bytes < v.need_bytes() || op_at(dv, OP_PROG1, t0) >= 0)
+    idn_unit_probe::ejobs(v.tag, t0, ej);
+    if (v.done || !reads_answered(v) || op_at(dv, OP_PROG1, t0) >= 0)
       idn_env_log::err("xor", $sformatf(
                        "%s: not between its data and its program (done %0d, %0d of %0d bytes)",
                        what,
@@ -286,10 +305,15 @@ class idn_test_xor_abort_rule extends idn_test_xor_abort;
                        v.need_bytes()
                        ));
     env.fw.abort(v.tag);
-    idn_env_log::info(
-        "xor", $sformatf(
-        "%s: abort at %0d, %0d of %0d encode jobs taken before it", what, t_ab, ej.size(), v.nsect()
-        ));
+    idn_env_log::info("xor", $sformatf(
+                      "%s: last read answered at %0d, abort written at %0d, %0d of %0d %s",
+                      what,
+                      t_ab,
+                      env.evif.ccyc,
+                      ej.size(),
+                      v.nsect(),
+                      "encode jobs taken before it"
+                      ));
     wait_done(v);
     // The waiters posted after the aborted accumulate's completion: the context is poisoned.
     pp = mk_xp(dies[n-1], blk, 2, ctx, IDN_XOP_ONLY, 0);
