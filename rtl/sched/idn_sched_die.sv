@@ -167,6 +167,7 @@ module idn_sched_die
   logic [N_ENT-1:0][N_ENT-1:0] dep_q, reach_q, before_q, mrg_q;
   logic [N_ENT-1:0] v_vec, rd_vec, pe_vec, ev_match, ab_hit;
   logic suspv, quiet, mw_inc;
+  logic pe_rdy;  // an operation that is no read is ready and fits (the overtaking count)
   logic [INFL_W-1:0] infl;
   logic rt_act;  // retry sequence active: the die is exclusive
   logic rt_wait;  // ... its request taken, waiting for the die
@@ -325,7 +326,8 @@ module idn_sched_die
       .cand_valid_o   (cand_want),
       .cand_read_o    (cand_want_read),
       .cand_o         (cand_sel),
-      .mw_inc_o       (mw_inc)
+      .mw_inc_o       (mw_inc),
+      .pe_rdy_o       (pe_rdy)
   );
 
   // A take in flight: the candidate is being built, the reservation is outstanding. The
@@ -483,6 +485,7 @@ module idn_sched_die
       .pres_tag_i     (pres_c_q.tag),
       .suspv_i        (suspv),
       .mw_inc_i       (mw_inc),
+      .pe_rdy_i       (pe_rdy),
       .res_take_i     (res_tk_q),
       .res_rt_i       (res_tk_rt_q),
       .res_done_i     (res_done_i),
@@ -646,6 +649,22 @@ module idn_sched_die
     end
   end
 `ifndef SYNTHESIS
+  // Reads overtaking a ready operation that is no read: while the die has no program or
+  // erase active and no retry sequence, at most SCH_RD_OVT reads are issued while one is
+  // ready, plus the read already offered or being built when the turn comes and the cache
+  // follower owed then; the count clears when an operation that is no read is issued.
+  int unsigned ovt_chk_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovt_chk_q <= 0;
+    end else if (issued_i && pres_norm && (pres_c_q.kind != IDN_NOP_READ)) begin
+      ovt_chk_q <= 0;
+    end else if (issued_i && pres_norm && pe_rdy && !dst.act_v && !rt_act) begin
+      ovt_chk_q <= ovt_chk_q + 1;
+    end
+  end
+  a_ovt_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ovt_chk_q <= SCH_RD_OVT + 2);
   // The dispatch rule bounds the entries in flight.
   a_infl_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(infl) <= SCH_INFL);

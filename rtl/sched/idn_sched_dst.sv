@@ -4,7 +4,9 @@
 //   so far), the suspend state (none, suspending, suspended, resuming; reads run in this
 //   suspend), the cache follower owed after an operation with cache set, the channel reset
 //   (from TIMEOUT to RESET_DONE), a candidate being built, the outstanding reservation and
-//   the wait counter of the dispatch rule. SUSPENDED and RESUMED apply only when their tags
+//   the wait counter of the dispatch rule, and the count of reads issued while an operation
+//   that is no read was ready (at SCH_RD_OVT with one ready, that operation goes next: the
+//   turn, registered). SUSPENDED and RESUMED apply only when their tags
 //   match the active operation; a stale one is ignored.
 // Latency: every input acts on the state in the next cycle.
 // Handshakes: none (pulses of the die engine: cand_take_i, issued_i, cancel_i, res_take_i,
@@ -33,6 +35,7 @@ module idn_sched_dst
     input  idn_tag_t   [1:0] pres_tag_i,
     input  logic             suspv_i,          // an entry is suspended
     input  logic             mw_inc_i,         // the dispatch rule waits this cycle
+    input  logic             pe_rdy_i,         // an operation that is no read is ready, fits
     // Reservations of the die
     input  logic             res_take_i,
     input  logic             res_rt_i,         // the reservation taken is the retry sequence's
@@ -117,6 +120,13 @@ module idn_sched_dst
           end
           d.cache_pend = pres_cache_i;
           d.cache_rd   = (pres_kind_i == IDN_NOP_READ);
+          // Reads overtaking a ready operation that is no read are counted (saturating);
+          // the count clears when such an operation is issued.
+          if (pres_kind_i != IDN_NOP_READ) begin
+            d.ovt = '0;
+          end else if (pe_rdy_i && (q.ovt != SCH_OVT_W'(SCH_RD_OVT))) begin
+            d.ovt = q.ovt + SCH_OVT_W'(1);
+          end
         end
         CK_SUSPEND: begin
           if (d.act_v) begin
@@ -150,6 +160,9 @@ module idn_sched_dst
     if (res_done_i) begin
       d.res_out = 1'b0;
     end
+    // The turn of the ready operation that is no read: registered, so the candidate choice
+    // reads one flop for it.
+    d.pe_turn = pe_rdy_i && (d.ovt == SCH_OVT_W'(SCH_RD_OVT));
   end
 
   // ---------------------------------------------------------------------------------------
@@ -170,6 +183,10 @@ module idn_sched_dst
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(issued_i && cancel_i));
   a_res_done_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_done_i |-> q.res_out);
+  // The overtaking count saturates at SCH_RD_OVT, and the turn is only taken at it.
+  a_ovt_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(q.ovt) <= SCH_RD_OVT) && (!q.pe_turn || (32'(q.ovt) == SCH_RD_OVT)));
 `endif
 
 endmodule

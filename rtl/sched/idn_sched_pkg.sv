@@ -14,6 +14,11 @@ package idn_sched_pkg;
   // Reads run per suspend before the suspended program or erase is resumed.
   localparam int unsigned SCH_SUSP_READS = 4;
   localparam int unsigned SCH_SRD_W = 3;
+  // Reads a die issues while an operation of it that is no read (a program, an erase, a
+  // die-wide operation) is ready and waiting, before the oldest such operation is its next
+  // choice (dispatch rule 5); the count clears when such an operation is issued.
+  localparam int unsigned SCH_RD_OVT = 8;
+  localparam int unsigned SCH_OVT_W = 4;
 
   // Entry states. QUEUED: waiting (reads and programs without slots; other kinds ready once
   // their dependencies clear). RESV: reservation requested. FETCH: program slots held, host
@@ -86,6 +91,8 @@ package idn_sched_pkg;
     logic [3:0]                         nsusp;       // suspends of the active operation
     logic [SCH_SRD_W-1:0]               srd;         // reads run in this suspend
     logic [SCH_MWAIT_W-1:0]             mw;          // cycles waited for reads or a partner
+    logic [SCH_OVT_W-1:0]               ovt;         // reads issued while a non-read was ready
+    logic                               pe_turn;     // ... SCH_RD_OVT of them, one ready now
     logic                               pres;        // a candidate is being built
     logic                               res_out;     // a reservation is outstanding
     logic                               res_rt;      // ... for the retry sequence

@@ -8,7 +8,8 @@
 //   hold slots run first); SUSPEND of a busy die for a ready read; reads of a suspended die,
 //   then RESUME; idle die: oldest ready read, else wait for a read being reserved, else the
 //   oldest ready program (merged, waiting a bounded time for a partner), else the oldest
-//   eligible erase or die-wide operation. Cache is set only when the follower holds slots.
+//   eligible erase or die-wide operation (first, and no read gets cache, at the die's turn:
+//   SCH_RD_OVT reads overtook a ready one). Cache only when the follower holds slots.
 //   A copyback's read entry is no read of the read class (never reserved by it, not waited
 //   for, not counted ahead) and not a read for the suspend rules; its program entry reserves
 //   as a program of the die and, in CB_WAIT, is never ready. Also flags the copyback read
@@ -86,7 +87,8 @@ module idn_sched_sel
     output logic cand_valid_o,
     output logic cand_read_o,
     output sch_cand_t cand_o,
-    output logic mw_inc_o  // count a cycle of waiting
+    output logic mw_inc_o,  // count a cycle of waiting
+    output logic pe_rdy_o  // an operation that is no read is ready and fits (for the turn)
 );
 
   // The entries at the widths of the configuration (sch_ent_fit): zero bits known as such.
@@ -357,7 +359,8 @@ module idn_sched_sel
     // A ready read with no follower yet waits a bounded time while the next read of the die
     // is being reserved, so that it can carry cache.
     // A reservation held back by the channel share is not waited for: the read runs now.
-    fw_wait = opt_cache_rd && !rd_follow && !mw_expired &&
+    // Nor at the die's turn: the follower then carries no cache.
+    fw_wait = opt_cache_rd && !rd_follow && !mw_expired && !dst_i.pe_turn &&
               ((res_rd_want && !res_defer_i) || rd_resv_out);
     can_susp = opt_susp && dst_i.act_v && dst_i.act_ok && (dst_i.susp == SS_NONE) &&
                (dst_i.nsusp < susp_max_i) && (dst_i.run >= susp_min_run_i) &&
@@ -436,7 +439,7 @@ module idn_sched_sel
       end else if (dst_i.cache_rd && rd_fits) begin
         cand_valid_o = 1'b1;
         cand_src     = CS_RD;
-        cand_cache   = opt_cache_rd && rd_follow && !rt_act_i;
+        cand_cache   = opt_cache_rd && rd_follow && !rt_act_i && !dst_i.pe_turn;
       end else if (!dst_i.cache_rd && (pg_ready != '0) && pg_fits) begin
         cand_valid_o = 1'b1;
         cand_src     = CS_PG;
@@ -472,12 +475,14 @@ module idn_sched_sel
       end
     end else if (rd_fits && fw_wait) begin
       mw_count = 1'b1;
-    end else if (rd_fits) begin
+    end else if (rd_fits && !dst_i.pe_turn) begin
       cand_valid_o = 1'b1;
       cand_src     = CS_RD;
       cand_cache   = opt_cache_rd && rd_follow;
-    end else if (rd_wait && !mw_expired) begin
-      // Reads first: hold programs and erases while the oldest read is being reserved.
+    end else if (rd_wait && !mw_expired && !dst_i.pe_turn) begin
+      // Reads first: hold programs and erases while the oldest read is being reserved. At
+      // the die's turn (SCH_RD_OVT reads overtook a ready operation that is no read, a
+      // registered flag) the oldest ready program, else the oldest other operation, goes.
       mw_count = 1'b1;
     end else if ((pg_ready != '0) && pg_fits && (!c_pg_wait || mw_expired)) begin
       cand_valid_o = 1'b1;
@@ -532,7 +537,21 @@ module idn_sched_sel
 
   assign mw_inc_o = mw_count && !mw_expired;
 
+  // A ready operation that is no read, which the idle branch would offer once no read goes
+  // first: the die state counts the reads issued meanwhile and registers the turn.
+  assign pe_rdy_o = ((pg_ready != '0) && pg_fits) || ((ot_ready != '0) && ot_fits);
+
+  // The count itself is the die state's: the choice reads only the registered turn.
+  logic unused_ovt;
+  assign unused_ovt = ^dst_i.ovt;
+
 `ifndef SYNTHESIS
+  // At the die's turn an idle die offers no read but the cache follower it owes, and that
+  // follower carries no cache (so at most SCH_RD_OVT + 2 reads overtake, see idn_sched_die).
+  a_turn_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && dst_i.pe_turn && (cand_o.ck == CK_NORMAL) && cand_read_o &&
+    !rt_act_i && !suspv |-> dst_i.cache_pend && !cand_o.cache);
   // Selections of the oldest member of a set are one-hot.
   a_rd_oldest_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(c_rd_oh) && $onehot0(res_r_oh));
