@@ -17,6 +17,7 @@ class sched_cfg;
   int unsigned land_tmo = 0;  // per mille of read data outputs that end just after a timeout
   int unsigned rtdir = 0;  // directed retry phase (restore per request, port wait)
   int unsigned mw = 0;  // directed two-plane program merge phase
+  int unsigned hot = 0;  // directed phase: programs and an erase of a die kept busy by reads
   int unsigned cb_pct = 0;  // commands that are copybacks
   int unsigned cb_fail = 0;  // copyback outcomes that are not ok (read failed)
   int unsigned cb_rt_pct = 0;  // copybacks whose read is retried (one to three attempts)
@@ -52,6 +53,7 @@ class sched_cfg;
     void'($value$plusargs("land_tmo=%d", land_tmo));
     void'($value$plusargs("rtdir=%d", rtdir));
     void'($value$plusargs("mw=%d", mw));
+    void'($value$plusargs("hot=%d", hot));
     void'($value$plusargs("cb_pct=%d", cb_pct));
     void'($value$plusargs("cb_fail=%d", cb_fail));
     void'($value$plusargs("cb_rt_pct=%d", cb_rt_pct));

@@ -90,6 +90,8 @@ class sched_sb;
   int n_pg_res, max_wait[2], max_wait_tag[2], max_wait_pg[2];
   int n_res;  // reservations granted (both classes)
   int n_land_cut;  // reads whose data output ran and whose channel reset before OP_DONE
+  // operations issued per die: reads, and others that are not SUSPEND or RESUME
+  int n_rd_iss[NUM_DIES], n_nr_iss[NUM_DIES];
   // copybacks: accepted, outcomes (ok), programs issued, discard fetches, both entries cut
   // while queued, read re-issues after a channel reset, re-reads and their re-issues, reads
   // timed out, programs cut by a channel reset, programs of aborted copybacks issued
@@ -341,6 +343,9 @@ class sched_sb;
        op.retry,
        op.cache
        ));
+    if (op.kind == idn_pkg::IDN_NOP_READ) n_rd_iss[die]++;
+    else if (op.kind != idn_pkg::IDN_NOP_SUSPEND && op.kind != idn_pkg::IDN_NOP_RESUME)
+      n_nr_iss[die]++;
     if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) begin
       if (!(ctl.susp_en && ctl.opt[idn_pkg::IDN_OPT_SUSPEND].en &&
             ctl.opt[idn_pkg::IDN_OPT_RESUME].en))

@@ -225,6 +225,10 @@ class sched_test;
       sched_mw m = new(this);
       m.run();
     end
+    if (cfg.hot != 0) begin
+      sched_hot h = new(this);
+      h.run();
+    end
     if (cfg.cbdir != 0) begin
       sched_cbdir cd = new(this);
       cd.run();
