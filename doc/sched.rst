@@ -10,7 +10,8 @@ inside it ``idn_sched_ent`` (the entry array: insert register, entry updates, cr
 events, the liveness counters) with ``idn_sched_cam`` (block CAM, dependency, age and merge
 matrices), ``idn_sched_sel``
 (entry classification, reservation choice, candidate selection), ``idn_sched_dst`` (die
-state: active program or erase, suspend, cache follower, channel reset) and
+state: active program or erase, suspend, cache follower, channel reset, the count of reads
+that overtook a ready operation that is no read and the die's turn) and
 ``idn_sched_retry`` (the retry sequence of the die), ``idn_sched_rtq`` (the retry request
 port: per-die queues of retry requests), ``idn_sched_res`` (reservations),
 ``idn_sched_share`` (channel share of the read reservations), ``idn_sched_bld`` (channel
@@ -76,7 +77,20 @@ The rules that keep each wait pointing down the list:
   request waits only for its own die's earlier requests, each of which ends (its attempt is
   bounded like any operation, and its done request restores or ends the sequence).
 * Every other wait of a die is bounded: reads first (255 cycles), a program for its partner
-  (255 cycles), reads per suspend (four), suspends per operation (``susp_max``).
+  (255 cycles), reads per suspend (four), suspends per operation (``susp_max``), and reads
+  overtaking a ready operation that is no read (a program with its data in, an eligible
+  erase or die-wide operation; Dispatch, rule 5): while the die has no program or erase
+  active and no retry sequence, at most ``SCH_RD_OVT`` (eight) reads are issued while one
+  is ready; then the oldest ready program, else the oldest eligible erase or die-wide
+  operation, is the die's next choice, after at most two more reads (the read already
+  offered or being built when the turn came, and the cache follower that read owes, which
+  carries no cache). So at most ten reads go before each operation that is no read issued
+  on the die, and a ready program waits on its die for at most the older ready programs
+  (oldest first, fewer than the die's ``DIE_Q_DEPTH + SCH_INFL`` = 12 entries), each after
+  at most ten reads, and ten reads more: at most 11 other operations and 120 reads, plus the
+  reads of the suspend windows of a program or erase running meanwhile (four per suspend,
+  ``susp_max`` suspends per operation). ``idn_sched_die`` asserts the ten reads
+  (``a_ovt_bound``).
 
 So slots and quota always drain, the port always moves, and every queue entry is issued.
 ``idn_sched_ent`` checks it: every entry in use is issued, cut or freed within
@@ -422,6 +436,18 @@ Per die, in order:
    eligible read is being reserved, nothing (reads first; bounded to 255 cycles); else the
    oldest ready program (merged with a ready partner; a program waits up to 255 cycles for a
    partner whose data is coming); else the oldest eligible erase or die-wide operation.
+   Reads go first a bounded number of times: the die counts the reads it issues (saturating
+   at ``SCH_RD_OVT`` = 8) while an operation of it that is no read (a ready program, an
+   eligible erase or die-wide operation) is ready and fits the in-flight bound, and clears
+   the count when such an operation is issued. When the count is at eight and one is ready,
+   it is the die's turn: the die offers neither a read nor the wait for a read being
+   reserved, but the oldest ready program (or its wait for a partner), else the oldest
+   eligible erase or die-wide operation. A cache follower owed is still offered first, but
+   at the turn no read gets ``cache`` and none waits to carry it, so one follower at most.
+   The turn is a die state register, set from the count and the selection's ready flag of
+   the previous cycle, so the candidate choice reads one flop for it; a turn one cycle old
+   whose operation no longer fits holds the die's reads for that cycle only. Reads run
+   during a suspend (rule 4) count too, without being held.
 
 Cache policy: a read (program) gets ``cache`` only when another read of the die holds its
 slots (another program of the die is ready, data encoded) and no retry sequence holds the
@@ -635,8 +661,13 @@ the selection (``idn_sched_sel``): one-hot oldest choices, nothing offered while
 pending or in reset, an offered entry is ready, cache only with a follower that holds slots,
 a die owing a follower offers only that kind, the in-flight bound of what is offered, a read
 reservation names an eligible queued read with at most two reads reserved ahead, a program
-allowed to reserve reaches no read without slots; the liveness bound per entry (see
-Liveness). Copyback: ``cb_ready_o`` high; no command in the cycle after a copyback; every
+allowed to reserve reaches no read without slots, at the die's turn (Dispatch, rule 5) no
+read offered by an idle die but the cache follower owed, and that without ``cache``; the
+overtaking count at most ``SCH_RD_OVT`` and the turn only at it (``idn_sched_dst``); at most
+``SCH_RD_OVT + 2`` reads issued while an operation that is no read is ready, the die has no
+program or erase active and no retry sequence, between two issues of operations that are no
+read (``a_ovt_bound``, ``idn_sched_die``); the liveness bound per entry (see Liveness).
+Copyback: ``cb_ready_o`` high; no command in the cycle after a copyback; every
 outcome finds its program entry in ``CB_WAIT`` (one-hot); a program entry enters ``CB_WAIT``
 only from its copyback's done pulse and in ``RESV``; no candidate entry in ``CB_WAIT`` (the
 ready sets that give partners and cache followers hold no such entry by their definition,
@@ -695,6 +726,9 @@ Structure), and every choice across the dies starts from registers:
 * Reservation responses: the done pulses depend on the port and registers only (decoded by
   compares, see Structure) and act on the entries and the block CAM in their cycle.
 
+* The die's turn (Dispatch, rule 5): a die state register, set from the overtaking count
+  and the selection's ready flag of the operations that are no read; the candidate choice
+  reads it as one more input of an AND in each read branch, not the flag's logic.
 * Program head choice: the registered offers and their registered fits (the buffer
   manager's free count and program room arrive late in the cycle: a compare per die, the OR
   over the dies, the rank choice and the entry mux after them missed the period by 9.3 ps
@@ -790,13 +824,16 @@ the longest wait seen. The derivation:
   MAX_RD))`` grant times; a test without the slot pool model grants without waiting for
   slots and is bounded alike.
 * Then its own die: the die's other entries one after the other (``DIE_Q_DEPTH + SCH_INFL``
-  = 12), each at most an erase and the channel time, 55,200 cycles.
+  = 12), and before each of them and itself at most ten reads that overtake a ready
+  operation that is no read (see Liveness; the bench's suspend windows, four reads per
+  suspend and ``susp_max`` = 2, hold fewer), each at most an erase and the channel time:
+  12 * 11 * 4,600 = 607,200 cycles.
 
-The bounds: datacenter without copybacks 5,348,450 cycles at the default quota (192 slots,
-six pages) and 31,799,200 at a quota of one two-plane page (``sched_pool_quota_dc``,
-``sched_dl1_dc``, ``sched_dl2_dc``); with copybacks 322,502,160 at the default quota and
-1,934,677,920 at one page (``sched_cb_dir_dc``, ``sched_cb_quota_dc``, ``sched_cb_dl_dc``);
-boot (default quota one page) 4,023,200 without and 15,169,440 with copybacks. The cycle
+The bounds: datacenter without copybacks 5,900,450 cycles at the default quota (192 slots,
+six pages) and 32,351,200 at a quota of one two-plane page (``sched_pool_quota_dc``,
+``sched_dl1_dc``, ``sched_dl2_dc``); with copybacks 323,054,160 at the default quota and
+1,935,229,920 at one page (``sched_cb_dir_dc``, ``sched_cb_quota_dc``, ``sched_cb_dl_dc``);
+boot (default quota one page) 4,575,200 without and 15,721,440 with copybacks. The cycle
 watchdog of a test is 500,000 cycles above its bound (at least 3,000,000). The read
 reservations an entry may wait for are not counted: their slots drain within a read's data
 output, as in the argument of Liveness. These are worst cases of the choice's fairness rule,
@@ -814,6 +851,20 @@ single cycle (the port queues every request for its die), records each request's
 sets ``restore`` in a done request as the recovery engine does (a retry level of the tag
 was set, or the retry feature address is enabled; without it the command completes at
 once).
+
+``sched_hot_dc``, ``sched_hot_boot`` and ``sched_hot_susp_boot`` (``+hot``, the last with
+suspend) run a directed phase before random traffic: five reads of die 0 (two sectors each,
+over four blocks) are kept in flight, each posted again as one completes; after 2,000
+cycles three two-sector programs of three other blocks of the die are posted, then an erase
+and two more programs. For each of them, the reads of the die issued between its becoming
+ready (a program's data in the buffer, an erase accepted) and its issue must be at most ten
+per operation that is no read issued on the die meanwhile, plus four per suspend (Liveness),
+and each round must end within 60,000 cycles while the reads keep coming. Measured
+(``make test`` runs): in ``sched_hot_boot`` round 0 ends 1,871 cycles after its programs are
+posted, with 8 reads of the die issued meanwhile, and round 1 after 17,914 cycles with 19
+(the erase and the programs run without suspend); ``sched_hot_susp_boot`` 1,376 and 14,726
+cycles (8 and 16 reads), ``sched_hot_dc`` 1,674 and 14,448 (8 and 16). On the design before the turn both boot tests fail in round 0: 11 reads of the die
+were issued while a program was ready and no other operation was issued.
 
 ``sched_rtdir_dc`` and ``sched_rtdir_boot`` (``+rtdir``) run a directed retry phase before
 random traffic with retries: a read retried with the retry feature address disabled, whose
@@ -863,6 +914,13 @@ require such reads to end at the reset.
 
 Known limits
 ------------
+
+* The die's turn (Dispatch, rule 5) bounds the reads that go before a ready program, erase
+  or die-wide operation. Nothing bounds in the same way the programs that go before a ready
+  erase (rule 5 offers the oldest ready program before any erase), nor the length of a
+  cache program chain while programs of the die keep becoming ready (its followers are
+  programs, and a cache program is not suspended, so reads of the die wait for its end).
+  Neither is exercised by a test.
 
 * Same-block order is kept up to a read's ``OP_DONE``; its retry re-reads run later and are
   not ordered against operations to that block dispatched in between.
