@@ -418,7 +418,8 @@ release of an aborted copyback is requested only once its program half has ended
 DMA's answer has come, so ``RELEASED`` is its last event. Status, in this order:
 
 * the read's failure (``UNCORR``, ``TIMEOUT``, ``ABORTED``): the program was never issued;
-* ``ABORTED`` when the program half ended with a ``CUT`` of an aborted tag;
+* ``ABORTED`` when the program half ended with a ``CUT`` of an aborted tag whose program
+  never reached the die (no program ``DATA_DONE``, its last confirm, and no ``SUSPENDED``);
 * ``RESET_ABORT`` for a ``CUT`` by a channel reset; ``TIMEOUT`` for the program's own
   timeout (error log event with the destination die);
 * ``PROG_FAIL`` with ``result`` the failing planes of the destination (no retry: the source

@@ -139,14 +139,15 @@ Rules
   get features: the event's result bytes. ``TIMEOUT``: ``TIMEOUT`` and an error log event
   (die timeout, tag, die), with the rule for reads below. ``CUT``: ``ABORTED`` if the tag
   was aborted and its operation never reached the die, else ``RESET_ABORT``. A program
-  (or a copyback's program) has reached the die once its ``DATA_DONE`` (last confirm
-  issued) or a ``SUSPENDED`` naming its tag has come, an erase once a ``SUSPENDED`` naming
-  its tag has come (the engine records either in the on-the-die flag). So an aborted
-  program or erase cut by a channel reset after it reached the die completes
+  (or a copyback's program) or an erase has reached the die once its ``DATA_DONE`` (last
+  confirm issued: 10h or 15h, D0h) or a ``SUSPENDED`` naming its tag has come (the engine
+  records either in the on-the-die flag; the sequencer never loses such a ``DATA_DONE`` to
+  a channel reset, and it comes before the reset's ``RESET_DONE``, so before the ``CUT``).
+  So an aborted program or erase cut by a channel reset after it reached the die completes
   ``RESET_ABORT`` (its page or block is in doubt), or its real status where its
   ``OP_DONE`` (status poll) came first; ``ABORTED`` only when it never reached the die
   (removed while queued, its fetch failed or aborted, or flushed by a reset before its data
-  input; see Known limits for an erase);
+  input or its start job);
   a program whose fetch failed on an AXI error keeps ``AXI_ERR`` and completes once both the
   scheduler's ``CUT`` and the DMA's ``DRAINED`` have arrived, in either order.
 * Timeout of a read: a read whose data output began (a decode job of the current attempt was
@@ -384,6 +385,12 @@ chapter:
   cut: ``RESET_ABORT``; one aborted during the re-encode (``DRAINED``, ``CUT``):
   ``ABORTED``. Each completes once, after its release's ``RELEASED``, with no delivery and
   no slot freed by the engine.
+* ``rec_abort_erase``: erases and their confirm's ``DATA_DONE`` (kind erase). Aborted after
+  its ``DATA_DONE`` and then cut: ``RESET_ABORT``; aborted after its ``DATA_DONE`` and then
+  polled (``OP_DONE``): ``OK``; aborted and cut with no ``DATA_DONE`` (flushed before its
+  start job): ``ABORTED``; not aborted, ``DATA_DONE`` then ``OP_DONE``: no completion
+  between them, ``OK``. Each stopped erase completes once, after its release's
+  ``RELEASED``.
 
 All twenty-two pass (``dv/tests.txt``, ``bash dv/scripts/run_tests.sh`` on the ``rec_*`` lines). Copies
 of the engine with a planted bug (deliberate test bugs, not in the product) were run on
@@ -431,10 +438,6 @@ confirm complete ``ABORTED``).
 
 Known limits:
 
-* An erase gets no event at its confirm (sequencer chapter, Events: ``DATA_DONE`` is a read's
-  or a program's), so the engine knows that an erase reached the die only from a
-  ``SUSPENDED`` naming its tag: an aborted erase that was issued and never suspended, then
-  cut by a channel reset, completes ``ABORTED`` although its block may be partly erased.
 * The scheduler's chain release of a timed-out read frees the read's whole chain; it is
   right only while the read's data never came out, which holds for today's channel (it times
   out busy phases only; the scheduler asserts at the channel boundary that a read's

@@ -578,9 +578,12 @@ for a data input that ran to its confirm (the program reports no ``DATA_DONE``).
 inserted read start ends so, and the data output it paused resumes. The channel then:
 
 1. reports ``IDN_EV_TIMEOUT`` with the timed-out operation (lowest die when several);
-2. stops granting jobs, waits for the running job to finish and for every read whose data
+2. stops granting jobs, waits for the running job to finish, for every read whose data
    output ran to queue its ``DATA_DONE`` (its sectors landed: the scheduler must not run it
-   again), then flushes every die context (running, pending, suspended);
+   again) and for every program or erase whose last confirm was issued to queue its
+   ``DATA_DONE`` (its page or block is in doubt: the event reaches the recovery engine
+   before the ``RESET_DONE``, so before the scheduler's ``CUT`` of its tag), then flushes
+   every die context (running, pending, suspended);
 3. issues FFh to every die of the channel in turn, waits ``T_RST`` after the last; in the
    meantime the sector walker frees the slots of every program flushed before its data
    input (see Program slot frees), one free-only walk after the other (the FFh jobs do
@@ -601,7 +604,8 @@ reset events first, then the dies in index order; a die holds its event until qu
 ==============  ===============================================================
 Event           When
 ==============  ===============================================================
-DATA_DONE       read: last data-out request issued; program: last confirm issued
+DATA_DONE       read: last data-out request issued; program: last confirm issued; erase:
+                confirm (D0h) issued. A channel reset never drops one that is owed
 OP_DONE         operation finished; ``nstat`` final status (FAIL ORed over planes),
                 ``fail_planes``, ``result`` (ID bytes, status byte, features). A program's
                 OP_DONE, cache program included, means the page is in the array and its
@@ -656,7 +660,8 @@ until granted (only the cut planes of a read grow, a timeout withdraws a poll); 
 only for the running job of this die (also after its timeout in the job's wait); a wait
 inside a job only while the die's job runs; a suspend taken only from a program or erase,
 ``T_WB + 4`` cycles or more after the job that began the busy phase, with R/B# low; events
-stable until taken. Sequencer: operation die
+stable until taken; no flush while a ``DATA_DONE`` waits to be queued. Sequencer: operation
+die
 in range and stable; frees stable; released slots queued and a read report only for a
 queued slot not yet released; a slot freed only after its read report and read once per
 free (no program slot freed twice); at a plane's confirm (or its step skipped after a

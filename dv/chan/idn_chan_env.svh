@@ -241,7 +241,8 @@ class idn_chan_env;
   function bit wants(idn_chan_op_rec r, idn_pkg::idn_ev_e ev);
     case (ev)
       IDN_EV_DATA_DONE:
-      return (r.op.kind == IDN_NOP_READ || r.op.kind == IDN_NOP_PROGRAM) && r.n_dd == 0;
+      return (r.op.kind == IDN_NOP_READ || r.op.kind == IDN_NOP_PROGRAM ||
+              r.op.kind == IDN_NOP_ERASE) && r.n_dd == 0;
       IDN_EV_OP_DONE:
       return r.n_od == 0 && r.op.kind != IDN_NOP_SUSPEND && r.op.kind != IDN_NOP_RESUME;
       IDN_EV_TIMEOUT: return r.n_to == 0;
@@ -549,8 +550,11 @@ class idn_chan_env;
     end
   endfunction
 
+  // An erase reports one DATA_DONE (its confirm D0h issued) before its OP_DONE (sequencer
+  // chapter, Events), then every page of its planes is erased unless the plane failed.
   function void check_erase(idn_chan_op_rec r);
     idn_nand_die d = phy.die[r.op.ldie];
+    if (r.n_dd != 1) err($sformatf("%s: %0d DATA_DONE events", r.str(), r.n_dd));
     for (int p = 0; p < 2; p++) begin
       if (!r.op.plane_mask[p] || r.exp_fail[p]) continue;
       for (int unsigned pg = 0; pg < (1 << ctl.page_bits); pg++)

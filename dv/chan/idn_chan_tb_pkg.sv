@@ -48,6 +48,7 @@ package idn_chan_tb_pkg;
   `include "idn_chan_test_prog_free.svh"
   `include "idn_chan_test_reset_prog.svh"
   `include "idn_chan_test_reset_pend.svh"
+  `include "idn_chan_test_reset_confirm.svh"
   `include "idn_chan_test_dec_room.svh"
   `include "idn_chan_test_tmo_plane.svh"
   `include "idn_chan_test_susp_gate.svh"

@@ -226,6 +226,10 @@ module tb_idn_chan;
         idn_chan_test_reset_pend t = new(env);
         return t;
       end
+      "chan_reset_confirm": begin
+        idn_chan_test_reset_confirm t = new(env);
+        return t;
+      end
       "chan_dec_room": begin
         idn_chan_test_dec_room t = new(env);
         return t;

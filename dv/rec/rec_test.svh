@@ -24,7 +24,9 @@
 //   aborted with nothing delivered, an AXI error after its final sector, aborted after its
 //   final sector's delivery; an accumulating program aborted after its fetch and before it),
 //   rec_abort_cut (an aborted program, erase or copyback program cut by a channel reset after
-//   it reached the die, or before; a program aborted after its confirm and polled).
+//   it reached the die, or before; a program aborted after its confirm and polled),
+//   rec_abort_erase (an aborted erase whose confirm was issued, DATA_DONE of kind erase, cut
+//   by a channel reset or polled; one cut before its confirm; one not aborted).
 class rec_test;
   virtual idn_rec_if vif;
   string name;
@@ -1316,6 +1318,60 @@ class rec_test;
     check(env.free_log.size() == 0, "a slot freed by the engine (programs and copybacks)");
   endtask
 
+  // Erase (sequencer chapter, Events: an erase's DATA_DONE is its confirm D0h issued):
+  // aborted after its DATA_DONE and cut by a channel reset before any status poll:
+  // RESET_ABORT (the block in doubt); aborted after its DATA_DONE with a status poll first:
+  // its real status (OP_DONE: OK); aborted and cut with no DATA_DONE (flushed before its
+  // start job): ABORTED; not aborted, DATA_DONE then OP_DONE: OK with no release. Each
+  // stopped erase completes after its release's RELEASED; one completion each.
+  task t_abort_erase();
+    idn_tag_t tag;
+    rec_xfer #(idn_cpl_req_t) x;
+    // Erase past its confirm, cut by the reset.
+    tag = 9;
+    env.cmd(mk_cmd(IDN_NOP_ERASE, tag, 1, '0, 1'b0, 0, 0));
+    idle(5);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_ERASE, tag, 1'b0, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_ERASE, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_RESET_ABORT, "erase aborted after its confirm, cut by a reset");
+    // Erase past its confirm, status polled first: its real status.
+    tag = 10;
+    env.cmd(mk_cmd(IDN_NOP_ERASE, tag, 2, '0, 1'b0, 0, 0));
+    idle(5);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_ERASE, tag, 1'b0, 0);
+    settle();
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_OP_DONE, IDN_NOP_ERASE, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_OK, "erase aborted after its confirm, polled");
+    // Erase flushed before its start job: it never reached the die.
+    tag = 11;
+    env.cmd(mk_cmd(IDN_NOP_ERASE, tag, 3, '0, 1'b0, 0, 0));
+    idle(5);
+    env.abort(tag);
+    settle();
+    ev(IDN_EV_CUT, IDN_NOP_ERASE, tag, 1'b0, 0);
+    settle();
+    end_stopped(tag, IDN_ST_ABORTED, "erase aborted before its confirm, cut by a reset");
+    // Erase not aborted: DATA_DONE, then OP_DONE.
+    tag = 12;
+    env.cmd(mk_cmd(IDN_NOP_ERASE, tag, 0, '0, 1'b0, 0, 0));
+    idle(5);
+    ev(IDN_EV_DATA_DONE, IDN_NOP_ERASE, tag, 1'b0, 0);
+    settle();
+    no_cpl(tag, 40, "after its DATA_DONE");
+    ev(IDN_EV_OP_DONE, IDN_NOP_ERASE, tag, 1'b0, 0);
+    wait_cpl(tag, x);
+    check_cpl(x, IDN_ST_OK, '0, 0);
+    check(n_cpl(tag) == 1, $sformatf("erase (tag %0d): %0d completions", tag, n_cpl(tag)));
+    check(env.free_log.size() == 0, "a slot freed by the engine (erases)");
+  endtask
+
   task run();
     idn_ctl_t c;
     env.idle_inputs();
@@ -1341,6 +1397,7 @@ class rec_test;
       "rec_tag_reuse": t_tag_reuse();
       "rec_xor": t_xor();
       "rec_abort_cut": t_abort_cut();
+      "rec_abort_erase": t_abort_erase();
       default: fail($sformatf("unknown test %s", test));
     endcase
     idle(50);

@@ -272,11 +272,12 @@ module idn_rec_upd
       end
       REC_OP_EV: begin
         case (ev_i.ev)
-          // A read's DATA_DONE: its data is out. A program's (a copyback's program half's):
-          // its last confirm was issued, so the page is being written, whatever comes next.
+          // A read's DATA_DONE: its data is out. A program's or an erase's (a copyback's
+          // program half's): its last confirm was issued, so the page or block is being
+          // written or erased, whatever comes next.
           IDN_EV_DATA_DONE: begin
             if (rd_half && ev_own) nx.data_out = 1'b1;
-            if (ev_pg || (!rd_half && ev_own && (cur.kind == IDN_NOP_PROGRAM))) begin
+            if (ev_pg || (!rd_half && ev_own && kind_pe(cur.kind))) begin
               nx.on_die = cur.valid;
             end
           end

@@ -53,7 +53,7 @@ module idn_seq_die #(
     // Timeout of the running operation (held until flush_i) and its operation
     output logic                         tmo_o,
     output idn_pkg::idn_op_t             cur_op_o,
-    // A read's data output is running or its DATA_DONE not yet queued (holds the flush)
+    // A read's data output is running, or a DATA_DONE is not yet queued (holds the flush)
     output logic                         data_ev_o,
     // Programs whose data input has not started, for the channel reset's slot frees: the
     // running program waits for its start job, the pending operation is a program. Both
@@ -198,11 +198,13 @@ module idn_seq_die #(
   assign fl_cur_o = (st_q == S_START) && (kind == IDN_NOP_PROGRAM);
   assign fl_pend_o = pend_v_q && !pend_st_q && (pend_q.op.kind == IDN_NOP_PROGRAM);
   assign pend_op_o = pend_q.op;
-  // From the grant of a read's data output job to the cycle its DATA_DONE is queued: its
-  // sectors land in their slots, so the event must not be lost to a channel reset (the
-  // scheduler would run the read again on a chain whose slots the DMA frees).
-  assign data_ev_o = (kind == IDN_NOP_READ) &&
-                     (((st_q == S_RUN) && (rjk_q == CH_JOB_XFER)) || (st_q == S_EV_DATA));
+  // A DATA_DONE that must not be lost to a channel reset holds the flush. A read's, from the
+  // grant of its data output job until the event is queued: its sectors land in their slots
+  // (the scheduler would run the read again on a chain whose slots the DMA frees). A
+  // program's or an erase's, from its start job's end (last confirm issued) until queued:
+  // the page or block is then in doubt, which the recovery engine learns only from it.
+  assign data_ev_o = ((kind == IDN_NOP_READ) && (st_q == S_RUN) && (rjk_q == CH_JOB_XFER)) ||
+                     (st_q == S_EV_DATA);
 
   // Random cache read: the running read asked for one and the next read of the die waits.
   assign cache_next = (kind == IDN_NOP_READ) && cop_q.op.cache && pend_v_q && !pend_st_q &&
@@ -389,8 +391,9 @@ module idn_seq_die #(
               unique case (rjk_q)
                 CH_JOB_START: begin
                   if (runp_q || cend_q) st_q <= S_CBUSY;
-                  else if (kind == IDN_NOP_PROGRAM) st_q <= S_EV_DATA;
-                  else if (busy_start) st_q <= S_BUSY;
+                  else if ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE)) begin
+                    st_q <= S_EV_DATA;
+                  end else if (busy_start) st_q <= S_BUSY;
                   else st_q <= S_EV_DONE;
                 end
                 CH_JOB_POLL: begin
@@ -407,7 +410,7 @@ module idn_seq_die #(
             end
           end
           S_EV_DATA: begin
-            if (ev_ready_i) st_q <= (kind == IDN_NOP_PROGRAM) ? S_BUSY : S_EV_DONE;
+            if (ev_ready_i) st_q <= (kind == IDN_NOP_READ) ? S_EV_DONE : S_BUSY;
           end
           S_BUSY: begin
             if (swap_susp) st_q <= S_START;
@@ -675,6 +678,10 @@ module idn_seq_die #(
   )) == $past(
       req_o.cut
   ))));
+  // A DATA_DONE is never lost to a channel reset: the flush waits until it is queued (a
+  // program's or erase's then precedes the RESET_DONE, so the scheduler's CUT of its tag).
+  a_no_flush_data_ev :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> (st_q != S_EV_DATA));
   a_ev_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     ev_valid_o && !ev_ready_i |=> ev_valid_o && $stable(

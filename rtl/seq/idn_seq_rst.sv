@@ -1,7 +1,7 @@
 // idn_seq_rst: channel reset of the channel sequencer after a timeout.
 // Function: on a die context's timeout emits TIMEOUT (kind, planes, tags and retry state of
 //   the timed-out operation), waits until the bus engine and the walker are idle and every
-//   read whose data output ran has queued its DATA_DONE, flushes every die context, issues
+//   DATA_DONE owed (data output ran, last confirm issued) is queued, flushes the dies, issues
 //   an FFh job to each die in turn, waits T_RST, and emits RESET_DONE once every program
 //   flushed before its data input has had its slots walked in free-only mode and the free
 //   queue is empty. The flushed programs (each die's running program still waiting for its
@@ -80,8 +80,10 @@ module idn_seq_rst #(
   end
 
   assign busy_o     = (rc_q != RC_IDLE);
-  // The flush also waits for every read whose data output ran to queue its DATA_DONE: a
-  // read interrupted by the reset then has no sector in its slots and runs again whole.
+  // The flush also waits for every read whose data output ran, and every program or erase
+  // whose last confirm was issued, to queue its DATA_DONE: a read interrupted by the reset
+  // then has no sector in its slots and runs again whole, and the DATA_DONE of a program or
+  // erase on the die comes before RESET_DONE (so before the CUT of its tag).
   assign flush_o    = (rc_q == RC_DRAIN) && bus_idle_i && !wk_busy_i && (data_ev_i == '0);
   assign ev_valid_o = (rc_q == RC_TMO_EV) || (rc_q == RC_DONE_EV);
   assign ff_valid_o = (rc_q == RC_FF);
