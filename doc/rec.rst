@@ -436,6 +436,16 @@ the datacenter top-level tests were not run with it. ``rec_abort_cut`` fails on 
 without the flag (the program, the suspended erase and the copyback cut after their
 confirm complete ``ABORTED``).
 
+With an erase's ``DATA_DONE`` at its confirm (sequencer chapter, Events), the 30 ``rec_*``
+lines of ``dv/tests.txt`` (``rec_abort_erase`` included) pass in one
+``bash dv/scripts/run_tests.sh`` run; ``rec_abort_erase`` fails on the engine that takes a
+``DATA_DONE`` as on the die only for a program (the erase aborted after its ``DATA_DONE``
+and cut completes ``ABORTED``). At the top, the erase phase of ``top_abort_cut_boot`` (an
+erase aborted after its D0h reached the die and cut by another die's timeout reset) completes
+``RESET_ABORT``, and ``ABORTED`` on the RTL before the erase's ``DATA_DONE``; the 27 boot
+top-level tests of ``dv/tests.txt`` whose names contain ``abort``, ``reset``, ``timeout``,
+``erase`` or ``susp`` pass. The datacenter top-level tests were not run with it.
+
 Known limits:
 
 * The scheduler's chain release of a timed-out read frees the read's whole chain; it is

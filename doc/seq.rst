@@ -582,8 +582,8 @@ inserted read start ends so, and the data output it paused resumes. The channel 
    output ran to queue its ``DATA_DONE`` (its sectors landed: the scheduler must not run it
    again) and for every program or erase whose last confirm was issued to queue its
    ``DATA_DONE`` (its page or block is in doubt: the event reaches the recovery engine
-   before the ``RESET_DONE``, so before the scheduler's ``CUT`` of its tag), then flushes
-   every die context (running, pending, suspended);
+   before the ``RESET_DONE``, so before the scheduler's ``CUT`` of its tag;
+   ``chan_reset_confirm``), then flushes every die context (running, pending, suspended);
 3. issues FFh to every die of the channel in turn, waits ``T_RST`` after the last; in the
    meantime the sector walker frees the slots of every program flushed before its data
    input (see Program slot frees), one free-only walk after the other (the FFh jobs do

@@ -622,6 +622,7 @@ module tb_chan_smoke;
     o.plane_mask = 2'b11;
     o.block      = 16'd5;
     send_op(o);
+    wait_ev(IDN_EV_DATA_DONE, 0, e);  // an erase's confirm (D0h) issued
     wait_ev(IDN_EV_OP_DONE, 0, e);
     if (e.fail_planes != 0) begin
       $display("IDN-TEST FAIL chan_smoke erase fail planes %b", e.fail_planes);
@@ -637,6 +638,7 @@ module tb_chan_smoke;
       o.block      = 16'd11;
       o.tag        = '{8'd50, 8'd50};
       send_op(o);
+      wait_ev(IDN_EV_DATA_DONE, 0, e);
       repeat (500) @(posedge clk);
       o.kind = IDN_NOP_SUSPEND;
       send_op(o);
@@ -801,6 +803,7 @@ module tb_chan_smoke;
       o.block      = 16'd2;
       o.tag        = '{8'd44, 8'd44};
       send_op(o);
+      wait_ev(IDN_EV_DATA_DONE, 1, e);
       wait_ev(IDN_EV_TIMEOUT, 1, e);
       stuck = 1'b0;
       wait_ev(IDN_EV_RESET_DONE, 1, e);
