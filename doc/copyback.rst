@@ -772,6 +772,10 @@ to a copyback stream's destination die as well as to its source die (``top_cb_fa
 the ring sat at its tag limit and one copyback was accepted 189,906 cycles after the
 previous one (one copyback in the 200,000-cycle window); on seed 418 the same setup had 29.
 The scheduler gives the destination die's reads priority over the copybacks' program entries
-there, which fits; the front end had no copyback to dispatch in that time. A program entry
+there, which fits; the priority is bounded by the die's turn: at most ten reads of the die
+(``SCH_RD_OVT`` = 8 and two more) go before each of its operations that is no read, a
+copyback's program entry with its re-encoded data in included (die scheduler chapter,
+Dispatch, rule 5, and Liveness). The runs on seeds 414 and 418 were made on the scheduler
+before the turn; the front end had no copyback to dispatch in that time. A program entry
 in ``CB_WAIT`` counts as an active program of its die in the program choice, so a program
 of another command avoids that die while the copyback's read runs.

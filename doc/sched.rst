@@ -483,8 +483,9 @@ that chain. A retry re-read follows the same rule: with its ``DATA_DONE`` seen, 
 ends at ``RESET_DONE`` as on its ``OP_DONE`` (the die is held for the next request),
 otherwise the level is set again and the re-read re-issued on its chain. Operations
 accepted from the ``TIMEOUT`` cycle on are not interrupted. A read
-(or retry re-read) whose own ``TIMEOUT`` arrives before its ``DATA_DONE`` timed out in its
-busy phase, so none of its sectors landed and no client frees its chain: the die sends a
+(or retry re-read) whose own ``TIMEOUT`` arrives before its ``DATA_DONE`` timed out before
+its data output (in its busy phase, or in the wait for its die inside its start job), so
+none of its sectors landed and no client frees its chain: the die sends a
 chain release (``res_rel_o``: head and count; a merged read's one chain once) to the buffer
 manager, which walks and frees it. The same release follows a retry attempt whose set
 features times out while the attempt still holds the chain of a re-read that an earlier
@@ -928,9 +929,13 @@ Known limits
   ``DATA_DONE`` of every read whose data output ran before it flushes (a data output is one
   bus job, which the reset lets finish); the scheduler cannot see how far a data output got
   otherwise.
-* The chain release assumes a read times out only in its busy phase (the sequencer's
-  timeout covers the busy phase only), so none of its sectors landed. The assumption is
-  checked at the sequencer boundary (assertions in ``idn_sched``, per channel): a read's
+* The chain release assumes a read times out only before its data output, so none of its
+  sectors landed. It holds: the sequencer times out only waits for the die, the busy phase
+  after a start job and the wait for R/B# inside a start job (after a two-plane read's
+  first 32h, in a cache read's 31h start, and in a start inserted into another die's data
+  output), and both come before the read's data output; a data output job is never timed
+  out (sequencer chapter, Timeout and channel reset). The assumption is checked at the
+  sequencer boundary (assertions in ``idn_sched``, per channel): a read's
   ``DATA_DONE`` never follows its own ``TIMEOUT`` before the ``RESET_DONE``, and a read's
   ``TIMEOUT`` never follows its own ``DATA_DONE``.
 * A retry re-read that is in the channel's output register when the channel times out (or is

@@ -33,11 +33,13 @@ Levels
   back-pressure on every output; reset under traffic; latency and throughput in cycles.
 * Buffer manager: reservation order and quota, free-list integrity, bank arbitration under
   all clients, data integrity.
-* Die scheduler: same-block order, two-plane merge, read priority and suspend, credits,
-  retry exclusivity, timeout and channel reset.
+* Die scheduler: same-block order, two-plane merge, read priority (bounded by the die's
+  turn) and suspend, credits, retry exclusivity, timeout and channel reset.
 * Channel (sequencer and PHY adapter) with the NAND PHY and die models: every operation
-  kind, column changes, scrambler round trip, status fail, timeout and reset, credits under
-  a slow receive side, DQ-busy fraction.
+  kind, column changes, scrambler round trip, status fail, timeout and reset (also in the
+  wait inside a two-plane start, and at a program's or an erase's confirm), suspend only
+  while R/B# shows the busy phase, credits under a slow receive side, decode job queue room
+  for an aborted read's dropped jobs, DQ-busy fraction.
 * AXI master and front end: ID pools, 4 KiB and 256-beat splitting, out-of-order
   responses, errors; weighted round-robin, prefetch, tag busy, invalid fields, completion
   ring wrap and phase, completion-ring-full back-pressure.
@@ -298,6 +300,12 @@ t changing between back-to-back sectors while     codec bench, top_tswitch_*
 earlier sectors are in the solvers
 a read that suspends a program, with a die        scheduler test, top_timeout_susp_*
 timeout landing at the same moment
+a die busy after the first plane's confirm of a   chan_tmo_plane, top_plane_tmo_*
+two-plane read or program
+a channel reset at a program's or an erase's      chan_reset_confirm, rec_abort_cut,
+confirm, the operation aborted or not             rec_abort_erase, top_abort_cut_*
+reads of a die overtaking its ready programs and  sched_hot_*, top_read_hot_* (programs
+an erase                                          only)
 SLVERR during a retry                             top_retry_slverr_*
 an abort mid data-out                             channel test, top_abort_mid_*
 a delivery of a stopped tag accepted in the       dma_drain_edge_*

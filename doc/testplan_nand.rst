@@ -3,8 +3,11 @@ Test plan: NAND models and channel tests
 
 This chapter describes the NAND-side verification models (the PHY model and the die model,
 shared by the channel bench and the top-level environment), the channel testbench, each
-channel test and the requirement it measures. The models and the tests are written from
-the specification (chapters "Interfaces" and "Registers"), not from the RTL.
+channel test and the requirement it measures, and the tests of the die scheduler and
+recovery engine benches that concern the channel's operations and events (copyback, reads
+overtaking a ready program or erase, aborted operations cut by a channel reset). The models
+and the tests are written from the specification (chapters "Interfaces" and "Registers"),
+not from the RTL.
 
 Models
 ------
@@ -137,12 +140,13 @@ Expected values, all computed from the specification and the die model's array:
 - program: after ``OP_DONE`` the die's page holds, at column ``i * A(t)`` of each selected
   sector, the slot's area bytes scrambled with the sector's seed; every program slot is
   freed once with the program flag.
-- events: read ``DATA_DONE`` once (``OP_DONE`` accepted, at most once); program
-  ``DATA_DONE`` once and ``OP_DONE`` once with the fail planes and the FAIL bit of the
-  injected failures; erase, reset, read ID, read status, set and get features ``OP_DONE``
-  once, with the ID bytes, status byte or parameter bytes in ``result`` (first byte in bits
-  [7:0]); suspend ``SUSPENDED``, resume ``RESUMED``; kind, die, planes and tags as in the
-  operation; no ``CUT`` event from a channel.
+- events: read ``DATA_DONE`` once (``OP_DONE`` accepted, at most once); program and erase
+  ``DATA_DONE`` once (the last confirm, 10h or D0h, issued), then ``OP_DONE`` once with the
+  fail planes and the FAIL bit of the injected failures (both checked when the operation
+  retires at its ``OP_DONE``; one that timed out is not); reset, read ID, read status, set
+  and get features ``OP_DONE`` once, with the ID bytes, status byte or parameter bytes in
+  ``result`` (first byte in bits [7:0]); suspend ``SUSPENDED``, resume ``RESUMED``; kind,
+  die, planes and tags as in the operation; no ``CUT`` event from a channel.
 - during reset: no strobe, every chip enable high, no valid.
 
 A test fails on any model error, on an operation not retired, or on the cycle watchdog
@@ -203,8 +207,34 @@ what it covers, then the requirement or specification item it measures.
   cache program only its DATA_DONE), then a program with read-back and reads on every die
   work. Fails on the sequencer without the free-only walk (every slot of the flushed
   programs stays held). Slot frees of programs flushed before their data input.
+``chan_reset_confirm``
+  A channel reset whose flush comes at a program's or an erase's confirm. Die 0's
+  issue-to-``DATA_DONE`` latency is first measured with one program and one erase without a
+  reset (each with one ``DATA_DONE`` before its ``OP_DONE``); the read limit is set to the
+  program's latency plus 3,000 cycles. Each round hangs a one-plane read of die 1 (no end
+  after its confirm) and issues on die 0, timed from that read's confirm, a one-plane
+  two-sector program (15 rounds), then a one-plane erase (13 rounds), so that the expiry
+  comes ``d`` cycles before the operation's ``DATA_DONE`` would: ``d`` = -30, -3, -1, 0 to
+  6, 8 and 12, for the program also 20 and half its latency, and last the latency less 10
+  (the expiry 10 cycles after the issue). Per round: one TIMEOUT of the read and one
+  RESET_DONE; the operation reports at most one ``DATA_DONE``, and one before the RESET_DONE
+  exactly when its confirm (10h, D0h) came before the first FFh in die 0's command log;
+  every slot of the program is freed by the RESET_DONE. At least four rounds must have the
+  TIMEOUT before the ``DATA_DONE`` of a confirmed operation (the flush aimed at the
+  confirm); the rounds with the confirm before the reset and those are printed. The
+  timed-out read's slots go back to the bench's pool, as the scheduler would reuse them.
+  Then a program on die 0 with its read-back and an erase on every die. The sweep does not
+  place the flush before the start job's grant (the latest expiry comes 10 cycles after the
+  issue, and the start job is granted before it), so a program flushed before its data
+  input is ``chan_reset_pend``'s case. A program's and an erase's ``DATA_DONE`` at the last
+  confirm, and the flush's wait for it (sequencer chapter, Events; Timeout and channel
+  reset). Seeds 178 (datacenter) and 179 (boot).
 ``chan_erase``
-  One- and two-plane erases; the other plane untouched; a read of an erased page. Erase.
+  One-plane and two-plane erases of programmed blocks on every die: every page of the erased
+  planes erased in the die, the other plane untouched, a read of an erased page (FFh,
+  descrambled); each erase reports one ``DATA_DONE`` (its D0h issued) before its
+  ``OP_DONE``, as every erase that completes in a channel test must (Channel testbench,
+  events). Erase.
 ``chan_reset``, ``chan_read_id``, ``chan_features``, ``chan_status``
   The reset, read ID (00h, 20h), set then get features, and read status operations.
 ``chan_status_fail``
@@ -213,6 +243,20 @@ what it covers, then the requirement or specification item it measures.
   A read and then a program that never end: TIMEOUT after the limit of their kind, reset
   of every die, RESET_DONE no earlier than T_RST after the last reset command, then reads
   work. Per-kind timeouts; die timeout leading to a channel reset.
+``chan_tmo_plane``
+  A die whose busy time after 32h and 11h is set to 2^40 cycles (R/B# low until a reset),
+  in three phases, each followed by the channel reset (one FFh per die, one RESET_DONE) and
+  a read on every die that must complete: (1) a two-plane read of die 0, read limit 6,000;
+  (2) the same read start of die 0 inserted into die 1's two-plane data output (die 0's 32h
+  after die 1's first data-out burst in the bus log; die 1's read without ``DATA_DONE`` at
+  the TIMEOUT), after which die 1's output resumes and its read completes whole (one
+  ``DATA_DONE``, a decode job for every sector, none dropped); (3) a two-plane program of the
+  last die, program limit 8,000: the first command to the die after its 11h is the reset's
+  FFh, and every slot of the program is freed once. Each TIMEOUT comes between the limit and
+  the limit plus 100 cycles after the die's 32h or 11h (a phase without one fails 30,000
+  cycles after its wait began); a timed-out read gets no decode job, and its slots go back
+  to the bench's pool. Timeout of the wait for the die inside a two-plane start (sequencer
+  chapter, Timeout and channel reset). Seeds 174 (datacenter) and 175 (boot).
 ``chan_sector_mask``
   Random sector masks: the PHY model counts exactly ``A(t)`` data-out bytes per selected
   sector. Column changes skip unselected sectors.
@@ -244,6 +288,20 @@ what it covers, then the requirement or specification item it measures.
 ``chan_suspend``
   A program suspended, a read during the suspension, the program resumed and completed.
   Program suspend.
+``chan_susp_gate``
+  Suspend (61h) and resume (D1h) entries enabled with ``CTRL.SUSP_EN``, minimum run 100,
+  ``T_WB`` 40; the test posts the suspends and resumes as the scheduler would. Every 61h
+  must come at least ``T_WB`` + 4 cycles after die 0's last confirm (10h) or resume (D1h) in
+  its command log, with die 0's R/B# pin low for at least 4 cycles. (1) A single-plane
+  two-sector program, tPROG 15,000, with its suspend posted during its data input:
+  SUSPENDED, the die model suspended, a read of die 0 runs while the program has not
+  completed, RESUME; a second suspend posted once RESUMED is seen, checked against the D1h,
+  then RESUME; the program completes with its data in the die, and the die counts two
+  suspends and two resumes. (2) A program of tPROG 1,000 and first poll 3,000 that has
+  ended (R/B# high, not yet polled): a suspend posted 300 cycles after R/B# rose sends no
+  61h and gets no SUSPENDED, and the program completes with one ``OP_DONE``. A suspend only
+  in the busy phase that R/B# shows (sequencer chapter, Events). Seeds 176 (datacenter) and
+  177 (boot).
 ``chan_dq_busy``
   Random 4 KiB reads, one stream per die, tR 4,000, no back-pressure: the cycles with a
   ``we`` or ``re`` beat over 20,000 cycles. Checked against 80% in the datacenter
@@ -322,6 +380,34 @@ what it covers, then the requirement or specification item it measures.
   read; late jobs and end events accepted; every selected sector gets exactly one decode
   job, the cut and discarded ones dropped, at least one of them), then clean traffic on
   every die. Abort mid data-out.
+``chan_dec_room``
+  Drop descriptors of aborted reads written back to back against a nearly full decode job
+  queue, with the codec's sink taking no job. Round 1: a three-sector read of die 1 leaves
+  three decode jobs queued; then a two-plane read of die 0 (tR 20,000) with holes in its
+  mask (sector 3 of plane 0, sector 1 of plane 1; one tag for both planes) is aborted 300
+  cycles into its tR with the buffer port not ready until 1,000 cycles after the tR, so its
+  two drop descriptors go to the buffer back to back with one queue entry free. Round 2: a
+  two-plane read of every sector of die 0 aborted so with the queue empty: more job writes
+  back to back than the queue holds. The codec takes jobs again 3,000 cycles after the
+  buffer. Checked: every selected sector of an aborted read gets exactly one decode job,
+  dropped; the read of die 1 gets one job per sector, none dropped, its slots right; no
+  assertion fires (``a_dec_room``, ``a_dec_kept``); then a read and a program on every die.
+  A decode job word loaded only with a queue entry for it (PHY adapter chapter, Receive
+  path). Seeds 170 (datacenter) and 171 (boot).
+``chan_smoke``
+  Boot only, on its own bench (``tb_chan_smoke``, ``+bp``: random ready on the buffer,
+  lookup, free and decode job ports; no seed given), with a die stub in place of the models
+  (R/B# low while busy, status E0h when ready, data-out bytes four cycles after their
+  request): a single-plane program with a hole sent as FFh fill, its bytes in the stub
+  checked against a bit-serial scrambler, read back (decode jobs and slot contents) and a
+  read ID; a two-plane program merged from two commands and a two-plane read of two runs
+  per plane; three random cache reads; a two-plane erase, and an erase suspended for a read
+  and resumed, each with its ``DATA_DONE`` as the die's next event after the issue (before
+  the ``OP_DONE``, before the SUSPENDED); a suspend with nothing to suspend, dropped without
+  an event; the DQ-busy share over 20,000 cycles with one 4 KiB read outstanding per die
+  (reported; checked against 80% only with eight channels); an abort after the first sector
+  of a four-sector read (four decode jobs, the last three dropped); an erase whose die stays
+  busy: ``DATA_DONE``, TIMEOUT, RESET_DONE and one reset command per die.
 
 Interpretations
 ---------------
@@ -351,8 +437,9 @@ Where the specification leaves a point open, the benches assume:
 - In the reset test the dies are powered up again with the channel (the controller reset
   is a system reset); the scheduler's reissue after a channel reset is not modelled.
 
-Not covered here: erase suspend at the channel level, the interval between status polls
-(only the first poll is checked), abort of a queued operation before it reaches the bus.
+Not covered here: erase suspend at the channel level (only ``chan_smoke``'s die stub
+suspends an erase), the interval between status polls (only the first poll is checked),
+abort of a queued operation before it reaches the bus.
 
 Results
 -------
@@ -529,9 +616,10 @@ What the bench has for copyback:
    * - | ``sched_cb_quota_boot``: boot, make test
        | ``sched_cb_quota_dc``: datacenter, make test
      - Quota at one two-plane page (``+quota=8``, ``+quota=32``), ``+cb_pairs``: 600 (boot) and
-       300 (datacenter) two-plane commands on die pairs, half copybacks in both directions on the same four blocks, a
-       quarter full-page programs, a quarter reads, so that destination queues fill with
-       program entries in ``CB_WAIT``: every command ends within the liveness bound, no leak.
+       300 (datacenter) two-plane commands on die pairs, half copybacks in both directions on
+       the same four blocks, a quarter full-page programs, a quarter reads, so that
+       destination queues fill with program entries in ``CB_WAIT``: every command ends within
+       the liveness bound, no leak.
    * - | ``sched_cb_retry_boot``: boot, make test
        | ``sched_cb_retry_dc``: datacenter, make test
      - 800 copybacks only (``+cb_pct=100``), 70% retried one to three times, channel timeouts
@@ -658,3 +746,74 @@ at its ports; an abort then or later must leave the copyback running); channel r
 a program entry waits in ``CB_WAIT`` or is being built, and during a copyback's retry
 sequence, occur in the random tests but are not counted or required; a copyback's set
 features are never made to time out; no test posts a copyback onto its own source page.
+
+Die scheduler bench: reads overtaking a ready program or erase
+--------------------------------------------------------------
+
+A directed phase of ``dv/sched/tb_idn_sched`` (``+hot=1``, before the random phase of the
+test) for the die's turn (die scheduler chapter, Dispatch, rule 5, and Liveness), written
+from that chapter, not from the RTL; lines of ``dv/tests.txt`` (``make test``). The rounds'
+measured times and read counts are given in the die scheduler chapter, Test. The scoreboard
+counts, per die, the reads issued and the operations issued that are neither a read nor a
+``SUSPEND`` or ``RESUME``, and, over all dies, the suspends issued.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test: configuration, list
+     - What it checks
+   * - | ``sched_hot_boot``: boot, make test, seed 1
+       | ``sched_hot_dc``: datacenter, make test, seed 1
+       | ``sched_hot_susp_boot``: boot, make test, seed 2, suspend enabled (``+susp=1``)
+     - Five two-sector reads of die 0 over four blocks kept in flight (each posted again
+       whenever fewer than five are in flight), random commands off; after 2,000 cycles
+       round 0 posts three two-sector single-plane programs to three other blocks of die 0,
+       then round 1 an erase and two such programs. For each of the three, counted from three
+       cycles after it is ready (a program once its data is in the buffer, an erase once it
+       is accepted; no older entry has its block): the reads of die 0 issued until its issue
+       are at most ten times one more than the operations that are no read issued on the die
+       meanwhile (itself not counted), plus four per suspend issued meanwhile (only die 0 has
+       operations in this phase); every round must have issued its three operations within
+       60,000 cycles while the reads keep coming. Then the reads stop, everything drains and
+       300 random commands follow (``+ncmd=300``) with the bench's usual checks. There is no
+       datacenter line with suspend.
+
+Recovery engine bench: aborted operations cut by a channel reset
+----------------------------------------------------------------
+
+Directed tests of ``tb_idn_rec`` (``rec_test``), written from the architecture chapter
+(Errors and recovery: a program past its confirm finishes and reports its real status,
+interrupted or suspended programs and erases complete ``RESET_ABORT``) and the recovery
+engine chapter (Rules, ``CUT``). The test drives the command snoop, the abort, the codec's
+sector results, the scheduler's events (``DATA_DONE``, ``SUSPENDED``, ``OP_DONE``, ``CUT``)
+and the DMA's (``PROG_READY``, ``DRAINED``, ``RELEASED``) and checks each stopped command's
+end: its release, no completion in the 40 cycles before the bench answers the release with
+``RELEASED``, then one completion with the expected status and a zero ``result``, no
+delivery; and no slot freed by the engine. Lines of ``dv/tests.txt`` (``make test``); the
+recovery engine chapter, Verification status, says what ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test: configuration, list
+     - What it checks
+   * - | ``rec_abort_cut_dc``: datacenter, make test, seed 330
+       | ``rec_abort_cut_boot``: boot, make test, seed 331
+     - A program aborted after ``PROG_READY`` and its ``DATA_DONE`` (last confirm issued) and
+       then cut: ``RESET_ABORT``; the same, then polled (``OP_DONE``, no ``CUT``): ``OK``;
+       one aborted after ``PROG_READY`` and cut without a ``DATA_DONE`` (flushed before its
+       data input): ``ABORTED``. An erase with a ``SUSPENDED`` naming its tag, aborted and
+       cut: ``RESET_ABORT``; an erase aborted while queued and cut:
+       ``ABORTED``. A copyback whose read half ended ``ok`` (two clean sectors, the read's
+       ``DATA_DONE``), aborted after ``PROG_READY`` and its program's ``DATA_DONE`` and cut:
+       ``RESET_ABORT``; one aborted during the re-encode (``DRAINED``, ``CUT``):
+       ``ABORTED``.
+   * - | ``rec_abort_erase_dc``: datacenter, make test, seed 332
+       | ``rec_abort_erase_boot``: boot, make test, seed 333
+     - Erases with the ``DATA_DONE`` of their confirm (kind erase): aborted after it and cut:
+       ``RESET_ABORT``; aborted after it, then polled (``OP_DONE``, no ``CUT``): ``OK``;
+       aborted and cut with no ``DATA_DONE`` (flushed before its start job): ``ABORTED``; not
+       aborted, ``DATA_DONE`` then ``OP_DONE``: no completion in the 40 cycles between them,
+       then one completion ``OK``.

@@ -199,8 +199,9 @@ top_susp_wb_{dc,boot}       program suspend only T_WB plus the R/B# synchronizer
                             the confirm and with R/B# low (PHY model check)
 top_abort_hole_{dc,boot}    a two-plane read with sector holes aborted in its tR while decode
                             jobs queue up: ABORTED, one decode job and result per sector
-top_abort_cut_{dc,boot}     a program aborted in its data input and cut by another die's
-                            timeout reset after its confirm: RESET_ABORT, never ABORTED
+top_abort_cut_{dc,boot}     a program aborted in its data input, then an erase aborted at its
+                            D0h, each cut by another die's timeout reset after its confirm:
+                            RESET_ABORT, never ABORTED
 top_read_tmo_data_boot      die timeout while other reads are in data output and in the codec:
                             re-issued reads deliver their data, TIMEOUT, no slot leak
 top_tag_reuse_{dc,boot}     a tag reposted in the first cycle its completion is visible (zero AXI
@@ -470,8 +471,10 @@ datacenter top; a family's forms run the same test class.
        reads of the die in flight over the four blocks (each posted again when one
        completes); 2,000 cycles later ring 0 posts three two-sector programs to three other
        blocks of the die. Each program must complete within 20,000 cycles of its posting
-       (scheduler chapter, Liveness: reads first for at most 255 cycles; the reads completed
-       meanwhile are printed); then the reads stop and every command is checked.
+       (die scheduler chapter, Dispatch, rule 5, and Liveness: at most ten reads of the die
+       go before each operation that is no read; the reads completed meanwhile are printed);
+       the check is made once all three have completed, or after 100,000 cycles; then the
+       reads stop and every command is checked by the scoreboard and the reference model.
 
    * - | ``top_susp_wb_boot``: boot, make test
        | ``top_susp_wb_dc``: datacenter, make test-long
@@ -482,29 +485,42 @@ datacenter top; a family's forms run the same test class.
        sequencer chapter, CE# and timing rules) after the die's last busy command, with the
        die's R/B# pin low that latency earlier. Three rounds of a two-sector single-plane
        program with a read of the same die posted 50, 150 and 250 cycles after its 80h (during
-       its data input): the read first, the program suspended and resumed on the die, both
-       read back.
+       its data input): the read completes before the program, the program is suspended and
+       resumed on the die (its command log has a 61h, the die counts a suspend and a resume),
+       the read's data is checked and the program is read back.
 
    * - | ``top_abort_hole_boot``: boot, make test
        | ``top_abort_hole_dc``: datacenter, make test-long
-     - Channel 0: three one-plane page reads of die 0 with t errors per sector, host writes
-       slowed (10 % ready) and a page read on the first die of every other channel, so the
-       codec's lanes are shared and decode jobs queue in the PHY adapter; die 1 gets a
-       two-plane read with holes (sect_mask 00020008h) and then a program; the read of die 1
-       is aborted 150 to 850 cycles after its 30h (eight rounds, in its tR). Per round:
-       ABORTED, one decode job and one sector result for each of its two sectors (sequencer
-       chapter, Abort by tag), every other command delivered, every buffer slot free, no
-       assertion (``a_dec_room``).
+     - Channel 0, t = T_MAX, tR 1,000: three one-plane page reads of die 0 with t errors per
+       sector, host writes slowed (10 % ready) and a page read (t errors per sector) on the
+       first die of every other channel, so that the codec's lanes are shared and decode jobs
+       queue in the PHY adapter; die 1 gets a two-plane read with holes (sect_mask
+       00020008h) and then a program; the read of die 1 is aborted 150 to 850 cycles after
+       its 30h (eight rounds, 100 cycles apart, in its tR). Per round: ABORTED, one decode job
+       and one sector result for each of its two sectors (sequencer chapter, Abort by tag),
+       every other command completed with its data, every buffer slot free, no assertion
+       (``a_dec_room``). In boot this stimulus does not fill the four-entry decode job queue
+       (the codec takes channel 0's jobs at the data-out rate; listed in
+       ``dv/known_issues.txt``); the queue's full case is ``chan_dec_room``'s (NAND test
+       plan).
 
    * - | ``top_abort_cut_boot``: boot, make test
        | ``top_abort_cut_dc``: datacenter, make test-long
-     - Channel 0, POLL_FIRST_P 8,000, TMO read 6,000, tPROG 1,000: die 1's read hangs after
-       30h; a four-sector program of die 0 posted 300 cycles later is aborted when its 80h is
-       on the die, its data input runs to 10h and the array finishes, then die 1's timeout
-       resets the channel before die 0's first status poll. The program completes RESET_ABORT
-       (OK only if a poll of die 0 came between its 10h and the FFh), never ABORTED once its
-       10h reached the die (architecture chapter, Errors and recovery); the read TIMEOUT with
-       CH_RESET and ERR_LOG; both dies program and read afterwards.
+     - Channel 0, POLL_FIRST_P and POLL_FIRST_E 8,000, TMO read 6,000, T_RST 1,200, tR 800,
+       tPROG 1,000, tBERS 4,000, AXI latency fixed at 20 host cycles. Program phase: die 1's
+       read hangs after 30h; a four-sector program of die 0 posted 300 cycles later is
+       aborted when its 80h is on the die, its data input runs to 10h and the array finishes,
+       then die 1's timeout resets the channel before die 0's first status poll. Erase
+       phase, the same with a one-plane erase of die 0: die 1's read hangs again, the erase
+       posted 300 cycles after the read's 30h is aborted when its D0h is on the die, its array
+       time ends, and die 1's timeout resets the channel before any status poll of die 0. The
+       program and the erase each complete RESET_ABORT (the page or block in doubt; OK only
+       if a status poll of die 0 came between the confirm, 10h or D0h, and the FFh), never
+       ABORTED once the confirm reached the die (architecture chapter, Errors and recovery);
+       a phase whose confirm did not reach the die before the FFh fails. In each phase the
+       read completes TIMEOUT with CH_RESET on the error interrupt and ERR_LOG naming die 1
+       and its tag, and every buffer slot is free after the reset; both dies program and
+       read afterwards.
 
    * - | ``top_tag_reuse_boot``: boot, make test
        | ``top_tag_reuse_dc``: datacenter, make test-long
