@@ -463,7 +463,8 @@ selected sector of the attempt has its result, so a channel that times out a rea
 its data output gives the sectors it did not land a dropped decode job, as for an abort,
 and hands the codec no decode job of a read later than two cycles after that read's
 ``TIMEOUT`` event leaves it (the recovery engine sees the decode jobs accepted until then).
-Today's channel times out only busy phases, before any data of the operation comes out.
+Today's channel times out an operation only before any of its data comes out: in its busy
+phase, or in the wait for R/B# inside its start job.
 
 Unit ports
 ----------

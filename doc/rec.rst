@@ -450,7 +450,8 @@ Known limits:
 
 * The scheduler's chain release of a timed-out read frees the read's whole chain; it is
   right only while the read's data never came out, which holds for today's channel (it times
-  out busy phases only; the scheduler asserts at the channel boundary that a read's
+  out a read only in its busy phase or in the wait for R/B# inside its start job; the
+  scheduler asserts at the channel boundary that a read's
   ``DATA_DONE`` never follows its own ``TIMEOUT`` and its ``TIMEOUT`` never follows its own
   ``DATA_DONE``). The engine does not rely on it: it frees each result's slot and waits for
   the results of a read whose data output began, so if the channel ever times out a read
