@@ -111,8 +111,11 @@ print(n)' "$dir/src/$f" 2>&1)
   grep "^$t " "$dir/src/dv/tests.txt" >"$dir/src/list.txt"
   [ -s "$dir/src/list.txt" ] || { echo "build error  $id: no test $t" >"$dir/verdict"; return; }
   ln -s "$work/objcache" "$dir/build/objcache"
+  # The mutant benches are built without coverage instrumentation (IDN_COVERAGE=0): a verdict
+  # needs no coverage data. Measured (CPU-seconds of builds and tests, one job, loaded
+  # machine): mutants m07, m21, m02 and m19 took 420 without it against 471 with it.
   (cd "$dir/src" && : >dv/known_issues.txt &&
-    IDN_TEST_TIMEOUT=$limit bash dv/scripts/run_tests.sh list.txt "$dir/build" 1 \
+    IDN_COVERAGE=0 IDN_TEST_TIMEOUT=$limit bash dv/scripts/run_tests.sh list.txt "$dir/build" 1 \
       >"$dir/run.log" 2>&1)
   log=$dir/build/logs/$t.log
   res=$(cat "$log.res" 2>/dev/null || echo "no result")
