@@ -592,7 +592,7 @@ What the bench has for copyback:
    * - Test: configuration, list
      - What it checks
    * - | ``sched_cb_dir_boot``: boot, make test
-       | ``sched_cb_dir_dc``: datacenter, make test
+       | ``sched_cb_dir_dc``: datacenter, make test-long
      - Directed (``+cbdir=1``, slot pool on, quota at one two-plane page), then 300 random
        commands with 20% copybacks: copybacks from die 0 onto die 0 (another block; the same
        block, another page), to die 1 and to the first die of channel 1, each run to its end
@@ -614,14 +614,14 @@ What the bench has for copyback:
        (``+cb_fail=10``): every scoreboard check above, a discard and a copyback re-read
        required, no slot leak, the liveness assertions.
    * - | ``sched_cb_quota_boot``: boot, make test
-       | ``sched_cb_quota_dc``: datacenter, make test
+       | ``sched_cb_quota_dc``: datacenter, make test-long
      - Quota at one two-plane page (``+quota=8``, ``+quota=32``), ``+cb_pairs``: 600 (boot) and
        300 (datacenter) two-plane commands on die pairs, half copybacks in both directions on
        the same four blocks, a quarter full-page programs, a quarter reads, so that
        destination queues fill with program entries in ``CB_WAIT``: every command ends within
        the liveness bound, no leak.
    * - | ``sched_cb_retry_boot``: boot, make test
-       | ``sched_cb_retry_dc``: datacenter, make test
+       | ``sched_cb_retry_dc``: datacenter, make test-long
      - 800 copybacks only (``+cb_pct=100``), 70% retried one to three times, channel timeouts
        (``+tmo_pm=40``): each re-read selects the whole mask on the copyback's chain at the
        attempt's table entry, the pool model fails any read-class reservation, the level is
