@@ -375,8 +375,10 @@ it; the README gives each figure with the make target that measured it.
    errors per sector, fixed 100-cycle AXI latency: corrected bytes written to host memory
    divided by the cycles from the first doorbell to the last completion, at least 26 bytes
    per cycle.
-2. Random 4 KiB reads, one per die: each channel's DQ-busy counter over a 20,000-cycle
-   window in steady state, at least 80% for every channel.
+2. Random 4 KiB reads, one per die (one read outstanding per die, posted again as it
+   completes), of pages programmed with data at t = 40, die tR 4,000 cycles, fixed
+   100-cycle AXI latency: each channel's DQ-busy counter over a 20,000-cycle window in
+   steady state, at least 80% for every channel.
 3. t = 72 with 72 errors: cycles from the last codeword beat into the lane to the sector
    result, at most 400; a clean sector at most 24.
 4. Sequential two-plane programs, tPROG 12,000 cycles: bytes read from AXI divided by the

@@ -637,8 +637,21 @@ datacenter top; a family's forms run the same test class.
        PCIe): same workload and target (26 bytes per core cycle in the steady window).
 
    * - | ``top_acc_dq_dc``: datacenter, make test-long
-     - Acceptance 2: random 4 KiB reads, one outstanding per die: DQ-busy fraction of every
-       channel over 20,000 cycles (target 80%), DQ_BUSY against the PHY models' count.
+     - Acceptance 2: random 4 KiB reads at t = 40, one outstanding per die and posted again
+       from its completion (the firmware polls its completion rings every host cycle), die
+       tR 4,000, fixed 100-cycle AXI latency, every ready high. The data is programmed
+       first: on every die two pages of both planes, each plane with one four-sector region
+       at a random first sector; each read takes one of its die's four regions at random
+       (data checked by the scoreboard; the sectors decode clean). After a 30,000-cycle
+       warm-up each channel's DQ_BUSY is read at the start and the end of a 20,000-cycle
+       window: DQ-busy fraction of every channel (target 80%), DQ_BUSY against the PHY
+       models' count of the same cycles (at most 20 cycles apart). Printed, not checked: an
+       accounting of every window cycle per channel (data out, command and address beats;
+       an idle cycle while a read start waits on the channel or a ready die's output runs
+       or waits, by the kinds of the beats around it; with every die of the channel in tR;
+       else by the stage of the completion path its waiting dies are in: decode, data
+       write, completion write, firmware, descriptor fetch, scheduler, channel intake), and
+       the mean round trip of a die's read split at the same points.
 
    * - | ``top_acc_codec_dc``: datacenter, make test-long
      - Acceptance 3: codec latency at t = 72, 72 errors and a clean sector, from the last
