@@ -638,7 +638,7 @@ datacenter top; a family's forms run the same test class.
 
    * - | ``top_acc_dq_dc``: datacenter, make test-long
      - Acceptance 2: random 4 KiB reads at t = 40, one outstanding per die and posted again
-       from its completion (the firmware polls its completion rings every host cycle), die
+       from its completion (the firmware reaps on the completion interrupt), die
        tR 4,000, fixed 100-cycle AXI latency, every ready high. The data is programmed
        first: on every die two pages of both planes, each plane with one four-sector region
        at a random first sector; each read takes one of its die's four regions at random

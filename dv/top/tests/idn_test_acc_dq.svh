@@ -2,14 +2,14 @@
 // reads (four sectors) of data programmed beforehand at t = 40: on every die, PAGES pages of
 // both planes each get one four-sector region at a random first sector; each read takes one
 // of the die's regions at random. One read outstanding per die, posted again as it
-// completes (the firmware polls its completion rings every host cycle),
+// completes (the firmware reaps on the completion interrupt, coalescing count 1),
 // die tR 4,000 cycles, fixed AXI latency of 100 core cycles, every ready high. After WARM
 // cycles, DQ_BUSY of every channel is read at the start and at the end of a WINDOW-cycle
 // window; the PHY models count the same cycles independently (their we/re cycles). Target:
 // at least 80% for every channel; the two counts must agree. Accounting (printed): every
 // cycle of the window per channel, from the pins and the dies' states (see the test plan).
-// +t=N: read strength; +erased=1: read never programmed pages; +fw_irq=1: reap on the
-// completion interrupt instead (both for comparisons, not the acceptance figure).
+// +t=N: read strength; +erased=1: read never programmed pages; +fw_poll=1: the firmware
+// polls its completion rings every host cycle once the rings are set up (for comparisons).
 class idn_test_acc_dq extends idn_test_base;
   localparam longint WINDOW = 20000;
   localparam longint WARM = 30000;
@@ -23,7 +23,7 @@ class idn_test_acc_dq extends idn_test_base;
   bit stop = 0;
   int unsigned t_rd;
   bit erased = 0;
-  bit fw_irq = 0;
+  bit fw_poll = 0;
   // Read records: command, die and its bus stamps (core cycles, -1 none)
   idn_cmd r_c[$];
   int unsigned r_die[$];
@@ -45,14 +45,10 @@ class idn_test_acc_dq extends idn_test_base;
     t_rd = (CFG.T_MAX >= 40) ? 40 : CFG.T_MAX;
     if ($value$plusargs("t=%d", t_rd));
     if ($value$plusargs("erased=%d", erased));
-    if ($value$plusargs("fw_irq=%d", fw_irq));
+    if ($value$plusargs("fw_poll=%d", fw_poll));
     env.cfg.fixed_lat = 1;
     env.cfg.fixed_lat_cyc = 125;  // 100 core cycles (host 2.0 ns, core 2.5 ns)
     env.cfg.backpressure(100);
-    if (!fw_irq) begin
-      env.cfg.use_irq  = 0;
-      env.cfg.poll_int = 1;
-    end
     env.cfg.sq_log2 = 7;
     env.set_watchdog(3_000_000);
     foreach (cur[d]) cur[d] = -1;
@@ -289,6 +285,13 @@ class idn_test_acc_dq extends idn_test_base;
     real worst = 1.0, worst_phy = 1.0;
     longint ws;
     idn_cmd c;
+    if (fw_poll) begin
+      // From here on (the rings are set up): the reaper leaves its interrupt wait after one
+      // quiet cycle and polls every host cycle.
+      env.cfg.poll_slow = 1;
+      env.cfg.poll_int  = 1;
+      env.cfg.use_irq   = 0;
+    end
     fast_nand(4000, 1500, 4000);
     if (!erased) begin
       // One two-plane program per page and die: a four-sector region in each plane
@@ -343,7 +346,7 @@ class idn_test_acc_dq extends idn_test_base;
     stop   = 1;
     $display("IDN-MEASURE acc_dq_busy conditions: t = %0d, %s, %s, tR 4000, AXI latency 100", t_rd,
              erased ? "erased pages" : "programmed pages",
-             fw_irq ? "firmware on the interrupt" : "firmware polling every host cycle");
+             fw_poll ? "firmware polling every host cycle" : "firmware on the interrupt");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       longint w = tb[ch] - ta[ch];
       longint dv = longint'(vb[ch] - va[ch]);
