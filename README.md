@@ -308,7 +308,7 @@ figure, or earlier versions where the unit did not change.
 |--------|--------|----------|------|
 | Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: steady window (middle half of the data) / whole run (printed) | >= 26 B per cycle | 28.02 / 26.26 B per cycle | `top_acc_read_dc` |
 | Top: the same reads at a fixed AXI latency of 400 cycles: steady / whole run (printed) | >= 26 B per cycle | 28.07 / 25.67 B per cycle | `top_acc_read_lat400_dc` |
-| Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads one per die | >= 80% | 81.1% worst channel | `top_acc_dq_dc` |
+| Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads of programmed pages, one outstanding per die, t = 40, 100-cycle AXI latency | >= 80% | **68.0%** worst channel (missed; known issue) | `top_acc_dq_dc` |
 | Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 350 / 11 | `top_acc_codec_dc` |
 | Top: sequential two-plane programs, tPROG 12,000, 12 pages per die, PROG_QUOTA 352, bytes taken from AXI: whole run (first doorbell to last program data beat read) / steady window | >= 24 B per cycle | 28.31 / 28.08 B per cycle (24.83 / 24.54 with programs reserved in command order) | `top_acc_prog_dc` |
 | Top: the same programs at a fixed AXI latency of 400 cycles | >= 24 B per cycle | 28.35 / 28.15 B per cycle (23.30 / 22.56 with programs reserved in command order) | `top_acc_prog_lat400_dc` |
@@ -474,19 +474,19 @@ their target):
   missed).
 * `fe_cbfair_rand_dc`: in its first round (ring weights 1, 3, 6, 7) ring 0 took 0.095 of the
   dispatches to the held dies against its weight share of 0.071, above the specification's
-  25% tolerance (a share above the weight's, not a starved ring); new in this version, it
-  passed on the front end before the XOR abort changes were merged into it; not analysed.
+  25% tolerance (a share above the weight's, not a starved ring); not analysed.
 * `top_cb_fair_both_boot`: one ring posting copybacks and three posting reads to both the
   copybacks' source and destination dies: no copyback completed in the 200,000-cycle window
-  (the destination die's program waits behind the reads' priority; with reads to the source
-  dies only, `top_cb_fair_boot` passes); new in this version, it passed on its branch before
-  this version's merges; not analysed further.
-* `top_xor_abort_last_dc` (make test-long): the accumulating program the test aborts after
-  its last word and before its program command completed OK, was programmed and did not
-  poison its context, which is the rule's outcome for an abort after the confirm: the test
-  aims its abort by the host read timing and the encode jobs seen, and in datacenter the
-  abort landed later than its phase point (its boot version passes); not traced to the
-  cycle.
+  (the copybacks accepted in the warm-up stay open until the reads stop). The die's turn for
+  a ready program or erase after eight reads (die scheduler chapter, Dispatch) did not change
+  it, so the stall is elsewhere; cause not yet found. Starvation while reads continue, not a
+  hang: every command completes once the reads stop.
+* `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
+  (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
+  worst channel 68.0% against 80% (Targets missed).
+* The datacenter forms of this version's five new top-level tests (`top_plane_tmo_dc`,
+  `top_read_hot_dc`, `top_susp_wb_dc`, `top_abort_hole_dc`, `top_abort_cut_dc`, make
+  test-long) are listed until they have run on the merged RTL (their boot forms pass).
 
 Targets missed:
 
@@ -506,6 +506,20 @@ Targets missed:
   (datacenter tests 148 to 57 CPU-minutes) and the datacenter top bench built without line
   points; the builds (96.5 CPU-minutes, the datacenter top bench 22) and the mutants are
   now the largest parts, and a quiet-machine measurement is still to make.
+* DQ busy (acceptance: random 4 KiB reads, one per die, every channel's DQ bus at least 80%
+  busy over 20,000 cycles, datacenter, t = 40): 68.0% on the worst channel (channels 68.0 to
+  72.4%; the design's DQ_BUSY and the PHY models' count agree within 7 cycles; seed 32,
+  `top_acc_dq_dc`, make test-long, on the version before this one's scheduler and sequencer
+  mends; 81.1% in earlier versions was measured at t = 72 on erased pages). A die's round
+  trip is 6,347 cycles on average: command 24, tR 4,001, ready to its data 268, data out
+  1,157, last data to last sector result 198, to the data's write response 146, completion
+  and its reap 107, firmware 13, submission to the scheduler 188, scheduler to the channel's
+  first command beat 246; four dies of 1,115 bus cycles each give 70%. With no bus contention
+  and this completion path the ceiling is 76.7%; 80% needs a round trip of at most 5,575
+  cycles, about 140 cycles of decode, DMA, front end and scheduler beyond the fixed AXI and
+  interrupt steps, against 668 measured. First attempt: the T_RHW hold of other dies' data
+  output only when the finishing die has its next operation pending (66.8%, rejected); the
+  next candidates are a shorter decode-to-DMA path and a resume without the column change.
 * datacenter_2k codec: the lane rate at t = 72 with 40 errors is 45.80 bits per cycle per lane
   against 64 (`codec_tput_t72_2k`, known issue): the correction unit writes every word in
   error through one buffer port at two port cycles per word, about 48 port cycles per
@@ -524,6 +538,28 @@ Targets missed:
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
+* Channel: a two-plane operation's wait for R/B# inside its start job and its busy phase
+  after the last confirm each have the whole per-kind limit, so such an operation can be busy
+  for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today
+  times out); a limit that expires in the cycle R/B# rises ends the job normally and the reset
+  follows. idn_seq_die is about 670 lines, past the split rule.
+* Scheduler: the die's turn (dispatch rule 5) offers every ready program before any erase,
+  so an erase waits while programs of its die keep becoming ready; a cache program chain is
+  not suspended and has no length limit, so reads of the die wait behind it while programs
+  keep coming.
+* Abort: a program aborted after its data is in (PROG_READY) and before the channel issued
+  it runs and completes with its real status (scheduler chapter; `top_xor_abort_acc`'s
+  "ready" phase expects it), while the architecture's rule reads "a program past its confirm
+  finishes; ABORTED otherwise": the documents disagree on that window.
+* Top-level tests of this version's mends: `top_abort_hole_boot` passes before and after the
+  PHY adapter's decode-job mend (the codec takes channel 0's jobs at the data-output rate, so
+  the adapter's queue never fills at the top); only `chan_dec_room` reproduces that fault.
+  The PHY model's suspend check in `top_susp_wb` allows T_WB + 3 cycles where the sequencer
+  waits T_WB + 4, one cycle looser; `top_read_hot`'s 20,000-cycle bound per program and
+  `top_plane_tmo`'s limit + 10,000 are the tests' margins, not specified figures.
+  `chan_reset_confirm` never places the reset flush before a start job's grant
+  (`chan_reset_pend` covers that case). `top_acc_dq_dc` reads four four-sector regions per
+  die at random, not every page.
 * Scheduler: the channel share counts a channel's landed sectors from the decode-job
   handshakes and clears the count when a read's data output ends, a timeout or a reset; a
   read aborted during data output leaves its landings counted until then, and a retry
@@ -605,11 +641,12 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Scheduler bench: the liveness bound is derived per kind of test (scheduler chapter,
   Liveness: an offering die is taken within 16 x NUM_DIES program takes, an entry has at
   most DIE_Q_DEPTH programs of its die ahead; with copybacks the chain of waits crosses
-  dies): datacenter 5,348,450 cycles without copyback at the default quota, 31,799,200 at a
-  one-page quota, 322,502,160 and 1,934,677,920 with copybacks; boot 4,023,200 and
-  15,169,440. They are sound but far looser than the single 3,833,760 of the last version,
-  so a stall is caught much later, and in a datacenter copyback test the wall-clock limit
-  ends a stalled run first; the RTL assertion holds the configuration's largest bound.
+  dies; with the die's turn each entry also waits for at most ten overtaking reads per
+  operation ahead of it): datacenter 5,900,450 cycles without copyback at the default quota,
+  32,351,200 at a one-page quota, 323,054,160 and 1,935,229,920 with copybacks; boot
+  4,575,200 and 15,721,440. They are sound but far looser than the single 3,833,760 of an
+  earlier version, so a stall is caught much later, and in a datacenter copyback test the
+  wall-clock limit ends a stalled run first; the RTL assertion holds the configuration's largest bound.
   `CB_BOUND` (167,040) is the bench's own derivation (twice the read's wait plus its
   attempts).
 * Gate-level checks (make gls): zero-delay simulations; the Verilator run uses the project's
