@@ -96,8 +96,13 @@ Storage
 Timing
   The Gray pointer paths and the path from the storage to the read side (to
   ``rd_data_o`` with flops, to the RAM's read register with ``USE_RAM = 1``) are the
-  crossing paths for timing constraints (maximum delay of one destination period, no hold
-  requirement across the domains).
+  crossing paths for timing constraints: a maximum delay below one source period, no hold
+  requirement across the domains. A Gray pointer changes at most once per source period;
+  the destination samples the old or the new pointer as long as the skew between its bits
+  stays below one source period, and a maximum delay of that size bounds the skew. The
+  storage read is stable for at least ``STAGES`` read cycles before it is sampled. With
+  two clocks of different periods the reference flow bounds both directions by the smaller
+  period (integration chapter, Reference flow).
 
 Latency
   Push to ``rd_valid_o``: ``STAGES + 2`` read cycles plus up to one cycle of sampling.

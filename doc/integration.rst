@@ -30,8 +30,12 @@ Port group                    Clock        Notes
 
 The two clocks are asynchronous to each other. Every crossing is inside the block: the AXI
 bridge (asynchronous FIFOs with Gray pointers), the APB bridge (handshake synchronizers),
-the interrupt synchronizers and the R/B# synchronizers. Constraints treat the clocks as
-asynchronous groups; the synchronizer first stages need no further exception.
+the interrupt synchronizers and the R/B# synchronizers. The reference constraints
+(Reference flow below) do not declare clock groups: every path between ``clk_host`` and
+``clk_core`` has a maximum delay of the smaller clock period (2,000 ps at the stated
+clocks), in both directions, and no hold check. The bound keeps the skew between the bits
+of a Gray pointer below one source period; clock groups or a false path on these paths
+would remove it. SoC constraints keep the same bound and drop only the hold check.
 
 File lists
 ----------
@@ -92,14 +96,46 @@ come from elaborating the shipped tops with Yosys (``read_slang`` with
 ``IDN_ASAP7_MACROS``).
 
 Constraints (``syn/idn.sdc``, one file for every run). Each run has the clocks whose
-ports it has. Every other port has an input or output delay of 30% of its clock's period:
-the AXI4, APB4 and interrupt ports and the host reset on ``clk_host`` (in runs with the
-host clock), every other port on ``clk_core``. The crossings between the clocks, all
-inside ``idn_fifo_async``, ``idn_handshake_sync`` and ``idn_sync``, have a maximum delay of
-one destination period and no hold check (see ``idn_fifo_async`` in the common cells
-chapter). R/B# is asynchronous: no requirement from the port to the first flop of its
-synchronizer. The raw reset ports of a shipped top feed the reset synchronizers only and
-carry no requirement.
+ports it has. Every other port has an input and output delay on its clock: the AXI4, APB4
+and interrupt ports and the host reset on ``clk_host`` (in runs with the host clock), every
+other port on ``clk_core``.
+
+* Maximum (setup): 30% of the clock's period outside the design (750 ps on ``clk_core``,
+  600 ps on ``clk_host``), so a path from an input to a flop has 70% of the period and a
+  path from an input through to an output 40%.
+* Minimum (hold), a short external path. Inputs 0 ps: a sender that launches at the
+  clock's edge at the port with no clock tree, no clock-to-output delay and no wire, so
+  the path from the port to its first flop covers the unit's own clock-tree latency and
+  that flop's hold. Outputs -145 ps: a receiving flop that needs 45 ps of hold and whose
+  clock edge arrives 100 ps after the edge at the unit's clock port, so the data must
+  stay 145 ps after the ideal edge, the unit's own clock-tree latency included. The 45 ps
+  is the largest hold time of the platform's flops (ASAP7 RVT ``DFFHQN``, ``DFFHQ``,
+  ``DFFASRHQN``) for data and clock transitions up to 80 ps: 41.5 ps at the slow corner,
+  22.7 ps at the fast one, rounded up. The 100 ps is a receiver's clock-tree insertion
+  delay at the fast corner, where hold is tightest, with margin: the APB bridge's tree is
+  62 to 67 ps at BC and 130 to 145 ps at WC (``make pnr RUNS=pnr_apb_bridge``). The same
+  values hold at both corners, pessimistic at BC for a receiver whose tree is as deep as
+  the sender's. A receiver whose edge arrives more than 100 ps after the sender's clock
+  port edge, from a deeper tree or from skew between the two, is outside this budget;
+  such a path is checked where both sides are timed together. A path between two units
+  is budgeted on both sides: the receiver's input check assumes a sender without a clock
+  tree, the sender's output check a receiver 100 ps late.
+* The crossings between the clocks, all inside ``idn_fifo_async``,
+  ``idn_handshake_sync`` and ``idn_sync``: a maximum delay of the smaller period,
+  2,000 ps, in both directions, and no hold check; no clock groups. A Gray pointer
+  changes at most once per source period, and the destination samples the old or the new
+  value while the skew between its bits stays below one source period; the bound on the
+  delay bounds that skew (from ``clk_host`` the source period is 2,000 ps, below the
+  destination's 2,500 ps). The FIFO storage and the handshake data are stable for at
+  least ``STAGES`` destination cycles before they are sampled (``idn_fifo_async`` and
+  ``idn_handshake_sync`` in the common cells chapter).
+* R/B# is asynchronous: no requirement from the port to the first flop of its
+  synchronizer. The raw reset ports of a shipped top feed the reset synchronizers only
+  and carry no requirement.
+
+``make synth`` reports the ports' hold paths in each run's timing report
+(``BUILD/syn/RUN/RUN.timing.rpt``) without checking them: with ideal clocks and before the
+layout's hold repair they are not figures to meet.
 
 Results are in ``syn/results.md`` (rows written by ``make synth``, per run).
 Every run that finished meets setup timing at the slow corner. A run that did not finish
@@ -139,17 +175,25 @@ Layout settings:
 times and repairs at both ``CORNERS = WC BC`` (WC: SS libraries, BC: FF libraries, each
 with the macros' Liberty).
 
-Constraints. The SDC is ``syn/idn.sdc``, unchanged: the clocks at the stated periods
-(``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that port, as the
-AXI bridge does), an input or output delay of 30% of its clock's period on every other
-port, and the crossing and R/B# exceptions described above. The difference from
+Constraints. The SDC is ``syn/idn.sdc``, the one of ``make synth``: the clocks at the
+stated periods (``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that
+port, as the AXI and APB bridges do), on every other port a maximum input or output delay
+of 30% of its clock's period and the minimum delays of a short external path (0 ps on
+inputs, -145 ps on outputs), and the crossing and R/B# exceptions, all as described above.
+The layout times the ports' hold checks with the propagated clocks: an input's path to its
+first flop must cover the unit's clock-tree latency and the flop's hold, an output must
+hold its data 145 ps after the ideal edge. ``syn/pnr_report.tcl`` writes the worst hold
+slack of the paths from an input and of the paths to an output per corner (``whs_in_WC``,
+``whs_out_WC``, ``whs_in_BC``, ``whs_out_BC`` in ``6_idn_pnr.txt``; they are within WHS)
+and their worst paths (``6_idn_ports.rpt``). The difference from
 synthesis is the reset checks: ``make synth`` times data pins only, because before
 placement the reset nets have no buffer tree; the layout times the recovery and removal
 checks of the asynchronous reset pins from placement on. ``syn/pnr_stage.tcl``, sourced
 by the flow after each step has loaded its design, switches them off while no standard
 cell is placed (the floorplan) and on from global placement on, through the clock tree,
 routing and the final report. In a unit top the reset port is the released reset of a
-synchronizer outside the unit, so it is timed like any input (30% of the period outside).
+synchronizer outside the unit, so it is timed like any input (30% of the period outside
+at most, 0 ps at least: its removal check is a real one).
 No clock is relaxed and no exception is added for the layout.
 
 Parts of a unit. The codec and the scheduler are past what one run fits on this machine,

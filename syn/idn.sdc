@@ -10,10 +10,37 @@
 set core_period 2500
 set host_period 2000
 
-# Input and output delays: 30% of the port's clock period is spent outside the design, so
-# a path from an input port to a flop has 70% of the period, and a path through a unit
-# from an input to an output port (for example a ready that depends on a valid) has 40%.
+# Input and output delays, maximum: 30% of the port's clock period is spent outside the
+# design, so a path from an input port to a flop has 70% of the period, and a path through
+# a unit from an input to an output port (for example a ready that depends on a valid) has
+# 40%.
 set io_share 0.3
+
+# Input and output delays, minimum: the shortest external path, so that a port's hold
+# check is a real one.
+# - Input: 0 ps, a sender whose flop launches at the clock edge of the port with no clock
+#   tree, no clock-to-output delay and no wire. The path from the port to its first flop
+#   must then cover this unit's own clock-tree latency and that flop's hold.
+# - Output: -(rx_hold + rx_latency) = -145 ps, a receiving flop that needs rx_hold of
+#   hold and whose clock edge arrives rx_latency after the edge at this unit's clock
+#   port. rx_hold = 45 ps: the largest hold time of the platform's flops (ASAP7 RVT
+#   DFFHQN, DFFHQ, DFFASRHQN) for data and clock transitions up to 80 ps, 41.5 ps at the
+#   slow corner (22.7 ps at the fast corner), rounded up. rx_latency = 100 ps: the
+#   receiver's clock-tree insertion delay at the fast corner, where hold is tightest, with
+#   margin (the APB bridge's tree is 62 to 67 ps at BC and 130 to
+#   145 ps at WC in make pnr RUNS=pnr_apb_bridge). The data at an output must stay until
+#   145 ps after the ideal edge at the clock port, and this unit's own clock-tree latency
+#   counts towards it. The values are the same at both corners, so the check is
+#   pessimistic at BC for a receiver whose tree is as deep as this unit's; a receiver
+#   whose edge arrives more than 100 ps after the edge at this unit's clock port (a deeper
+#   tree, or skew between the two) is outside this budget and is checked where both are
+#   timed together.
+# A path between two units is checked on both sides: the receiver's input check assumes a
+# sender without a clock tree; the sender's output check, a receiver 100 ps late.
+set in_min 0
+set rx_hold 45
+set rx_latency 100
+set out_min [expr {-($rx_hold + $rx_latency)}]
 
 set core_clk_ports [get_ports -quiet {clk_core_i clk_i}]
 set host_clk_ports [get_ports -quiet {clk_host_i}]
@@ -58,26 +85,35 @@ foreach p [all_outputs] {
   }
 }
 
-set_input_delay [expr {$io_share * $core_period}] -clock clk_core $core_in
-set_output_delay [expr {$io_share * $core_period}] -clock clk_core $core_out
+set_input_delay -max [expr {$io_share * $core_period}] -clock clk_core $core_in
+set_input_delay -min $in_min -clock clk_core $core_in
+set_output_delay -max [expr {$io_share * $core_period}] -clock clk_core $core_out
+set_output_delay -min $out_min -clock clk_core $core_out
 if {$have_host} {
-  set_input_delay [expr {$io_share * $host_period}] -clock clk_host $host_in
-  set_output_delay [expr {$io_share * $host_period}] -clock clk_host $host_out
+  set_input_delay -max [expr {$io_share * $host_period}] -clock clk_host $host_in
+  set_input_delay -min $in_min -clock clk_host $host_in
+  set_output_delay -max [expr {$io_share * $host_period}] -clock clk_host $host_out
+  set_output_delay -min $out_min -clock clk_host $host_out
 }
 
 # Crossings between clk_core and clk_host. Every path between the two clocks goes through
 # a common synchronizer cell: the Gray pointers and the storage read of idn_fifo_async
 # (AXI bridge), the request, acknowledge and held data register of idn_handshake_sync
-# (APB bridge), and the idn_sync of the interrupts. The asynchronous FIFO's documentation
-# asks for a maximum delay of one destination period and no hold requirement on these
-# paths: one period keeps the bits of a Gray pointer within one sampling edge of each
-# other, and the storage and the handshake data, which are stable for at least STAGES
-# destination cycles before they are sampled, settle well inside it. The same bound is
-# applied to the handshake and interrupt synchronizers. No hold check: the edges of the
-# two clocks have no fixed relation.
+# (APB bridge), and the idn_sync of the interrupts. A Gray pointer changes one bit per
+# source clock edge, at most once per source period; the destination samples a correct
+# value (the old or the new pointer) as long as the skew between the pointer's bits is
+# below one source period, so that no two of its changes are in flight at the same
+# destination edge. A maximum delay bounds that skew (every path's delay lies between 0
+# and the bound): from clk_host (2,000 ps) to clk_core the bound is 2,000 ps, not the
+# destination period of 2,500 ps; both directions take the smaller of the two periods,
+# 2,000 ps. The storage read and the handshake data are stable for at least STAGES
+# destination cycles before they are sampled and settle well inside that bound. No hold
+# check: the edges of the two clocks have no fixed relation. No clock groups: they would
+# drop the maximum delay as well.
 if {$have_host} {
-  set_max_delay $core_period -from [get_clocks clk_host] -to [get_clocks clk_core]
-  set_max_delay $host_period -from [get_clocks clk_core] -to [get_clocks clk_host]
+  set xing_max [expr {min($core_period, $host_period)}]
+  set_max_delay $xing_max -from [get_clocks clk_host] -to [get_clocks clk_core]
+  set_max_delay $xing_max -from [get_clocks clk_core] -to [get_clocks clk_host]
   set_false_path -hold -from [get_clocks clk_host] -to [get_clocks clk_core]
   set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_host]
 }

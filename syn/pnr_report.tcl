@@ -23,6 +23,27 @@ foreach idn_corner $::env(CORNERS) {
     puts $idn_f "${idn_key}_$idn_corner $idn_ws"
   }
 }
+# The ports' hold checks alone (already within WHS): the worst hold slack of the paths
+# from an input port (clocks excluded) and of the paths to an output port, per corner,
+# "none" when the unit has no such path; the worst paths in REPORTS_DIR/6_idn_ports.rpt.
+set idn_rpt $::env(REPORTS_DIR)/6_idn_ports.rpt
+set idn_r [open $idn_rpt w]
+close $idn_r
+foreach idn_corner $::env(CORNERS) {
+  foreach {idn_key idn_dir idn_ports} [list in -from [all_inputs -no_clocks] \
+    out -to [all_outputs]] {
+    set idn_p [find_timing_paths $idn_dir $idn_ports -path_delay min -corner $idn_corner \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $idn_p] > 0} {
+      set idn_ws [format %.1f [get_property [lindex $idn_p 0] slack]]
+    } else {
+      set idn_ws none
+    }
+    puts $idn_f "whs_${idn_key}_$idn_corner $idn_ws"
+    report_checks $idn_dir $idn_ports -path_delay min -corner $idn_corner \
+      -group_path_count 3 -endpoint_path_count 1 -fields {slew cap} -digits 1 >> $idn_rpt
+  }
+}
 # Routing: nets without a route (the flow stops before this step when there are any).
 puts $idn_f "routed [expr {[design_is_routed] ? 1 : 0}]"
 # Constraints: unclocked flops, unconstrained endpoints, ports without an input or output

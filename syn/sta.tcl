@@ -1,7 +1,8 @@
 # Timing of a synthesized netlist at the slow corner (OpenSTA), for make synth.
 # Environment: IDN_LIBS (Liberty files of the corner), IDN_NETLIST, IDN_TOP, IDN_SDC and
-# IDN_OUT (report prefix). Writes IDN_OUT.timing.rpt (the worst paths) and
-# IDN_OUT.summary (one "key value" line per figure). Exits non-zero when a step fails.
+# IDN_OUT (report prefix). Writes IDN_OUT.timing.rpt (the worst setup paths and the ports'
+# hold paths) and IDN_OUT.summary (one "key value" line per figure). Exits non-zero when a
+# step fails.
 
 foreach lib $::env(IDN_LIBS) {
   read_liberty $lib
@@ -62,7 +63,14 @@ set rpt [open $out.timing.rpt w]
 close $rpt
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout} \
   -digits 1 >> $out.timing.rpt
-# The crossings between the two clocks (maximum delay of one destination period).
+# The ports' hold checks (input and output minimum delays), reported only: before the
+# clock tree and the layout's hold repair, with ideal clocks, they are not yet figures to
+# meet.
+report_checks -path_delay min -from [all_inputs -no_clocks] -fields {fanout} -digits 1 \
+  >> $out.timing.rpt
+report_checks -path_delay min -to [all_outputs] -fields {fanout} -digits 1 \
+  >> $out.timing.rpt
+# The crossings between the two clocks (maximum delay of the smaller period).
 if {[llength [get_clocks -quiet clk_host]] > 0} {
   report_checks -path_delay max -from [get_clocks clk_host] -to [get_clocks clk_core] \
     -fields {fanout} -digits 1 >> $out.timing.rpt
