@@ -100,26 +100,30 @@ ports it has. Every other port has an input and output delay on its clock: the A
 and interrupt ports and the host reset on ``clk_host`` (in runs with the host clock), every
 other port on ``clk_core``.
 
+* Reference. The other side of a port, its sender or receiver, is a flop clocked by the
+  same balanced clock tree as the unit's flops, as in one layout of the block or in an SoC
+  that balances the block's clock with its neighbours'. Every port delay is measured from
+  the clock edge at the clock's reference flop, the first standard-cell flop it clocks
+  (``-reference_pin``), which carries its propagated clock-tree latency at each corner once
+  the layout has a clock tree (with the ideal clocks of ``make synth``, the edge at the
+  clock port). OpenSTA keeps one reference per port and clock, so the maximum and the
+  minimum delay of a port share it.
 * Maximum (setup): 30% of the clock's period outside the design (750 ps on ``clk_core``,
   600 ps on ``clk_host``), so a path from an input to a flop has 70% of the period and a
   path from an input through to an output 40%.
-* Minimum (hold), a short external path. Inputs 0 ps: a sender that launches at the
-  clock's edge at the port with no clock tree, no clock-to-output delay and no wire, so
-  the path from the port to its first flop covers the unit's own clock-tree latency and
-  that flop's hold. Outputs -145 ps: a receiving flop that needs 45 ps of hold and whose
-  clock edge arrives 100 ps after the edge at the unit's clock port, so the data must
-  stay 145 ps after the ideal edge, the unit's own clock-tree latency included. The 45 ps
-  is the largest hold time of the platform's flops (ASAP7 RVT ``DFFHQN``, ``DFFHQ``,
-  ``DFFASRHQN``) for data and clock transitions up to 80 ps: 41.5 ps at the slow corner,
-  22.7 ps at the fast one, rounded up. The 100 ps is a receiver's clock-tree insertion
-  delay at the fast corner, where hold is tightest, with margin: the APB bridge's tree is
-  62 to 67 ps at BC and 130 to 145 ps at WC (``make pnr RUNS=pnr_apb_bridge``). The same
-  values hold at both corners, pessimistic at BC for a receiver whose tree is as deep as
-  the sender's. A receiver whose edge arrives more than 100 ps after the sender's clock
-  port edge, from a deeper tree or from skew between the two, is outside this budget;
-  such a path is checked where both sides are timed together. A path between two units
-  is budgeted on both sides: the receiver's input check assumes a sender without a clock
-  tree, the sender's output check a receiver 100 ps late.
+* Minimum (hold), a short external path, with a skew of up to 30 ps between the reference
+  flop's edge and the other side's. Inputs 0 ps: the sender's edge may come 30 ps earlier,
+  and its clock-to-output delay, at least 32.2 ps (``DFFHQNx1``, the smallest of the
+  platform's flops, at the fast corner), covers that; the wire is not counted. The path
+  from the port to its first flop then covers that flop's hold and its clock's lateness
+  against the reference flop. Outputs -75 ps: a receiving flop whose edge comes up to
+  30 ps later and that needs 45 ps of hold, the largest hold time of the platform's flops
+  (ASAP7 RVT ``DFFHQN``, ``DFFHQ``, ``DFFASRHQN``) for data and clock transitions up to
+  80 ps: 41.5 ps at the slow corner, 22.7 ps at the fast one, rounded up and used at both.
+  A side whose edge differs by more than 30 ps is outside this budget; such a path is
+  checked where both sides are timed together. A path between two units is budgeted on
+  both sides: the receiver's input check and the sender's output check each cover it
+  alone.
 * The crossings between the clocks, all inside ``idn_fifo_async``,
   ``idn_handshake_sync`` and ``idn_sync``: a maximum delay of the smaller period,
   2,000 ps, in both directions, and no hold check; no clock groups. A Gray pointer
@@ -173,19 +177,24 @@ Layout settings:
 ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60`` and, for the macros,
 ``MACRO_PLACE_HALO = 2 2`` (2 um on each side, in ``syn/flow.mk``). Corners: the flow
 times and repairs at both ``CORNERS = WC BC`` (WC: SS libraries, BC: FF libraries, each
-with the macros' Liberty).
+with the macros' Liberty). Hold repair, after the clock tree and after global routing,
+leaves a margin of 15 ps (``HOLD_SLACK_MARGIN = 15`` in ``syn/pnr.mk``): the flow repairs
+no hold after detailed routing, whose extracted parasitics can take a few ps from a path
+the repair left at zero (an output of the APB bridge ended at -1.7 ps at BC without it).
 
 Constraints. The SDC is ``syn/idn.sdc``, the one of ``make synth``: the clocks at the
 stated periods (``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that
 port, as the AXI and APB bridges do), on every other port a maximum input or output delay
 of 30% of its clock's period and the minimum delays of a short external path (0 ps on
-inputs, -145 ps on outputs), and the crossing and R/B# exceptions, all as described above.
-The layout times the ports' hold checks with the propagated clocks: an input's path to its
-first flop must cover the unit's clock-tree latency and the flop's hold, an output must
-hold its data 145 ps after the ideal edge. ``syn/pnr_report.tcl`` writes the worst hold
-slack of the paths from an input and of the paths to an output per corner (``whs_in_WC``,
-``whs_out_WC``, ``whs_in_BC``, ``whs_out_BC`` in ``6_idn_pnr.txt``; they are within WHS)
-and their worst paths (``6_idn_ports.rpt``). The difference from
+inputs, -75 ps on outputs), both from the reference flop's clock edge, and the crossing and
+R/B# exceptions, all as described above. From the clock tree on, the reference flop's edge
+carries its propagated latency, so the ports' budgets are counted between flops of one
+balanced tree: an input's path to its first flop must cover that flop's hold and its
+clock's lateness against the reference flop, and an output must hold its data 75 ps after
+the reference flop's edge. ``syn/pnr_report.tcl`` writes the worst hold slack of the paths
+from an input and of the paths to an output per corner (``whs_in_WC``, ``whs_out_WC``,
+``whs_in_BC``, ``whs_out_BC`` in ``6_idn_pnr.txt``; they are within WHS) and their worst
+paths (``6_idn_ports.rpt``). The difference from
 synthesis is the reset checks: ``make synth`` times data pins only, because before
 placement the reset nets have no buffer tree; the layout times the recovery and removal
 checks of the asynchronous reset pins from placement on. ``syn/pnr_stage.tcl``, sourced
@@ -290,7 +299,11 @@ is unrouted, the router left a violation, a constraint check has a finding or a 
 negative; any FAIL row makes the target fail.
 
 Runs. The table below is as ``make pnr`` printed it (``syn/pnr.sh``), one run at a time
-with ``NUM_CORES=3`` on a machine shared with other work. Cells are the standard cells of
+with ``NUM_CORES=3`` on a machine shared with other work. It and the runs described after
+it are of the earlier constraints: the minimum port delays equal to the maximum ones (no
+hold check at a port could fail), the port delays from the clock port's ideal edge, and
+the crossings from ``clk_host`` bounded by 2,500 ps. The rows rerun with the constraints
+described above are in the README, Layout results. Cells are the standard cells of
 the final design (tap, tie, clock-tree and repair buffers included, fill cells not);
 the time is the whole flow, the memory that of its largest step (the detailed router).
 

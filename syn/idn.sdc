@@ -10,37 +10,52 @@
 set core_period 2500
 set host_period 2000
 
-# Input and output delays, maximum: 30% of the port's clock period is spent outside the
-# design, so a path from an input port to a flop has 70% of the period, and a path through
-# a unit from an input to an output port (for example a ready that depends on a valid) has
-# 40%.
+# Input and output delays. The other side of a port (its sender or receiver) is a flop
+# clocked by the same balanced clock tree as this unit's flops (as in one layout of the
+# block, or an SoC that balances the block's clock with its neighbours'): every port delay
+# is measured from the clock edge at one of this unit's flops, the reference flop
+# (-reference_pin: the first standard-cell flop of the clock), which carries its
+# propagated clock-tree latency at each corner once there is a clock tree (before it,
+# with ideal clocks, the edge at the clock port). OpenSTA keeps one reference per port and
+# clock, so the maximum and the minimum delay share it.
+#
+# Maximum: 30% of the port's clock period is spent outside the design, so a path from an
+# input port to a flop has 70% of the period, and a path through a unit from an input to
+# an output port (for example a ready that depends on a valid) has 40%.
 set io_share 0.3
 
-# Input and output delays, minimum: the shortest external path, so that a port's hold
-# check is a real one.
-# - Input: 0 ps, a sender whose flop launches at the clock edge of the port with no clock
-#   tree, no clock-to-output delay and no wire. The path from the port to its first flop
-#   must then cover this unit's own clock-tree latency and that flop's hold.
-# - Output: -(rx_hold + rx_latency) = -145 ps, a receiving flop that needs rx_hold of
-#   hold and whose clock edge arrives rx_latency after the edge at this unit's clock
-#   port. rx_hold = 45 ps: the largest hold time of the platform's flops (ASAP7 RVT
-#   DFFHQN, DFFHQ, DFFASRHQN) for data and clock transitions up to 80 ps, 41.5 ps at the
-#   slow corner (22.7 ps at the fast corner), rounded up. rx_latency = 100 ps: the
-#   receiver's clock-tree insertion delay at the fast corner, where hold is tightest, with
-#   margin (the APB bridge's tree is 62 to 67 ps at BC and 130 to
-#   145 ps at WC in make pnr RUNS=pnr_apb_bridge). The data at an output must stay until
-#   145 ps after the ideal edge at the clock port, and this unit's own clock-tree latency
-#   counts towards it. The values are the same at both corners, so the check is
-#   pessimistic at BC for a receiver whose tree is as deep as this unit's; a receiver
-#   whose edge arrives more than 100 ps after the edge at this unit's clock port (a deeper
-#   tree, or skew between the two) is outside this budget and is checked where both are
-#   timed together.
-# A path between two units is checked on both sides: the receiver's input check assumes a
-# sender without a clock tree; the sender's output check, a receiver 100 ps late.
-set in_min 0
+# Minimum: the shortest external path, so that a port's hold check is a real one, with a
+# skew of up to clk_skew between the reference flop's edge and the other side's.
+# - Input: 0 ps. The sender's edge may come clk_skew earlier; its clock-to-output delay,
+#   at least 32.2 ps (ASAP7 RVT DFFHQNx1 at the fast corner, the smallest of the
+#   platform's flops), covers that, and the wire is not counted. The path from the port to
+#   its first flop must cover that flop's hold and its clock's lateness against the
+#   reference flop.
+# - Output: -(rx_hold + clk_skew) = -75 ps: a receiving flop whose edge comes up to
+#   clk_skew later and that needs rx_hold. rx_hold = 45 ps: the largest hold time of the
+#   platform's flops (ASAP7 RVT DFFHQN, DFFHQ, DFFASRHQN) for data and clock transitions
+#   up to 80 ps, 41.5 ps at the slow corner (22.7 ps at the fast corner), rounded up; the
+#   same value at both corners.
+# clk_skew = 30 ps: the skew allowed between two flops of the balanced tree. A side whose
+# edge differs by more is outside this budget and is checked where both sides are timed
+# together. A path between two units is budgeted on both sides: the receiver's input check
+# and the sender's output check each cover it alone.
+set clk_skew 30
 set rx_hold 45
-set rx_latency 100
-set out_min [expr {-($rx_hold + $rx_latency)}]
+set in_min 0
+set out_min [expr {-($rx_hold + $clk_skew)}]
+
+# The reference flop of a clock: the first standard-cell flop that it clocks; -reference_pin
+# and its clock pin, or nothing (the clock port) when the run has no such flop.
+proc idn_ref_pin {clk} {
+  foreach pin [all_registers -clock $clk -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      return [list -reference_pin $pin]
+    }
+  }
+  return {}
+}
 
 set core_clk_ports [get_ports -quiet {clk_core_i clk_i}]
 set host_clk_ports [get_ports -quiet {clk_host_i}]
@@ -85,15 +100,19 @@ foreach p [all_outputs] {
   }
 }
 
-set_input_delay -max [expr {$io_share * $core_period}] -clock clk_core $core_in
-set_input_delay -min $in_min -clock clk_core $core_in
-set_output_delay -max [expr {$io_share * $core_period}] -clock clk_core $core_out
-set_output_delay -min $out_min -clock clk_core $core_out
+set core_max [expr {$io_share * $core_period}]
+set core_ref [idn_ref_pin clk_core]
+set_input_delay -max $core_max -clock clk_core {*}$core_ref $core_in
+set_input_delay -min $in_min -clock clk_core {*}$core_ref $core_in
+set_output_delay -max $core_max -clock clk_core {*}$core_ref $core_out
+set_output_delay -min $out_min -clock clk_core {*}$core_ref $core_out
 if {$have_host} {
-  set_input_delay -max [expr {$io_share * $host_period}] -clock clk_host $host_in
-  set_input_delay -min $in_min -clock clk_host $host_in
-  set_output_delay -max [expr {$io_share * $host_period}] -clock clk_host $host_out
-  set_output_delay -min $out_min -clock clk_host $host_out
+  set host_max [expr {$io_share * $host_period}]
+  set host_ref [idn_ref_pin clk_host]
+  set_input_delay -max $host_max -clock clk_host {*}$host_ref $host_in
+  set_input_delay -min $in_min -clock clk_host {*}$host_ref $host_in
+  set_output_delay -max $host_max -clock clk_host {*}$host_ref $host_out
+  set_output_delay -min $out_min -clock clk_host {*}$host_ref $host_out
 }
 
 # Crossings between clk_core and clk_host. Every path between the two clocks goes through
