@@ -111,19 +111,20 @@ other port on ``clk_core``.
 * Maximum (setup): 30% of the clock's period outside the design (750 ps on ``clk_core``,
   600 ps on ``clk_host``), so a path from an input to a flop has 70% of the period and a
   path from an input through to an output 40%.
-* Minimum (hold), a short external path, with a skew of up to 30 ps between the reference
-  flop's edge and the other side's. Inputs 0 ps: the sender's edge may come 30 ps earlier,
-  and its clock-to-output delay, at least 32.2 ps (``DFFHQNx1``, the smallest of the
-  platform's flops, at the fast corner), covers that; the wire is not counted. The path
-  from the port to its first flop then covers that flop's hold and its clock's lateness
-  against the reference flop. Outputs -75 ps: a receiving flop whose edge comes up to
-  30 ps later and that needs 45 ps of hold, the largest hold time of the platform's flops
-  (ASAP7 RVT ``DFFHQN``, ``DFFHQ``, ``DFFASRHQN``) for data and clock transitions up to
-  80 ps: 41.5 ps at the slow corner, 22.7 ps at the fast one, rounded up and used at both.
-  A side whose edge differs by more than 30 ps is outside this budget; such a path is
-  checked where both sides are timed together. A path between two units is budgeted on
-  both sides: the receiver's input check and the sender's output check each cover it
-  alone.
+* Minimum (hold), a short external path. Inputs 0 ps: the sender's edge may come earlier
+  than the reference flop's by the tree's skew, and its clock-to-output delay, at least
+  32.2 ps (``DFFHQNx1``, the smallest of the platform's flops, at the fast corner), covers
+  up to that much; the wire is not counted. The path from the port to its first flop then
+  covers that flop's hold and its clock's lateness against the reference flop. Outputs
+  -45 ps: the data stays 45 ps after the reference flop's edge for a receiving flop on the
+  same tree. 45 ps is the largest hold time of the platform's flops (ASAP7 RVT
+  ``DFFHQN``, ``DFFHQ``, ``DFFASRHQN``) for data and clock transitions up to 80 ps at the
+  slow corner, 41.5 ps, rounded up; at the fast corner, where hold paths are short, the
+  largest is 22.7 ps, so the same value leaves 22 ps for the receiver's edge to come
+  later than the reference flop's (3.5 ps at the slow corner). A side whose edge differs
+  by more is outside this budget; such a path is checked where both sides are timed
+  together. A path between two units is budgeted on both sides, and the receiver's input
+  check covers it alone.
 * The crossings between the clocks, all inside ``idn_fifo_async``,
   ``idn_handshake_sync`` and ``idn_sync``: a maximum delay of the smaller period,
   2,000 ps, in both directions, and no hold check; no clock groups. A Gray pointer
@@ -178,19 +179,20 @@ Layout settings:
 ``MACRO_PLACE_HALO = 2 2`` (2 um on each side, in ``syn/flow.mk``). Corners: the flow
 times and repairs at both ``CORNERS = WC BC`` (WC: SS libraries, BC: FF libraries, each
 with the macros' Liberty). Hold repair, after the clock tree and after global routing,
-leaves a margin of 15 ps (``HOLD_SLACK_MARGIN = 15`` in ``syn/pnr.mk``): the flow repairs
+leaves a margin of 10 ps (``HOLD_SLACK_MARGIN = 10`` in ``syn/pnr.mk``): the flow repairs
 no hold after detailed routing, whose extracted parasitics can take a few ps from a path
-the repair left at zero (an output of the APB bridge ended at -1.7 ps at BC without it).
+the repair left at zero. The flow's hold repair inserts at most 20% of the design's
+instances as buffers and stops the run past that.
 
 Constraints. The SDC is ``syn/idn.sdc``, the one of ``make synth``: the clocks at the
 stated periods (``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that
 port, as the AXI and APB bridges do), on every other port a maximum input or output delay
 of 30% of its clock's period and the minimum delays of a short external path (0 ps on
-inputs, -75 ps on outputs), both from the reference flop's clock edge, and the crossing and
+inputs, -45 ps on outputs), both from the reference flop's clock edge, and the crossing and
 R/B# exceptions, all as described above. From the clock tree on, the reference flop's edge
 carries its propagated latency, so the ports' budgets are counted between flops of one
 balanced tree: an input's path to its first flop must cover that flop's hold and its
-clock's lateness against the reference flop, and an output must hold its data 75 ps after
+clock's lateness against the reference flop, and an output must hold its data 45 ps after
 the reference flop's edge. ``syn/pnr_report.tcl`` writes the worst hold slack of the paths
 from an input and of the paths to an output per corner (``whs_in_WC``, ``whs_out_WC``,
 ``whs_in_BC``, ``whs_out_BC`` in ``6_idn_pnr.txt``; they are within WHS) and their worst

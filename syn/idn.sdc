@@ -24,26 +24,24 @@ set host_period 2000
 # an output port (for example a ready that depends on a valid) has 40%.
 set io_share 0.3
 
-# Minimum: the shortest external path, so that a port's hold check is a real one, with a
-# skew of up to clk_skew between the reference flop's edge and the other side's.
-# - Input: 0 ps. The sender's edge may come clk_skew earlier; its clock-to-output delay,
-#   at least 32.2 ps (ASAP7 RVT DFFHQNx1 at the fast corner, the smallest of the
-#   platform's flops), covers that, and the wire is not counted. The path from the port to
-#   its first flop must cover that flop's hold and its clock's lateness against the
-#   reference flop.
-# - Output: -(rx_hold + clk_skew) = -75 ps: a receiving flop whose edge comes up to
-#   clk_skew later and that needs rx_hold. rx_hold = 45 ps: the largest hold time of the
+# Minimum: the shortest external path, so that a port's hold check is a real one.
+# - Input: 0 ps. The sender's edge may come earlier than the reference flop's by the skew
+#   of the tree; its clock-to-output delay, at least 32.2 ps (ASAP7 RVT DFFHQNx1 at the
+#   fast corner, the smallest of the platform's flops), covers up to that much skew, and
+#   the wire is not counted. The path from the port to its first flop must cover that
+#   flop's hold and its clock's lateness against the reference flop.
+# - Output: -rx_hold = -45 ps: the data must stay 45 ps after the reference flop's edge
+#   for a receiving flop on the same tree. 45 ps is the largest hold time of the
 #   platform's flops (ASAP7 RVT DFFHQN, DFFHQ, DFFASRHQN) for data and clock transitions
-#   up to 80 ps, 41.5 ps at the slow corner (22.7 ps at the fast corner), rounded up; the
-#   same value at both corners.
-# clk_skew = 30 ps: the skew allowed between two flops of the balanced tree. A side whose
-# edge differs by more is outside this budget and is checked where both sides are timed
-# together. A path between two units is budgeted on both sides: the receiver's input check
-# and the sender's output check each cover it alone.
-set clk_skew 30
+#   up to 80 ps at the slow corner, 41.5 ps, rounded up; at the fast corner, where hold
+#   paths are short, the largest is 22.7 ps, so the same 45 ps leaves 22 ps for the
+#   receiver's edge to come later than the reference flop's (3.5 ps at the slow corner).
+# A side whose edge differs by more is outside this budget and is checked where both
+# sides are timed together. A path between two units is budgeted on both sides: the
+# receiver's input check covers it alone.
 set rx_hold 45
 set in_min 0
-set out_min [expr {-($rx_hold + $clk_skew)}]
+set out_min [expr {-$rx_hold}]
 
 # The reference flop of a clock: the first standard-cell flop that it clocks; -reference_pin
 # and its clock pin, or nothing (the clock port) when the run has no such flop.

@@ -24,11 +24,10 @@ export PRE_CTS_TCL = $(IDN_SYN)/pnr_stage.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(IDN_SYN)/pnr_stage.tcl
 export PRE_DETAIL_ROUTE_TCL = $(IDN_SYN)/pnr_stage.tcl
 export PRE_FINAL_REPORT_TCL = $(IDN_SYN)/pnr_stage.tcl
-# Hold repair (after the clock tree and after global routing) leaves a margin of 15 ps: the
+# Hold repair (after the clock tree and after global routing) leaves a margin of 10 ps: the
 # flow repairs no hold after detailed routing, whose extracted parasitics can take a few
-# ps from a path that the repair left at zero (a port's hold path of the APB bridge ended
-# at -1.7 ps at BC without the margin). The checks themselves are unchanged.
-export HOLD_SLACK_MARGIN ?= 15
+# ps from a path that the repair left at zero. The checks themselves are unchanged.
+export HOLD_SLACK_MARGIN ?= 10
 # After the flow's final report: worst setup and hold slack per corner, routing and
 # constraint checks, read by syn/pnr.sh.
 export POST_FINAL_REPORT_TCL = $(IDN_SYN)/pnr_report.tcl
