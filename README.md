@@ -397,64 +397,95 @@ line by line.
 
 `make pnr` (stock OpenROAD flow on ASAP7; the boot configuration unit by unit from one
 config include and one SDC: the synthesis SDC with the reset's recovery and removal checks
-from placement on; corners WC and BC; `syn/pnr.sh` reads the flow's reports and fails on a
-missing section, an unparsed figure, an unfinished run, a routing DRC violation or a negative
-slack). The boot top is 461,077 cells (make synth RUNS=boot), past 40,000, so layout goes
-unit by unit; this machine fits about 60,000 cells per run. Slacks in ps of the routed
-design (setup WNS, hold WHS, reset recovery and removal included), at 400 MHz core and
-500 MHz host:
+from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
+the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
+routing DRC violation or a negative slack). The boot top is 461,077 cells (make synth
+RUNS=boot), past 40,000, so layout goes unit by unit; this machine fits about 60,000 cells
+per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset recovery and removal
+included), at 400 MHz core and 500 MHz host:
 
-| Unit | Cells | Area (um^2) | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Run time |
-|------|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|-----:|
-| register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB |
-| buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB |
-| AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB |
-| DMA (`pnr_dma`) | 25,867 | 3,536 | 41.9% | +779.5 | +82.0 | +921.6 | +36.8 | 0 | 23 min, 8.4 GB |
-| AXI bridge (`pnr_axi_bridge`, both clocks) | 19,578 | 2,861 | 42.0% | +367.3 | +48.1 | +899.9 | +21.2 | 0 | 29 min, 7.0 GB |
-| APB bridge (`pnr_apb_bridge`, both clocks) | 1,410 | 207 | 46.4% | +957.7 | +67.1 | +1200.3 | +30.6 | 0 | 4 min, 1.6 GB |
-| codec part: dispatch (`pnr_codec_disp`) | 1,428 | 133 | 53.8% | +223.1 | +85.7 | +647.4 | +38.7 | 0 | 3 min, 1.5 GB |
-| codec part: Chien engine (`pnr_chien`) | 9,972 | 1,498 | 42.0% | +958.2 | +83.3 | +1365.3 | +38.0 | 0 | 16 min, 4.6 GB |
-| scheduler part: channel share (`pnr_sched_share`) | 2,669 | 293 | 46.3% | +765.2 | +72.5 | +891.0 | +32.6 | 0 | 3 min, 1.7 GB |
-| scheduler part: operation builder (`pnr_sched_bld`) | 3,798 | 500 | 48.9% | +644.3 | +95.2 | +839.4 | +41.9 | 0 | 5 min, 2.2 GB |
-| scheduler part: reservation unit (`pnr_sched_res`) | 4,839 | 518 | 46.1% | +170.9 | +87.5 | +636.9 | +39.0 | 0 | 6 min, 2.5 GB |
-| scheduler part: retry request queue (`pnr_sched_rtq`) | 5,807 | 801 | 41.8% | +1232.8 | +100.3 | +1525.3 | +44.6 | 0 | 7 min, 2.8 GB |
-| scheduler part: event path (`pnr_sched_evq`) | 7,683 | 1,071 | 42.3% | +733.9 | +98.1 | +884.3 | +44.2 | 0 | 9 min, 5.1 GB |
-| codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB |
-| codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB |
-| codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB |
-| channel part: sequencer (`pnr_seq`; after the timing fix below) | 22,695 | 2,872 | 43.4% | +233.4 | +83.3 | +712.7 | +34.2 | 0 | 72 min, 9.2 GB |
-| channel part: PHY adapter (`pnr_phy`) | 18,557 | 2,575 | 42.0% | +357.7 | +67.9 | +843.0 | +30.7 | 0 | 17 min, 6.5 GB |
-| front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB |
-| front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB |
-| front-end part: ring fetch (`pnr_fe_fetch`) | 5,765 | 939 | 44.0% | +632.5 | +83.0 | +827.2 | +36.7 | 0 | 59 min, 4.1 GB |
-| front-end part: tag table (`pnr_fe_tags`) | 3,989 | 1,473 | 43.9% | +1360.3 | +84.1 | +1554.4 | +37.8 | 0 | 71 min, 3.4 GB |
-| codec block: dispatch (`pnr_codec` block `idn_syn_codec_disp`, block mode, abstract written) | 1,466 | 138 | 53.4% | +230.3 | +97.8 | +645.2 | +43.8 | 0 | 13 min, 1.5 GB |
+| Unit | Cells | Area (um^2) | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Run time | Constraints |
+|------|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|-----:|-----|
+| APB bridge (`pnr_apb_bridge`, both clocks) | 1,436 | 209 | 46.9% | +1008.5 | +11.3 | +1221.2 | +6.4 | 0 | 15 min, 1.3 GB | this version |
+| codec part: dispatch (`pnr_codec_disp`) | 1,743 | 158 | 61.3% | +134.9 | +37.7 | +606.8 | +6.2 | 0 | 12 min, 1.3 GB | this version |
+| register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
+| buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
+| AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB | earlier |
+| DMA (`pnr_dma`) | 25,867 | 3,536 | 41.9% | +779.5 | +82.0 | +921.6 | +36.8 | 0 | 23 min, 8.4 GB | earlier |
+| AXI bridge (`pnr_axi_bridge`, both clocks) | 19,578 | 2,861 | 42.0% | +367.3 | +48.1 | +899.9 | +21.2 | 0 | 29 min, 7.0 GB | earlier |
+| codec part: Chien engine (`pnr_chien`) | 9,972 | 1,498 | 42.0% | +958.2 | +83.3 | +1365.3 | +38.0 | 0 | 16 min, 4.6 GB | earlier |
+| scheduler part: channel share (`pnr_sched_share`) | 2,669 | 293 | 46.3% | +765.2 | +72.5 | +891.0 | +32.6 | 0 | 3 min, 1.7 GB | earlier |
+| scheduler part: operation builder (`pnr_sched_bld`) | 3,798 | 500 | 48.9% | +644.3 | +95.2 | +839.4 | +41.9 | 0 | 5 min, 2.2 GB | earlier |
+| scheduler part: reservation unit (`pnr_sched_res`) | 4,839 | 518 | 46.1% | +170.9 | +87.5 | +636.9 | +39.0 | 0 | 6 min, 2.5 GB | earlier |
+| scheduler part: retry request queue (`pnr_sched_rtq`) | 5,807 | 801 | 41.8% | +1232.8 | +100.3 | +1525.3 | +44.6 | 0 | 7 min, 2.8 GB | earlier |
+| scheduler part: event path (`pnr_sched_evq`) | 7,683 | 1,071 | 42.3% | +733.9 | +98.1 | +884.3 | +44.2 | 0 | 9 min, 5.1 GB | earlier |
+| codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
+| codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
+| codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB | earlier |
+| channel part: sequencer (`pnr_seq`; after the timing fix below) | 22,695 | 2,872 | 43.4% | +233.4 | +83.3 | +712.7 | +34.2 | 0 | 72 min, 9.2 GB | earlier |
+| channel part: PHY adapter (`pnr_phy`) | 18,557 | 2,575 | 42.0% | +357.7 | +67.9 | +843.0 | +30.7 | 0 | 17 min, 6.5 GB | earlier |
+| front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB | earlier |
+| front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB | earlier |
+| front-end part: ring fetch (`pnr_fe_fetch`) | 5,765 | 939 | 44.0% | +632.5 | +83.0 | +827.2 | +36.7 | 0 | 59 min, 4.1 GB | earlier |
+| front-end part: tag table (`pnr_fe_tags`) | 3,989 | 1,473 | 43.9% | +1360.3 | +84.1 | +1554.4 | +37.8 | 0 | 71 min, 3.4 GB | earlier |
+| codec block: dispatch (`pnr_codec` block `idn_syn_codec_disp`, block mode, abstract written) | 1,466 | 138 | 53.4% | +230.3 | +97.8 | +645.2 | +43.8 | 0 | 13 min, 1.5 GB | earlier |
+
+Constraints: rows marked *this version* are of the constraints of the integration chapter
+(Reference flow): every port delay measured from a reference flop of the unit's own clock
+tree (its propagated latency at each corner), a maximum of 30% of the period, a minimum of
+0 ps on inputs and -45 ps on outputs, so that a hold check at a port can fail (the paths
+between laid-out units: scheduler to channel, codec to buffer manager, the NAND PHY
+interface), and the `clk_host`/`clk_core` crossings bounded by 2,000 ps both ways. Rows
+marked *earlier* are of the earlier constraints: the minimum port delays equal to the
+maximum (750 ps core, 600 ps host), so no hold check at a port could fail and their WHS
+says nothing of the paths between units; port delays from the clock port's ideal edge; the
+crossings from `clk_host` bounded by 2,500 ps. They are not comparable with this version's
+rows line by line.
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
-time and memory are the whole flow's and its largest step's, on a shared machine (this
-version's runs two at a time). Each row routed every net with no router violation and meets
-setup and hold at both corners. The units past what one run fits in this machine's memory
-(front end, channel, codec, scheduler) are laid out by their parts (each distinct
-sub-module instance once, its ports timed with the same SDC's delays; the paths between
-parts through the unit's glue are timed only by `make synth` of the whole unit): the front
-end's whole run was killed twice by the machine running out of memory in detailed routing.
+time and memory are the whole flow's and its largest step's, on a shared machine (the
+*this version* rows one at a time with `NUM_CORES=2`, at a load average of 15 to 24 on the
+8 cores). Each row routed every net with no router violation and meets
+setup and hold at both corners.
 
-This version's runs (make pnr; rows above, on a machine shared with seven simulation jobs
-and a synthesis): the ring fetch and the tag table reruns, now to the end of the flow (their
-RTL is unchanged since the earlier runs that stopped in the stream merge); the block mode of
-the stock flow for a unit laid out by parts (`syn/pnr.mk`, `syn/pnr_blocks.tcl`,
-`syn/pnr_block_pdn.tcl`; runs `pnr_codec` with the dispatch, lane, solver pool, Chien
-engine and correction unit as blocks, and `pnr_chan` with the sequencer and PHY adapter):
-each block routes up to M5 under its own power grid and becomes a LEF abstract with a
-timing model per corner, and the parent's synthesis replaces each laid-out sub-module by its
-block after checking their ports. Of it, only the codec's dispatch block ran to its abstract
-(the row). The solver pool block was stopped after 71 minutes in its first detailed-routing
-pass; a scratch parent (outside the project: the dispatch block and a register of glue) got
-through block substitution, macro placement, the block's power connection, placement and
-clock tree, and then failed global routing on congestion twice (overflow 50 at 40%
-utilization, 827 at 10%), nearly all of it within 10 um of the block: the dispatch block is
-18.2 um square with 469 pins on M4 and M5 (6.4 pins per um of edge). Not tried: a larger die
-for such a block, pins on more layers, or the dispatch left in the parent's glue.
+The ports' hold checks of the *this version* rows (`syn/pnr_report.tcl`: worst hold slack
+from an input / to an output, WC and BC, ps; they are within WHS): APB bridge inputs
++11.3 / +6.4 (the host reset's removal check; data inputs +20.0 / +8.9), outputs
++75.3 / +12.0; codec dispatch inputs +37.7 / +6.2 and outputs +62.9 / +6.2 (WC: the reset's
+removal check and a path from `dec_job_i` through to `acc_slot_o`; BC: `enc_job_i` through
+to `lane_job_o`). The hold repair inserted 22 buffers in the APB bridge and 277 in the
+codec dispatch (the flow stops a run past 20% of its instances). The same APB bridge layout
+with the earlier constraints (make pnr, rerun on this version) had +475.2 / +540.0 from the
+inputs and +862.0 / +724.1 to the outputs, margins by construction; in make synth
+RUNS=dc_apb_bridge (ideal clocks, no hold repair; reported, not checked) the worst port hold
+slack went from +742.5 (input) and +838.5 (output) to -7.5 and +43.5, setup unchanged (WNS
++1198.6). The codec dispatch's setup WNS at WC is +134.9 against +223.1 before: its worst
+path runs from `dec_job_i` through to `lane_job_o`, now with hold buffers and the
+reference flop's 86 ps of latency on the input side.
+
+The units past what one run fits in this machine's memory (front end, channel, codec,
+scheduler) are laid out by their parts (each distinct sub-module instance once, its ports
+timed with the same SDC's delays; the paths between parts through the unit's glue are timed
+only by `make synth` of the whole unit): the front end's whole run was killed twice by the
+machine running out of memory in detailed routing.
+
+Earlier runs of this version (make pnr, the earlier constraints; rows above, on a machine
+shared with seven simulation jobs and a synthesis): the ring fetch and the tag table reruns,
+now to the end of the flow (their RTL is unchanged since the earlier runs that stopped in
+the stream merge); the block mode of the stock flow for a unit laid out by parts
+(`syn/pnr.mk`, `syn/pnr_blocks.tcl`, `syn/pnr_block_pdn.tcl`; runs `pnr_codec` with the
+dispatch, lane, solver pool, Chien engine and correction unit as blocks, and `pnr_chan` with
+the sequencer and PHY adapter): each block routes up to M5 under its own power grid and
+becomes a LEF abstract with a timing model per corner, and the parent's synthesis replaces
+each laid-out sub-module by its block after checking their ports. Of it, only the codec's
+dispatch block ran to its abstract (the row). The solver pool block was stopped after 71
+minutes in its first detailed-routing pass; a scratch parent (outside the project: the
+dispatch block and a register of glue) got through block substitution, macro placement, the
+block's power connection, placement and clock tree, and then failed global routing on
+congestion twice (overflow 50 at 40% utilization, 827 at 10%), nearly all of it within 10 um
+of the block: the dispatch block is 18.2 um square with 469 pins on M4 and M5 (6.4 pins per
+um of edge). Not tried: a larger die for such a block, pins on more layers, or the dispatch
+left in the parent's glue.
 
 Not laid out on this version: the codec and channel parents (`pnr_codec`, `pnr_chan`), the
 recovery engine, the DMA, the XOR engine and its read-out unit, the scheduler's parts (the
