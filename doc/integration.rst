@@ -219,8 +219,9 @@ operation builder (``u_bld``, ``pnr_sched_bld``) and the event path (``u_evq``,
 ``pnr_sched_evq``). Each part has its own top in ``syn/tops`` (``idn_syn_<part>``: the
 module with the boot configuration, port for port, by name) and its own run folder, with
 the same include (``syn/pnr.mk``) and the same SDC: each port of a part gets the SDC's
-input or output delay, 30% of its clock's period, like the ports of a unit. That delay
-is a budget, not the delay of the logic that drives or takes the port inside the unit.
+input or output delays, 30% of its clock's period at most and those of a short external
+path at least, from the part's reference flop, like the ports of a unit. Those delays are
+a budget, not the delays of the logic that drives or takes the port inside the unit.
 What a part's run does not check: the paths between parts through the unit's own glue
 (in the codec the syndrome arbiter, the clean-sector check and its FIFO, the degree
 FIFO, the Chien engine pick, the result and encode-done merges and the slot tracking; in
