@@ -408,13 +408,13 @@ included), at 400 MHz core and 500 MHz host:
 |------|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|-----:|-----|
 | APB bridge (`pnr_apb_bridge`, both clocks) | 1,436 | 209 | 46.9% | +1008.5 | +11.3 | +1221.2 | +6.4 | 0 | 15 min, 1.3 GB | this version |
 | codec part: dispatch (`pnr_codec_disp`) | 1,743 | 158 | 61.3% | +134.9 | +37.7 | +606.8 | +6.2 | 0 | 12 min, 1.3 GB | this version |
+| scheduler part: channel share (`pnr_sched_share`) | 2,694 | 295 | 46.6% | +730.4 | +20.7 | +874.6 | +7.5 | 0 | 11 min, 1.7 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
 | AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB | earlier |
 | DMA (`pnr_dma`) | 25,867 | 3,536 | 41.9% | +779.5 | +82.0 | +921.6 | +36.8 | 0 | 23 min, 8.4 GB | earlier |
 | AXI bridge (`pnr_axi_bridge`, both clocks) | 19,578 | 2,861 | 42.0% | +367.3 | +48.1 | +899.9 | +21.2 | 0 | 29 min, 7.0 GB | earlier |
 | codec part: Chien engine (`pnr_chien`) | 9,972 | 1,498 | 42.0% | +958.2 | +83.3 | +1365.3 | +38.0 | 0 | 16 min, 4.6 GB | earlier |
-| scheduler part: channel share (`pnr_sched_share`) | 2,669 | 293 | 46.3% | +765.2 | +72.5 | +891.0 | +32.6 | 0 | 3 min, 1.7 GB | earlier |
 | scheduler part: operation builder (`pnr_sched_bld`) | 3,798 | 500 | 48.9% | +644.3 | +95.2 | +839.4 | +41.9 | 0 | 5 min, 2.2 GB | earlier |
 | scheduler part: reservation unit (`pnr_sched_res`) | 4,839 | 518 | 46.1% | +170.9 | +87.5 | +636.9 | +39.0 | 0 | 6 min, 2.5 GB | earlier |
 | scheduler part: retry request queue (`pnr_sched_rtq`) | 5,807 | 801 | 41.8% | +1232.8 | +100.3 | +1525.3 | +44.6 | 0 | 7 min, 2.8 GB | earlier |
@@ -449,19 +449,21 @@ time and memory are the whole flow's and its largest step's, on a shared machine
 setup and hold at both corners.
 
 The ports' hold checks of the *this version* rows (`syn/pnr_report.tcl`: worst hold slack
-from an input / to an output, WC and BC, ps; they are within WHS): APB bridge inputs
-+11.3 / +6.4 (the host reset's removal check; data inputs +20.0 / +8.9), outputs
-+75.3 / +12.0; codec dispatch inputs +37.7 / +6.2 and outputs +62.9 / +6.2 (WC: the reset's
-removal check and a path from `dec_job_i` through to `acc_slot_o`; BC: `enc_job_i` through
-to `lane_job_o`). The hold repair inserted 22 buffers in the APB bridge and 277 in the
-codec dispatch (the flow stops a run past 20% of its instances). The same APB bridge layout
-with the earlier constraints (make pnr, rerun on this version) had +475.2 / +540.0 from the
-inputs and +862.0 / +724.1 to the outputs, margins by construction; in make synth
-RUNS=dc_apb_bridge (ideal clocks, no hold repair; reported, not checked) the worst port hold
-slack went from +742.5 (input) and +838.5 (output) to -7.5 and +43.5, setup unchanged (WNS
-+1198.6). The codec dispatch's setup WNS at WC is +134.9 against +223.1 before: its worst
-path runs from `dec_job_i` through to `lane_job_o`, now with hold buffers and the
-reference flop's 86 ps of latency on the input side.
+from an input / to an output, WC and BC, ps; they are within WHS): APB bridge inputs +11.3 /
++6.4 (the host reset's removal check; data inputs +20.0 / +8.9), outputs +75.3 / +12.0;
+codec dispatch inputs +37.7 / +6.2 and outputs +62.9 / +6.2 (WC: the reset's removal check
+and a path from `dec_job_i` through to `acc_slot_o`; BC: `enc_job_i` through to
+`lane_job_o`); scheduler channel share inputs +20.7 / +7.5 (the reset's removal check; data
+inputs +27.7 / +11.7), outputs +84.4 / +15.9. The hold repair inserted 26 buffers in the APB
+bridge, 277 in the codec dispatch and 25 in the channel share (the flow stops a run past 20%
+of its instances). The same APB bridge layout with the earlier constraints (make pnr, rerun
+on this version) had +475.2 / +540.0 from the inputs and +862.0 / +724.1 to the outputs,
+margins by construction; in make synth RUNS=dc_apb_bridge (ideal clocks, no hold repair;
+reported, not checked) the worst port hold slack went from +742.5 (input) and +838.5
+(output) to -7.5 and +43.5, setup unchanged (WNS +1198.6). The codec dispatch's setup WNS at
+WC is +134.9 against +223.1 before: its worst path runs from `dec_job_i` through to
+`lane_job_o`, now with hold buffers and the reference flop's 86 ps of latency on the input
+side.
 
 The units past what one run fits in this machine's memory (front end, channel, codec,
 scheduler) are laid out by their parts (each distinct sub-module instance once, its ports
