@@ -409,13 +409,13 @@ included), at 400 MHz core and 500 MHz host:
 | APB bridge (`pnr_apb_bridge`, both clocks) | 1,436 | 209 | 46.9% | +1008.5 | +11.3 | +1221.2 | +6.4 | 0 | 15 min, 1.3 GB | this version |
 | codec part: dispatch (`pnr_codec_disp`) | 1,743 | 158 | 61.3% | +134.9 | +37.7 | +606.8 | +6.2 | 0 | 12 min, 1.3 GB | this version |
 | scheduler part: channel share (`pnr_sched_share`) | 2,694 | 295 | 46.6% | +730.4 | +20.7 | +874.6 | +7.5 | 0 | 11 min, 1.7 GB | this version |
+| scheduler part: operation builder (`pnr_sched_bld`) | 3,802 | 501 | 49.0% | +657.2 | +21.7 | +843.7 | +8.5 | 0 | 23 min, 1.9 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
 | AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB | earlier |
 | DMA (`pnr_dma`) | 25,867 | 3,536 | 41.9% | +779.5 | +82.0 | +921.6 | +36.8 | 0 | 23 min, 8.4 GB | earlier |
 | AXI bridge (`pnr_axi_bridge`, both clocks) | 19,578 | 2,861 | 42.0% | +367.3 | +48.1 | +899.9 | +21.2 | 0 | 29 min, 7.0 GB | earlier |
 | codec part: Chien engine (`pnr_chien`) | 9,972 | 1,498 | 42.0% | +958.2 | +83.3 | +1365.3 | +38.0 | 0 | 16 min, 4.6 GB | earlier |
-| scheduler part: operation builder (`pnr_sched_bld`) | 3,798 | 500 | 48.9% | +644.3 | +95.2 | +839.4 | +41.9 | 0 | 5 min, 2.2 GB | earlier |
 | scheduler part: reservation unit (`pnr_sched_res`) | 4,839 | 518 | 46.1% | +170.9 | +87.5 | +636.9 | +39.0 | 0 | 6 min, 2.5 GB | earlier |
 | scheduler part: retry request queue (`pnr_sched_rtq`) | 5,807 | 801 | 41.8% | +1232.8 | +100.3 | +1525.3 | +44.6 | 0 | 7 min, 2.8 GB | earlier |
 | scheduler part: event path (`pnr_sched_evq`) | 7,683 | 1,071 | 42.3% | +733.9 | +98.1 | +884.3 | +44.2 | 0 | 9 min, 5.1 GB | earlier |
