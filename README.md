@@ -454,16 +454,17 @@ from an input / to an output, WC and BC, ps; they are within WHS): APB bridge in
 codec dispatch inputs +37.7 / +6.2 and outputs +62.9 / +6.2 (WC: the reset's removal check
 and a path from `dec_job_i` through to `acc_slot_o`; BC: `enc_job_i` through to
 `lane_job_o`); scheduler channel share inputs +20.7 / +7.5 (the reset's removal check; data
-inputs +27.7 / +11.7), outputs +84.4 / +15.9. The hold repair inserted 26 buffers in the APB
-bridge, 277 in the codec dispatch and 25 in the channel share (the flow stops a run past 20%
-of its instances). The same APB bridge layout with the earlier constraints (make pnr, rerun
-on this version) had +475.2 / +540.0 from the inputs and +862.0 / +724.1 to the outputs,
-margins by construction; in make synth RUNS=dc_apb_bridge (ideal clocks, no hold repair;
-reported, not checked) the worst port hold slack went from +742.5 (input) and +838.5
-(output) to -7.5 and +43.5, setup unchanged (WNS +1198.6). The codec dispatch's setup WNS at
-WC is +134.9 against +223.1 before: its worst path runs from `dec_job_i` through to
-`lane_job_o`, now with hold buffers and the reference flop's 86 ps of latency on the input
-side.
+inputs +27.7 / +11.7), outputs +84.4 / +15.9; scheduler operation builder inputs +21.7 /
++8.5 (a RAM data input at WC, `chan_tmo_i` through to `cancel_o` at BC), outputs +73.6 /
++8.5. The hold repair inserted 26 buffers in the APB bridge, 277 in the codec dispatch, 25
+in the channel share and 7 in the operation builder (the flow stops a run past 20% of its
+instances). The same APB bridge layout with the earlier constraints (make pnr, rerun on this
+version) had +475.2 / +540.0 from the inputs and +862.0 / +724.1 to the outputs, margins by
+construction; in make synth RUNS=dc_apb_bridge (ideal clocks, no hold repair; reported, not
+checked) the worst port hold slack went from +742.5 (input) and +838.5 (output) to -7.5 and
++43.5, setup unchanged (WNS +1198.6). The codec dispatch's setup WNS at WC is +134.9 against
++223.1 before: its worst path runs from `dec_job_i` through to `lane_job_o`, now with hold
+buffers and the reference flop's 86 ps of latency on the input side.
 
 The units past what one run fits in this machine's memory (front end, channel, codec,
 scheduler) are laid out by their parts (each distinct sub-module instance once, its ports
