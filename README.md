@@ -460,11 +460,13 @@ inputs +27.7 / +11.7), outputs +84.4 / +15.9; scheduler operation builder inputs
 in the channel share and 7 in the operation builder (the flow stops a run past 20% of its
 instances). The same APB bridge layout with the earlier constraints (make pnr, rerun on this
 version) had +475.2 / +540.0 from the inputs and +862.0 / +724.1 to the outputs, margins by
-construction; in make synth RUNS=dc_apb_bridge (ideal clocks, no hold repair; reported, not
-checked) the worst port hold slack went from +742.5 (input) and +838.5 (output) to -7.5 and
-+43.5, setup unchanged (WNS +1198.6). The codec dispatch's setup WNS at WC is +134.9 against
-+223.1 before: its worst path runs from `dec_job_i` through to `lane_job_o`, now with hold
-buffers and the reference flop's 86 ps of latency on the input side.
+construction; on the netlist of make synth RUNS=dc_apb_bridge (OpenSTA at WC, ideal clocks,
+no hold repair; make synth reports these paths and does not check them) the worst port hold
+slack is +742.5 from an input and +838.5 to an output with the earlier constraints, -7.5 and
++43.5 with this version's, and the setup WNS +1198.6 with both. The codec dispatch's setup
+WNS at WC is +134.9 against +223.1 before: its worst path runs from `dec_job_i` through to
+`lane_job_o`, now with hold buffers and the reference flop's 86 ps of latency on the input
+side.
 
 The units past what one run fits in this machine's memory (front end, channel, codec,
 scheduler) are laid out by their parts (each distinct sub-module instance once, its ports
