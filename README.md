@@ -410,6 +410,7 @@ included), at 400 MHz core and 500 MHz host:
 | codec part: dispatch (`pnr_codec_disp`) | 1,743 | 158 | 61.3% | +134.9 | +37.7 | +606.8 | +6.2 | 0 | 12 min, 1.3 GB | this version |
 | scheduler part: channel share (`pnr_sched_share`) | 2,694 | 295 | 46.6% | +730.4 | +20.7 | +874.6 | +7.5 | 0 | 11 min, 1.7 GB | this version |
 | scheduler part: operation builder (`pnr_sched_bld`) | 3,802 | 501 | 49.0% | +657.2 | +21.7 | +843.7 | +8.5 | 0 | 23 min, 1.9 GB | this version |
+| scheduler part: retry request queue (`pnr_sched_rtq`) | 5,320 | 713 | 42.1% | +1081.8 | +25.6 | +1434.0 | +10.7 | 0 | 30 min, 2.4 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
 | AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB | earlier |
@@ -417,7 +418,6 @@ included), at 400 MHz core and 500 MHz host:
 | AXI bridge (`pnr_axi_bridge`, both clocks) | 19,578 | 2,861 | 42.0% | +367.3 | +48.1 | +899.9 | +21.2 | 0 | 29 min, 7.0 GB | earlier |
 | codec part: Chien engine (`pnr_chien`) | 9,972 | 1,498 | 42.0% | +958.2 | +83.3 | +1365.3 | +38.0 | 0 | 16 min, 4.6 GB | earlier |
 | scheduler part: reservation unit (`pnr_sched_res`) | 4,839 | 518 | 46.1% | +170.9 | +87.5 | +636.9 | +39.0 | 0 | 6 min, 2.5 GB | earlier |
-| scheduler part: retry request queue (`pnr_sched_rtq`) | 5,807 | 801 | 41.8% | +1232.8 | +100.3 | +1525.3 | +44.6 | 0 | 7 min, 2.8 GB | earlier |
 | scheduler part: event path (`pnr_sched_evq`) | 7,683 | 1,071 | 42.3% | +733.9 | +98.1 | +884.3 | +44.2 | 0 | 9 min, 5.1 GB | earlier |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
@@ -456,17 +456,18 @@ and a path from `dec_job_i` through to `acc_slot_o`; BC: `enc_job_i` through to
 `lane_job_o`); scheduler channel share inputs +20.7 / +7.5 (the reset's removal check; data
 inputs +27.7 / +11.7), outputs +84.4 / +15.9; scheduler operation builder inputs +21.7 /
 +8.5 (a RAM data input at WC, `chan_tmo_i` through to `cancel_o` at BC), outputs +73.6 /
-+8.5. The hold repair inserted 26 buffers in the APB bridge, 277 in the codec dispatch, 25
-in the channel share and 7 in the operation builder (the flow stops a run past 20% of its
-instances). The same APB bridge layout with the earlier constraints (make pnr, rerun on this
-version) had +475.2 / +540.0 from the inputs and +862.0 / +724.1 to the outputs, margins by
-construction; on the netlist of make synth RUNS=dc_apb_bridge (OpenSTA at WC, ideal clocks,
-no hold repair; make synth reports these paths and does not check them) the worst port hold
-slack is +742.5 from an input and +838.5 to an output with the earlier constraints, -7.5 and
-+43.5 with this version's, and the setup WNS +1198.6 with both. The codec dispatch's setup
-WNS at WC is +134.9 against +223.1 before: its worst path runs from `dec_job_i` through to
-`lane_job_o`, now with hold buffers and the reference flop's 86 ps of latency on the input
-side.
++8.5; scheduler retry request queue inputs +25.6 / +10.7 (the reset's removal check; data
+inputs +13.6 at BC), outputs +75.8 / +12.4. The hold repair inserted 26 buffers in the APB
+bridge, 277 in the codec dispatch, 25 in the channel share, 7 in the operation builder and
+56 in the retry request queue (the flow stops a run past 20% of its instances). The same APB
+bridge layout with the earlier constraints (make pnr, rerun on this version) had +475.2 /
++540.0 from the inputs and +862.0 / +724.1 to the outputs, margins by construction; on the
+netlist of make synth RUNS=dc_apb_bridge (OpenSTA at WC, ideal clocks, no hold repair; make
+synth reports these paths and does not check them) the worst port hold slack is +742.5 from
+an input and +838.5 to an output with the earlier constraints, -7.5 and +43.5 with this
+version's, and the setup WNS +1198.6 with both. The codec dispatch's setup WNS at WC is
++134.9 against +223.1 before: its worst path runs from `dec_job_i` through to `lane_job_o`,
+now with hold buffers and the reference flop's 86 ps of latency on the input side.
 
 The units past what one run fits in this machine's memory (front end, channel, codec,
 scheduler) are laid out by their parts (each distinct sub-module instance once, its ports
@@ -492,13 +493,21 @@ of the block: the dispatch block is 18.2 um square with 469 pins on M4 and M5 (6
 um of edge). Not tried: a larger die for such a block, pins on more layers, or the dispatch
 left in the parent's glue.
 
-Not laid out on this version: the codec and channel parents (`pnr_codec`, `pnr_chan`), the
-recovery engine, the DMA, the XOR engine and its read-out unit, the scheduler's parts (the
-per-die engine never) and the earlier rows' units where this version changed them (DMA,
-scheduler parts, front-end dispatch, sequencer); the boot top as one run with unit blocks.
-The gate-level checks (make gls) ran on the synthesized boot netlist of an earlier version,
-not on this version's; no routed netlist was simulated. Integration chapter, Layout, for the
-settings, the block mode and the reset checks, and Gate-level checks.
+Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
+the hold paths at their ports): the event path, the buffer manager, the Chien engine, the
+AXI master, the completion writer, the front-end dispatch, the register file, the DMA, the
+lane, the correction unit, the AXI bridge and the solver pool, for the session's time; the
+sequencer, the PHY adapter, the recovery engine and the reservation unit, whose RTL is
+changing; the ring fetch, the tag table, the XOR engine, its read-out unit and the codec's
+dispatch block. Not laid out on this version: the codec and channel parents (`pnr_codec`,
+`pnr_chan`), the recovery engine, the DMA, the XOR engine and its read-out unit, the
+scheduler's parts other than the channel share, the operation builder and the retry request
+queue (the per-die engine never) and the earlier rows' units where this version changed them
+(DMA, the other scheduler parts, front-end dispatch, sequencer); the boot top as one run
+with unit blocks. The gate-level checks (make gls) ran on the synthesized boot netlist of an
+earlier version, not on this version's; no routed netlist was simulated. Integration
+chapter, Reference flow, for the constraints, and Layout, for the settings, the block mode
+and the reset checks, and Gate-level checks.
 
 ## Known issues
 
