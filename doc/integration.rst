@@ -30,8 +30,12 @@ Port group                    Clock        Notes
 
 The two clocks are asynchronous to each other. Every crossing is inside the block: the AXI
 bridge (asynchronous FIFOs with Gray pointers), the APB bridge (handshake synchronizers),
-the interrupt synchronizers and the R/B# synchronizers. Constraints treat the clocks as
-asynchronous groups; the synchronizer first stages need no further exception.
+the interrupt synchronizers and the R/B# synchronizers. The reference constraints
+(Reference flow below) do not declare clock groups: every path between ``clk_host`` and
+``clk_core`` has a maximum delay of the smaller clock period (2,000 ps at the stated
+clocks), in both directions, and no hold check. The bound keeps the skew between the bits
+of a Gray pointer below one source period; clock groups or a false path on these paths
+would remove it. SoC constraints keep the same bound and drop only the hold check.
 
 File lists
 ----------
@@ -92,14 +96,51 @@ come from elaborating the shipped tops with Yosys (``read_slang`` with
 ``IDN_ASAP7_MACROS``).
 
 Constraints (``syn/idn.sdc``, one file for every run). Each run has the clocks whose
-ports it has. Every other port has an input or output delay of 30% of its clock's period:
-the AXI4, APB4 and interrupt ports and the host reset on ``clk_host`` (in runs with the
-host clock), every other port on ``clk_core``. The crossings between the clocks, all
-inside ``idn_fifo_async``, ``idn_handshake_sync`` and ``idn_sync``, have a maximum delay of
-one destination period and no hold check (see ``idn_fifo_async`` in the common cells
-chapter). R/B# is asynchronous: no requirement from the port to the first flop of its
-synchronizer. The raw reset ports of a shipped top feed the reset synchronizers only and
-carry no requirement.
+ports it has. Every other port has an input and output delay on its clock: the AXI4, APB4
+and interrupt ports and the host reset on ``clk_host`` (in runs with the host clock), every
+other port on ``clk_core``.
+
+* Reference. The other side of a port, its sender or receiver, is a flop clocked by the
+  same balanced clock tree as the unit's flops, as in one layout of the block or in an SoC
+  that balances the block's clock with its neighbours'. Every port delay is measured from
+  the clock edge at the clock's reference flop, the first standard-cell flop it clocks
+  (``-reference_pin``), which carries its propagated clock-tree latency at each corner once
+  the layout has a clock tree (with the ideal clocks of ``make synth``, the edge at the
+  clock port). OpenSTA keeps one reference per port and clock, so the maximum and the
+  minimum delay of a port share it.
+* Maximum (setup): 30% of the clock's period outside the design (750 ps on ``clk_core``,
+  600 ps on ``clk_host``), so a path from an input to a flop has 70% of the period and a
+  path from an input through to an output 40%.
+* Minimum (hold), a short external path. Inputs 0 ps: the sender's edge may come earlier
+  than the reference flop's by the tree's skew, and its clock-to-output delay, at least
+  32.2 ps (``DFFHQNx1``, the smallest of the platform's flops, at the fast corner), covers
+  up to that much; the wire is not counted. The path from the port to its first flop then
+  covers that flop's hold and its clock's lateness against the reference flop. Outputs
+  -45 ps: the data stays 45 ps after the reference flop's edge for a receiving flop on the
+  same tree. 45 ps is the largest hold time of the platform's flops (ASAP7 RVT
+  ``DFFHQN``, ``DFFHQ``, ``DFFASRHQN``) for data and clock transitions up to 80 ps at the
+  slow corner, 41.5 ps, rounded up; at the fast corner, where hold paths are short, the
+  largest is 22.7 ps, so the same value leaves 22 ps for the receiver's edge to come
+  later than the reference flop's (3.5 ps at the slow corner). A side whose edge differs
+  by more is outside this budget; such a path is checked where both sides are timed
+  together. A path between two units is budgeted on both sides, and the receiver's input
+  check covers it alone.
+* The crossings between the clocks, all inside ``idn_fifo_async``,
+  ``idn_handshake_sync`` and ``idn_sync``: a maximum delay of the smaller period,
+  2,000 ps, in both directions, and no hold check; no clock groups. A Gray pointer
+  changes at most once per source period, and the destination samples the old or the new
+  value while the skew between its bits stays below one source period; the bound on the
+  delay bounds that skew (from ``clk_host`` the source period is 2,000 ps, below the
+  destination's 2,500 ps). The FIFO storage and the handshake data are stable for at
+  least ``STAGES`` destination cycles before they are sampled (``idn_fifo_async`` and
+  ``idn_handshake_sync`` in the common cells chapter).
+* R/B# is asynchronous: no requirement from the port to the first flop of its
+  synchronizer. The raw reset ports of a shipped top feed the reset synchronizers only
+  and carry no requirement.
+
+``make synth`` reports the ports' hold paths in each run's timing report
+(``BUILD/syn/RUN/RUN.timing.rpt``) without checking them: with ideal clocks and before the
+layout's hold repair they are not figures to meet.
 
 Results are in ``syn/results.md`` (rows written by ``make synth``, per run).
 Every run that finished meets setup timing at the slow corner. A run that did not finish
@@ -137,19 +178,33 @@ Layout settings:
 ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.60`` and, for the macros,
 ``MACRO_PLACE_HALO = 2 2`` (2 um on each side, in ``syn/flow.mk``). Corners: the flow
 times and repairs at both ``CORNERS = WC BC`` (WC: SS libraries, BC: FF libraries, each
-with the macros' Liberty).
+with the macros' Liberty). Hold repair, after the clock tree and after global routing,
+leaves a margin of 10 ps (``HOLD_SLACK_MARGIN = 10`` in ``syn/pnr.mk``): the flow repairs
+no hold after detailed routing, whose extracted parasitics can take a few ps from a path
+the repair left at zero. The flow's hold repair inserts at most 20% of the design's
+instances as buffers and stops the run past that.
 
-Constraints. The SDC is ``syn/idn.sdc``, unchanged: the clocks at the stated periods
-(``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that port, as the
-AXI bridge does), an input or output delay of 30% of its clock's period on every other
-port, and the crossing and R/B# exceptions described above. The difference from
+Constraints. The SDC is ``syn/idn.sdc``, the one of ``make synth``: the clocks at the
+stated periods (``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that
+port, as the AXI and APB bridges do), on every other port a maximum input or output delay
+of 30% of its clock's period and the minimum delays of a short external path (0 ps on
+inputs, -45 ps on outputs), both from the reference flop's clock edge, and the crossing and
+R/B# exceptions, all as described above. From the clock tree on, the reference flop's edge
+carries its propagated latency, so the ports' budgets are counted between flops of one
+balanced tree: an input's path to its first flop must cover that flop's hold and its
+clock's lateness against the reference flop, and an output must hold its data 45 ps after
+the reference flop's edge. ``syn/pnr_report.tcl`` writes the worst hold slack of the paths
+from an input and of the paths to an output per corner (``whs_in_WC``, ``whs_out_WC``,
+``whs_in_BC``, ``whs_out_BC`` in ``6_idn_pnr.txt``; they are within WHS) and their worst
+paths (``6_idn_ports.rpt``). The difference from
 synthesis is the reset checks: ``make synth`` times data pins only, because before
 placement the reset nets have no buffer tree; the layout times the recovery and removal
 checks of the asynchronous reset pins from placement on. ``syn/pnr_stage.tcl``, sourced
 by the flow after each step has loaded its design, switches them off while no standard
 cell is placed (the floorplan) and on from global placement on, through the clock tree,
 routing and the final report. In a unit top the reset port is the released reset of a
-synchronizer outside the unit, so it is timed like any input (30% of the period outside).
+synchronizer outside the unit, so it is timed like any input (30% of the period outside
+at most, 0 ps at least: its removal check is a real one).
 No clock is relaxed and no exception is added for the layout.
 
 Parts of a unit. The codec and the scheduler are past what one run fits on this machine,
@@ -164,8 +219,9 @@ operation builder (``u_bld``, ``pnr_sched_bld``) and the event path (``u_evq``,
 ``pnr_sched_evq``). Each part has its own top in ``syn/tops`` (``idn_syn_<part>``: the
 module with the boot configuration, port for port, by name) and its own run folder, with
 the same include (``syn/pnr.mk``) and the same SDC: each port of a part gets the SDC's
-input or output delay, 30% of its clock's period, like the ports of a unit. That delay
-is a budget, not the delay of the logic that drives or takes the port inside the unit.
+input or output delays, 30% of its clock's period at most and those of a short external
+path at least, from the part's reference flop, like the ports of a unit. Those delays are
+a budget, not the delays of the logic that drives or takes the port inside the unit.
 What a part's run does not check: the paths between parts through the unit's own glue
 (in the codec the syndrome arbiter, the clean-sector check and its FIFO, the degree
 FIFO, the Chien engine pick, the result and encode-done merges and the slot tracking; in
@@ -246,7 +302,11 @@ is unrouted, the router left a violation, a constraint check has a finding or a 
 negative; any FAIL row makes the target fail.
 
 Runs. The table below is as ``make pnr`` printed it (``syn/pnr.sh``), one run at a time
-with ``NUM_CORES=3`` on a machine shared with other work. Cells are the standard cells of
+with ``NUM_CORES=3`` on a machine shared with other work. It and the runs described after
+it are of the earlier constraints: the minimum port delays equal to the maximum ones (no
+hold check at a port could fail), the port delays from the clock port's ideal edge, and
+the crossings from ``clk_host`` bounded by 2,500 ps. The rows rerun with the constraints
+described above are in the README, Layout results. Cells are the standard cells of
 the final design (tap, tie, clock-tree and repair buffers included, fill cells not);
 the time is the whole flow, the memory that of its largest step (the detailed router).
 

@@ -10,10 +10,50 @@
 set core_period 2500
 set host_period 2000
 
-# Input and output delays: 30% of the port's clock period is spent outside the design, so
-# a path from an input port to a flop has 70% of the period, and a path through a unit
-# from an input to an output port (for example a ready that depends on a valid) has 40%.
+# Input and output delays. The other side of a port (its sender or receiver) is a flop
+# clocked by the same balanced clock tree as this unit's flops (as in one layout of the
+# block, or an SoC that balances the block's clock with its neighbours'): every port delay
+# is measured from the clock edge at one of this unit's flops, the reference flop
+# (-reference_pin: the first standard-cell flop of the clock), which carries its
+# propagated clock-tree latency at each corner once there is a clock tree (before it,
+# with ideal clocks, the edge at the clock port). OpenSTA keeps one reference per port and
+# clock, so the maximum and the minimum delay share it.
+#
+# Maximum: 30% of the port's clock period is spent outside the design, so a path from an
+# input port to a flop has 70% of the period, and a path through a unit from an input to
+# an output port (for example a ready that depends on a valid) has 40%.
 set io_share 0.3
+
+# Minimum: the shortest external path, so that a port's hold check is a real one.
+# - Input: 0 ps. The sender's edge may come earlier than the reference flop's by the skew
+#   of the tree; its clock-to-output delay, at least 32.2 ps (ASAP7 RVT DFFHQNx1 at the
+#   fast corner, the smallest of the platform's flops), covers up to that much skew, and
+#   the wire is not counted. The path from the port to its first flop must cover that
+#   flop's hold and its clock's lateness against the reference flop.
+# - Output: -rx_hold = -45 ps: the data must stay 45 ps after the reference flop's edge
+#   for a receiving flop on the same tree. 45 ps is the largest hold time of the
+#   platform's flops (ASAP7 RVT DFFHQN, DFFHQ, DFFASRHQN) for data and clock transitions
+#   up to 80 ps at the slow corner, 41.5 ps, rounded up; at the fast corner, where hold
+#   paths are short, the largest is 22.7 ps, so the same 45 ps leaves 22 ps for the
+#   receiver's edge to come later than the reference flop's (3.5 ps at the slow corner).
+# A side whose edge differs by more is outside this budget and is checked where both
+# sides are timed together. A path between two units is budgeted on both sides: the
+# receiver's input check covers it alone.
+set rx_hold 45
+set in_min 0
+set out_min [expr {-$rx_hold}]
+
+# The reference flop of a clock: the first standard-cell flop that it clocks; -reference_pin
+# and its clock pin, or nothing (the clock port) when the run has no such flop.
+proc idn_ref_pin {clk} {
+  foreach pin [all_registers -clock $clk -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match DFF* [get_property $cell ref_name]]} {
+      return [list -reference_pin $pin]
+    }
+  }
+  return {}
+}
 
 set core_clk_ports [get_ports -quiet {clk_core_i clk_i}]
 set host_clk_ports [get_ports -quiet {clk_host_i}]
@@ -58,26 +98,39 @@ foreach p [all_outputs] {
   }
 }
 
-set_input_delay [expr {$io_share * $core_period}] -clock clk_core $core_in
-set_output_delay [expr {$io_share * $core_period}] -clock clk_core $core_out
+set core_max [expr {$io_share * $core_period}]
+set core_ref [idn_ref_pin clk_core]
+set_input_delay -max $core_max -clock clk_core {*}$core_ref $core_in
+set_input_delay -min $in_min -clock clk_core {*}$core_ref $core_in
+set_output_delay -max $core_max -clock clk_core {*}$core_ref $core_out
+set_output_delay -min $out_min -clock clk_core {*}$core_ref $core_out
 if {$have_host} {
-  set_input_delay [expr {$io_share * $host_period}] -clock clk_host $host_in
-  set_output_delay [expr {$io_share * $host_period}] -clock clk_host $host_out
+  set host_max [expr {$io_share * $host_period}]
+  set host_ref [idn_ref_pin clk_host]
+  set_input_delay -max $host_max -clock clk_host {*}$host_ref $host_in
+  set_input_delay -min $in_min -clock clk_host {*}$host_ref $host_in
+  set_output_delay -max $host_max -clock clk_host {*}$host_ref $host_out
+  set_output_delay -min $out_min -clock clk_host {*}$host_ref $host_out
 }
 
 # Crossings between clk_core and clk_host. Every path between the two clocks goes through
 # a common synchronizer cell: the Gray pointers and the storage read of idn_fifo_async
 # (AXI bridge), the request, acknowledge and held data register of idn_handshake_sync
-# (APB bridge), and the idn_sync of the interrupts. The asynchronous FIFO's documentation
-# asks for a maximum delay of one destination period and no hold requirement on these
-# paths: one period keeps the bits of a Gray pointer within one sampling edge of each
-# other, and the storage and the handshake data, which are stable for at least STAGES
-# destination cycles before they are sampled, settle well inside it. The same bound is
-# applied to the handshake and interrupt synchronizers. No hold check: the edges of the
-# two clocks have no fixed relation.
+# (APB bridge), and the idn_sync of the interrupts. A Gray pointer changes one bit per
+# source clock edge, at most once per source period; the destination samples a correct
+# value (the old or the new pointer) as long as the skew between the pointer's bits is
+# below one source period, so that no two of its changes are in flight at the same
+# destination edge. A maximum delay bounds that skew (every path's delay lies between 0
+# and the bound): from clk_host (2,000 ps) to clk_core the bound is 2,000 ps, not the
+# destination period of 2,500 ps; both directions take the smaller of the two periods,
+# 2,000 ps. The storage read and the handshake data are stable for at least STAGES
+# destination cycles before they are sampled and settle well inside that bound. No hold
+# check: the edges of the two clocks have no fixed relation. No clock groups: they would
+# drop the maximum delay as well.
 if {$have_host} {
-  set_max_delay $core_period -from [get_clocks clk_host] -to [get_clocks clk_core]
-  set_max_delay $host_period -from [get_clocks clk_core] -to [get_clocks clk_host]
+  set xing_max [expr {min($core_period, $host_period)}]
+  set_max_delay $xing_max -from [get_clocks clk_host] -to [get_clocks clk_core]
+  set_max_delay $xing_max -from [get_clocks clk_core] -to [get_clocks clk_host]
   set_false_path -hold -from [get_clocks clk_host] -to [get_clocks clk_core]
   set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_host]
 }
