@@ -245,22 +245,24 @@ protection the SECDED cells. What runs:
   destination page is checked on the die (data, address tag, CRC and parity of the
   destination t, descrambled with the destination seed) and no AXI data moves for it.
   `doc/testplan_top.rst` lists every top-level test.
-* `make test` (`.ci/run` rehearsal on a clean clone of this version with an empty HOME, on
-  this 8-core machine shared with a synthesis and a `make test-long` run at low priority):
-  506 tests, 503 passed; the three of `dv/known_issues.txt` failed as listed
-  (`codec_tput_t72_2k`, `fe_cbfair_rand_dc`, `top_cb_fair_both_boot`; the last two were
-  added to the list after that run, which had stopped on the last one, and `make coverage`
-  was then run on its data). Lint (26 Verilator, 86 slang runs) and elaboration (26) passed.
-* `make test-long` (101 datacenter top-level tests with the ones moved from `make test`): not
-  run to its end on this version. A first run on an intermediate commit (before the
-  copyback fairness bar and the XOR stream-1 ordering) was stopped after 17 tests: 15
-  passed, `top_acc_read_dc` and `top_random_cb_s1_dc` hit the 1,800 s wall-clock limit at
-  539 and 509 CPU-seconds on the loaded machine (no verdict of their own checks). On the
-  final RTL ten of its tests were run on their own: `top_acc_read_dc`, `top_acc_prog_dc`,
-  `top_acc_dq_dc`, `top_acc_codec_dc`, `top_xor_tput_read_dc`, `top_xor_tput_prog_dc` and
-  `top_xor_abort_sched_dc` passed (Measured figures), `top_xor_abort_last_dc` failed (Known
-  issues), `top_cb_prog_mix_dc` and `top_cb_fair_dc` did not finish before the session's
-  end. The other 91 were not run on this version.
+* `make test` (`.ci/run` rehearsal on a clean clone with an empty HOME, on this 8-core
+  machine shared with two syntheses, a layout and other simulations, of this version before
+  its last scheduler commit, CBFAIR_STATUS): 521 tests, 514 passed and 0 failed outside the
+  known issues; of `dv/known_issues.txt` then, `codec_tput_t72_2k`, `fe_cbfair_rand_dc` and
+  `top_cb_fair_both_boot` failed and the four boot tests of this version's mends passed
+  (since removed from the list). Lint (26 Verilator, 86 slang runs) and elaboration (26)
+  passed.
+* `make test-long` (118 tests: the datacenter top-level tests and five datacenter scheduler
+  tests moved from `make test`): not run to its end on this version. A run of the previous
+  version at the session's start, on a loaded machine, was stopped after 15 tests: 9 passed
+  and 6 hit the 1,800 s wall-clock limit (`top_acc_read_dc`, `top_acc_prog_dc`,
+  `top_cb_tswitch_dc`, `top_random_cb_s1_dc`, `top_random_cb_s1_short_dc`: no verdict of
+  their own checks). On this version's RTL before its last scheduler commit:
+  `top_plane_tmo_dc`, `top_read_hot_dc`, `top_susp_wb_dc`, `top_abort_cut_dc` and
+  `top_acc_codec_dc` passed, and so did the five datacenter scheduler tests moved here (the
+  scheduler bench); HOLE_STATUS. On the previous version's RTL: `top_xor_abort_last_dc`
+  passed with its new abort aim, `top_acc_dq_dc` missed its target (Known issues). The others
+  were not run on this version.
 * `make formal`: 24 runs, all passing in the `.ci/run` rehearsal (the three new ones prove
   the SECDED cells with bitwuzla); parameters, properties and engines are in the common cells
   chapter and the buffer and scheduler chapters.
@@ -297,12 +299,13 @@ protection the SECDED cells. What runs:
 
 Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
 are the requirements', or the specification's where a row says so. Top-level rows: the
-datacenter top; the rows of `top_acc_read_dc`, `top_acc_dq_dc`, `top_acc_codec_dc`,
-`top_acc_prog_dc`, `top_xor_tput_read_dc` and `top_xor_tput_prog_dc` are of this version's
-final RTL (those `make test-long` tests run on their own, with the scheduler's registered
-insert), the other top-level rows of the last version's `make test-long` (not rerun on this
-version); unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its own
-figure, or earlier versions where the unit did not change.
+datacenter top (`make test-long` tests run on their own): `top_acc_codec_dc` of this
+version's RTL (350 / 11, as before); `top_acc_dq_dc` at the requirement's conditions on the
+previous version's RTL; `top_acc_read_dc`, `top_acc_prog_dc`, `top_xor_tput_read_dc` and
+`top_xor_tput_prog_dc` of the previous version's RTL (not rerun on this version, whose
+scheduler, sequencer, PHY adapter and recovery engine changed), the other top-level rows of
+earlier versions; unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its
+own figure, or earlier versions where the unit did not change.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
@@ -344,13 +347,13 @@ to the sector result, less the lane's streaming time of the codeword.
 slow corner WC on the synthesized netlist, ideal clocks, no wire load; clk_core 2,500 ps,
 clk_host 2,000 ps). The boot top, the datacenter lane and the datacenter scheduler are
 mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/results.md`
-("this" is this version; "earlier" an earlier version whose logic of that unit is the same:
-this version added to the codec only elaboration checks and GF(2^15) generate branches, and
-split the sequencer without a change of behaviour).
+("this" is this version's RTL of that unit; "earlier" an earlier version whose logic of
+that unit is the same: this version changed the sequencer, the PHY adapter, the recovery
+engine and the die scheduler, and none of the other units).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 476,631 | 41 | 72,067 | +211.0 | `g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/nxt_slot_o[0]` (59 cells) |
+| boot | this | 477,430 | 41 | 72,125 | +295.7 | `g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/nxt_slot_o[0]` (59 cells) |
 | dc_regs | earlier | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
 | dc_apb_bridge | earlier | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
 | dc_axi_master | earlier | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
@@ -358,40 +361,27 @@ split the sequencer without a change of behaviour).
 | dc_fe | this | 60,729 | 30 | 14,334 | +23.6 | `ring_regs_i[393] -> cpl_req_ready_o` (22 cells) |
 | dc_dma | this | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
 | dc_sched | this | 976,188 | 6 | 121,243 | +134.7 | `op_ev_i[350] -> g_die[18].u_die/rel_o[5]` (32 cells) |
-| dc_rec | this | 20,170 | 10 | 5,382 | +711.6 | `sec_res_valid_i -> sec_res_ready_o` (8 cells) |
+| dc_rec | this | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
 | dc_xor | this | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
 | dc_xor_rdo | this | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
-| dc_chan | earlier | 55,620 | 0 | 7,878 | +420.2 | `ctl_i[810] -> u_unit.u_phy.phy_req_o[11]` (32 cells) |
-| dc_buf | earlier | 176,782 | 480 | 186,619 | +247.2 | `req_i[3700] -> req_ready_o[13]` (14 cells) |
+| dc_chan | this | 57,227 | 0 | 8,014 | +656.6 | `ctl_i[844] -> u_unit.u_seq.u_bus.u_tim.ok_twb_o` (24 cells) |
+| dc_buf | this | 175,614 | 480 | 186,617 | +244.2 | `req_i[1049] -> req_ready_o[13]` (15 cells) |
 | dc_kes | earlier | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` (23 cells) |
 | dc_chien | earlier | 157,794 | 0 | 24,787 | +1054.3 | `u_unit.nblk_q[0] -> loc_ready_o` (12 cells) |
 | dc_corr | earlier | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` (20 cells) |
-| dc_lane | earlier | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
+| dc_lane | this | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
 
-Every run meets its clock. The datacenter scheduler meets 400 MHz again (+134.7 ps, 976,188
-cells; the last version missed by 295.5 ps, 931,478 cells): the command is registered at
-each die engine before its block CAM compare and entry write (one cycle more insert
-latency), so the insert multiplexer drives 32 insert registers instead of 254 compare
-inputs; its worst path is now an operation event into a die engine's chain release
-(scheduler chapter, Timing). The scheduler's parts in this netlist: the 32 die engines
-824,782 cells, the reservation unit 49,759, the event path 29,131, the retry queue 25,737.
-The dc_lane row's unit top left three of the lane's status outputs unconnected, and the
-dc_buf row's the buffer's chain-release ports and program room, so the logic behind them was
-dropped; both tops are corrected, neither run again. The XOR engine and its read-out unit
-have rows for the first time (the accumulate that issues in the cycle the engine's command
-ready rises was a suspected path: the worst path of dc_xor is the command port's ready, 6
-cells, +822.5 ps). The channel (dc_chan) was not rerun after the sequencer's split
-(behaviour-neutral; the boot configuration's sequencer proved equivalent by Yosys). The
-boot top grew from 464,935 to 476,631 cells with this version's scheduler insert registers,
-XOR outcome and stream-1 counts and the copyback fairness bar.
+Every run meets its clock. This version's rows: the boot top, the channel (the sequencer's
+bus-job timeouts and suspend gate, the PHY adapter's decode-job room), the recovery engine
+(its per-tag "on the die" flag), and the buffer manager and the lane from their corrected
+unit tops (the earlier rows had left unit ports unconnected; the lane's figures came out the
+same). DC_SCHED_TEXT
 
 Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
 cells times its instances in the hierarchical statistics, checked against the total):
-scheduler 147,260, both channels 86,325, codec 66,811, front end 48,740, DMA 35,170, AXI
-bridge 21,738, AXI master 21,353, register file 15,570, recovery engine 14,156, buffer
-manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,941. The
-last version's figures came from another reading of the statistics and are not comparable
-line by line.
+scheduler 147,865, both channels 86,798, codec 66,811, front end 48,740, DMA 35,202, AXI
+bridge 21,736, AXI master 21,217, register file 15,570, recovery engine 13,983, buffer
+manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,941.
 
 ## Layout results
 
@@ -399,8 +389,8 @@ line by line.
 config include and one SDC: the synthesis SDC with the reset's recovery and removal checks
 from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
 the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
-routing DRC violation or a negative slack). The boot top is 461,077 cells (make synth
-RUNS=boot), past 40,000, so layout goes unit by unit; this machine fits about 60,000 cells
+routing DRC violation or a negative slack). The boot top is 477,430 cells (make synth
+RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits about 60,000 cells
 per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset recovery and removal
 included), at 400 MHz core and 500 MHz host:
 
@@ -440,7 +430,10 @@ marked *earlier* are of the earlier constraints: the minimum port delays equal t
 maximum (750 ps core, 600 ps host), so no hold check at a port could fail and their WHS
 says nothing of the paths between units; port delays from the clock port's ideal edge; the
 crossings from `clk_host` bounded by 2,500 ps. They are not comparable with this version's
-rows line by line.
+rows line by line. The sequencer, PHY adapter, recovery engine and the scheduler's per-die
+engine changed in this version: `pnr_seq` and `pnr_phy` are of their earlier RTL, and
+the recovery engine and the per-die engine have never been laid out; no layout run was made
+of this version's RTL of those units.
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (the
@@ -543,28 +536,19 @@ Targets missed:
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
   not laid out, nor this version's DMA, scheduler parts, dispatch and sequencer. The
   gate-level checks ran on an older netlist. Release 1.0 is not declared.
-* CI time: the `.ci/run` rehearsal of this version took 294 CPU-minutes (45.3 minutes wall for
-  lint, elaboration, tests and proofs at 8 jobs, then 16.3 for the mutants at 4) on a machine
-  shared with a synthesis and `make test-long` jobs, so about 147 minutes on two cores
-  against the target of 90 (and CI's limit of 120); within 30 minutes on 8 cores only if run
-  alone (not measured). First attempt: the datacenter top tests moved to `make test-long`
-  (datacenter tests 148 to 57 CPU-minutes) and the datacenter top bench built without line
-  points; the builds (96.5 CPU-minutes, the datacenter top bench 22) and the mutants are
-  now the largest parts, and a quiet-machine measurement is still to make.
-* DQ busy (acceptance: random 4 KiB reads, one per die, every channel's DQ bus at least 80%
-  busy over 20,000 cycles, datacenter, t = 40): 68.0% on the worst channel (channels 68.0 to
-  72.4%; the design's DQ_BUSY and the PHY models' count agree within 7 cycles; seed 32,
-  `top_acc_dq_dc`, make test-long, on the version before this one's scheduler and sequencer
-  mends; 81.1% in earlier versions was measured at t = 72 on erased pages). A die's round
-  trip is 6,347 cycles on average: command 24, tR 4,001, ready to its data 268, data out
-  1,157, last data to last sector result 198, to the data's write response 146, completion
-  and its reap 107, firmware 13, submission to the scheduler 188, scheduler to the channel's
-  first command beat 246; four dies of 1,115 bus cycles each give 70%. With no bus contention
-  and this completion path the ceiling is 76.7%; 80% needs a round trip of at most 5,575
-  cycles, about 140 cycles of decode, DMA, front end and scheduler beyond the fixed AXI and
-  interrupt steps, against 668 measured. First attempt: the T_RHW hold of other dies' data
-  output only when the finishing die has its next operation pending (66.8%, rejected); the
-  next candidates are a shorter decode-to-DMA path and a resume without the column change.
+* CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 233
+  CPU-minutes for `make -j4 lint elab test formal` (73 minutes wall on a machine shared with
+  two syntheses, a layout and other simulations) and MUT_CPU CPU-minutes for `make mutants`,
+  so about TOTAL_CPU CPU-minutes: about HALF minutes on two cores against the target of 90
+  (CI's limit is 120), and over 30 minutes on 8 cores on this shared machine (the last CI
+  run of a landing took 41 minutes). This attempt: five datacenter scheduler tests moved to
+  `make test-long` (their boot versions stay), the mutant benches built without coverage;
+  measured and rejected: ccache (a mutant usually changes the model's headers, so its
+  objects miss), -O0 (the datacenter top tests run at least 3.9 times slower). The largest
+  parts are the bench builds (98 CPU-minutes: datacenter top 21, datacenter scheduler 13,
+  datacenter_2k codec 10, boot top 8) and the tests (97, of which the datacenter 44); the
+  per-die scheduler engine is a third of the datacenter top's C++, so its restructuring is
+  the next lever.
 * datacenter_2k codec: the lane rate at t = 72 with 40 errors is 45.80 bits per cycle per lane
   against 64 (`codec_tput_t72_2k`, known issue): the correction unit writes every word in
   error through one buffer port at two port cycles per word, about 48 port cycles per

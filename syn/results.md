@@ -6,19 +6,16 @@ with syn/idn.sdc, clk_core 2,500 ps and clk_host 2,000 ps. Area in square microm
 macros included; WNS in ps; depth: cells on the worst path; synthesis: flow run time and
 Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane
 and the datacenter scheduler are hierarchical netlists (cells counted over the whole
-design). RTL: boot, dc_sched, dc_fe, dc_dma, dc_rec, dc_xor and dc_xor_rdo (the last two
-the first rows of these units) were run on this version; dc_regs, dc_chan, dc_apb_bridge,
-dc_axi_master, dc_axi_bridge, dc_kes, dc_corr, dc_buf, dc_chien and dc_lane on earlier
-versions whose logic of those units is the same (this version added to the codec only
-elaboration checks and GF(2^15) generate branches, and split the sequencer without a change
-of behaviour). Every row meets its clock. The dc_buf row is from a synthesis top that left
-some unit ports unconnected, and the dc_lane row from one that left three lane status
-outputs unconnected, so the logic behind them was dropped; corrected since, not run again.
+design). RTL: boot, dc_chan, dc_rec, dc_buf and dc_lane (the last two from their corrected
+unit tops) were run on this version (the sequencer, PHY adapter and recovery engine
+changed), DC_SCHED_NOTE; dc_fe, dc_dma, dc_xor and dc_xor_rdo on the previous version, and
+dc_regs, dc_apb_bridge, dc_axi_master, dc_axi_bridge, dc_kes, dc_corr and dc_chien on
+earlier versions, whose logic of those units is the same. Every row meets its clock.
 The machine ran simulations beside these runs, so the synthesis times are long.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
-| boot | idn_top_boot | 476631 | 41 | 72066.992640 | 211.0 | u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/nxt_slot_o[0]$_DFFE_PP_ | 59 | 19 min, 1.6 GB |
+| boot | idn_top_boot | 477430 | 41 | 72124.918980 | 295.7 | u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/nxt_slot_o[0]$_DFFE_PP_ | 59 | 31 min, 1.6 GB |
 | dc_regs | idn_regs | 17445 | 0 | 2314.356300 | 841.0 | reg_req_i[39] -> cq_restart_q[3]$_DFF_PN0_ | 18 | 1 min, 0.3 GB |
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
@@ -26,15 +23,15 @@ The machine ran simulations beside these runs, so the synthesis times are long.
 | dc_fe | idn_syn_fe | 60729 | 30 | 14334.296400 | 23.6 | ring_regs_i[393] -> cpl_req_ready_o | 22 | 6 min, 0.4 GB |
 | dc_dma | idn_syn_dma | 101448 | 21 | 17361.335700 | 653.1 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[0] | 20 | 6 min, 0.5 GB |
 | dc_sched | idn_sched | 976188 | 6 | 121243.198920 | 134.7 | op_ev_i[350] -> g_die[18].u_die/rel_o[5]$_DFFE_PP_ | 32 | 129 min, 2.9 GB |
-| dc_rec | idn_rec | 20170 | 10 | 5382.418180 | 711.6 | sec_res_valid_i -> sec_res_ready_o | 8 | 6 min, 0.3 GB |
+| dc_rec | idn_rec | 20466 | 10 | 5401.343020 | 682.8 | ev_i[71] -> sec_res_ready_o | 9 | 14 min, 0.3 GB |
 | dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
 | dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
-| dc_chan | idn_syn_chan | 55620 | 0 | 7878.273840 | 420.2 | ctl_i[810] -> u_unit.u_phy.phy_req_o[11]$_SDFFCE_PN0P_ | 32 | 2 min, 0.4 GB |
-| dc_buf | idn_syn_buf | 176782 | 480 | 186618.693660 | 247.2 | req_i[3700] -> req_ready_o[13] | 14 | 50 min, 0.8 GB |
+| dc_chan | idn_syn_chan | 57227 | 0 | 8013.882420 | 656.6 | ctl_i[844] -> u_unit.u_seq.u_bus.u_tim.ok_twb_o$_DFF_PN1_ | 24 | 9 min, 0.4 GB |
+| dc_buf | idn_syn_buf | 175614 | 480 | 186616.506660 | 244.2 | req_i[1049] -> req_ready_o[13] | 15 | 54 min, 0.8 GB |
 | dc_kes | idn_syn_kes | 121662 | 0 | 15205.234140 | 1374.9 | u_unit.hp_q$_DFFE_PN0P_ -> u_unit.acc_b_q[10]$_SDFFE_PP0P_ | 23 | 16 min, 0.6 GB |
 | dc_chien | idn_syn_chien | 157794 | 0 | 24786.845640 | 1054.3 | u_unit.nblk_q[0]$_DFFE_PP_ -> loc_ready_o | 12 | 114 min, 1.3 GB |
 | dc_corr | idn_syn_corr | 134162 | 36 | 26800.213860 | 453.4 | kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]$_DFFE_PN0P_ | 20 | 7 min, 0.6 GB |
-| dc_lane | idn_syn_lane | 210344 | 0 | 30824.219520 | 978.0 | syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]$_DFFE_PP_ | 23 | 3 min, 0.8 GB |
+| dc_lane | idn_syn_lane | 210344 | 0 | 30824.219520 | 978.0 | syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]$_DFFE_PP_ | 23 | 22 min, 0.8 GB |
 
 Cells per unit of the hierarchical runs (make synth of this version: each kept module's own
 cells times its instances, summed per unit instance, checked against the design's total; [*]
@@ -42,19 +39,19 @@ sums the instances of a generate loop; (top): the glue outside the units):
 
 | run | unit | cells | area |
 |-----|------|------:|-----:|
-| boot | u_sched | 147260 | 17984 |
-| boot | g_chan[*] | 86325 | 11436 |
+| boot | u_sched | 147865 | 17985 |
+| boot | g_chan[*] | 86798 | 11489 |
 | boot | u_codec | 66811 | 9425 |
 | boot | u_fe | 48740 | 7755 |
-| boot | u_dma | 35170 | 7478 |
-| boot | u_axi_bridge | 21738 | 2997 |
-| boot | u_axi_master | 21353 | 2984 |
+| boot | u_dma | 35202 | 7481 |
+| boot | u_axi_bridge | 21736 | 2997 |
+| boot | u_axi_master | 21217 | 2979 |
 | boot | u_regs | 15570 | 2144 |
-| boot | u_rec | 14156 | 2436 |
+| boot | u_rec | 13983 | 2449 |
 | boot | u_buf | 6785 | 4324 |
 | boot | u_xor | 5542 | 2168 |
 | boot | u_xor_rdo | 5240 | 670 |
-| boot | (top) | 1941 | 276 |
+| boot | (top) | 1941 | 275 |
 | dc_sched | g_die[*] | 824782 | 100812 |
 | dc_sched | u_res | 49759 | 5003 |
 | dc_sched | u_evq | 29131 | 3998 |
