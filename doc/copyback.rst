@@ -766,16 +766,11 @@ features in its retry sequence (``top_cb_feat_tmo``), a copyback onto its own so
 (``top_cb_fair``; front-end bench ``fe_cbfair``, ``fe_cbfair_rand``). Not tested: a
 copyback's set features timeout in the scheduler bench (its recovery model does not model
 an attempt ended by its own set features); status failures and aborts combined with die
-timeouts in one random run. Seen, not analysed further: with reads of three rings streaming
-to a copyback stream's destination die as well as to its source die (``top_cb_fair`` with
-``+rd=both`` in boot, the run on seed 414), ring 0's copybacks stayed open long enough that
-the ring sat at its tag limit and one copyback was accepted 189,906 cycles after the
-previous one (one copyback in the 200,000-cycle window); on seed 418 the same setup had 29.
-The scheduler gives the destination die's reads priority over the copybacks' program entries
-there, which fits; the priority is bounded by the die's turn: at most ten reads of the die
-(``SCH_RD_OVT`` = 8 and two more) go before each of its operations that is no read, a
-copyback's program entry with its re-encoded data in included (die scheduler chapter,
-Dispatch, rule 5, and Liveness). The runs on seeds 414 and 418 were made on the scheduler
-before the turn; the front end had no copyback to dispatch in that time. A program entry
-in ``CB_WAIT`` counts as an active program of its die in the program choice, so a program
-of another command avoids that die while the copyback's read runs.
+timeouts in one random run. With reads of three rings streaming to a copyback stream's
+source and destination dies (``top_cb_fair`` with ``+rd=both`` in boot), the reads fill the 16 slots
+and a read asks at every free port, so the free count reaches a one-plane copyback's four
+slots only in the cycles in which a read is granted them; the copyback's program-class
+reservation then waits on the reads' grants, which the die scheduler bounds (die scheduler
+chapter, Reservations: reads overtaking an offer). A program entry in ``CB_WAIT`` counts as
+an active program of its die in the program choice, so a program of another command avoids
+that die while the copyback's read runs.

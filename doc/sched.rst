@@ -41,7 +41,10 @@ The rules that keep each wait pointing down the list:
   buffer manager).
   Between two grants the free count only grows (the scheduler is the only client that
   reserves, and it reads the count after its previous grant took effect), so a request that
-  fit when chosen is granted at once. A class that waits never holds the other.
+  fit when chosen is granted at once. A class that waits never holds the other, and reads
+  do not keep a program from the port: a read granted while a program offer fitted and no
+  program head was chosen makes the next choice open on the offers alone, and the head then
+  takes the next fit before the reads (Reservations).
 * The program quota in force is at most ``BUF_SECTORS`` minus the largest read reservation
   (two planes of a full page; checked at elaboration, and the buffer manager limits the
   register value). Reads therefore find room as soon as the read slots in use drain.
@@ -367,6 +370,20 @@ when a page's worth of slots has freed, not a page time earlier. So a channel's 
 reserved and fetched about when its bus needs it, on a die that can take it, the program
 analogue of the read share.
 
+Reads overtaking an offer: the fit that opens a choice is one cycle old, so a read that fits
+the live counts takes the port in the cycle a program's fit appears, and with reads asking
+at every free port the free count may reach the program's count only in such cycles, each
+read grant taking the slots the program waited for. So when an offer's registered fit is
+seen while a read holds the port and no head is chosen, a flag is registered (cleared when a
+head is loaded or no die offers), and while it is set the next choice opens on the offers
+alone, whether or not they fit. The head is then in place at the next fit, and the last
+grant being a read's, it takes that fit before the reads (reads and programs alternate when
+both fit). So once a program is offered and fits the program room, at most three read grants
+go before its grant when no read is larger than it: one taken at the port when it is
+offered, one chosen in the cycle its fit appears, one in the cycle its head opens
+(``sched_rsv_boot``, see Test). Reads smaller than the program are not bounded this way
+(Known limits).
+
 Why: with programs reserved in command order (an order FIFO of ``NUM_TAGS`` entries, which
 this choice replaced), the quota filled with pages of channels that were busy for a long
 time while other channels' buses had nothing to do. Measured with ``+trace_top`` in
@@ -644,7 +661,9 @@ flight (registered, acting in the next cycle): nothing of its kind is offered or
 meanwhile, and the entries it names are still in the state they were offered in; a
 registered offer (reservation or candidate) is still valid in every cycle it may be taken
 (see Structure); an aborted queued entry is never offered; reservation response only when
-outstanding; program take only of an allowed head; credit bound per die
+outstanding; program take only of an allowed head; once a read took the port while a
+program offer fitted, the next free port without a head opens a choice (``a_ovt_open``);
+credit bound per die
 (top); per-channel event queue never overflows; valid/ready stability of ``op_o``,
 ``rec_ev_o``, ``res_req_o``, ``res_rel_o``, ``prog_fetch_o`` and the fetch queue; the retry
 request port: always ready, a tag at most once in the per-die lists (so no list overflows),
@@ -734,7 +753,8 @@ Structure), and every choice across the dies starts from registers:
   manager's free count and program room arrive late in the cycle: a compare per die, the OR
   over the dies, the rank choice and the entry mux after them missed the period by 9.3 ps
   in ``make synth RUNS=dc_sched``), the ranks from registered counts, the round-robin, the
-  head's entry mux, into the head register.
+  head's entry mux, into the head register. The flag of a read that overtook an offer is a
+  register, ORed with each die's registered fit (one gate per die) before the choice.
 
 Measured with ``make synth RUNS=dc_sched`` (the scheduler alone, hierarchical synthesis,
 slow corner, 30% of the period outside the unit on every port): 762,724 cells, 8 macros,
@@ -867,6 +887,18 @@ posted, with 8 reads of the die issued meanwhile, and round 1 after 17,914 cycle
 cycles (8 and 16 reads), ``sched_hot_dc`` 1,674 and 14,448 (8 and 16). On the design before the turn both boot tests fail in round 0: 11 reads of the die
 were issued while a program was ready and no other operation was issued.
 
+``sched_rsv_boot`` (``+rsv``, slot pool on) runs a directed phase before random traffic:
+six one-plane reads of a full plane are kept in flight on each of die 0 and the first die
+of channel 1 (each posted again as one completes), so the 16 slots are in reads' chains and
+the free count reaches a read's count only as a chain frees; four rounds, once no
+program-class slot is held, each post one command of a full plane to the die of channel 1
+(two programs, then two copybacks from die 0). From four cycles after its acceptance to its
+program-class grant at most three read grants may go (Reservations, reads overtaking an
+offer), and the grant must come within 20,000 cycles. Boot only: two dies' reads do not
+fill the datacenter buffer. Measured (the test runner as ``make test`` runs it, without
+coverage): 1, 1, 1 and 2 read grants before the grants of the four rounds; on the design
+before the flag it fails in round 0 (4 read grants).
+
 ``sched_rtdir_dc`` and ``sched_rtdir_boot`` (``+rtdir``) run a directed retry phase before
 random traffic with retries: a read retried with the retry feature address disabled, whose
 done request without ``restore`` goes to the port as the address is enabled again (no
@@ -922,6 +954,11 @@ Known limits
   cache program chain while programs of the die keep becoming ready (its followers are
   programs, and a cache program is not suspended, so reads of the die wait for its end).
   Neither is exercised by a test.
+* The program head takes the next fit before the reads (Reservations, reads overtaking an
+  offer) only when it fits in the same cycle as the read head. Nothing bounds the read
+  grants before a program head whose count is larger than the reads' while the free count
+  keeps reaching the reads' count first (a two-plane program among one-plane reads when
+  every free port finds a read asking); not exercised by a test.
 
 * Same-block order is kept up to a read's ``OP_DONE``; its retry re-reads run later and are
   not ordered against operations to that block dispatched in between.

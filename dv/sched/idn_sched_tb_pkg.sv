@@ -91,6 +91,7 @@ package idn_sched_tb_pkg;
   typedef class sched_rtdir;
   typedef class sched_mw;
   typedef class sched_hot;
+  typedef class sched_rsv;
   typedef class sched_cbdir;
   `include "sched_cfg.svh"
   `include "sched_sb.svh"
@@ -102,5 +103,6 @@ package idn_sched_tb_pkg;
   `include "sched_rtdir.svh"
   `include "sched_mw.svh"
   `include "sched_hot.svh"
+  `include "sched_rsv.svh"
   `include "sched_cbdir.svh"
 endpackage

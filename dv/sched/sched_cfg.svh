@@ -18,6 +18,7 @@ class sched_cfg;
   int unsigned rtdir = 0;  // directed retry phase (restore per request, port wait)
   int unsigned mw = 0;  // directed two-plane program merge phase
   int unsigned hot = 0;  // directed phase: programs and an erase of a die kept busy by reads
+  int unsigned rsv = 0;  // directed phase: program-class grants while reads fill the buffer
   int unsigned cb_pct = 0;  // commands that are copybacks
   int unsigned cb_fail = 0;  // copyback outcomes that are not ok (read failed)
   int unsigned cb_rt_pct = 0;  // copybacks whose read is retried (one to three attempts)
@@ -32,7 +33,7 @@ class sched_cfg;
 
   // A copyback test: the copyback checks of the scoreboard are on.
   function bit cb_on();
-    return (cb_pct != 0) || (cbdir != 0) || (cb_pairs != 0);
+    return (cb_pct != 0) || (cbdir != 0) || (cb_pairs != 0) || (rsv != 0);
   endfunction
 
   function void read_args();
@@ -54,6 +55,7 @@ class sched_cfg;
     void'($value$plusargs("rtdir=%d", rtdir));
     void'($value$plusargs("mw=%d", mw));
     void'($value$plusargs("hot=%d", hot));
+    void'($value$plusargs("rsv=%d", rsv));
     void'($value$plusargs("cb_pct=%d", cb_pct));
     void'($value$plusargs("cb_fail=%d", cb_fail));
     void'($value$plusargs("cb_rt_pct=%d", cb_rt_pct));

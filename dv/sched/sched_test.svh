@@ -229,6 +229,10 @@ class sched_test;
       sched_hot h = new(this);
       h.run();
     end
+    if (cfg.rsv != 0) begin
+      sched_rsv rv = new(this);
+      rv.run();
+    end
     if (cfg.cbdir != 0) begin
       sched_cbdir cd = new(this);
       cd.run();

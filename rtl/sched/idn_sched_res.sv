@@ -260,7 +260,15 @@ module idn_sched_res
     end
   end
 
-  assign ph_open = !ph_v_q && free_slot && ((off_fit_q & ~tk1_q & ~tk2_q) != '0);
+  // A fit one cycle old loses the port to a read that fits the live counts in the same
+  // cycle, and with reads asking on every free port the free count may reach the program's
+  // count only in such cycles: each read grant then takes the slots the program waited for.
+  // So once an offer's fit met a port held by a read (rd_ovt_q, registered), the next
+  // choice opens on the offers alone, the head is in place at the next fit, and its turn
+  // (prog_turn_q) gives it that fit before the reads (rd_ovt_q is set below).
+  logic rd_ovt_q, rd_ovt_d;
+  assign ph_open = !ph_v_q && free_slot &&
+                   (((off_fit_q | (pr_off_q & {NUM_DIES{rd_ovt_q}})) & ~tk1_q & ~tk2_q) != '0);
   assign pr_req = pr_off_q & ~tk1_q & ~tk2_q & {NUM_DIES{ph_open}};
   assign fair_turn = fair_cnt_q == FAIR_W'(FAIR_EVERY - 1);
 
@@ -515,6 +523,21 @@ module idn_sched_res
     end
   end
 
+  // A program offer fitted while a read held the port (ph_open above): set until the next
+  // head is loaded or no die offers.
+  assign rd_ovt_d = !ph_v_q && (out_q || wait_q) && !cur_prog_q &&
+                    ((off_fit_q & ~tk1_q & ~tk2_q) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ovt_q <= 1'b0;
+    end else if (ph_load || (pr_off_q == '0)) begin
+      rd_ovt_q <= 1'b0;
+    end else if (rd_ovt_d) begin
+      rd_ovt_q <= 1'b1;
+    end
+  end
+
   // Source of the outstanding request: it steers the response, so it is reset although only
   // used while wait_q is set.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -590,6 +613,10 @@ module idn_sched_res
   assert property (@(posedge clk_i) disable iff (!rst_ni) ph_load |-> !ph_v_q && (stk_turn || $onehot(
       fair_turn ? pr_fair_gnt : pr_rank_gnt
   )));
+  // Once a read took the port from a fitting program offer, the next free port opens a head.
+  a_ovt_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_ovt_q && !ph_v_q && free_slot && ((pr_off_q & ~tk1_q & ~tk2_q) != '0) |-> ph_load);
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     res_req_valid_o && !res_req_ready_i |=> res_req_valid_o && $stable(
