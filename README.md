@@ -218,7 +218,15 @@ not end OK poisons its context before any waiter reads it; no poison or word of 
 read lands after the next clear), each tested at the top in boot; copyback is built and
 tested at the top in both configurations, with a fairness bar on its credit hold. Of 2 KiB
 sectors over GF(2^15) the codec is built and tested in its unit benches; of data-path
-protection the SECDED cells. What runs:
+protection the SECDED cells. This version mends six faults found at the top level, each
+with a unit-bench test that fails before the mend and passes after it, and top-level tests
+(below and Known issues): a wait for R/B# inside a bus job now ends at the operation's limit; a die
+issues at most eight reads while a program or erase of it is ready; a read that takes the
+buffer port from a fitting program offer opens the next program head; a suspend waits for
+T_WB and the die's busy phase; the PHY adapter keeps a decode-job entry for the job word in
+its buffer request; an aborted program or erase cut by a channel reset after its confirm
+completes RESET_ABORT. The constraints now give every port a minimum delay, so a hold check
+at a port can fail (Layout results). What runs:
 
 * Unit benches, each written from the specification: common cells, codec lane, key equation
   solver, Chien search, the whole codec against galois vectors, buffer manager, die
@@ -247,11 +255,16 @@ protection the SECDED cells. What runs:
   `doc/testplan_top.rst` lists every top-level test.
 * `make test` (`.ci/run` rehearsal on a clean clone with an empty HOME, on this 8-core
   machine shared with two syntheses, a layout and other simulations, of this version before
-  its last scheduler commit, CBFAIR_STATUS): 521 tests, 514 passed and 0 failed outside the
-  known issues; of `dv/known_issues.txt` then, `codec_tput_t72_2k`, `fe_cbfair_rand_dc` and
-  `top_cb_fair_both_boot` failed and the four boot tests of this version's mends passed
+  its last scheduler commit, whose own run is below): 521 tests, 514 passed and 0 failed
+  outside the known issues; of `dv/known_issues.txt` then, `codec_tput_t72_2k`,
+  `fe_cbfair_rand_dc` and `top_cb_fair_both_boot` failed and the four boot tests of this version's mends passed
   (since removed from the list). Lint (26 Verilator, 86 slang runs) and elaboration (26)
-  passed.
+  passed. The last scheduler commit (a read that takes the buffer port from a fitting
+  program offer opens the next program head, so copybacks and programs are no longer
+  starved by reads that keep the buffer full) ran on its own: the 25 datacenter scheduler
+  tests and the 106 boot top-level tests of `make test`, 35 boot scheduler tests and
+  `sched_rsv_boot` (new: fails before, passes after) all passed, `top_cb_fair_both_boot`
+  among them; Verilator, slang and Yosys on both shipped tops passed.
 * `make test-long` (118 tests: the datacenter top-level tests and five datacenter scheduler
   tests moved from `make test`): not run to its end on this version. A run of the previous
   version at the session's start, on a loaded machine, was stopped after 15 tests: 9 passed
@@ -513,12 +526,6 @@ their target):
 * `fe_cbfair_rand_dc`: in its first round (ring weights 1, 3, 6, 7) ring 0 took 0.095 of the
   dispatches to the held dies against its weight share of 0.071, above the specification's
   25% tolerance (a share above the weight's, not a starved ring); not analysed.
-* `top_cb_fair_both_boot`: one ring posting copybacks and three posting reads to both the
-  copybacks' source and destination dies: no copyback completed in the 200,000-cycle window
-  (the copybacks accepted in the warm-up stay open until the reads stop). The die's turn for
-  a ready program or erase after eight reads (die scheduler chapter, Dispatch) did not change
-  it, so the stall is elsewhere; cause not yet found. Starvation while reads continue, not a
-  hang: every command completes once the reads stop.
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
@@ -567,6 +574,11 @@ Targets missed:
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
+* Scheduler reservations: a program that needs more slots than the reads (a two-plane
+  program among one-plane reads) can still be passed by reads that fit first, without
+  bound, while its head waits for the free count (scheduler chapter, Known limits; not
+  tested). The head-open rule is not in the boot and dc_sched synthesis rows of this version
+  (one register and one AND-OR per die from registers).
 * Channel: a two-plane operation's wait for R/B# inside its start job and its busy phase
   after the last confirm each have the whole per-kind limit, so such an operation can be busy
   for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today
@@ -652,8 +664,9 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   rings waiting for the same die have no share guarantee (a waiting ring does not request,
   so the arbiter's turn passes it). A holder waiting on its own bucket keeps the hold. With
   reads to a copyback's destination die as well (seed 414 of `top_cb_fair`, not a listed
-  test), the copyback's program waited 189,906 cycles behind the reads' priority (not
-  analysed; the listed `top_cb_fair_boot` reads the source dies only). A program entry
+  test), the copyback's program waited 189,906 cycles in an earlier version, before this
+  version's die turn and reservation head rule; not rerun at that seed (the listed
+  `top_cb_fair_both_boot` now passes). A program entry
   waiting for its read's outcome (`CB_WAIT`) counts as an active program of its die in the
   program choice; pending copyback fetches are taken oldest first per die, round-robin over
   the dies; a die whose oldest entry in program order is a copyback read offers no program:
