@@ -273,7 +273,7 @@ at a port can fail (Layout results). What runs:
   their own checks). On this version's RTL before its last scheduler commit:
   `top_plane_tmo_dc`, `top_read_hot_dc`, `top_susp_wb_dc`, `top_abort_cut_dc` and
   `top_acc_codec_dc` passed, and so did the five datacenter scheduler tests moved here (the
-  scheduler bench); HOLE_STATUS. On the previous version's RTL: `top_xor_abort_last_dc`
+  scheduler bench); `top_abort_hole_dc` passed (it does not fill the decode-job queue). On the previous version's RTL: `top_xor_abort_last_dc`
   passed with its new abort aim, `top_acc_dq_dc` missed its target (Known issues). The others
   were not run on this version.
 * `make formal`: 24 runs, all passing in the `.ci/run` rehearsal (the three new ones prove
@@ -360,8 +360,8 @@ to the sector result, less the lane's streaming time of the codeword.
 slow corner WC on the synthesized netlist, ideal clocks, no wire load; clk_core 2,500 ps,
 clk_host 2,000 ps). The boot top, the datacenter lane and the datacenter scheduler are
 mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/results.md`
-("this" is this version's RTL of that unit; "earlier" an earlier version whose logic of
-that unit is the same: this version changed the sequencer, the PHY adapter, the recovery
+("this" is this version's RTL of that unit; "previous" the previous version's RTL of a unit
+that this version changed; "earlier" an earlier version whose logic of that unit is the same: this version changed the sequencer, the PHY adapter, the recovery
 engine and the die scheduler, and none of the other units).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
@@ -373,7 +373,7 @@ engine and the die scheduler, and none of the other units).
 | dc_axi_bridge | earlier | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
 | dc_fe | this | 60,729 | 30 | 14,334 | +23.6 | `ring_regs_i[393] -> cpl_req_ready_o` (22 cells) |
 | dc_dma | this | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
-| dc_sched | this | 976,188 | 6 | 121,243 | +134.7 | `op_ev_i[350] -> g_die[18].u_die/rel_o[5]` (32 cells) |
+| dc_sched | previous | 976,188 | 6 | 121,243 | +134.7 | `op_ev_i[350] -> g_die[18].u_die/rel_o[5]` (32 cells) |
 | dc_rec | this | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
 | dc_xor | this | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
 | dc_xor_rdo | this | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
@@ -388,7 +388,10 @@ Every run meets its clock. This version's rows: the boot top, the channel (the s
 bus-job timeouts and suspend gate, the PHY adapter's decode-job room), the recovery engine
 (its per-tag "on the die" flag), and the buffer manager and the lane from their corrected
 unit tops (the earlier rows had left unit ports unconnected; the lane's figures came out the
-same). DC_SCHED_TEXT
+same). The datacenter scheduler's row (dc_sched, +134.7 ps, 976,188 cells) is of the previous
+version: its synthesis with this version's die turn was started and had not finished at the
+end of the session (about two hours a run), and the reservation unit's head-open rule came
+later; both are still to be timed.
 
 Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
 cells times its instances in the hierarchical statistics, checked against the total):
@@ -529,10 +532,6 @@ their target):
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
-* The datacenter forms of this version's five new top-level tests (`top_plane_tmo_dc`,
-  `top_read_hot_dc`, `top_susp_wb_dc`, `top_abort_hole_dc`, `top_abort_cut_dc`, make
-  test-long) are listed until they have run on the merged RTL (their boot forms pass).
-
 Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout

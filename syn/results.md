@@ -8,7 +8,7 @@ Yosys peak memory on a machine shared with other runs. The boot top, the datacen
 and the datacenter scheduler are hierarchical netlists (cells counted over the whole
 design). RTL: boot, dc_chan, dc_rec, dc_buf and dc_lane (the last two from their corrected
 unit tops) were run on this version (the sequencer, PHY adapter and recovery engine
-changed), DC_SCHED_NOTE; dc_fe, dc_dma, dc_xor and dc_xor_rdo on the previous version, and
+changed); dc_sched (not rerun on this version's scheduler: its run did not finish in the session), dc_fe, dc_dma, dc_xor and dc_xor_rdo on the previous version, and
 dc_regs, dc_apb_bridge, dc_axi_master, dc_axi_bridge, dc_kes, dc_corr and dc_chien on
 earlier versions, whose logic of those units is the same. Every row meets its clock.
 The machine ran simulations beside these runs, so the synthesis times are long.
