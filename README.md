@@ -191,18 +191,16 @@ test runner keeps one pool of JOBS slots for builds and tests, starts the longes
 (costs in `dv/scripts/costs.txt`), compiles the Verilator run-time objects once for all
 benches (`dv/scripts/objcache.sh`) and builds every bench at -O1, with line, branch and
 covergroup coverage (the datacenter top bench with its covergroups only, in eight output
-groups). Measured on this version (`.ci/run` rehearsal on a clean clone with an empty HOME,
-8 cores, a synthesis and a low-priority `make test-long` beside it): `make -j4 lint elab
-test formal` 45.3 minutes wall-clock, 240 CPU-minutes (user and system time of the whole
-run); of `make test`, builds 96.5 CPU-minutes (datacenter top 22.2, datacenter scheduler
-11.7, datacenter_2k codec 9.9, boot top 7.9) and tests 105.6 (the datacenter tests 56.9, of
-them the six datacenter top tests 12.2); `make mutants` (run after it, at four jobs, with four
-simulation jobs of `make test-long` beside it) 16.3 minutes wall-clock, 54 CPU-minutes. On a shared machine CPU
-time runs above its figure on a quiet one (the boot top bench built in 474 CPU-seconds here
-against 223 on a quiet machine), so a quiet run is expected lower, but not measured. The
+groups); the mutant benches are built without coverage instrumentation. Measured on this
+version (`.ci/run` rehearsal on a clean clone with an empty HOME, 8 cores, with two
+syntheses, a layout and other simulations beside it): `make -j4 lint elab test formal` 73
+minutes wall-clock, 233 CPU-minutes (user and system time of the whole run); of `make
+test`, builds 98 CPU-minutes (datacenter top 21, datacenter scheduler 13, datacenter_2k
+codec 10, boot top 8) and tests 97 (the datacenter tests 44); `make mutants` (after it, at
+eight jobs) 12.7 minutes wall-clock, 53 CPU-minutes. On a shared machine CPU time runs
+above its figure on a quiet one, so a quiet run is expected lower, but not measured. The
 target is 30 minutes on 8 cores and 90 on 2; from these CPU-minutes, two cores would take
-about 147 minutes (294 CPU-minutes): missed (Known issues). The last version's run took 311
-CPU-minutes on a quiet machine (make test 246, of which the datacenter tests 148).
+about 144 minutes (287 CPU-minutes): missed (Known issues).
 
 ## Status
 
@@ -276,23 +274,24 @@ at a port can fail (Layout results). What runs:
   scheduler bench); `top_abort_hole_dc` passed (it does not fill the decode-job queue). On the previous version's RTL: `top_xor_abort_last_dc`
   passed with its new abort aim, `top_acc_dq_dc` missed its target (Known issues). The others
   were not run on this version.
-* `make formal`: 24 runs, all passing in the `.ci/run` rehearsal (the three new ones prove
-  the SECDED cells with bitwuzla); parameters, properties and engines are in the common cells
-  chapter and the buffer and scheduler chapters.
+* `make formal`: 24 runs. In the `.ci/run` rehearsal 23 passed and the buffer allocation's
+  `s4_slots` proof hit its 600 s wall-clock limit at 199 CPU-seconds on the loaded machine (a
+  failure); `make formal` run again right after, on a less loaded machine, passed all 24
+  (`s4_slots` in 189 s). The SECDED proofs use bitwuzla; parameters, properties and engines
+  are in the common cells chapter and the buffer and scheduler chapters.
 * `make mutants`: 30 mutants drawn with `shuf -n 80 --random-source=<(yes 20261219)` over
   5,455 candidate lines (15 control, 15 other, all run in the boot configuration) and the
   five planted by hand (p1 to p4 before the draw, p5 after it for `dma_drain_edge`): 32
   killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the
   table (m11, a read-modify-write hazard term of the correction unit, and m28, a retry
   condition of the recovery engine: each differs only on inputs the interface rules exclude;
-  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 975 s wall at 4
-  jobs, 3,253 CPU-seconds on the loaded machine; m01's eqy proof had hit the 900 s
-  wall-clock limit in an earlier run of this version on a more loaded machine, a failure,
-  and proved equivalent in the rehearsal). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the reset is
+  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 761 s wall at 8
+  jobs, 3,190 CPU-seconds on the loaded machine; the mutant benches are built without
+  coverage instrumentation). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the reset is
   applied) is killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and
   m40 follow their lines through a rename or a realignment.
-* `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,412 of
-  6,443) and 97.8% of its branches (2,771 of 2,832), counted over every bench but the
+* `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,450 of
+  6,481) and 97.9% of its branches (2,785 of 2,845), counted over every bench but the
   datacenter top bench (covergroups only), target 90% each (a branch: each arm of an if,
   with an else that is not written, each case item and both arms of every `?:`; a line: an
   RTL line with a Verilator point, hit if any point on it ran); lowest units: regs 98.2% /
@@ -544,8 +543,8 @@ Targets missed:
   gate-level checks ran on an older netlist. Release 1.0 is not declared.
 * CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 233
   CPU-minutes for `make -j4 lint elab test formal` (73 minutes wall on a machine shared with
-  two syntheses, a layout and other simulations) and MUT_CPU CPU-minutes for `make mutants`,
-  so about TOTAL_CPU CPU-minutes: about HALF minutes on two cores against the target of 90
+  two syntheses, a layout and other simulations) and 53 CPU-minutes for `make mutants`,
+  so about 287 CPU-minutes: about 144 minutes on two cores against the target of 90
   (CI's limit is 120), and over 30 minutes on 8 cores on this shared machine (the last CI
   run of a landing took 41 minutes). This attempt: five datacenter scheduler tests moved to
   `make test-long` (their boot versions stay), the mutant benches built without coverage;
