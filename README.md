@@ -146,7 +146,8 @@ make -j4 lint elab test formal && make mutants coverage
   round-robin arbiters, credit counter, one-hot encoder, asynchronous FIFO pointers and
   flags, the buffer manager's all-or-nothing reservation grant, the scheduler's retry
   request queue and the SECDED cells (every single error corrected, every double error
-  flagged, at 16 and 32 data bits); each property also runs as concurrent SVA in the simulations. An undecided
+  flagged, at 16 and 32 data bits); each property also runs as concurrent SVA in the simulations.
+  An undecided
   or timed-out proof fails the target.
 * `make mutants`: the 30 one-line RTL faults of `dv/mutants/mutants.txt` (deliberate test
   bugs, drawn once with shuf; command and seed in the table), the four planted by hand
@@ -255,7 +256,8 @@ at a port can fail (Layout results). What runs:
   machine shared with two syntheses, a layout and other simulations, of this version before
   its last scheduler commit, whose own run is below): 521 tests, 514 passed and 0 failed
   outside the known issues; of `dv/known_issues.txt` then, `codec_tput_t72_2k`,
-  `fe_cbfair_rand_dc` and `top_cb_fair_both_boot` failed and the four boot tests of this version's mends passed
+  `fe_cbfair_rand_dc` and `top_cb_fair_both_boot` failed and the four boot tests of this version's
+  mends passed
   (since removed from the list). Lint (26 Verilator, 86 slang runs) and elaboration (26)
   passed. The last scheduler commit (a read that takes the buffer port from a fitting
   program offer opens the next program head, so copybacks and programs are no longer
@@ -271,7 +273,8 @@ at a port can fail (Layout results). What runs:
   their own checks). On this version's RTL before its last scheduler commit:
   `top_plane_tmo_dc`, `top_read_hot_dc`, `top_susp_wb_dc`, `top_abort_cut_dc` and
   `top_acc_codec_dc` passed, and so did the five datacenter scheduler tests moved here (the
-  scheduler bench); `top_abort_hole_dc` passed (it does not fill the decode-job queue). On the previous version's RTL: `top_xor_abort_last_dc`
+  scheduler bench); `top_abort_hole_dc` passed (it does not fill the decode-job queue). On the
+  previous version's RTL: `top_xor_abort_last_dc`
   passed with its new abort aim, `top_acc_dq_dc` missed its target (Known issues). The others
   were not run on this version.
 * `make formal`: 24 runs. In the `.ci/run` rehearsal 23 passed and the buffer allocation's
@@ -287,7 +290,8 @@ at a port can fail (Layout results). What runs:
   condition of the recovery engine: each differs only on inputs the interface rules exclude;
   argued, not proved), no survivor (`.ci/run` rehearsal of this version: 761 s wall at 8
   jobs, 3,190 CPU-seconds on the loaded machine; the mutant benches are built without
-  coverage instrumentation). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the reset is
+  coverage instrumentation). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the
+  reset is
   applied) is killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and
   m40 follow their lines through a rename or a realignment.
 * `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,450 of
@@ -295,7 +299,8 @@ at a port can fail (Layout results). What runs:
   datacenter top bench (covergroups only), target 90% each (a branch: each arm of an if,
   with an else that is not written, each case item and both arms of every `?:`; a line: an
   RTL line with a Verilator point, hit if any point on it ran); lowest units: regs 98.2% /
-  96.4%, rec 98.9% / 94.9%, xor 98.5% / 95.3%; the points not hit are listed by the report (mostly unreachable defaults
+  96.4%, rec 98.9% / 94.9%, xor 98.5% / 95.3%; the points not hit are listed by the report (mostly
+  unreachable defaults
   and single stall arms). Exclusions: code inside the simulation-only guard (assertions, RAM
   models) and functions called only in localparam initializers. Covergroups: boot 74 of 77
   bins (the three not hit are t = 17, 40 and 72, outside the boot range); datacenter 34 of
@@ -360,7 +365,8 @@ slow corner WC on the synthesized netlist, ideal clocks, no wire load; clk_core 
 clk_host 2,000 ps). The boot top, the datacenter lane and the datacenter scheduler are
 mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/results.md`
 ("this" is this version's RTL of that unit; "previous" the previous version's RTL of a unit
-that this version changed; "earlier" an earlier version whose logic of that unit is the same: this version changed the sequencer, the PHY adapter, the recovery
+that this version changed; "earlier" an earlier version whose logic of that unit is the same: this
+version changed the sequencer, the PHY adapter, the recovery
 engine and the die scheduler, and none of the other units).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
@@ -405,7 +411,8 @@ config include and one SDC: the synthesis SDC with the reset's recovery and remo
 from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
 the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
 routing DRC violation or a negative slack). The boot top is 477,430 cells (make synth
-RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits about 60,000 cells
+RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits about
+60,000 cells
 per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset recovery and removal
 included), at 400 MHz core and 500 MHz host:
 
@@ -669,7 +676,8 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   program choice; pending copyback fetches are taken oldest first per die, round-robin over
   the dies; a die whose oldest entry in program order is a copyback read offers no program:
   its cost to programs is to be measured by `top_cb_prog_mix_dc` (make test-long), whose
-  runs in this version did not finish before its end (no figure), like `top_cb_fair_dc`. `top_random_cb_t1` never combines timeouts with status failures or aborts, and
+  runs in this version did not finish before its end (no figure), like `top_cb_fair_dc`.
+  `top_random_cb_t1` never combines timeouts with status failures or aborts, and
   commands on the reset channel are accepted with any outcome; a timeout of a copyback's set
   features is tested at the top (`top_cb_feat_tmo`) but not in the scheduler bench.
 * Scheduler copyback: two copyback assertions restate their own logic (the rule "a
@@ -686,7 +694,8 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   32,351,200 at a one-page quota, 323,054,160 and 1,935,229,920 with copybacks; boot
   4,575,200 and 15,721,440. They are sound but far looser than the single 3,833,760 of an
   earlier version, so a stall is caught much later, and in a datacenter copyback test the
-  wall-clock limit ends a stalled run first; the RTL assertion holds the configuration's largest bound.
+  wall-clock limit ends a stalled run first; the RTL assertion holds the configuration's largest
+  bound.
   `CB_BOUND` (167,040) is the bench's own derivation (twice the read's wait plus its
   attempts).
 * Gate-level checks (make gls): zero-delay simulations; the Verilator run uses the project's
