@@ -378,7 +378,7 @@ engine and the die scheduler, and none of the other units).
 | dc_axi_bridge | earlier | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
 | dc_fe | this | 60,729 | 30 | 14,334 | +23.6 | `ring_regs_i[393] -> cpl_req_ready_o` (22 cells) |
 | dc_dma | this | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
-| dc_sched | previous | 976,188 | 6 | 121,243 | +134.7 | `op_ev_i[350] -> g_die[18].u_die/rel_o[5]` (32 cells) |
+| dc_sched | this (before the reservation head rule) | 994,277 | 6 | 123,286 | +168.3 | `op_ev_i[576] -> g_die[31].u_die/rel_o[5]` (32 cells) |
 | dc_rec | this | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
 | dc_xor | this | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
 | dc_xor_rdo | this | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
@@ -393,10 +393,11 @@ Every run meets its clock. This version's rows: the boot top, the channel (the s
 bus-job timeouts and suspend gate, the PHY adapter's decode-job room), the recovery engine
 (its per-tag "on the die" flag), and the buffer manager and the lane from their corrected
 unit tops (the earlier rows had left unit ports unconnected; the lane's figures came out the
-same). The datacenter scheduler's row (dc_sched, +134.7 ps, 976,188 cells) is of the previous
-version: its synthesis with this version's die turn was started and had not finished at the
-end of the session (about two hours a run), and the reservation unit's head-open rule came
-later; both are still to be timed.
+same). The datacenter scheduler meets 400 MHz with the die's turn for a ready program or
+erase (+168.3 ps, 994,277 cells; +134.7 and 976,188 before it; worst path an operation event
+into a die engine's chain release, as before); the reservation unit's head-open rule (one
+register and one AND-OR per die, from registers) came after that run and is not in this row
+nor in the boot row.
 
 Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
 cells times its instances in the hierarchical statistics, checked against the total):
