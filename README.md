@@ -275,7 +275,8 @@ at a port can fail (Layout results). What runs:
   `top_acc_codec_dc` passed, and so did the five datacenter scheduler tests moved here (the
   scheduler bench); `top_abort_hole_dc` passed (it does not fill the decode-job queue). On the
   previous version's RTL: `top_xor_abort_last_dc`
-  passed with its new abort aim, `top_acc_dq_dc` missed its target (Known issues). The others
+  passed with its new abort aim. On this version's final RTL `top_acc_dq_dc` missed its target
+  (Known issues). The others
   were not run on this version.
 * `make formal`: 24 runs. In the `.ci/run` rehearsal 23 passed and the buffer allocation's
   `s4_slots` proof hit its 600 s wall-clock limit at 199 CPU-seconds on the loaded machine (a
@@ -317,8 +318,8 @@ at a port can fail (Layout results). What runs:
 Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
 are the requirements', or the specification's where a row says so. Top-level rows: the
 datacenter top (`make test-long` tests run on their own): `top_acc_codec_dc` of this
-version's RTL (350 / 11, as before); `top_acc_dq_dc` at the requirement's conditions on the
-previous version's RTL; `top_acc_read_dc`, `top_acc_prog_dc`, `top_xor_tput_read_dc` and
+version's RTL (350 / 11, as before); `top_acc_dq_dc` at the requirement's conditions of this
+version's RTL; `top_acc_read_dc`, `top_acc_prog_dc`, `top_xor_tput_read_dc` and
 `top_xor_tput_prog_dc` of the previous version's RTL (not rerun on this version, whose
 scheduler, sequencer, PHY adapter and recovery engine changed), the other top-level rows of
 earlier versions; unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its
@@ -562,6 +563,21 @@ Targets missed:
   datacenter_2k codec 10, boot top 8) and the tests (97, of which the datacenter 44); the
   per-die scheduler engine is a third of the datacenter top's C++, so its restructuring is
   the next lever.
+* DQ busy (acceptance: random 4 KiB reads, one per die, every channel's DQ bus at least 80%
+  busy over 20,000 cycles, datacenter, t = 40): 68.0% on the worst channel (channels 68.0 to
+  72.4%; the design's DQ_BUSY and the PHY models' count agree within 7 cycles; seed 32,
+  `top_acc_dq_dc`, make test-long, on this version's RTL, the same per channel as on the
+  previous version's; 81.1% in earlier versions was measured at t = 72 on erased pages). A
+  die's round trip is 6,347 cycles on average: command 24, tR 4,001, ready to its data 268,
+  data out 1,157, last data to last sector result 198, to the data's write response 146,
+  completion and its reap 107, firmware 13, submission to the scheduler 188, scheduler to the
+  channel's first command beat 246; four dies of 1,115 bus cycles each give 70%. With no bus
+  contention and this completion path the ceiling is 76.7%; 80% needs a round trip of at
+  most 5,575 cycles, about 140 cycles of decode, DMA, front end and scheduler beyond the fixed
+  AXI and interrupt steps, against 668 measured. First attempt: the T_RHW hold of other dies'
+  data output only when the finishing die has its next operation pending (66.8%, rejected);
+  the next candidates are a shorter decode-to-DMA path and a resume without the column
+  change.
 * datacenter_2k codec: the lane rate at t = 72 with 40 errors is 45.80 bits per cycle per lane
   against 64 (`codec_tput_t72_2k`, known issue): the correction unit writes every word in
   error through one buffer port at two port cycles per word, about 48 port cycles per
