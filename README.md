@@ -544,12 +544,13 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); the
+  two, the front end's four) and one block of the block mode (the codec's dispatch); five of
+  them rerun with this version's constraints (port hold checks), the other seventeen of
+  earlier constraints, and the sequencer and PHY adapter rows of their earlier RTL; the
   block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
   reached (a scratch parent failed global routing on the pin density at its block twice);
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
-  not laid out, nor this version's DMA, scheduler parts, dispatch and sequencer. The
-  gate-level checks ran on an older netlist. Release 1.0 is not declared.
+  not laid out. The gate-level checks ran on an older netlist. Release 1.0 is not declared.
 * CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 233
   CPU-minutes for `make -j4 lint elab test formal` (73 minutes wall on a machine shared with
   two syntheses, a layout and other simulations) and 53 CPU-minutes for `make mutants`,
@@ -583,8 +584,8 @@ Targets missed:
   error through one buffer port at two port cycles per word, about 48 port cycles per
   34-cycle sector time; a second correction port (buffer manager and top) or corrections
   through the lanes' ports is the fix, not started.
-* Area: the boot top synthesizes to 476,631 cells (make synth RUNS=boot of this version;
-  464,935 in the previous version, 445,261 before its XOR integration),
+* Area: the boot top synthesizes to 477,430 cells (make synth RUNS=boot of this version;
+  476,631 in the previous version, 445,261 before its XOR integration),
   still far past what two channels, 16 tags and one 16-bit lane need: in the previous
   version's per-unit figures the scheduler is 121,276 (was 150,071: the selection muxes the
   entry array once, the command store keeps only the fields its readers use, entries at the
