@@ -368,6 +368,7 @@ module idn_phy_rx #(
   idn_dec_job_t                           job_mk;  // job_i with the drop of an aborted tag
   logic                                   dec_in_ready;
   logic         [$clog2(DEC_DEPTH+1)-1:0] dec_cnt;
+  logic         [             DEC_CW-1:0] dec_used;  // queued jobs and the job word in the request
 
   always_comb begin
     job_drop = 1'b0;
@@ -419,7 +420,8 @@ module idn_phy_rx #(
 
   // Room for one more job word: the queue has a free entry beyond the one kept for the job
   // word in the buffer request (queued when the buffer accepts it).
-  assign dec_room_o = ({1'b0, dec_cnt} + DEC_CW'(job_pend_i)) < DEC_CW'(DEC_DEPTH);
+  assign dec_used   = {1'b0, dec_cnt} + DEC_CW'(job_pend_i);
+  assign dec_room_o = dec_used < DEC_CW'(DEC_DEPTH);
 
 `ifndef SYNTHESIS
   // Requests never exceed the tag FIFO: the PHY latency bounds the cycles in flight.
@@ -444,8 +446,7 @@ module idn_phy_rx #(
   a_dec_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push_i |-> dec_in_ready);
   a_dec_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ({1'b0, dec_cnt} + DEC_CW'(job_pend_i)) <= DEC_CW'(DEC_DEPTH));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_used <= DEC_CW'(DEC_DEPTH));
   // A cut pulse comes once per sector cut: at most two are open (one per plane).
   a_cut_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_i |-> (cut_n_q != 2'd3));
