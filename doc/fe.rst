@@ -215,14 +215,22 @@ wake logic.
 
 *Shares.* With every ring backlogged on the held dies, a round of the hold and its bar gives
 ring ``h`` ``max(W_h, 1)`` copybacks and every other ring up to its weight, in the weighted
-round robin's order, plus the credits beyond the holder's need that the other rings take while
-the hold waits; so the dispatches to the held dies follow the weight shares. The tolerance
-the tests apply: with every ring backlogged on the held dies and equal weights, each ring's
-share of the dispatches to them within 25 % of its weight share (the ``fe_wrr`` tolerance);
-with unequal weights the same 25 % when no ring is held by its tags (``fe_cbfair_rand``,
-datacenter). Not bounded: the shares among rings that wait for the same die outside a bar
-(a ring whose head waits for a credit does not request, and the arbiter's turn passes it, as
-for any die credit wait).
+round robin's order. The credits beyond the holder's need that the other rings take while
+the hold waits do not follow the weights: a ring whose head waits for a credit does not
+request, so each returned credit goes to whichever waiting ring the arbiter reaches next,
+and a ring of weight 1 takes about as many of them as a ring of weight 6. So the dispatches
+to the held dies follow the weight shares where the rounds' weighted dispatches dominate
+(equal weights, and most rounds of unequal weights), and a reader of small weight can
+take more than its weight share. The tolerance the tests apply: with every ring backlogged
+on the held dies and equal weights, each ring's share of the dispatches to them within 25 %
+of its weight share (the ``fe_wrr`` tolerance); with unequal weights the same 25 % when no
+ring is held by its tags (``fe_cbfair_rand``, datacenter), which the design misses in some
+rounds: over its seed and three more (65 ring shares in 24 rounds, run on a copy of the
+bench whose share check only prints), three shares were outside it, each of a reader
+of weight 1 and above its weight share (at most 0.109 against 0.067); the copyback ring's
+share stayed within 16 % below its weight share, and no ring was starved. Not bounded: the
+shares among rings that wait for the same die outside a bar (a ring whose head waits for a
+credit does not request, and the arbiter's turn passes it, as for any die credit wait).
 
 *Bound after a release.* Let copyback ``C`` of ring ``h`` come to its ring's head when a bar
 of ring ``h`` starts, with ``Q = DIE_Q_DEPTH``, ``L = LIVE_BOUND`` and ``DMAX`` the ``D`` of
@@ -453,12 +461,13 @@ the stub's liveness bound ``Q * (gap + dly_max) + 1`` for ``L``). ``fe_cbfair``:
 then ring 2. ``fe_cbfair_rand``: six rounds, random weights 1..8, copyback ring, dies (one
 die in a quarter), gap, readers and a part of their reads to other dies; the shares are
 checked in datacenter and printed in boot (16 tags, four per ring: a ring's open commands,
-not the arbiter, limit a copyback ring's share there). Measured: ``fe_cbfair_dc`` shares of
-ring 0 (copybacks) 0.225, 0.226, 0.251 and (ring 2) 0.257, the readers 0.242 to 0.275,
-longest copyback wait 126 cycles (``B`` 1,366 at gap 24); ``fe_cbfair_boot`` ring 0 0.238,
-0.243, 0.250, (ring 2) 0.235, readers 0.246 to 0.260, longest wait 273 (``B`` 2,713 at gap
-52); ``fe_cbfair_rand_dc`` worst share 1.25 times its weight share (ring 1 of weight 3,
-0.374 against 0.300), longest wait 210 (``B`` 2,436).
+not the arbiter, limit a copyback ring's share there). Measured (the benches of make test,
+this version): ``fe_cbfair_dc`` shares of ring 0 (copybacks) 0.227, 0.227, 0.250 and (ring
+2) 0.262, the readers 0.240 to 0.273, longest copyback wait 126 cycles (``B`` 1,366 at gap
+24); ``fe_cbfair_boot`` ring 0 0.240, 0.236, 0.249, (ring 2) 0.234, readers 0.245 to 0.259,
+longest wait 273 (``B`` 2,713 at gap 52); ``fe_cbfair_rand_dc`` fails in its first round
+(weights 1, 3, 6, 7; readers rings 0 and 2): ring 0 0.095 against its weight share 0.071
+(Shares, above), longest wait 246 (``B`` 2,142).
 
 Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
 backlogged, fast scheduler): 534, 268, 132 and 66 of 1,000 commands (datacenter) and 532,

@@ -534,9 +534,15 @@ their target):
 * `codec_tput_t72_2k`: the datacenter_2k codec's lane rate at t = 72 with 40 errors, 45.80
   bits per cycle per lane against 64 (the correction unit's one buffer port; Targets
   missed).
-* `fe_cbfair_rand_dc`: in its first round (ring weights 1, 3, 6, 7) ring 0 took 0.095 of the
-  dispatches to the held dies against its weight share of 0.071, above the specification's
-  25% tolerance (a share above the weight's, not a starved ring); not analysed.
+* `fe_cbfair_rand_dc`: in its first round (ring weights 1, 3, 6, 7) ring 0, a reader of
+  weight 1, took 0.095 of the dispatches to the held dies against its weight share of 0.071,
+  above the specification's 25% tolerance. Cause: the credits beyond the copyback holder's
+  need that readers take while the hold waits go to whichever waiting ring the arbiter
+  reaches next, not by weight, so a small-weight reader gains (front-end chapter, Shares: 3
+  of 65 shares outside the tolerance over four seeds, all of weight-1 readers and above
+  their share; the copyback ring within 16% below its share; no ring starved; every
+  copyback wait within the bound). Not mended: a per-ring count of those takes per hold,
+  charged against the bar's owed dispatches, is the candidate.
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
@@ -606,7 +612,7 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   after the last confirm each have the whole per-kind limit, so such an operation can be busy
   for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today
   times out); a limit that expires in the cycle R/B# rises ends the job normally and the reset
-  follows. idn_seq_die is about 670 lines, past the split rule.
+  follows.
 * Scheduler: the die's turn (dispatch rule 5) offers every ready program before any erase,
   so an erase waits while programs of its die keep becoming ready; a cache program chain is
   not suspended and has no length limit, so reads of the die wait behind it while programs
