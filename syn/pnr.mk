@@ -28,6 +28,9 @@ export PRE_FINAL_REPORT_TCL = $(IDN_SYN)/pnr_stage.tcl
 # flow repairs no hold after detailed routing, whose extracted parasitics can take a few
 # ps from a path that the repair left at zero. The checks themselves are unchanged.
 export HOLD_SLACK_MARGIN ?= 10
+# Hold buffers may take up to this share of the instances, in per cent (syn/pnr_stage.tcl
+# passes it to every timing repair; OpenROAD's default is 20).
+export IDN_HOLD_MAX_BUFFER_PERCENT ?= 100
 # After the flow's final report: worst setup and hold slack per corner, routing and
 # constraint checks, read by syn/pnr.sh.
 export POST_FINAL_REPORT_TCL = $(IDN_SYN)/pnr_report.tcl

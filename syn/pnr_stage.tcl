@@ -11,3 +11,17 @@ foreach idn_inst [[ord::get_db_block] getInsts] {
 }
 set sta_recovery_removal_checks_enabled $idn_placed
 puts "idn_pnr: recovery and removal checks [expr {$idn_placed ? {on} : {off}}]"
+
+# Hold repair may insert buffers up to IDN_HOLD_MAX_BUFFER_PERCENT of the design's instances
+# (syn/pnr.mk); the stock call keeps OpenROAD's default of 20%. A small part whose input
+# ports write a RAM macro directly needs more: the macros' hold time is 50 ps and a port's
+# minimum input delay is 0 ps (syn/idn.sdc), so each such data bit takes several hold
+# buffers (the tag table's 460 write-data bits stopped the clock-tree step at 802 buffers,
+# its limit). The stock helper is wrapped once per step; it adds its own arguments.
+if {[info exists ::env(IDN_HOLD_MAX_BUFFER_PERCENT)] && [info procs repair_timing_helper] ne ""
+    && [info procs idn_repair_timing_stock] eq ""} {
+  rename repair_timing_helper idn_repair_timing_stock
+  proc repair_timing_helper {args} {
+    idn_repair_timing_stock {*}$args -max_buffer_percent $::env(IDN_HOLD_MAX_BUFFER_PERCENT)
+  }
+}
