@@ -181,8 +181,12 @@ times and repairs at both ``CORNERS = WC BC`` (WC: SS libraries, BC: FF librarie
 with the macros' Liberty). Hold repair, after the clock tree and after global routing,
 leaves a margin of 10 ps (``HOLD_SLACK_MARGIN = 10`` in ``syn/pnr.mk``): the flow repairs
 no hold after detailed routing, whose extracted parasitics can take a few ps from a path
-the repair left at zero. The flow's hold repair inserts at most 20% of the design's
-instances as buffers and stops the run past that.
+the repair left at zero. The hold repair may insert buffers up to the design's instance
+count (``IDN_HOLD_MAX_BUFFER_PERCENT = 100`` in ``syn/pnr.mk``, passed to every timing
+repair by ``syn/pnr_stage.tcl``; OpenROAD's default is 20%) and stops the run past that: a
+part whose input ports write a RAM macro directly needs several hold buffers per data bit
+(the macros' hold time is 50 ps, a port's minimum input delay 0 ps), 2,666 in the tag
+table, about two thirds of its instances.
 
 Constraints. The SDC is ``syn/idn.sdc``, the one of ``make synth``: the clocks at the
 stated periods (``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that

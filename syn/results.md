@@ -16,7 +16,7 @@ The machine ran simulations beside these runs, so the synthesis times are long.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
-| boot | idn_top_boot | 477430 | 41 | 72124.918980 | 295.7 | u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/nxt_slot_o[0]$_DFFE_PP_ | 59 | 31 min, 1.6 GB |
+| boot | idn_top_boot | 477599 | 41 | 72118.197600 | 292.6 | u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/nxt_slot_o[0]$_DFFE_PP_ | 59 | 27 min, 1.9 GB |
 | dc_regs | idn_regs | 17445 | 0 | 2314.356300 | 841.0 | reg_req_i[39] -> cq_restart_q[3]$_DFF_PN0_ | 18 | 1 min, 0.3 GB |
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
@@ -40,11 +40,11 @@ sums the instances of a generate loop; (top): the glue outside the units):
 
 | run | unit | cells | area |
 |-----|------|------:|-----:|
-| boot | u_sched | 147865 | 17985 |
-| boot | g_chan[*] | 86798 | 11489 |
-| boot | u_codec | 66811 | 9425 |
-| boot | u_fe | 48740 | 7755 |
-| boot | u_dma | 35202 | 7481 |
+| boot | u_sched | 147805 | 17975 |
+| boot | g_chan[*] | 87043 | 11499 |
+| boot | u_codec | 66755 | 9405 |
+| boot | u_fe | 48788 | 7756 |
+| boot | u_dma | 35194 | 7478 |
 | boot | u_axi_bridge | 21736 | 2997 |
 | boot | u_axi_master | 21217 | 2979 |
 | boot | u_regs | 15570 | 2144 |
