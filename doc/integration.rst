@@ -185,8 +185,8 @@ the repair left at zero. The hold repair may insert buffers up to the design's i
 count (``IDN_HOLD_MAX_BUFFER_PERCENT = 100`` in ``syn/pnr.mk``, passed to every timing
 repair by ``syn/pnr_stage.tcl``; OpenROAD's default is 20%) and stops the run past that: a
 part whose input ports write a RAM macro directly needs several hold buffers per data bit
-(the macros' hold time is 50 ps, a port's minimum input delay 0 ps), 2,666 in the tag
-table, about two thirds of its instances.
+(the macros' hold time is 50 ps, a port's minimum input delay 0 ps): 2,764 in the tag
+table (after the clock tree and after global routing), 41% of its 6,753 final cells.
 
 Constraints. The SDC is ``syn/idn.sdc``, the one of ``make synth``: the clocks at the
 stated periods (``clk_core`` 2,500 ps, and ``clk_host`` 2,000 ps where the unit has that

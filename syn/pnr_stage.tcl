@@ -17,7 +17,7 @@ puts "idn_pnr: recovery and removal checks [expr {$idn_placed ? {on} : {off}}]"
 # ports write a RAM macro directly needs more: the macros' hold time is 50 ps and a port's
 # minimum input delay is 0 ps (syn/idn.sdc), so each such data bit takes several hold
 # buffers (the tag table's 460 write-data bits stopped the clock-tree step at 802 buffers,
-# its limit). The stock helper is wrapped once per step; it adds its own arguments.
+# the default limit; it takes 2,764). The stock helper is wrapped once per step.
 if {[info exists ::env(IDN_HOLD_MAX_BUFFER_PERCENT)] && [info procs repair_timing_helper] ne ""
     && [info procs idn_repair_timing_stock] eq ""} {
   rename repair_timing_helper idn_repair_timing_stock
