@@ -372,14 +372,14 @@ engine and the die scheduler, and none of the other units).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 477,430 | 41 | 72,125 | +295.7 | `g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/nxt_slot_o[0]` (59 cells) |
+| boot | this | 477,599 | 41 | 72,118 | +292.6 | `g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/nxt_slot_o[0]` (59 cells) |
 | dc_regs | earlier | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
 | dc_apb_bridge | earlier | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
 | dc_axi_master | earlier | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
 | dc_axi_bridge | earlier | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
 | dc_fe | this | 60,729 | 30 | 14,334 | +23.6 | `ring_regs_i[393] -> cpl_req_ready_o` (22 cells) |
 | dc_dma | this | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
-| dc_sched | this (before the reservation head rule) | 994,277 | 6 | 123,286 | +168.3 | `op_ev_i[576] -> g_die[31].u_die/rel_o[5]` (32 cells) |
+| dc_sched | this | 991,449 | 6 | 122,477 | +156.7 | `op_ev_i[208] -> g_die[9].u_die/rel_o[5]` (34 cells) |
 | dc_rec | this | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
 | dc_xor | this | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
 | dc_xor_rdo | this | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
@@ -395,14 +395,13 @@ bus-job timeouts and suspend gate, the PHY adapter's decode-job room), the recov
 (its per-tag "on the die" flag), and the buffer manager and the lane from their corrected
 unit tops (the earlier rows had left unit ports unconnected; the lane's figures came out the
 same). The datacenter scheduler meets 400 MHz with the die's turn for a ready program or
-erase (+168.3 ps, 994,277 cells; +134.7 and 976,188 before it; worst path an operation event
-into a die engine's chain release, as before); the reservation unit's head-open rule (one
-register and one AND-OR per die, from registers) came after that run and is not in this row
-nor in the boot row.
+erase and the reservation unit's head-open rule (+156.7 ps, 991,449 cells, 132 minutes;
++168.3 and 994,277 with the turn alone, +134.7 and 976,188 before both; worst path an
+operation event into a die engine's chain release, as before).
 
 Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
 cells times its instances in the hierarchical statistics, checked against the total):
-scheduler 147,865, both channels 86,798, codec 66,811, front end 48,740, DMA 35,202, AXI
+scheduler 147,805, both channels 87,043, codec 66,755, front end 48,788, DMA 35,194, AXI
 bridge 21,736, AXI master 21,217, register file 15,570, recovery engine 13,983, buffer
 manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,941.
 
@@ -412,7 +411,7 @@ manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue
 config include and one SDC: the synthesis SDC with the reset's recovery and removal checks
 from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
 the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
-routing DRC violation or a negative slack). The boot top is 477,430 cells (make synth
+routing DRC violation or a negative slack). The boot top is 477,599 cells (make synth
 RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits about
 60,000 cells
 per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset recovery and removal
@@ -590,7 +589,7 @@ Targets missed:
   error through one buffer port at two port cycles per word, about 48 port cycles per
   34-cycle sector time; a second correction port (buffer manager and top) or corrections
   through the lanes' ports is the fix, not started.
-* Area: the boot top synthesizes to 477,430 cells (make synth RUNS=boot of this version;
+* Area: the boot top synthesizes to 477,599 cells (make synth RUNS=boot of this version;
   476,631 in the previous version, 445,261 before its XOR integration),
   still far past what two channels, 16 tags and one 16-bit lane need: in the previous
   version's per-unit figures the scheduler is 121,276 (was 150,071: the selection muxes the
@@ -606,8 +605,7 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Scheduler reservations: a program that needs more slots than the reads (a two-plane
   program among one-plane reads) can still be passed by reads that fit first, without
   bound, while its head waits for the free count (scheduler chapter, Known limits; not
-  tested). The head-open rule is not in the boot and dc_sched synthesis rows of this version
-  (one register and one AND-OR per die from registers).
+  tested).
 * Channel: a two-plane operation's wait for R/B# inside its start job and its busy phase
   after the last confirm each have the whole per-kind limit, so such an operation can be busy
   for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today
