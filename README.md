@@ -542,6 +542,14 @@ their target):
   their share; the copyback ring within 16% below its share; no ring starved; every
   copyback wait within the bound). Not mended: a per-ring count of those takes per hold,
   charged against the bar's owed dispatches, is the candidate.
+* `top_random_m2_dc` (make test-long; it passed in an earlier version, and fails on this
+  version's scheduler and channel): the bench's `+abort_fault` check that a read needing a
+  retry was aborted finds none in the run (aborted with a fault: 0 retry reads, 4 status
+  failures, 3 timed-out reads); every completion, host byte and flash sector it checked
+  passed. The bench aims that abort by timing (after the middle of the run the next read
+  waits for a page it can retry), and this version's schedule left no such read; a fallback
+  read after the last command, as the bench posts for the timed-out read, is the candidate.
+  Not analysed further.
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
