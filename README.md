@@ -424,23 +424,23 @@ included), at 400 MHz core and 500 MHz host:
 | scheduler part: channel share (`pnr_sched_share`) | 2,694 | 295 | 46.6% | +730.4 | +20.7 | +874.6 | +7.5 | 0 | 11 min, 1.7 GB | this version |
 | scheduler part: operation builder (`pnr_sched_bld`) | 3,802 | 501 | 49.0% | +657.2 | +21.7 | +843.7 | +8.5 | 0 | 23 min, 1.9 GB | this version |
 | scheduler part: retry request queue (`pnr_sched_rtq`) | 5,320 | 713 | 42.1% | +1081.8 | +25.6 | +1434.0 | +10.7 | 0 | 30 min, 2.4 GB | this version |
+| scheduler part: reservation unit (`pnr_sched_res`) | 5,528 | 541 | 50.2% | +217.5 | +21.0 | +645.0 | +8.1 | 0 | 36 min, 2.1 GB | this version |
+| scheduler part: event path (`pnr_sched_evq`) | 7,690 | 1,071 | 42.3% | +708.3 | +34.1 | +872.3 | +11.1 | 0 | 64 min, 3.6 GB | this version |
+| front-end part: ring fetch (`pnr_fe_fetch`) | 6,196 | 970 | 45.5% | +635.0 | +26.9 | +828.6 | +8.1 | 0 | 42 min, 2.5 GB | this version |
+| front-end part: tag table (`pnr_fe_tags`) | 6,753 | 1,675 | 49.9% | +1142.3 | +36.6 | +1462.5 | +10.0 | 0 | 61 min, 2.7 GB | this version |
+| channel part: sequencer (`pnr_seq`) | 23,621 | 2,960 | 43.5% | +234.8 | +24.6 | +655.8 | +6.4 | 0 | 154 min, 7.3 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
 | AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB | earlier |
 | DMA (`pnr_dma`) | 25,867 | 3,536 | 41.9% | +779.5 | +82.0 | +921.6 | +36.8 | 0 | 23 min, 8.4 GB | earlier |
 | AXI bridge (`pnr_axi_bridge`, both clocks) | 19,578 | 2,861 | 42.0% | +367.3 | +48.1 | +899.9 | +21.2 | 0 | 29 min, 7.0 GB | earlier |
 | codec part: Chien engine (`pnr_chien`) | 9,972 | 1,498 | 42.0% | +958.2 | +83.3 | +1365.3 | +38.0 | 0 | 16 min, 4.6 GB | earlier |
-| scheduler part: reservation unit (`pnr_sched_res`) | 4,839 | 518 | 46.1% | +170.9 | +87.5 | +636.9 | +39.0 | 0 | 6 min, 2.5 GB | earlier |
-| scheduler part: event path (`pnr_sched_evq`) | 7,683 | 1,071 | 42.3% | +733.9 | +98.1 | +884.3 | +44.2 | 0 | 9 min, 5.1 GB | earlier |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
 | codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB | earlier |
-| channel part: sequencer (`pnr_seq`; after the timing fix below) | 22,695 | 2,872 | 43.4% | +233.4 | +83.3 | +712.7 | +34.2 | 0 | 72 min, 9.2 GB | earlier |
 | channel part: PHY adapter (`pnr_phy`) | 18,557 | 2,575 | 42.0% | +357.7 | +67.9 | +843.0 | +30.7 | 0 | 17 min, 6.5 GB | earlier |
 | front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB | earlier |
 | front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB | earlier |
-| front-end part: ring fetch (`pnr_fe_fetch`) | 5,765 | 939 | 44.0% | +632.5 | +83.0 | +827.2 | +36.7 | 0 | 59 min, 4.1 GB | earlier |
-| front-end part: tag table (`pnr_fe_tags`) | 3,989 | 1,473 | 43.9% | +1360.3 | +84.1 | +1554.4 | +37.8 | 0 | 71 min, 3.4 GB | earlier |
 | codec block: dispatch (`pnr_codec` block `idn_syn_codec_disp`, block mode, abstract written) | 1,466 | 138 | 53.4% | +230.3 | +97.8 | +645.2 | +43.8 | 0 | 13 min, 1.5 GB | earlier |
 
 Constraints: rows marked *this version* are of the constraints of the integration chapter
@@ -454,15 +454,15 @@ maximum (750 ps core, 600 ps host), so no hold check at a port could fail and th
 says nothing of the paths between units; port delays from the clock port's ideal edge; the
 crossings from `clk_host` bounded by 2,500 ps. They are not comparable with this version's
 rows line by line. The sequencer, PHY adapter, recovery engine and the scheduler's per-die
-engine changed in this version: `pnr_seq` and `pnr_phy` are of their earlier RTL, and
-the recovery engine and the per-die engine have never been laid out; no layout run was made
-of this version's RTL of those units.
+engine and reservation unit changed in this version: `pnr_seq` and `pnr_sched_res` are of
+this version's RTL, `pnr_phy` of its earlier RTL; the recovery engine and the per-die engine
+have never been laid out.
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (the
-*this version* rows one at a time with `NUM_CORES=2`, at a load average of 15 to 24 on the
-8 cores). Each row routed every net with no router violation and meets
-setup and hold at both corners.
+*this version* rows with `NUM_CORES=2`, up to four layouts at a time beside a synthesis and
+simulations, at a load average of 9 to 24 on the 8 cores). Each row routed every net with no
+router violation and meets setup and hold at both corners.
 
 The ports' hold checks of the *this version* rows (`syn/pnr_report.tcl`: worst hold slack
 from an input / to an output, WC and BC, ps; they are within WHS): APB bridge inputs +11.3 /
@@ -475,7 +475,14 @@ inputs +27.7 / +11.7), outputs +84.4 / +15.9; scheduler operation builder inputs
 +8.5; scheduler retry request queue inputs +25.6 / +10.7 (the reset's removal check; data
 inputs +13.6 at BC), outputs +75.8 / +12.4. The hold repair inserted 26 buffers in the APB
 bridge, 277 in the codec dispatch, 25 in the channel share, 7 in the operation builder and
-56 in the retry request queue (the flow stops a run past 20% of its instances). The same APB
+56 in the retry request queue. The rows laid out in this session: reservation unit inputs
++21.0 / +8.1, outputs +65.4 / +8.2 (177 hold buffers); event path inputs +34.1 / +11.1,
+outputs +75.1 / +11.1 (7); ring fetch inputs +26.9 / +8.1, outputs +73.0 / +8.2 (431); tag
+table inputs +36.6 / +11.1, outputs +71.9 / +10.0 (2,764: its RAM macros' write data come
+from its ports, integration chapter, Layout); sequencer inputs +24.6 / +6.4, outputs +62.7 /
++6.4 (130). The hold repair may insert up to the part's instance count in buffers
+(`IDN_HOLD_MAX_BUFFER_PERCENT`, `syn/pnr.mk`); with OpenROAD's default of 20% the tag
+table's run stopped in its clock-tree step at 802 buffers. The same APB
 bridge layout with the earlier constraints (make pnr, rerun on this version) had +475.2 /
 +540.0 from the inputs and +862.0 / +724.1 to the outputs, margins by construction; on the
 netlist of make synth RUNS=dc_apb_bridge (OpenSTA at WC, ideal clocks, no hold repair; make
@@ -510,20 +517,17 @@ um of edge). Not tried: a larger die for such a block, pins on more layers, or t
 left in the parent's glue.
 
 Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
-the hold paths at their ports): the event path, the buffer manager, the Chien engine, the
-AXI master, the completion writer, the front-end dispatch, the register file, the DMA, the
-lane, the correction unit, the AXI bridge and the solver pool, for the session's time; the
-sequencer, the PHY adapter, the recovery engine and the reservation unit, whose RTL is
-changing; the ring fetch, the tag table, the XOR engine, its read-out unit and the codec's
-dispatch block. Not laid out on this version: the codec and channel parents (`pnr_codec`,
-`pnr_chan`), the recovery engine, the DMA, the XOR engine and its read-out unit, the
-scheduler's parts other than the channel share, the operation builder and the retry request
-queue (the per-die engine never) and the earlier rows' units where this version changed them
-(DMA, the other scheduler parts, front-end dispatch, sequencer); the boot top as one run
-with unit blocks. The gate-level checks (make gls) ran on the synthesized boot netlist of an
-earlier version, not on this version's; no routed netlist was simulated. Integration
-chapter, Reference flow, for the constraints, and Layout, for the settings, the block mode
-and the reset checks, and Gate-level checks.
+the hold paths at their ports), for the sessions' time: the buffer manager, the Chien
+engine, the AXI master, the completion writer, the front-end dispatch, the register file,
+the DMA, the lane, the correction unit, the AXI bridge, the solver pool, the PHY adapter and
+the codec's dispatch block. Of those, the PHY adapter, the DMA and the front-end dispatch
+rows are also of an earlier RTL of their units. Never laid out: the recovery engine, the XOR
+engine and its read-out unit, the scheduler's per-die engine, the codec and channel parents
+(`pnr_codec`, `pnr_chan`) and the boot top as one run with unit blocks. The gate-level
+checks (make gls) ran on the synthesized boot netlist of an earlier version, not on this
+version's; no routed netlist was simulated. Integration chapter, Reference flow, for the
+constraints, and Layout, for the settings, the block mode and the reset checks, and
+Gate-level checks.
 
 ## Known issues
 
