@@ -317,29 +317,26 @@ at a port can fail (Layout results). What runs:
 
 Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
 are the requirements', or the specification's where a row says so. Top-level rows: the
-datacenter top (`make test-long` tests run on their own): `top_acc_codec_dc` of this
-version's RTL (350 / 11, as before); `top_acc_dq_dc` at the requirement's conditions of this
-version's RTL; `top_acc_read_dc`, `top_acc_prog_dc`, `top_xor_tput_read_dc` and
-`top_xor_tput_prog_dc` of the previous version's RTL (not rerun on this version, whose
-scheduler, sequencer, PHY adapter and recovery engine changed), the other top-level rows of
-earlier versions; unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its
+datacenter top, `make test-long` on this version's RTL (every datacenter row; the copyback
+cost to programs below the table); the boot figure of `top_poll_lat_boot` of an earlier
+version; unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its
 own figure, or earlier versions where the unit did not change.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
 | Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: steady window (middle half of the data) / whole run (printed) | >= 26 B per cycle | 28.02 / 26.26 B per cycle | `top_acc_read_dc` |
-| Top: the same reads at a fixed AXI latency of 400 cycles: steady / whole run (printed) | >= 26 B per cycle | 28.07 / 25.67 B per cycle | `top_acc_read_lat400_dc` |
+| Top: the same reads at a fixed AXI latency of 400 cycles: steady / whole run (printed) | >= 26 B per cycle | 27.99 / 25.63 B per cycle | `top_acc_read_lat400_dc` |
 | Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads of programmed pages, one outstanding per die, t = 40, 100-cycle AXI latency | >= 80% | **68.0%** worst channel (missed; known issue) | `top_acc_dq_dc` |
 | Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 350 / 11 | `top_acc_codec_dc` |
 | Top: sequential two-plane programs, tPROG 12,000, 12 pages per die, PROG_QUOTA 352, bytes taken from AXI: whole run (first doorbell to last program data beat read) / steady window | >= 24 B per cycle | 28.31 / 28.08 B per cycle (24.83 / 24.54 with programs reserved in command order) | `top_acc_prog_dc` |
 | Top: the same programs at a fixed AXI latency of 400 cycles | >= 24 B per cycle | 28.35 / 28.15 B per cycle (23.30 / 22.56 with programs reserved in command order) | `top_acc_prog_lat400_dc` |
 | Top: codec lane rate while a lane has work (worst lane), t = 40 with 20 errors, all channels reading (specification) | 64 bits per cycle per lane | 64.00 on every lane (63.95 with a two-entry lane job queue) | `top_codec_tput_dc` |
-| Top: R/B# high to the die's status poll during other dies' data output, against the measured sector output time + POLL_INT + 4 (specification) | within the bound | datacenter: 147 polls, worst 337 cycles, 0 above the bound (and 0 above the nominal 358); boot: 12 polls, worst 350, 0 above the bound (6 above the nominal 202: credit-limited sectors) | `top_poll_lat_dc`, `top_poll_lat_boot` |
+| Top: R/B# high to the die's status poll during other dies' data output, against the measured sector output time + POLL_INT + 4 (specification) | within the bound | datacenter: 160 polls, worst 335 cycles, 0 above the bound (and 0 above the nominal 358); boot: 12 polls, worst 350, 0 above the bound (6 above the nominal 202: credit-limited sectors) | `top_poll_lat_dc`, `top_poll_lat_boot` |
 | Top: outstanding AXI transfers on distinct IDs, reads / writes, also with whole-page host buffers | 32 / 16 | 32 / 16 | `top_host_dc` |
-| Top: per-ring regulators, bytes in a 100,000-cycle window, rings 1 and 2 limited to 2 B per cycle with a 32 KiB burst (limit 232,768 + one command), ring 3 under its limit | at most the limit; ring 3 within 2% of its rate unregulated | rings 0..3: 1,081,344 / 196,608 / 196,608 / 819,200 (ring 3: 819,200 unregulated) | `top_regulator_dc` |
+| Top: per-ring regulators, bytes in a 100,000-cycle window, rings 1 and 2 limited to 2 B per cycle with a 32 KiB burst (limit 232,768 + one command), ring 3 under its limit | at most the limit; ring 3 within 2% of its rate unregulated | rings 0..3: 1,048,576 / 196,608 / 196,608 / 819,200 (ring 3: 819,200 unregulated) | `top_regulator_dc` |
 | Top: the read setup of `top_acc_read_dc` with every read accumulating into the four XOR contexts (and the contexts read out and checked): steady / whole run (printed) (specification) | >= 26 B per cycle | 28.05 / 25.72 B per cycle | `top_xor_tput_read_dc` |
 | Top: the program setup of `top_acc_prog_dc` with every program accumulating into the four XOR contexts (and the contexts read out and checked): whole run / steady window (specification) | >= 24 B per cycle | 28.28 / 28.08 B per cycle | `top_xor_tput_prog_dc` |
-| Top: copyback rate, a stream of two-plane copybacks from each die of four source channels to the same die of its pair's destination channel, t = 40 (specification; no figure in the requirements) | printed, not checked (bus bound 14.87 B per cycle) | 36.06 copybacks per 100,000 cycles, 11.82 B of sector data per cycle | `top_cb_rate_dc` |
+| Top: copyback rate, a stream of two-plane copybacks from each die of four source channels to the same die of its pair's destination channel, t = 40 (specification; no figure in the requirements) | printed, not checked (bus bound 14.87 B per cycle) | 35.36 copybacks per 100,000 cycles, 11.59 B of sector data per cycle | `top_cb_rate_dc` |
 | Codec bench: last codeword beat into the lane to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 360 / 24 | `codec_latency_dc` |
 | Codec bench: four lanes, back-to-back sectors, t = 40 with 20 errors | 64 bits per cycle per lane | 64.00 on every lane | `codec_tput_dc` |
 | Codec bench boot: t = 8 with 8 errors / clean sector | (none) | 325 / 15 cycles | `codec_latency_boot` |
