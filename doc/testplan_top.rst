@@ -920,8 +920,11 @@ read entry offered while its block CAM dependency was open).
        45 commands of rings 0..3 (shares 0.143 / 0.292 / 0.286 / 0.280), every ring at its
        tag limit in 99 % of the window's cycles (16 tags: the die, not the front end, was
        the bound), longest copyback interval 11,083 cycles (mean 8,782); ``+rd=both`` 29 /
-       46 / 43 / 38 (0.186 / 0.295 / 0.276 / 0.244), longest interval 14,754. The datacenter
-       forms were not run to their end in this version (stopped for machine time).
+       46 / 43 / 38 (0.186 / 0.295 / 0.276 / 0.244), longest interval 14,754. Datacenter,
+       ``+rd=both`` (make test-long, this version): fails, 11 / 20 / 17 / 15 (0.175 / 0.317 /
+       0.270 / 0.238; ring 1 above 25 %), every ring at its tag limit in over 99 % of the
+       window's cycles, longest interval 22,696 (mean 18,230; known issue). ``+rd=src``
+       (``top_cb_fair_dc``): see the README.
    * - | ``top_cb_self_boot``: boot, make test
      - A copyback onto its own source page (one and two planes, destination ``t`` equal to
        the source's and not): ``INVALID``, no page read command on the source die, no
@@ -935,8 +938,10 @@ read entry offered while its block CAM dependency was open).
        and 10 of each die, from that die to the same die of the next channel. Printed: the
        programs' AXI bytes per cycle over the whole run and the steady window (as in
        ``top_acc_prog_dc``) beside 24; checked: every copyback ``OK``, every completion and
-       page. Not measured in this version: its one run had not ended (over 22 CPU-minutes
-       on a loaded machine) when the results were taken.
+       page. Measured (make test-long, this version; passed): 384 programs and 128
+       copybacks, all ``OK``; the programs' bytes 7.93 per cycle over the whole run
+       (1,590,447 cycles) and 7.42 in the steady window, against 28.31 / 28.08 for the
+       programs alone (``top_acc_prog_dc``): far below 24 (README, Targets missed).
    * - | ``top_cb_feat_tmo_boot``: boot, make test
        | ``top_cb_feat_tmo_dc``: datacenter, make test-long (``+mode=same``)
      - A timeout of a copyback's set features in its retry sequence: a t+1 source sector

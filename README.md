@@ -265,19 +265,15 @@ at a port can fail (Layout results). What runs:
   tests and the 106 boot top-level tests of `make test`, 35 boot scheduler tests and
   `sched_rsv_boot` (new: fails before, passes after) all passed, `top_cb_fair_both_boot`
   among them; Verilator, slang and Yosys on both shipped tops passed.
-* `make test-long` (118 tests: the datacenter top-level tests and five datacenter scheduler
-  tests moved from `make test`): not run to its end on this version. A run of the previous
-  version at the session's start, on a loaded machine, was stopped after 15 tests: 9 passed
-  and 6 hit the 1,800 s wall-clock limit (`top_acc_read_dc`, `top_acc_prog_dc`,
-  `top_cb_tswitch_dc`, `top_random_cb_s1_dc`, `top_random_cb_s1_short_dc`: no verdict of
-  their own checks). On this version's RTL before its last scheduler commit:
-  `top_plane_tmo_dc`, `top_read_hot_dc`, `top_susp_wb_dc`, `top_abort_cut_dc` and
-  `top_acc_codec_dc` passed, and so did the five datacenter scheduler tests moved here (the
-  scheduler bench); `top_abort_hole_dc` passed (it does not fill the decode-job queue). On the
-  previous version's RTL: `top_xor_abort_last_dc`
-  passed with its new abort aim. On this version's final RTL `top_acc_dq_dc` missed its target
-  (Known issues). The others
-  were not run on this version.
+* `make test-long` (117 tests: the datacenter top-level tests and five datacenter scheduler
+  tests moved from `make test`), this version's RTL, one bench build, the tests on parallel
+  runners of that build (up to six jobs beside layouts and syntheses; a wall-clock limit of
+  10,800 s): 112 passed and 4 failed, each listed in the known issues: `top_acc_dq_dc` (the
+  DQ-busy target), `top_random_m2_dc` and `top_random_cb_t1_dc` (stimulus checks of their
+  benches; their data checks passed) and `top_cb_fair_both_dc` (a reader's share 27% above
+  its weight share); NOTE_CBFAIR The tests took 538 CPU-minutes (user and system time), the
+  two bench builds 38. `top_cb_prog_mix_dc` passed and measured the copyback cost to
+  programs (Targets missed).
 * `make formal`: 24 runs. In the `.ci/run` rehearsal 23 passed and the buffer allocation's
   `s4_slots` proof hit its 600 s wall-clock limit at 199 CPU-seconds on the loaded machine (a
   failure); `make formal` run again right after, on a less loaded machine, passed all 24
@@ -551,6 +547,15 @@ their target):
   waits for a page it can retry), and this version's schedule left no such read; a fallback
   read after the last command, as the bench posts for the timed-out read, is the candidate.
   Not analysed further.
+* `top_cb_fair_both_dc` (make test-long, first run to its end in this version): ring 1's
+  share of the commands the scheduler accepted for the two held dies is 0.317 against its
+  weight share of 0.25 (25% allowed); the window of 200,000 cycles holds only 63 such
+  commands (11 copybacks, 20, 17 and 15 reads), every ring at its tag limit; the longest
+  copyback interval (22,696 cycles) is within the bound. Not analysed; the boot form passes.
+* `top_random_cb_t1_dc` (make test-long, first run to its end in this version): the
+  bench's stimulus check finds 2 die timeouts injected (1 of a copyback) against at least 3
+  and one copyback; every completion and flash check passed. Not analysed; the boot form
+  passes.
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
@@ -558,13 +563,23 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); five of
-  them rerun with this version's constraints (port hold checks), the other seventeen of
-  earlier constraints, and the sequencer and PHY adapter rows of their earlier RTL; the
+  two, the front end's four) and one block of the block mode (the codec's dispatch); LAYOUT_N
+  of them with this version's constraints (port hold checks), the others of earlier
+  constraints, and the PHY adapter, DMA and front-end dispatch rows of an earlier RTL; the
   block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
   reached (a scratch parent failed global routing on the pin density at its block twice);
-  the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
-  not laid out. The gate-level checks ran on an older netlist. Release 1.0 is not declared.
+  LAYOUT_NEVER not laid out. The gate-level checks ran on an older netlist. Release 1.0 is
+  not declared.
+* Copyback cost to programs (`top_cb_prog_mix_dc`, make test-long, printed beside the
+  program acceptance's 24 B per cycle): the program setup of `top_acc_prog_dc` with a
+  two-plane copyback after pages 1, 4, 7 and 10 of every die to the same die of the next
+  channel moves the programs' data at 7.93 B per cycle over the whole run and 7.42 in the
+  steady window (1,590,447 cycles against 445,280 for the programs alone), all 128 copybacks
+  `OK`. Likely cause, from the scheduler chapter's rule and not traced in the run: a
+  copyback read at the head of a die's program order holds that die's programs until it is
+  issued, and its program waits for its destination die, so the dies' program streams wait
+  on one another. Not mended: the program choice of a die with a copyback at its head (offer
+  the programs behind it while the copyback read waits) is the candidate.
 * CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 233
   CPU-minutes for `make -j4 lint elab test formal` (73 minutes wall on a machine shared with
   two syntheses, a layout and other simulations) and 53 CPU-minutes for `make mutants`,
