@@ -924,7 +924,8 @@ read entry offered while its block CAM dependency was open).
        ``+rd=both`` (make test-long, this version): fails, 11 / 20 / 17 / 15 (0.175 / 0.317 /
        0.270 / 0.238; ring 1 above 25 %), every ring at its tag limit in over 99 % of the
        window's cycles, longest interval 22,696 (mean 18,230; known issue). ``+rd=src``
-       (``top_cb_fair_dc``): see the README.
+       (``top_cb_fair_dc``, passed): 11 / 11 / 11 / 10 (0.256 / 0.256 / 0.256 / 0.233),
+       longest interval 18,704 (mean 18,356).
    * - | ``top_cb_self_boot``: boot, make test
      - A copyback onto its own source page (one and two planes, destination ``t`` equal to
        the source's and not): ``INVALID``, no page read command on the source die, no

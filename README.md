@@ -268,11 +268,11 @@ at a port can fail (Layout results). What runs:
 * `make test-long` (117 tests: the datacenter top-level tests and five datacenter scheduler
   tests moved from `make test`), this version's RTL, one bench build, the tests on parallel
   runners of that build (up to six jobs beside layouts and syntheses; a wall-clock limit of
-  10,800 s): 112 passed and 4 failed, each listed in the known issues: `top_acc_dq_dc` (the
+  10,800 s): 113 passed and 4 failed, each listed in the known issues: `top_acc_dq_dc` (the
   DQ-busy target), `top_random_m2_dc` and `top_random_cb_t1_dc` (stimulus checks of their
   benches; their data checks passed) and `top_cb_fair_both_dc` (a reader's share 27% above
-  its weight share); NOTE_CBFAIR The tests took 538 CPU-minutes (user and system time), the
-  two bench builds 38. `top_cb_prog_mix_dc` passed and measured the copyback cost to
+  its weight share). The tests took 561 CPU-minutes (user and system time), the two bench
+  builds 38. `top_cb_prog_mix_dc` passed and measured the copyback cost to
   programs (Targets missed).
 * `make formal`: 24 runs. In the `.ci/run` rehearsal 23 passed and the buffer allocation's
   `s4_slots` proof hit its 600 s wall-clock limit at 199 CPU-seconds on the loaded machine (a
