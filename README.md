@@ -711,8 +711,9 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Copyback: the front end's credit hold now has a fairness bar (a ring records the hold at
   most its weight's number of times in a row; then every other ring waiting for a held die
   gets its weight's dispatches first; front-end chapter, with the bound of a copyback's
-  wait): in `fe_cbfair_*` every ring is within 25% of its weight share, but outside a bar
-  rings waiting for the same die have no share guarantee (a waiting ring does not request,
+  wait): in `fe_cbfair_*` every ring is within 25% of its weight share with equal weights,
+  not always with unequal ones (Known issues), and outside a bar rings waiting for the same
+  die have no share guarantee (a waiting ring does not request,
   so the arbiter's turn passes it). A holder waiting on its own bucket keeps the hold. With
   reads to a copyback's destination die as well (seed 414 of `top_cb_fair`, not a listed
   test), the copyback's program waited 189,906 cycles in an earlier version, before this
@@ -721,8 +722,8 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   waiting for its read's outcome (`CB_WAIT`) counts as an active program of its die in the
   program choice; pending copyback fetches are taken oldest first per die, round-robin over
   the dies; a die whose oldest entry in program order is a copyback read offers no program:
-  its cost to programs is to be measured by `top_cb_prog_mix_dc` (make test-long), whose
-  runs in this version did not finish before its end (no figure), like `top_cb_fair_dc`.
+  its cost to programs, measured by `top_cb_prog_mix_dc` (make test-long), is far past the
+  program figure (Targets missed).
   `top_random_cb_t1` never combines timeouts with status failures or aborts, and
   commands on the reset channel are accepted with any outcome; a timeout of a copyback's set
   features is tested at the top (`top_cb_feat_tmo`) but not in the scheduler bench.
