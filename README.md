@@ -563,12 +563,13 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); LAYOUT_N
+  two, the front end's four) and one block of the block mode (the codec's dispatch); ten
   of them with this version's constraints (port hold checks), the others of earlier
   constraints, and the PHY adapter, DMA and front-end dispatch rows of an earlier RTL; the
   block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
   reached (a scratch parent failed global routing on the pin density at its block twice);
-  LAYOUT_NEVER not laid out. The gate-level checks ran on an older netlist. Release 1.0 is
+  the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
+  not laid out. The gate-level checks ran on an older netlist. Release 1.0 is
   not declared.
 * Copyback cost to programs (`top_cb_prog_mix_dc`, make test-long, printed beside the
   program acceptance's 24 B per cycle): the program setup of `top_acc_prog_dc` with a
