@@ -422,6 +422,7 @@ included), at 400 MHz core and 500 MHz host:
 | front-end part: ring fetch (`pnr_fe_fetch`) | 6,196 | 970 | 45.5% | +635.0 | +26.9 | +828.6 | +8.1 | 0 | 42 min, 2.5 GB | this version |
 | front-end part: tag table (`pnr_fe_tags`) | 6,753 | 1,675 | 49.9% | +1142.3 | +36.6 | +1462.5 | +10.0 | 0 | 61 min, 2.7 GB | this version |
 | channel part: sequencer (`pnr_seq`) | 23,621 | 2,960 | 43.5% | +234.8 | +24.6 | +655.8 | +6.4 | 0 | 154 min, 7.3 GB | this version |
+| channel part: PHY adapter (`pnr_phy`) | 18,638 | 2,595 | 42.2% | +606.1 | +18.9 | +816.9 | +9.5 | 0 | 93 min, 6.3 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
 | AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB | earlier |
@@ -431,7 +432,6 @@ included), at 400 MHz core and 500 MHz host:
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
 | codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB | earlier |
-| channel part: PHY adapter (`pnr_phy`) | 18,557 | 2,575 | 42.0% | +357.7 | +67.9 | +843.0 | +30.7 | 0 | 17 min, 6.5 GB | earlier |
 | front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB | earlier |
 | front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB | earlier |
 | codec block: dispatch (`pnr_codec` block `idn_syn_codec_disp`, block mode, abstract written) | 1,466 | 138 | 53.4% | +230.3 | +97.8 | +645.2 | +43.8 | 0 | 13 min, 1.5 GB | earlier |
@@ -447,9 +447,9 @@ maximum (750 ps core, 600 ps host), so no hold check at a port could fail and th
 says nothing of the paths between units; port delays from the clock port's ideal edge; the
 crossings from `clk_host` bounded by 2,500 ps. They are not comparable with this version's
 rows line by line. The sequencer, PHY adapter, recovery engine and the scheduler's per-die
-engine and reservation unit changed in this version: `pnr_seq` and `pnr_sched_res` are of
-this version's RTL, `pnr_phy` of its earlier RTL; the recovery engine and the per-die engine
-have never been laid out.
+engine and reservation unit changed in this version: `pnr_seq`, `pnr_phy` and
+`pnr_sched_res` are of this version's RTL; the recovery engine and the per-die engine have
+never been laid out.
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (the
@@ -473,17 +473,18 @@ bridge, 277 in the codec dispatch, 25 in the channel share, 7 in the operation b
 outputs +75.1 / +11.1 (7); ring fetch inputs +26.9 / +8.1, outputs +73.0 / +8.2 (431); tag
 table inputs +36.6 / +11.1, outputs +71.9 / +10.0 (2,764: its RAM macros' write data come
 from its ports, integration chapter, Layout); sequencer inputs +24.6 / +6.4, outputs +62.7 /
-+6.4 (130). The hold repair may insert up to the part's instance count in buffers
-(`IDN_HOLD_MAX_BUFFER_PERCENT`, `syn/pnr.mk`); with OpenROAD's default of 20% the tag
-table's run stopped in its clock-tree step at 802 buffers. The same APB
-bridge layout with the earlier constraints (make pnr, rerun on this version) had +475.2 /
-+540.0 from the inputs and +862.0 / +724.1 to the outputs, margins by construction; on the
-netlist of make synth RUNS=dc_apb_bridge (OpenSTA at WC, ideal clocks, no hold repair; make
-synth reports these paths and does not check them) the worst port hold slack is +742.5 from
-an input and +838.5 to an output with the earlier constraints, -7.5 and +43.5 with this
-version's, and the setup WNS +1198.6 with both. The codec dispatch's setup WNS at WC is
-+134.9 against +223.1 before: its worst path runs from `dec_job_i` through to `lane_job_o`,
-now with hold buffers and the reference flop's 86 ps of latency on the input side.
++6.4 (130); PHY adapter inputs +18.9 / +10.6, outputs +69.9 / +9.5 (137). The hold repair
+may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
+`syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
+step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
+rerun on this version) had +475.2 / +540.0 from the inputs and +862.0 / +724.1 to the
+outputs, margins by construction; on the netlist of make synth RUNS=dc_apb_bridge (OpenSTA
+at WC, ideal clocks, no hold repair; make synth reports these paths and does not check them)
+the worst port hold slack is +742.5 from an input and +838.5 to an output with the earlier
+constraints, -7.5 and +43.5 with this version's, and the setup WNS +1198.6 with both. The
+codec dispatch's setup WNS at WC is +134.9 against +223.1 before: its worst path runs from
+`dec_job_i` through to `lane_job_o`, now with hold buffers and the reference flop's 86 ps of
+latency on the input side.
 
 The units past what one run fits in this machine's memory (front end, channel, codec,
 scheduler) are laid out by their parts (each distinct sub-module instance once, its ports
@@ -512,9 +513,9 @@ left in the parent's glue.
 Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
 the hold paths at their ports), for the sessions' time: the buffer manager, the Chien
 engine, the AXI master, the completion writer, the front-end dispatch, the register file,
-the DMA, the lane, the correction unit, the AXI bridge, the solver pool, the PHY adapter and
-the codec's dispatch block. Of those, the PHY adapter, the DMA and the front-end dispatch
-rows are also of an earlier RTL of their units. Never laid out: the recovery engine, the XOR
+the DMA, the lane, the correction unit, the AXI bridge, the solver pool and the codec's
+dispatch block. Of those, the DMA and the front-end dispatch rows are also of an earlier RTL
+of their units. Never laid out: the recovery engine, the XOR
 engine and its read-out unit, the scheduler's per-die engine, the codec and channel parents
 (`pnr_codec`, `pnr_chan`) and the boot top as one run with unit blocks. The gate-level
 checks (make gls) ran on the synthesized boot netlist of an earlier version, not on this
@@ -563,9 +564,9 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); ten
+  two, the front end's four) and one block of the block mode (the codec's dispatch); eleven
   of them with this version's constraints (port hold checks), the others of earlier
-  constraints, and the PHY adapter, DMA and front-end dispatch rows of an earlier RTL; the
+  constraints, and the DMA and front-end dispatch rows of an earlier RTL; the
   block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
   reached (a scratch parent failed global routing on the pin density at its block twice);
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
