@@ -624,11 +624,17 @@ program's own. A pending suspend waits until the die's program or erase is in it
 phase between status reads and R/B# shows it: the suspend is taken only once ``T_WB + 4``
 cycles (``CH_RB_LAT``, the R/B# synchronizer latency) have passed since the job that began
 the busy phase ended (the start job with the confirm, or the resume), and only while the
-die's synchronized R/B# is low. A die whose synchronized R/B# is high has finished or is
-about to be polled: its next check reads its status, the operation ends, and the suspend is
-then dropped. Left open by design: R/B# rising within the synchronizer latency before the
-suspend is taken, when the suspend reaches a die that has just finished (the die scheduler
-chapter, Suspend, events and channel reset).
+die's synchronized R/B# is low. Its start job then waits for the bus like any other (behind
+another die's program data input or data output, between whose sectors a suspend is not
+inserted), and the bus engine checks the die's synchronized R/B# again in the job's command
+step: the suspend command goes out only while it is low. A die whose synchronized R/B# is
+high, at either check, has finished or is about to be polled, and the suspend is dropped:
+no suspend command and no event; the program or erase stays, or becomes again, the die's
+running operation in its busy phase, with its poll and timeout timers where they were (no
+command reached the die, so R/B# stays valid); its next check reads its status and it ends
+with its own ``OP_DONE``. Left open by design: R/B# rising within the synchronizer latency
+before the suspend command is sent, when the suspend reaches a die that has just finished
+(the die scheduler chapter, Suspend, events and channel reset).
 
 DQ busy
 -------
@@ -649,7 +655,8 @@ no request, discard, descriptor take or cut while a data output is paused, and n
 descriptor, walker start or transmit FIFO read by the inserted job; a resumed output
 issues a column change before its next data-out request; a wait for the die inside a job
 lasts at most the read or program limit (plus four cycles); no beat after a timeout in such
-a wait. Sequencer: an inserted job is
+a wait; a suspend command only while its die's synchronized R/B# is low, and a suspend job
+that sent none says so in its result. Sequencer: an inserted job is
 an insertable job that its die requests and is granted; while a poll of a die not yet
 polled at the boundary waits, the inserted job is such a poll; the oldest waiting poll is
 one die; one grant at most. Timing counters: one beat kind per cycle, column change (E0h, or the
@@ -659,7 +666,9 @@ pending register push only when empty; grants only with a request; job requests 
 until granted (only the cut planes of a read grow, a timeout withdraws a poll); results
 only for the running job of this die (also after its timeout in the job's wait); a wait
 inside a job only while the die's job runs; a suspend taken only from a program or erase,
-``T_WB + 4`` cycles or more after the job that began the busy phase, with R/B# low; events
+``T_WB + 4`` cycles or more after the job that began the busy phase, with R/B# low; a
+suspend job without its command only for the suspend of the die's suspended operation,
+which is then back in its busy phase; events
 stable until taken; no flush while a ``DATA_DONE`` waits to be queued. Sequencer: operation
 die
 in range and stable; frees stable; released slots queued and a read report only for a

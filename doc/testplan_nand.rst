@@ -302,6 +302,22 @@ what it covers, then the requirement or specification item it measures.
   61h and gets no SUSPENDED, and the program completes with one ``OP_DONE``. A suspend only
   in the busy phase that R/B# shows (sequencer chapter, Events). Seeds 176 (datacenter) and
   177 (boot).
+``chan_susp_drop``
+  Suspend (61h) and resume (D1h) entries enabled with ``CTRL.SUSP_EN``, minimum run 100,
+  ``T_WB`` 40, tR 100, tPROG and tBERS 400, ``POLL_FIRST_R`` 300; the test posts the
+  suspends as the scheduler would. In each phase die 0's suspend is posted while its
+  operation runs, and a long bus job of die 1 holds the bus while die 0's R/B# rises: (1) die
+  1's two-plane full-page read and die 0's one-sector program, the suspend 100 cycles after
+  die 0's 80h, die 1's data output granted at the end of die 0's data input; (2) die 0's
+  one-sector program, then die 1's two-plane full-page program, whose data input follows;
+  (3) die 0's erase, started between two sectors of die 1's two-plane full-page data
+  output, with its suspend. No 61h may reach die 0 once its R/B# pin has been high for more
+  than 4 cycles (the synchronizer latency that the chapter leaves open; also the PHY model's
+  suspend check), no ``SUSPENDED`` may come, and die 0's operation completes with one
+  ``OP_DONE``, its status and its data (erased block); a read of die 0 follows in phases 1
+  and 2. Each phase checks its stimulus: die 0's R/B# rose after the suspend was accepted,
+  during die 1's transfer. A suspend dropped when its die finished before its command
+  (sequencer chapter, Events). Seeds 180 (datacenter) and 181 (boot).
 ``chan_dq_busy``
   Random 4 KiB reads, one stream per die, tR 4,000, no back-pressure: the cycles with a
   ``we`` or ``re`` beat over 20,000 cycles. Checked against 80% in the datacenter

@@ -76,7 +76,10 @@ package idn_chan_pkg;
   typedef struct packed {
     logic [IDN_LDIE_W-1:0] ldie;
     idn_chan_job_e         jk;
-    logic [CH_RES_W-1:0]   bytes;  // returned bytes, first byte in [7:0]
+    logic [CH_RES_W-1:0]   bytes;      // returned bytes, first byte in [7:0]
+    // Suspend start whose command was not sent: the die's synchronized R/B# was high in
+    // the command step (the operation has finished; the suspend is dropped).
+    logic                  susp_drop;
   } idn_chan_jres_t;
 
   // Read sector descriptor (sequencer -> PHY adapter receive path), one per sector whose

@@ -8,7 +8,9 @@
 //   column, and the beats of a read's data output from idn_seq_runs; then the bus cycle of
 //   these beats towards the PHY adapter (CLE, ALE, WE#, RE#, DQ, DQS enable, receive flags).
 //   After a timeout in the plane loop's wait (mute) the job's remaining steps issue no beat:
-//   a program's remaining data leaves the transmit FIFO unsent.
+//   a program's remaining data leaves the transmit FIFO unsent. A suspend command is sent
+//   only while the die's synchronized R/B# is low: with R/B# high in its step the step ends
+//   without a beat (susp_drop_o), since the operation to suspend has finished.
 // Latency: combinational from the job and step registers and the timing predicates.
 // Handshakes: txq_ready_o takes a transmit FIFO word in the cycle of its data-in beat.
 module idn_seq_beat #(
@@ -68,6 +70,7 @@ module idn_seq_beat #(
     output logic beat_re_o,
     output logic step_done_o,
     output logic step_jump_o,  // plane loop
+    output logic susp_drop_o,  // suspend command step ended without its beat (R/B# high)
     output logic rb_wait_o,  // the plane loop waits for the die (T_WB, R/B#)
     output logic [4:0] jump_to_o,
     output logic scan_adv_o,
@@ -98,6 +101,7 @@ module idn_seq_beat #(
   logic     [     SPP-1:0] scan_mask;
   logic     [CH_ROW_W-1:0] row;
   logic     [         7:0] ca_byte;
+  logic                    susp_rdy;
 
   assign last_plane = plane_i || !job_i.cop.op.plane_mask[1];
   assign scan_mask  = job_i.cop.op.sect_mask[IDN_SPP_MAX*plane_i+:SPP];
@@ -120,6 +124,13 @@ module idn_seq_beat #(
   end
   assign cmd_code = ctl_i.opt[cmd_opt].code;
 
+  // The die of a suspend start shows ready: its program or erase has ended (or ends within
+  // the synchronizer latency, which R/B# cannot show sooner). Checked in the command step
+  // itself, so a suspend that waited for the bus behind another die's job is not sent to a
+  // finished die. Job and R/B# come from registers.
+  assign susp_rdy = (job_i.jk == CH_JOB_START) && !job_i.c3f &&
+      (job_i.cop.op.kind == IDN_NOP_SUSPEND) && rb_i[job_i.ldie[IW-1:0]];
+
   // Bytes of a short data output: status 1, ID and features 4.
   assign bytes_n_o = ((job_i.jk == CH_JOB_POLL) ||
                     (job_i.cop.op.kind == IDN_NOP_READ_STATUS)) ? 8'd1 : 8'd4;
@@ -132,6 +143,7 @@ module idn_seq_beat #(
     ca_byte     = cmd_code;
     step_done_o = 1'b0;
     step_jump_o = 1'b0;
+    susp_drop_o = 1'b0;
     rb_wait_o   = 1'b0;
     jump_to_o   = '0;
     scan_adv_o  = 1'b0;
@@ -150,6 +162,9 @@ module idn_seq_beat #(
         ST_CMD, ST_CONFIRM: begin
           if (mute_i) begin
             step_done_o = 1'b1;
+          end else if (susp_rdy) begin
+            step_done_o = 1'b1;
+            susp_drop_o = 1'b1;
           end else if (ok_ca_i) begin
             beat_ca_o = 1'b1;
             beat_cmd_o = 1'b1;

@@ -204,6 +204,8 @@ module idn_seq_bus #(
   logic         beat_re;
   logic         step_done;
   logic         step_jump;  // plane loop back
+  logic         susp_drop;  // suspend command step ended without its beat (R/B# high)
+  logic         susp_drop_q;  // the running suspend job sent no command
   logic         rb_wait;  // the plane loop waits for the die
   logic         job_tmo;  // the running job's die has timed out
   logic         mute_q;  // the job timed out in its plane loop: no further beats
@@ -306,6 +308,7 @@ module idn_seq_bus #(
       .beat_re_o     (beat_re),
       .step_done_o   (step_done),
       .step_jump_o   (step_jump),
+      .susp_drop_o   (susp_drop),
       .rb_wait_o     (rb_wait),
       .jump_to_o     (jump_to),
       .scan_adv_o    (scan_adv),
@@ -326,13 +329,18 @@ module idn_seq_bus #(
   assign job_tmo   = tmo_i[job_q.ldie[IW-1:0]];
   assign rb_wait_o = rb_wait_q;
 
+  // A suspend start whose die showed ready in the command step (idn_seq_beat) ends without
+  // its command; its result tells the die context, which drops the suspend.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mute_q    <= 1'b0;
-      rb_wait_q <= '0;
+      mute_q      <= 1'b0;
+      susp_drop_q <= 1'b0;
+      rb_wait_q   <= '0;
     end else begin
       if (accept || resume || (bst_q == B_DONE)) mute_q <= 1'b0;
       else if (rb_wait && job_tmo) mute_q <= 1'b1;
+      if (accept || resume || (bst_q == B_DONE)) susp_drop_q <= 1'b0;
+      else if (susp_drop) susp_drop_q <= 1'b1;
       rb_wait_q <= '0;
       if (rb_wait && !job_tmo) rb_wait_q[job_q.ldie[IW-1:0]] <= 1'b1;
     end
@@ -384,7 +392,7 @@ module idn_seq_bus #(
   assign out_run_o = xrd && (bst_q != B_IDLE);
   assign bus_beat = beat_ca || beat_din || beat_re;
   assign jres_valid_o = (bst_q == B_DONE);
-  assign jres_o = '{ldie: job_q.ldie, jk: job_q.jk, bytes: res_q};
+  assign jres_o = '{ldie: job_q.ldie, jk: job_q.jk, bytes: res_q, susp_drop: susp_drop_q};
   assign wk_start_o   = acc_new &&
       (((job_i.jk == CH_JOB_START) && (job_i.cop.op.kind == IDN_NOP_PROGRAM)) ||
        ((job_i.jk == CH_JOB_XFER) && (job_i.cop.op.kind == IDN_NOP_READ)));
@@ -658,6 +666,18 @@ module idn_seq_bus #(
       IDN_TMO_PROG : IDN_TMO_READ]} + (IDN_TMR_W + 1)'(4));
   a_mute_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mute_q |-> !bus_beat && job_tmo);
+  // A suspend command beat goes to its die only while the die's synchronized R/B# is low
+  // (R/B# rising within the synchronizer latency before it cannot be seen); a suspend job
+  // that sent no command says so in its result, and only a suspend job does.
+  logic chk_susp_job;
+  assign chk_susp_job = (job_q.jk == CH_JOB_START) && !job_q.c3f &&
+      (job_q.cop.op.kind == IDN_NOP_SUSPEND);
+  a_susp_rb_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_cmd && (bst_q == B_STEP) && chk_susp_job |-> !rb_i[job_q.ldie[IW-1:0]]);
+  a_susp_drop_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (susp_drop || (jres_valid_o && jres_o.susp_drop)) |-> chk_susp_job && !bus_beat);
 `endif
 
 endmodule

@@ -13,7 +13,8 @@
 //   it finished (FAILC its result); with no next program, status reads wait for ARDY.
 //   Times out the busy phase, and a wait in its start job (two-plane 32h or 11h), with the
 //   per-kind limit and raises tmo_o until the channel reset flushes it. Takes a pending
-//   suspend only T_WB + CH_RB_LAT after the busy phase began, with R/B# low. Emits events.
+//   suspend only T_WB + CH_RB_LAT after the busy phase began, with R/B# low; one whose
+//   command was not sent (R/B# high in its command step) is dropped. Emits events.
 // Latency: a pending operation starts the cycle after the running one ends.
 // Handshakes: operation push only when pend_full_o is low; job requests are granted by a
 //   one-cycle pulse; job results are one-cycle pulses; events valid/ready.
@@ -143,6 +144,7 @@ module idn_seq_die #(
   logic                            susp_ok;
   logic                            take_pend;
   logic                            swap_susp;
+  logic                            susp_drop;  // suspend job ended without its command
   logic                            drop_pend;
   logic                            busy_start;
   logic          [  IDN_TIM_W-1:0] busy_delay;
@@ -276,7 +278,8 @@ module idn_seq_die #(
     busy_delay = ctl_i.tim[IDN_TIM_POLL_R];
     busy_tmo   = IDN_TMO_OTHER;
     busy_stat  = 1'b1;
-    if (jres_valid_i && (st_q == S_RUN) && (rjk_q == CH_JOB_START) && !runp_q && !cend_q) begin
+    if (jres_valid_i && (st_q == S_RUN) && (rjk_q == CH_JOB_START) && !runp_q && !cend_q &&
+        !susp_drop) begin
       busy_start = 1'b1;
       unique case (kind)
         IDN_NOP_READ: begin
@@ -309,6 +312,13 @@ module idn_seq_die #(
   end
 
   assign restore = (st_q == S_EV_DONE) && ev_ready_i && (kind == IDN_NOP_RESUME);
+  // The suspend waited for the bus (behind another die's data input or output) and the die
+  // showed ready in the suspend's command step, so the bus engine sent no command: the
+  // program or erase has finished. It becomes the running operation again, in its busy phase
+  // with its timers as they were (no command went to the die, so R/B# stays valid): its next
+  // check reads its status and it ends with its own events. The suspend has no event.
+  assign susp_drop = jres_valid_i && jres_i.susp_drop && (st_q == S_RUN) &&
+      (rjk_q == CH_JOB_START) && (kind == IDN_NOP_SUSPEND);
 
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
@@ -367,9 +377,10 @@ module idn_seq_die #(
         cut_q <= cut_q | abort_hit;
       end
       if (swap_susp) susp_v_q <= 1'b1;
-      else if (restore) susp_v_q <= 1'b0;
+      else if (restore || susp_drop) susp_v_q <= 1'b0;
       // Busy phase
-      if (busy_start || restore || promote || (jres_valid_i && (runp_q || cend_q))) begin
+      if (busy_start || restore || susp_drop || promote || (jres_valid_i && (runp_q || cend_q)))
+      begin
         busy_q <= 1'b1;
       end else if ((st_q == S_CBUSY) && poll_due && rb_i) begin
         busy_q <= 1'b0;
@@ -391,6 +402,7 @@ module idn_seq_die #(
               unique case (rjk_q)
                 CH_JOB_START: begin
                   if (runp_q || cend_q) st_q <= S_CBUSY;
+                  else if (susp_drop) st_q <= S_BUSY;
                   else if ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE)) begin
                     st_q <= S_EV_DATA;
                   end else if (busy_start) st_q <= S_BUSY;
@@ -482,7 +494,7 @@ module idn_seq_die #(
         fail_q  <= '0;
         res_q   <= '0;
         pp_q    <= !(pend_q.op.plane_mask[0] || (take_fol && cop_q.op.plane_mask[0]));
-      end else if (restore) begin
+      end else if (restore || susp_drop) begin
         cop_q   <= susp_q;
         nstat_q <= NSTAT_READY;
         fail_q  <= '0;
@@ -500,7 +512,7 @@ module idn_seq_die #(
         if (!use78) prev_fail_q <= st_byte[IDN_NST_FAILC] ? prev_pm_q : 2'b00;
         else if (prev_pm_q[pp_q]) prev_fail_q[pp_q] <= st_byte[IDN_NST_FAILC];
       end
-      if (take_pend || swap_susp || promote || take_fol || restore || cw_enter) begin
+      if (take_pend || swap_susp || promote || take_fol || restore || susp_drop || cw_enter) begin
         ardy_q <= 1'b1;
       end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
         ardy_q  <= round_more ? ardy_all : 1'b1;
@@ -565,7 +577,7 @@ module idn_seq_die #(
       if (busy_start) begin
         tmo_q       <= ctl_i.tmo[busy_tmo];
         need_stat_q <= busy_stat;
-      end else if (restore) begin
+      end else if (restore || susp_drop) begin
         tmo_q       <= susp_tmo_q;
         need_stat_q <= 1'b1;
       end else if (promote || (jres_valid_i && (runp_q || cend_q))) begin
@@ -666,6 +678,17 @@ module idn_seq_die #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     swap_susp |-> !rb_i && (chk_since_q >= twb_lat) && ((kind == IDN_NOP_PROGRAM) ||
       (kind == IDN_NOP_ERASE)));
+  // The suspend's command goes out only with R/B# still low (idn_seq_bus, a_susp_rb_low); a
+  // suspend job that sent none ends only the suspend of this die's suspended operation, which
+  // is then back in its busy phase, with no event of the suspend.
+  a_susp_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jres_valid_i && jres_i.susp_drop |-> (st_q == S_RUN) && (rjk_q == CH_JOB_START) &&
+      (kind == IDN_NOP_SUSPEND) && susp_v_q);
+  a_susp_drop_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    susp_drop |=> (st_q == S_BUSY) && busy_q && !susp_v_q && need_stat_q &&
+      ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE)));
   // A job request waits for its grant with its job unchanged; only the cut planes of a read
   // may grow (abort), and a timeout withdraws a waiting poll (in the cycle it expires,
   // tmo_exp, the cycle before tmo_o).
