@@ -44,7 +44,11 @@ The rules that keep each wait pointing down the list:
   fit when chosen is granted at once. A class that waits never holds the other, and reads
   do not keep a program from the port: a read granted while a program offer fitted and no
   program head was chosen makes the next choice open on the offers alone, and the head then
-  takes the next fit before the reads (Reservations).
+  takes the next fit before the reads; after eight read grants while a program fits the
+  program room, the reads (but a retry sequence's) are held until a program is taken
+  (Reservations). A held read holds nothing: the slots drain without the port, and a retry
+  sequence, which holds its die and may hold that die's programs and their quota, is not
+  held.
 * The program quota in force is at most ``BUF_SECTORS`` minus the largest read reservation
   (two planes of a full page; checked at elaboration, and the buffer manager limits the
   register value). Reads therefore find room as soon as the read slots in use drain.
@@ -93,7 +97,16 @@ The rules that keep each wait pointing down the list:
   at most ten reads, and ten reads more: at most 11 other operations and 120 reads, plus the
   reads of the suspend windows of a program or erase running meanwhile (four per suspend,
   ``susp_max`` suspends per operation). ``idn_sched_die`` asserts the ten reads
-  (``a_ovt_bound``).
+  (``a_ovt_bound``). Programs overtaking an eligible erase or die-wide operation, or a read
+  that holds its slots, are bounded alike: at most ``SCH_PG_OVT`` (four) programs are
+  issued while one waits; then, at the die's program turn, no program gets ``cache`` (a
+  cache program chain ends with the follower it owes) and the erase or die-wide operation
+  goes before the programs once it fits the in-flight bound (programs whose credit already
+  returned, waiting to be issued again after a channel reset, take no room and still go).
+  So at most six programs (the four, the program already offered or being built when the
+  turn came, and the follower it owes) go before each erase or die-wide operation issued,
+  each after at most ten reads, and a read that holds its slots waits for at most six
+  programs of a cache chain. ``idn_sched_die`` asserts the six programs (``a_pgo_bound``).
 
 So slots and quota always drain, the port always moves, and every queue entry is issued.
 ``idn_sched_ent`` checks it: every entry in use is issued, cut or freed within
@@ -381,8 +394,19 @@ grant being a read's, it takes that fit before the reads (reads and programs alt
 both fit). So once a program is offered and fits the program room, at most three read grants
 go before its grant when no read is larger than it: one taken at the port when it is
 offered, one chosen in the cycle its fit appears, one in the cycle its head opens
-(``sched_rsv_boot``, see Test). Reads smaller than the program are not bounded this way
-(Known limits).
+(``sched_rsv_boot``, see Test).
+
+Reads held for a program: reads smaller than the program may still reach the free count
+first at every free port, and each read grant then takes the slots the program waits for.
+So the reservation unit counts the read grants made while a program head or offer fits the
+program room and no program is taken (the count clears at a program take, or when no head
+or offer fits the room); at ``SCH_RD_OVT`` (eight) grants it holds the read head (no read
+grant but a retry sequence's) until a program is taken, and the choice opens on the offers
+that fit the program room alone. The slots in use drain without the port, so the head fits
+and is taken (``a_hold_take``). A retry sequence's reservation is not held: the sequence
+holds its die, and that die's programs may hold the quota the head waits for. So at most
+eight read grants, and the retry sequences' reservations, go before the grant of a program
+that fits the program room.
 
 Why: with programs reserved in command order (an order FIFO of ``NUM_TAGS`` entries, which
 this choice replaced), the quota filled with pages of channels that were busy for a long
@@ -465,6 +489,14 @@ Per die, in order:
    the previous cycle, so the candidate choice reads one flop for it; a turn one cycle old
    whose operation no longer fits holds the die's reads for that cycle only. Reads run
    during a suspend (rule 4) count too, without being held.
+   Programs go before an erase a bounded number of times too: the die counts the programs it
+   issues (saturating at ``SCH_PG_OVT`` = 4) while an eligible erase or die-wide operation
+   waits or a read of it holds slots ready, and clears the count when an erase or die-wide
+   operation is issued, or a program while none such waits. When the count is at four and
+   one waits, it is the die's program turn (a die state register, like the turn): no program
+   gets ``cache`` (rule 1 and the cache follower it owes included), and after the reads of
+   rule 5 the oldest eligible erase or die-wide operation goes before the programs; while it
+   does not fit the in-flight bound the die offers no program whose credit has not returned.
 
 Cache policy: a read (program) gets ``cache`` only when another read of the die holds its
 slots (another program of the die is ready, data encoded) and no retry sequence holds the
@@ -515,7 +547,8 @@ Race order (documented): a die timeout in the same cycle as a suspend of that di
 the timeout wins. The program is the timed-out operation (or is cut by the reset), the suspend
 becomes void (a later ``SUSPENDED`` with its tags no longer matches), and the waiting read is
 dispatched after ``RESET_DONE``. A ``SUSPEND`` accepted after the program ended, or during the
-reset, is expected to be dropped by the sequencer.
+reset, or whose program ends before the suspend command is sent, is expected to be dropped by
+the sequencer (no event; the program's own ``OP_DONE`` ends it).
 
 Retry sequences
 ---------------
@@ -748,13 +781,17 @@ Structure), and every choice across the dies starts from registers:
 
 * The die's turn (Dispatch, rule 5): a die state register, set from the overtaking count
   and the selection's ready flag of the operations that are no read; the candidate choice
-  reads it as one more input of an AND in each read branch, not the flag's logic.
+  reads it as one more input of an AND in each read branch, not the flag's logic. The
+  program turn likewise: a register set from the program count and the selection's flag of
+  a waiting erase, die-wide operation or read.
 * Program head choice: the registered offers and their registered fits (the buffer
   manager's free count and program room arrive late in the cycle: a compare per die, the OR
   over the dies, the rank choice and the entry mux after them missed the period by 9.3 ps
   in ``make synth RUNS=dc_sched``), the ranks from registered counts, the round-robin, the
   head's entry mux, into the head register. The flag of a read that overtook an offer is a
-  register, ORed with each die's registered fit (one gate per die) before the choice.
+  register, ORed with each die's registered fit (one gate per die) before the choice, and so
+  is the hold of the read head for a program (a registered count; the hold is one more
+  input of the grant's AND, with the head die's retry flag muxed beside its count).
 
 Measured with ``make synth RUNS=dc_sched`` (the scheduler alone, hierarchical synthesis,
 slow corner, 30% of the period outside the unit on every port): 762,724 cells, 8 macros,
@@ -845,16 +882,17 @@ the longest wait seen. The derivation:
   MAX_RD))`` grant times; a test without the slot pool model grants without waiting for
   slots and is bounded alike.
 * Then its own die: the die's other entries one after the other (``DIE_Q_DEPTH + SCH_INFL``
-  = 12), and before each of them and itself at most ten reads that overtake a ready
-  operation that is no read (see Liveness; the bench's suspend windows, four reads per
-  suspend and ``susp_max`` = 2, hold fewer), each at most an erase and the channel time:
-  12 * 11 * 4,600 = 607,200 cycles.
+  = 12), before each of them and itself at most six programs that overtake a waiting erase
+  or die-wide operation, and before each of those operations at most ten reads that
+  overtake a ready operation that is no read (see Liveness; the bench's suspend windows,
+  four reads per suspend and ``susp_max`` = 2, hold fewer), each at most an erase and the
+  channel time: 12 * 7 * 11 * 4,600 = 4,250,400 cycles.
 
-The bounds: datacenter without copybacks 5,900,450 cycles at the default quota (192 slots,
-six pages) and 32,351,200 at a quota of one two-plane page (``sched_pool_quota_dc``,
-``sched_dl1_dc``, ``sched_dl2_dc``); with copybacks 323,054,160 at the default quota and
-1,935,229,920 at one page (``sched_cb_dir_dc``, ``sched_cb_quota_dc``, ``sched_cb_dl_dc``);
-boot (default quota one page) 4,575,200 without and 15,721,440 with copybacks. The cycle
+The bounds: datacenter without copybacks 9,543,650 cycles at the default quota (192 slots,
+six pages) and 35,994,400 at a quota of one two-plane page (``sched_pool_quota_dc``,
+``sched_dl1_dc``, ``sched_dl2_dc``); with copybacks 326,697,360 at the default quota and
+1,938,873,120 at one page (``sched_cb_dir_dc``, ``sched_cb_quota_dc``, ``sched_cb_dl_dc``);
+boot (default quota one page) 8,218,400 without and 19,364,640 with copybacks. The cycle
 watchdog of a test is 500,000 cycles above its bound (at least 3,000,000). The read
 reservations an entry may wait for are not counted: their slots drain within a read's data
 output, as in the argument of Liveness. These are worst cases of the choice's fairness rule,
@@ -947,18 +985,6 @@ require such reads to end at the reset.
 
 Known limits
 ------------
-
-* The die's turn (Dispatch, rule 5) bounds the reads that go before a ready program, erase
-  or die-wide operation. Nothing bounds in the same way the programs that go before a ready
-  erase (rule 5 offers the oldest ready program before any erase), nor the length of a
-  cache program chain while programs of the die keep becoming ready (its followers are
-  programs, and a cache program is not suspended, so reads of the die wait for its end).
-  Neither is exercised by a test.
-* The program head takes the next fit before the reads (Reservations, reads overtaking an
-  offer) only when it fits in the same cycle as the read head. Nothing bounds the read
-  grants before a program head whose count is larger than the reads' while the free count
-  keeps reaching the reads' count first (a two-plane program among one-plane reads when
-  every free port finds a read asking); not exercised by a test.
 
 * Same-block order is kept up to a read's ``OP_DONE``; its retry re-reads run later and are
   not ordered against operations to that block dispatched in between.

@@ -45,10 +45,12 @@ package idn_sched_tb_pkg;
   //   BUF_SECTORS - MAX_RD), so the grants take ceil(grants / (q / MAX_RD)) grant times; the
   //   tests without the pool model grant without waiting for slots and are bounded alike.
   // - Then its own die: the die's other entries (DIE_Q_DEPTH + SCH_INFL) one after the other,
-  //   and before each of them and itself the reads that overtake a ready operation that is
-  //   no read (at most OVT_MAX, Die scheduler chapter, Dispatch, rule 5), each at most an
-  //   erase and the channel time (a copyback read's attempts take less). The reads of a
-  //   suspend window (four per suspend, susp_max = 2 in the bench) are fewer than OVT_MAX.
+  //   before each of them and itself the programs that overtake a waiting erase or die-wide
+  //   operation (at most PGO_MAX), and before each of those operations the reads that
+  //   overtake a ready operation that is no read (at most OVT_MAX, Die scheduler chapter,
+  //   Dispatch, rule 5), each at most an erase and the channel time (a copyback read's
+  //   attempts take less). The reads of a suspend window (four per suspend, susp_max = 2 in
+  //   the bench) are fewer than OVT_MAX.
   // The read reservations an entry may wait for are not counted: their slots drain within a
   // read's data output (as in the chapter's argument). The RTL's own assertion is built with
   // the largest bound of the configuration (LIVE_BOUND_MAX: copybacks at the lowest quota);
@@ -61,8 +63,9 @@ package idn_sched_tb_pkg;
   localparam int unsigned T_GRANT_CB = ERASE_MAX + CB_ATT * T_ATT + REENC_MAX + ERASE_MAX +
       PROG_MAX + CH_OP;
   localparam int unsigned OVT_MAX = 10;  // SCH_RD_OVT (eight) and two
-  localparam int unsigned T_OWN = (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) * (1 + OVT_MAX) *
-      (ERASE_MAX + CH_OP);
+  localparam int unsigned PGO_MAX = 6;  // SCH_PG_OVT (four) and two
+  localparam int unsigned T_OWN = (CFG.DIE_Q_DEPTH + idn_sched_pkg::SCH_INFL) * (1 + PGO_MAX) *
+      (1 + OVT_MAX) * (ERASE_MAX + CH_OP);
 
   // The bound of a test: with or without copybacks, at a program quota register value.
   function automatic longint unsigned live_bound(bit cb, int unsigned quota);
@@ -72,10 +75,10 @@ package idn_sched_tb_pkg;
     longint unsigned t = (cb && (T_GRANT_CB > T_GRANT_PG)) ? T_GRANT_CB : T_GRANT_PG;
     return ((g + k - 1) / k) * t + T_OWN;
   endfunction
-  // Datacenter: 32,351,200 cycles without copybacks at a quota of one two-plane page,
-  // 5,900,450 at the default quota (half the buffer), 1,935,229,920 with copybacks at one
-  // page and 323,054,160 at the default quota; boot (default quota one page): 4,575,200 and
-  // 15,721,440.
+  // Datacenter: 35,994,400 cycles without copybacks at a quota of one two-plane page,
+  // 9,543,650 at the default quota (half the buffer), 1,938,873,120 with copybacks at one
+  // page and 326,697,360 at the default quota; boot (default quota one page): 8,218,400 and
+  // 19,364,640.
   localparam longint unsigned LIVE_BOUND_L = live_bound(1'b1, MAX_RD);
   localparam int unsigned LIVE_BOUND_MAX = 32'(LIVE_BOUND_L);
   // Cycles a copyback program entry may stay in CB_WAIT (from its copyback's grant to the

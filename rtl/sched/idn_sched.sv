@@ -135,7 +135,7 @@ module idn_sched
   // ---------------------------------------------------------------------------------------
   // Die engines
   // ---------------------------------------------------------------------------------------
-  logic [NUM_DIES-1:0] ins_valid, credit, res_valid, res_take, res_done;
+  logic [NUM_DIES-1:0] ins_valid, credit, res_valid, res_rt, res_take, res_done;
   logic [NUM_DIES-1:0] prog_take, prog_done, cand_valid, cand_read;
   logic [NUM_DIES-1:0] cand_take, issued, cancel, ev_valid, rt_valid, rt_ready;
   logic [NUM_DIES-1:0] cut_valid, cut_take, die_idle, rel_valid, rel_take;
@@ -296,6 +296,7 @@ module idn_sched
         .prog_done_i       (prog_done[d]),
         .prog_done_ent_i   (prog_done_ent),
         .res_valid_o       (res_valid[d]),
+        .res_rt_o          (res_rt[d]),
         .res_cnt_o         (res_cnt[d]),
         .res_defer_i       (res_defer[d]),
         .res_take_i        (res_take[d]),
@@ -371,6 +372,7 @@ module idn_sched
       .rd_valid_i     (res_valid),
       .rd_cnt_i       (res_cnt),
       .rd_pri_i       (res_pri),
+      .rd_rt_i        (res_rt),
       .rd_defer_o     (res_defer),
       .rd_take_o      (res_take),
       .rd_done_o      (res_done),

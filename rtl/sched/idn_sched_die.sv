@@ -70,6 +70,7 @@ module idn_sched_die
     input logic [EW-1:0] prog_done_ent_i,
     // Read and retry reservations
     output logic res_valid_o,
+    output logic res_rt_o,  // the request is the retry sequence's
     output logic [IDN_SECT_W:0] res_cnt_o,
     input logic res_defer_i,  // held back by the channel share: not waited for
     input logic res_take_i,
@@ -168,6 +169,7 @@ module idn_sched_die
   logic [N_ENT-1:0] v_vec, rd_vec, pe_vec, ev_match, ab_hit;
   logic suspv, quiet, mw_inc;
   logic pe_rdy;  // an operation that is no read is ready and fits (the overtaking count)
+  logic ot_rdy, pg_ovt;  // an erase or die-wide operation (or a read) a program overtakes
   logic [INFL_W-1:0] infl;
   logic rt_act;  // retry sequence active: the die is exclusive
   logic rt_wait;  // ... its request taken, waiting for the die
@@ -327,7 +329,9 @@ module idn_sched_die
       .cand_read_o    (cand_want_read),
       .cand_o         (cand_sel),
       .mw_inc_o       (mw_inc),
-      .pe_rdy_o       (pe_rdy)
+      .pe_rdy_o       (pe_rdy),
+      .ot_rdy_o       (ot_rdy),
+      .pg_ovt_o       (pg_ovt)
   );
 
   // A take in flight: the candidate is being built, the reservation is outstanding. The
@@ -387,6 +391,7 @@ module idn_sched_die
   end
 
   assign res_valid_o = off_v_q;
+  assign res_rt_o    = off_rt_q;
   assign res_cnt_o   = off_cnt_q;
 
   // ---------------------------------------------------------------------------------------
@@ -486,6 +491,7 @@ module idn_sched_die
       .suspv_i        (suspv),
       .mw_inc_i       (mw_inc),
       .pe_rdy_i       (pe_rdy),
+      .pg_ovt_i       (pg_ovt),
       .res_take_i     (res_tk_q),
       .res_rt_i       (res_tk_rt_q),
       .res_done_i     (res_done_i),
@@ -665,6 +671,24 @@ module idn_sched_die
   end
   a_ovt_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ovt_chk_q <= SCH_RD_OVT + 2);
+  // Programs overtaking a ready erase or die-wide operation: at most SCH_PG_OVT, plus the
+  // program already offered or being built when the program turn comes and the cache
+  // follower owed then; the count clears when an erase or die-wide operation is issued.
+  int unsigned pgo_chk_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pgo_chk_q <= 0;
+    end else if (issued_i && pres_norm && (pres_c_q.kind != IDN_NOP_READ) &&
+                 (pres_c_q.kind != IDN_NOP_PROGRAM)) begin
+      pgo_chk_q <= 0;
+    end else if (!ot_rdy || dst.in_reset) begin
+      pgo_chk_q <= 0;
+    end else if (issued_i && pres_norm && (pres_c_q.kind == IDN_NOP_PROGRAM) && !rt_act) begin
+      pgo_chk_q <= pgo_chk_q + 1;
+    end
+  end
+  a_pgo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pgo_chk_q <= SCH_PG_OVT + 2);
   // The dispatch rule bounds the entries in flight.
   a_infl_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(infl) <= SCH_INFL);

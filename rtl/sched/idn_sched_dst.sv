@@ -4,10 +4,13 @@
 //   so far), the suspend state (none, suspending, suspended, resuming; reads run in this
 //   suspend), the cache follower owed after an operation with cache set, the channel reset
 //   (from TIMEOUT to RESET_DONE), a candidate being built, the outstanding reservation and
-//   the wait counter of the dispatch rule, and the count of reads issued while an operation
+//   the wait counter of the dispatch rule, the count of reads issued while an operation
 //   that is no read was ready (at SCH_RD_OVT with one ready, that operation goes next: the
-//   turn, registered). SUSPENDED and RESUMED apply only when their tags
-//   match the active operation; a stale one is ignored.
+//   turn) and the count of programs issued while an erase, a die-wide operation or a read
+//   with slots waited (at SCH_PG_OVT with one waiting: the program turn, no program gets
+//   cache and an erase or die-wide operation goes before the programs); both turns are
+//   registered. SUSPENDED and RESUMED apply only when their tags match the active
+//   operation; a stale one is ignored.
 // Latency: every input acts on the state in the next cycle.
 // Handshakes: none (pulses of the die engine: cand_take_i, issued_i, cancel_i, res_take_i,
 //   res_done_i, ev_valid_i, chan_tmo_i, chan_rst_done_i).
@@ -36,6 +39,7 @@ module idn_sched_dst
     input  logic             suspv_i,          // an entry is suspended
     input  logic             mw_inc_i,         // the dispatch rule waits this cycle
     input  logic             pe_rdy_i,         // an operation that is no read is ready, fits
+    input  logic             pg_ovt_i,         // an erase (or read) waits behind programs
     // Reservations of the die
     input  logic             res_take_i,
     input  logic             res_rt_i,         // the reservation taken is the retry sequence's
@@ -127,6 +131,18 @@ module idn_sched_dst
           end else if (pe_rdy_i && (q.ovt != SCH_OVT_W'(SCH_RD_OVT))) begin
             d.ovt = q.ovt + SCH_OVT_W'(1);
           end
+          // Programs issued while an erase, a die-wide operation or a read with slots waits
+          // are counted (saturating); an erase or die-wide operation issued clears the
+          // count, and so does a program issued while none waits.
+          if (pres_kind_i == IDN_NOP_PROGRAM) begin
+            if (!pg_ovt_i) begin
+              d.pgo = '0;
+            end else if (q.pgo != SCH_PGO_W'(SCH_PG_OVT)) begin
+              d.pgo = q.pgo + SCH_PGO_W'(1);
+            end
+          end else if (pres_kind_i != IDN_NOP_READ) begin
+            d.pgo = '0;
+          end
         end
         CK_SUSPEND: begin
           if (d.act_v) begin
@@ -163,6 +179,7 @@ module idn_sched_dst
     // The turn of the ready operation that is no read: registered, so the candidate choice
     // reads one flop for it.
     d.pe_turn = pe_rdy_i && (d.ovt == SCH_OVT_W'(SCH_RD_OVT));
+    d.pg_turn = pg_ovt_i && (d.pgo == SCH_PGO_W'(SCH_PG_OVT));
   end
 
   // ---------------------------------------------------------------------------------------
@@ -187,6 +204,9 @@ module idn_sched_dst
   a_ovt_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (32'(q.ovt) <= SCH_RD_OVT) && (!q.pe_turn || (32'(q.ovt) == SCH_RD_OVT)));
+  a_pgo_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(q.pgo) <= SCH_PG_OVT) && (!q.pg_turn || (32'(q.pgo) == SCH_PG_OVT)));
 `endif
 
 endmodule

@@ -19,6 +19,12 @@ package idn_sched_pkg;
   // choice (dispatch rule 5); the count clears when such an operation is issued.
   localparam int unsigned SCH_RD_OVT = 8;
   localparam int unsigned SCH_OVT_W = 4;
+  // Programs a die issues while an erase or die-wide operation of it is ready, or a read of
+  // it holds slots and waits, before such an operation goes before its programs and no
+  // program gets cache (dispatch rule 5); the count clears when an erase or die-wide
+  // operation is issued, or a program while none such waits.
+  localparam int unsigned SCH_PG_OVT = 4;
+  localparam int unsigned SCH_PGO_W = 3;
 
   // Entry states. QUEUED: waiting (reads and programs without slots; other kinds ready once
   // their dependencies clear). RESV: reservation requested. FETCH: program slots held, host
@@ -93,6 +99,8 @@ package idn_sched_pkg;
     logic [SCH_MWAIT_W-1:0]             mw;          // cycles waited for reads or a partner
     logic [SCH_OVT_W-1:0]               ovt;         // reads issued while a non-read was ready
     logic                               pe_turn;     // ... SCH_RD_OVT of them, one ready now
+    logic [SCH_PGO_W-1:0]               pgo;         // programs issued while others waited
+    logic                               pg_turn;     // ... SCH_PG_OVT of them, one waits now
     logic                               pres;        // a candidate is being built
     logic                               res_out;     // a reservation is outstanding
     logic                               res_rt;      // ... for the retry sequence

@@ -5,13 +5,13 @@
 //   (dies with channel-share priority first), which waits until its count fits the free
 //   slots (without priority: and leaves MAX_RD free). Programs: each die offers its oldest
 //   queued program; the program head is chosen among the idle dies whose channel holds the
-//   fewest programs with slots and data not yet in (round-robin among them; every
-//   FAIR_EVERY-th take round-robin over all offering dies) once some offer fits, and waits
-//   until it fits the free slots and the program room. A class that waits does not hold the
-//   other; they alternate when both fit. A program's chain goes on as a fetch request. A
-//   copyback is a program of its destination die whose head also needs its read entry (on
-//   the source die) allowed to be reserved; its done pulse or cut goes to both dies, and its
-//   chain to the head RAM instead of the fetch queue.
+//   fewest programs with slots and data not yet in (round-robin; every FAIR_EVERY-th take
+//   over all offering dies) once some offer fits, and waits until it fits the free slots and
+//   the program room. The classes alternate when both fit; after PG_OVT read grants while a
+//   program fits the room, reads but a retry's are held until a program is taken. A
+//   program's chain goes on as a fetch request. A copyback is a program of its destination
+//   die whose head also needs its read entry (source die) allowed to be reserved; its done
+//   pulse or cut goes to both dies, and its chain to the head RAM instead of the fetch queue.
 // Latency: a read or program is chosen into its head one cycle before it can be taken (a
 //   copyback head two); a request is taken in the cycle it is chosen and registered to
 //   res_req_o; the die sees its take pulse then and its done pulse with the head in the
@@ -54,6 +54,7 @@ module idn_sched_res
     input  logic         [NUM_DIES-1:0]                              rd_valid_i,
     input  logic         [NUM_DIES-1:0][ IDN_SECT_W:0]               rd_cnt_i,
     input  logic         [NUM_DIES-1:0]                              rd_pri_i,
+    input  logic         [NUM_DIES-1:0]                              rd_rt_i,  // ... retry's
     output logic         [NUM_DIES-1:0]                              rd_defer_o,
     output logic         [NUM_DIES-1:0]                              rd_take_o,
     output logic         [NUM_DIES-1:0]                              rd_done_o,
@@ -177,6 +178,7 @@ module idn_sched_res
   // its offer still names the entry taken.
   logic [NUM_DIES-1:0] pr_off_q, tk1_q, tk2_q, pr_req, pr_sel, pr_rank_req, pr_fair_req;
   logic [NUM_DIES-1:0] pr_rank_gnt, pr_fair_gnt, off_fit_d, off_fit_q, pr_off_d;
+  logic [NUM_DIES-1:0] off_room_d, off_room_q;
   logic [NUM_DIES-1:0][IDN_SECT_W:0] off_cnt_d;
   logic [DW-1:0] pr_rank_idx, pr_fair_idx, pr_idx;
   logic [ RANKS-1:0] rank_any;
@@ -194,13 +196,15 @@ module idn_sched_res
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pr_off_q  <= '0;
-      off_fit_q <= '0;
-      tk1_q     <= '0;
-      tk2_q     <= '0;
+      pr_off_q   <= '0;
+      off_fit_q  <= '0;
+      off_room_q <= '0;
+      tk1_q      <= '0;
+      tk2_q      <= '0;
     end else begin
-      pr_off_q  <= pr_off_d;
-      off_fit_q <= off_fit_d;
+      pr_off_q   <= pr_off_d;
+      off_fit_q  <= off_fit_d;
+      off_room_q <= off_room_d;
       tk1_q     <= prog_take_o;
       tk2_q     <= tk1_q;
     end
@@ -255,8 +259,8 @@ module idn_sched_res
       for (int i = 0; i < N_ENT; i++) begin
         off_cnt_d[d] |= ent_prog_old_i[d][i] ? ent_cnt_i[d][i] : '0;
       end
-      off_fit_d[d] = pr_off_d[d] && ((IDN_SLOT_W + 1)'(off_cnt_d[d]) <= buf_free_i) &&
-                     ((IDN_SLOT_W + 1)'(off_cnt_d[d]) <= buf_prog_room_i);
+      off_room_d[d] = pr_off_d[d] && ((IDN_SLOT_W + 1)'(off_cnt_d[d]) <= buf_prog_room_i);
+      off_fit_d[d] = off_room_d[d] && ((IDN_SLOT_W + 1)'(off_cnt_d[d]) <= buf_free_i);
     end
   end
 
@@ -266,9 +270,12 @@ module idn_sched_res
   // So once an offer's fit met a port held by a read (rd_ovt_q, registered), the next
   // choice opens on the offers alone, the head is in place at the next fit, and its turn
   // (prog_turn_q) gives it that fit before the reads (rd_ovt_q is set below).
-  logic rd_ovt_q, rd_ovt_d;
+  // A hold of the read grants (rd_hold, below) opens the choice on the offers that fit the
+  // program room alone, as rd_ovt_q does on all offers.
+  logic rd_ovt_q, rd_ovt_d, pg_hold;
   assign ph_open = !ph_v_q && free_slot &&
-                   (((off_fit_q | (pr_off_q & {NUM_DIES{rd_ovt_q}})) & ~tk1_q & ~tk2_q) != '0);
+                   (((off_fit_q | (pr_off_q & {NUM_DIES{rd_ovt_q}}) |
+                      (off_room_q & {NUM_DIES{pg_hold}})) & ~tk1_q & ~tk2_q) != '0);
   assign pr_req = pr_off_q & ~tk1_q & ~tk2_q & {NUM_DIES{ph_open}};
   assign fair_turn = fair_cnt_q == FAIR_W'(FAIR_EVERY - 1);
 
@@ -389,8 +396,11 @@ module idn_sched_res
   // free. A die without priority still reserves whenever no die with priority asks and the
   // slots allow it, so no request waits for priority, only behind it.
   logic [NUM_DIES-1:0] rd_req, rd_req_pri;
-  logic rdh_pri, rdh_drop;
-  assign rd_req     = rd_valid_i & {NUM_DIES{!rdh_v_q}};
+  // While the reads are held for a program (pg_hold, below), only a retry sequence's request
+  // is chosen into the read head, and a head that is no retry's is dropped: the sequence may
+  // hold the die whose programs hold the quota the program head waits for.
+  logic rdh_pri, rdh_drop, rdh_rt, rd_hold;
+  assign rd_req     = rd_valid_i & (pg_hold ? rd_rt_i : '1) & {NUM_DIES{!rdh_v_q}};
   assign rd_req_pri = rd_req & rd_pri_i;
 
   idn_rr_arb #(
@@ -411,7 +421,7 @@ module idn_sched_res
   assign rd_fit = rdh_live && ((IDN_SLOT_W + 1)'(rd_cnt_i[rdh_die_q]) <= buf_free_i) &&
                   (rdh_pri ||
                    ((32'(rd_cnt_i[rdh_die_q]) + NP_KEEP) <= 32'(buf_free_i)));
-  assign rdh_drop = rdh_v_q && !rdh_pri && ((rd_valid_i & rd_pri_i) != '0);
+  assign rdh_drop = rdh_v_q && ((!rdh_pri && ((rd_valid_i & rd_pri_i) != '0)) || rd_hold);
 
   // A die whose request has no priority and does not fit: its ready read does not wait for
   // it to carry cache.
@@ -427,8 +437,38 @@ module idn_sched_res
   assign pq_fit   = ph_live && !pq_drop && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_free_i) &&
                     ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_prog_room_i);
 
-  assign pick_prog = free_slot && pq_fit && (!rd_fit || prog_turn_q);
-  assign pick_rd = free_slot && rd_fit && !pick_prog;
+  // Read grants before a program that fits the program room are bounded. A program head
+  // whose count is larger than the reads' may never see the free count reach it while
+  // reads ask at every free port: each read grant takes the slots it waits for. So the read
+  // grants made while the program head (or, with none, an offer) fits the program room and
+  // no program is taken are counted (pgo_q); at PG_OVT the reads are held (rd_hold) until a
+  // program is taken, the head fits once the slots in use drain (they drain without the
+  // port), and the count clears. A retry sequence's reservation is not held (and takes the
+  // read head, see above): the sequence holds its die, whose programs may hold the quota
+  // the head waits for.
+  localparam int unsigned PG_OVT = SCH_RD_OVT;
+  localparam int unsigned PGO_W = $clog2(PG_OVT + 1);
+  logic [PGO_W-1:0] pgo_q;
+  logic pq_room, pg_pend;
+
+  assign pq_room = ph_live && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_prog_room_i);
+  assign pg_pend = ph_v_q ? pq_room : ((off_room_q & ~tk1_q & ~tk2_q) != '0);
+  assign pg_hold = pgo_q == PGO_W'(PG_OVT);
+  assign rdh_rt = rd_rt_i[rdh_die_q];
+  assign rd_hold = pg_hold && !rdh_rt;
+
+  assign pick_prog = free_slot && pq_fit && (!rd_fit || prog_turn_q || rd_hold);
+  assign pick_rd = free_slot && rd_fit && !pick_prog && !rd_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pgo_q <= '0;
+    end else if (pick_prog || pq_drop || !pg_pend) begin
+      pgo_q <= '0;
+    end else if (pick_rd && !rdh_rt && !pg_hold) begin
+      pgo_q <= pgo_q + PGO_W'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -622,6 +662,12 @@ module idn_sched_res
     res_req_valid_o && !res_req_ready_i |=> res_req_valid_o && $stable(
       res_req_o
   ));
+  // Held reads: no read grant but a retry sequence's, and a fitting head is taken at once.
+  a_rd_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_rd |-> !pg_hold || rdh_rt);
+  a_hold_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pg_hold && free_slot && pq_fit |-> pick_prog);
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pick_rd && pick_prog));
   a_rsp_when_waiting :

@@ -4,17 +4,17 @@
 //   read and its two-plane partner, at most two reserved reads ahead, only while the die
 //   could run it soon) and flags the programs allowed to reserve (nothing they reach waits
 //   for slots), and chooses the one candidate the die offers to its channel arbiter in the
-//   dispatch order of the specification: cache follower owed; retry sequence (reads that
-//   hold slots run first); SUSPEND of a busy die for a ready read; reads of a suspended die,
-//   then RESUME; idle die: oldest ready read, else wait for a read being reserved, else the
-//   oldest ready program (merged, waiting a bounded time for a partner), else the oldest
-//   eligible erase or die-wide operation (first, and no read gets cache, at the die's turn:
-//   SCH_RD_OVT reads overtook a ready one). Cache only when the follower holds slots.
-//   A copyback's read entry is no read of the read class (never reserved by it, not waited
-//   for, not counted ahead) and not a read for the suspend rules; its program entry reserves
-//   as a program of the die and, in CB_WAIT, is never ready. Also flags the copyback read
-//   entries allowed to be reserved with their program and picks the die's oldest pending
-//   copyback fetch.
+//   dispatch order of the specification: cache follower owed; retry sequence; SUSPEND of a
+//   busy die for a ready read; reads of a suspended die, then RESUME; idle die: oldest ready
+//   read, else wait for a read being reserved, else the oldest ready program (merged,
+//   waiting a bounded time for a partner), else the oldest eligible erase or die-wide
+//   operation. At the die's turn (SCH_RD_OVT reads overtook a ready operation that is no
+//   read) no read goes and none gets cache; at its program turn (SCH_PG_OVT programs
+//   overtook a waiting erase, die-wide operation or read) no program gets cache and the
+//   erase or die-wide operation goes before the programs. A copyback's read entry is no read
+//   of the read class and not a read for the suspend rules; its program entry reserves as a
+//   program of the die and, in CB_WAIT, is never ready. Also flags the copyback read entries
+//   allowed to be reserved and picks the die's oldest pending copyback fetch.
 // Latency: combinational on the entry array, the matrices and the die state registers.
 // Handshakes: none (the die engine registers every choice it acts on); clk_i and rst_ni
 //   only clock the assertions.
@@ -88,7 +88,9 @@ module idn_sched_sel
     output logic cand_read_o,
     output sch_cand_t cand_o,
     output logic mw_inc_o,  // count a cycle of waiting
-    output logic pe_rdy_o  // an operation that is no read is ready and fits (for the turn)
+    output logic pe_rdy_o,  // an operation that is no read is ready and fits (for the turn)
+    output logic ot_rdy_o,  // an erase or die-wide operation is eligible
+    output logic pg_ovt_o  // ... or a read holds slots: a program issued overtakes it
 );
 
   // The entries at the widths of the configuration (sch_ent_fit): zero bits known as such.
@@ -331,7 +333,7 @@ module idn_sched_sel
   logic [EW-1:0] c_rd, c_rd_p, c_pg, c_pg_p, c_ot;
   logic c_pg_wait, mw_expired, can_susp, rd_wait;
   logic rd_resv_out;  // the die's read reservation is at the buffer manager
-  logic rd_fits, pg_fits, ot_fits, rd_follow, pg_follow, fw_wait;
+  logic rd_fits, pg_fits, ot_fits, ot_wait, ot_rdy, pg_cred, rd_follow, pg_follow, fw_wait;
 
   always_comb begin
     c_rd_oh = oldest(rd_pool, before_i);
@@ -351,6 +353,9 @@ module idn_sched_sel
     pg_fits = 32'(infl) + 32'(!ent[c_pg].credited) +
               32'((c_pgp_oh != '0) && !ent[c_pg_p].credited) <= SCH_INFL;
     ot_fits = 32'(infl) + 32'(!ent[c_ot].credited) <= SCH_INFL;
+    ot_wait = ot_ready != '0;
+    pg_cred = (pg_ready != '0) && ent[c_pg].credited;
+    ot_rdy = ot_wait && ot_fits;
     // A cache operation needs another operation of its kind to follow it, one that already
     // holds its slots (read) or its data (program): the die is then never pinned to a
     // follower that waits for a reservation.
@@ -443,7 +448,7 @@ module idn_sched_sel
       end else if (!dst_i.cache_rd && (pg_ready != '0) && pg_fits) begin
         cand_valid_o = 1'b1;
         cand_src     = CS_PG;
-        cand_cache   = opt_cache_pg && pg_follow && !rt_act_i;
+        cand_cache   = opt_cache_pg && pg_follow && !rt_act_i && !dst_i.pg_turn;
       end
     end else if (rt_act_i) begin
       if (rt_cand_valid_i) begin
@@ -484,13 +489,20 @@ module idn_sched_sel
       // the die's turn (SCH_RD_OVT reads overtook a ready operation that is no read, a
       // registered flag) the oldest ready program, else the oldest other operation, goes.
       mw_count = 1'b1;
+    end else if (dst_i.pg_turn && ot_wait && (ot_fits || !pg_cred)) begin
+      // The die's program turn: SCH_PG_OVT programs overtook the eligible erase or die-wide
+      // operation (a registered flag), which now goes before them, once it fits the
+      // in-flight bound: no program takes the room meanwhile, but one whose credit already
+      // returned (it waits to be issued again after a channel reset) takes none and goes.
+      cand_valid_o = ot_fits;
+      cand_src     = CS_OT;
     end else if ((pg_ready != '0) && pg_fits && (!c_pg_wait || mw_expired)) begin
       cand_valid_o = 1'b1;
       cand_src     = CS_PG;
-      cand_cache   = opt_cache_pg && pg_follow;
+      cand_cache   = opt_cache_pg && pg_follow && !dst_i.pg_turn;
     end else if ((pg_ready != '0) && c_pg_wait) begin
       mw_count = 1'b1;
-    end else if ((ot_ready != '0) && ot_fits) begin
+    end else if (ot_rdy) begin
       cand_valid_o = 1'b1;
       cand_src     = CS_OT;
     end
@@ -539,11 +551,18 @@ module idn_sched_sel
 
   // A ready operation that is no read, which the idle branch would offer once no read goes
   // first: the die state counts the reads issued meanwhile and registers the turn.
-  assign pe_rdy_o = ((pg_ready != '0) && pg_fits) || ((ot_ready != '0) && ot_fits);
+  assign pe_rdy_o = ((pg_ready != '0) && pg_fits) || ot_rdy;
 
-  // The count itself is the die state's: the choice reads only the registered turn.
+  // An operation that a program issued now overtakes: an eligible erase or die-wide
+  // operation, or a read that holds its slots (a program of a cache chain goes before it),
+  // whether or not it fits the in-flight bound now; the die state counts such programs and
+  // registers the program turn.
+  assign ot_rdy_o = ot_wait;
+  assign pg_ovt_o = ot_wait || ((rd_ready & ~cb_vec) != '0);
+
+  // The counts themselves are the die state's: the choice reads only the registered turns.
   logic unused_ovt;
-  assign unused_ovt = ^dst_i.ovt;
+  assign unused_ovt = ^{dst_i.ovt, dst_i.pgo};
 
 `ifndef SYNTHESIS
   // At the die's turn an idle die offers no read but the cache follower it owes, and that
@@ -552,6 +571,17 @@ module idn_sched_sel
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cand_valid_o && dst_i.pe_turn && (cand_o.ck == CK_NORMAL) && cand_read_o &&
     !rt_act_i && !suspv |-> dst_i.cache_pend && !cand_o.cache);
+  // At the program turn a program carries no cache, and an idle die with a ready erase or
+  // die-wide operation offers no program (so at most SCH_PG_OVT + 2 programs overtake it,
+  // see idn_sched_die).
+  a_pg_turn_no_cache :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && dst_i.pg_turn && (cand_o.ck == CK_NORMAL) &&
+    (cand_o.kind == IDN_NOP_PROGRAM) |-> !cand_o.cache);
+  a_pg_turn_ot_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && dst_i.pg_turn && ot_wait && (cand_o.ck == CK_NORMAL) && !dst_i.cache_pend &&
+    !rt_act_i && !busy && !suspv |-> (cand_o.kind != IDN_NOP_PROGRAM) || !ot_fits);
   // Selections of the oldest member of a set are one-hot.
   a_rd_oldest_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(c_rd_oh) && $onehot0(res_r_oh));

@@ -32,6 +32,7 @@ module idn_syn_sched_die
     input logic [EW-1:0] prog_done_ent_i,
     // Read and retry reservations
     output logic res_valid_o,
+    output logic res_rt_o,
     output logic [IDN_SECT_W:0] res_cnt_o,
     input logic res_defer_i,  // held back by the channel share: not waited for
     input logic res_take_i,
@@ -117,6 +118,7 @@ module idn_syn_sched_die
       .prog_done_i       (prog_done_i),
       .prog_done_ent_i   (prog_done_ent_i),
       .res_valid_o       (res_valid_o),
+      .res_rt_o          (res_rt_o),
       .res_cnt_o         (res_cnt_o),
       .res_defer_i       (res_defer_i),
       .res_take_i        (res_take_i),

@@ -628,19 +628,11 @@ Targets missed:
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
-* Scheduler reservations: a program that needs more slots than the reads (a two-plane
-  program among one-plane reads) can still be passed by reads that fit first, without
-  bound, while its head waits for the free count (scheduler chapter, Known limits; not
-  tested).
 * Channel: a two-plane operation's wait for R/B# inside its start job and its busy phase
   after the last confirm each have the whole per-kind limit, so such an operation can be busy
   for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today
   times out); a limit that expires in the cycle R/B# rises ends the job normally and the reset
   follows.
-* Scheduler: the die's turn (dispatch rule 5) offers every ready program before any erase,
-  so an erase waits while programs of its die keep becoming ready; a cache program chain is
-  not suspended and has no length limit, so reads of the die wait behind it while programs
-  keep coming.
 * Abort: a program aborted after its data is in (PROG_READY) and before the channel issued
   it runs and completes with its real status (scheduler chapter; `top_xor_abort_acc`'s
   "ready" phase expects it), while the architecture's rule reads "a program past its confirm
@@ -735,18 +727,16 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   check skips copyback read entries; a read entry stores a stale partner index (unused);
   the copyback head's read-entry flag and the fetch grant are now registered (one cycle
   more each) without a timing report that showed them.
-* Scheduler bench: the liveness bound is derived per kind of test (scheduler chapter,
-  Liveness: an offering die is taken within 16 x NUM_DIES program takes, an entry has at
-  most DIE_Q_DEPTH programs of its die ahead; with copybacks the chain of waits crosses
-  dies; with the die's turn each entry also waits for at most ten overtaking reads per
-  operation ahead of it): datacenter 5,900,450 cycles without copyback at the default quota,
-  32,351,200 at a one-page quota, 323,054,160 and 1,935,229,920 with copybacks; boot
-  4,575,200 and 15,721,440. They are sound but far looser than the single 3,833,760 of an
-  earlier version, so a stall is caught much later, and in a datacenter copyback test the
-  wall-clock limit ends a stalled run first; the RTL assertion holds the configuration's largest
-  bound.
-  `CB_BOUND` (167,040) is the bench's own derivation (twice the read's wait plus its
-  attempts).
+* Scheduler bench: the liveness bound is derived per kind of test (scheduler chapter, Liveness: an
+  offering die is taken within 16 x NUM_DIES program takes, an entry has at most DIE_Q_DEPTH
+  programs of its die ahead; with copybacks the chain of waits crosses dies; with the die's turns
+  each entry also waits for at most six overtaking programs and ten overtaking reads per operation
+  ahead of it): datacenter 9,543,650 cycles without copyback at the default quota, 35,994,400 at a
+  one-page quota, 326,697,360 and 1,938,873,120 with copybacks; boot 8,218,400 and 19,364,640. They
+  are sound but far looser than the single 3,833,760 of an earlier version, so a stall is caught
+  much later, and in a datacenter copyback test the wall-clock limit ends a stalled run first; the
+  RTL assertion holds the configuration's largest bound. `CB_BOUND` (167,040) is the bench's own
+  derivation (twice the read's wait plus its attempts).
 * Gate-level checks (make gls): zero-delay simulations; the Verilator run uses the project's
   own models of the platform's flops (the platform's did not build in the machine's memory),
   compared with the platform's in Icarus on every run; the X check holds the AXI ready
