@@ -1,6 +1,8 @@
 // idn_test_cb_random_tmo: the random copyback test (idn_test_cb_random) with die timeouts
 // (+tmo_pm, per mille of the draws, default 30, and at least 1 + 3 n / ncmd after n
-// commands: a due one waits for an idle die, posting nothing meanwhile). A timeout is a
+// commands: a due one waits for an idle die, posting nothing meanwhile; a run that ends its
+// commands with fewer than three, or none of a copyback, posts the missing ones after them
+// with nothing else outstanding, making the pages they need: post_missing). A timeout is a
 // read that never becomes ready, posted as a plain read or (every second one, when a
 // destination page on another channel is free) as a copyback's source read, of a programmed
 // page on a die with nothing outstanding, one at a time (nothing more is posted until its
@@ -21,6 +23,8 @@
 class idn_test_cb_random_tmo extends idn_test_cb_random;
   int unsigned tmo_pm = 30;
   int unsigned n_tmo, n_relax, n_tmo_cb;
+  int unsigned n_made;  // erases and programs made after the last command for a timeout
+  bit hung_noted;  // note_hung printed the hanging command's times
   idn_cmd hung;
   longint win_end = -1;
   int unsigned hch;
@@ -77,6 +81,31 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
     return 0;
   endfunction
 
+  // Prints, once per hanging command and once its read was offered to its channel, the cycles
+  // from its posting to the front end's dispatch of it to the scheduler (first cycle offered,
+  // -1 when the probe no longer holds it) and to that offer (unit probe). Draws nothing.
+  function void note_hung();
+    longint t_disp = -1, t_op = -1;
+    if (hung == null || hung_noted) return;
+    foreach (idn_unit_probe::chev[j]) begin
+      idn_unit_probe::chev_t e = idn_unit_probe::chev[j];
+      if (e.cyc < hung.submit_cyc) continue;
+      if (t_disp < 0 && e.what == 2 && e.tag0 == hung.tag) t_disp = e.cyc - hung.submit_cyc;
+      if (t_op < 0 && e.what inside {0, 3} && e.ch == hung.die / DPC &&
+          e.ldie == hung.die % DPC && (e.tag0 == hung.tag || e.tag1 == hung.tag))
+        t_op = e.cyc - hung.submit_cyc;
+    end
+    if (t_op < 0) return;
+    hung_noted = 1;
+    idn_env_log::info("test", $sformatf(
+                      "hanging tag %0d: dispatched to the scheduler after %0d cycles, %s %0d",
+                      hung.tag,
+                      t_disp,
+                      "its read offered to its channel after",
+                      t_op
+                      ));
+  endfunction
+
   function bit die_idle(int unsigned d);
     foreach (outs[i]) begin
       if (outs[i].done) continue;
@@ -124,27 +153,121 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
       end
       if (c == null && n_tmo % 2 == 1 && !pass1) continue;
       if (c == null) c = mk(IDN_OPC_READ, d, 2'b01, blk, g, '0, t);
-      hung = c;
-      hch = d / DPC;
-      win_end = -1;
-      foreach (outs[i]) if (!outs[i].done && touches(outs[i], hch)) relax_cmd(outs[i]);
-      env.refm.die[d].hang_read = 1;
-      env.fw.submit(c, b);
-      if (c.is_cb()) begin
-        env.refm.cb_cancel(c, IDN_ST_TIMEOUT);
-        n_tmo_cb++;
-      end else begin
-        c.exp_status  = IDN_ST_TIMEOUT;
-        c.chk_result  = 0;
-        c.chk_cbits   = 0;
-        c.chk_retries = 0;
-        foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
-      end
-      outs.push_back(c);
-      n_tmo++;
-      idn_env_log::info("test", $sformatf("die timeout injected: %s", c.str()));
+      arm_hang(c, b);
       ok = 1;
       return;
+    end
+  endtask
+
+  // Posts c (a read or a copyback of block index b, on ring b) as the hanging command: its
+  // die model's next read never becomes ready; opens the window.
+  task arm_hang(idn_cmd c, int unsigned b);
+    int unsigned nout = 0;
+    foreach (outs[i]) if (!outs[i].done) nout++;
+    hung = c;
+    hung_noted = 0;
+    hch = c.die / DPC;
+    win_end = -1;
+    foreach (outs[i]) if (!outs[i].done && touches(outs[i], hch)) relax_cmd(outs[i]);
+    env.refm.die[c.die].hang_read = 1;
+    env.fw.submit(c, b);
+    if (c.is_cb()) begin
+      env.refm.cb_cancel(c, IDN_ST_TIMEOUT);
+      n_tmo_cb++;
+    end else begin
+      c.exp_status  = IDN_ST_TIMEOUT;
+      c.chk_result  = 0;
+      c.chk_cbits   = 0;
+      c.chk_retries = 0;
+      foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
+    end
+    outs.push_back(c);
+    n_tmo++;
+    idn_env_log::info(
+        "test", $sformatf(
+        "die timeout injected after %0d commands (%0d outstanding): %s", n_done, nout, c.str()));
+  endtask
+
+  // A page of die d, block index b on plane 0 in state want (0 erased, 1 programmed at one t),
+  // made so when there is none, with nothing outstanding: an erased page by an erase of the
+  // block, a programmed page by a program of an erased one (plane 0, random t), each on ring
+  // b and waited for. Returns the page, -1 when it could not be made (an error).
+  task make_page(int unsigned d, int unsigned b, int want, output int g, output int unsigned t);
+    int unsigned blk = BLK0 + b;
+    g = find_page(d, 2'b01, blk, want, t);
+    if (g >= 0) return;
+    if (want == 0 || find_page(d, 2'b01, blk, 0, t) < 0) begin
+      idn_cmd e = mk(IDN_OPC_ERASE, d, CFG.PLANES > 1 ? 2'b11 : 2'b01, blk, 0);
+      do_cmd(e, b);
+      n_made++;
+      for (int gg = 0; gg < PAGES; gg++)
+      if (flipped.exists(idn_ref_model::key(d, 0, blk, gg)))
+        flipped.delete(idn_ref_model::key(d, 0, blk, gg));
+    end
+    if (want == 1) begin
+      int ge = find_page(d, 2'b01, blk, 0, t);
+      if (ge >= 0) begin
+        idn_cmd p = mk(IDN_OPC_PROGRAM, d, 2'b01, blk, ge, '0, rnd_t());
+        do_cmd(p, b);
+        n_made++;
+      end
+    end
+    g = find_page(d, 2'b01, blk, want, t);
+    if (g < 0)
+      idn_env_log::err("test", $sformatf(
+                       "die %0d block %0d: no %s page after making one",
+                       d,
+                       blk,
+                       want == 1 ? "programmed" : "erased"
+                       ));
+  endtask
+
+  // After the last command, with nothing outstanding: the timeouts the run still lacks (fewer
+  // than three, or none of a copyback; the copyback first) are posted one at a time, each
+  // once the previous window closed, and waited for. The source is the first die and block
+  // index in order with a programmed page on plane 0 (and, for a copyback, an erased page
+  // of the same block index on the die of the same index on the next channel); when no pair
+  // has them, die 0 and block index 0 (and the die of index 0 on channel 1) get them by an
+  // erase and a program (make_page). Runs only in a run that would otherwise fail the
+  // check, so no other run's trajectory changes.
+  task post_missing();
+    while (n_tmo < 3 || n_tmo_cb == 0) begin
+      bit cb = n_tmo_cb == 0;
+      int sd = -1, sb = 0, dd = 0, g = -1, g2 = -1;
+      int unsigned t, t2;
+      idn_cmd c;
+      while (win_open()) env.wait_core(500);
+      for (int i = outs.size() - 1; i >= 0; i--) if (outs[i].done) outs.delete(i);
+      for (int k = 0; k < NUM_DIES * NBLK && sd < 0; k++) begin
+        int unsigned d = k / NBLK, b = k % NBLK;
+        int unsigned e = ((d / DPC + 1) % NUM_CH) * DPC + d % DPC;
+        if (!die_idle(d) || (cb && !die_idle(e))) continue;
+        g = find_page(d, 2'b01, BLK0 + b, 1, t);
+        if (g < 0) continue;
+        if (cb) begin
+          g2 = find_page(e, 2'b01, BLK0 + b, 0, t2);
+          if (g2 < 0) continue;
+        end
+        sd = d;
+        sb = b;
+        dd = e;
+      end
+      if (sd < 0) begin
+        sd = 0;
+        sb = 0;
+        dd = DPC;
+        make_page(sd, sb, 1, g, t);
+        if (cb) make_page(dd, sb, 0, g2, t2);
+        if (g < 0 || (cb && g2 < 0)) begin
+          idn_env_log::err("test", "the missing die timeouts could not be posted");
+          return;
+        end
+      end
+      if (cb) c = mk_cb(sd, 2'b01, BLK0 + sb, g, '0, t, dd, BLK0 + sb, g2, rnd_t());
+      else c = mk(IDN_OPC_READ, sd, 2'b01, BLK0 + sb, g, '0, t);
+      arm_hang(c, sb);
+      wait_done(c);
+      note_hung();
     end
   endtask
 
@@ -178,6 +301,7 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
       end
       // Nothing posted while the hanging command's read has not reached its channel.
       while (hung != null && !hung.done && !hung_issued()) env.wait_core(100);
+      note_hung();
       for (int k = 0; k < nb; k++) begin
         int unsigned b = $urandom_range(NBLK - 1, 0);
         bit ok;
@@ -194,6 +318,23 @@ class idn_test_cb_random_tmo extends idn_test_cb_random;
       if ($urandom_range(3, 0) == 0) env.wait_core($urandom_range(3000, 100));
       for (int i = outs.size() - 1; i >= 0; i--)
       if (outs[i].done && outs[i] != hung) outs.delete(i);
+    end
+    if (n_tmo < 3 || n_tmo_cb == 0) begin
+      idn_env_log::info("test", $sformatf(
+                        "after the last command: %0d die timeouts (%0d copybacks), window %s",
+                        n_tmo,
+                        n_tmo_cb,
+                        win_open() ? "open" : "closed"
+                        ));
+      env.fw.wait_idle(10_000_000);
+      post_missing();
+      idn_env_log::info("test", $sformatf(
+                        "after the posted timeouts: %0d die timeouts (%0d copybacks), %0d %s",
+                        n_tmo,
+                        n_tmo_cb,
+                        n_made,
+                        "erases and programs made for them"
+                        ));
     end
     env.fw.wait_idle(10_000_000);
     idn_env_log::info("test", $sformatf(

@@ -27,12 +27,15 @@
 // read (TIMEOUT or ABORTED); an injection that an aborted command did not consume (the die
 // never saw it) is withdrawn from the die model. At least one of each kind per run (the
 // first status failure is always aborted; without a retry read by the middle of the run,
-// the next read that can take one does; without an aborted timed-out read after the last
-// command, a read posted for it on an idle die, hung and aborted while its die is busy).
+// the next read that can take one does; after the last command, without an aborted retry
+// read, a program and a retry read posted for it on an idle die, aborted once its retry
+// began, and without an aborted timed-out read, a read posted for it on an idle die, hung
+// and aborted while its die is busy).
 // Plusargs: +ncmd=<n> (default 160), +bp=<ready percent> (default 70).
 class idn_test_random extends idn_test_base;
   localparam int unsigned BLKS = 3;  // blocks used per die
   localparam int unsigned PAGES = 4;  // pages programmed per block before it is erased
+  localparam logic [7:0] RETRY_FADDR = 8'h89;  // +abort_fault: read-retry feature address
   typedef struct {
     logic [1:0]  planes;
     int unsigned t;
@@ -65,6 +68,7 @@ class idn_test_random extends idn_test_base;
   bit tmo_multi, abort_fault;
   int unsigned max_open;  // die timeouts open at once, most seen
   int unsigned n_abf[3];  // faulted commands aborted: retry read, status failure, timeout
+  int unsigned n_aim;  // reads of a programmed page while the retry read's aim was pending
   idn_cmd abf[$];  // faulted commands aborted, not yet completed
   logic [31:0] retry_level;  // level of retry entry 3, which clears the retry-read errors
 
@@ -377,6 +381,121 @@ class idn_test_random extends idn_test_base;
     join_none
   endtask
 
+  // +abort_fault: a read of a programmed page after the middle of the run while no retry
+  // read was taken yet, and what became of it (printed only; no value drawn).
+  function void aim_note(int unsigned n, int unsigned d, int unsigned bi, int unsigned pg,
+                         longint waited, string what);
+    n_aim++;
+    idn_env_log::info("test", $sformatf(
+                      "+abort_fault retry aim, command %0d: read of die %0d block %0d page %0d %s",
+                      n,
+                      d,
+                      16 + bi,
+                      pg,
+                      $sformatf(
+                          "(waited %0d cycles for the page): %s", waited, what
+                      )
+                      ));
+  endfunction
+
+  // +abort_fault, a run whose commands took no read that needs a retry: one is posted for it
+  // after the last command, before the posted timed-out read. On the first die in die order
+  // whose channel has no die timeout or channel reset open and no status failure
+  // outstanding, once nothing is outstanding on the die: page 0 of block 16 + BLKS (a block
+  // the random commands never touch; its ring by the same rule) is programmed on plane 0 at
+  // T_MAX and must complete OK; sector 0 then gets t+1 errors that the level of retry entry 3
+  // clears and is read with retry (three attempts from entry 2). The abort is sent as soon
+  // as the die model logs the retry's first set features (the first attempt failed and the
+  // sequence runs): OK (its host data checked) or ABORTED, as for every aborted retry read;
+  // a read that completed before the abort, or a retry that never started, is an error. It
+  // draws its error positions only after the last command, and runs only in a run that would
+  // otherwise fail the check, so no other run's trajectory changes.
+  task post_retry_read();
+    idn_nand_pkg::idn_nand_die dm;
+    idn_cmd p, c;
+    longint t0 = env.evif.ccyc;
+    longint t_set = -1, t_abort;
+    logic [31:0] def_level = env.regs.get(idn_reg_model::RETRY_DEFAULT);
+    int unsigned bi = BLKS;  // the block index past the random ones
+    int unsigned t = CFG.T_MAX;
+    int d = -1;
+    while (d < 0) begin
+      reap();
+      for (int i = 0; i < NUM_DIES && d < 0; i++)
+      if (can_hang(i) && !fail_on_ch(i) && !die_busy(i, 0, 0)) d = i;
+      if (d >= 0) break;
+      if (env.evif.ccyc - t0 > 1_000_000) begin
+        idn_env_log::err("test", "+abort_fault: no die could take the posted retry read");
+        return;
+      end
+      env.wait_core(200);
+    end
+    dm = env.refm.die[d];
+    p  = mk(IDN_OPC_PROGRAM, d, 2'b01, 16 + bi, 0, '0, t);
+    outs.push_back(p);
+    do_cmd(p, (d + bi) % 4);
+    reap();
+    if (idn_status_e'(p.cpl[1]) != IDN_ST_OK) begin
+      idn_env_log::err("test", $sformatf(
+                       "%s: the posted retry read's program did not complete OK", p.str()));
+      return;
+    end
+    env.refm.inject_errors(d, 0, 16 + bi, 0, 0, t + 1, t, 0, 1, retry_level);
+    c = mk(IDN_OPC_READ, d, 2'b01, 16 + bi, 0, 32'h1, t);
+    c.flags[IDN_FLAG_IRQ] = 1;
+    c.retry_ctl = 8'h83;
+    c.retry_first = 8'h02;
+    env.fw.submit(c, (d + bi) % 4);
+    outs.push_back(c);
+    n_abort++;
+    allow(c, IDN_ST_ABORTED);
+    c.chk_result = 0;
+    c.chk_cbits = 0;
+    c.chk_retries = 0;
+    saved_chk[c.id] = c.exp_chk;
+    foreach (c.exp_chk[j]) c.exp_chk[j] = 0;
+    add_watch(c, bi, 1, 0);
+    t0 = env.evif.ccyc;
+    while (t_set < 0 && !c.done) begin
+      foreach (dm.feat_log[j])
+      if (dm.feat_log[j].cyc >= c.submit_cyc && dm.feat_log[j].addr == RETRY_FADDR &&
+          dm.feat_log[j].val != def_level)
+        t_set = dm.feat_log[j].cyc;
+      if (t_set >= 0) break;
+      if (env.evif.ccyc - t0 > 1_000_000) begin
+        idn_env_log::err("test", $sformatf("%s: posted retry read never began a retry", c.str()));
+        return;
+      end
+      env.wait_core(10);
+    end
+    if (c.done) begin
+      idn_env_log::err("test", $sformatf(
+                       "%s: posted retry read completed before its retry began (%s)",
+                       c.str(),
+                       idn_status_e'(c.cpl[1])
+                       ));
+      return;
+    end
+    t_abort = env.evif.ccyc;
+    env.fw.abort(c.tag);
+    n_abf[0]++;
+    wait_done(c);
+    reap();
+    idn_env_log::info("test", $sformatf(
+                      "posted retry read: %s, submitted cycle %0d, %s %0d, abort cycle %0d, %s %0d",
+                      c.str(),
+                      c.submit_cyc,
+                      "first retry set features",
+                      t_set,
+                      t_abort,
+                      "completed",
+                      c.cpl_cyc
+                      ));
+    idn_env_log::info("test", $sformatf(
+                      "posted retry read: status %s (allowed OK, ABORTED)", idn_status_e'(c.cpl[1])
+                      ));
+  endtask
+
   // +abort_fault, a run whose commands left no aborted timed-out read: one read is posted
   // for it after the last command. Sector 0 of block 16, page 0 (the ring of that block), on
   // the first die in die order whose channel has no die timeout or channel reset open and
@@ -461,7 +580,8 @@ class idn_test_random extends idn_test_base;
     abort_fault = $test$plusargs("abort_fault");
     if (abort_fault) begin
       // Read retry: feature address and distinct levels; entry 3 clears the planted errors.
-      env.regs.write(idn_reg_model::OPT0 + 16'(4 * IDN_OPT_RETRY_FADDR), {23'd0, 1'b1, 8'h89});
+      env.regs.write(idn_reg_model::OPT0 + 16'(4 * IDN_OPT_RETRY_FADDR), {23'd0, 1'b1, RETRY_FADDR
+                     });
       for (int i = 0; i < 16; i++)
       env.regs.write(idn_reg_model::RETRY0 + 16'(4 * i), 32'h1000_0000 + 32'(i * 32'h0101));
       env.regs.write(idn_reg_model::RETRY_DEFAULT, 32'h0000_0000);
@@ -491,6 +611,8 @@ class idn_test_random extends idn_test_base;
       bit bell = ($urandom_range(3, 0) != 0);
       bit fail = 0, tmo = 0, abrt = 0, late = 0;
       bit abf_tmo, hang_ok;
+      bit aim = 0;  // a read of a programmed page while the retry read's aim is pending
+      longint aim_wait = 0;
       idn_cmd c;
       reap();
       // No command to the die of an open timeout, none to a block whose erase may be cut.
@@ -535,11 +657,18 @@ class idn_test_random extends idn_test_base;
           logic [1:0] pl;
           // +abort_fault without a retry read by the middle of the run: this read waits until
           // its page can take one (program completed, no read of it outstanding).
-          if (abort_fault && n_abf[0] == 0 && n >= ncmd / 2 && !pages[d][bi][pg].unc)
+          aim = abort_fault && n_abf[0] == 0 && n >= ncmd / 2;
+          if (aim && !pages[d][bi][pg].unc) begin
+            longint tw = env.evif.ccyc;
             wait_page(d, bi, pg);
+            aim_wait = env.evif.ccyc - tw;
+          end
           pi = pages[d][bi][pg];
           pl = pi.planes;
-          if (pi.unc) continue;
+          if (pi.unc) begin
+            if (aim) aim_note(n, d, bi, pg, aim_wait, "not taken: its page is uncertain");
+            continue;
+          end
           if (pl == 2'b11 && $urandom_range(1, 0)) pl = 2'($urandom_range(2, 1));
           c = mk(IDN_OPC_READ, d, pl, blk, pg, rnd_mask(pl), pi.t);
           if (pi.prog.done && pi.reads_out == 0 && $urandom_range(1, 0)) inject(c, pi.t);
@@ -579,6 +708,15 @@ class idn_test_random extends idn_test_base;
       end
       if (abort_fault && fail && (n_abf[1] == 0 || $urandom_range(1, 0))) abrt = 1;
       if (abrt && (fail || c.retry_ctl != 0)) n_abf[fail?1 : 0]++;
+      if (aim) begin
+        pinfo_t pa = pages[d][bi][c.page];
+        aim_note(n, d, bi, c.page, aim_wait,
+                 tmo ? "not taken: it takes a die timeout" : c.retry_ctl != 0 ? "taken" : $sformatf(
+                 "not taken: program done %0d, reads of the page outstanding %0d",
+                 pa.prog.done,
+                 pa.reads_out - 1
+                 ));
+      end
       if (abrt && fail) abf.push_back(c);
       if (tmo) begin
         hang(c, ring, bell, bi);
@@ -626,6 +764,14 @@ class idn_test_random extends idn_test_base;
       if ($urandom_range(7, 0) == 0) env.wait_core($urandom_range(3000, 0));
     end
     for (int r = 0; r < 4; r++) env.fw.doorbell(r);
+    if (abort_fault && n_abf[0] == 0) begin
+      idn_env_log::info("test", $sformatf(
+                        "+abort_fault: no retry read taken by the last command (%0d %s)",
+                        n_aim,
+                        "reads of a programmed page considered after the middle of the run"
+                        ));
+      post_retry_read();
+    end
     if (abort_fault && n_abf[2] == 0) post_tmo_read();
     env.fw.wait_idle();
     reap();
