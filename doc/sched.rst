@@ -937,6 +937,54 @@ fill the datacenter buffer. Measured (the test runner as ``make test`` runs it, 
 coverage): 1, 1, 1 and 2 read grants before the grants of the four rounds; on the design
 before the flag it fails in round 0 (4 read grants).
 
+Four knobs of the models serve the next two phases: ``+t_rd`` and ``+t_pg`` fix a read's and
+a program's time in the channel model (cycles); ``+free_gap`` frees a read's slots one by
+one, that many cycles apart (the DMA delivers a read's sectors one at a time and the buffer
+manager takes one free per cycle), so the free count climbs a slot at a time; with
+``+seq_room`` a die's sequencer room also falls while the channel model holds an operation of
+the die behind the running one (the sequencer's pending register), so a cache chain is fed
+one follower at a time as on the channel. ``+cache_pg=0`` disables the cache program opcode.
+
+``sched_pgstarve_boot`` (``+pgstarve``, slot pool on, program quota 8, ``+t_rd=400``,
+``+t_pg=800``, ``+free_gap=32``, ``+seq_room``) runs a directed phase before random traffic:
+three one-plane reads of a full page (four sectors) of each of the four dies are kept in
+flight, each posted again as one completes; after 3,000 cycles one two-plane program of a
+full page (eight sectors, one command) is posted to die 1, so the free count reaches every
+read's count before the program's. From its acceptance to its program-class grant at most
+``NUM_DIES * SCH_RD_OVT`` = 32 read grants may go (each die's reads at most ``SCH_RD_OVT``
+times ahead, as at the die), and its ``OP_DONE`` must come within 48,778 cycles of its
+acceptance (Liveness: reads do not keep a program from the port): the 32 read grants and the
+drain of the chains held to its count, 33 grant times of 1,256 cycles (two reads' die,
+channel and slot free time, 2 * (400 + 100 + 4 * 32): a read holding slots is at most
+second in its die's line), its fetch (150), at most ten reads of die 1 before it on the die
+(628 each; Dispatch, rule 5) and its own 900. Then at least eight reads must complete within
+5,024 cycles of its ``OP_DONE``. ``sched_pgstarve_dc`` (``make test-long``) runs the same
+phase in the datacenter configuration (32 dies, 16-sector reads, a 32-sector program,
+``+free_gap=16``; bound 397,194 cycles).
+
+``sched_erstarve_boot`` and ``sched_erstarve_dc`` (``+erstarve=1``, ``+cache_pg=0``), and
+``sched_erstarve_cache_boot`` and ``sched_erstarve_cache_dc`` (cache programs on), run a
+directed phase before random traffic (slot pool on, ``+t_pg=800``, ``+seq_room``) on die 0
+of channel 1: page 0 of blocks 720 and 721 is programmed, then single-plane two-sector
+programs of the die are kept in flight (pages in order over blocks 700 to 703, the blocks in
+turn), each posted again as one completes: three, or four with cache programs so that a
+follower is ready whenever the die's pending register frees (the phase requires four
+programs of the die in a row with ``cache`` before it goes on). After 3,000 cycles an erase
+of block 720 is posted. It must be issued within ``(h + 10) * 900`` cycles of its acceptance
+(Liveness: every queue entry is issued): ``h`` programs issued before it still on the die
+(the running one, and in a cache chain the one pending behind it), then at most ten more,
+the bound Dispatch, rule 5 gives the reads before a ready operation of another kind, each a
+program's 800 cycles and the channel time (100): 9,900 cycles, 10,800 with cache programs.
+Then at least four programs must complete within 9,100 cycles of its issue (the erase's
+4,600 and five program times). ``sched_rdstarve_cache_boot`` and ``sched_rdstarve_cache_dc``
+(``+erstarve=2``, cache programs on, ``+t_rd=400``) post a read of page 0 of block 720 (two
+sectors) instead: it must be issued within 11,055 cycles (the same 10,800 and the 255
+cycles a read waits for its reservation), and at least four programs must complete within
+5,000 cycles of its issue. Run with cache programs off, the read phase passes (the read is issued 300 cycles after its
+acceptance in boot, 375 in the datacenter configuration), and so does the program phase with
+a one-plane program (``+pgstarve=2``: reserved after one read grant), which checks the
+phases' own measurements.
+
 ``sched_rtdir_dc`` and ``sched_rtdir_boot`` (``+rtdir``) run a directed retry phase before
 random traffic with retries: a read retried with the retry feature address disabled, whose
 done request without ``restore`` goes to the port as the address is enabled again (no

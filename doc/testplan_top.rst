@@ -197,6 +197,13 @@ top_read_hot_{dc,boot}      programs of a die with five reads in flight: each co
                             20,000 cycles
 top_susp_wb_{dc,boot}       program suspend only T_WB plus the R/B# synchronizer latency after
                             the confirm and with R/B# low (PHY model check)
+top_rsv_hot_{dc,boot}       a two-plane program among one-plane reads that keep the buffer
+                            full: reserved after at most 16 reads, completed after at most 60,
+                            reads of every die go on (also with a one-plane program)
+top_erase_hot_{dc,boot}     an erase of a die whose programs keep coming, without and with
+                            cache programs: 60h after at most 16 program starts, within bounds
+top_susp_rb_{dc,boot}       no suspend to a die whose R/B# has risen while another die's data
+                            output held the bus (program and erase, rounds of offsets)
 top_abort_hole_{dc,boot}    a two-plane read with sector holes aborted in its tR while decode
                             jobs queue up: ABORTED, one decode job and result per sector
 top_abort_cut_{dc,boot}     a program aborted in its data input, then an erase aborted at its
@@ -522,6 +529,57 @@ datacenter top; a family's forms run the same test class.
        and its tag, and every buffer slot is free after the reset; both dies program and
        read afterwards.
 
+   * - | ``top_rsv_hot_boot``, ``top_rsv_hot_1pl_boot``: boot, make test
+       | ``top_rsv_hot_dc``, ``top_rsv_hot_1pl_dc``: datacenter, make test-long
+     - Die tR 400, tPROG 800, PROG_QUOTA at its reset value; four pages of each of four dies
+       (boot: every die; datacenter: dies 0 and 1 of channels 0 and 1) programmed, then rings
+       1 to 3 keep three one-plane full-page reads (t = 5) of each die in flight, each posted
+       again when it completes (in boot the 16 slots hold four such reads, so the free count
+       reaches a read's count as each chain frees and never a two-plane page's while reads
+       ask); 3,000 cycles later ring 0 posts a two-plane full-page program to channel 0, die 1
+       (die scheduler chapter, Liveness: reads do not keep a program from the port). From its
+       posting at most 16 reads complete before its data fetch starts (the four holding slots
+       and one grant per read tag in flight) and at most 60 before it completes (its die's
+       turn, Dispatch rule 5, with the other dies' reads between), within 100,000 cycles; at
+       least eight reads, and at least one of every die (the read head is round-robin over
+       the dies that ask), complete in the 20,000 cycles after it. ``_1pl`` posts a one-plane
+       program instead (no larger than the reads) with the same checks. The derivation is
+       in the test's header. The reads stop, the page reads back; every command is checked
+       by the scoreboard and the reference model.
+
+   * - | ``top_erase_hot_boot``: boot, make test
+       | ``top_erase_hot_cache_boot``: boot, make test
+       | ``top_erase_hot_dc``, ``top_erase_hot_cache_dc``: datacenter, make test-long
+     - Channel 1, die 0; tPROG 800, tBERS 4,000; page 0 of blocks 720 and 721 programmed;
+       ring 0 keeps three single-plane two-sector programs of the die in flight (program k
+       to block 700 + k mod 4, page k / 4), each posted again when one completes; 3,000
+       cycles later ring 2 posts an erase of block 720. The forms without ``_cache`` clear the
+       enable of the CACHE_PROG opcode entry (no 15h may reach the die), the ``_cache`` forms
+       keep it (at least one 15h must). The erase's 60h must reach the die (die model command log) within 25,000
+       cycles of its posting and after at most 16 program starts (80h) to the die (the die's
+       turn of Dispatch rule 5 applied to the programs before a ready erase, plus the
+       operations already in the sequencer and those started while the erase is fetched),
+       and the erase must complete within 37,000 cycles; at least three programs complete in
+       the 10,000 cycles after it. Then page 0 of block 720 reads back erased and that of
+       block 721 with its data; every programmed page is checked on the die.
+
+   * - | ``top_susp_rb_boot``: boot, make test
+       | ``top_susp_rb_erase_boot``, ``top_susp_rb_s2_boot``: boot, make test
+       | ``top_susp_rb_dc``, ``top_susp_rb_erase_dc``: datacenter, make test-long
+     - Suspend with SUSPEND 61h and RESUME D1h, SUSP_CTRL minimum run 100, T_WB 40; channel
+       0, tR 100, tPROG 400, tBERS 400, POLL_FIRST_R 300, R/B# falling exactly T_WB after a
+       busy command. Per round die 1 gets a two-plane full-page read and die 0 a one-sector
+       program (``_erase``: an erase), and a one-plane read of die 0 is posted a swept delay
+       after die 0's 80h (60h) reaches the die, so that the read wants a suspend while die 1's
+       data output, which no suspend is inserted into, holds the bus (``_s2``: other seed and
+       delays). Every 61h must find die 0's R/B# pin low, or risen at most 5 cycles before
+       (the 4 cycles the sequencer allows R/B# after T_WB, sequencer chapter, CE# and timing
+       rules, and the PHY adapter's output register); the PHY model checks it with its
+       suspend check (its window widened to these 5 cycles) and the test reports each 61h
+       against the recorded R/B# edges. At least one round must have die 0's R/B# rise during
+       die 1's page data output after its read was accepted, with no 61h between, or the test
+       fails (check not run). Every command completes OK with its data.
+
    * - | ``top_tag_reuse_boot``: boot, make test
        | ``top_tag_reuse_dc``: datacenter, make test-long
      - The firmware reposts a tag as soon as it reaps the tag's completion, with the AXI
@@ -594,12 +652,20 @@ datacenter top; a family's forms run the same test class.
        open together) and +abort_fault (aborts of a read with t+1 errors that retry entry 3
        clears, read retry on; of a program or erase with a status failure; of a timed-out
        read: ABORTED or the fault's own status; an injection the aborted command never reached
-       is withdrawn; at least one of each). A run whose commands left no aborted timed-out
-       read posts one after its last command: a one-sector read to the first die, in die
-       order, that has nothing outstanding, on a channel with no die timeout or channel reset
-       open and no status failure outstanding; the die model hangs it and the abort follows
-       2,000 cycles after the die took it, before the read timeout (TIMEOUT expected, ABORTED
-       allowed). It draws no random value, so the other seeds keep their trajectories.
+       is withdrawn; at least one of each). The retry read and the timed-out read do not
+       rest on the schedule: a run whose commands took no read that needs a retry posts one
+       after its last command, on the first die, in die order, that has nothing outstanding,
+       on a channel with no die timeout or channel reset open and no status failure
+       outstanding: a program of page 0 of a block the random commands do not use (plane 0,
+       t = T_MAX, OK required), t+1 errors in sector 0 that retry entry 3 clears, and a read
+       of that sector with retry (three attempts from entry 2), aborted as soon as the die
+       takes the retry's first set features (OK with its data checked, or ABORTED; a read
+       that completes before its abort, or a retry that never starts, fails the test). A run
+       whose commands left no aborted timed-out read then posts one: a one-sector read to a
+       die chosen by the same rule; the die model hangs it and the abort follows 2,000
+       cycles after the die took it, before the read timeout (TIMEOUT expected, ABORTED
+       allowed). Each runs only in a run that would otherwise miss its kind and draws
+       nothing before the last command, so the other seeds keep their trajectories.
 
    * - | ``top_reset_traffic_boot``: boot, make test
        | ``top_reset_traffic_dc``: datacenter, make test-long
@@ -974,7 +1040,21 @@ read entry offered while its block CAM dependency was open).
        without its program); from its posting until 5,000 cycles after its completion every
        command touching its channel may be cut (any of ``OK``, ``RESET_ABORT``, ``UNCORR``,
        ``TIMEOUT`` on the hung die; unchecked, its pages unknown after). At least three
-       timeouts, one of them a copyback. Status failures and aborts are not combined with
-       timeouts in this test. Boot passed (three timeouts, one a copyback's source read; 33
-       commands relaxed by a reset; 140 completions checked); the datacenter form was not
-       run in this version.
+       timeouts, one of them a copyback. During the commands a timeout is due while fewer
+       than 1 + 3 n / ncmd were injected after n commands (it waits for an idle die, posting
+       nothing meanwhile), but only while no window is open, so a long window can carry a
+       run past its last command short of them; such a run then posts the missing ones after
+       its last command, with nothing else outstanding, one at a time and the copyback
+       first: the source is the first die and block, in order, with a programmed page on
+       plane 0 (for a copyback with an erased page of the same block on the die of the same
+       index on the next channel), else die 0 (and die 0 of channel 1) get those pages by an
+       erase and a program. For every hanging command the log gives the cycles from its
+       posting to its dispatch to the scheduler and to its read's offer to the channel (unit
+       probe). Status failures and aborts are not combined with timeouts in this test. Boot
+       passes with its three timeouts posted during the commands (one a copyback's source
+       read; 34 commands relaxed by a reset; 141 completions checked). The datacenter form
+       posts two during its commands: the second, a copyback posted after 120 commands with
+       162 outstanding, is dispatched to the scheduler 30,740 cycles after its posting and
+       its read offered to the channel after 182,858, so its window is still open at the
+       last command; the third is posted after the last command; it passes (291 completions
+       checked).

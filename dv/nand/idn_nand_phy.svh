@@ -16,9 +16,10 @@
 // the R/B# synchronizer latency (SYNC_LAT) after the die's last busy command and only while
 // the die's synchronized R/B# is low (its pin low SYNC_LAT cycles before the command: a
 // program that ends within the synchronizer latency is the race the scheduler chapter
-// allows). Counts DQ-busy cycles (any we or re beat). With log_en set it
-// keeps a bus log: every command cycle, and the first data-out cycle of each burst of page
-// data (a burst ends with any other beat or a chip enable change). Poll latency monitor
+// allows; susp_rise_win widens that window for a pin that rose). Counts DQ-busy cycles
+// (any we or re beat). With log_en set it keeps a bus log: every command cycle, and the
+// first data-out cycle of each burst of page data (a burst ends with any other beat or a
+// chip enable change). Poll latency monitor
 // (always on): for each R/B# rise of a die (its RDY going high) while another die's page
 // data output is open, a record of the die's next bus event (a status command or not,
 // its cycle) and whether that other die output page data after the rise before any other
@@ -49,6 +50,9 @@ class idn_nand_phy;
   // sequencer chapter's T_WB row.
   localparam int unsigned SYNC_LAT = 3;
   bit chk_susp;
+  // A suspend may find the die's R/B# pin high only if it rose fewer than this many cycles
+  // before the command (a test that counts the output register and margin sets it wider).
+  int unsigned susp_rise_win = SYNC_LAT;
   int unsigned n_susp_chk;  // suspend commands checked
   longint rb_fall_c[ND], rb_rise_c[ND];  // last R/B# pin edges seen (core cycles)
   bit rb_pin[ND];
@@ -177,10 +181,12 @@ class idn_nand_phy;
   endfunction
 
   // A suspend command to die d in this cycle: T_WB plus SYNC_LAT after the die's last busy
-  // command, and the die's R/B# pin low SYNC_LAT cycles ago (its synchronized level low).
+  // command, and the die's R/B# pin low SYNC_LAT cycles ago (its synchronized level low);
+  // a pin that rose counts as low for susp_rise_win cycles.
   function void check_susp(int d);
     longint s = cyc - longint'(SYNC_LAT);
-    bit low_sync = rb_fall_c[d] <= s && (!rb_pin[d] || rb_rise_c[d] > s);
+    bit low_sync = rb_fall_c[d] <= s &&
+        (!rb_pin[d] || rb_rise_c[d] > cyc - longint'(susp_rise_win));
     n_susp_chk++;
     if (wb_valid[d] && cyc - wb_d[d] < longint'(tim(IDN_TIM_WB) + SYNC_LAT))
       err($sformatf(
@@ -194,11 +200,16 @@ class idn_nand_phy;
           ));
     if (!low_sync)
       err($sformatf(
-          "suspend to die %0d with its synchronized R/B# high (pin %0b, fall %0d, rise %0d)",
+          "suspend to die %0d with its synchronized R/B# high (pin %0b, fall %0d, rise %0d: %s)",
           d,
           rb_pin[d],
           rb_fall_c[d],
-          rb_rise_c[d]
+          rb_rise_c[d],
+          $sformatf(
+              "%0d cycles before the command, fewer than %0d allowed",
+              cyc - rb_rise_c[d],
+              susp_rise_win
+          )
           ));
   endfunction
 

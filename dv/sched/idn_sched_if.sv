@@ -9,6 +9,7 @@ interface idn_sched_if #(
   idn_pkg::idn_cmd_t                                cmd;
   logic                                             cmd_valid;
   logic                     [               ND-1:0] cmd_credit;
+  logic                     [               ND-1:0] seq_pend;  // channel model: die's op pending
   idn_pkg::idn_op_t         [              NCH-1:0] op;
   logic                     [              NCH-1:0] op_valid;
   logic                     [              NCH-1:0] op_ready;

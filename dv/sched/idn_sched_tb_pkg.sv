@@ -96,6 +96,8 @@ package idn_sched_tb_pkg;
   typedef class sched_hot;
   typedef class sched_rsv;
   typedef class sched_cbdir;
+  typedef class sched_pgstarve;
+  typedef class sched_erstarve;
   `include "sched_cfg.svh"
   `include "sched_sb.svh"
   `include "sched_mem.svh"
@@ -108,4 +110,6 @@ package idn_sched_tb_pkg;
   `include "sched_hot.svh"
   `include "sched_rsv.svh"
   `include "sched_cbdir.svh"
+  `include "sched_pgstarve.svh"
+  `include "sched_erstarve.svh"
 endpackage

@@ -19,6 +19,13 @@ class sched_cfg;
   int unsigned mw = 0;  // directed two-plane program merge phase
   int unsigned hot = 0;  // directed phase: programs and an erase of a die kept busy by reads
   int unsigned rsv = 0;  // directed phase: program-class grants while reads fill the buffer
+  int unsigned pgstarve = 0;  // directed phase: a two-plane program among one-plane reads
+  int unsigned erstarve = 0;  // directed phase: erase (1) or read (2) behind a program stream
+  int unsigned cache_pg = 1;  // cache program opcode enabled (its reset value)
+  int unsigned t_rd = 0;  // fixed array and data time of a read in the channel model (0: random)
+  int unsigned t_pg = 0;  // fixed array time of a program in the channel model (0: random)
+  int unsigned free_gap = 0;  // a read's slots freed one by one this many cycles apart (0: whole)
+  int unsigned seq_room = 0;  // a die's sequencer room also needs the model's pending slot empty
   int unsigned cb_pct = 0;  // commands that are copybacks
   int unsigned cb_fail = 0;  // copyback outcomes that are not ok (read failed)
   int unsigned cb_rt_pct = 0;  // copybacks whose read is retried (one to three attempts)
@@ -56,6 +63,13 @@ class sched_cfg;
     void'($value$plusargs("mw=%d", mw));
     void'($value$plusargs("hot=%d", hot));
     void'($value$plusargs("rsv=%d", rsv));
+    void'($value$plusargs("pgstarve=%d", pgstarve));
+    void'($value$plusargs("erstarve=%d", erstarve));
+    void'($value$plusargs("cache_pg=%d", cache_pg));
+    void'($value$plusargs("t_rd=%d", t_rd));
+    void'($value$plusargs("t_pg=%d", t_pg));
+    void'($value$plusargs("free_gap=%d", free_gap));
+    void'($value$plusargs("seq_room=%d", seq_room));
     void'($value$plusargs("cb_pct=%d", cb_pct));
     void'($value$plusargs("cb_fail=%d", cb_fail));
     void'($value$plusargs("cb_rt_pct=%d", cb_rt_pct));

@@ -100,6 +100,9 @@ class sched_chan;
   endfunction
 
   function int op_time(idn_pkg::idn_op_t op);
+    // Fixed die times (+t_rd, +t_pg) draw nothing.
+    if (op.kind == idn_pkg::IDN_NOP_READ && cfg.t_rd != 0) return cfg.t_rd;
+    if (op.kind == idn_pkg::IDN_NOP_PROGRAM && cfg.t_pg != 0) return cfg.t_pg;
     case (op.kind)
       idn_pkg::IDN_NOP_READ:    return 40 + $urandom_range(0, 200);
       idn_pkg::IDN_NOP_PROGRAM: return PROG_MAX - 1500 + $urandom_range(0, 1500);
@@ -276,5 +279,7 @@ class sched_chan;
       end
     end
     vif.op_ready[ch] <= ($urandom_range(0, 99) < 70);
+    for (int d = 0; d < CFG.DIES_PER_CH; d++)
+    vif.seq_pend[ch*CFG.DIES_PER_CH+d] <= (cfg.seq_room != 0) && (pend[d].size() != 0);
   endfunction
 endclass

@@ -39,6 +39,8 @@ class sched_mem;
   longint                                                 r_t        [1 << idn_pkg::IDN_SLOT_W];
   int                                                     free_head  [                       $];
   int                                                     free_due   [                       $];
+  // +free_gap: a read's slots freed one by one (due cycle of each), at most one per cycle.
+  int                                                     sfree_due  [                       $];
   // Directed: abort this tag in the cycle the port takes the next program-class request.
   int                                                     take_abort;
 
@@ -87,6 +89,7 @@ class sched_mem;
     end
     free_head.delete();
     free_due.delete();
+    sfree_due.delete();
     rel_cand.delete();
     rel_open.delete();
   endfunction
@@ -100,12 +103,20 @@ class sched_mem;
     return (cnt <= pool_free) && (!prog || (prog_held + cnt <= quota_eff()));
   endfunction
 
-  // A chain is given back after a short random delay (DMA write response or program confirm).
+  // A chain is given back after a short random delay (DMA write response or program confirm);
+  // with +free_gap a read's chain slot by slot, free_gap cycles apart (the DMA delivering its
+  // sectors one by one; the buffer manager takes one free per cycle).
   function void free_later(int h);
+    int d0;
     if (!cfg.pool || !r_live[h]) return;
     r_live[h] = 0;
+    d0 = now + $urandom_range(1, 20);
+    if (cfg.free_gap != 0 && !r_prog[h]) begin
+      for (int i = 0; i < r_cnt[h]; i++) sfree_due.push_back(d0 + i * cfg.free_gap);
+      return;
+    end
     free_head.push_back(h);
-    free_due.push_back(now + $urandom_range(1, 20));
+    free_due.push_back(d0);
   endfunction
 
   // A read's data output ran (channel model): the DMA frees its chain once delivered.
@@ -225,6 +236,14 @@ class sched_mem;
           prog_held
       );
     snoop_events();
+    begin
+      int k = -1;
+      foreach (sfree_due[i]) if (k < 0 && sfree_due[i] <= now) k = i;
+      if (k >= 0) begin
+        sfree_due.delete(k);
+        pool_free++;
+      end
+    end
     while (free_head.size() != 0 && free_due[0] <= now) begin
       int h = free_head.pop_front();
       void'(free_due.pop_front());

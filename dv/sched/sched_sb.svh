@@ -92,6 +92,9 @@ class sched_sb;
   int n_land_cut;  // reads whose data output ran and whose channel reset before OP_DONE
   // operations issued per die: reads, and others that are not SUSPEND or RESUME
   int n_rd_iss[NUM_DIES], n_nr_iss[NUM_DIES];
+  // programs issued in a row with cache set per die (a cache chain), cleared by any other
+  // operation of the die but SUSPEND and RESUME
+  int n_pg_cache_run[NUM_DIES];
   // copybacks: accepted, outcomes (ok), programs issued, discard fetches, both entries cut
   // while queued, read re-issues after a channel reset, re-reads and their re-issues, reads
   // timed out, programs cut by a channel reset, programs of aborted copybacks issued
@@ -346,6 +349,9 @@ class sched_sb;
     if (op.kind == idn_pkg::IDN_NOP_READ) n_rd_iss[die]++;
     else if (op.kind != idn_pkg::IDN_NOP_SUSPEND && op.kind != idn_pkg::IDN_NOP_RESUME)
       n_nr_iss[die]++;
+    if (op.kind == idn_pkg::IDN_NOP_PROGRAM && op.cache) n_pg_cache_run[die]++;
+    else if (op.kind != idn_pkg::IDN_NOP_SUSPEND && op.kind != idn_pkg::IDN_NOP_RESUME)
+      n_pg_cache_run[die] = 0;
     if (op.kind == idn_pkg::IDN_NOP_SUSPEND || op.kind == idn_pkg::IDN_NOP_RESUME) begin
       if (!(ctl.susp_en && ctl.opt[idn_pkg::IDN_OPT_SUSPEND].en &&
             ctl.opt[idn_pkg::IDN_OPT_RESUME].en))

@@ -39,13 +39,14 @@ class sched_test;
     idn_pkg::idn_ctl_t c = '0;
     for (int i = 0; i < idn_pkg::IDN_OPT_NUM; i++)
     c.opt[i] = idn_pkg::idn_opt_reset_value(idn_pkg::idn_opt_e'(i));
-    c.opt[idn_pkg::IDN_OPT_SUSPEND]     = '{en: cfg.susp_opc[0], code: 8'h61};
-    c.opt[idn_pkg::IDN_OPT_RESUME]      = '{en: cfg.susp_opc[0], code: 8'hD2};
-    c.opt[idn_pkg::IDN_OPT_RETRY_FADDR] = '{en: 1'b1, code: 8'h89};
-    c.susp_en                           = cfg.susp[0];
-    c.susp_min_run                      = 100;
-    c.susp_max                          = 2;
-    c.prog_quota                        = 10'(cfg.quota);
+    c.opt[idn_pkg::IDN_OPT_SUSPEND]       = '{en: cfg.susp_opc[0], code: 8'h61};
+    c.opt[idn_pkg::IDN_OPT_RESUME]        = '{en: cfg.susp_opc[0], code: 8'hD2};
+    c.opt[idn_pkg::IDN_OPT_RETRY_FADDR]   = '{en: 1'b1, code: 8'h89};
+    c.opt[idn_pkg::IDN_OPT_CACHE_PROG].en = cfg.cache_pg[0];
+    c.susp_en                             = cfg.susp[0];
+    c.susp_min_run                        = 100;
+    c.susp_max                            = 2;
+    c.prog_quota                          = 10'(cfg.quota);
     for (int i = 0; i < 16; i++) c.retry_tab[i] = 32'h1000 + i;
     c.retry_default = 32'h0000_0DEF;
     return c;
@@ -64,6 +65,7 @@ class sched_test;
     vif.prog_ready_err   <= 0;
     vif.abort_valid      <= 0;
     vif.cb_valid         <= 0;
+    vif.seq_pend         <= '0;
   endtask
 
   task do_reset();
@@ -237,6 +239,14 @@ class sched_test;
       sched_cbdir cd = new(this);
       cd.run();
     end
+    if (cfg.pgstarve != 0) begin
+      sched_pgstarve ps = new(this);
+      ps.run();
+    end
+    if (cfg.erstarve != 0) begin
+      sched_erstarve es = new(this);
+      es.run();
+    end
     while (fe.sent < cfg.ncmd) begin
       cycle();
       if (cfg.rst_mid != 0 && !rst_done && fe.sent >= cfg.rst_mid) begin
@@ -246,7 +256,8 @@ class sched_test;
       end
     end
     fe.enable = 0;
-    while (sb.busy_count() != 0 || !fe.credits_full() || rec.rq.size() != 0 || rec.cbq.size() != 0)
+    while (sb.busy_count() != 0 || !fe.credits_full() || rec.rq.size() != 0 ||
+           rec.cbq.size() != 0 || mem.sfree_due.size() != 0)
       cycle();
     repeat (50) cycle();
     check_end();

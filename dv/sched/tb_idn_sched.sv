@@ -16,11 +16,14 @@ module tb_idn_sched;
   // Sequencer context room per die: the channel model takes operations at random (op_ready)
   // and holds no per-die context, so the room is a fixed pattern that drops every die's room
   // for 4 of every 64 cycles (staggered per die), without drawing from the random streams.
+  // With +seq_room the room also falls while the channel model holds an operation of the die
+  // behind the running one (the sequencer's pending register; seq_pend).
   logic [15:0] room_cyc;
   logic [NUM_DIES-1:0] seq_room;
   always_ff @(posedge clk) room_cyc <= room_cyc + 16'd1;
   always_comb begin
-    for (int d = 0; d < NUM_DIES; d++) seq_room[d] = ((room_cyc + 16'(13 * d)) % 64) >= 4;
+    for (int d = 0; d < NUM_DIES; d++)
+    seq_room[d] = (((room_cyc + 16'(13 * d)) % 64) >= 4) && !u_if.seq_pend[d];
   end
 
   idn_sched #(

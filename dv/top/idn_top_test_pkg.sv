@@ -81,6 +81,9 @@ package idn_top_test_pkg;
   `include "idn_test_susp_wb.svh"
   `include "idn_test_abort_hole.svh"
   `include "idn_test_abort_cut.svh"
+  `include "idn_test_rsv_hot.svh"
+  `include "idn_test_erase_hot.svh"
+  `include "idn_test_susp_rb.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -106,6 +109,18 @@ package idn_top_test_pkg;
       end
       "abort_cut": begin
         idn_test_abort_cut x = new(env);
+        return x;
+      end
+      "rsv_hot": begin
+        idn_test_rsv_hot x = new(env);
+        return x;
+      end
+      "erase_hot": begin
+        idn_test_erase_hot x = new(env);
+        return x;
+      end
+      "susp_rb": begin
+        idn_test_susp_rb x = new(env);
         return x;
       end
       "smoke": begin

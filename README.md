@@ -268,12 +268,14 @@ at a port can fail (Layout results). What runs:
 * `make test-long` (117 tests: the datacenter top-level tests and five datacenter scheduler
   tests moved from `make test`), this version's RTL, one bench build, the tests on parallel
   runners of that build (up to six jobs beside layouts and syntheses; a wall-clock limit of
-  10,800 s): 113 passed and 4 failed, each listed in the known issues: `top_acc_dq_dc` (the
-  DQ-busy target), `top_random_m2_dc` and `top_random_cb_t1_dc` (stimulus checks of their
-  benches; their data checks passed) and `top_cb_fair_both_dc` (a reader's share 27% above
-  its weight share). The tests took 561 CPU-minutes (user and system time), the two bench
-  builds 38. `top_cb_prog_mix_dc` passed and measured the copyback cost to
-  programs (Targets missed).
+  10,800 s): 113 passed and 4 failed: `top_acc_dq_dc` (the DQ-busy target) and
+  `top_cb_fair_both_dc` (a reader's share 27% above its weight share), both in the known
+  issues, and `top_random_m2_dc` and `top_random_cb_t1_dc` (stimulus checks of their
+  benches; their data checks passed). Those two benches now post what their runs lacked
+  after their last command (an aborted retry read; the missing die timeouts), and on this
+  RTL both pass, run on their own (251 s and 807 s wall-clock, a bench build without
+  coverage). The tests took 561 CPU-minutes (user and system time), the two bench builds 38.
+  `top_cb_prog_mix_dc` passed and measured the copyback cost to programs (Targets missed).
 * `make formal`: 24 runs. In the `.ci/run` rehearsal 23 passed and the buffer allocation's
   `s4_slots` proof hit its 600 s wall-clock limit at 199 CPU-seconds on the loaded machine (a
   failure); `make formal` run again right after, on a less loaded machine, passed all 24
@@ -540,26 +542,22 @@ their target):
   their share; the copyback ring within 16% below its share; no ring starved; every
   copyback wait within the bound). Not mended: a per-ring count of those takes per hold,
   charged against the bar's owed dispatches, is the candidate.
-* `top_random_m2_dc` (make test-long; it passed in an earlier version, and fails on this
-  version's scheduler and channel): the bench's `+abort_fault` check that a read needing a
-  retry was aborted finds none in the run (aborted with a fault: 0 retry reads, 4 status
-  failures, 3 timed-out reads); every completion, host byte and flash sector it checked
-  passed. The bench aims that abort by timing (after the middle of the run the next read
-  waits for a page it can retry), and this version's schedule left no such read; a fallback
-  read after the last command, as the bench posts for the timed-out read, is the candidate.
-  Not analysed further.
 * `top_cb_fair_both_dc` (make test-long, first run to its end in this version): ring 1's
   share of the commands the scheduler accepted for the two held dies is 0.317 against its
   weight share of 0.25 (25% allowed); the window of 200,000 cycles holds only 63 such
   commands (11 copybacks, 20, 17 and 15 reads), every ring at its tag limit; the longest
   copyback interval (22,696 cycles) is within the bound. Not analysed; the boot form passes.
-* `top_random_cb_t1_dc` (make test-long, first run to its end in this version): the
-  bench's stimulus check finds 2 die timeouts injected (1 of a copyback) against at least 3
-  and one copyback; every completion and flash check passed. Not analysed; the boot form
-  passes.
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
+* `top_rsv_hot_1pl_boot` (the same test with a one-plane program): the program completes
+  within its bounds (6 reads), but in the 20,000 cycles after it channel 0, die 1 completes no
+  read while 19 reads of the other dies complete. The die asks for its read reservation,
+  has the channel share's priority and is not deferred, and the read grants alternate
+  between channel 1's dies and die 0 until the other dies' reads stop (seen with a probe of
+  the reservation unit's inputs on a debug build; the read head is meant to be chosen
+  round-robin, scheduler chapter, Reservations). Cause not analysed.
+
 Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
@@ -694,14 +692,19 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   re-derived for this choice; in `sched_pool_quota_dc` the longest program wait rose to
   409,456 cycles behind 386 grants (126,319 behind 140 in command order), still within it.
 * Tests that depend on their random trajectory: `top_multi` assumes the second of four
-  programs is the one that fails, and `top_random_m1`'s retry reads and status failure rely
-  on in-run fallbacks (its aborted timed-out read is now posted by the test itself after the
-  last command when none occurred; about half of its draws are skipped behind its two
-  program timeouts). (`dma_random_s2_dc` failed when the bench's random stream was shifted:
-  the DMA bench's scoreboard marked a program in error when its error beat reached the DMA,
-  the DMA marks it when that beat is written into its slot; fixed in the bench, and the
-  shifted stream and two seeds of a sweep that also failed are tests now:
-  `dma_random_s2_shift_dc`, `dma_random_s3_dc`, `dma_random_s4_dc`.)
+  programs is the one that fails, and the status failure of the random test's `+sfail_pm`
+  forms (`top_random_f*`, `top_random_m*`) relies on an in-run fallback (the next program or
+  erase that can take one once half the commands went without), which a run of the
+  `top_random_m2_boot` seed on a copy of the bench with its retry reads turned off (a
+  shifted trajectory; not a listed test) missed: no status failure injected. With
+  `+abort_fault` the aborted retry read and the aborted timed-out read are posted by the
+  test itself after the last command when the run took none, and `top_random_cb_t1` posts
+  the die timeouts it still lacks after its last command; in `top_random_m1` about half of
+  the draws are skipped behind its two program timeouts. (`dma_random_s2_dc` failed when the
+  bench's random stream was shifted: the DMA bench's scoreboard marked a program in error
+  when its error beat reached the DMA, the DMA marks it when that beat is written into its
+  slot; fixed in the bench, and the shifted stream and two seeds of a sweep that also failed
+  are tests now: `dma_random_s2_shift_dc`, `dma_random_s3_dc`, `dma_random_s4_dc`.)
 * Copyback: the front end's credit hold now has a fairness bar (a ring records the hold at
   most its weight's number of times in a row; then every other ring waiting for a held die
   gets its weight's dispatches first; front-end chapter, with the bound of a copyback's
@@ -721,6 +724,11 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   `top_random_cb_t1` never combines timeouts with status failures or aborts, and
   commands on the reset channel are accepted with any outcome; a timeout of a copyback's set
   features is tested at the top (`top_cb_feat_tmo`) but not in the scheduler bench.
+  In `top_random_cb_t1_dc` the hanging copyback (source die 12, idle, destination die 18;
+  posted with 162 commands outstanding, nothing posted after it until its read reached the
+  channel) was dispatched to the scheduler 30,740 cycles after its posting and its source
+  read offered to the channel after 182,858 (unit probe), below the top level's liveness
+  assertion bound of 1,000,000 cycles (it did not fire); where it waited was not analysed.
 * Scheduler copyback: two copyback assertions restate their own logic (the rule "a
   suspended die or a retry sequence never runs a copyback read" has no independent RTL
   check; the scheduler bench's channel model checks it); the insert's sector-count range
