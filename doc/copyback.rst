@@ -183,16 +183,23 @@ Reservation
 The copyback reserves one chain of ``popcount(sect_mask)`` slots, plane 0's sectors first,
 as a program: ``idn_res_req_t.prog = 1``, counted against the program quota, in command
 order with the programs of both its dies (a program of either die posted before it is
-granted before it, one posted after it after it); across the dies that share no command the
+granted before it, one posted after it after it, except while the copyback cannot be
+granted, below); across the dies that share no command the
 program choice decides (die scheduler chapter, Reservations). Correction: an earlier form of
 this section reserved copybacks from a program order FIFO of all dies; the scheduler had
 already replaced that FIFO by the per-die program choice (each die offers its oldest queued
 program). So the destination die offers the copyback as its program, the program entry
 names its read entry (source die and entry index) instead of a FIFO entry naming both dies,
-and the read entry holds the copyback's place in the source die's program order: that die
-offers no program while its oldest member of the order is a copyback read, and the copyback
-is granted only while its read entry is that oldest member (on one die the program entry
-holds the place). Its head may reserve when its
+and the read entry holds the copyback's place in the source die's program order: the
+copyback is granted only while its read entry is that order's oldest member (on one die the
+program entry holds the place). A copyback that heads a die's order and cannot be granted
+does not hold that die's other programs: while the oldest member is a copyback read entry,
+or a copyback program entry whose read entry may not be reserved yet, the die offers its
+oldest program that is no copyback, if that program reaches (reach matrix) no member of the
+order; a program of the copyback's block, or one behind a die-wide operation, waits (die
+scheduler chapter, Reservations). So a program of either die posted after the copyback is
+granted before it only while the copyback cannot be granted, other copybacks and same-block
+order stay in command order, and the copyback keeps its place. Its head may reserve when its
 program entry reaches (reach matrix) no read without slots and its read entry is eligible
 (no older entry of its die that it depends on is left; a head whose copyback was aborted is
 cut at its turn instead); the head's flags are read from both dies. Correction: the read
@@ -669,6 +676,28 @@ copybacks completed in the window, the window in cycles, the rate in copybacks p
 cycles and in bytes of sector data per cycle, and the bus bound above. The requirements give no
 copyback figure, so the rate is printed, not checked; the test checks the data and the
 completions.
+
+*Programs beside copybacks.* A two-plane copyback takes as much bus time as two program
+pages (its data output on the source channel, its data input on the destination channel)
+and holds 32 slots of the program quota from its grant to its data input. In the mix of
+``top_cb_prog_mix_dc`` (every die: 12 two-plane program pages, four copybacks out of it and
+four into it) a channel carries 48 program pages and 32 copyback pages, 80 * 8,816 = 705,280
+cycles of its bus, so while the copybacks run beside the programs the programs take at most
+12,582,912 / 705,280 = 17.8 bytes per cycle from AXI (29.7 for the programs alone at the
+same bus bound); the requirements' 24 for programs would need about three quarters of the
+copybacks' bus time after the programs' last data. Measured (``+trace_top``, with the
+program order of Reservation above): 13.39 bytes per cycle over the whole run of 941,903
+cycles and 12.14 in the steady window, all 128 copybacks ``OK`` (7.93 and 7.42 over
+1,590,447 cycles while a die offered no program behind a copyback at the head of its
+order). Up to the last program's data input the buses are 61 to 65% busy and the program
+room is below one page in 90% of the samples: the copybacks hold 4.3 chains (138 slots) on
+average, each from its grant to its program's issue plus half its data input (54,232
+cycles median from grant to its program's ``OP_DONE``, against about 18,400 for the
+copyback alone), and the programs about seven pages. A copyback is granted 344,826 cycles
+after its acceptance (median): a destination die whose own programs hold slots has the
+lowest rank of the program choice, so its copyback waits for the fair turn or until the
+programs of that die have their data in (inferred from the rank rule; the ranks were not
+traced).
 
 Interface changes
 -----------------

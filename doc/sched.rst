@@ -132,7 +132,9 @@ data in ``CB_WAIT``. The argument above extends to it by these rules:
   never takes the output register, the builder or the sequencer's pending register; across
   channels the read depends only on its own die and channel.
 * The copyback reserves its chain in the program class, in command order with the programs
-  of both its dies (its read entry holds its place in the source die's order), against the
+  of both its dies (its read entry holds its place in the source die's order; while it
+  heads a die's order and cannot be granted, the die offers the next program that is no
+  copyback and waits for no member of the order, see Reservations), against the
   quota, and only when its program entry reaches no
   read without slots and its read entry is eligible (every older entry of its block on the
   source die has ended: a program without slots there would wait for quota the copyback
@@ -350,7 +352,22 @@ Program choice: each die offers its oldest queued program (``ent_prog_old_o`` of
 selection), if it is allowed to reserve (a program does not ask while it reaches, by the
 reach matrix, a read without slots) or aborted (taken without a reservation at its turn and
 cut). A die's programs therefore reserve in command order, and a program that holds quota
-waits only for its die and channel, as before. Across the dies the reservation unit keeps,
+waits only for its die and channel, as before. A copyback is a member of the program order
+of both its dies (Copyback, Reservation); while the oldest member of a die's order is a
+copyback that cannot be granted, the die offers the program behind it instead: when that
+member is a copyback read entry (the copyback is offered by its destination die), or a
+copyback program entry whose read entry may not be reserved yet (``cb_wait_i``, registered
+by the reservation unit from the die's ``prog_head_cb_o`` and the read entries' flags, two
+cycles behind the entries), and the die's oldest queued program that is no copyback is
+allowed to reserve and reaches (reach matrix) no member of the order, that program is the
+die's offer (an aborted copyback at the head is offered, to be cut at its turn). So the
+programs that are no copyback keep command order among themselves, same-block and
+die-wide order hold (a program of a copyback's block, or behind a die-wide operation that
+waits for the copyback, reaches the copyback's entry), and the copyback keeps its place: it
+stays the oldest member until its own grant, and once it may be granted its destination
+die offers it (after at most the two cycles of ``cb_wait_i``; a program chosen as head in
+those cycles is dropped as stale once its die offers the copyback, unless it was granted at
+once). Across the dies the reservation unit keeps,
 per channel, the number of programs that hold slots and have not seen ``DATA_DONE``
 (reserved, being fetched, ready, being built or issued: ``ent_prog_pend_o``, summed per die
 and per channel in two registers), and per die whether a program or erase of it holds
@@ -627,8 +644,10 @@ entry's insert cycle or in the program entry's insert cycle marks both entries (
 insert, or as a queued entry once inserted; see Structure, Insert register).
 
 *Reservation.* The copyback is a program of its destination die: that die offers it as its
-oldest queued program (``ent_prog_old_o``) with its read entry's die and index
-(``prog_old_sdie_o``, ``prog_old_sent_o``), and the source die flags its read entries that
+oldest queued program (``ent_prog_old_o``, ``prog_old_cb_o``) with its read entry's die and
+index (``prog_old_sdie_o``, ``prog_old_sent_o``: those of the oldest member of the program
+order, also while the die offers a younger program past it, see Reservations), and the
+source die flags its read entries that
 may be reserved (``ent_cbr_ok_o``: queued, the oldest member of its die's program order
 unless its program entry is on the same die, and eligible, also when aborted: its cut at the
 copyback's turn then waits for that; a read reserved by the read class is eligible too, so
@@ -868,8 +887,9 @@ the longest wait seen. The derivation:
   order also holds copyback read entries, granted with their program entries in the
   destination die's order (Copyback, Reservation), so the entries waited for run across the
   dies: at most every older command (``NUM_TAGS``, or all queue entries if fewer: 256
-  datacenter, 16 boot), each within ``16 * NUM_DIES`` takes of the one it waits for
-  (131,072 and 1,024 grants).
+  datacenter, 16 boot), each within ``16 * NUM_DIES`` takes of the one it waits for, and
+  one more for each, the program that its die may offer past a copyback in the two cycles
+  of ``cb_wait_i`` (131,328 and 1,040 grants).
 * Time per grant. A program holds its slots from its grant to its ``OP_DONE``: its fetch
   (150 cycles at most in the DMA model), the erase that may run on its die (4,500), its
   array time (3,000) and the channel time of an operation (100), 7,750 cycles. A copyback
@@ -890,9 +910,9 @@ the longest wait seen. The derivation:
 
 The bounds: datacenter without copybacks 9,543,650 cycles at the default quota (192 slots,
 six pages) and 35,994,400 at a quota of one two-plane page (``sched_pool_quota_dc``,
-``sched_dl1_dc``, ``sched_dl2_dc``); with copybacks 326,697,360 at the default quota and
-1,938,873,120 at one page (``sched_cb_dir_dc``, ``sched_cb_quota_dc``, ``sched_cb_dl_dc``);
-boot (default quota one page) 8,218,400 without and 19,364,640 with copybacks. The cycle
+``sched_dl1_dc``, ``sched_dl2_dc``); with copybacks 327,317,280 at the default quota and
+1,942,651,680 at one page (``sched_cb_dir_dc``, ``sched_cb_quota_dc``, ``sched_cb_dl_dc``);
+boot (default quota one page) 8,218,400 without and 19,600,800 with copybacks. The cycle
 watchdog of a test is 500,000 cycles above its bound (at least 3,000,000). The read
 reservations an entry may wait for are not counted: their slots drain within a read's data
 output, as in the argument of Liveness. These are worst cases of the choice's fairness rule,

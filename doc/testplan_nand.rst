@@ -565,7 +565,8 @@ What the bench has for copyback:
   (``q / MAX_RD``), plus the entry's own die (its twelve other entries, each an erase and the
   channel time: 55,200 cycles). Grants ahead: ``DIE_Q_DEPTH * 16 * NUM_DIES`` without
   copybacks (4,096 datacenter, 512 boot); with copybacks every older command, each within
-  ``16 * NUM_DIES`` program takes of the one it waits for (131,072 and 1,024). Time per grant:
+  ``16 * NUM_DIES`` program takes of the one it waits for and one more, a program offered
+  past a copyback in the two cycles of its die's wait flag (131,328 and 1,040). Time per grant:
   a program's grant-to-release time, 7,750 cycles (fetch 150, an erase on its die 4,500, array
   time 3,000, channel time 100); in a copyback test the copyback's, 14,760: the source die's
   wait (an erase, 4,500), ``CB_ATT`` = 4 attempts of ``T_ATT`` = 590 cycles each (set features

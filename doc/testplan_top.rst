@@ -1005,10 +1005,12 @@ read entry offered while its block CAM dependency was open).
        and 10 of each die, from that die to the same die of the next channel. Printed: the
        programs' AXI bytes per cycle over the whole run and the steady window (as in
        ``top_acc_prog_dc``) beside 24; checked: every copyback ``OK``, every completion and
-       page. Measured (make test-long, this version; passed): 384 programs and 128
-       copybacks, all ``OK``; the programs' bytes 7.93 per cycle over the whole run
-       (1,590,447 cycles) and 7.42 in the steady window, against 28.31 / 28.08 for the
-       programs alone (``top_acc_prog_dc``): far below 24 (README, Targets missed).
+       page. Measured (this version, test runner without coverage; passed): 384 programs
+       and 128 copybacks, all ``OK``; the programs' bytes 13.39 per cycle over the whole
+       run (941,903 cycles) and 12.14 in the steady window (7.93 and 7.42 over 1,590,447
+       cycles before the program order let programs past a waiting copyback), against the
+       programs alone (``top_acc_prog_dc``): below 24, which the bus time of the
+       copybacks bounds at 17.8 (copyback chapter, Throughput; README, Targets missed).
    * - | ``top_cb_feat_tmo_boot``: boot, make test
        | ``top_cb_feat_tmo_dc``: datacenter, make test-long (``+mode=same``)
      - A timeout of a copyback's set features in its retry sequence: a t+1 source sector

@@ -34,7 +34,9 @@ package idn_sched_tb_pkg;
   //   copybacks the program order of a die also holds copyback read entries, granted with
   //   their program entry in the destination die's order, so the entries waited for run
   //   across dies: at most every older command (NUM_TAGS, or the queue entries of all dies if
-  //   fewer), each within FAIR_EVERY * NUM_DIES takes of the one it waits for.
+  //   fewer), each within FAIR_EVERY * NUM_DIES takes of the one it waits for, and one more
+  //   for each: the program its die may offer past a copyback that heads its program order in
+  //   the two cycles its wait flag lags (Die scheduler chapter, Reservations).
   // - Per grant: a program holds its slots from its grant to its OP_DONE (the pool model frees
   //   them then): its fetch, the wait for its die (at most the erase running there), its array
   //   time and the channel time. A copyback holds its slots longer, from its grant to its
@@ -71,14 +73,14 @@ package idn_sched_tb_pkg;
   function automatic longint unsigned live_bound(bit cb, int unsigned quota);
     longint unsigned q = (quota < CFG.BUF_SECTORS - MAX_RD) ? quota : CFG.BUF_SECTORS - MAX_RD;
     longint unsigned k = (q / MAX_RD > 0) ? q / MAX_RD : 1;
-    longint unsigned g = (cb ? N_OLD : CFG.DIE_Q_DEPTH) * T_TAKE;
+    longint unsigned g = cb ? N_OLD * (T_TAKE + 1) : CFG.DIE_Q_DEPTH * T_TAKE;
     longint unsigned t = (cb && (T_GRANT_CB > T_GRANT_PG)) ? T_GRANT_CB : T_GRANT_PG;
     return ((g + k - 1) / k) * t + T_OWN;
   endfunction
   // Datacenter: 35,994,400 cycles without copybacks at a quota of one two-plane page,
-  // 9,543,650 at the default quota (half the buffer), 1,938,873,120 with copybacks at one
-  // page and 326,697,360 at the default quota; boot (default quota one page): 8,218,400 and
-  // 19,364,640.
+  // 9,543,650 at the default quota (half the buffer), 1,942,651,680 with copybacks at one
+  // page and 327,317,280 at the default quota; boot (default quota one page): 8,218,400 and
+  // 19,600,800.
   localparam longint unsigned LIVE_BOUND_L = live_bound(1'b1, MAX_RD);
   localparam int unsigned LIVE_BOUND_MAX = 32'(LIVE_BOUND_L);
   // Cycles a copyback program entry may stay in CB_WAIT (from its copyback's grant to the

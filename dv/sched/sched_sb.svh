@@ -8,7 +8,8 @@
 // read entry, and it adds the copyback's checks: its chain reserved once, program class, in
 // command order with the programs of both its dies; the program only after an ok outcome
 // and the re-encode's prog_ready, on the same chain; no merge; no chain release. A
-// copyback's grant is in command order with the programs of both its dies.
+// copyback's grant is in command order with the programs of both its dies, except that a
+// program that is no copyback may be granted before an older copyback of its die.
 class sched_sb;
   typedef struct {
     bit                  busy;          // accepted, final outcome not yet seen
@@ -71,6 +72,7 @@ class sched_sb;
     int     d0;
     int     d1;
     int     tag;
+    bit     cb;
   } grant_t;
 
   string name;
@@ -195,15 +197,27 @@ class sched_sb;
   endfunction
 
   // The owner of program-class grant head is known (a program's fetch, a copyback's read):
-  // the grants of two owners that share a die follow their command order.
+  // the grants of two owners that share a die follow their command order, except that a
+  // program that is no copyback may be granted before an older copyback of its die (die
+  // scheduler chapter, Reservations: a copyback that heads a die's program order and cannot
+  // be granted yet does not hold the die's other programs; same-block order is checked at
+  // the issue).
   function void learn_grant(int tg, int head, int d0, int d1);
     grant_t g;
     if (!cfg.cb_on()) return;
-    g = '{order: tags[tg].order, seq: res[head].seq, d0: d0, d1: d1, tag: tg};
+    g = '{
+        order: tags[tg].order,
+        seq: res[head].seq,
+        d0: d0,
+        d1: d1,
+        tag: tg,
+        cb: tags[tg].cb
+    };
     foreach (glog[i]) begin
       grant_t e = glog[i];
+      bit ovt = (g.order < e.order) ? (!e.cb && g.cb) : (!g.cb && e.cb);
       if ((d0 == e.d0 || d0 == e.d1 || d1 == e.d0 || d1 == e.d1) &&
-          ((g.order < e.order) != (g.seq < e.seq)))
+          ((g.order < e.order) != (g.seq < e.seq)) && !ovt)
         fail($sformatf(
              "program-class grants out of command order: tag %0d (grant %0d) and tag %0d (%0d)",
              tg,

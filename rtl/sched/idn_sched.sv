@@ -147,6 +147,7 @@ module idn_sched
   logic [NUM_DIES-1:0][N_ENT-1:0] ent_prog_q, ent_prog_ok, ent_prog_ab;
   logic [NUM_DIES-1:0][N_ENT-1:0] ent_prog_old, ent_prog_pend, ent_cbr_ok;
   logic [NUM_DIES-1:0] prog_old_cb, cbr_cut, cbr_done, cb_hit, cbf_valid, cbf_take;
+  logic [NUM_DIES-1:0] prog_head_cb, cb_wait;
   logic [NUM_DIES-1:0][IDN_DIE_W-1:0] prog_old_sdie;
   logic [NUM_DIES-1:0][EW-1:0] prog_old_sent;
   logic [EW-1:0] cbr_cut_ent, cbr_done_ent;
@@ -285,6 +286,8 @@ module idn_sched
         .ent_rd_hold_o     (ent_rd_hold[d]),
         .ent_cbr_ok_o      (ent_cbr_ok[d]),
         .prog_old_cb_o     (prog_old_cb[d]),
+        .prog_head_cb_o    (prog_head_cb[d]),
+        .cb_wait_i         (cb_wait[d]),
         .prog_old_sdie_o   (prog_old_sdie[d]),
         .prog_old_sent_o   (prog_old_sent[d]),
         .cbr_cut_i         (cbr_cut[d]),
@@ -361,6 +364,8 @@ module idn_sched
       .prog_act_i     (prog_act),
       .ent_cbr_ok_i   (ent_cbr_ok),
       .prog_old_cb_i  (prog_old_cb),
+      .prog_head_cb_i (prog_head_cb),
+      .cb_wait_o      (cb_wait),
       .prog_old_sdie_i(prog_old_sdie),
       .prog_old_sent_i(prog_old_sent),
       .cbr_cut_o      (cbr_cut),

@@ -49,15 +49,19 @@ module idn_sched_die
     output logic [N_ENT-1:0] ent_prog_q_o,  // queued program without slots
     output logic [N_ENT-1:0] ent_prog_ok_o,  // ... allowed to reserve now
     output logic [N_ENT-1:0] ent_prog_ab_o,  // ... aborted: cut when taken
-    output logic [N_ENT-1:0] ent_prog_old_o,  // the oldest queued program (one-hot)
+    output logic [N_ENT-1:0] ent_prog_old_o,  // the program the die offers (one-hot)
     output logic [N_ENT-1:0] ent_prog_pend_o,  // program holding slots, data not yet in
     output logic prog_act_o,  // a program or erase holds slots or runs on the die
     output logic [N_ENT-1:0] ent_rd_hold_o,  // read holding slots, data not yet out
-    // Copyback: read entries allowed to be reserved with their program, the oldest queued
-    // program's read entry (die, index), and the pulses of the copyback's turn acting on its
-    // read entry (cut: aborted at its turn, acts next cycle; done: its chain, with res_head_i)
+    // Copyback: read entries allowed to be reserved with their program, whether the program
+    // offered is a copyback, the program order's oldest member's read entry (die, index) and
+    // whether it is a copyback program entry, whose wait for its read entry comes back
+    // registered, and the pulses of the copyback's turn acting on its read entry (cut:
+    // aborted at its turn, acts next cycle; done: its chain, with res_head_i)
     output logic [N_ENT-1:0] ent_cbr_ok_o,
     output logic prog_old_cb_o,
+    output logic prog_head_cb_o,
+    input logic cb_wait_i,
     output logic [IDN_DIE_W-1:0] prog_old_sdie_o,
     output logic [EW-1:0] prog_old_sent_o,
     input logic cbr_cut_i,
@@ -298,6 +302,7 @@ module idn_sched_die
       .rt_res_want_i  (rt_res_want),
       .rt_cnt_i       (rt_cnt),
       .res_defer_i    (res_defer_q),
+      .cb_wait_i      (cb_wait_i),
       .v_vec_o        (v_vec),
       .rd_vec_o       (rd_vec),
       .pe_vec_o       (pe_vec),
@@ -315,6 +320,7 @@ module idn_sched_die
       .ent_rd_hold_o  (ent_rd_hold_o),
       .ent_cbr_ok_o   (ent_cbr_ok_o),
       .prog_old_cb_o  (prog_old_cb_o),
+      .prog_head_cb_o (prog_head_cb_o),
       .prog_old_sdie_o(prog_old_sdie_o),
       .prog_old_sent_o(prog_old_sent_o),
       .cbf_want_o     (cbf_want),

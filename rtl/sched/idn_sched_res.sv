@@ -39,9 +39,13 @@ module idn_sched_res
     input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_old_i,
     input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_prog_pend_i,
     input  logic         [NUM_DIES-1:0]                              prog_act_i,
-    // Copyback: read entries allowed to be reserved, the oldest program's read entry
+    // Copyback: read entries allowed to be reserved, whether the offer is a copyback, the
+    // program order's oldest member's read entry and whether it is a copyback program entry,
+    // and that copyback's wait for its read entry (registered, to the die)
     input  logic         [NUM_DIES-1:0][    N_ENT-1:0]               ent_cbr_ok_i,
     input  logic         [NUM_DIES-1:0]                              prog_old_cb_i,
+    input  logic         [NUM_DIES-1:0]                              prog_head_cb_i,
+    output logic         [NUM_DIES-1:0]                              cb_wait_o,
     input  logic         [NUM_DIES-1:0][IDN_DIE_W-1:0]               prog_old_sdie_i,
     input  logic         [NUM_DIES-1:0][       EW-1:0]               prog_old_sent_i,
     output logic         [NUM_DIES-1:0]                              cbr_cut_o,
@@ -54,7 +58,7 @@ module idn_sched_res
     input  logic         [NUM_DIES-1:0]                              rd_valid_i,
     input  logic         [NUM_DIES-1:0][ IDN_SECT_W:0]               rd_cnt_i,
     input  logic         [NUM_DIES-1:0]                              rd_pri_i,
-    input  logic         [NUM_DIES-1:0]                              rd_rt_i,  // ... retry's
+    input  logic         [NUM_DIES-1:0]                              rd_rt_i,
     output logic         [NUM_DIES-1:0]                              rd_defer_o,
     output logic         [NUM_DIES-1:0]                              rd_take_o,
     output logic         [NUM_DIES-1:0]                              rd_done_o,
@@ -205,8 +209,8 @@ module idn_sched_res
       pr_off_q   <= pr_off_d;
       off_fit_q  <= off_fit_d;
       off_room_q <= off_room_d;
-      tk1_q     <= prog_take_o;
-      tk2_q     <= tk1_q;
+      tk1_q      <= prog_take_o;
+      tk2_q      <= tk1_q;
     end
   end
 
@@ -225,7 +229,7 @@ module idn_sched_res
   // cycle old: a stale offer is dropped by the live check of the head, a stale hold-back
   // lasts one cycle), so the offer does not wait for the dies' selection and a mux across
   // the dies in one cycle.
-  logic [NUM_DIES-1:0] oc_cb_q, src_ok;
+  logic [NUM_DIES-1:0] oc_cb_q, src_ok, oc_hcb_q, oc_rok, cb_wait_q;
   logic [NUM_DIES-1:0][DW-1:0] oc_sdie_q;
   logic [NUM_DIES-1:0][EW-1:0] oc_sent_q;
   logic [NUM_DIES-1:0][N_ENT-1:0] cbr_ok_q;
@@ -233,12 +237,16 @@ module idn_sched_res
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       oc_cb_q   <= '0;
+      oc_hcb_q  <= '0;
       oc_sdie_q <= '0;
       oc_sent_q <= '0;
       cbr_ok_q  <= '0;
+      cb_wait_q <= '0;
     end else begin
-      oc_cb_q  <= prog_old_cb_i;
-      cbr_ok_q <= ent_cbr_ok_i;
+      oc_cb_q   <= prog_old_cb_i;
+      oc_hcb_q  <= prog_head_cb_i;
+      cbr_ok_q  <= ent_cbr_ok_i;
+      cb_wait_q <= oc_hcb_q & ~oc_rok;
       for (int d = 0; d < NUM_DIES; d++) begin
         oc_sdie_q[d] <= DW'(prog_old_sdie_i[d]);
         oc_sent_q[d] <= prog_old_sent_i[d];
@@ -246,11 +254,20 @@ module idn_sched_res
     end
   end
 
+  // The copyback fields are those of the oldest member of the die's program order. A die
+  // offers a younger program instead while that member is a copyback that cannot be granted
+  // (idn_sched_sel): for a copyback program entry, while its read entry may not be reserved,
+  // which comes back to the die registered (cb_wait_o, two cycles behind the entries; a
+  // program chosen in those two cycles is dropped as stale once its die offers the copyback,
+  // unless it was taken at once).
   always_comb begin
     for (int d = 0; d < NUM_DIES; d++) begin
-      src_ok[d] = !oc_cb_q[d] || cbr_ok_q[oc_sdie_q[d]][oc_sent_q[d]];
+      oc_rok[d] = cbr_ok_q[oc_sdie_q[d]][oc_sent_q[d]];
+      src_ok[d] = !oc_cb_q[d] || oc_rok[d];
     end
   end
+
+  assign cb_wait_o = cb_wait_q;
 
   always_comb begin
     for (int d = 0; d < NUM_DIES; d++) begin
@@ -260,7 +277,7 @@ module idn_sched_res
         off_cnt_d[d] |= ent_prog_old_i[d][i] ? ent_cnt_i[d][i] : '0;
       end
       off_room_d[d] = pr_off_d[d] && ((IDN_SLOT_W + 1)'(off_cnt_d[d]) <= buf_prog_room_i);
-      off_fit_d[d] = off_room_d[d] && ((IDN_SLOT_W + 1)'(off_cnt_d[d]) <= buf_free_i);
+      off_fit_d[d]  = off_room_d[d] && ((IDN_SLOT_W + 1)'(off_cnt_d[d]) <= buf_free_i);
     end
   end
 

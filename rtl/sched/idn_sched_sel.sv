@@ -1,5 +1,4 @@
-// idn_sched_sel: entry classification, reservation choice and candidate selection of one die
-//   engine of the die scheduler.
+// idn_sched_sel: entry classification, reservation and candidate choice of one die engine.
 // Function: classifies the die's entries, chooses the read to reserve (the oldest eligible
 //   read and its two-plane partner, at most two reserved reads ahead, only while the die
 //   could run it soon) and flags the programs allowed to reserve (nothing they reach waits
@@ -12,9 +11,10 @@
 //   read) no read goes and none gets cache; at its program turn (SCH_PG_OVT programs
 //   overtook a waiting erase, die-wide operation or read) no program gets cache and the
 //   erase or die-wide operation goes before the programs. A copyback's read entry is no read
-//   of the read class and not a read for the suspend rules; its program entry reserves as a
-//   program of the die and, in CB_WAIT, is never ready. Also flags the copyback read entries
-//   allowed to be reserved and picks the die's oldest pending copyback fetch.
+//   of the read class or for the suspend rules; its program entry, never ready in CB_WAIT,
+//   is a program of the die. Offers the die's program (past a copyback heading the order
+//   that cannot be granted, the next one), flags the copyback read entries allowed to be
+//   reserved, picks the die's oldest pending copyback fetch.
 // Latency: combinational on the entry array, the matrices and the die state registers.
 // Handshakes: none (the die engine registers every choice it acts on); clk_i and rst_ni
 //   only clock the assertions.
@@ -50,6 +50,9 @@ module idn_sched_sel
     input logic [IDN_SECT_W:0] rt_cnt_i,
     // The die's read reservation is held back by its channel's share (idn_sched_share)
     input logic res_defer_i,
+    // The copyback program entry that heads the die's program order waits for its read entry
+    // (registered by idn_sched_res from prog_head_cb_o and the read entries' flags)
+    input logic cb_wait_i,
     // Classification used by the entry update
     output logic [N_ENT-1:0] v_vec_o,  // entry in use
     output logic [N_ENT-1:0] rd_vec_o,  // read
@@ -63,14 +66,16 @@ module idn_sched_sel
     output logic [N_ENT-1:0] ent_prog_q_o,  // queued program, no slots
     output logic [N_ENT-1:0] ent_prog_ok_o,  // ... allowed to reserve now
     output logic [N_ENT-1:0] ent_prog_ab_o,  // ... aborted: to be cut at its turn
-    output logic [N_ENT-1:0] ent_prog_old_o,  // the die's oldest queued program (one-hot)
+    output logic [N_ENT-1:0] ent_prog_old_o,  // the program the die offers (one-hot)
     output logic [N_ENT-1:0] ent_prog_pend_o,  // program holding slots, data not yet in
     output logic prog_act_o,  // a program or erase of the die holds slots or runs
     output logic [N_ENT-1:0] ent_rd_hold_o,  // read holding slots, data not yet out
-    // Copyback: read entries allowed to be reserved with their program entry, and the oldest
-    // queued program's copyback fields (its read entry's die and index)
+    // Copyback: read entries allowed to be reserved with their program entry; whether the
+    // program offered is a copyback, and the copyback fields (its read entry's die and index)
+    // of the oldest member of the program order, and whether that is a copyback program entry
     output logic [N_ENT-1:0] ent_cbr_ok_o,
     output logic prog_old_cb_o,
+    output logic prog_head_cb_o,
     output logic [IDN_DIE_W-1:0] prog_old_sdie_o,
     output logic [EW-1:0] prog_old_sent_o,
     // Copyback fetch: the oldest program entry whose fetch is pending
@@ -282,26 +287,57 @@ module idn_sched_sel
     end
   end
 
-  // Programs of a die reserve in command order (the reservation unit takes only this one).
-  // A copyback takes part in the program order of both its dies: its program entry is a
-  // program of the destination die, and its read entry holds the source die's place (the
-  // die offers no program while its oldest is a copyback read, and the copyback is granted
-  // only while its read entry is the oldest; on one die the program entry holds it).
+  // Programs of a die reserve in command order (the reservation unit takes only the one the
+  // die offers). A copyback takes part in the program order of both its dies: its program
+  // entry is a program of the destination die, and its read entry holds the source die's
+  // place (the copyback is granted only while its read entry is the oldest; on one die the
+  // program entry holds it).
+  // A copyback that heads the order and cannot be granted yet does not hold the die's other
+  // programs: while the oldest member is a copyback read entry (its copyback is offered by
+  // the destination die), or a copyback program entry whose read entry may not be reserved
+  // yet (cb_wait_i), the die offers its oldest queued program that is no copyback, if it
+  // reaches (reach matrix: block CAM and die-wide operations) no member of the order. So
+  // same-block order and the die-wide order are kept, the programs that are no copyback stay
+  // in command order among themselves, and the copyback keeps its place (it is the oldest
+  // member until its own grant). An aborted head is offered, to be cut at its turn.
+  // Timing: the second oldest-member choice runs beside the first, and the offer is a
+  // two-way mux of the two; cb_wait_i is a register (two cycles old).
+  logic [N_ENT-1:0] plain_q, plain_old, ovt_vec, prog_off;
+  logic head_cb, head_cbp, head_ab, ovt_ok, prog_ovt;
+
   always_comb begin
     for (int i = 0; i < N_ENT; i++) begin
       po_vec[i] = ent_prog_q_o[i] ||
                   (rd_vec[i] && cb_vec[i] && !ent[i].cbsd && (ent[i].st == ES_QUEUED));
+      plain_q[i] = ent_prog_q_o[i] && !cb_vec[i];
+      ovt_vec[i] = ent_prog_ok_o[i] && ((reach_i[i] & po_vec) == '0);
     end
   end
-  assign prog_old = oldest(po_vec, before_i);
-  assign ent_prog_old_o = prog_old;
+  assign prog_old  = oldest(po_vec, before_i);
+  assign plain_old = oldest(plain_q, before_i);
 
   always_comb begin
-    prog_old_cb_o   = 1'b0;
+    head_cb  = 1'b0;
+    head_cbp = 1'b0;
+    head_ab  = 1'b0;
+    for (int i = 0; i < N_ENT; i++) begin
+      head_cb |= prog_old[i] && ent[i].cb;
+      head_cbp |= prog_old[i] && ent[i].cb && pg_vec[i];
+      head_ab |= prog_old[i] && ent[i].abrt;
+    end
+  end
+
+  assign ovt_ok = (plain_old & ovt_vec) != '0;
+  assign prog_ovt = head_cb && !head_ab && ovt_ok && (!head_cbp || cb_wait_i);
+  assign prog_off = prog_ovt ? plain_old : prog_old;
+  assign ent_prog_old_o = prog_off;
+  assign prog_head_cb_o = head_cbp;
+
+  always_comb begin
+    prog_old_cb_o   = head_cb && !prog_ovt;
     prog_old_sdie_o = '0;
     prog_old_sent_o = '0;
     for (int i = 0; i < N_ENT; i++) begin
-      prog_old_cb_o |= prog_old[i] && ent[i].cb;
       prog_old_sdie_o |= prog_old[i] ? ent[i].sdie : '0;
       prog_old_sent_o |= prog_old[i] ? ent[i].sent : '0;
     end
@@ -662,6 +698,12 @@ module idn_sched_sel
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       ent_prog_old_o
   ) && ((ent_prog_old_o & ~po_vec) == '0) && ((ent_prog_old_o != '0) == (po_vec != '0)));
+  // A program offered past the oldest member overtakes only a copyback entry that heads the
+  // order; it is no copyback, and it waits for no member of the order.
+  a_prog_ovt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ent_prog_old_o != prog_old) |->
+      head_cb && ((ent_prog_old_o & cb_vec) == '0) && ((ent_prog_old_o & ovt_vec) != '0));
 `endif
 
 endmodule

@@ -573,13 +573,17 @@ Targets missed:
 * Copyback cost to programs (`top_cb_prog_mix_dc`, make test-long, printed beside the
   program acceptance's 24 B per cycle): the program setup of `top_acc_prog_dc` with a
   two-plane copyback after pages 1, 4, 7 and 10 of every die to the same die of the next
-  channel moves the programs' data at 7.93 B per cycle over the whole run and 7.42 in the
-  steady window (1,590,447 cycles against 445,280 for the programs alone), all 128 copybacks
-  `OK`. Likely cause, from the scheduler chapter's rule and not traced in the run: a
-  copyback read at the head of a die's program order holds that die's programs until it is
-  issued, and its program waits for its destination die, so the dies' program streams wait
-  on one another. Not mended: the program choice of a die with a copyback at its head (offer
-  the programs behind it while the copyback read waits) is the candidate.
+  channel moves the programs' data at 13.39 B per cycle over the whole run and 12.14 in the
+  steady window (941,903 cycles against 445,280 for the programs alone), all 128 copybacks
+  `OK`; 7.93 and 7.42 (1,590,447 cycles) before a die offered the programs behind a copyback
+  at the head of its program order that cannot be granted yet (scheduler chapter,
+  Reservations). The target is out of reach with the copybacks beside the programs: they
+  take 32 of a channel's 80 page times of bus, which bounds the programs at 17.8 B per cycle
+  (copyback chapter, Throughput); measured (`+trace_top`), the buses are 61 to 65% busy and
+  the program quota is full (room below one page in 90% of the samples), 138 slots of it
+  held by copybacks from their grant to their program's data input. Not mended: the
+  quota's share of copybacks waiting for their dies, and any priority of programs over
+  copybacks.
 * CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 233
   CPU-minutes for `make -j4 lint elab test formal` (73 minutes wall on a machine shared with
   two syntheses, a layout and other simulations) and 53 CPU-minutes for `make mutants`,
@@ -718,8 +722,11 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   `top_cb_fair_both_boot` now passes). A program entry
   waiting for its read's outcome (`CB_WAIT`) counts as an active program of its die in the
   program choice; pending copyback fetches are taken oldest first per die, round-robin over
-  the dies; a die whose oldest entry in program order is a copyback read offers no program:
-  its cost to programs, measured by `top_cb_prog_mix_dc` (make test-long), is far past the
+  the dies; a die whose oldest entry in program order is a copyback that cannot be granted
+  offers the programs behind it, of other blocks; the scheduler bench checks only that
+  such a program is no copyback (its grant order check allows a program before any older
+  copyback of its die), not that the copyback could not be granted meanwhile; the cost of
+  copybacks to programs, measured by `top_cb_prog_mix_dc` (make test-long), is past the
   program figure (Targets missed).
   `top_random_cb_t1` never combines timeouts with status failures or aborts, and
   commands on the reset channel are accepted with any outcome; a timeout of a copyback's set
@@ -735,16 +742,16 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   check skips copyback read entries; a read entry stores a stale partner index (unused);
   the copyback head's read-entry flag and the fetch grant are now registered (one cycle
   more each) without a timing report that showed them.
-* Scheduler bench: the liveness bound is derived per kind of test (scheduler chapter, Liveness: an
-  offering die is taken within 16 x NUM_DIES program takes, an entry has at most DIE_Q_DEPTH
-  programs of its die ahead; with copybacks the chain of waits crosses dies; with the die's turns
-  each entry also waits for at most six overtaking programs and ten overtaking reads per operation
-  ahead of it): datacenter 9,543,650 cycles without copyback at the default quota, 35,994,400 at a
-  one-page quota, 326,697,360 and 1,938,873,120 with copybacks; boot 8,218,400 and 19,364,640. They
-  are sound but far looser than the single 3,833,760 of an earlier version, so a stall is caught
-  much later, and in a datacenter copyback test the wall-clock limit ends a stalled run first; the
-  RTL assertion holds the configuration's largest bound. `CB_BOUND` (167,040) is the bench's own
-  derivation (twice the read's wait plus its attempts).
+* Scheduler bench: the liveness bound is derived per kind of test (scheduler chapter, Liveness:
+  an offering die is taken within 16 x NUM_DIES program takes, an entry has at most DIE_Q_DEPTH
+  programs of its die ahead; with copybacks the chain of waits crosses dies; with the die's
+  turns each entry also waits for at most six overtaking programs and ten overtaking reads per
+  operation ahead of it): datacenter 9,543,650 cycles without copyback at the default quota,
+  35,994,400 at a one-page quota, 327,317,280 and 1,942,651,680 with copybacks; boot 8,218,400
+  and 19,600,800. They are sound but far looser than the single 3,833,760 of an earlier version,
+  so a stall is caught much later, and in a datacenter copyback test the wall-clock limit ends a
+  stalled run first; the RTL assertion holds the configuration's largest bound. `CB_BOUND`
+  (167,040) is the bench's own derivation (twice the read's wait plus its attempts).
 * Gate-level checks (make gls): zero-delay simulations; the Verilator run uses the project's
   own models of the platform's flops (the platform's did not build in the machine's memory),
   compared with the platform's in Icarus on every run; the X check holds the AXI ready
