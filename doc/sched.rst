@@ -324,8 +324,14 @@ eligible read, merged with its two-plane partner if one is queued (one chain for
 plane 0 sectors first), while fewer than two of its reads (a merged pair counts once) hold
 slots unissued, and only while the die could run it soon (idle, suspended, busy with a read,
 or busy with a program or erase that may still be suspended). The read head is one die,
-chosen round-robin; it waits until its count fits the free count and is dropped if the die
-stops asking.
+chosen round-robin, losers first: a die that asked in the class chosen from (with the
+channel share's priority, or without when none with it asks) and was not chosen is marked
+until it is chosen, and while a marked die asks in that class the choice is among the marked
+ones. Plain round-robin passes a die for good when the set of asking dies changes from one
+choice to the next (dies of another channel alternating with it as their priority comes and
+goes, its pointer always left past it); with the marks a die is chosen within ``NUM_DIES``
+of the choices in which it asks in the class (``a_rd_lost_first``). The head waits until its
+count fits the free count and is dropped if the die stops asking.
 
 Channel share (``idn_sched_share``): per channel, the slots reserved by its reads whose data
 has not landed: the sector counts of its reads that hold slots and have not seen

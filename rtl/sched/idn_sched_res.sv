@@ -420,12 +420,30 @@ module idn_sched_res
   assign rd_req     = rd_valid_i & (pg_hold ? rd_rt_i : '1) & {NUM_DIES{!rdh_v_q}};
   assign rd_req_pri = rd_req & rd_pri_i;
 
+  // Losers first: the round-robin pointer follows the dies served, and with the set of asking
+  // dies changing from one choice to the next (the share's priority comes and goes) one die
+  // can lose every choice, the pointer always passing it. So a die that asked in the class
+  // chosen from and lost is marked until it is chosen, and while a marked die asks in that
+  // class the choice is among the marked ones: a marked die is chosen within NUM_DIES of
+  // the choices in which it asks in the class chosen from (round-robin over the marked).
+  logic [NUM_DIES-1:0] rd_cls, rd_arb_req, rd_lost_q;
+  assign rd_cls     = (rd_req_pri != '0) ? rd_req_pri : rd_req;
+  assign rd_arb_req = ((rd_cls & rd_lost_q) != '0) ? (rd_cls & rd_lost_q) : rd_cls;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_lost_q <= '0;
+    end else if (rdh_load) begin
+      rd_lost_q <= (rd_lost_q | rd_cls) & ~rd_gnt;
+    end
+  end
+
   idn_rr_arb #(
       .N(NUM_DIES)
   ) u_rd_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    ((rd_req_pri != '0) ? rd_req_pri : rd_req),
+      .req_i    (rd_arb_req),
       .gnt_o    (rd_gnt),
       .gnt_idx_o(rd_idx),
       .ack_i    (rdh_load),
@@ -685,6 +703,10 @@ module idn_sched_res
   a_hold_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pg_hold && free_slot && pq_fit |-> pick_prog);
+  // The read head goes to a marked die whenever one asks in the class chosen from.
+  a_rd_lost_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdh_load && ((rd_cls & rd_lost_q) != '0) |-> ((rd_gnt & rd_lost_q) != '0));
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pick_rd && pick_prog));
   a_rsp_when_waiting :

@@ -217,15 +217,22 @@ not end OK poisons its context before any waiter reads it; no poison or word of 
 read lands after the next clear), each tested at the top in boot; copyback is built and
 tested at the top in both configurations, with a fairness bar on its credit hold. Of 2 KiB
 sectors over GF(2^15) the codec is built and tested in its unit benches; of data-path
-protection the SECDED cells. This version mends six faults found at the top level, each
-with a unit-bench test that fails before the mend and passes after it, and top-level tests
-(below and Known issues): a wait for R/B# inside a bus job now ends at the operation's limit; a die
-issues at most eight reads while a program or erase of it is ready; a read that takes the
-buffer port from a fitting program offer opens the next program head; a suspend waits for
-T_WB and the die's busy phase; the PHY adapter keeps a decode-job entry for the job word in
-its buffer request; an aborted program or erase cut by a channel reset after its confirm
-completes RESET_ABORT. The constraints now give every port a minimum delay, so a hold check
-at a port can fail (Layout results). What runs:
+protection the SECDED cells. Mended in this version, each with a unit-bench test and a top-level
+test that fail before the mend and pass after it: a program head whose count is larger than the
+reads' is reserved within eight read grants (the reads, but a retry sequence's, are then held
+until a program is taken); at most six programs go before a waiting erase or die-wide operation,
+or before a read that holds its slots behind a cache program chain (the die's program turn); a
+suspend whose die's R/B# is high when its command is to go on the bus is dropped; the read head
+is chosen losers first, so a die whose reads keep asking is not passed for good (a top-level
+test only, `top_rsv_hot_1pl_boot`). A copyback that
+heads a die's program order and cannot be granted no longer holds the die's other programs
+(Targets missed: its cost to programs). Mended in the previous version, each tested alike: a
+wait for R/B# inside a bus job ends at the operation's limit; a die issues at most eight reads
+while a program or erase of it is ready; a read that takes the buffer port from a fitting
+program offer opens the next program head; a suspend waits for T_WB and the die's busy phase;
+the PHY adapter keeps a decode-job entry for the job word in its buffer request; an aborted
+program or erase cut by a channel reset after its confirm completes RESET_ABORT. The constraints
+give every port a minimum delay, so a hold check at a port can fail (Layout results). What runs:
 
 * Unit benches, each written from the specification: common cells, codec lane, key equation
   solver, Chien search, the whole codec against galois vectors, buffer manager, die
@@ -550,13 +557,6 @@ their target):
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
-* `top_rsv_hot_1pl_boot` (the same test with a one-plane program): the program completes
-  within its bounds (6 reads), but in the 20,000 cycles after it channel 0, die 1 completes no
-  read while 19 reads of the other dies complete. The die asks for its read reservation,
-  has the channel share's priority and is not deferred, and the read grants alternate
-  between channel 1's dies and die 0 until the other dies' reads stop (seen with a probe of
-  the reservation unit's inputs on a debug build; the read head is meant to be chosen
-  round-robin, scheduler chapter, Reservations). Cause not analysed.
 
 Targets missed:
 
