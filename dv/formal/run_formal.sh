@@ -2,16 +2,18 @@
 # run_formal.sh [WORK_DIR] [JOBS]
 # Runs every task of every .sby file in dv/formal with SymbiYosys, JOBS at a time (default
 # 2). A task passes only when SymbiYosys reports PASS; a failed, undecided (UNKNOWN, ERROR),
-# timed-out (IDN_FORMAL_TIMEOUT seconds of wall clock, default 600) or crashed proof, or a
-# missing tool, fails the run. One line per task: PASS or FAIL, the engine, its depth (PDR:
-# the highest frame reached before the invariant closed; k-induction: the induction length
-# k and the base case depth; a bounded check: its depth, marked bounded; a cover run: its
-# depth, every cover statement reached) and the wall-clock and CPU seconds. Work directories go under WORK_DIR (default build/formal).
+# timed-out (IDN_FORMAL_TIMEOUT seconds of wall clock, default 1,200: the longest proof,
+# s4_slots, takes about 200 CPU-seconds and ran past 600 s of wall clock on a loaded
+# machine) or crashed proof, or a missing tool, fails the run. One line per task: PASS or
+# FAIL, the engine, its depth (PDR: the highest frame reached before the invariant closed;
+# k-induction: the induction length k and the base case depth; a bounded check: its depth,
+# marked bounded; a cover run: its depth, every cover statement reached) and the wall-clock
+# and CPU seconds. Work directories go under WORK_DIR (default build/formal).
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 work=${1:-build/formal}
 jobs=${2:-2}
-limit=${IDN_FORMAL_TIMEOUT:-600}
+limit=${IDN_FORMAL_TIMEOUT:-1200}
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 timeout; do
   command -v "$tool" >/dev/null || { echo "FAIL: $tool not found"; exit 1; }
 done
