@@ -540,9 +540,11 @@ datacenter top; a family's forms run the same test class.
        (die scheduler chapter, Liveness: reads do not keep a program from the port). From its
        posting at most 16 reads complete before its data fetch starts (the four holding slots
        and one grant per read tag in flight) and at most 60 before it completes (its die's
-       turn, Dispatch rule 5, with the other dies' reads between), within 100,000 cycles; at
+       turn, Dispatch rule 5, with the other dies' reads between), within 100,000 cycles
+       (datacenter 200,000: two channels carry the 16 KiB reads, 4,096 cycles of data
+       output each); at
        least eight reads, and at least one of every die (the read head is round-robin over
-       the dies that ask), complete in the 20,000 cycles after it. ``_1pl`` posts a one-plane
+       the dies that ask, losers first), complete in the 20,000 cycles after it. ``_1pl`` posts a one-plane
        program instead (no larger than the reads) with the same checks. The derivation is
        in the test's header. The reads stop, the page reads back; every command is checked
        by the scoreboard and the reference model.

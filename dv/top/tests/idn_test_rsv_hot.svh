@@ -16,9 +16,11 @@
 //   most once per read of its die: 40, plus the two reads that hold the slots the program
 //   leaves free when it is granted;
 // * its data input and tPROG: two more reads;
-// so PG_RD_MAX = 60 reads, and the program must complete within PG_WIN = 100,000 cycles
+// so PG_RD_MAX = 60 reads, and the program must complete within PG_WIN cycles: boot 100,000
 // (the single 16-bit codec lane alone needs about 1,060 cycles per 4-sector read, so 60
-// reads take about 64,000). Then reads must keep completing: at least AFT_MIN in the AFT_WIN
+// reads take about 64,000); datacenter 200,000 (two channels carry the reads, a 16 KiB
+// page's data output takes 4,096 cycles at a channel's four bytes per core cycle, so the
+// 30 reads of a channel take at least 122,880). Then reads must keep completing: at least AFT_MIN in the AFT_WIN
 // cycles after it, and at least one of every die (the read head is chosen round-robin among
 // the dies that ask, so an asking die waits for at most one grant of each other die, and
 // about 19 reads complete in that window). The reads stop and everything drains; the page is
@@ -33,7 +35,7 @@ class idn_test_rsv_hot extends idn_test_base;
   localparam int unsigned PG_BLK = 30;
   localparam int unsigned TT = 5;
   localparam longint PG_DLY = 3000;
-  localparam longint PG_WIN = 100000;
+  localparam longint PG_WIN = (CFG.NUM_CH > 2) ? 200000 : 100000;
   localparam int unsigned RSV_MAX = 16;
   localparam int unsigned PG_RD_MAX = 60;
   localparam longint AFT_WIN = 20000;
