@@ -426,11 +426,11 @@ included), at 400 MHz core and 500 MHz host:
 | scheduler part: channel share (`pnr_sched_share`) | 2,694 | 295 | 46.6% | +730.4 | +20.7 | +874.6 | +7.5 | 0 | 11 min, 1.7 GB | this version |
 | scheduler part: operation builder (`pnr_sched_bld`) | 3,802 | 501 | 49.0% | +657.2 | +21.7 | +843.7 | +8.5 | 0 | 23 min, 1.9 GB | this version |
 | scheduler part: retry request queue (`pnr_sched_rtq`) | 5,320 | 713 | 42.1% | +1081.8 | +25.6 | +1434.0 | +10.7 | 0 | 30 min, 2.4 GB | this version |
-| scheduler part: reservation unit (`pnr_sched_res`) | 5,528 | 541 | 50.2% | +217.5 | +21.0 | +645.0 | +8.1 | 0 | 36 min, 2.1 GB | this version |
+| scheduler part: reservation unit (`pnr_sched_res`) | 5,695 | 564 | 50.0% | +207.0 | +23.5 | +634.7 | +9.0 | 0 | 47 min, 2.1 GB | this version |
 | scheduler part: event path (`pnr_sched_evq`) | 7,690 | 1,071 | 42.3% | +708.3 | +34.1 | +872.3 | +11.1 | 0 | 64 min, 3.6 GB | this version |
 | front-end part: ring fetch (`pnr_fe_fetch`) | 6,196 | 970 | 45.5% | +635.0 | +26.9 | +828.6 | +8.1 | 0 | 42 min, 2.5 GB | this version |
 | front-end part: tag table (`pnr_fe_tags`) | 6,753 | 1,675 | 49.9% | +1142.3 | +36.6 | +1462.5 | +10.0 | 0 | 61 min, 2.7 GB | this version |
-| channel part: sequencer (`pnr_seq`) | 23,621 | 2,960 | 43.5% | +234.8 | +24.6 | +655.8 | +6.4 | 0 | 154 min, 7.3 GB | this version |
+| channel part: sequencer (`pnr_seq`) | 24,007 | 2,979 | 43.5% | +296.9 | +20.1 | +669.1 | +5.4 | 0 | 216 min, 7.1 GB | this version |
 | channel part: PHY adapter (`pnr_phy`) | 18,638 | 2,595 | 42.2% | +606.1 | +18.9 | +816.9 | +9.5 | 0 | 93 min, 6.3 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
@@ -478,11 +478,11 @@ inputs +27.7 / +11.7), outputs +84.4 / +15.9; scheduler operation builder inputs
 inputs +13.6 at BC), outputs +75.8 / +12.4. The hold repair inserted 26 buffers in the APB
 bridge, 277 in the codec dispatch, 25 in the channel share, 7 in the operation builder and
 56 in the retry request queue. The rows laid out in this session: reservation unit inputs
-+21.0 / +8.1, outputs +65.4 / +8.2 (177 hold buffers); event path inputs +34.1 / +11.1,
++23.5 / +9.0, outputs +71.5 / +9.4 (180 hold buffers); event path inputs +34.1 / +11.1,
 outputs +75.1 / +11.1 (7); ring fetch inputs +26.9 / +8.1, outputs +73.0 / +8.2 (431); tag
 table inputs +36.6 / +11.1, outputs +71.9 / +10.0 (2,764: its RAM macros' write data come
-from its ports, integration chapter, Layout); sequencer inputs +24.6 / +6.4, outputs +62.7 /
-+6.4 (130); PHY adapter inputs +18.9 / +10.6, outputs +69.9 / +9.5 (137). The hold repair
+from its ports, integration chapter, Layout); sequencer inputs +20.1 / +5.4, outputs +59.4 /
++5.4 (82); PHY adapter inputs +18.9 / +10.6, outputs +69.9 / +9.5 (137). The hold repair
 may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
 `syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
 step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
@@ -557,6 +557,17 @@ their target):
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
+* `top_susp_rb_erase_dc` (make test-long, first run in this version): the bench's stimulus
+  check failed: in none of its ten rounds did die 0's erase end during die 1's data output
+  (the rounds' offsets after the 60h are the boot form's, not derived for the datacenter
+  timing), so the race it aims at was not reached; every 61h found die 0's R/B# low and
+  every command completed correctly. `top_susp_rb_dc` (the program form) passed.
+* `top_rsv_hot_dc`, `top_rsv_hot_1pl_dc` (make test-long, first run in this version): the
+  program was reserved at once (data fetch after 93 and 68 cycles) and issued 95,113 cycles
+  after its posting with 44 reads completed meanwhile (bound 60), but the test's window for
+  its completion, 100,000 cycles, was the boot form's; the datacenter reads take 4,096
+  cycles of data output each on the two channels that carry them, and the window is now the
+  configuration's (200,000). Not rerun with it.
 
 Targets missed:
 
@@ -630,6 +641,19 @@ Targets missed:
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
+* Scheduler turns and holds: the bounds of this version's mends (eight read grants before a
+  held program head, four programs before a waiting erase, die-wide operation or read behind
+  a cache chain) are the design's choices; the requirements give no figure, and the tests'
+  bounds (`sched_pgstarve_*`, `sched_erstarve_*`, `top_rsv_hot_*`, `top_erase_hot_*`) are
+  derived from them. The reads held for a program head wait for the slots in use to drain
+  (a read data output each), and a program whose credit already returned may still go at the
+  program turn while the erase does not fit the in-flight bound.
+* Scheduler copyback: the bench checks only that a program granted before an older copyback
+  of its die is no copyback, not that the copyback could not be granted then; how often the
+  scheduler bench reaches the rule was not measured.
+* Sequencer: a dropped suspend still costs its CE# switch on the bus (the job is granted
+  before the R/B# check in its command step); R/B# rising within the synchronizer latency
+  before that step is left open by the sequencer chapter.
 * Channel: a two-plane operation's wait for R/B# inside its start job and its busy phase
   after the last confirm each have the whole per-kind limit, so such an operation can be busy
   for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today

@@ -16,7 +16,7 @@ The machine ran simulations beside these runs, so the synthesis times are long.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
-| boot | idn_top_boot | 477599 | 41 | 72118.197600 | 292.6 | u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/nxt_slot_o[0]$_DFFE_PP_ | 59 | 27 min, 1.9 GB |
+| boot | idn_top_boot | 483347 | 41 | 72621.557520 | 240.4 | u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 58 | 39 min, 1.9 GB |
 | dc_regs | idn_regs | 17445 | 0 | 2314.356300 | 841.0 | reg_req_i[39] -> cq_restart_q[3]$_DFF_PN0_ | 18 | 1 min, 0.3 GB |
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
@@ -27,7 +27,7 @@ The machine ran simulations beside these runs, so the synthesis times are long.
 | dc_rec | idn_rec | 20466 | 10 | 5401.343020 | 682.8 | ev_i[71] -> sec_res_ready_o | 9 | 14 min, 0.3 GB |
 | dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
 | dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
-| dc_chan | idn_syn_chan | 57227 | 0 | 8013.882420 | 656.6 | ctl_i[844] -> u_unit.u_seq.u_bus.u_tim.ok_twb_o$_DFF_PN1_ | 24 | 9 min, 0.4 GB |
+| dc_chan | idn_syn_chan | 57099 | 0 | 8012.089080 | 613.6 | u_unit.u_seq.g_die[1].u_die.kind[2]$_DFFE_PN0P_ -> u_unit.u_seq.u_walk.lk_rem_q[3]$_DFFE_PN0P_ | 35 | 15 min, 0.5 GB |
 | dc_buf | idn_syn_buf | 175614 | 480 | 186616.506660 | 244.2 | req_i[1049] -> req_ready_o[13] | 15 | 54 min, 0.8 GB |
 | dc_kes | idn_syn_kes | 121662 | 0 | 15205.234140 | 1374.9 | u_unit.hp_q$_DFFE_PN0P_ -> u_unit.acc_b_q[10]$_SDFFE_PP0P_ | 23 | 16 min, 0.6 GB |
 | dc_chien | idn_syn_chien | 157794 | 0 | 24786.845640 | 1054.3 | u_unit.nblk_q[0]$_DFFE_PP_ -> loc_ready_o | 12 | 114 min, 1.3 GB |
@@ -40,19 +40,19 @@ sums the instances of a generate loop; (top): the glue outside the units):
 
 | run | unit | cells | area |
 |-----|------|------:|-----:|
-| boot | u_sched | 147805 | 17975 |
-| boot | g_chan[*] | 87043 | 11499 |
-| boot | u_codec | 66755 | 9405 |
-| boot | u_fe | 48788 | 7756 |
-| boot | u_dma | 35194 | 7478 |
-| boot | u_axi_bridge | 21736 | 2997 |
-| boot | u_axi_master | 21217 | 2979 |
+| boot | u_sched | 151713 | 18368 |
+| boot | g_chan[*] | 88561 | 11597 |
+| boot | u_codec | 67014 | 9425 |
+| boot | u_fe | 48593 | 7741 |
+| boot | u_dma | 35198 | 7475 |
+| boot | u_axi_bridge | 21743 | 3007 |
+| boot | u_axi_master | 21292 | 2987 |
 | boot | u_regs | 15570 | 2144 |
-| boot | u_rec | 13983 | 2449 |
+| boot | u_rec | 14168 | 2459 |
 | boot | u_buf | 6785 | 4324 |
 | boot | u_xor | 5542 | 2168 |
 | boot | u_xor_rdo | 5240 | 670 |
-| boot | (top) | 1941 | 275 |
+| boot | (top) | 1928 | 275 |
 | dc_sched | g_die[*] | 840325 | 102042 |
 | dc_sched | u_res | 49495 | 4983 |
 | dc_sched | u_evq | 29131 | 3998 |
