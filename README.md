@@ -368,44 +368,45 @@ slow corner WC on the synthesized netlist, ideal clocks, no wire load; clk_core 
 clk_host 2,000 ps). The boot top, the datacenter lane and the datacenter scheduler are
 mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/results.md`
 ("this" is this version's RTL of that unit; "previous" the previous version's RTL of a unit
-that this version changed; "earlier" an earlier version whose logic of that unit is the same: this
-version changed the sequencer, the PHY adapter, the recovery
-engine and the die scheduler, and none of the other units).
+that this version changed; "earlier" an earlier version whose logic of that unit is the same:
+this version changed the sequencer and the die scheduler, and none of the other units).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 477,599 | 41 | 72,118 | +292.6 | `g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/nxt_slot_o[0]` (59 cells) |
+| boot | this | 483,347 | 41 | 72,622 | +240.4 | `g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/u_slotq.g_flop.mem_q[1][0]` (58 cells) |
 | dc_regs | earlier | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
 | dc_apb_bridge | earlier | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
 | dc_axi_master | earlier | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
 | dc_axi_bridge | earlier | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
 | dc_fe | this | 60,729 | 30 | 14,334 | +23.6 | `ring_regs_i[393] -> cpl_req_ready_o` (22 cells) |
 | dc_dma | this | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
-| dc_sched | this | 991,449 | 6 | 122,477 | +156.7 | `op_ev_i[208] -> g_die[9].u_die/rel_o[5]` (34 cells) |
-| dc_rec | this | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
+| dc_sched | this | 1,005,132 | 6 | 123,975 | +104.0 | `op_ev_i[575] -> g_die[30].u_die/rel_o[5]` (32 cells) |
+| dc_rec | previous | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
 | dc_xor | this | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
 | dc_xor_rdo | this | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
-| dc_chan | this | 57,227 | 0 | 8,014 | +656.6 | `ctl_i[844] -> u_unit.u_seq.u_bus.u_tim.ok_twb_o` (24 cells) |
-| dc_buf | this | 175,614 | 480 | 186,617 | +244.2 | `req_i[1049] -> req_ready_o[13]` (15 cells) |
+| dc_chan | this | 57,099 | 0 | 8,012 | +613.6 | `u_unit.u_seq.g_die[1].u_die.kind[2] -> u_unit.u_seq.u_walk.lk_rem_q[3]` (35 cells) |
+| dc_buf | previous | 175,614 | 480 | 186,617 | +244.2 | `req_i[1049] -> req_ready_o[13]` (15 cells) |
 | dc_kes | earlier | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` (23 cells) |
 | dc_chien | earlier | 157,794 | 0 | 24,787 | +1054.3 | `u_unit.nblk_q[0] -> loc_ready_o` (12 cells) |
 | dc_corr | earlier | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` (20 cells) |
-| dc_lane | this | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
+| dc_lane | previous | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
 
-Every run meets its clock. This version's rows: the boot top, the channel (the sequencer's
-bus-job timeouts and suspend gate, the PHY adapter's decode-job room), the recovery engine
-(its per-tag "on the die" flag), and the buffer manager and the lane from their corrected
-unit tops (the earlier rows had left unit ports unconnected; the lane's figures came out the
-same). The datacenter scheduler meets 400 MHz with the die's turn for a ready program or
-erase and the reservation unit's head-open rule (+156.7 ps, 991,449 cells, 132 minutes;
-+168.3 and 994,277 with the turn alone, +134.7 and 976,188 before both; worst path an
-operation event into a die engine's chain release, as before).
+Every run meets its clock. This version's rows: the boot top, the datacenter scheduler and
+the channel (the sequencer's drop of a suspend whose die's R/B# is high at its command
+step). The scheduler's slack fell with this version's mends (the read hold for a program
+head, the program turn, the losers-first read head, the offer past a copyback that cannot
+be granted): +104.0 ps and 1,005,132 cells (134 minutes) against +156.7 and 991,449 in the
+previous version, the worst path still an operation event into a die engine's chain
+release; the boot top's from +292.6 to +240.4 ps (483,347 cells against 477,599), its
+worst path in the sequencer's walker as before; the channel's from +656.6 to +613.6 ps. The
+previous version's rows: the recovery engine (its per-tag "on the die" flag), and the buffer
+manager and the lane from their corrected unit tops.
 
 Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
 cells times its instances in the hierarchical statistics, checked against the total):
-scheduler 147,805, both channels 87,043, codec 66,755, front end 48,788, DMA 35,194, AXI
-bridge 21,736, AXI master 21,217, register file 15,570, recovery engine 13,983, buffer
-manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,941.
+scheduler 151,713, both channels 88,561, codec 67,014, front end 48,593, DMA 35,198, AXI
+bridge 21,743, AXI master 21,292, register file 15,570, recovery engine 14,168, buffer
+manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,928.
 
 ## Layout results
 
@@ -413,7 +414,7 @@ manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue
 config include and one SDC: the synthesis SDC with the reset's recovery and removal checks
 from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
 the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
-routing DRC violation or a negative slack). The boot top is 477,599 cells (make synth
+routing DRC violation or a negative slack). The boot top is 483,347 cells (make synth
 RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits about
 60,000 cells
 per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset recovery and removal
@@ -432,12 +433,12 @@ included), at 400 MHz core and 500 MHz host:
 | front-end part: tag table (`pnr_fe_tags`) | 6,753 | 1,675 | 49.9% | +1142.3 | +36.6 | +1462.5 | +10.0 | 0 | 61 min, 2.7 GB | this version |
 | channel part: sequencer (`pnr_seq`) | 24,007 | 2,979 | 43.5% | +296.9 | +20.1 | +669.1 | +5.4 | 0 | 216 min, 7.1 GB | this version |
 | channel part: PHY adapter (`pnr_phy`) | 18,638 | 2,595 | 42.2% | +606.1 | +18.9 | +816.9 | +9.5 | 0 | 93 min, 6.3 GB | this version |
+| codec part: Chien engine (`pnr_chien`) | 10,134 | 1,510 | 42.3% | +1071.8 | +30.5 | +1442.5 | +10.8 | 0 | 62 min, 4.0 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
 | AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB | earlier |
 | DMA (`pnr_dma`) | 25,867 | 3,536 | 41.9% | +779.5 | +82.0 | +921.6 | +36.8 | 0 | 23 min, 8.4 GB | earlier |
 | AXI bridge (`pnr_axi_bridge`, both clocks) | 19,578 | 2,861 | 42.0% | +367.3 | +48.1 | +899.9 | +21.2 | 0 | 29 min, 7.0 GB | earlier |
-| codec part: Chien engine (`pnr_chien`) | 9,972 | 1,498 | 42.0% | +958.2 | +83.3 | +1365.3 | +38.0 | 0 | 16 min, 4.6 GB | earlier |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
 | codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB | earlier |
@@ -455,10 +456,11 @@ marked *earlier* are of the earlier constraints: the minimum port delays equal t
 maximum (750 ps core, 600 ps host), so no hold check at a port could fail and their WHS
 says nothing of the paths between units; port delays from the clock port's ideal edge; the
 crossings from `clk_host` bounded by 2,500 ps. They are not comparable with this version's
-rows line by line. The sequencer, PHY adapter, recovery engine and the scheduler's per-die
-engine and reservation unit changed in this version: `pnr_seq`, `pnr_phy` and
-`pnr_sched_res` are of this version's RTL; the recovery engine and the per-die engine have
-never been laid out.
+rows line by line. The sequencer and the scheduler's per-die engine and reservation unit
+changed in this version (the previous one changed the sequencer, the PHY adapter, the
+recovery engine and the same scheduler parts): `pnr_seq` and `pnr_sched_res` were laid out
+again on this version's RTL, `pnr_phy` is of the previous version's (its logic is this
+version's); the recovery engine and the per-die engine have never been laid out.
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (the
@@ -477,12 +479,13 @@ inputs +27.7 / +11.7), outputs +84.4 / +15.9; scheduler operation builder inputs
 +8.5; scheduler retry request queue inputs +25.6 / +10.7 (the reset's removal check; data
 inputs +13.6 at BC), outputs +75.8 / +12.4. The hold repair inserted 26 buffers in the APB
 bridge, 277 in the codec dispatch, 25 in the channel share, 7 in the operation builder and
-56 in the retry request queue. The rows laid out in this session: reservation unit inputs
+56 in the retry request queue. The later rows: reservation unit inputs
 +23.5 / +9.0, outputs +71.5 / +9.4 (180 hold buffers); event path inputs +34.1 / +11.1,
 outputs +75.1 / +11.1 (7); ring fetch inputs +26.9 / +8.1, outputs +73.0 / +8.2 (431); tag
 table inputs +36.6 / +11.1, outputs +71.9 / +10.0 (2,764: its RAM macros' write data come
 from its ports, integration chapter, Layout); sequencer inputs +20.1 / +5.4, outputs +59.4 /
-+5.4 (82); PHY adapter inputs +18.9 / +10.6, outputs +69.9 / +9.5 (137). The hold repair
++5.4 (82); PHY adapter inputs +18.9 / +10.6, outputs +69.9 / +9.5 (137); Chien engine
+inputs +30.5 / +10.8, outputs +77.7 / +14.1 (162). The hold repair
 may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
 `syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
 step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
@@ -520,8 +523,7 @@ um of edge). Not tried: a larger die for such a block, pins on more layers, or t
 left in the parent's glue.
 
 Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
-the hold paths at their ports), for the sessions' time: the buffer manager, the Chien
-engine, the AXI master, the completion writer, the front-end dispatch, the register file,
+the hold paths at their ports): the buffer manager, the AXI master, the completion writer, the front-end dispatch, the register file,
 the DMA, the lane, the correction unit, the AXI bridge, the solver pool and the codec's
 dispatch block. Of those, the DMA and the front-end dispatch rows are also of an earlier RTL
 of their units. Never laid out: the recovery engine, the XOR
@@ -628,8 +630,8 @@ Targets missed:
   error through one buffer port at two port cycles per word, about 48 port cycles per
   34-cycle sector time; a second correction port (buffer manager and top) or corrections
   through the lanes' ports is the fix, not started.
-* Area: the boot top synthesizes to 477,599 cells (make synth RUNS=boot of this version;
-  476,631 in the previous version, 445,261 before its XOR integration),
+* Area: the boot top synthesizes to 483,347 cells (make synth RUNS=boot of this version;
+  477,599 in the previous version, 445,261 before the XOR integration),
   still far past what two channels, 16 tags and one 16-bit lane need: in the previous
   version's per-unit figures the scheduler is 121,276 (was 150,071: the selection muxes the
   entry array once, the command store keeps only the fields its readers use, entries at the

@@ -6,10 +6,10 @@ with syn/idn.sdc, clk_core 2,500 ps and clk_host 2,000 ps. Area in square microm
 macros included; WNS in ps; depth: cells on the worst path; synthesis: flow run time and
 Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane
 and the datacenter scheduler are hierarchical netlists (cells counted over the whole
-design). RTL: boot, dc_sched, dc_chan, dc_rec, dc_buf and dc_lane (the last two from their
-corrected unit tops) were run on this version (the scheduler, sequencer, PHY adapter and
-recovery engine changed; boot and dc_sched with the reservation unit's head-open rule);
-dc_fe, dc_dma, dc_xor and dc_xor_rdo on the previous version, and
+design). RTL: boot, dc_sched and dc_chan were run on this version (the scheduler and the
+sequencer changed); dc_rec, dc_buf and dc_lane (the last two from their corrected unit
+tops) on the previous version, whose logic of those units is this version's; dc_fe, dc_dma,
+dc_xor and dc_xor_rdo on the version before it, and
 dc_regs, dc_apb_bridge, dc_axi_master, dc_axi_bridge, dc_kes, dc_corr and dc_chien on
 earlier versions, whose logic of those units is the same. Every row meets its clock.
 The machine ran simulations beside these runs, so the synthesis times are long.
@@ -23,7 +23,7 @@ The machine ran simulations beside these runs, so the synthesis times are long.
 | dc_axi_bridge | idn_syn_axi_bridge | 95104 | 0 | 13987.454220 | 954.7 | m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]$_DFFE_PP_ | 11 | 7 min, 0.5 GB |
 | dc_fe | idn_syn_fe | 60729 | 30 | 14334.296400 | 23.6 | ring_regs_i[393] -> cpl_req_ready_o | 22 | 6 min, 0.4 GB |
 | dc_dma | idn_syn_dma | 101448 | 21 | 17361.335700 | 653.1 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[0] | 20 | 6 min, 0.5 GB |
-| dc_sched | idn_sched | 991449 | 6 | 122477.381340 | 156.7 | op_ev_i[208] -> g_die[9].u_die/rel_o[5]$_DFFE_PP_ | 34 | 132 min, 3.8 GB |
+| dc_sched | idn_sched | 1005132 | 6 | 123975.272220 | 104.0 | op_ev_i[575] -> g_die[30].u_die/rel_o[5]$_DFFE_PP_ | 32 | 134 min, 3.9 GB |
 | dc_rec | idn_rec | 20466 | 10 | 5401.343020 | 682.8 | ev_i[71] -> sec_res_ready_o | 9 | 14 min, 0.3 GB |
 | dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
 | dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
@@ -53,13 +53,13 @@ sums the instances of a generate loop; (top): the glue outside the units):
 | boot | u_xor | 5542 | 2168 |
 | boot | u_xor_rdo | 5240 | 670 |
 | boot | (top) | 1928 | 275 |
-| dc_sched | g_die[*] | 840325 | 102042 |
-| dc_sched | u_res | 49495 | 4983 |
+| dc_sched | g_die[*] | 853354 | 103561 |
+| dc_sched | u_res | 50261 | 5076 |
 | dc_sched | u_evq | 29131 | 3998 |
-| dc_sched | u_rtq | 25737 | 4060 |
-| dc_sched | u_share | 14417 | 1870 |
+| dc_sched | u_rtq | 25635 | 4045 |
+| dc_sched | u_share | 14532 | 1873 |
 | dc_sched | u_cst | 13917 | 3021 |
-| dc_sched | u_bld | 9720 | 1458 |
+| dc_sched | u_bld | 9595 | 1448 |
 | dc_sched | u_pf | 5218 | 587 |
 | dc_sched | (top) | 2867 | 309 |
 | dc_sched | u_rel_arb | 622 | 78 |
