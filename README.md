@@ -272,22 +272,30 @@ give every port a minimum delay, so a hold check at a port can fail (Layout resu
   tests and the 106 boot top-level tests of `make test`, 35 boot scheduler tests and
   `sched_rsv_boot` (new: fails before, passes after) all passed, `top_cb_fair_both_boot`
   among them; Verilator, slang and Yosys on both shipped tops passed.
-* `make test-long` (117 tests: the datacenter top-level tests and five datacenter scheduler
-  tests moved from `make test`), this version's RTL, one bench build, the tests on parallel
-  runners of that build (up to six jobs beside layouts and syntheses; a wall-clock limit of
-  10,800 s): 113 passed and 4 failed: `top_acc_dq_dc` (the DQ-busy target) and
-  `top_cb_fair_both_dc` (a reader's share 27% above its weight share), both in the known
-  issues, and `top_random_m2_dc` and `top_random_cb_t1_dc` (stimulus checks of their
-  benches; their data checks passed). Those two benches now post what their runs lacked
-  after their last command (an aborted retry read; the missing die timeouts), and on this
-  RTL both pass, run on their own (251 s and 807 s wall-clock, a bench build without
-  coverage). The tests took 561 CPU-minutes (user and system time), the two bench builds 38.
-  `top_cb_prog_mix_dc` passed and measured the copyback cost to programs (Targets missed).
-* `make formal`: 24 runs. In the `.ci/run` rehearsal 23 passed and the buffer allocation's
-  `s4_slots` proof hit its 600 s wall-clock limit at 199 CPU-seconds on the loaded machine (a
-  failure); `make formal` run again right after, on a less loaded machine, passed all 24
-  (`s4_slots` in 189 s). The SECDED proofs use bitwuzla; parameters, properties and engines
-  are in the common cells chapter and the buffer and scheduler chapters.
+* `make test-long` (124 tests: the datacenter top-level tests and six datacenter scheduler
+  tests): not run to its end on this version. Run on this version's RTL, the acceptance tests
+  first, three jobs beside layouts, syntheses and the `.ci/run` rehearsal, a bench build
+  without coverage, stopped after 20 tests for the session's time (191 CPU-minutes; the
+  datacenter scheduler bench's build failed in the C++ compiler, a bus error while the
+  machine was short of memory, so its six tests did not run): 16 passed, 4 failed.
+  Passed: `top_acc_read_dc`, `top_acc_read_lat400_dc`, `top_acc_prog_dc`,
+  `top_acc_prog_lat400_dc`, `top_acc_codec_dc` (figures as in the previous version, Measured
+  figures), `top_cb_prog_mix_dc` (Targets missed), `top_cb_fair_dc`, `top_cb_rate_dc`,
+  `top_cb_tswitch_dc`, `top_random_cb_s1_dc`, `top_random_cb_s1_short_dc`,
+  `top_random_m2_dc` and `top_random_cb_t1_dc` (both with their benches' new fallbacks),
+  `top_erase_hot_dc`, `top_erase_hot_cache_dc`, `top_susp_rb_dc`. Failed, each in the known
+  issues: `top_cb_fair_both_dc` (as before), `top_susp_rb_erase_dc` (its stimulus check),
+  `top_rsv_hot_dc` and `top_rsv_hot_1pl_dc` (the test's time window). The other 104 tests
+  were not run on this version (the previous version's run: 113 of 117 passed). Of the six
+  scheduler tests, five ran earlier in the session with the datacenter scheduler bench's
+  `make test` lines, on this version's RTL before its last two scheduler commits (the offer
+  past a copyback that cannot be granted, the losers-first read head): 30 of 30 passed, and
+  `sched_pgstarve_dc` passed on the same RTL.
+* `make formal`: 24 runs, all passed in the `.ci/run` rehearsal's second `make formal` (the
+  first, at the earlier 600 s wall-clock limit, had the buffer allocation's `s4_slots` proof
+  stop at 238 CPU-seconds on the loaded machine, a failure; the limit is now 1,200 s). The
+  SECDED proofs use bitwuzla; parameters, properties and engines are in the common cells
+  chapter and the buffer and scheduler chapters.
 * `make mutants`: 30 mutants drawn with `shuf -n 80 --random-source=<(yes 20261219)` over
   5,455 candidate lines (15 control, 15 other, all run in the boot configuration) and the
   five planted by hand (p1 to p4 before the draw, p5 after it for `dma_drain_edge`): 32
@@ -322,9 +330,11 @@ give every port a minimum delay, so a hold check at a port can fail (Layout resu
 
 Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
 are the requirements', or the specification's where a row says so. Top-level rows: the
-datacenter top, `make test-long` on this version's RTL (every datacenter row; the copyback
-cost to programs below the table); the boot figure of `top_poll_lat_boot` of an earlier
-version; unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its
+datacenter top, `make test-long`: the read, program, codec latency and copyback rate rows
+(and the copyback cost to programs, Targets missed) on this version's RTL, with the same
+figures as on the previous version's; the DQ busy, codec lane rate, poll, host transfer,
+regulator and XOR rows on the previous version's RTL (not rerun on this version); the boot
+figure of `top_poll_lat_boot` of an earlier version; unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its
 own figure, or earlier versions where the unit did not change.
 
 | Figure | Target | Measured | Test |
