@@ -260,37 +260,37 @@ give every port a minimum delay, so a hold check at a port can fail (Layout resu
   destination t, descrambled with the destination seed) and no AXI data moves for it.
   `doc/testplan_top.rst` lists every top-level test.
 * `make test` (`.ci/run` rehearsal on a clean clone with an empty HOME, on this 8-core
-  machine shared with two syntheses, a layout and other simulations, of this version before
-  its last scheduler commit, whose own run is below): 521 tests, 514 passed and 0 failed
-  outside the known issues; of `dv/known_issues.txt` then, `codec_tput_t72_2k`,
-  `fe_cbfair_rand_dc` and `top_cb_fair_both_boot` failed and the four boot tests of this version's
-  mends passed
-  (since removed from the list). Lint (26 Verilator, 86 slang runs) and elaboration (26)
-  passed. The last scheduler commit (a read that takes the buffer port from a fitting
-  program offer opens the next program head, so copybacks and programs are no longer
-  starved by reads that keep the buffer full) ran on its own: the 25 datacenter scheduler
-  tests and the 106 boot top-level tests of `make test`, 35 boot scheduler tests and
-  `sched_rsv_boot` (new: fails before, passes after) all passed, `top_cb_fair_both_boot`
-  among them; Verilator, slang and Yosys on both shipped tops passed.
+  machine shared with two syntheses, three layouts and other simulations, of this version
+  before its last commits of tests and documents): 538 tests, 524 passed; of
+  `dv/known_issues.txt`, `codec_tput_t72_2k` and `fe_cbfair_rand_dc` failed as listed. The
+  other 12 (boot top-level tests, the seven of this version's new top-level tests among
+  them) were reported as build failures: a second test run started by mistake in the same
+  build folder rebuilt the boot top bench while the first one launched them. Run again in
+  that folder once the bench was built, all 12 passed. Lint (26 Verilator, 86 slang runs) and
+  elaboration (26) passed; `make formal` as below. The wall-clock time of this rehearsal (157
+  minutes for `make -j4 lint elab test formal`, 259 CPU-minutes) says nothing of CI on a
+  quiet machine.
 * `make test-long` (124 tests: the datacenter top-level tests and six datacenter scheduler
   tests): not run to its end on this version. Run on this version's RTL, the acceptance tests
   first, three jobs beside layouts, syntheses and the `.ci/run` rehearsal, a bench build
   without coverage, stopped after 20 tests for the session's time (191 CPU-minutes; the
-  datacenter scheduler bench's build failed in the C++ compiler, a bus error while the
-  machine was short of memory, so its six tests did not run): 16 passed, 4 failed.
-  Passed: `top_acc_read_dc`, `top_acc_read_lat400_dc`, `top_acc_prog_dc`,
-  `top_acc_prog_lat400_dc`, `top_acc_codec_dc` (figures as in the previous version, Measured
-  figures), `top_cb_prog_mix_dc` (Targets missed), `top_cb_fair_dc`, `top_cb_rate_dc`,
-  `top_cb_tswitch_dc`, `top_random_cb_s1_dc`, `top_random_cb_s1_short_dc`,
-  `top_random_m2_dc` and `top_random_cb_t1_dc` (both with their benches' new fallbacks),
-  `top_erase_hot_dc`, `top_erase_hot_cache_dc`, `top_susp_rb_dc`. Failed, each in the known
-  issues: `top_cb_fair_both_dc` (as before), `top_susp_rb_erase_dc` (its stimulus check),
-  `top_rsv_hot_dc` and `top_rsv_hot_1pl_dc` (the test's time window). The other 104 tests
-  were not run on this version (the previous version's run: 113 of 117 passed). Of the six
-  scheduler tests, five ran earlier in the session with the datacenter scheduler bench's
-  `make test` lines, on this version's RTL before its last two scheduler commits (the offer
-  past a copyback that cannot be granted, the losers-first read head): 30 of 30 passed, and
-  `sched_pgstarve_dc` passed on the same RTL.
+  datacenter scheduler bench's build failed in the C++ compiler, a bus error while the machine
+  was short of memory, so its six tests did not run): 16 passed, 4 failed. Passed:
+  `top_acc_read_dc`, `top_acc_read_lat400_dc`, `top_acc_prog_dc`, `top_acc_prog_lat400_dc`,
+  `top_acc_codec_dc` (figures as in the previous version, Measured figures),
+  `top_cb_prog_mix_dc` (Targets missed), `top_cb_fair_dc`, `top_cb_rate_dc`,
+  `top_cb_tswitch_dc`, `top_random_cb_s1_dc`, `top_random_cb_s1_short_dc`, `top_random_m2_dc`
+  and `top_random_cb_t1_dc` (both with their benches' new fallbacks), `top_erase_hot_dc`,
+  `top_erase_hot_cache_dc`, `top_susp_rb_dc`. Failed, each in the known issues but the last
+  two: `top_cb_fair_both_dc` (as before), `top_susp_rb_erase_dc` (its stimulus check),
+  `top_rsv_hot_dc` and `top_rsv_hot_1pl_dc` (the test's time window, which was the boot
+  form's; with the configuration's window both passed when run again: the two-plane program
+  completed 105,292 cycles after its posting with 46 reads completed meanwhile, bound 60). The
+  other 104 tests were not run on this version (the previous version's run: 113 of 117
+  passed). Of the six scheduler tests, five ran earlier in the session with the datacenter
+  scheduler bench's `make test` lines, on this version's RTL before its last two scheduler
+  commits (the offer past a copyback that cannot be granted, the losers-first read head): 30
+  of 30 passed, and `sched_pgstarve_dc` passed on the same RTL.
 * `make formal`: 24 runs, all passed in the `.ci/run` rehearsal's second `make formal` (the
   first, at the earlier 600 s wall-clock limit, had the buffer allocation's `s4_slots` proof
   stop at 238 CPU-seconds on the loaded machine, a failure; the limit is now 1,200 s). The
@@ -308,8 +308,8 @@ give every port a minimum delay, so a hold check at a port can fail (Layout resu
   reset is
   applied) is killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and
   m40 follow their lines through a rename or a realignment.
-* `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,450 of
-  6,481) and 97.9% of its branches (2,785 of 2,845), counted over every bench but the
+* `make coverage` over `make test` (the rehearsal's data, with the 12 tests run again): 99.5%
+  of the RTL's lines (6,514 of 6,545) and 97.9% of its branches (2,805 of 2,865), counted over every bench but the
   datacenter top bench (covergroups only), target 90% each (a branch: each arm of an if,
   with an else that is not written, each case item and both arms of every `?:`; a line: an
   RTL line with a Verilator point, hit if any point on it ran); lowest units: regs 98.2% /
@@ -574,12 +574,6 @@ their target):
   (the rounds' offsets after the 60h are the boot form's, not derived for the datacenter
   timing), so the race it aims at was not reached; every 61h found die 0's R/B# low and
   every command completed correctly. `top_susp_rb_dc` (the program form) passed.
-* `top_rsv_hot_dc`, `top_rsv_hot_1pl_dc` (make test-long, first run in this version): the
-  program was reserved at once (data fetch after 93 and 68 cycles) and issued 95,113 cycles
-  after its posting with 44 reads completed meanwhile (bound 60), but the test's window for
-  its completion, 100,000 cycles, was the boot form's; the datacenter reads take 4,096
-  cycles of data output each on the two channels that carry them, and the window is now the
-  configuration's (200,000). Not rerun with it.
 
 Targets missed:
 
