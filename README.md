@@ -273,7 +273,7 @@ give every port a minimum delay, so a hold check at a port can fail (Layout resu
 * `make test-long` (124 tests: the datacenter top-level tests and six datacenter scheduler
   tests): not run to its end on this version. Run on this version's RTL, the acceptance tests
   first, three jobs beside layouts, syntheses and the `.ci/run` rehearsal, a bench build
-  without coverage, stopped after 20 tests for the session's time (191 CPU-minutes; the
+  without coverage, stopped after 20 tests for time (191 CPU-minutes; the
   datacenter scheduler bench's build failed in the C++ compiler, a bus error while the machine
   was short of memory, so its six tests did not run): 16 passed, 4 failed. Passed:
   `top_acc_read_dc`, `top_acc_read_lat400_dc`, `top_acc_prog_dc`, `top_acc_prog_lat400_dc`,
@@ -287,7 +287,7 @@ give every port a minimum delay, so a hold check at a port can fail (Layout resu
   form's; with the configuration's window both passed when run again: the two-plane program
   completed 105,292 cycles after its posting with 46 reads completed meanwhile, bound 60). The
   other 104 tests were not run on this version (the previous version's run: 113 of 117
-  passed). Of the six scheduler tests, five ran earlier in the session with the datacenter
+  passed). Of the six scheduler tests, five ran earlier with the datacenter
   scheduler bench's `make test` lines, on this version's RTL before its last two scheduler
   commits (the offer past a copyback that cannot be granted, the losers-first read head): 30
   of 30 passed, and `sched_pgstarve_dc` passed on the same RTL.
@@ -302,8 +302,8 @@ give every port a minimum delay, so a hold check at a port can fail (Layout resu
   killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the
   table (m11, a read-modify-write hazard term of the correction unit, and m28, a retry
   condition of the recovery engine: each differs only on inputs the interface rules exclude;
-  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 761 s wall at 8
-  jobs, 3,190 CPU-seconds on the loaded machine; the mutant benches are built without
+  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 897 s wall at 8
+  jobs, 2,597 CPU-seconds on the loaded machine; the mutant benches are built without
   coverage instrumentation). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the
   reset is
   applied) is killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and
@@ -533,14 +533,19 @@ um of edge). Not tried: a larger die for such a block, pins on more layers, or t
 left in the parent's glue.
 
 Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
-the hold paths at their ports): the buffer manager, the AXI master, the completion writer, the front-end dispatch, the register file,
-the DMA, the lane, the correction unit, the AXI bridge, the solver pool and the codec's
-dispatch block. Of those, the DMA and the front-end dispatch rows are also of an earlier RTL
-of their units. Never laid out: the recovery engine, the XOR
-engine and its read-out unit, the scheduler's per-die engine, the codec and channel parents
-(`pnr_codec`, `pnr_chan`) and the boot top as one run with unit blocks. The gate-level
-checks (make gls) ran on the synthesized boot netlist of an earlier version, not on this
-version's; no routed netlist was simulated. Integration chapter, Reference flow, for the
+the hold paths at their ports): the buffer manager, the AXI master, the completion writer,
+the front-end dispatch, the register file, the DMA, the lane, the correction unit, the AXI
+bridge, the solver pool and the codec's dispatch block. On this version the buffer manager's
+and the lane's runs were killed by the machine running out of memory in detailed routing
+(after 2 h 40 min each, with four layouts, two syntheses and simulations beside them), the
+DMA's was stopped in detailed routing to keep memory for the sequencer's, and the completion
+writer's, the register file's and a second buffer manager's run were still in detailed
+routing when this version's results were written. Of those, the DMA and the front-end
+dispatch rows are also of an earlier RTL of their units. Never laid out: the recovery
+engine, the XOR engine and its read-out unit, the scheduler's per-die engine, the codec and
+channel parents (`pnr_codec`, `pnr_chan`) and the boot top as one run with unit blocks. The
+gate-level checks (make gls) ran on the synthesized boot netlist of an earlier version, not
+on this version's; no routed netlist was simulated. Integration chapter, Reference flow, for the
 constraints, and Layout, for the settings, the block mode and the reset checks, and
 Gate-level checks.
 
@@ -579,7 +584,7 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); eleven
+  two, the front end's four) and one block of the block mode (the codec's dispatch); twelve
   of them with this version's constraints (port hold checks), the others of earlier
   constraints, and the DMA and front-end dispatch rows of an earlier RTL; the
   block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
@@ -601,12 +606,12 @@ Targets missed:
   held by copybacks from their grant to their program's data input. Not mended: the
   quota's share of copybacks waiting for their dies, and any priority of programs over
   copybacks.
-* CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 233
-  CPU-minutes for `make -j4 lint elab test formal` (73 minutes wall on a machine shared with
-  two syntheses, a layout and other simulations) and 53 CPU-minutes for `make mutants`,
-  so about 287 CPU-minutes: about 144 minutes on two cores against the target of 90
-  (CI's limit is 120), and over 30 minutes on 8 cores on this shared machine (the last CI
-  run of a landing took 41 minutes). This attempt: five datacenter scheduler tests moved to
+* CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 259
+  CPU-minutes for `make -j4 lint elab test formal` (157 minutes wall on a machine shared
+  with two syntheses, three layouts and other simulations) and 44 CPU-minutes for `make
+  mutants`, so about 303 CPU-minutes: about 152 minutes on two cores against the target of
+  90 (CI's limit is 120), and over 30 minutes on 8 cores (the last CI run of a landing took
+  39 minutes). The earlier attempts: five datacenter scheduler tests moved to
   `make test-long` (their boot versions stay), the mutant benches built without coverage;
   measured and rejected: ccache (a mutant usually changes the model's headers, so its
   objects miss), -O0 (the datacenter top tests run at least 3.9 times slower). The largest
