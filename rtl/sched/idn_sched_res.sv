@@ -398,7 +398,7 @@ module idn_sched_res
   logic pick_prog, pick_rd, fq_ready, rsp_take;
   logic [NUM_DIES-1:0] rd_gnt;
   logic [      DW-1:0] rd_idx;
-  logic rdh_v_q, rdh_live, rd_fit, pq_drop, pq_fit, rdh_load;
+  logic rdh_v_q, rdh_live, rd_fit, pq_drop, pq_room, pq_fit, rdh_load;
   logic [DW-1:0] rdh_die_q;
   logic [IDN_SECT_W:0] pq_cnt;
 
@@ -468,9 +468,10 @@ module idn_sched_res
   end
   // An aborted program at the head is taken without a reservation: its die cuts it.
   assign pq_drop = ph_live && ent_prog_ab_i[ph_die_q][ph_ent_q];
-  assign pq_cnt = ent_cnt_i[ph_die_q][ph_ent_q];
-  assign pq_fit   = ph_live && !pq_drop && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_free_i) &&
-                    ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_prog_room_i);
+  assign pq_cnt  = ent_cnt_i[ph_die_q][ph_ent_q];
+  // The live head fits the program room (also what the read hold below counts against).
+  assign pq_room = ph_live && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_prog_room_i);
+  assign pq_fit  = pq_room && !pq_drop && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_free_i);
 
   // Read grants before a program that fits the program room are bounded. A program head
   // whose count is larger than the reads' may never see the free count reach it while
@@ -484,9 +485,8 @@ module idn_sched_res
   localparam int unsigned PG_OVT = SCH_RD_OVT;
   localparam int unsigned PGO_W = $clog2(PG_OVT + 1);
   logic [PGO_W-1:0] pgo_q;
-  logic pq_room, pg_pend;
+  logic pg_pend;
 
-  assign pq_room = ph_live && ((IDN_SLOT_W + 1)'(pq_cnt) <= buf_prog_room_i);
   assign pg_pend = ph_v_q ? pq_room : ((off_room_q & ~tk1_q & ~tk2_q) != '0);
   assign pg_hold = pgo_q == PGO_W'(PG_OVT);
   assign rdh_rt = rd_rt_i[rdh_die_q];
