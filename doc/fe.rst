@@ -103,8 +103,9 @@ Action, in this order:
    go on.
 5. Valid, the credits it needs not there (one of its die; a copyback one of its source and
    one of its destination die, or two of the die when they are one; under the credit hold,
-   below, only credits beyond the holder's need): the ring waits with its head in the buffer
-   until they are; other rings go on (head-of-line per ring).
+   below, only credits beyond the holder's need, and none of a held die for a ring that has
+   had its share of the round): the ring waits with its head in the buffer until they are;
+   other rings go on (head-of-line per ring).
 6. Valid: its credits taken (a copyback's both in this cycle), the command's bucket
    charged, ``cmd_o`` pulses, the tag table entry is written, consumed.
 
@@ -189,10 +190,12 @@ records the hold again in its next action after each release, and the other ring
 to the held dies get only the credits beyond the holder's need (a scratch run before this
 rule: 219 reads against 4,639 copybacks in 200,000 cycles). So a ring may record the hold
 ``max(W_h, 1)`` times in a row, its turn of the weighted round robin (``W`` the ring's
-``SQ_WEIGHT``); the release that ends its turn starts a *bar*: one register (ring ``h``, the
-two held dies, and per ring ``r`` a count of dispatches owed, ``max(W_r, 1)`` for every other
-ring whose head waits for a credit of a held die at that release, zero for the others). While
-the bar stands:
+``SQ_WEIGHT``); a copyback of ring ``h`` to the held dies dispatched in its round (below)
+without the hold, its credits being there, counts in the turn as a release. The release
+(or such a dispatch) that ends its turn starts a *bar*: one register (ring ``h``, the two
+held dies, and per ring ``r`` a count of dispatches owed: ``max(W_r, 1)`` less the ring's
+takes in the round (below, at least zero) for every other ring whose head waits for a credit
+of a held die at that release, zero for the others). While the bar stands:
 
 * ring ``h`` records no hold (its copyback is not woken by the empty register either);
 * while a ring owed dispatches waits for a barred die, every command of a ring not owed any
@@ -213,24 +216,65 @@ flag, one 8-bit count of ``h``'s releases, an 11-bit count of credits taken and 
 with the two barred dies (the same compares as the hold's), beside the flag lookup of the
 wake logic.
 
+*Takes in the round.* The credits beyond the holder's need that the other rings take while
+the hold waits go to whichever waiting ring the arbiter reaches next, not by weight (a ring
+whose head waits for a credit does not request, so a ring of weight 1 takes about as many
+of them as a ring of weight 6). So they are counted against the ring's share. The *round*
+of ring ``h`` (the ring of the last hold, ``h`` and the two held dies kept after its
+release) lasts while its hold stands, while its bar stands, or while its head is a
+copyback that waits for a credit of the two held dies. Per ring ``r != h`` a count of its
+dispatches that take a credit of a held die in the round (its *takes*):
+
+* a ring whose takes have reached ``max(W_r, 1)`` is held off the held dies for the rest of
+  the round: a command of it that needs a credit of a held die waits as for a missing
+  credit, and the ring is not woken for it (its share of the round is spent; the credits it
+  leaves go to the holder, to the rings that have not had theirs, or stay in the counter);
+* the bar that ends ring ``h``'s turn owes each waiting ring ``max(W_r, 1)`` less its takes,
+  so a round gives ring ``r`` at most ``max(W_r, 1)`` dispatches to the held dies while it
+  stands, and with every ring backlogged on the held dies about that many;
+* the counts start again at zero when a bar ends (a new round), when a hold is recorded by
+  another ring or of other dies, and a ring's when the ring is disabled.
+
+A ring is held off only in a round, and a round ends within the bounds below (the hold's,
+and the bar's), so no ring is held off without end. Cost: per ring an 8-bit count (at most
+``max(W_r, 1)``, asserted never to wrap), the registered compare with the weight, the
+registered 8-bit difference that the bar loads, a registered take flag and a registered
+held-off flag; the round condition compares the holder ring's waiting command with the two
+held dies. Every stage is registered: a take sets its flag in the cycle after the dispatch,
+the count moves one cycle later, the compare and the difference one cycle after that, all
+within the ``BPD + 5`` cycles before the next action; the held-off flag of a waiting ring
+is registered from the waiting command (the checked one in the cycle it starts to wait) and
+joins the wake as the bar's held-off condition does, and the checked command's held-off
+condition is registered with its credit decision. No new path runs from a credit flag to
+the dispatch select.
+
 *Shares.* With every ring backlogged on the held dies, a round of the hold and its bar gives
-ring ``h`` ``max(W_h, 1)`` copybacks and every other ring up to its weight, in the weighted
-round robin's order. The credits beyond the holder's need that the other rings take while
-the hold waits do not follow the weights: a ring whose head waits for a credit does not
-request, so each returned credit goes to whichever waiting ring the arbiter reaches next,
-and a ring of weight 1 takes about as many of them as a ring of weight 6. So the dispatches
-to the held dies follow the weight shares where the rounds' weighted dispatches dominate
-(equal weights, and most rounds of unequal weights), and a reader of small weight can
-take more than its weight share. The tolerance the tests apply: with every ring backlogged
-on the held dies and equal weights, each ring's share of the dispatches to them within 25 %
-of its weight share (the ``fe_wrr`` tolerance); with unequal weights the same 25 % when no
-ring is held by its tags (``fe_cbfair_rand``, datacenter), which the design misses in some
-rounds: over its seed and three more (65 ring shares in 24 rounds, run on a copy of the
-bench whose share check only prints), three shares were outside it, each of a reader
-of weight 1 and above its weight share (at most 0.109 against 0.067); the copyback ring's
-share stayed within 16 % below its weight share, and no ring was starved. Not bounded: the
-shares among rings that wait for the same die outside a bar (a ring whose head waits for a
-credit does not request, and the arbiter's turn passes it, as for any die credit wait).
+ring ``h`` ``max(W_h, 1)`` copybacks and every other ring ``max(W_r, 1)`` dispatches to the
+held dies (its takes while the hold waits, then the rest in the bar, in the weighted round
+robin's order), so the dispatches to the held dies follow the weight shares. The tolerance
+the tests apply: each ring's share of the dispatches to the held dies within 25 % of its
+weight share (the ``fe_wrr`` tolerance), with equal weights (``fe_cbfair``) and with
+unequal weights when no ring is held by its tags (``fe_cbfair_rand`` and ``fe_cbfair_w``,
+datacenter). Measured on a copy of the random bench whose share check only prints, with
+its round parameters drawn before the traffic so that both designs ran the same rounds
+(eight seeds, 96 rounds, 261 ring shares): without the takes in the round 17 shares were
+outside the tolerance (from 0.80 to 1.81 times the weight share: readers of weight 1
+above it, copyback rings below), with them one (from 0.85 to 1.38 times). In the 48 rounds
+whose readers post only to the held dies (132 shares) every share was within 21 % of its
+weight share, 110 within 2 % (before: 66 within 2 %, the worst 1.81 times); the worst, 1.21
+times, is a copyback ring of weight 1 with a die service gap of two dispatch times (credits
+less scarce: its copybacks often find their credits and go without the hold). The one
+outside: a copyback ring of weight 1 against readers of weights 8, 5 and 7 that post 21 %
+of their reads to other dies, 0.066 of the dispatches against 0.048 (0.073 before): a
+reader whose head is a read of another die at a release is owed nothing in that bar, an
+owed dispatch may go to another die, and takes outside a round are not counted. The held
+dies took as many credits in those rounds as without the rule (+0.1 %; at most 4.3 % fewer
+in one round); there were 1.4 % fewer dispatches, as the copyback rings, which take two
+credits each, got their weight shares; the longest copyback wait was the same (648 cycles,
+at most 0.22 of ``B``). Not bounded: the
+shares among rings that wait for the same die outside a round (a ring whose head waits for
+a credit does not request, and the arbiter's turn passes it, as for any die credit
+wait).
 
 *Bound after a release.* Let copyback ``C`` of ring ``h`` come to its ring's head when a bar
 of ring ``h`` starts, with ``Q = DIE_Q_DEPTH``, ``L = LIVE_BOUND`` and ``DMAX`` the ``D`` of
@@ -257,6 +301,15 @@ meanwhile (each such hold adds its own ``L + 1 + D``). A copyback that does not 
 bar of its ring has the bound of above (``LIVE_BOUND + 1 + D`` from its record). With four
 rings of weight 1 (``T`` = 3, ``Q`` = 8): ``B`` = 4 ``L`` + 5 ``DMAX`` + 1 + ``D``.
 
+The takes in the round leave ``B`` as it is: the owed counts are at most ``max(W_r, 1)``
+each and still sum to at most ``T``; a ring owed dispatches is never held off the barred
+dies by its takes (at the bar's start its takes and its owed dispatches sum to at most
+``max(W_r, 1)``, and each of its dispatches that raises the first lowers the second), so
+the window argument above holds; the hold-off keeps only the other rings' commands from
+credits, never ring ``h``'s, so ``C`` is woken and dispatched as before; and a bar started
+by a copyback of ring ``h`` dispatched without the hold is a bar like any other, ``C``
+being its ring's next copyback.
+
 *Bound.* Let copyback ``C`` of ring ``h`` record the hold in cycle ``t0``, with both its die
 queues full. From ``t0`` no other command takes a credit that ``C`` needs: a take by another
 command leaves each held die at least ``C``'s need of it, so a held die that has reached
@@ -277,10 +330,11 @@ parity program and read-out releases, which go before a selection. So ``cmd_o`` 
 cycles after ``t1``, when every action of another ring in between consumes its descriptor
 and ``C``'s program bucket is eligible (each action of another ring that ends in a wait,
 possible only when that ring was woken by a credit, a bucket, a tag or an XOR condition that
-another action used first, adds ``BPD + 5`` cycles; a bucket below zero adds its refill
-time). With four rings of weight 1: ``D`` = 35 cycles in datacenter (``BPD`` = 1, four XOR
-contexts), 67 in boot (``BPD`` = 8, one context). So ``C`` is dispatched within
-``LIVE_BOUND + 1 + D`` cycles of ``t0``.
+another action used first, or for the first action of a new head that finds its credit
+missing or its ring held off the held dies, adds ``BPD + 5`` cycles; a bucket below zero
+adds its refill time). With four rings of weight 1: ``D`` = 35 cycles in datacenter
+(``BPD`` = 1, four XOR contexts), 67 in boot (``BPD`` = 8, one context). So ``C`` is
+dispatched within ``LIVE_BOUND + 1 + D`` cycles of ``t0``.
 
 *After a copyback.* ``cmd_o`` carries no command in the cycle after a copyback (asserted):
 the scheduler enters the copyback's program entry then. The next action comes at least
@@ -415,11 +469,15 @@ cleared by its issue; the bar: the barred ring owed nothing, no ring owed more t
 weight, the taken-credit count never past its target by more than one cycle's takes, the bar
 ended in the cycle after its condition, no hold recorded by the barred ring, the barred
 ring's copyback woken only by its credits, and while an owed ring waits for a barred die no
-command of a ring not owed any taking a credit of a barred die; no command in the cycle
-after a copyback and no parity program release then; the destination fields zero on every
-other kind; a bucket charged only while eligible, its level never above the burst limit it
-was computed with and never below minus one largest charge; a dispatch charge registered
-before the check result.
+command of a ring not owed any taking a credit of a barred die; the takes in the round: no
+credit of a held die taken in the round by a ring whose count has reached its weight, no
+count incremented at its largest value (no wrap; the owed difference is loaded only when the
+count is at least zero and below the weight, so it never underflows), no count update in the
+cycle of a bar start or of a new hold, and a bar's owed counts loaded from the differences
+of the current counts; no command in the cycle after a copyback and no parity program
+release then; the destination fields zero on every other kind; a bucket charged only while
+eligible, its level never above the burst limit it was computed with and never below minus
+one largest charge; a dispatch charge registered before the check result.
 
 Tests
 -----
@@ -450,24 +508,35 @@ another opcode's fields), never 12. Measured (``fe_cb_dc``, ``fe_cb_boot``, ring
 after its last needed credit was back; a read bucket at zero let three copybacks and one
 read through, a program bucket of 3.5 ``NODATA_CHARGE`` four copybacks.
 
-``fe_cbfair`` and ``fe_cbfair_rand`` (both configurations; fairness of the hold, its bar and
-the bound ``B``). The stub serves each of the two dies once every ``gap`` cycles (credits
-scarce), a ring posts copybacks from die ``a`` to die ``b`` back to back and the other rings
-post reads to ``a`` and ``b``, each ring holding up to a quarter of the tags; over a window
-the test counts each ring's dispatches to the two dies and each copyback's time from its
-ring's previous copyback on ``cmd_o``, and checks the shares (25 %, above) and ``B`` (with
-the stub's liveness bound ``Q * (gap + dly_max) + 1`` for ``L``). ``fe_cbfair``: weights 1,
-1, 1, 1, 40,000 cycles, the copyback ring 0 on two channels, on one channel and on one die,
-then ring 2. ``fe_cbfair_rand``: six rounds, random weights 1..8, copyback ring, dies (one
-die in a quarter), gap, readers and a part of their reads to other dies; the shares are
-checked in datacenter and printed in boot (16 tags, four per ring: a ring's open commands,
-not the arbiter, limit a copyback ring's share there). Measured (the benches of make test,
-this version): ``fe_cbfair_dc`` shares of ring 0 (copybacks) 0.227, 0.227, 0.250 and (ring
-2) 0.262, the readers 0.240 to 0.273, longest copyback wait 126 cycles (``B`` 1,366 at gap
-24); ``fe_cbfair_boot`` ring 0 0.240, 0.236, 0.249, (ring 2) 0.234, readers 0.245 to 0.259,
-longest wait 273 (``B`` 2,713 at gap 52); ``fe_cbfair_rand_dc`` fails in its first round
-(weights 1, 3, 6, 7; readers rings 0 and 2): ring 0 0.095 against its weight share 0.071
-(Shares, above), longest wait 246 (``B`` 2,142).
+``fe_cbfair`` and ``fe_cbfair_rand`` (both configurations) and ``fe_cbfair_w`` (datacenter;
+fairness of the hold, its bar, the takes in the round and the bound ``B``). The stub serves
+each of the two dies once every ``gap`` cycles (credits scarce), a ring posts copybacks
+from die ``a`` to die ``b`` back to back and the other rings post reads to ``a`` and ``b``,
+each ring holding up to a quarter of the tags; over a window the test counts each ring's
+dispatches to the two dies and each copyback's time from its ring's previous copyback on
+``cmd_o``, and checks the shares (25 %, above) and ``B`` (with the stub's liveness bound
+``Q * (gap + dly_max) + 1`` for ``L``). ``fe_cbfair``: weights 1, 1, 1, 1, 40,000 cycles,
+the copyback ring 0 on two channels, on one channel and on one die, then ring 2.
+``fe_cbfair_rand``: six rounds, random weights 1..8, copyback ring, dies (one die in a
+quarter), gap, readers and a part of their reads to other dies; the shares are checked in
+datacenter and printed in boot (16 tags, four per ring: a ring's open commands, not the
+arbiter, limit a copyback ring's share there). ``fe_cbfair_w``: five fixed rounds of
+unequal weights (1, 3, 6, 7 with the copyback ring 3 and readers 0 and 2; 6, 1, 3, 8; 1, 8,
+7, 2; 2, 6, 1, 2; 3, 8, 2, 1), readers posting to the two dies only, 20,000 cycles each,
+shares checked; only in datacenter (with 16 tags the tags limit the shares), and it fails
+in another configuration. Measured (the benches of make test, this version):
+``fe_cbfair_dc`` shares of ring 0 (copybacks) 0.258, 0.254, 0.250 and (ring 2) 0.257, the
+readers 0.241 to 0.257, longest copyback wait 120 cycles (``B`` 1,366 at gap 24);
+``fe_cbfair_boot`` ring 0 0.246, 0.245, 0.250, (ring 2) 0.233, readers 0.249 to 0.262,
+longest wait 260 (``B`` 2,713 at gap 52); ``fe_cbfair_rand_dc`` in its first round (weights
+1, 3, 6, 7; readers rings 0 and 2; without the takes in the round ring 0 took 0.095 against
+its weight share 0.071 and the test failed) 0.071, 0.429 and 0.500 against 0.071, 0.429 and
+0.500, over its six rounds every share within 18 % of its weight share (round 4, whose
+reader posts 21 % of its reads elsewhere: the copyback ring 1.18 times, the reader 0.89
+times), in the other five rounds within 2.1 %, longest wait 360 (``B`` 3,374);
+``fe_cbfair_w_dc`` every share within 3 % of its weight share (without the takes in the
+round it fails in its first round: ring 0 0.103 against 0.071), longest wait 193 (``B``
+2,142).
 
 Measured with ``fe_wrr_dc`` and ``fe_wrr_boot`` (weights 8, 4, 2, 1, all rings
 backlogged, fast scheduler): 534, 268, 132 and 66 of 1,000 commands (datacenter) and 532,

@@ -16,12 +16,11 @@
 //   hold of later accumulates), xor_abort (the xor traffic with aborts of waiters: one in its
 //   aside slot leaves at once marked aborted and unlocks its context at its completion;
 //   parity programs that complete without a read, as when cut while queued, unlock their
-//   context at their completion request), cb (copyback: tb_fe_cb_test), cbfair and
-//   cbfair_rand (fairness of the copyback credit hold: tb_fe_cbfair_test,
-//   tb_fe_cbfair_rand_test). Every test
-//   ends with all
-//   descriptors resolved, all tags free, the ring heads at the tails and completion
-//   events matching the completions read.
+//   context at their completion request), cb (copyback: tb_fe_cb_test), cbfair,
+//   cbfair_rand and cbfair_w (fairness of the copyback credit hold: tb_fe_cbfair_test,
+//   tb_fe_cbfair_rand_test, tb_fe_cbfair_w_test). Every test ends with all descriptors
+//   resolved, all tags free, the ring heads at the tails and completion events matching
+//   the completions read.
 // Latency, handshakes: core clock 2.5 ns (time unit 1 ps); watchdog +cycles=.
 module tb_idn_fe;
   import idn_pkg::*;
@@ -265,7 +264,7 @@ module tb_idn_fe;
         w = '{1, 8, 8, 8};
         foreach (sq_l[r]) sq_l[r] = 5;
       end
-      "cbfair", "cbfair_rand": begin
+      "cbfair", "cbfair_rand", "cbfair_w": begin
         // Equal weights (the random test draws its own per round); rings of 32 entries.
         w = '{1, 1, 1, 1};
         foreach (sq_l[r]) sq_l[r] = 5;
@@ -511,6 +510,7 @@ module tb_idn_fe;
       end
       "cbfair": test_cbfair();
       "cbfair_rand": test_cbfair_rand();
+      "cbfair_w": test_cbfair_w();
       "xor": begin
         if (XCTX == 0) tb_fail("configuration without XOR contexts");
         fw.cq_lag = 3;
@@ -540,4 +540,5 @@ module tb_idn_fe;
   `include "tb_fe_cb_test.svh"
   `include "tb_fe_cbfair_test.svh"
   `include "tb_fe_cbfair_rand_test.svh"
+  `include "tb_fe_cbfair_w_test.svh"
 endmodule

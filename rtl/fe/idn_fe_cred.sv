@@ -6,11 +6,11 @@
 //   destination die) is recorded by a copyback that found a credit missing while it was
 //   empty, and cleared when its ring's head is consumed, when its ring is disabled, or at
 //   reset. The holder may take any credit; every other command only credits beyond those
-//   the holder needs. A hold cleared by its ring's consumption bars that ring from recording
-//   it again until every other ring then waiting for a held die has consumed its head, or
-//   other commands have taken as many credits of those dies as the other rings' weights
-//   sum to. Outputs: cred_ok_o for the checked command, wake_o for the rings that wait for a
-//   credit, rel_ok_o for the aside parity programs (none in the cycle after a copyback).
+//   the holder needs. The holder's ring may hold max(W, 1) times in a row; then a bar owes
+//   each other ring waiting for a held die max(W_r, 1) dispatches less those it took in the
+//   round, and holds the ring off until they are served (bounded). A ring that took
+//   max(W_r, 1) in the round is held off the held dies until it ends. Outputs: cred_ok_o,
+//   wake_o (waiting rings), rel_ok_o (parity programs; none in the cycle after a copyback).
 // Latency: per-die flags registered from the next credit count; after a change of the hold
 //   the flags of non-holders are low for one cycle; cred_ok_o registered at sample_i; the
 //   bar ends one cycle after its condition.
@@ -87,6 +87,8 @@ module idn_fe_cred #(
   logic                         hold_chg_q;  // the hold changed in the last cycle
   logic                         cb_iss_q;  // a copyback was issued in the last cycle
   logic                         hold_rel;  // the hold clears by its ring's consumption
+  logic                         h_free;  // the last holder's copyback issued without the hold
+  logic                         h_turn;  // a dispatch of the holder's turn
   // Bar after a release: ring bring_q records no hold while it stands.
   localparam int unsigned WSUM_W = 10;  // sum of up to four weights of 1..255
   localparam int unsigned BCNT_W = WSUM_W + 1;
@@ -109,6 +111,21 @@ module idn_fe_cred #(
   logic [WSUM_W-1:0]      btgt_q;  // the other rings' weights, max(W, 1) each, summed
   logic [WSUM_W-1:0]      btgt;
   logic [   NSQ-1:0]      wt_q;  // the ring's head has waited for a credit
+  // Takes in the round: per ring its dispatches to the held dies in the round of another
+  // ring's hold, since the round began (the last bar end or a hold of other dies).
+  localparam int unsigned TCNT_W = 8;  // at most max(W, 1) <= 255 (the hold-off below)
+  logic [NSQ-1:0][TCNT_W-1:0] tcnt_q;
+  logic [NSQ-1:0]             tk_q;  // the ring took a held die's credit in the last cycle
+  logic [NSQ-1:0]             tk;
+  logic [NSQ-1:0]             texh_q;  // its count has reached max(W, 1)
+  logic [NSQ-1:0][       7:0] towe_q;  // max(W, 1) less the count: owed at a bar start
+  logic [NSQ-1:0]             hoff_q;  // held off the held dies (waiting command)
+  logic [NSQ-1:0]             hoff;
+  logic [NSQ-1:0]             blk_off;  // not woken for a credit (bar or hold-off)
+  logic                       hoff_cmd;  // the checked command is held off the held dies
+  logic                       tctx_new;  // a hold recorded by another ring or of other dies
+  logic                       hact;  // a round of the holder's ring is in progress
+  logic                       bar_clr;  // the bar's end condition holds in this cycle
 
   function automatic logic [7:0] wmax(logic [7:0] w);
     return (w == '0) ? 8'd1 : w;
@@ -195,8 +212,8 @@ module idn_fe_cred #(
         a2_q,
         f1,
         f2
-      ) && !bar_blk[r] ||
-          (blk_cb_i[r] && !hold_q && ring_en_i[r] && !bar_blk[r] && !(bar_q && (bring_q == 2'(r))));
+      ) && !blk_off[r] ||
+          (blk_cb_i[r] && !hold_q && ring_en_i[r] && !blk_off[r] && !(bar_q && (bring_q == 2'(r))));
     end
   end
 
@@ -220,7 +237,7 @@ module idn_fe_cred #(
             a2_q,
             f1,
             f2
-        ) && !bar_blk_cmd;
+        ) && !bar_blk_cmd && !hoff_cmd;
       end
     end
   end
@@ -299,6 +316,11 @@ module idn_fe_cred #(
   function automatic logic held_die(logic [DIE_W-1:0] d, logic [DIE_W-1:0] a, logic [DIE_W-1:0] b);
     return (d == a) || (d == b);
   endfunction
+  // A command needs a credit of die a or b (a copyback: of its source or destination die).
+  function automatic logic touch_die(logic [DIE_W-1:0] src, logic [DIE_W-1:0] dst, logic cb,
+                                     logic [DIE_W-1:0] a, logic [DIE_W-1:0] b);
+    return held_die(src, a, b) || (cb && held_die(dst, a, b));
+  endfunction
 
   // Rings owed dispatches at a release: waiting for a credit of a held die (a copyback for
   // one of its two dies).
@@ -327,14 +349,19 @@ module idn_fe_cred #(
 
   // Releases of one ring in a row; the one that ends its turn starts the bar.
   assign hcnt_next = (lrel_q && (lring_q == hring_q) && (hcnt_q != '1)) ? hcnt_q + 8'd1 : 8'd1;
-  assign bar_go = hold_rel && (hcnt_next >= wmax(weight_i[hring_q]));
+  // A copyback of the last holder's ring to the last held dies issued in its round without
+  // the hold (its credits were there) counts in its turn as a release does.
+  assign h_free = iss_i && !hold_q && hact && cmd_cb_i && (cmd_ring_i == hring_q) &&
+      (cmd_src_i == hsrc_q) && (cmd_dst_i == hdst_q);
+  assign h_turn = hold_rel || h_free;
+  assign bar_go = h_turn && (hcnt_next >= wmax(weight_i[hring_q]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hcnt_q  <= '0;
       lring_q <= '0;
       lrel_q  <= 1'b0;
-    end else if (hold_rel) begin
+    end else if (h_turn) begin
       hcnt_q  <= bar_go ? 8'd0 : hcnt_next;
       lring_q <= hring_q;
       lrel_q  <= !bar_go;
@@ -368,7 +395,7 @@ module idn_fe_cred #(
       bcnt_q  <= '0;
       btgt_q  <= btgt;
       for (int unsigned r = 0; r < NSQ; r++) begin
-        pcnt_q[r] <= pend_set[r] ? wmax(weight_i[r]) : 8'd0;
+        pcnt_q[r] <= pend_set[r] ? towe_q[r] : 8'd0;
       end
     end else if (bar_q) begin
       if (bar_end) begin
@@ -388,6 +415,75 @@ module idn_fe_cred #(
       // Stops counting at the target (the bar then ends): no wrap.
       if (bcnt_q < BCNT_W'(btgt_q)) begin
         bcnt_q <= bcnt_q + BCNT_W'(bar_take);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Takes in the round. The credits beyond the holder's need go to whichever waiting ring
+  // the arbiter reaches next, not by weight. The round of the last holder's ring h lasts
+  // while its hold stands, its bar stands or its head is a copyback waiting for the held
+  // dies (hact). Per ring r != h a count of its dispatches to the held dies in the round:
+  // once it has reached max(W_r, 1) the ring is held off the held dies for the rest of the
+  // round (it waits as for a missing credit and is not woken for them), and a bar owes each
+  // ring max(W_r, 1) less its count. The counts start again at each bar end and at a hold
+  // recorded by another ring or of other dies. Every stage is registered: the take (tk_q),
+  // the count, its compare and difference with the weight (texh_q, towe_q) and the
+  // hold-off of a waiting ring (hoff_q); the checked command's with cred_ok_o.
+  // ---------------------------------------------------------------------------------------
+  assign tctx_new = hold_set && ((cmd_ring_i != hring_q) || (cmd_src_i != hsrc_q) ||
+      (cmd_dst_i != hdst_q));
+  // The round of the last holder's ring: its hold stands, its bar stands, or its head is a
+  // copyback that waits for credits of the last held dies.
+  assign hact = hold_q || bar_q || (wt_q[hring_q] && blk_cb_i[hring_q] &&
+      (blk_src_i[hring_q] == hsrc_q) && (blk_dst_i[hring_q] == hdst_q));
+  assign bar_clr = bar_q && bar_end;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NSQ; r++) begin
+      tk[r] = iss_i && hact && (cmd_ring_i == 2'(r)) && (hring_q != 2'(r)) &&
+          touch_die(cmd_src_i, cmd_dst_i, cmd_cb_i, hsrc_q, hdst_q);
+      // The waiting command of the next cycle: the checked one when it waits now.
+      hoff[r] = hact && (hring_q != 2'(r)) && texh_q[r] &&
+          ((rec_i && (cmd_ring_i == 2'(r))) ?
+           touch_die(cmd_src_i, cmd_dst_i, cmd_cb_i, hsrc_q, hdst_q) :
+          touch_die(blk_src_i[r], blk_dst_i[r], blk_cb_i[r], hsrc_q, hdst_q));
+    end
+  end
+
+  assign hoff_cmd = hact && (hring_q != cmd_ring_i) && texh_q[cmd_ring_i] && touch_die(
+      cmd_src_i, cmd_dst_i, cmd_cb_i, hsrc_q, hdst_q
+  );
+  assign blk_off = bar_blk | hoff_q;
+
+  // Dispatches still owed to a ring of weight w that has taken cnt: max(w, 1) - cnt, or 0.
+  function automatic logic [7:0] owed(logic [TCNT_W-1:0] cnt, logic [7:0] w);
+    return (cnt >= wmax(w)) ? 8'd0 : wmax(w) - cnt;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tk_q   <= '0;
+      tcnt_q <= '0;
+      texh_q <= '0;
+      towe_q <= '0;
+      hoff_q <= '0;
+    end else begin
+      tk_q   <= tk;
+      hoff_q <= hoff;
+      for (int unsigned r = 0; r < NSQ; r++) begin
+        if (!ring_en_i[r] || bar_clr || tctx_new) begin
+          tcnt_q[r] <= '0;
+          texh_q[r] <= 1'b0;
+          towe_q[r] <= wmax(weight_i[r]);
+        end else begin
+          // Saturating (never reached: asserted).
+          if (tk_q[r] && (tcnt_q[r] != '1)) begin
+            tcnt_q[r] <= tcnt_q[r] + TCNT_W'(1);
+          end
+          texh_q[r] <= (tcnt_q[r] >= wmax(weight_i[r]));
+          towe_q[r] <= owed(tcnt_q[r], weight_i[r]);
+        end
       end
     end
   end
@@ -472,6 +568,21 @@ module idn_fe_cred #(
   a_bar_no_rec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_i && cmd_cb_i && !hold_q && bar_q && (cmd_ring_i == bring_q) |=> !hold_q);
+  // Takes in the round: a ring whose count has reached its weight takes no credit of a held
+  // die in the round; the count never wraps; a count update never meets a bar start or a
+  // new hold, and a bar starts from the counts' registered differences.
+  for (genvar r = 0; r < NSQ; r++) begin : g_a_tcnt
+    a_tcnt_exh :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tk[r] |-> !texh_q[r]);
+    a_tcnt_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tk_q[r] |-> (tcnt_q[r] != '1));
+    a_tcnt_start :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tk_q[r] |-> !bar_go && !tctx_new);
+    a_towe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bar_go |-> (towe_q[r] == owed(
+        tcnt_q[r], weight_i[r]
+    )));
+  end
   a_bar_wake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bar_q && !hold_q && blk_cb_i[bring_q] && wake_o[bring_q] |->
