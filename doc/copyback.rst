@@ -685,19 +685,19 @@ four into it) a channel carries 48 program pages and 32 copyback pages, 80 * 8,8
 cycles of its bus, so while the copybacks run beside the programs the programs take at most
 12,582,912 / 705,280 = 17.8 bytes per cycle from AXI (29.7 for the programs alone at the
 same bus bound); the requirements' 24 for programs would need about three quarters of the
-copybacks' bus time after the programs' last data. Measured (``+trace_top``, with the
-program order of Reservation above): 13.39 bytes per cycle over the whole run of 941,903
-cycles and 12.14 in the steady window, all 128 copybacks ``OK`` (7.93 and 7.42 over
-1,590,447 cycles while a die offered no program behind a copyback at the head of its
-order). Up to the last program's data input the buses are 61 to 65% busy and the program
-room is below one page in 90% of the samples: the copybacks hold 4.3 chains (138 slots) on
-average, each from its grant to its program's issue plus half its data input (54,232
-cycles median from grant to its program's ``OP_DONE``, against about 18,400 for the
-copyback alone), and the programs about seven pages. A copyback is granted 344,826 cycles
-after its acceptance (median): a destination die whose own programs hold slots has the
-lowest rank of the program choice, so its copyback waits for the fair turn or until the
-programs of that die have their data in (inferred from the rank rule; the ranks were not
-traced).
+copybacks' bus time after the programs' last data. Measured (``top_cb_prog_mix_dc``, make
+test-long): 19.19 bytes per cycle over the whole run of 657,263 cycles and 17.96 in the
+steady window, all 128 copybacks ``OK``, with a copyback whose source die has an active
+program or erase ranked as a busy die's in the program choice (Reservations, rule 2 of the
+die scheduler chapter's program head), so that a copyback's read is not granted to wait on
+a busy source die with its slots held while another die's program fits (the mechanism of
+the gain was not traced). Before that rank: 13.39 and 12.14 over 941,903 cycles (``+trace_top``: the
+buses 61 to 65% busy up to the last program's data input, the program room below one page
+in 90% of the samples, the copybacks holding 4.3 chains, 138 slots, on average, each from
+its grant to its program's issue plus half its data input, 54,232 cycles median from grant
+to its program's ``OP_DONE`` against about 18,400 for the copyback alone); 7.93 and 7.42
+over 1,590,447 cycles while a die offered no program behind a copyback at the head of its
+order.
 
 Interface changes
 -----------------

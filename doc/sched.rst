@@ -392,7 +392,10 @@ counts like any program, so no request exceeds them:
 2. otherwise by rank, round-robin among the dies of the lowest rank: a die without an active
    program or erase, on a channel with 0, 1, or 2 or more counted programs (ranks 0 to 2),
    before a die with one (rank 3: a program reserved there waits for the die's page time
-   and tPROG, while the channel's bus may have nothing to do);
+   and tPROG, while the channel's bus may have nothing to do); a die whose offer is a
+   copyback whose source die has an active program or erase ranks 3 too (its read would
+   wait there with its slots held against the quota; registered from the offer's registered
+   copyback fields, a preference only, so rule 3 still takes it);
 3. after every 15 programs taken, the next head instead round-robin over all offering dies
    with its own pointer, so a die whose program keeps offering is taken within
    ``16 * NUM_DIES`` program takes (512 in the datacenter configuration).

@@ -123,7 +123,8 @@ module idn_sched_res
   localparam int unsigned DPEND_W = $clog2(N_ENT + 1);
   localparam int unsigned CPEND_W = $clog2(DPC * N_ENT + 1);
   // Ranks: an idle die on a channel with 0, 1, or 2 or more such programs; a die on which a
-  // program or erase holds slots or runs (a program reserved there waits for it).
+  // program or erase holds slots or runs (a program reserved there waits for it), or whose
+  // offer is a copyback whose source die is so.
   localparam int unsigned RANKS = 4;
   localparam int unsigned RANK_W = $clog2(RANKS);
 
@@ -136,6 +137,12 @@ module idn_sched_res
   logic [NUM_DIES-1:0][DPEND_W-1:0] dpend_d, dpend_q;
   logic [CFG.NUM_CH-1:0][CPEND_W-1:0] cpend_d, cpend_q;
   logic [NUM_DIES-1:0][RANK_W-1:0] die_rank;
+  // A die whose offer is a copyback whose source die is busy so (registered from the offer's
+  // registered copyback fields below): the copyback's read would wait there, its slots
+  // held against the program quota, so the offer ranks as a busy die's. A rank is only a
+  // preference (the fair turn still takes every offering die), so it delays no copyback for
+  // good.
+  logic [NUM_DIES-1:0] cb_sact_q;
   logic [NUM_DIES-1:0] act_q;
 
   for (genvar d = 0; d < NUM_DIES; d++) begin : g_dpend
@@ -155,7 +162,7 @@ module idn_sched_res
       end
     end
     for (int d = 0; d < NUM_DIES; d++) begin
-      if (act_q[d]) begin
+      if (act_q[d] || cb_sact_q[d]) begin
         die_rank[d] = RANK_W'(RANKS - 1);
       end else if (32'(cpend_q[d/DPC]) >= RANKS - 2) begin
         die_rank[d] = RANK_W'(RANKS - 2);
@@ -242,6 +249,7 @@ module idn_sched_res
       oc_sent_q <= '0;
       cbr_ok_q  <= '0;
       cb_wait_q <= '0;
+      cb_sact_q <= '0;
     end else begin
       oc_cb_q   <= prog_old_cb_i;
       oc_hcb_q  <= prog_head_cb_i;
@@ -250,6 +258,7 @@ module idn_sched_res
       for (int d = 0; d < NUM_DIES; d++) begin
         oc_sdie_q[d] <= DW'(prog_old_sdie_i[d]);
         oc_sent_q[d] <= prog_old_sent_i[d];
+        cb_sact_q[d] <= oc_cb_q[d] && act_q[oc_sdie_q[d]];
       end
     end
   end
