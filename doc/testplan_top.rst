@@ -568,19 +568,27 @@ datacenter top; a family's forms run the same test class.
    * - | ``top_susp_rb_boot``: boot, make test
        | ``top_susp_rb_erase_boot``, ``top_susp_rb_s2_boot``: boot, make test
        | ``top_susp_rb_dc``, ``top_susp_rb_erase_dc``: datacenter, make test-long
-     - Suspend with SUSPEND 61h and RESUME D1h, SUSP_CTRL minimum run 100, T_WB 40; channel
-       0, tR 100, tPROG 400, tBERS 400, POLL_FIRST_R 300, R/B# falling exactly T_WB after a
-       busy command. Per round die 1 gets a two-plane full-page read and die 0 a one-sector
-       program (``_erase``: an erase), and a one-plane read of die 0 is posted a swept delay
-       after die 0's 80h (60h) reaches the die, so that the read wants a suspend while die 1's
-       data output, which no suspend is inserted into, holds the bus (``_s2``: other seed and
-       delays). Every 61h must find die 0's R/B# pin low, or risen at most 5 cycles before
-       (the 4 cycles the sequencer allows R/B# after T_WB, sequencer chapter, CE# and timing
-       rules, and the PHY adapter's output register); the PHY model checks it with its
-       suspend check (its window widened to these 5 cycles) and the test reports each 61h
-       against the recorded R/B# edges. At least one round must have die 0's R/B# rise during
-       die 1's page data output after its read was accepted, with no 61h between, or the test
-       fails (check not run). Every command completes OK with its data.
+     - Suspend with SUSPEND 61h and RESUME D1h, SUSP_CTRL minimum run 100, T_WB 40; channel 0, tR
+       100, tPROG 400, tBERS 400, POLL_FIRST_R 300, R/B# falling exactly T_WB after a busy
+       command. Per round die 1 gets a two-plane full-page read and die 0 a one-sector program
+       (``_erase``: an erase), and a one-plane read of die 0 is posted a swept delay after die 0's
+       80h (60h) reaches the die, so that the read wants a suspend while die 1's data output,
+       which no suspend is inserted into, holds the bus (``_s2``: other seed and delays). The
+       erase is posted twice die 1's slot reservation time after the read (2 * (2 * SPP + 1)
+       cycles: 66 datacenter, 18 boot), since an erase, which reserves no slots, posted in the
+       same cycle can reach the bus first (it did in all 10 datacenter rounds and in 1 of 10 boot
+       rounds); the read of die 0 follows the 60h by 180 to 315 cycles, across the window derived
+       in the test (die 1's output from 301 cycles after the 60h, die 0's R/B# rise at 417). Every
+       61h must find die 0's R/B# pin low, or risen at most 5 cycles before (the 4 cycles the
+       sequencer allows R/B# after T_WB, sequencer chapter, CE# and timing rules, and the PHY
+       adapter's output register); the PHY model checks it with its suspend check (its window
+       widened to these 5 cycles) and the test reports each 61h against the recorded R/B# edges.
+       At least one round must have die 0's R/B# rise during die 1's page data output after its
+       read was accepted, with no 61h between, or the test fails (check not run). Every command
+       completes OK with its data. Each round reports die 1's 30h and output start and, for the
+       case, die 0's R/B# rise and its next bus event (not checked: in the case die 0 waits with
+       its suspend until die 1's output has ended, about 8,500 cycles after its R/B# rise on the
+       datacenter bench).
 
    * - | ``top_tag_reuse_boot``: boot, make test
        | ``top_tag_reuse_dc``: datacenter, make test-long

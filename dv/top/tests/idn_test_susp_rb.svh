@@ -84,6 +84,7 @@ class idn_test_susp_rb extends idn_test_base;
     logic [7:0] op_start = erase ? 8'h60 : 8'h80;
     int unsigned np0 = env.phy[0].plat.size();
     bit hit = 0;
+    longint t30, t_out, h_rise = -1, h_next = -1;
     string what;
     t0 = env.evif.ccyc;
     r1 = mk(IDN_OPC_READ, 1, 2'b11, BLK_1, 0, '0, TT);
@@ -114,8 +115,11 @@ class idn_test_susp_rb extends idn_test_base;
           env.phy[0].plat[i].during && rise > t_op && t_acc >= 0 && t_acc < rise &&
           idn_nand_ops::n_op(
               d0, OP_SUSP_R, t_acc, rise
-          ) == 0)
+          ) == 0) begin
         hit = 1;
+        h_rise = rise;
+        h_next = env.phy[0].plat[i].poll;
+      end
     end
     if (hit) n_hit++;
     foreach (d0.cmd_log[j]) begin
@@ -150,26 +154,58 @@ class idn_test_susp_rb extends idn_test_base;
                           ));
       end
     end
-    if (hit) what = "its R/B# rose during die 1's data output";
+    // Die 1's read confirm and the first column change of its output (06h, two planes).
+    t30   = idn_nand_ops::first_op(env.phy[0].die[1], 8'h30, t0);
+    t_out = idn_nand_ops::first_op(env.phy[0].die[1], 8'h06, t0);
+    if (hit)
+      what = $sformatf(
+          "its R/B# rose at %0d during die 1's data output, next bus event %0d", h_rise, h_next
+      );
     else what = "case not reached";
     idn_env_log::info("test", $sformatf(
-                      "round %0d (%s, pre %0d, dly %0d): die 0 %02Xh at %0d, read accepted %0d, %s",
+                      "round %0d (%s, pre %0d, dly %0d): die 1 30h at %0d, output at %0d; %s",
                       k,
                       mode,
                       pre,
                       dly,
-                      op_start,
-                      t_op,
-                      t_acc,
-                      what
+                      t30,
+                      t_out,
+                      $sformatf(
+                          "die 0 %02Xh at %0d, read accepted %0d, %s", op_start, t_op, t_acc, what
+                      )
                       ));
   endtask
 
+  // Offsets (core cycles; T_CA 4 at reset). Order: die 1's read must reach the bus before die 0's
+  // command. The read is issued only once the buffer has reserved its 2 * SPP slots (one per cycle
+  // from the grant, the head slot count + 1 cycles after it, buffer chapter: R = 2 * SPP + 1,
+  // datacenter 33, boot 9); an erase reserves nothing and needs no data, so posted in the same
+  // cycle it overtakes the read by about R (measured: at PRE 0 its 60h came before die 1's read
+  // start in all 10 rounds of the datacenter form and in 1 of 10 of the boot form; datacenter at
+  // PRE 33 in 4 of 10, at PRE 60 in none). So +mode=erase defaults PRE0 to 2 * R (R to cancel the
+  // reservation, R of margin: datacenter 66, boot 18); a program waits for its sector's host data
+  // and its encoding, and the program forms keep PRE0 0. Window: with the read first, die 0's start
+  // waits behind die 1's read start (00h .. 32h, R/B#, 00h .. 30h) and comes about 15 cycles after
+  // its 30h (CE# switch); from die 0's 60h at t: die 1's output starts at its 30h + POLL_FIRST_R
+  // (300) + the CE# switch, O = t + 301, and die 0's R/B# rises at its D0h + tBERS, E = t + 4 *
+  // T_CA + 400 = t + 416 (the PHY model records the pin at t + 417); die 1's output, 2 * SPP
+  // sectors of ceil(A(t) / PHY_BEATS) cycles (t = 5: datacenter 32 of 261, with the column changes
+  // about 8,650 cycles; boot 8 of 133, about 1,100), outlasts E - O in both configurations. The
+  // case needs die 0's read accepted after O - s (s: from the acceptance to the 61h on a free bus,
+  // 30 to 40 measured on the datacenter bench; earlier, the 61h goes before die 1's output with
+  // R/B# low) and by E; the acceptance comes L after the posting (30 to 37 datacenter, about 50
+  // boot): DLY from about 301 - 40 - 30 = 231 to 416 - 37 = 379 (datacenter). None of the window's
+  // figures depends on the page size, so both forms sweep DLY 180 + 15 k (k < 10): the rounds below
+  // the window check 61h with R/B# low, the others reach the case (measured at the default PRE:
+  // datacenter DLY 240 to 315, boot 225 to 315). Each round reports die 1's 30h and output start,
+  // and for the case die 0's R/B# rise and its next bus event.
   task body();
     idn_cmd w;
     int unsigned nround = 10;
     int unsigned pre0 = 0, pre_step = 0, dly0 = 0, dly_step = 30;
     if (!$value$plusargs("mode=%s", mode)) mode = "prog";
+    // The erase's order offset (header: twice die 1's slot reservation time).
+    if (mode == "erase") pre0 = 2 * (2 * SPP + 1);
     void'($value$plusargs("nround=%d", nround));
     void'($value$plusargs("pre0=%d", pre0));
     void'($value$plusargs("pre_step=%d", pre_step));
