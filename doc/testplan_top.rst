@@ -992,16 +992,25 @@ read entry offered while its block CAM dependency was open).
        than a tenth of the window's cycles, and at least half of it for every ring; the
        longest interval between two of ring 0's copybacks within ``B`` (with the top level's
        ``LIVE_BOUND`` of 1,000,000: 5,000,468 cycles in boot); every completion and page as
-       in ``top_cb_basic``. Measured, boot (both passed): ``+rd=src`` accepted 23 / 47 / 46 /
-       45 commands of rings 0..3 (shares 0.143 / 0.292 / 0.286 / 0.280), every ring at its
-       tag limit in 99 % of the window's cycles (16 tags: the die, not the front end, was
-       the bound), longest copyback interval 11,083 cycles (mean 8,782); ``+rd=both`` 29 /
-       46 / 43 / 38 (0.186 / 0.295 / 0.276 / 0.244), longest interval 14,754. Datacenter,
-       ``+rd=both`` (make test-long, this version): fails, 11 / 20 / 17 / 15 (0.175 / 0.317 /
-       0.270 / 0.238; ring 1 above 25 %), every ring at its tag limit in over 99 % of the
-       window's cycles, longest interval 22,696 (mean 18,230; known issue). ``+rd=src``
-       (``top_cb_fair_dc``, passed): 11 / 11 / 11 / 10 (0.256 / 0.256 / 0.256 / 0.233),
-       longest interval 18,704 (mean 18,356).
+       in ``top_cb_basic``. Measured (this version, with the takes in the round of the
+       front-end chapter): datacenter ``+rd=both`` passed, 15 / 15 / 14 / 14 commands of
+       rings 0..3 (shares 0.259 / 0.259 / 0.241 / 0.241), longest copyback interval 17,320
+       cycles (mean 13,714); ``+rd=src`` @CBFAIR_DC@; boot @CBFAIR_BOOT@. Before the takes in
+       the round, datacenter ``+rd=both`` failed (11 / 20 / 17 / 15: ring 1 at 0.317, the
+       copyback ring at 0.175). Analysed then with a copy of the test that also prints every
+       acceptance: every ring had at least 56 commands waiting in the front end at every
+       acceptance (at its tag limit, yet not held by its tags, so the front end's arbitration
+       decided the order); a longer window (500,000 cycles: 0.160 / 0.333 / 0.228 / 0.278) and
+       another seed (437: 0.172 / 0.276 / 0.259 / 0.293) kept the copyback ring below its
+       share; per copyback each reader got about one dispatch on the destination die from the
+       bar and the readers shared the source die's credits, which they took while the
+       copyback waited for the destination die, in the arbiter's order (ring 1 first after
+       the bar's last dispatch, in 13 of 17 rounds): the takes that the round now counts. The
+       check's exemption of a ring at its tag limit from the lower limit does not mean, in
+       datacenter, that the ring has nothing to dispatch (the copyback ring's 0.175 was not
+       flagged); it is kept as it is, since in boot ``+rd=both`` the copyback ring too had a
+       copyback waiting in the front end in 93 % of the window's cycles, so an exemption by
+       "nothing to dispatch" needs its own derivation.
    * - | ``top_cb_self_boot``: boot, make test
      - A copyback onto its own source page (one and two planes, destination ``t`` equal to
        the source's and not): ``INVALID``, no page read command on the source die, no

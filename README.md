@@ -217,22 +217,25 @@ not end OK poisons its context before any waiter reads it; no poison or word of 
 read lands after the next clear), each tested at the top in boot; copyback is built and
 tested at the top in both configurations, with a fairness bar on its credit hold. Of 2 KiB
 sectors over GF(2^15) the codec is built and tested in its unit benches; of data-path
-protection the SECDED cells. Mended in this version, each with a unit-bench test and a top-level
-test that fail before the mend and pass after it: a program head whose count is larger than the
-reads' is reserved within eight read grants (the reads, but a retry sequence's, are then held
-until a program is taken); at most six programs go before a waiting erase or die-wide operation,
-or before a read that holds its slots behind a cache program chain (the die's program turn); a
-suspend whose die's R/B# is high when its command is to go on the bus is dropped; the read head
-is chosen losers first, so a die whose reads keep asking is not passed for good (a top-level
-test only, `top_rsv_hot_1pl_boot`). A copyback that
-heads a die's program order and cannot be granted no longer holds the die's other programs
-(Targets missed: its cost to programs). Mended in the previous version, each tested alike: a
-wait for R/B# inside a bus job ends at the operation's limit; a die issues at most eight reads
-while a program or erase of it is ready; a read that takes the buffer port from a fitting
-program offer opens the next program head; a suspend waits for T_WB and the die's busy phase;
-the PHY adapter keeps a decode-job entry for the job word in its buffer request; an aborted
-program or erase cut by a channel reset after its confirm completes RESET_ABORT. The constraints
-give every port a minimum delay, so a hold check at a port can fail (Layout results). What runs:
+protection the SECDED cells. Changed in this version: the copyback credit hold counts each
+ring's dispatches to the held dies in the holder's round (a ring that has taken its weight's
+share is held off them for the rest of the round, and the bar owes each ring its weight less
+those takes), so the dispatches to the held dies follow unequal weights too
+(`fe_cbfair_w_dc` fails before and passes after, `fe_cbfair_rand_dc` now passes); a
+copyback whose source die has an active program or erase ranks as a busy die's in the
+program choice (Targets missed: its cost to programs). Mended in the previous version, each
+with a unit-bench test and a top-level test that fail before the mend and pass after it: a
+program head whose count is larger than the reads' is reserved within eight read grants;
+at most six programs go before a waiting erase or die-wide operation, or before a read that
+holds its slots behind a cache program chain; a suspend whose die's R/B# is high when its
+command is to go on the bus is dropped; the read head is chosen losers first; a copyback
+that heads a die's program order and cannot be granted no longer holds the die's other
+programs. Mended before that, each tested alike: a wait for R/B# inside a bus job ends at
+the operation's limit; a die issues at most eight reads while a program or erase of it is
+ready; a suspend waits for T_WB and the die's busy phase; the PHY adapter keeps a
+decode-job entry for the job word in its buffer request; an aborted program or erase cut by
+a channel reset after its confirm completes RESET_ABORT. The constraints give every port a
+minimum delay, so a hold check at a port can fail (Layout results). What runs:
 
 * Unit benches, each written from the specification: common cells, codec lane, key equation
   solver, Chien search, the whole codec against galois vectors, buffer manager, die
@@ -367,6 +370,7 @@ own figure, or earlier versions where the unit did not change.
 | Codec bench, datacenter_2k configuration (2 KiB over GF(2^15), eight lanes): last codeword beat to sector result, t = 72 with 72 errors / clean sector (specification) | <= 560 / <= 24 cycles | 515 / 24 | `codec_latency_2k` |
 | Codec bench, datacenter_2k: eight lanes, back-to-back sectors, t = 40 with 20 errors / t = 72 with 40 errors (specification) | 64 bits per cycle per lane | 64.00 / **45.80** (known issue) | `codec_tput_2k`, `codec_tput_t72_2k` |
 | Front-end bench: copyback credit hold, one ring posting copybacks back to back and three posting to the held dies, equal weights: each ring's share of dispatches / longest copyback wait against the bound (specification) | within 25% of 0.25 / within the bound | 0.225 to 0.275 / 126 of 1,366 cycles (boot: 0.235 to 0.260 / 273 of 2,713) | `fe_cbfair_dc`, `fe_cbfair_boot` |
+| Front-end bench: the same with unequal weights, five fixed rounds (weights 1, 3, 6, 7 and others), readers posting only to the held dies: each ring's share / longest copyback wait (specification) | within 25% of its weight share / within the bound | every share within 3% of its weight share / within the bound | `fe_cbfair_w_dc` |
 
 The top-level codec latency counts from the decode job (the last codeword beat has landed)
 to the sector result, less the lane's streaming time of the codeword.
@@ -444,11 +448,11 @@ included), at 400 MHz core and 500 MHz host:
 | channel part: sequencer (`pnr_seq`) | 24,007 | 2,979 | 43.5% | +296.9 | +20.1 | +669.1 | +5.4 | 0 | 216 min, 7.1 GB | this version |
 | channel part: PHY adapter (`pnr_phy`) | 18,638 | 2,595 | 42.2% | +606.1 | +18.9 | +816.9 | +9.5 | 0 | 93 min, 6.3 GB | this version |
 | codec part: Chien engine (`pnr_chien`) | 10,134 | 1,510 | 42.3% | +1071.8 | +30.5 | +1442.5 | +10.8 | 0 | 62 min, 4.0 GB | this version |
+| AXI master (`pnr_axi_master`) | 22,060 | 2,964 | 42.3% | +395.9 | +14.3 | +724.9 | +9.1 | 0 | 116 min, 6.9 GB | this version |
+| AXI bridge (`pnr_axi_bridge`, both clocks) | 19,604 | 2,863 | 42.1% | +522.7 | +28.9 | +988.0 | +11.3 | 0 | 120 min, 6.6 GB | this version |
+| buffer manager (`pnr_buf`, 10 macros) | 10,507 | 4,739 | 42.7% | +326.3 | +38.9 | +701.1 | +7.7 | 0 | 103 min, 5.1 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
-| buffer manager (`pnr_buf`, 10 macros) | 9,572 | 4,671 | 42.1% | +324.4 | +74.5 | +697.4 | +13.3 | 0 | 15 min, 5.3 GB | earlier |
-| AXI master (`pnr_axi_master`) | 21,897 | 2,953 | 42.1% | +423.2 | +83.4 | +738.9 | +37.1 | 0 | 19 min, 7.2 GB | earlier |
 | DMA (`pnr_dma`) | 25,867 | 3,536 | 41.9% | +779.5 | +82.0 | +921.6 | +36.8 | 0 | 23 min, 8.4 GB | earlier |
-| AXI bridge (`pnr_axi_bridge`, both clocks) | 19,578 | 2,861 | 42.0% | +367.3 | +48.1 | +899.9 | +21.2 | 0 | 29 min, 7.0 GB | earlier |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
 | codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB | earlier |
@@ -557,20 +561,6 @@ their target):
 * `codec_tput_t72_2k`: the datacenter_2k codec's lane rate at t = 72 with 40 errors, 45.80
   bits per cycle per lane against 64 (the correction unit's one buffer port; Targets
   missed).
-* `fe_cbfair_rand_dc`: in its first round (ring weights 1, 3, 6, 7) ring 0, a reader of
-  weight 1, took 0.095 of the dispatches to the held dies against its weight share of 0.071,
-  above the specification's 25% tolerance. Cause: the credits beyond the copyback holder's
-  need that readers take while the hold waits go to whichever waiting ring the arbiter
-  reaches next, not by weight, so a small-weight reader gains (front-end chapter, Shares: 3
-  of 65 shares outside the tolerance over four seeds, all of weight-1 readers and above
-  their share; the copyback ring within 16% below its share; no ring starved; every
-  copyback wait within the bound). Not mended: a per-ring count of those takes per hold,
-  charged against the bar's owed dispatches, is the candidate.
-* `top_cb_fair_both_dc` (make test-long, first run to its end in this version): ring 1's
-  share of the commands the scheduler accepted for the two held dies is 0.317 against its
-  weight share of 0.25 (25% allowed); the window of 200,000 cycles holds only 63 such
-  commands (11 copybacks, 20, 17 and 15 reads), every ring at its tag limit; the longest
-  copyback interval (22,696 cycles) is within the bound. Not analysed; the boot form passes.
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
@@ -664,7 +654,13 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   scheduler bench reaches the rule was not measured.
 * Sequencer: a dropped suspend still costs its CE# switch on the bus (the job is granted
   before the R/B# check in its command step); R/B# rising within the synchronizer latency
-  before that step is left open by the sequencer chapter.
+  before that step is left open by the sequencer chapter. A die with a pending suspend
+  whose R/B# rises during another die's data output is not polled between that output's
+  sectors: its status read follows the whole output (about 8,530 cycles from the rise in
+  `top_susp_rb_erase_dc`, 8,270 in `top_susp_rb_dc`, 1,244 in `top_susp_rb_erase_boot`),
+  where a die waiting for a poll is polled within one sector and POLL_INT; the sequencer
+  chapter does not say which rule applies to such a die. Found by the datacenter suspend
+  race tests; not mended.
 * Channel: a two-plane operation's wait for R/B# inside its start job and its busy phase
   after the last confirm each have the whole per-kind limit, so such an operation can be busy
   for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today
@@ -747,10 +743,20 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Copyback: the front end's credit hold now has a fairness bar (a ring records the hold at
   most its weight's number of times in a row; then every other ring waiting for a held die
   gets its weight's dispatches first; front-end chapter, with the bound of a copyback's
-  wait): in `fe_cbfair_*` every ring is within 25% of its weight share with equal weights,
-  not always with unequal ones (Known issues), and outside a bar rings waiting for the same
-  die have no share guarantee (a waiting ring does not request,
-  so the arbiter's turn passes it). A holder waiting on its own bucket keeps the hold. With
+  wait), and counts each ring's dispatches to the held dies in the holder's round against
+  its share: in `fe_cbfair_*` every ring is within 25% of its weight share. With readers
+  that post part of their reads to other dies, a copyback ring of weight 1 took up to 1.38
+  times its weight share in scratch runs of the random bench (eight seeds, 261 shares, one
+  outside the tolerance: a reader whose head is a read of another die at a release is owed
+  nothing in that bar, and takes outside a round are not counted); outside a round rings
+  waiting for the same die have no share guarantee (a waiting ring does not request, so the
+  arbiter's turn passes it). The front-end bench's bound for a copyback's wait after a bar
+  uses the number of other rings where the specification's B uses the sum of their weights
+  (stricter with unequal weights; kept). `top_cb_fair` exempts a ring at its tag limit from
+  the lower share limit; in datacenter such a ring still has commands waiting in the front
+  end (before this version's takes in the round the copyback ring's 0.175 in
+  `top_cb_fair_both_dc` was not flagged; top-level test plan); kept, as an exemption by
+  "nothing to dispatch" needs its own derivation for boot. A holder waiting on its own bucket keeps the hold. With
   reads to a copyback's destination die as well (seed 414 of `top_cb_fair`, not a listed
   test), the copyback's program waited 189,906 cycles in an earlier version, before this
   version's die turn and reservation head rule; not rerun at that seed (the listed
