@@ -995,7 +995,8 @@ read entry offered while its block CAM dependency was open).
        in ``top_cb_basic``. Measured (this version, with the takes in the round of the
        front-end chapter): datacenter ``+rd=both`` passed, 15 / 15 / 14 / 14 commands of
        rings 0..3 (shares 0.259 / 0.259 / 0.241 / 0.241), longest copyback interval 17,320
-       cycles (mean 13,714); ``+rd=src`` @CBFAIR_DC@; boot @CBFAIR_BOOT@. Before the takes in
+       cycles (mean 13,714); ``+rd=src`` passed, 11 / 11 / 11 / 10 (0.256 /
+       0.256 / 0.256 / 0.233), longest interval 18,704 (mean 18,356), as before; boot @CBFAIR_BOOT@. Before the takes in
        the round, datacenter ``+rd=both`` failed (11 / 20 / 17 / 15: ring 1 at 0.317, the
        copyback ring at 0.175). Analysed then with a copy of the test that also prints every
        acceptance: every ring had at least 56 commands waiting in the front end at every
@@ -1025,11 +1026,13 @@ read entry offered while its block CAM dependency was open).
        programs' AXI bytes per cycle over the whole run and the steady window (as in
        ``top_acc_prog_dc``) beside 24; checked: every copyback ``OK``, every completion and
        page. Measured (this version, test runner without coverage; passed): 384 programs
-       and 128 copybacks, all ``OK``; the programs' bytes 13.39 per cycle over the whole
-       run (941,903 cycles) and 12.14 in the steady window (7.93 and 7.42 over 1,590,447
-       cycles before the program order let programs past a waiting copyback), against the
-       programs alone (``top_acc_prog_dc``): below 24, which the bus time of the
-       copybacks bounds at 17.8 (copyback chapter, Throughput; README, Targets missed).
+       and 128 copybacks, all ``OK``; the programs' bytes 19.19 per cycle over the whole
+       run (657,263 cycles) and 17.96 in the steady window (13.39 and 12.14 over 941,903
+       cycles before a copyback with a busy source die ranked as a busy die's; 7.93 and
+       7.42 over 1,590,447 cycles before the program order let programs past a waiting
+       copyback), against the programs alone (``top_acc_prog_dc``): below 24; while the
+       copybacks run beside the programs their bus time bounds the programs at 17.8
+       (copyback chapter, Throughput; README, Targets missed).
    * - | ``top_cb_feat_tmo_boot``: boot, make test
        | ``top_cb_feat_tmo_dc``: datacenter, make test-long (``+mode=same``)
      - A timeout of a copyback's set features in its retry sequence: a t+1 source sector

@@ -383,43 +383,45 @@ clk_host 2,000 ps). The boot top, the datacenter lane and the datacenter schedul
 mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/results.md`
 ("this" is this version's RTL of that unit; "previous" the previous version's RTL of a unit
 that this version changed; "earlier" an earlier version whose logic of that unit is the same:
-this version changed the sequencer and the die scheduler, and none of the other units).
+this version changed the scheduler's reservation unit and the front end's die credits, and
+none of the other units).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 483,347 | 41 | 72,622 | +240.4 | `g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/u_slotq.g_flop.mem_q[1][0]` (58 cells) |
+| boot | this | 484,113 | 41 | 72,720 | +233.8 | `g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/u_slotq.g_flop.mem_q[1][0]` (56 cells) |
 | dc_regs | earlier | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
 | dc_apb_bridge | earlier | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
 | dc_axi_master | earlier | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
 | dc_axi_bridge | earlier | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
-| dc_fe | this | 60,729 | 30 | 14,334 | +23.6 | `ring_regs_i[393] -> cpl_req_ready_o` (22 cells) |
-| dc_dma | this | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
-| dc_sched | this | 1,005,132 | 6 | 123,975 | +104.0 | `op_ev_i[575] -> g_die[30].u_die/rel_o[5]` (32 cells) |
-| dc_rec | previous | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
-| dc_xor | this | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
-| dc_xor_rdo | this | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
-| dc_chan | this | 57,099 | 0 | 8,012 | +613.6 | `u_unit.u_seq.g_die[1].u_die.kind[2] -> u_unit.u_seq.u_walk.lk_rem_q[3]` (35 cells) |
-| dc_buf | previous | 175,614 | 480 | 186,617 | +244.2 | `req_i[1049] -> req_ready_o[13]` (15 cells) |
+| dc_fe | this | 60,919 | 30 | 14,434 | +52.9 | `ring_regs_i[656] -> cpl_req_ready_o` (22 cells) |
+| dc_dma | earlier | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
+| dc_sched | this | 1,000,090 | 6 | 123,537 | +144.3 | `op_ev_i[583] -> g_die[30].u_die/rel_o[5]` (31 cells) |
+| dc_rec | earlier | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
+| dc_xor | earlier | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
+| dc_xor_rdo | earlier | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
+| dc_chan | earlier | 57,099 | 0 | 8,012 | +613.6 | `u_unit.u_seq.g_die[1].u_die.kind[2] -> u_unit.u_seq.u_walk.lk_rem_q[3]` (35 cells) |
+| dc_buf | earlier | 175,614 | 480 | 186,617 | +244.2 | `req_i[1049] -> req_ready_o[13]` (15 cells) |
 | dc_kes | earlier | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` (23 cells) |
 | dc_chien | earlier | 157,794 | 0 | 24,787 | +1054.3 | `u_unit.nblk_q[0] -> loc_ready_o` (12 cells) |
 | dc_corr | earlier | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` (20 cells) |
-| dc_lane | previous | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
+| dc_lane | earlier | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
 
-Every run meets its clock. This version's rows: the boot top, the datacenter scheduler and
-the channel (the sequencer's drop of a suspend whose die's R/B# is high at its command
-step). The scheduler's slack fell with this version's mends (the read hold for a program
-head, the program turn, the losers-first read head, the offer past a copyback that cannot
-be granted): +104.0 ps and 1,005,132 cells (134 minutes) against +156.7 and 991,449 in the
-previous version, the worst path still an operation event into a die engine's chain
-release; the boot top's from +292.6 to +240.4 ps (483,347 cells against 477,599), its
-worst path in the sequencer's walker as before; the channel's from +656.6 to +613.6 ps. The
-previous version's rows: the recovery engine (its per-tag "on the die" flag), and the buffer
-manager and the lane from their corrected unit tops.
+Every run meets its clock. This version's rows: the boot top, the datacenter scheduler (the
+copyback rank in the program choice) and the front end (the takes in the round of the
+copyback credit hold): the scheduler +144.3 ps and 1,000,090 cells (121 minutes) against
++104.0 and 1,005,132 in the previous version, the worst path still an operation event into a
+die engine's chain release; the front end +52.9 ps against +23.6, its worst path from the
+ring registers to the completion request's ready as before (the new registers' paths have
+739 ps of slack or more); the boot top +233.8 ps (484,113 cells) against +240.4 (483,347),
+its worst path in the sequencer's walker as before. The boot top's run time includes about
+80 minutes for which it was stopped to keep the machine's memory for a layout. The
+channel's row is of the previous version (the sequencer's drop of a suspend whose die's R/B#
+is high at its command step).
 
 Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
 cells times its instances in the hierarchical statistics, checked against the total):
-scheduler 151,713, both channels 88,561, codec 67,014, front end 48,593, DMA 35,198, AXI
-bridge 21,743, AXI master 21,292, register file 15,570, recovery engine 14,168, buffer
+scheduler 151,630, both channels 88,638, codec 67,062, front end 49,268, DMA 35,182, AXI
+bridge 21,743, AXI master 21,357, register file 15,570, recovery engine 14,168, buffer
 manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,928.
 
 ## Layout results
@@ -451,8 +453,8 @@ included), at 400 MHz core and 500 MHz host:
 | AXI master (`pnr_axi_master`) | 22,060 | 2,964 | 42.3% | +395.9 | +14.3 | +724.9 | +9.1 | 0 | 116 min, 6.9 GB | this version |
 | AXI bridge (`pnr_axi_bridge`, both clocks) | 19,604 | 2,863 | 42.1% | +522.7 | +28.9 | +988.0 | +11.3 | 0 | 120 min, 6.6 GB | this version |
 | buffer manager (`pnr_buf`, 10 macros) | 10,507 | 4,739 | 42.7% | +326.3 | +38.9 | +701.1 | +7.7 | 0 | 103 min, 5.1 GB | this version |
+| DMA (`pnr_dma`) | 35,876 | 7,514 | 41.8% | +649.5 | +18.6 | +905.0 | +7.0 | 0 | 234 min, 12.3 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
-| DMA (`pnr_dma`) | 25,867 | 3,536 | 41.9% | +779.5 | +82.0 | +921.6 | +36.8 | 0 | 23 min, 8.4 GB | earlier |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
 | codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB | earlier |
@@ -583,19 +585,19 @@ Targets missed:
   not laid out. The gate-level checks ran on an older netlist. Release 1.0 is
   not declared.
 * Copyback cost to programs (`top_cb_prog_mix_dc`, make test-long, printed beside the
-  program acceptance's 24 B per cycle): the program setup of `top_acc_prog_dc` with a
-  two-plane copyback after pages 1, 4, 7 and 10 of every die to the same die of the next
-  channel moves the programs' data at 13.39 B per cycle over the whole run and 12.14 in the
-  steady window (941,903 cycles against 445,280 for the programs alone), all 128 copybacks
-  `OK`; 7.93 and 7.42 (1,590,447 cycles) before a die offered the programs behind a copyback
-  at the head of its program order that cannot be granted yet (scheduler chapter,
-  Reservations). The target is out of reach with the copybacks beside the programs: they
-  take 32 of a channel's 80 page times of bus, which bounds the programs at 17.8 B per cycle
-  (copyback chapter, Throughput); measured (`+trace_top`), the buses are 61 to 65% busy and
-  the program quota is full (room below one page in 90% of the samples), 138 slots of it
-  held by copybacks from their grant to their program's data input. Not mended: the
-  quota's share of copybacks waiting for their dies, and any priority of programs over
-  copybacks.
+  program acceptance's 24 B per cycle; two attempts, listed): the program setup of
+  `top_acc_prog_dc` with a two-plane copyback after pages 1, 4, 7 and 10 of every die to the
+  same die of the next channel moves the programs' data at 19.19 B per cycle over the whole
+  run and 17.96 in the steady window (657,263 cycles against 445,280 for the programs
+  alone), all 128 copybacks `OK`. First attempt (previous version): a die offers the
+  programs behind a copyback at the head of its program order that cannot be granted yet,
+  7.93 / 7.42 before, 13.39 / 12.14 after; second attempt (this version): a copyback whose
+  source die has an active program or erase ranks as a busy die's in the program choice,
+  19.19 / 17.96 (scheduler chapter, Reservations; copyback chapter, Throughput). The target
+  is out of reach while the copybacks run beside the programs: they take 32 of a channel's
+  80 page times of bus, which bounds the programs at 17.8 B per cycle then; 24 needs about
+  three quarters of the copybacks' bus time after the programs' last data. Not done: a
+  quota share for copybacks, a priority of programs over copybacks beyond the rank.
 * CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 259
   CPU-minutes for `make -j4 lint elab test formal` (157 minutes wall on a machine shared
   with two syntheses, three layouts and other simulations) and 44 CPU-minutes for `make

@@ -6,24 +6,26 @@ with syn/idn.sdc, clk_core 2,500 ps and clk_host 2,000 ps. Area in square microm
 macros included; WNS in ps; depth: cells on the worst path; synthesis: flow run time and
 Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane
 and the datacenter scheduler are hierarchical netlists (cells counted over the whole
-design). RTL: boot, dc_sched and dc_chan were run on this version (the scheduler and the
-sequencer changed); dc_rec, dc_buf and dc_lane (the last two from their corrected unit
-tops) on the previous version, whose logic of those units is this version's; dc_fe, dc_dma,
-dc_xor and dc_xor_rdo on the version before it, and
-dc_regs, dc_apb_bridge, dc_axi_master, dc_axi_bridge, dc_kes, dc_corr and dc_chien on
-earlier versions, whose logic of those units is the same. Every row meets its clock.
-The machine ran simulations beside these runs, so the synthesis times are long.
+design). RTL: boot, dc_sched and dc_fe were run on this version (the scheduler's reservation
+unit and the front end's die credits changed); dc_chan on the previous version (the
+sequencer changed then), whose logic of the channel is this version's; dc_rec, dc_buf and
+dc_lane (the last two from their corrected unit tops) on the version before it; dc_dma,
+dc_xor and dc_xor_rdo on the version before that, and dc_regs, dc_apb_bridge,
+dc_axi_master, dc_axi_bridge, dc_kes, dc_corr and dc_chien on earlier versions, whose logic
+of those units is the same. Every row meets its clock.
+The machine ran simulations beside these runs, so the synthesis times are long; the boot
+run's time includes about 80 minutes for which it was stopped to keep memory for a layout.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
-| boot | idn_top_boot | 483347 | 41 | 72621.557520 | 240.4 | u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[0].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 58 | 39 min, 1.9 GB |
+| boot | idn_top_boot | 484113 | 41 | 72720.322440 | 233.8 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 56 | 124 min, 1.9 GB |
 | dc_regs | idn_regs | 17445 | 0 | 2314.356300 | 841.0 | reg_req_i[39] -> cq_restart_q[3]$_DFF_PN0_ | 18 | 1 min, 0.3 GB |
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
 | dc_axi_bridge | idn_syn_axi_bridge | 95104 | 0 | 13987.454220 | 954.7 | m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]$_DFFE_PP_ | 11 | 7 min, 0.5 GB |
-| dc_fe | idn_syn_fe | 60729 | 30 | 14334.296400 | 23.6 | ring_regs_i[393] -> cpl_req_ready_o | 22 | 6 min, 0.4 GB |
+| dc_fe | idn_syn_fe | 60919 | 30 | 14433.950700 | 52.9 | ring_regs_i[656] -> cpl_req_ready_o | 22 | 9 min, 0.5 GB |
 | dc_dma | idn_syn_dma | 101448 | 21 | 17361.335700 | 653.1 | u_unit.u_dlv.u_iss.cur_o[1]$_DFFE_PP_ -> sgl_tag_o[0] | 20 | 6 min, 0.5 GB |
-| dc_sched | idn_sched | 1005132 | 6 | 123975.272220 | 104.0 | op_ev_i[575] -> g_die[30].u_die/rel_o[5]$_DFFE_PP_ | 32 | 134 min, 3.9 GB |
+| dc_sched | idn_sched | 1000090 | 6 | 123536.603760 | 144.3 | op_ev_i[583] -> g_die[30].u_die/rel_o[5]$_DFFE_PP_ | 31 | 121 min, 3.9 GB |
 | dc_rec | idn_rec | 20466 | 10 | 5401.343020 | 682.8 | ev_i[71] -> sec_res_ready_o | 9 | 14 min, 0.3 GB |
 | dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
 | dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
@@ -40,26 +42,26 @@ sums the instances of a generate loop; (top): the glue outside the units):
 
 | run | unit | cells | area |
 |-----|------|------:|-----:|
-| boot | u_sched | 151713 | 18368 |
-| boot | g_chan[*] | 88561 | 11597 |
-| boot | u_codec | 67014 | 9425 |
-| boot | u_fe | 48593 | 7741 |
-| boot | u_dma | 35198 | 7475 |
+| boot | u_sched | 151630 | 18380 |
+| boot | g_chan[*] | 88638 | 11602 |
+| boot | u_codec | 67062 | 9415 |
+| boot | u_fe | 49268 | 7831 |
+| boot | u_dma | 35182 | 7474 |
 | boot | u_axi_bridge | 21743 | 3007 |
-| boot | u_axi_master | 21292 | 2987 |
+| boot | u_axi_master | 21357 | 2987 |
 | boot | u_regs | 15570 | 2144 |
 | boot | u_rec | 14168 | 2459 |
 | boot | u_buf | 6785 | 4324 |
 | boot | u_xor | 5542 | 2168 |
 | boot | u_xor_rdo | 5240 | 670 |
 | boot | (top) | 1928 | 275 |
-| dc_sched | g_die[*] | 853354 | 103561 |
-| dc_sched | u_res | 50261 | 5076 |
+| dc_sched | g_die[*] | 846178 | 102870 |
+| dc_sched | u_res | 52164 | 5273 |
 | dc_sched | u_evq | 29131 | 3998 |
 | dc_sched | u_rtq | 25635 | 4045 |
-| dc_sched | u_share | 14532 | 1873 |
+| dc_sched | u_share | 14638 | 1890 |
 | dc_sched | u_cst | 13917 | 3021 |
-| dc_sched | u_bld | 9595 | 1448 |
+| dc_sched | u_bld | 9720 | 1458 |
 | dc_sched | u_pf | 5218 | 587 |
 | dc_sched | (top) | 2867 | 309 |
 | dc_sched | u_rel_arb | 622 | 78 |
