@@ -274,26 +274,16 @@ minimum delay, so a hold check at a port can fail (Layout results). What runs:
   minutes for `make -j4 lint elab test formal`, 259 CPU-minutes) says nothing of CI on a
   quiet machine.
 * `make test-long` (124 tests: the datacenter top-level tests and six datacenter scheduler
-  tests): not run to its end on this version. Run on this version's RTL, the acceptance tests
-  first, three jobs beside layouts, syntheses and the `.ci/run` rehearsal, a bench build
-  without coverage, stopped after 20 tests for time (191 CPU-minutes; the
-  datacenter scheduler bench's build failed in the C++ compiler, a bus error while the machine
-  was short of memory, so its six tests did not run): 16 passed, 4 failed. Passed:
-  `top_acc_read_dc`, `top_acc_read_lat400_dc`, `top_acc_prog_dc`, `top_acc_prog_lat400_dc`,
-  `top_acc_codec_dc` (figures as in the previous version, Measured figures),
-  `top_cb_prog_mix_dc` (Targets missed), `top_cb_fair_dc`, `top_cb_rate_dc`,
-  `top_cb_tswitch_dc`, `top_random_cb_s1_dc`, `top_random_cb_s1_short_dc`, `top_random_m2_dc`
-  and `top_random_cb_t1_dc` (both with their benches' new fallbacks), `top_erase_hot_dc`,
-  `top_erase_hot_cache_dc`, `top_susp_rb_dc`. Failed, each in the known issues but the last
-  two: `top_cb_fair_both_dc` (as before), `top_susp_rb_erase_dc` (its stimulus check),
-  `top_rsv_hot_dc` and `top_rsv_hot_1pl_dc` (the test's time window, which was the boot
-  form's; with the configuration's window both passed when run again: the two-plane program
-  completed 105,292 cycles after its posting with 46 reads completed meanwhile, bound 60). The
-  other 104 tests were not run on this version (the previous version's run: 113 of 117
-  passed). Of the six scheduler tests, five ran earlier with the datacenter
-  scheduler bench's `make test` lines, on this version's RTL before its last two scheduler
-  commits (the offer past a copyback that cannot be granted, the losers-first read head): 30
-  of 30 passed, and `sched_pgstarve_dc` passed on the same RTL.
+  tests), run to its end on this version's RTL (four jobs, benches built without coverage,
+  `IDN_TEST_TIMEOUT=5400` for the machine's load: three layouts, two syntheses and the
+  `.ci/run` rehearsal beside it; 466 CPU-minutes with the two bench builds, three hours
+  wall): 121 passed; of `dv/known_issues.txt`, `top_acc_dq_dc` failed as listed, and
+  `top_susp_rb_erase_dc` failed with the bench before this version's stimulus mend (its
+  line was then still listed; run again with the mend on this version's RTL it passed, 6 of
+  its 10 rounds reaching the race, 4 suspend commands, none with R/B# high beyond the
+  window, and `top_susp_rb_dc` passed with it; it left the list); `top_cb_fair_both_dc`,
+  listed until then, passed (the takes in the round). Figures in Measured figures and
+  Targets missed.
 * `make formal`: 24 runs, all passed in the `.ci/run` rehearsal's second `make formal` (the
   first, at the earlier 600 s wall-clock limit, had the buffer allocation's `s4_slots` proof
   stop at 238 CPU-seconds on the loaded machine, a failure; the limit is now 1,200 s). The
@@ -333,23 +323,21 @@ minimum delay, so a hold check at a port can fail (Layout results). What runs:
 
 Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
 are the requirements', or the specification's where a row says so. Top-level rows: the
-datacenter top, `make test-long`: the read, program, codec latency and copyback rate rows
-(and the copyback cost to programs, Targets missed) on this version's RTL, with the same
-figures as on the previous version's; the DQ busy, codec lane rate, poll, host transfer,
-regulator and XOR rows on the previous version's RTL (not rerun on this version); the boot
-figure of `top_poll_lat_boot` of an earlier version; unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its
-own figure, or earlier versions where the unit did not change.
+datacenter top, `make test-long` on this version's RTL (the read and program figures as in
+the previous version's run); the boot figure of `top_poll_lat_boot` of an earlier version;
+unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its own figure, or
+earlier versions where the unit did not change.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
-| Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: steady window (middle half of the data) / whole run (printed) | >= 26 B per cycle | 28.02 / 26.26 B per cycle | `top_acc_read_dc` |
+| Top: two-plane 16 KiB cache reads on 32 dies, tR 4,000, 20 errors per sector, t = 40, 100-cycle AXI latency, four pages per die: steady window (middle half of the data) / whole run (printed) | >= 26 B per cycle | 28.02 / 26.27 B per cycle | `top_acc_read_dc` |
 | Top: the same reads at a fixed AXI latency of 400 cycles: steady / whole run (printed) | >= 26 B per cycle | 27.99 / 25.63 B per cycle | `top_acc_read_lat400_dc` |
 | Top: DQ busy on every channel, 20,000-cycle window, random 4 KiB reads of programmed pages, one outstanding per die, t = 40, 100-cycle AXI latency | >= 80% | **68.0%** worst channel (missed; known issue) | `top_acc_dq_dc` |
 | Top: codec, last codeword beat to sector result, t = 72 with 72 errors / clean sector | <= 400 / <= 24 cycles | 350 / 11 | `top_acc_codec_dc` |
 | Top: sequential two-plane programs, tPROG 12,000, 12 pages per die, PROG_QUOTA 352, bytes taken from AXI: whole run (first doorbell to last program data beat read) / steady window | >= 24 B per cycle | 28.31 / 28.08 B per cycle (24.83 / 24.54 with programs reserved in command order) | `top_acc_prog_dc` |
 | Top: the same programs at a fixed AXI latency of 400 cycles | >= 24 B per cycle | 28.35 / 28.15 B per cycle (23.30 / 22.56 with programs reserved in command order) | `top_acc_prog_lat400_dc` |
 | Top: codec lane rate while a lane has work (worst lane), t = 40 with 20 errors, all channels reading (specification) | 64 bits per cycle per lane | 64.00 on every lane (63.95 with a two-entry lane job queue) | `top_codec_tput_dc` |
-| Top: R/B# high to the die's status poll during other dies' data output, against the measured sector output time + POLL_INT + 4 (specification) | within the bound | datacenter: 160 polls, worst 335 cycles, 0 above the bound (and 0 above the nominal 358); boot: 12 polls, worst 350, 0 above the bound (6 above the nominal 202: credit-limited sectors) | `top_poll_lat_dc`, `top_poll_lat_boot` |
+| Top: R/B# high to the die's status poll during other dies' data output, against the measured sector output time + POLL_INT + 4 (specification) | within the bound | datacenter: 173 polls, worst 337 cycles, 0 above the bound (and 0 above the nominal 358); boot: 12 polls, worst 350, 0 above the bound (6 above the nominal 202: credit-limited sectors) | `top_poll_lat_dc`, `top_poll_lat_boot` |
 | Top: outstanding AXI transfers on distinct IDs, reads / writes, also with whole-page host buffers | 32 / 16 | 32 / 16 | `top_host_dc` |
 | Top: per-ring regulators, bytes in a 100,000-cycle window, rings 1 and 2 limited to 2 B per cycle with a 32 KiB burst (limit 232,768 + one command), ring 3 under its limit | at most the limit; ring 3 within 2% of its rate unregulated | rings 0..3: 1,048,576 / 196,608 / 196,608 / 819,200 (ring 3: 819,200 unregulated) | `top_regulator_dc` |
 | Top: the read setup of `top_acc_read_dc` with every read accumulating into the four XOR contexts (and the contexts read out and checked): steady / whole run (printed) (specification) | >= 26 B per cycle | 28.05 / 25.72 B per cycle | `top_xor_tput_read_dc` |
@@ -454,10 +442,10 @@ included), at 400 MHz core and 500 MHz host:
 | AXI bridge (`pnr_axi_bridge`, both clocks) | 19,604 | 2,863 | 42.1% | +522.7 | +28.9 | +988.0 | +11.3 | 0 | 120 min, 6.6 GB | this version |
 | buffer manager (`pnr_buf`, 10 macros) | 10,507 | 4,739 | 42.7% | +326.3 | +38.9 | +701.1 | +7.7 | 0 | 103 min, 5.1 GB | this version |
 | DMA (`pnr_dma`) | 35,876 | 7,514 | 41.8% | +649.5 | +18.6 | +905.0 | +7.0 | 0 | 234 min, 12.3 GB | this version |
+| codec part: correction unit (`pnr_corr`) | 19,211 | 2,685 | 41.6% | +620.9 | +30.4 | +832.5 | +10.5 | 0 | 84 min, 6.1 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
-| codec part: correction unit (`pnr_corr`) | 19,201 | 2,684 | 41.6% | +619.1 | +85.2 | +831.7 | +38.2 | 0 | 27 min, 6.4 GB | earlier |
 | front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB | earlier |
 | front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB | earlier |
 | codec block: dispatch (`pnr_codec` block `idn_syn_codec_disp`, block mode, abstract written) | 1,466 | 138 | 53.4% | +230.3 | +97.8 | +645.2 | +43.8 | 0 | 13 min, 1.5 GB | earlier |
