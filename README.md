@@ -262,17 +262,12 @@ minimum delay, so a hold check at a port can fail (Layout results). What runs:
   destination page is checked on the die (data, address tag, CRC and parity of the
   destination t, descrambled with the destination seed) and no AXI data moves for it.
   `doc/testplan_top.rst` lists every top-level test.
-* `make test` (`.ci/run` rehearsal on a clean clone with an empty HOME, on this 8-core
-  machine shared with two syntheses, three layouts and other simulations, of this version
-  before its last commits of tests and documents): 538 tests, 524 passed; of
-  `dv/known_issues.txt`, `codec_tput_t72_2k` and `fe_cbfair_rand_dc` failed as listed. The
-  other 12 (boot top-level tests, the seven of this version's new top-level tests among
-  them) were reported as build failures: a second test run started by mistake in the same
-  build folder rebuilt the boot top bench while the first one launched them. Run again in
-  that folder once the bench was built, all 12 passed. Lint (26 Verilator, 86 slang runs) and
-  elaboration (26) passed; `make formal` as below. The wall-clock time of this rehearsal (157
-  minutes for `make -j4 lint elab test formal`, 259 CPU-minutes) says nothing of CI on a
-  quiet machine.
+* `make test` (`.ci/run` rehearsal on a clean clone with an empty HOME, of this version's
+  RTL and benches, on this 8-core machine shared with layouts, a bench build and
+  `make test-long`): 539 tests, 538 passed; of `dv/known_issues.txt`, `codec_tput_t72_2k`
+  failed as listed. Lint (26 Verilator, 86 slang runs), elaboration (26) and `make formal`
+  passed. The whole `.ci/run` took 109 minutes wall and 244 CPU-minutes (CI time, Targets
+  missed).
 * `make test-long` (124 tests: the datacenter top-level tests and six datacenter scheduler
   tests), run to its end on this version's RTL (four jobs, benches built without coverage,
   `IDN_TEST_TIMEOUT=5400` for the machine's load: three layouts, two syntheses and the
@@ -284,25 +279,23 @@ minimum delay, so a hold check at a port can fail (Layout results). What runs:
   window, and `top_susp_rb_dc` passed with it; it left the list); `top_cb_fair_both_dc`,
   listed until then, passed (the takes in the round). Figures in Measured figures and
   Targets missed.
-* `make formal`: 24 runs, all passed in the `.ci/run` rehearsal's second `make formal` (the
-  first, at the earlier 600 s wall-clock limit, had the buffer allocation's `s4_slots` proof
-  stop at 238 CPU-seconds on the loaded machine, a failure; the limit is now 1,200 s). The
-  SECDED proofs use bitwuzla; parameters, properties and engines are in the common cells
-  chapter and the buffer and scheduler chapters.
+* `make formal`: 24 runs, all passed in the `.ci/run` rehearsal (wall-clock limit 1,200 s
+  per proof). The SECDED proofs use bitwuzla; parameters, properties and engines are in the
+  common cells chapter and the buffer and scheduler chapters.
 * `make mutants`: 30 mutants drawn with `shuf -n 80 --random-source=<(yes 20261219)` over
   5,455 candidate lines (15 control, 15 other, all run in the boot configuration) and the
   five planted by hand (p1 to p4 before the draw, p5 after it for `dma_drain_edge`): 32
   killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the
   table (m11, a read-modify-write hazard term of the correction unit, and m28, a retry
   condition of the recovery engine: each differs only on inputs the interface rules exclude;
-  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 897 s wall at 8
-  jobs, 2,597 CPU-seconds on the loaded machine; the mutant benches are built without
+  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 817 s wall at 8
+  jobs, 2,714 CPU-seconds on the loaded machine; the mutant benches are built without
   coverage instrumentation). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the
   reset is
   applied) is killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and
   m40 follow their lines through a rename or a realignment.
-* `make coverage` over `make test` (the rehearsal's data, with the 12 tests run again): 99.5%
-  of the RTL's lines (6,514 of 6,545) and 97.9% of its branches (2,805 of 2,865), counted over every bench but the
+* `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,544
+  of 6,575) and 97.9% of its branches (2,813 of 2,873), counted over every bench but the
   datacenter top bench (covergroups only), target 90% each (a branch: each arm of an if,
   with an else that is not written, each case item and both arms of every `?:`; a line: an
   RTL line with a Verilator point, hit if any point on it ran); lowest units: regs 98.2% /
@@ -357,8 +350,8 @@ earlier versions where the unit did not change.
 | XOR engine bench: one accumulate stream, 1,024 words | one word per cycle | 1,024 cycles, no stall | `xor_tput_dc` |
 | Codec bench, datacenter_2k configuration (2 KiB over GF(2^15), eight lanes): last codeword beat to sector result, t = 72 with 72 errors / clean sector (specification) | <= 560 / <= 24 cycles | 515 / 24 | `codec_latency_2k` |
 | Codec bench, datacenter_2k: eight lanes, back-to-back sectors, t = 40 with 20 errors / t = 72 with 40 errors (specification) | 64 bits per cycle per lane | 64.00 / **45.80** (known issue) | `codec_tput_2k`, `codec_tput_t72_2k` |
-| Front-end bench: copyback credit hold, one ring posting copybacks back to back and three posting to the held dies, equal weights: each ring's share of dispatches / longest copyback wait against the bound (specification) | within 25% of 0.25 / within the bound | 0.225 to 0.275 / 126 of 1,366 cycles (boot: 0.235 to 0.260 / 273 of 2,713) | `fe_cbfair_dc`, `fe_cbfair_boot` |
-| Front-end bench: the same with unequal weights, five fixed rounds (weights 1, 3, 6, 7 and others), readers posting only to the held dies: each ring's share / longest copyback wait (specification) | within 25% of its weight share / within the bound | every share within 3% of its weight share / within the bound | `fe_cbfair_w_dc` |
+| Front-end bench: copyback credit hold, one ring posting copybacks back to back and three posting to the held dies, equal weights: each ring's share of dispatches / longest copyback wait against the bound (specification) | within 25% of 0.25 / within the bound | 0.241 to 0.258 / 120 of 1,366 cycles (boot: 0.233 to 0.262 / 260 of 2,713) | `fe_cbfair_dc`, `fe_cbfair_boot` |
+| Front-end bench: the same with unequal weights, five fixed rounds (weights 1, 3, 6, 7 and others), readers posting only to the held dies: each ring's share / longest copyback wait (specification) | within 25% of its weight share / within the bound | every share from 0.97 to 1.02 times its weight share / at most 193 of 2,142 cycles | `fe_cbfair_w_dc` |
 
 The top-level codec latency counts from the decode job (the last codeword beat has landed)
 to the sector result, less the lane's streaming time of the codeword.
@@ -443,10 +436,10 @@ included), at 400 MHz core and 500 MHz host:
 | buffer manager (`pnr_buf`, 10 macros) | 10,507 | 4,739 | 42.7% | +326.3 | +38.9 | +701.1 | +7.7 | 0 | 103 min, 5.1 GB | this version |
 | DMA (`pnr_dma`) | 35,876 | 7,514 | 41.8% | +649.5 | +18.6 | +905.0 | +7.0 | 0 | 234 min, 12.3 GB | this version |
 | codec part: correction unit (`pnr_corr`) | 19,211 | 2,685 | 41.6% | +620.9 | +30.4 | +832.5 | +10.5 | 0 | 84 min, 6.1 GB | this version |
+| front-end part: completion writer (`pnr_fe_cpl`) | 15,621 | 2,198 | 41.9% | +126.1 | +16.3 | +603.5 | +8.9 | 0 | 108 min, 5.5 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
-| front-end part: completion writer (`pnr_fe_cpl`) | 15,564 | 2,194 | 41.8% | +125.4 | +83.6 | +603.3 | +38.3 | 0 | 18 min, 5.8 GB | earlier |
 | front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB | earlier |
 | codec block: dispatch (`pnr_codec` block `idn_syn_codec_disp`, block mode, abstract written) | 1,466 | 138 | 53.4% | +230.3 | +97.8 | +645.2 | +43.8 | 0 | 13 min, 1.5 GB | earlier |
 
@@ -586,15 +579,14 @@ Targets missed:
   80 page times of bus, which bounds the programs at 17.8 B per cycle then; 24 needs about
   three quarters of the copybacks' bus time after the programs' last data. Not done: a
   quota share for copybacks, a priority of programs over copybacks beyond the rank.
-* CI time (second attempt, missed): the `.ci/run` rehearsal of this version took 259
-  CPU-minutes for `make -j4 lint elab test formal` (157 minutes wall on a machine shared
-  with two syntheses, three layouts and other simulations) and 44 CPU-minutes for `make
-  mutants`, so about 303 CPU-minutes: about 152 minutes on two cores against the target of
-  90 (CI's limit is 120), and over 30 minutes on 8 cores (the last CI run of a landing took
-  39 minutes). The earlier attempts: five datacenter scheduler tests moved to
-  `make test-long` (their boot versions stay), the mutant benches built without coverage;
-  measured and rejected: ccache (a mutant usually changes the model's headers, so its
-  objects miss), -O0 (the datacenter top tests run at least 3.9 times slower). The largest
+* CI time (two attempts, missed): the `.ci/run` rehearsal of this version took 244
+  CPU-minutes (109 minutes wall on a machine shared with layouts and simulations), so about
+  122 minutes on two cores against the target of 90 (CI's limit is 120); the last CI run of
+  a landing took 36 minutes on 8 cores against 30. The earlier attempts: five datacenter
+  scheduler tests moved to `make test-long` (their boot versions stay), the mutant benches
+  built without coverage; measured and rejected: ccache (a mutant usually changes the
+  model's headers, so its objects miss), -O0 (the datacenter top tests run at least 3.9
+  times slower). The largest
   parts are the bench builds (98 CPU-minutes: datacenter top 21, datacenter scheduler 13,
   datacenter_2k codec 10, boot top 8) and the tests (97, of which the datacenter 44); the
   per-die scheduler engine is a third of the datacenter top's C++, so its restructuring is
