@@ -411,10 +411,9 @@ manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue
 config include and one SDC: the synthesis SDC with the reset's recovery and removal checks
 from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
 the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
-routing DRC violation or a negative slack). The boot top is 483,347 cells (make synth
+routing DRC violation or a negative slack). The boot top is 484,113 cells (make synth
 RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits about
-60,000 cells
-per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset recovery and removal
+60,000 cells per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset recovery and removal
 included), at 400 MHz core and 500 MHz host:
 
 | Unit | Cells | Area (um^2) | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Run time | Constraints |
@@ -437,27 +436,25 @@ included), at 400 MHz core and 500 MHz host:
 | DMA (`pnr_dma`) | 35,876 | 7,514 | 41.8% | +649.5 | +18.6 | +905.0 | +7.0 | 0 | 234 min, 12.3 GB | this version |
 | codec part: correction unit (`pnr_corr`) | 19,211 | 2,685 | 41.6% | +620.9 | +30.4 | +832.5 | +10.5 | 0 | 84 min, 6.1 GB | this version |
 | front-end part: completion writer (`pnr_fe_cpl`) | 15,621 | 2,198 | 41.9% | +126.1 | +16.3 | +603.5 | +8.9 | 0 | 108 min, 5.5 GB | this version |
+| codec block: dispatch (`pnr_codec/idn_syn_codec_disp`: the block's settings, routed to M5 under its own grid, run on its own, so no abstract) | 1,743 | 158 | 61.2% | +181.9 | +33.8 | +622.3 | +6.0 | 0 | 9 min, 1.3 GB | this version |
+| codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,886 | 2,631 | 42.2% | +645.3 | +25.1 | +1241.3 | +10.1 | 0 | 91 min, 6.1 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
-| codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,674 | 2,611 | 41.9% | +693.1 | +64.3 | +1265.8 | +26.0 | 0 | 22 min, 6.4 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
 | front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB | earlier |
-| codec block: dispatch (`pnr_codec` block `idn_syn_codec_disp`, block mode, abstract written) | 1,466 | 138 | 53.4% | +230.3 | +97.8 | +645.2 | +43.8 | 0 | 13 min, 1.5 GB | earlier |
 
 Constraints: rows marked *this version* are of the constraints of the integration chapter
 (Reference flow): every port delay measured from a reference flop of the unit's own clock
 tree (its propagated latency at each corner), a maximum of 30% of the period, a minimum of
 0 ps on inputs and -45 ps on outputs, so that a hold check at a port can fail (the paths
 between laid-out units: scheduler to channel, codec to buffer manager, the NAND PHY
-interface), and the `clk_host`/`clk_core` crossings bounded by 2,000 ps both ways. Rows
-marked *earlier* are of the earlier constraints: the minimum port delays equal to the
-maximum (750 ps core, 600 ps host), so no hold check at a port could fail and their WHS
-says nothing of the paths between units; port delays from the clock port's ideal edge; the
-crossings from `clk_host` bounded by 2,500 ps. They are not comparable with this version's
-rows line by line. The sequencer and the scheduler's per-die engine and reservation unit
-changed in this version (the previous one changed the sequencer, the PHY adapter, the
-recovery engine and the same scheduler parts): `pnr_seq` and `pnr_sched_res` were laid out
-again on this version's RTL, `pnr_phy` is of the previous version's (its logic is this
-version's); the recovery engine and the per-die engine have never been laid out.
+interface), and the `clk_host`/`clk_core` crossings bounded by 2,000 ps both ways.
+@EARLIER_ROWS@ RTL: this version changed the scheduler's reservation unit (the copyback
+rank) and the front end's die credits (the takes in the round): `pnr_fe_disp` @FEDISP_RTL@;
+`pnr_sched_res` is of the previous version's RTL (a run on this version's was stopped to
+keep memory for the others). The other rows' units did not change in this version (the DMA
+row is the first of its unit's RTL with the XOR stream and read-out paths: 35,876 cells
+against 25,867 in its row of an earlier RTL and constraints); the recovery engine, the XOR
+engine and its read-out unit and the per-die engine have never been laid out.
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (the
@@ -482,7 +479,14 @@ outputs +75.1 / +11.1 (7); ring fetch inputs +26.9 / +8.1, outputs +73.0 / +8.2 
 table inputs +36.6 / +11.1, outputs +71.9 / +10.0 (2,764: its RAM macros' write data come
 from its ports, integration chapter, Layout); sequencer inputs +20.1 / +5.4, outputs +59.4 /
 +5.4 (82); PHY adapter inputs +18.9 / +10.6, outputs +69.9 / +9.5 (137); Chien engine
-inputs +30.5 / +10.8, outputs +77.7 / +14.1 (162). The hold repair
+inputs +30.5 / +10.8, outputs +77.7 / +14.1 (162); AXI master inputs +14.3 / +9.1 (the
+reset's removal check), outputs +74.0 / +10.8 (163); AXI bridge inputs +28.9 / +11.3 (data
+inputs; the reset's removal check +31.1 / +15.0), outputs +72.5 / +12.1 (26); buffer manager
+inputs +38.9 / +7.7 (data inputs; removal +46.0 / +18.0), outputs +69.6 / +7.7 (160); DMA
+inputs +18.6 / +10.5 (the reset's removal check at WC, a data input at BC), outputs +69.1 /
++7.0 (466); correction unit inputs +30.4 / +10.5, outputs +76.2 / +15.5 (8); completion
+writer inputs +16.3 / +8.9, outputs +62.4 / +8.9 (12); codec dispatch block inputs +33.8 /
++6.0, outputs +62.3 / +6.0 (277)@MORE_PORTS@. The hold repair
 may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
 `syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
 step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
@@ -510,7 +514,9 @@ dispatch, lane, solver pool, Chien engine and correction unit as blocks, and `pn
 the sequencer and PHY adapter): each block routes up to M5 under its own power grid and
 becomes a LEF abstract with a timing model per corner, and the parent's synthesis replaces
 each laid-out sub-module by its block after checking their ports. Of it, only the codec's
-dispatch block ran to its abstract (the row). The solver pool block was stopped after 71
+dispatch block ran to its abstract (with the earlier constraints; the row above is the
+block's settings run on its own with this version's, which `syn/pnr.sh` lays out to its
+final report without an abstract). The solver pool block was stopped after 71
 minutes in its first detailed-routing pass; a scratch parent (outside the project: the
 dispatch block and a register of glue) got through block substitution, macro placement, the
 block's power connection, placement and clock tree, and then failed global routing on
