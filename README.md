@@ -448,8 +448,12 @@ tree (its propagated latency at each corner), a maximum of 30% of the period, a 
 0 ps on inputs and -45 ps on outputs, so that a hold check at a port can fail (the paths
 between laid-out units: scheduler to channel, codec to buffer manager, the NAND PHY
 interface), and the `clk_host`/`clk_core` crossings bounded by 2,000 ps both ways.
-@EARLIER_ROWS@ RTL: this version changed the scheduler's reservation unit (the copyback
-rank) and the front end's die credits (the takes in the round): `pnr_fe_disp` @FEDISP_RTL@;
+Rows marked *earlier* (the register file, the solver pool and the front-end dispatch, whose runs with this
+version's constraints were in detailed routing when this was written) are of the earlier constraints:
+the minimum port delays equal to the maximum (750 ps core, 600 ps host), so no hold check at
+a port could fail and their WHS says nothing of the paths between units; port delays from
+the clock port's ideal edge; the crossings from `clk_host` bounded by 2,500 ps. RTL: this version changed the scheduler's reservation unit (the copyback
+rank) and the front end's die credits (the takes in the round): `pnr_fe_disp` is of an earlier RTL (its run on this version's was in detailed routing);
 `pnr_sched_res` is of the previous version's RTL (a run on this version's was stopped to
 keep memory for the others). The other rows' units did not change in this version (the DMA
 row is the first of its unit's RTL with the XOR stream and read-out paths: 35,876 cells
@@ -486,7 +490,7 @@ inputs +38.9 / +7.7 (data inputs; removal +46.0 / +18.0), outputs +69.6 / +7.7 (
 inputs +18.6 / +10.5 (the reset's removal check at WC, a data input at BC), outputs +69.1 /
 +7.0 (466); correction unit inputs +30.4 / +10.5, outputs +76.2 / +15.5 (8); completion
 writer inputs +16.3 / +8.9, outputs +62.4 / +8.9 (12); codec dispatch block inputs +33.8 /
-+6.0, outputs +62.3 / +6.0 (277)@MORE_PORTS@. The hold repair
++6.0, outputs +62.3 / +6.0 (277). The hold repair
 may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
 `syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
 step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
@@ -526,15 +530,8 @@ um of edge). Not tried: a larger die for such a block, pins on more layers, or t
 left in the parent's glue.
 
 Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
-the hold paths at their ports): the buffer manager, the AXI master, the completion writer,
-the front-end dispatch, the register file, the DMA, the lane, the correction unit, the AXI
-bridge, the solver pool and the codec's dispatch block. On this version the buffer manager's
-and the lane's runs were killed by the machine running out of memory in detailed routing
-(after 2 h 40 min each, with four layouts, two syntheses and simulations beside them), the
-DMA's was stopped in detailed routing to keep memory for the sequencer's, and the completion
-writer's, the register file's and a second buffer manager's run were still in detailed
-routing when this version's results were written. Of those, the DMA and the front-end
-dispatch rows are also of an earlier RTL of their units. Never laid out: the recovery
+the hold paths at their ports): the register file, the solver pool and the front-end
+dispatch (in detailed routing when this was written). Never laid out: the recovery
 engine, the XOR engine and its read-out unit, the scheduler's per-die engine, the codec and
 channel parents (`pnr_codec`, `pnr_chan`) and the boot top as one run with unit blocks. The
 gate-level checks (make gls) ran on the synthesized boot netlist of an earlier version, not
@@ -563,9 +560,10 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); twelve
-  of them with this version's constraints (port hold checks), the others of earlier
-  constraints, and the DMA and front-end dispatch rows of an earlier RTL; the
+  two, the front end's four) and one block of the block mode (the codec's dispatch); twenty
+  of them with this version's constraints (port hold checks), the register file, the solver
+  pool and the front-end dispatch of earlier constraints (the last also of an earlier RTL);
+  the
   block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
   reached (a scratch parent failed global routing on the pin density at its block twice);
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
