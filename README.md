@@ -462,9 +462,13 @@ engine and its read-out unit and the per-die engine have never been laid out.
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (the
-*this version* rows with `NUM_CORES=2`, up to four layouts at a time beside a synthesis and
-simulations, at a load average of 9 to 24 on the 8 cores). Each row routed every net with no
-router violation and meets setup and hold at both corners.
+*this version* rows with `NUM_CORES=2`, up to six layouts at a time beside syntheses and
+simulations, at a load average of 6 to 24 on the 8 cores). To keep the machine's memory,
+some runs were stopped for a while in detailed routing and continued (the DMA about 35
+minutes, the lane about 11; included in their times), and two runs killed by the machine
+running out of memory in detailed routing were run again from their global routing
+(the register file and the solver pool; their time is that of the second run). Each row routed every net with no router
+violation and meets setup and hold at both corners.
 
 The ports' hold checks of the *this version* rows (`syn/pnr_report.tcl`: worst hold slack
 from an input / to an output, WC and BC, ps; they are within WHS): APB bridge inputs +11.3 /
