@@ -465,9 +465,10 @@ time and memory are the whole flow's and its largest step's, on a shared machine
 *this version* rows with `NUM_CORES=2`, up to six layouts at a time beside syntheses and
 simulations, at a load average of 6 to 24 on the 8 cores). To keep the machine's memory,
 some runs were stopped for a while in detailed routing and continued (the DMA about 35
-minutes, the lane about 11; included in their times), and two runs killed by the machine
-running out of memory in detailed routing were run again from their global routing
-(the register file and the solver pool; their time is that of the second run). Each row routed every net with no router
+minutes, the lane about 11; included in their times), and two runs ended in detailed
+routing were run again from their global routing (the register file, killed by the machine
+running out of memory, and the solver pool, ended to free memory; their time is that of the
+second run). Each row routed every net with no router
 violation and meets setup and hold at both corners.
 
 The ports' hold checks of the *this version* rows (`syn/pnr_report.tcl`: worst hold slack
