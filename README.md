@@ -555,12 +555,6 @@ their target):
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
-* `top_susp_rb_erase_dc` (make test-long, first run in this version): the bench's stimulus
-  check failed: in none of its ten rounds did die 0's erase end during die 1's data output
-  (the rounds' offsets after the 60h are the boot form's, not derived for the datacenter
-  timing), so the race it aims at was not reached; every 61h found die 0's R/B# low and
-  every command completed correctly. `top_susp_rb_dc` (the program form) passed.
-
 Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
