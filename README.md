@@ -555,6 +555,7 @@ their target):
 * `top_acc_dq_dc` (make test-long): the DQ-busy acceptance at the requirement's conditions
   (t = 40, pages programmed with data, one read outstanding per die, 100-cycle AXI latency):
   worst channel 68.0% against 80% (Targets missed).
+
 Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
