@@ -395,7 +395,7 @@ die engine's chain release; the front end +52.9 ps against +23.6, its worst path
 ring registers to the completion request's ready as before (the new registers' paths have
 739 ps of slack or more); the boot top +233.8 ps (484,113 cells) against +240.4 (483,347),
 its worst path in the sequencer's walker as before. The boot top's run time includes about
-80 minutes for which it was stopped to keep the machine's memory for a layout. The
+90 minutes for which it was stopped to keep the machine's memory for a layout. The
 channel's row is of the previous version (the sequencer's drop of a suspend whose die's R/B#
 is high at its command step).
 
@@ -438,9 +438,9 @@ included), at 400 MHz core and 500 MHz host:
 | front-end part: completion writer (`pnr_fe_cpl`) | 15,621 | 2,198 | 41.9% | +126.1 | +16.3 | +603.5 | +8.9 | 0 | 108 min, 5.5 GB | this version |
 | codec block: dispatch (`pnr_codec/idn_syn_codec_disp`: the block's settings, routed to M5 under its own grid, run on its own, so no abstract) | 1,743 | 158 | 61.2% | +181.9 | +33.8 | +622.3 | +6.0 | 0 | 9 min, 1.3 GB | this version |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,886 | 2,631 | 42.2% | +645.3 | +25.1 | +1241.3 | +10.1 | 0 | 91 min, 6.1 GB | this version |
+| front-end part: dispatch (`pnr_fe_disp`) | 23,377 | 3,130 | 45.2% | +368.6 | +22.5 | +706.3 | +7.9 | 0 | 121 min, 7.1 GB | this version |
 | register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
-| front-end part: dispatch (`pnr_fe_disp`) | 20,946 | 2,868 | 44.3% | +306.0 | +61.6 | +682.7 | +26.8 | 0 | 17 min, 6.9 GB | earlier |
 
 Constraints: rows marked *this version* are of the constraints of the integration chapter
 (Reference flow): every port delay measured from a reference flop of the unit's own clock
@@ -448,12 +448,12 @@ tree (its propagated latency at each corner), a maximum of 30% of the period, a 
 0 ps on inputs and -45 ps on outputs, so that a hold check at a port can fail (the paths
 between laid-out units: scheduler to channel, codec to buffer manager, the NAND PHY
 interface), and the `clk_host`/`clk_core` crossings bounded by 2,000 ps both ways.
-Rows marked *earlier* (the register file, the solver pool and the front-end dispatch, whose runs with this
-version's constraints were in detailed routing when this was written) are of the earlier constraints:
+Rows marked *earlier* (the register file and the solver pool, whose runs with this version's constraints
+were in detailed routing when this was written) are of the earlier constraints:
 the minimum port delays equal to the maximum (750 ps core, 600 ps host), so no hold check at
 a port could fail and their WHS says nothing of the paths between units; port delays from
 the clock port's ideal edge; the crossings from `clk_host` bounded by 2,500 ps. RTL: this version changed the scheduler's reservation unit (the copyback
-rank) and the front end's die credits (the takes in the round): `pnr_fe_disp` is of an earlier RTL (its run on this version's was in detailed routing);
+rank) and the front end's die credits (the takes in the round): `pnr_fe_disp` was laid out on this version's RTL;
 `pnr_sched_res` is of the previous version's RTL (a run on this version's was stopped to
 keep memory for the others). The other rows' units did not change in this version (the DMA
 row is the first of its unit's RTL with the XOR stream and read-out paths: 35,876 cells
@@ -464,8 +464,9 @@ Cells are the final standard cells (taps, ties, clock tree and repair buffers in
 time and memory are the whole flow's and its largest step's, on a shared machine (the
 *this version* rows with `NUM_CORES=2`, up to six layouts at a time beside syntheses and
 simulations, at a load average of 6 to 24 on the 8 cores). To keep the machine's memory,
-some runs were stopped for a while in detailed routing and continued (the DMA about 35
-minutes, the lane about 11; included in their times), and two runs ended in detailed
+some runs were stopped for a while in detailed routing and continued (the DMA about 49
+minutes, the front-end dispatch about 27, the lane about 12, the completion writer about 11,
+the correction unit about 5; included in their times), and two runs ended in detailed
 routing were run again from their global routing (the register file, killed by the machine
 running out of memory, and the solver pool, ended to free memory; their time is that of the
 second run). Each row routed every net with no router
@@ -495,7 +496,9 @@ inputs +38.9 / +7.7 (data inputs; removal +46.0 / +18.0), outputs +69.6 / +7.7 (
 inputs +18.6 / +10.5 (the reset's removal check at WC, a data input at BC), outputs +69.1 /
 +7.0 (466); correction unit inputs +30.4 / +10.5, outputs +76.2 / +15.5 (8); completion
 writer inputs +16.3 / +8.9, outputs +62.4 / +8.9 (12); codec dispatch block inputs +33.8 /
-+6.0, outputs +62.3 / +6.0 (277). The hold repair
++6.0, outputs +62.3 / +6.0 (277); lane inputs +25.1 / +10.1, outputs +72.8 / +10.7 (190);
+front-end dispatch inputs +22.5 / +7.9 (data inputs; the reset's removal check +45.6 /
++24.4), outputs +66.7 / +8.4 (967)@MORE_PORTS@. The hold repair
 may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
 `syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
 step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
@@ -535,8 +538,8 @@ um of edge). Not tried: a larger die for such a block, pins on more layers, or t
 left in the parent's glue.
 
 Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
-the hold paths at their ports): the register file, the solver pool and the front-end
-dispatch (in detailed routing when this was written). Never laid out: the recovery
+the hold paths at their ports): the register file and the solver pool (in detailed routing
+when this was written). Never laid out: the recovery
 engine, the XOR engine and its read-out unit, the scheduler's per-die engine, the codec and
 channel parents (`pnr_codec`, `pnr_chan`) and the boot top as one run with unit blocks. The
 gate-level checks (make gls) ran on the synthesized boot netlist of an earlier version, not
@@ -560,10 +563,9 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); twenty
-  of them with this version's constraints (port hold checks), the register file, the solver
-  pool and the front-end dispatch of earlier constraints (the last also of an earlier RTL);
-  the
+  two, the front end's four) and one block of the block mode (the codec's dispatch); 21
+  of them with this version's constraints (port hold checks), the register file and the
+  solver pool of earlier constraints; the
   block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
   reached (a scratch parent failed global routing on the pin density at its block twice);
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine

@@ -14,7 +14,7 @@ dc_xor and dc_xor_rdo on the version before that, and dc_regs, dc_apb_bridge,
 dc_axi_master, dc_axi_bridge, dc_kes, dc_corr and dc_chien on earlier versions, whose logic
 of those units is the same. Every row meets its clock.
 The machine ran simulations beside these runs, so the synthesis times are long; the boot
-run's time includes about 80 minutes for which it was stopped to keep memory for a layout.
+run's time includes about 90 minutes for which it was stopped to keep memory for a layout.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
