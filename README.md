@@ -439,7 +439,7 @@ included), at 400 MHz core and 500 MHz host:
 | codec block: dispatch (`pnr_codec/idn_syn_codec_disp`: the block's settings, routed to M5 under its own grid, run on its own, so no abstract) | 1,743 | 158 | 61.2% | +181.9 | +33.8 | +622.3 | +6.0 | 0 | 9 min, 1.3 GB | this version |
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,886 | 2,631 | 42.2% | +645.3 | +25.1 | +1241.3 | +10.1 | 0 | 91 min, 6.1 GB | this version |
 | front-end part: dispatch (`pnr_fe_disp`) | 23,377 | 3,130 | 45.2% | +368.6 | +22.5 | +706.3 | +7.9 | 0 | 121 min, 7.1 GB | this version |
-| register file (`pnr_regs`) | 21,570 | 2,512 | 46.8% | +595.6 | +80.8 | +1195.4 | +33.8 | 0 | 24 min, 6.6 GB | earlier |
+| register file (`pnr_regs`) | 21,621 | 2,521 | 46.9% | +376.9 | +23.3 | +1081.1 | +8.7 | 0 | 66 min, 6.6 GB | this version |
 | codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
 
 Constraints: rows marked *this version* are of the constraints of the integration chapter
@@ -448,8 +448,8 @@ tree (its propagated latency at each corner), a maximum of 30% of the period, a 
 0 ps on inputs and -45 ps on outputs, so that a hold check at a port can fail (the paths
 between laid-out units: scheduler to channel, codec to buffer manager, the NAND PHY
 interface), and the `clk_host`/`clk_core` crossings bounded by 2,000 ps both ways.
-Rows marked *earlier* (the register file and the solver pool, whose runs with this version's constraints
-were in detailed routing when this was written) are of the earlier constraints:
+Rows marked *earlier* (the solver pool, whose run with this version's constraints was in detailed routing
+when this was written) are of the earlier constraints:
 the minimum port delays equal to the maximum (750 ps core, 600 ps host), so no hold check at
 a port could fail and their WHS says nothing of the paths between units; port delays from
 the clock port's ideal edge; the crossings from `clk_host` bounded by 2,500 ps. RTL: this version changed the scheduler's reservation unit (the copyback
@@ -498,7 +498,8 @@ inputs +18.6 / +10.5 (the reset's removal check at WC, a data input at BC), outp
 writer inputs +16.3 / +8.9, outputs +62.4 / +8.9 (12); codec dispatch block inputs +33.8 /
 +6.0, outputs +62.3 / +6.0 (277); lane inputs +25.1 / +10.1, outputs +72.8 / +10.7 (190);
 front-end dispatch inputs +22.5 / +7.9 (data inputs; the reset's removal check +45.6 /
-+24.4), outputs +66.7 / +8.4 (967)@MORE_PORTS@. The hold repair
++24.4), outputs +66.7 / +8.4 (967); register file inputs +23.3 / +8.7 (the reset's removal check at WC),
+outputs +73.1 / +10.9 (57)@MORE_PORTS@. The hold repair
 may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
 `syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
 step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
@@ -538,8 +539,8 @@ um of edge). Not tried: a larger die for such a block, pins on more layers, or t
 left in the parent's glue.
 
 Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
-the hold paths at their ports): the register file and the solver pool (in detailed routing
-when this was written). Never laid out: the recovery
+the hold paths at their ports): the solver pool (in detailed routing when this was
+written). Never laid out: the recovery
 engine, the XOR engine and its read-out unit, the scheduler's per-die engine, the codec and
 channel parents (`pnr_codec`, `pnr_chan`) and the boot top as one run with unit blocks. The
 gate-level checks (make gls) ran on the synthesized boot netlist of an earlier version, not
@@ -563,9 +564,9 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); 21
-  of them with this version's constraints (port hold checks), the register file and the
-  solver pool of earlier constraints; the
+  two, the front end's four) and one block of the block mode (the codec's dispatch); 22
+  of them with this version's constraints (port hold checks), the solver pool of earlier
+  constraints; the
   block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
   reached (a scratch parent failed global routing on the pin density at its block twice);
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
