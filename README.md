@@ -193,15 +193,13 @@ test runner keeps one pool of JOBS slots for builds and tests, starts the longes
 benches (`dv/scripts/objcache.sh`) and builds every bench at -O1, with line, branch and
 covergroup coverage (the datacenter top bench with its covergroups only, in eight output
 groups); the mutant benches are built without coverage instrumentation. Measured on this
-version (`.ci/run` rehearsal on a clean clone with an empty HOME, 8 cores, with two
-syntheses, a layout and other simulations beside it): `make -j4 lint elab test formal` 73
-minutes wall-clock, 233 CPU-minutes (user and system time of the whole run); of `make
-test`, builds 98 CPU-minutes (datacenter top 21, datacenter scheduler 13, datacenter_2k
-codec 10, boot top 8) and tests 97 (the datacenter tests 44); `make mutants` (after it, at
-eight jobs) 12.7 minutes wall-clock, 53 CPU-minutes. On a shared machine CPU time runs
-above its figure on a quiet one, so a quiet run is expected lower, but not measured. The
-target is 30 minutes on 8 cores and 90 on 2; from these CPU-minutes, two cores would take
-about 144 minutes (287 CPU-minutes): missed (Known issues).
+version (`.ci/run` rehearsal on a clean clone with an empty HOME, 8 cores, with up to six
+layouts, a bench build and `make test-long` beside it): the whole run 109 minutes
+wall-clock, 244 CPU-minutes (user and system time); of `make test`, builds 81 CPU-minutes
+and tests 88 (the datacenter tests 35); `make mutants` 13.6 minutes wall-clock, 45
+CPU-minutes. On a shared machine CPU time runs above its figure on a quiet one, so a quiet
+run is expected lower, but not measured. The target is 30 minutes on 8 cores and 90 on 2;
+from these CPU-minutes, two cores would take about 122 minutes: missed (Targets missed).
 
 ## Status
 
