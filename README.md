@@ -438,7 +438,7 @@ included), at 400 MHz core and 500 MHz host:
 | codec part: lane (`pnr_lane`; unit top without three status outputs, see below) | 18,886 | 2,631 | 42.2% | +645.3 | +25.1 | +1241.3 | +10.1 | 0 | 91 min, 6.1 GB | this version |
 | front-end part: dispatch (`pnr_fe_disp`) | 23,377 | 3,130 | 45.2% | +368.6 | +22.5 | +706.3 | +7.9 | 0 | 121 min, 7.1 GB | this version |
 | register file (`pnr_regs`) | 21,621 | 2,521 | 46.9% | +376.9 | +23.3 | +1081.1 | +8.7 | 0 | 66 min, 6.6 GB | this version |
-| codec part: solver pool (`pnr_kes_pool`) | 16,967 | 2,165 | 40.4% | +1060.0 | +90.6 | +1522.1 | +40.5 | 0 | 38 min, 6.0 GB | earlier |
+| codec part: solver pool (`pnr_kes_pool`) | 17,284 | 2,188 | 40.8% | +1058.5 | +33.0 | +1437.3 | +9.3 | 0 | 72 min, 10.4 GB | this version |
 
 Constraints: rows marked *this version* are of the constraints of the integration chapter
 (Reference flow): every port delay measured from a reference flop of the unit's own clock
@@ -446,13 +446,9 @@ tree (its propagated latency at each corner), a maximum of 30% of the period, a 
 0 ps on inputs and -45 ps on outputs, so that a hold check at a port can fail (the paths
 between laid-out units: scheduler to channel, codec to buffer manager, the NAND PHY
 interface), and the `clk_host`/`clk_core` crossings bounded by 2,000 ps both ways.
-Rows marked *earlier* (the solver pool, whose run with this version's constraints was in detailed routing
-when this was written) are of the earlier constraints:
-the minimum port delays equal to the maximum (750 ps core, 600 ps host), so no hold check at
-a port could fail and their WHS says nothing of the paths between units; port delays from
-the clock port's ideal edge; the crossings from `clk_host` bounded by 2,500 ps. RTL: this version changed the scheduler's reservation unit (the copyback
-rank) and the front end's die credits (the takes in the round): `pnr_fe_disp` was laid out on this version's RTL;
-`pnr_sched_res` is of the previous version's RTL (a run on this version's was stopped to
+RTL: this version changed the scheduler's reservation unit (the copyback rank) and the front
+end's die credits (the takes in the round): `pnr_fe_disp` was laid out on this version's
+RTL; `pnr_sched_res` is of the previous version's RTL (a run on this version's was stopped to
 keep memory for the others). The other rows' units did not change in this version (the DMA
 row is the first of its unit's RTL with the XOR stream and read-out paths: 35,876 cells
 against 25,867 in its row of an earlier RTL and constraints); the recovery engine, the XOR
@@ -497,7 +493,7 @@ writer inputs +16.3 / +8.9, outputs +62.4 / +8.9 (12); codec dispatch block inpu
 +6.0, outputs +62.3 / +6.0 (277); lane inputs +25.1 / +10.1, outputs +72.8 / +10.7 (190);
 front-end dispatch inputs +22.5 / +7.9 (data inputs; the reset's removal check +45.6 /
 +24.4), outputs +66.7 / +8.4 (967); register file inputs +23.3 / +8.7 (the reset's removal check at WC),
-outputs +73.1 / +10.9 (57)@MORE_PORTS@. The hold repair
+outputs +73.1 / +10.9 (57); solver pool inputs +33.0 / +13.0, outputs +74.4 / +9.3 (317). The hold repair
 may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
 `syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
 step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
@@ -536,9 +532,7 @@ of the block: the dispatch block is 18.2 um square with 469 pins on M4 and M5 (6
 um of edge). Not tried: a larger die for such a block, pins on more layers, or the dispatch
 left in the parent's glue.
 
-Not rerun with this version's constraints (rows marked *earlier*, whose WHS does not cover
-the hold paths at their ports): the solver pool (in detailed routing when this was
-written). Never laid out: the recovery
+Every row is of this version's constraints. Never laid out: the recovery
 engine, the XOR engine and its read-out unit, the scheduler's per-die engine, the codec and
 channel parents (`pnr_codec`, `pnr_chan`) and the boot top as one run with unit blocks. The
 gate-level checks (make gls) ran on the synthesized boot netlist of an earlier version, not
@@ -562,10 +556,8 @@ Targets missed:
 
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
-  two, the front end's four) and one block of the block mode (the codec's dispatch); 22
-  of them with this version's constraints (port hold checks), the solver pool of earlier
-  constraints; the
-  block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
+  two, the front end's four) and one block of the block mode (the codec's dispatch), all
+  with this version's constraints (port hold checks); the block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
   reached (a scratch parent failed global routing on the pin density at its block twice);
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
   not laid out. The gate-level checks ran on an older netlist. Release 1.0 is
