@@ -995,13 +995,13 @@ read entry offered while its block CAM dependency was open).
        in ``top_cb_basic``. Measured (this version, with the takes in the round of the
        front-end chapter): datacenter ``+rd=both`` passed, 15 / 15 / 14 / 14 commands of
        rings 0..3 (shares 0.259 / 0.259 / 0.241 / 0.241), longest copyback interval 17,320
-       cycles (mean 13,714); ``+rd=src`` passed, 11 / 11 / 11 / 10 (0.256 /
-       0.256 / 0.256 / 0.233), longest interval 18,704 (mean 18,356), as before; boot (both passed)
+       cycles (mean 13,714); ``+rd=src`` passed, 11 / 11 / 11 / 10 (0.256 / 0.256 / 0.256 /
+       0.233), longest interval 18,704 (mean 18,356), as before; boot (both passed)
        ``+rd=src`` 37 / 38 / 38 / 38 (0.245 / 0.252 / 0.252 / 0.252), longest interval 6,458
        (mean 5,295), ``+rd=both`` 40 / 37 / 35 / 37 (0.268 / 0.248 / 0.235 / 0.248), longest
        interval 8,290 (mean 5,167), every ring at its tag limit in over 99 % of the window's
-       cycles. Before the takes in
-       the round, datacenter ``+rd=both`` failed (11 / 20 / 17 / 15: ring 1 at 0.317, the
+       cycles. Before the takes in the round, datacenter ``+rd=both`` failed (11 / 20 / 17 /
+       15: ring 1 at 0.317, the
        copyback ring at 0.175). Analysed then with a copy of the test that also prints every
        acceptance: every ring had at least 56 commands waiting in the front end at every
        acceptance (at its tag limit, yet not held by its tags, so the front end's arbitration

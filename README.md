@@ -410,8 +410,9 @@ config include and one SDC: the synthesis SDC with the reset's recovery and remo
 from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
 the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
 routing DRC violation or a negative slack). The boot top is 484,113 cells (make synth
-RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits about
-60,000 cells per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset recovery and removal
+RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits
+about 60,000 cells per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset
+recovery and removal
 included), at 400 MHz core and 500 MHz host:
 
 | Unit | Cells | Area (um^2) | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Run time | Constraints |
@@ -459,12 +460,12 @@ time and memory are the whole flow's and its largest step's, on a shared machine
 *this version* rows with `NUM_CORES=2`, up to six layouts at a time beside syntheses and
 simulations, at a load average of 6 to 24 on the 8 cores). To keep the machine's memory,
 some runs were stopped for a while in detailed routing and continued (the DMA about 49
-minutes, the front-end dispatch about 27, the lane about 12, the completion writer about 11,
-the correction unit about 5; included in their times), and two runs ended in detailed
+minutes, the front-end dispatch about 27, the completion writer about 13, the lane about 12,
+the correction unit about 4; included in their times), and two runs ended in detailed
 routing were run again from their global routing (the register file, killed by the machine
 running out of memory, and the solver pool, ended to free memory; their time is that of the
-second run). Each row routed every net with no router
-violation and meets setup and hold at both corners.
+second run). Each row routed every net with no router violation and meets setup and hold at
+both corners.
 
 The ports' hold checks of the *this version* rows (`syn/pnr_report.tcl`: worst hold slack
 from an input / to an output, WC and BC, ps; they are within WHS): APB bridge inputs +11.3 /
@@ -492,9 +493,10 @@ inputs +18.6 / +10.5 (the reset's removal check at WC, a data input at BC), outp
 writer inputs +16.3 / +8.9, outputs +62.4 / +8.9 (12); codec dispatch block inputs +33.8 /
 +6.0, outputs +62.3 / +6.0 (277); lane inputs +25.1 / +10.1, outputs +72.8 / +10.7 (190);
 front-end dispatch inputs +22.5 / +7.9 (data inputs; the reset's removal check +45.6 /
-+24.4), outputs +66.7 / +8.4 (967); register file inputs +23.3 / +8.7 (the reset's removal check at WC),
-outputs +73.1 / +10.9 (57); solver pool inputs +33.0 / +13.0, outputs +74.4 / +9.3 (317). The hold repair
-may insert up to the part's instance count in buffers (`IDN_HOLD_MAX_BUFFER_PERCENT`,
++24.4), outputs +66.7 / +8.4 (967); register file inputs +23.3 / +8.7 (the reset's removal
+check at WC), outputs +73.1 / +10.9 (57); solver pool inputs +33.0 / +13.0, outputs +74.4 /
++9.3 (317). The hold repair may insert up to the part's instance count in buffers
+(`IDN_HOLD_MAX_BUFFER_PERCENT`,
 `syn/pnr.mk`); with OpenROAD's default of 20% the tag table's run stopped in its clock-tree
 step at 802 buffers. The same APB bridge layout with the earlier constraints (make pnr,
 rerun on this version) had +475.2 / +540.0 from the inputs and +862.0 / +724.1 to the
@@ -557,8 +559,9 @@ Targets missed:
 * Layout (make pnr) of the boot configuration: 22 runs routed clean at both corners (Layout
   results: six units whole, the codec's five parts, five of the scheduler's, the channel's
   two, the front end's four) and one block of the block mode (the codec's dispatch), all
-  with this version's constraints (port hold checks); the block mode's parent runs (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not
-  reached (a scratch parent failed global routing on the pin density at its block twice);
+  with this version's constraints (port hold checks); the block mode's parent runs
+  (`pnr_codec`, `pnr_chan`) and the boot top with unit blocks not reached (a scratch parent
+  failed global routing on the pin density at its block twice);
   the recovery engine, the XOR engine and read-out unit and the scheduler's per-die engine
   not laid out. The gate-level checks ran on an older netlist. Release 1.0 is
   not declared.
@@ -735,7 +738,8 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
   the lower share limit; in datacenter such a ring still has commands waiting in the front
   end (before this version's takes in the round the copyback ring's 0.175 in
   `top_cb_fair_both_dc` was not flagged; top-level test plan); kept, as an exemption by
-  "nothing to dispatch" needs its own derivation for boot. A holder waiting on its own bucket keeps the hold. With
+  "nothing to dispatch" needs its own derivation for boot. A holder waiting on its own
+  bucket keeps the hold. With
   reads to a copyback's destination die as well (seed 414 of `top_cb_fair`, not a listed
   test), the copyback's program waited 189,906 cycles in an earlier version, before this
   version's die turn and reservation head rule; not rerun at that seed (the listed
