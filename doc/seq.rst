@@ -205,7 +205,8 @@ then ``max(T_WHR, T_CCS)``), about 150 cycles for a read start at the reset timi
 against a sector's data output of about 290 (t = 72, datacenter).
 
 R/B#-to-poll time. With the R/B# checks above, a busy period that ends during another
-die's data output is polled after: the R/B# synchronizer latency (``CH_RB_LAT``, four
+die's data output is polled after (also when the die's suspend start job was waiting for
+the bus at the R/B# edge: it is withdrawn, see Events): the R/B# synchronizer latency (``CH_RB_LAT``, four
 cycles from the pin to the die context), the rest of the sector in progress when the die
 context sees R/B# high (a poll cannot go before that sector's end), the CE# switch with
 ``T_RHW`` (about 50 cycles at the reset timings), and about 108 cycles for each other
@@ -626,15 +627,22 @@ cycles (``CH_RB_LAT``, the R/B# synchronizer latency) have passed since the job 
 the busy phase ended (the start job with the confirm, or the resume), and only while the
 die's synchronized R/B# is low. Its start job then waits for the bus like any other (behind
 another die's program data input or data output, between whose sectors a suspend is not
-inserted), and the bus engine checks the die's synchronized R/B# again in the job's command
-step: the suspend command goes out only while it is low. A die whose synchronized R/B# is
-high, at either check, has finished or is about to be polled, and the suspend is dropped:
-no suspend command and no event; the program or erase stays, or becomes again, the die's
-running operation in its busy phase, with its poll and timeout timers where they were (no
-command reached the die, so R/B# stays valid); its next check reads its status and it ends
-with its own ``OP_DONE``. Left open by design: R/B# rising within the synchronizer latency
-before the suspend command is sent, when the suspend reaches a die that has just finished
-(the die scheduler chapter, Suspend, events and channel reset).
+inserted). While it waits, the die context watches the die's synchronized R/B# in every
+cycle, and the bus engine checks it again in the job's command step: the suspend command
+goes out only while it is low. A die whose synchronized R/B# is high, at any of these
+checks, has finished or is about to be polled, and the suspend is dropped: no suspend
+command and no event; the program or erase stays, or becomes again, the die's running
+operation in its busy phase, with its poll and timeout timers where they were (no command
+reached the die, so R/B# stays valid); its next check reads its status and it ends with its
+own ``OP_DONE``. A suspend dropped while its start job waits withdraws the job request in
+the cycle R/B# shows high (the request is not raised in that cycle, so no grant can come
+with it): the die then asks for its status poll at once, which the arbiter may insert at
+the next sector boundary of a data output and grants first once the bus is idle, so such a
+die is polled as any die that waits for a poll (R/B#-to-poll time). Only a suspend whose
+die's R/B# rises between the job's grant and its command step, a few cycles, is dropped in
+the command step; it has cost the job's CE# switch. Left open by design: R/B# rising within
+the synchronizer latency before the suspend command is sent, when the suspend reaches a die
+that has just finished (the die scheduler chapter, Suspend, events and channel reset).
 
 DQ busy
 -------
@@ -663,12 +671,13 @@ one die; one grant at most. Timing counters: one beat kind per cycle, column cha
 last column beat of 85h) only on a command or address beat. Data output: descriptors taken
 only when offered, no request together with a command or address beat. Die context:
 pending register push only when empty; grants only with a request; job requests stable
-until granted (only the cut planes of a read grow, a timeout withdraws a poll); results
+until granted (only the cut planes of a read grow, a timeout withdraws a poll, a die that
+shows ready withdraws its suspend start, and only then); results
 only for the running job of this die (also after its timeout in the job's wait); a wait
 inside a job only while the die's job runs; a suspend taken only from a program or erase,
 ``T_WB + 4`` cycles or more after the job that began the busy phase, with R/B# low; a
-suspend job without its command only for the suspend of the die's suspended operation,
-which is then back in its busy phase; events
+suspend job without its command, or a suspend start withdrawn, only for the suspend of the
+die's suspended operation, which is then back in its busy phase; events
 stable until taken; no flush while a ``DATA_DONE`` waits to be queued. Sequencer: operation
 die
 in range and stable; frees stable; released slots queued and a read report only for a

@@ -13,8 +13,9 @@
 //   it finished (FAILC its result); with no next program, status reads wait for ARDY.
 //   Times out the busy phase, and a wait in its start job (two-plane 32h or 11h), with the
 //   per-kind limit and raises tmo_o until the channel reset flushes it. Takes a pending
-//   suspend only T_WB + CH_RB_LAT after the busy phase began, with R/B# low; one whose
-//   command was not sent (R/B# high in its command step) is dropped. Emits events.
+//   suspend only T_WB + CH_RB_LAT after the busy phase began, with R/B# low; a suspend whose
+//   die shows R/B# high while its start job waits for the bus is withdrawn, one that finds
+//   R/B# high in its command step is dropped. Emits events.
 // Latency: a pending operation starts the cycle after the running one ends.
 // Handshakes: operation push only when pend_full_o is low; job requests are granted by a
 //   one-cycle pulse; job results are one-cycle pulses; events valid/ready.
@@ -145,6 +146,8 @@ module idn_seq_die #(
   logic                            take_pend;
   logic                            swap_susp;
   logic                            susp_drop;  // suspend job ended without its command
+  logic                            susp_wdraw;  // waiting suspend start withdrawn (R/B# high)
+  logic                            susp_back;  // suspended operation back in its busy phase
   logic                            drop_pend;
   logic                            busy_start;
   logic          [  IDN_TIM_W-1:0] busy_delay;
@@ -319,6 +322,14 @@ module idn_seq_die #(
   // check reads its status and it ends with its own events. The suspend has no event.
   assign susp_drop = jres_valid_i && jres_i.susp_drop && (st_q == S_RUN) &&
       (rjk_q == CH_JOB_START) && (kind == IDN_NOP_SUSPEND);
+  // The suspend's start job waits for the bus (behind another die's data output or program
+  // data input, which no start is inserted into) and the die shows ready: the program or
+  // erase has finished. The request is withdrawn in that cycle (req_valid_o is low, so no
+  // grant can come with it) and the operation goes back to its busy phase as after a drop,
+  // where its check, due at once, asks for a status poll: a poll may be inserted at the next
+  // sector boundary of a data output, and goes first once the bus is idle.
+  assign susp_wdraw = (st_q == S_START) && (kind == IDN_NOP_SUSPEND) && rb_i && !flush_i;
+  assign susp_back = susp_drop || susp_wdraw;
 
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
@@ -377,9 +388,9 @@ module idn_seq_die #(
         cut_q <= cut_q | abort_hit;
       end
       if (swap_susp) susp_v_q <= 1'b1;
-      else if (restore || susp_drop) susp_v_q <= 1'b0;
+      else if (restore || susp_back) susp_v_q <= 1'b0;
       // Busy phase
-      if (busy_start || restore || susp_drop || promote || (jres_valid_i && (runp_q || cend_q)))
+      if (busy_start || restore || susp_back || promote || (jres_valid_i && (runp_q || cend_q)))
       begin
         busy_q <= 1'b1;
       end else if ((st_q == S_CBUSY) && poll_due && rb_i) begin
@@ -394,7 +405,11 @@ module idn_seq_die #(
           S_IDLE: begin
             if (take_pend) st_q <= S_START;
           end
-          S_START, S_POLL, S_XFER, S_CSTART, S_CEND: begin
+          S_START: begin
+            if (susp_wdraw) st_q <= S_BUSY;
+            else if (grant_i) st_q <= S_RUN;
+          end
+          S_POLL, S_XFER, S_CSTART, S_CEND: begin
             if (grant_i) st_q <= S_RUN;
           end
           S_RUN: begin
@@ -494,7 +509,7 @@ module idn_seq_die #(
         fail_q  <= '0;
         res_q   <= '0;
         pp_q    <= !(pend_q.op.plane_mask[0] || (take_fol && cop_q.op.plane_mask[0]));
-      end else if (restore || susp_drop) begin
+      end else if (restore || susp_back) begin
         cop_q   <= susp_q;
         nstat_q <= NSTAT_READY;
         fail_q  <= '0;
@@ -512,7 +527,7 @@ module idn_seq_die #(
         if (!use78) prev_fail_q <= st_byte[IDN_NST_FAILC] ? prev_pm_q : 2'b00;
         else if (prev_pm_q[pp_q]) prev_fail_q[pp_q] <= st_byte[IDN_NST_FAILC];
       end
-      if (take_pend || swap_susp || promote || take_fol || restore || susp_drop || cw_enter) begin
+      if (take_pend || swap_susp || promote || take_fol || restore || susp_back || cw_enter) begin
         ardy_q <= 1'b1;
       end else if (jres_valid_i && (rjk_q == CH_JOB_POLL) && st_rdy) begin
         ardy_q  <= round_more ? ardy_all : 1'b1;
@@ -577,7 +592,7 @@ module idn_seq_die #(
       if (busy_start) begin
         tmo_q       <= ctl_i.tmo[busy_tmo];
         need_stat_q <= busy_stat;
-      end else if (restore || susp_drop) begin
+      end else if (restore || susp_back) begin
         tmo_q       <= susp_tmo_q;
         need_stat_q <= 1'b1;
       end else if (promote || (jres_valid_i && (runp_q || cend_q))) begin
@@ -613,7 +628,7 @@ module idn_seq_die #(
     endcase
   end
 
-  assign req_valid_o = !flush_i && !tmo_exp &&
+  assign req_valid_o = !flush_i && !tmo_exp && !susp_wdraw &&
       ((st_q == S_START) || (st_q == S_POLL) || (st_q == S_XFER) || (st_q == S_CSTART) ||
        (st_q == S_CEND));
 
@@ -687,14 +702,18 @@ module idn_seq_die #(
       (kind == IDN_NOP_SUSPEND) && susp_v_q);
   a_susp_drop_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    susp_drop |=> (st_q == S_BUSY) && busy_q && !susp_v_q && need_stat_q &&
+    susp_back |=> (st_q == S_BUSY) && busy_q && !susp_v_q && need_stat_q &&
       ((kind == IDN_NOP_PROGRAM) || (kind == IDN_NOP_ERASE)));
+  // A waiting suspend start is withdrawn only while its die shows ready.
+  a_susp_wdraw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    susp_wdraw |-> !grant_i && !req_valid_o && susp_v_q && rb_i);
   // A job request waits for its grant with its job unchanged; only the cut planes of a read
-  // may grow (abort), and a timeout withdraws a waiting poll (in the cycle it expires,
-  // tmo_exp, the cycle before tmo_o).
+  // may grow (abort), a timeout withdraws a waiting poll (in the cycle it expires, tmo_exp,
+  // the cycle before tmo_o), and a die that shows ready withdraws its suspend start.
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    req_valid_o && !grant_i |=> tmo_o || tmo_exp || (req_valid_o && $stable(
+    req_valid_o && !grant_i |=> tmo_o || tmo_exp || susp_wdraw || (req_valid_o && $stable(
       {req_o.jk, req_o.ldie, req_o.use78, req_o.pp, req_o.c31, req_o.c3f, req_o.nofast, req_o.cop}
   ) && ((req_o.cut & $past(
       req_o.cut
