@@ -146,6 +146,7 @@ module idn_seq_die #(
   logic                            take_pend;
   logic                            swap_susp;
   logic                            susp_drop;  // suspend job ended without its command
+  logic                            susp_wrdy;  // suspend start waits, R/B# high
   logic                            susp_wdraw;  // waiting suspend start withdrawn (R/B# high)
   logic                            susp_back;  // suspended operation back in its busy phase
   logic                            drop_pend;
@@ -328,7 +329,10 @@ module idn_seq_die #(
   // grant can come with it) and the operation goes back to its busy phase as after a drop,
   // where its check, due at once, asks for a status poll: a poll may be inserted at the next
   // sector boundary of a data output, and goes first once the bus is idle.
-  assign susp_wdraw = (st_q == S_START) && (kind == IDN_NOP_SUSPEND) && rb_i && !flush_i;
+  // Register terms only: the flush enters the request in one gate (the path from the channel
+  // reset through the arbiter to the bus engine is the sequencer's longest).
+  assign susp_wrdy = (st_q == S_START) && (kind == IDN_NOP_SUSPEND) && rb_i;
+  assign susp_wdraw = susp_wrdy && !flush_i;
   assign susp_back = susp_drop || susp_wdraw;
 
   always_comb begin
@@ -628,7 +632,7 @@ module idn_seq_die #(
     endcase
   end
 
-  assign req_valid_o = !flush_i && !tmo_exp && !susp_wdraw &&
+  assign req_valid_o = !flush_i && !tmo_exp && !susp_wrdy &&
       ((st_q == S_START) || (st_q == S_POLL) || (st_q == S_XFER) || (st_q == S_CSTART) ||
        (st_q == S_CEND));
 
