@@ -318,6 +318,35 @@ what it covers, then the requirement or specification item it measures.
   and 2. Each phase checks its stimulus: die 0's R/B# rose after the suspend was accepted,
   during die 1's transfer. A suspend dropped when its die finished before its command
   (sequencer chapter, Events). Seeds 180 (datacenter) and 181 (boot).
+``chan_susp_poll``
+  The set-up of ``chan_susp_drop``; the test posts the suspends as the scheduler would, and
+  die 0's suspend is taken (``T_WB`` + 4 after its confirm, R/B# low) while a long job of die
+  1 holds the bus, so its start waits, and die 0's R/B# rises during that job: (1) die 0's
+  one-sector program, then die 1's two-plane full-page data output, the suspend 100 cycles
+  after die 0's 80h; (2) die 0's one-sector program, then die 1's two-plane full-page
+  program data input (with three dies or more, a one-sector program of die 2 posted once it
+  has begun), run first with ``CTRL.SUSP_EN`` clear and no suspend, then with the suspend
+  as in (1); (3) die 0's erase started between two sectors of die 1's two-plane full-page
+  data output, with its suspend. In (1) and (3) die 0's first 70h or 78h after its R/B# pin
+  rose must come within ``T_s + POLL_INT + 4`` cycles of the rise (``T_s``: the output time
+  of die 1's sector in progress at the rise plus 4, or the next one, from the PHY model's
+  sector log); in (2), where no poll is inserted into a data input, the cycles from die 1's
+  last confirm to die 0's first status command with the suspend must not exceed those
+  without it (both printed). Each phase checks that it reached its case (the suspend
+  accepted by ``T_WB`` + 4 after die 0's confirm, die 1's job on the bus by then, die 0's
+  R/B# rise after that and during die 1's job, no 61h to die 0; in (2) die 2's start after
+  die 1's data input) and fails otherwise; as in ``chan_susp_drop``, no 61h once R/B# has
+  been high for more than 4 cycles, no ``SUSPENDED``, one ``OP_DONE`` of die 0's operation
+  with its status. Fails on the sequencer whose suspend start keeps waiting for the bus
+  after its die shows ready: phases 1 and 3 in both configurations, phase 2 in datacenter
+  only. With two dies (boot) phase 2 does not tell that sequencer from the one with the
+  rule: nothing else waits for the bus at the end of die 1's data input, and die 0 was
+  polled as soon after die 1's confirm with the suspend as without it; with three dies or
+  more, die 2's start waits beside die 0's suspend start and goes before it in the round
+  robin of starts, while a poll goes before both. A suspend that waits for the bus
+  withdrawn when its die shows ready, and the R/B#-to-poll time of its poll (sequencer
+  chapter, Events and Jobs between data output sectors). Seeds 182 (datacenter) and 183
+  (boot).
 ``chan_dq_busy``
   Random 4 KiB reads, one stream per die, tR 4,000, no back-pressure: the cycles with a
   ``we`` or ``re`` beat over 20,000 cycles. Checked against 80% in the datacenter

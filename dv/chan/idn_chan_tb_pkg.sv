@@ -53,4 +53,5 @@ package idn_chan_tb_pkg;
   `include "idn_chan_test_tmo_plane.svh"
   `include "idn_chan_test_susp_gate.svh"
   `include "idn_chan_test_susp_drop.svh"
+  `include "idn_chan_test_susp_poll.svh"
 endpackage

@@ -246,6 +246,10 @@ module tb_idn_chan;
         idn_chan_test_susp_drop t = new(env);
         return t;
       end
+      "chan_susp_poll": begin
+        idn_chan_test_susp_poll t = new(env);
+        return t;
+      end
       "chan_reset_traffic": begin
         idn_chan_test_reset_traffic t = new(env);
         return t;
