@@ -508,6 +508,9 @@ module idn_seq #(
   ));
   a_job_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> job_ready);
+  // The die contexts' job requests are not gated by the flush: no grant while it runs.
+  a_no_grant_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> (grant == '0));
   // Every job inserted into a data output is one that may be inserted and its die asks for.
   a_ins_asked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -329,8 +329,7 @@ module idn_seq_die #(
   // grant can come with it) and the operation goes back to its busy phase as after a drop,
   // where its check, due at once, asks for a status poll: a poll may be inserted at the next
   // sector boundary of a data output, and goes first once the bus is idle.
-  // Register terms only: the flush enters the request in one gate (the path from the channel
-  // reset through the arbiter to the bus engine is the sequencer's longest).
+  // Register terms only in the request (below).
   assign susp_wrdy = (st_q == S_START) && (kind == IDN_NOP_SUSPEND) && rb_i;
   assign susp_wdraw = susp_wrdy && !flush_i;
   assign susp_back = susp_drop || susp_wdraw;
@@ -632,7 +631,10 @@ module idn_seq_die #(
     endcase
   end
 
-  assign req_valid_o = !flush_i && !tmo_exp && !susp_wrdy &&
+  // Not gated by the flush: the flush comes only while the channel reset runs, when the
+  // arbiter grants no job (its path from the walker would otherwise run through every die
+  // context into the arbiter and on to the bus engine's walker).
+  assign req_valid_o = !tmo_exp && !susp_wrdy &&
       ((st_q == S_START) || (st_q == S_POLL) || (st_q == S_XFER) || (st_q == S_CSTART) ||
        (st_q == S_CEND));
 
