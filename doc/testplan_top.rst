@@ -204,6 +204,10 @@ top_erase_hot_{dc,boot}     an erase of a die whose programs keep coming, withou
                             cache programs: 60h after at most 16 program starts, within bounds
 top_susp_rb_{dc,boot}       no suspend to a die whose R/B# has risen while another die's data
                             output held the bus (program and erase, rounds of offsets)
+top_susp_poll_{dc,boot}     R/B#-to-poll time of a die whose suspend waits for the bus: after an
+                            R/B# rise during another die's data output (program and erase
+                            suspend) polled below the measured sector plus POLL_INT plus 4;
+                            behind a program's data input no later than without suspend
 top_abort_hole_{dc,boot}    a two-plane read with sector holes aborted in its tR while decode
                             jobs queue up: ABORTED, one decode job and result per sector
 top_abort_cut_{dc,boot}     a program aborted in its data input, then an erase aborted at its
@@ -586,9 +590,49 @@ datacenter top; a family's forms run the same test class.
        At least one round must have die 0's R/B# rise during die 1's page data output after its
        read was accepted, with no 61h between, or the test fails (check not run). Every command
        completes OK with its data. Each round reports die 1's 30h and output start and, for the
-       case, die 0's R/B# rise and its next bus event (not checked: in the case die 0 waits with
-       its suspend until die 1's output has ended, about 8,500 cycles after its R/B# rise on the
-       datacenter bench).
+       case, die 0's R/B# rise and its next bus event (not checked here; the R/B#-to-poll time
+       of a die whose suspend waits is the check of ``top_susp_poll``).
+
+   * - | ``top_susp_poll_boot``, ``top_susp_poll_erase_boot``: boot, make test
+       | ``top_susp_poll_din_boot``: boot, make test
+       | ``top_susp_poll_dc``, ``top_susp_poll_erase_dc``: datacenter, make test-long
+       | ``top_susp_poll_din_dc``: datacenter, make test-long
+     - R/B#-to-poll time of a die whose suspend waits for the bus (sequencer chapter, R/B#-to-poll
+       time, and Events: a die whose synchronized R/B# is high has finished or is about to be
+       polled). The suspend settings of ``top_susp_rb`` (SUSPEND 61h, RESUME D1h, minimum run 100,
+       T_WB 40, R/B# falling exactly T_WB after a busy command), POLL_INT at its reset value;
+       channel 0, tR 100, tPROG 400, tBERS 400; die 1's block 568 (both planes) and die 0's block
+       565 programmed first. Ten rounds; in round k POLL_FIRST_R is 100 + 50 k, die 1 gets a
+       two-plane full-page read (t = 8 boot, 5 datacenter) and die 0 a one-sector program posted
+       with it (``_erase``: an erase, posted 700 cycles after the read: posted 2 * (2 * SPP + 1)
+       cycles after it, as in ``top_susp_rb``, its suspend was taken and sent with R/B# low before
+       die 1's output began in all 10 rounds of a boot run at that offset, not a listed test; at
+       700 it comes during that output, inserted at a sector boundary, or just before it); when die
+       0's 80h (60h) is on its bus a one-sector read of die 0 is posted, so that its suspend
+       becomes due while die 1's output holds the bus. Every poll of die 0 after an R/B# rise
+       during die 1's output (PHY model records) must come below the output time of the sector in
+       progress when the die context sees R/B# high, as measured on the bus, plus POLL_INT plus 4
+       (nominal 202 boot, 329 datacenter at t = 5); at least one round must reach the case (a
+       SUSPEND of die 0 taken by the channel before the rise, no 61h between, the rise during die
+       1's output), or the test fails. ``_din``: die 1 gets a two-plane full-page program instead
+       and die 0's operation is posted an offset after it (2,060 + 10 k cycles in boot, 100 + 60 k
+       in datacenter), each round once with CTRL.SUSP_EN clear and once set; polls are not inserted
+       into a program's data input, so the check is that from die 1's 10h to die 0's first status
+       command the pass with suspend is no later than the one without, in every round that reaches
+       the case (the rise during die 1's data input). In boot die 0 gets an erase in this form: the
+       program quota (at most one two-plane page there) holds no program of die 0 beside die 1's
+       page, whose data input then began about 2,500 cycles after die 0's 10h, beyond tPROG (a boot
+       run of the form with a program of die 0, not a listed test). Every 61h must find die 0's
+       R/B# low or risen at most 5 cycles before (PHY model suspend check, as in ``top_susp_rb``);
+       every command completes OK with its data. Measured with a sequencer that polls such a die
+       like any other: ``top_susp_poll_boot`` 6 of 10 rounds reach the case, worst 165 cycles
+       (bound 202), ``top_susp_poll_erase_boot`` 10 of 10, worst 182, ``top_susp_poll_dc`` 8 of 10,
+       worst 303 (bound 329), ``top_susp_poll_erase_dc`` 10 of 10, worst 285;
+       ``top_susp_poll_din_boot`` 3 rounds and ``top_susp_poll_din_dc`` 9 rounds compared, 15
+       cycles with and without suspend. The ``_din`` forms also pass on a sequencer that keeps
+       such a die unpolled until its suspend job gets the bus, since nothing else waits for the
+       bus at the end of die 1's data input; ``chan_susp_poll``, phase 2, with a third die's start
+       waiting beside it, tells the two apart.
 
    * - | ``top_tag_reuse_boot``: boot, make test
        | ``top_tag_reuse_dc``: datacenter, make test-long

@@ -84,6 +84,7 @@ package idn_top_test_pkg;
   `include "idn_test_rsv_hot.svh"
   `include "idn_test_erase_hot.svh"
   `include "idn_test_susp_rb.svh"
+  `include "idn_test_susp_poll.svh"
 
   function automatic idn_test_base create(string name, idn_env env);
     case (name)
@@ -121,6 +122,10 @@ package idn_top_test_pkg;
       end
       "susp_rb": begin
         idn_test_susp_rb x = new(env);
+        return x;
+      end
+      "susp_poll": begin
+        idn_test_susp_poll x = new(env);
         return x;
       end
       "smoke": begin
