@@ -246,6 +246,10 @@ Test                          polls  worst  remark
 ``chan_bus_poll_rand_dc``     13     278    none above the bound or the nominal
 ``chan_bus_poll_rand_boot``   7      451    none above the bound; 5 above the nominal
                                             (slow buffer port: credit waits in sectors)
+``chan_susp_poll_dc``         2      58     die 0's suspend start waiting for the bus at
+                                            its R/B# edge (program, erase): 58 and 56
+                                            against 358
+``chan_susp_poll_boot``       2      166    the same: 166 and 164 against 202
 ``top_poll_lat_boot``         7      306    none above the bound; 2 above the nominal 202
                                             (sectors of 386 and 431 cycles)
 ``top_poll_lat_dc``           143    337    none above the bound or the nominal 358 (the

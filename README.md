@@ -205,35 +205,19 @@ from these CPU-minutes, two cores would take about 122 minutes: missed (Targets 
 
 Release 1 (the requirements' features, both configurations) is in the RTL and runs at the
 top level in both shipped configurations; release 1.0 is not declared: make pnr has laid out
-only part of the boot configuration (Layout results) and the known issues below remain. The
-next release has begun: the per-ring bandwidth regulators are built and tested at the top in
-both configurations; XOR parity is built and tested at the top in both configurations for
-reads, accumulate-only reads, the XOR read-out (rebuild of a lost page), accumulating
-programs and parity programs, with the abort and outcome rules of the XOR engine chapter
-(an abort removes a waiter in any phase and releases its lock; every accumulate that does
-not end OK poisons its context before any waiter reads it; no poison or word of a failed
-read lands after the next clear), each tested at the top in boot; copyback is built and
-tested at the top in both configurations, with a fairness bar on its credit hold. Of 2 KiB
-sectors over GF(2^15) the codec is built and tested in its unit benches; of data-path
-protection the SECDED cells. Changed in this version: the copyback credit hold counts each
-ring's dispatches to the held dies in the holder's round (a ring that has taken its weight's
-share is held off them for the rest of the round, and the bar owes each ring its weight less
-those takes), so the dispatches to the held dies follow unequal weights too
-(`fe_cbfair_w_dc` fails before and passes after, `fe_cbfair_rand_dc` now passes); a
-copyback whose source die has an active program or erase ranks as a busy die's in the
-program choice (Targets missed: its cost to programs). Mended in the previous version, each
-with a unit-bench test and a top-level test that fail before the mend and pass after it: a
-program head whose count is larger than the reads' is reserved within eight read grants;
-at most six programs go before a waiting erase or die-wide operation, or before a read that
-holds its slots behind a cache program chain; a suspend whose die's R/B# is high when its
-command is to go on the bus is dropped; the read head is chosen losers first; a copyback
-that heads a die's program order and cannot be granted no longer holds the die's other
-programs. Mended before that, each tested alike: a wait for R/B# inside a bus job ends at
-the operation's limit; a die issues at most eight reads while a program or erase of it is
-ready; a suspend waits for T_WB and the die's busy phase; the PHY adapter keeps a
-decode-job entry for the job word in its buffer request; an aborted program or erase cut by
-a channel reset after its confirm completes RESET_ABORT. The constraints give every port a
-minimum delay, so a hold check at a port can fail (Layout results). What runs:
+only part of the boot configuration (Layout results) and the known issues below remain. Of
+the next release, the per-ring bandwidth regulators are built and tested at the top in both
+configurations; XOR parity is built and tested at the top in both configurations for reads,
+accumulate-only reads, the XOR read-out (rebuild of a lost page), accumulating programs and
+parity programs, with the abort and outcome rules of the XOR engine chapter (an abort
+removes a waiter in any phase and releases its lock; every accumulate that does not end OK
+poisons its context before any waiter reads it; no poison or word of a failed read lands
+after the next clear), each tested at the top in boot; copyback is built and tested at the
+top in both configurations, with a fairness bar on its credit hold that follows the rings'
+weights. Of 2 KiB sectors over GF(2^15) the codec is built and tested in its unit benches;
+of data-path protection the SECDED cells; eight PHY beats per cycle is not built. The
+constraints give every port a minimum delay, so a hold check at a port can fail (Layout
+results). What runs:
 
 * Unit benches, each written from the specification: common cells, codec lane, key equation
   solver, Chien search, the whole codec against galois vectors, buffer manager, die
@@ -360,46 +344,44 @@ to the sector result, less the lane's streaming time of the codeword.
 slow corner WC on the synthesized netlist, ideal clocks, no wire load; clk_core 2,500 ps,
 clk_host 2,000 ps). The boot top, the datacenter lane and the datacenter scheduler are
 mapped module by module (the flow's hierarchical synthesis). RTL as in `syn/results.md`
-("this" is this version's RTL of that unit; "previous" the previous version's RTL of a unit
-that this version changed; "earlier" an earlier version whose logic of that unit is the same:
-this version changed the scheduler's reservation unit and the front end's die credits, and
-none of the other units).
+("this" is this version's RTL of that unit; "previous" the previous version's, "earlier" an
+earlier version's, whose logic of that unit is this version's: this version changed the
+sequencer, in the channel, and none of the other units).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 484,113 | 41 | 72,720 | +233.8 | `g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0] -> u_walk/u_slotq.g_flop.mem_q[1][0]` (56 cells) |
+| boot | this | 483,967 | 41 | 72,740 | +346.9 | `u_sched/g_die[0].u_die/u_ent/ent_o[95] -> g_die[0].u_die/cand_o[155]` (55 cells) |
 | dc_regs | earlier | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
 | dc_apb_bridge | earlier | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
 | dc_axi_master | earlier | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
 | dc_axi_bridge | earlier | 95,104 | 0 | 13,987 | +954.7 | `m_axi_rsp_i[530] -> u_unit.u_w.g_ram.u_ram.rd_data_o[100]` (11 cells) |
-| dc_fe | this | 60,919 | 30 | 14,434 | +52.9 | `ring_regs_i[656] -> cpl_req_ready_o` (22 cells) |
+| dc_fe | previous | 60,919 | 30 | 14,434 | +52.9 | `ring_regs_i[656] -> cpl_req_ready_o` (22 cells) |
 | dc_dma | earlier | 101,448 | 21 | 17,361 | +653.1 | `u_unit.u_dlv.u_iss.cur_o[1] -> sgl_tag_o[0]` (20 cells) |
-| dc_sched | this | 1,000,090 | 6 | 123,537 | +144.3 | `op_ev_i[583] -> g_die[30].u_die/rel_o[5]` (31 cells) |
+| dc_sched | previous | 1,000,090 | 6 | 123,537 | +144.3 | `op_ev_i[583] -> g_die[30].u_die/rel_o[5]` (31 cells) |
 | dc_rec | earlier | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
 | dc_xor | earlier | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
 | dc_xor_rdo | earlier | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
-| dc_chan | earlier | 57,099 | 0 | 8,012 | +613.6 | `u_unit.u_seq.g_die[1].u_die.kind[2] -> u_unit.u_seq.u_walk.lk_rem_q[3]` (35 cells) |
+| dc_chan | this | 57,356 | 0 | 8,043 | +603.7 | `ctl_i[845] -> u_unit.u_seq.g_die[3].u_die.poll_q[6]` (28 cells) |
 | dc_buf | earlier | 175,614 | 480 | 186,617 | +244.2 | `req_i[1049] -> req_ready_o[13]` (15 cells) |
 | dc_kes | earlier | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` (23 cells) |
 | dc_chien | earlier | 157,794 | 0 | 24,787 | +1054.3 | `u_unit.nblk_q[0] -> loc_ready_o` (12 cells) |
 | dc_corr | earlier | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` (20 cells) |
 | dc_lane | earlier | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
 
-Every run meets its clock. This version's rows: the boot top, the datacenter scheduler (the
-copyback rank in the program choice) and the front end (the takes in the round of the
-copyback credit hold): the scheduler +144.3 ps and 1,000,090 cells (121 minutes) against
-+104.0 and 1,005,132 in the previous version, the worst path still an operation event into a
-die engine's chain release; the front end +52.9 ps against +23.6, its worst path from the
-ring registers to the completion request's ready as before (the new registers' paths have
-739 ps of slack or more); the boot top +233.8 ps (484,113 cells) against +240.4 (483,347),
-its worst path in the sequencer's walker as before. The boot top's run time includes about
-90 minutes for which it was stopped to keep the machine's memory for a layout. The
-channel's row is of the previous version (the sequencer's drop of a suspend whose die's R/B#
-is high at its command step).
+Every run meets its clock. This version's rows: the boot top +346.9 ps (483,967 cells)
+against +233.8 (484,113) in the previous version: its worst path had run from the channel's
+walker through the channel reset's flush into every die context's job request and on through
+the arbiter to the walker, and the die contexts' requests are no longer gated by the flush
+(the arbiter grants nothing while it runs), so the worst path is now in the scheduler's die
+engine; with the request gated, the suspend withdrawal's two forms gave +200.6 and +209.4.
+The channel +603.7 ps against +613.6: worse by 9.9 ps, its worst path from the control
+inputs to a die context's poll timer, logic this version did not change (the channel ranged
+from +603.7 to +647.9 over the four forms synthesized in this version). The scheduler
+(+144.3) and the front end (+52.9) are of the previous version's RTL, unchanged since.
 
 Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
 cells times its instances in the hierarchical statistics, checked against the total):
-scheduler 151,630, both channels 88,638, codec 67,062, front end 49,268, DMA 35,182, AXI
+scheduler 151,631, both channels 88,491, codec 67,062, front end 49,268, DMA 35,182, AXI
 bridge 21,743, AXI master 21,357, register file 15,570, recovery engine 14,168, buffer
 manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,928.
 
@@ -409,7 +391,7 @@ manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue
 config include and one SDC: the synthesis SDC with the reset's recovery and removal checks
 from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
 the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
-routing DRC violation or a negative slack). The boot top is 484,113 cells (make synth
+routing DRC violation or a negative slack). The boot top is 483,967 cells (make synth
 RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits
 about 60,000 cells per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset
 recovery and removal
@@ -422,7 +404,7 @@ included), at 400 MHz core and 500 MHz host:
 | scheduler part: channel share (`pnr_sched_share`) | 2,694 | 295 | 46.6% | +730.4 | +20.7 | +874.6 | +7.5 | 0 | 11 min, 1.7 GB | this version |
 | scheduler part: operation builder (`pnr_sched_bld`) | 3,802 | 501 | 49.0% | +657.2 | +21.7 | +843.7 | +8.5 | 0 | 23 min, 1.9 GB | this version |
 | scheduler part: retry request queue (`pnr_sched_rtq`) | 5,320 | 713 | 42.1% | +1081.8 | +25.6 | +1434.0 | +10.7 | 0 | 30 min, 2.4 GB | this version |
-| scheduler part: reservation unit (`pnr_sched_res`) | 5,695 | 564 | 50.0% | +207.0 | +23.5 | +634.7 | +9.0 | 0 | 47 min, 2.1 GB | this version |
+| scheduler part: reservation unit (`pnr_sched_res`) | 5,734 | 567 | 49.7% | +250.7 | +22.2 | +659.0 | +9.0 | 0 | 21 min, 2.2 GB | this version |
 | scheduler part: event path (`pnr_sched_evq`) | 7,690 | 1,071 | 42.3% | +708.3 | +34.1 | +872.3 | +11.1 | 0 | 64 min, 3.6 GB | this version |
 | front-end part: ring fetch (`pnr_fe_fetch`) | 6,196 | 970 | 45.5% | +635.0 | +26.9 | +828.6 | +8.1 | 0 | 42 min, 2.5 GB | this version |
 | front-end part: tag table (`pnr_fe_tags`) | 6,753 | 1,675 | 49.9% | +1142.3 | +36.6 | +1462.5 | +10.0 | 0 | 61 min, 2.7 GB | this version |
@@ -447,13 +429,13 @@ tree (its propagated latency at each corner), a maximum of 30% of the period, a 
 0 ps on inputs and -45 ps on outputs, so that a hold check at a port can fail (the paths
 between laid-out units: scheduler to channel, codec to buffer manager, the NAND PHY
 interface), and the `clk_host`/`clk_core` crossings bounded by 2,000 ps both ways.
-RTL: this version changed the scheduler's reservation unit (the copyback rank) and the front
-end's die credits (the takes in the round): `pnr_fe_disp` was laid out on this version's
-RTL; `pnr_sched_res` is of the previous version's RTL (a run on this version's was stopped to
-keep memory for the others). The other rows' units did not change in this version (the DMA
-row is the first of its unit's RTL with the XOR stream and read-out paths: 35,876 cells
-against 25,867 in its row of an earlier RTL and constraints); the recovery engine, the XOR
-engine and its read-out unit and the per-die engine have never been laid out.
+RTL: this version changed the sequencer (`pnr_seq`, laid out on this version's RTL);
+`pnr_sched_res` was laid out on the RTL of the reservation unit's last change (the previous
+version's copyback rank), `pnr_fe_disp` on that of the front end's die credits (the same
+version); the other rows' units did not change since their rows' runs (the DMA row is the
+first of its unit's RTL with the XOR stream and read-out paths: 35,876 cells against 25,867
+in its row of an earlier RTL and constraints); the recovery engine, the XOR engine and its
+read-out unit and the per-die engine have never been laid out.
 
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (the
@@ -479,7 +461,7 @@ inputs +27.7 / +11.7), outputs +84.4 / +15.9; scheduler operation builder inputs
 inputs +13.6 at BC), outputs +75.8 / +12.4. The hold repair inserted 26 buffers in the APB
 bridge, 277 in the codec dispatch, 25 in the channel share, 7 in the operation builder and
 56 in the retry request queue. The later rows: reservation unit inputs
-+23.5 / +9.0, outputs +71.5 / +9.4 (180 hold buffers); event path inputs +34.1 / +11.1,
++22.2 / +9.0, outputs +70.9 / +9.6 (184 hold buffers); event path inputs +34.1 / +11.1,
 outputs +75.1 / +11.1 (7); ring fetch inputs +26.9 / +8.1, outputs +73.0 / +8.2 (431); tag
 table inputs +36.6 / +11.1, outputs +71.9 / +10.0 (2,764: its RAM macros' write data come
 from its ports, integration chapter, Layout); sequencer inputs +20.1 / +5.4, outputs +59.4 /
@@ -611,16 +593,13 @@ Targets missed:
   error through one buffer port at two port cycles per word, about 48 port cycles per
   34-cycle sector time; a second correction port (buffer manager and top) or corrections
   through the lanes' ports is the fix, not started.
-* Area: the boot top synthesizes to 483,347 cells (make synth RUNS=boot of this version;
-  477,599 in the previous version, 445,261 before the XOR integration),
-  still far past what two channels, 16 tags and one 16-bit lane need: in the previous
-  version's per-unit figures the scheduler is 121,276 (was 150,071: the selection muxes the
-  entry array once, the command store keeps only the fields its readers use, entries at the
-  configuration's widths) and the codec 67,157 (was 69,478: the boot solver folded to five
-  processing elements; the three-entry lane job queue adds back some). Below the 60,000
-  cells of one layout run neither fits; that needs architecture work (fewer or shared
-  per-die engines, a cheaper CAM, a smaller per-die candidate record; for the codec the
-  error-word queue in a macro or a restructured solver).
+* Area: the boot top synthesizes to 483,967 cells (make synth RUNS=boot of this version;
+  484,113 in the previous version), still far past what two channels, 16 tags and one 16-bit
+  lane need: the scheduler is 151,631 cells, the two channels 88,491, the codec 67,062
+  (Synthesis). Below the 60,000 cells of one layout run neither the scheduler nor the codec
+  fits; that needs architecture work (fewer or shared per-die engines, a cheaper CAM, a
+  smaller per-die candidate record; for the codec the error-word queue in a macro or a
+  restructured solver).
 
 Weaknesses found by the tests, by review or by reasoning, not fixed:
 
@@ -634,15 +613,10 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Scheduler copyback: the bench checks only that a program granted before an older copyback
   of its die is no copyback, not that the copyback could not be granted then; how often the
   scheduler bench reaches the rule was not measured.
-* Sequencer: a dropped suspend still costs its CE# switch on the bus (the job is granted
-  before the R/B# check in its command step); R/B# rising within the synchronizer latency
-  before that step is left open by the sequencer chapter. A die with a pending suspend
-  whose R/B# rises during another die's data output is not polled between that output's
-  sectors: its status read follows the whole output (about 8,530 cycles from the rise in
-  `top_susp_rb_erase_dc`, 8,270 in `top_susp_rb_dc`, 1,244 in `top_susp_rb_erase_boot`),
-  where a die waiting for a poll is polled within one sector and POLL_INT; the sequencer
-  chapter does not say which rule applies to such a die. Found by the datacenter suspend
-  race tests; not mended.
+* Sequencer: a suspend whose die's R/B# rises between its start job's grant and the job's
+  command step (a few cycles) is dropped there, after the job's CE# switch; R/B# rising
+  within the synchronizer latency before that step is left open by the sequencer chapter
+  (the suspend then reaches a die that has just finished).
 * Channel: a two-plane operation's wait for R/B# inside its start job and its busy phase
   after the last confirm each have the whole per-kind limit, so such an operation can be busy
   for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today

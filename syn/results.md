@@ -4,21 +4,17 @@ Rows written by make synth (syn/synth.sh), per run: synthesis (stock OpenROAD fl
 with the slang frontend) and OpenSTA setup timing at the slow corner (WC) of the netlist
 with syn/idn.sdc, clk_core 2,500 ps and clk_host 2,000 ps. Area in square micrometers,
 macros included; WNS in ps; depth: cells on the worst path; synthesis: flow run time and
-Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane
-and the datacenter scheduler are hierarchical netlists (cells counted over the whole
-design). RTL: boot, dc_sched and dc_fe were run on this version (the scheduler's reservation
-unit and the front end's die credits changed); dc_chan on the previous version (the
-sequencer changed then), whose logic of the channel is this version's; dc_rec, dc_buf and
-dc_lane (the last two from their corrected unit tops) on the version before it; dc_dma,
-dc_xor and dc_xor_rdo on the version before that, and dc_regs, dc_apb_bridge,
-dc_axi_master, dc_axi_bridge, dc_kes, dc_corr and dc_chien on earlier versions, whose logic
-of those units is the same. Every row meets its clock.
-The machine ran simulations beside these runs, so the synthesis times are long; the boot
-run's time includes about 90 minutes for which it was stopped to keep memory for a layout.
+Yosys peak memory on a machine shared with other runs. The boot top, the datacenter lane and
+the datacenter scheduler are hierarchical netlists (cells counted over the whole design).
+RTL: boot and dc_chan were run on this version (the sequencer changed); dc_sched and dc_fe
+on the previous version (the scheduler's reservation unit and the front end's die credits
+changed then); the other rows on earlier versions (dc_buf and dc_lane from their corrected
+unit tops), whose logic of those units is this version's. Every row meets its clock. The
+machine ran simulations and layouts beside these runs, so the synthesis times are long.
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
-| boot | idn_top_boot | 484113 | 41 | 72720.322440 | 233.8 | u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/lk_rem_q[0]$_DFFE_PN0P_ -> u_top.u_top/g_chan[1].u_chan.u_seq/u_walk/u_slotq.g_flop.mem_q[1][0]$_DFFE_PP_ | 56 | 124 min, 1.9 GB |
+| boot | idn_top_boot | 483967 | 41 | 72740.472000 | 346.9 | u_top.u_top/u_sched/g_die[0].u_die/u_ent/ent_o[95]$_DFF_PN0_ -> u_top.u_top/u_sched/g_die[0].u_die/cand_o[155]$_DFFE_PP_ | 55 | 12 min, 1.9 GB |
 | dc_regs | idn_regs | 17445 | 0 | 2314.356300 | 841.0 | reg_req_i[39] -> cq_restart_q[3]$_DFF_PN0_ | 18 | 1 min, 0.3 GB |
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
@@ -29,21 +25,21 @@ run's time includes about 90 minutes for which it was stopped to keep memory for
 | dc_rec | idn_rec | 20466 | 10 | 5401.343020 | 682.8 | ev_i[71] -> sec_res_ready_o | 9 | 14 min, 0.3 GB |
 | dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
 | dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
-| dc_chan | idn_syn_chan | 57099 | 0 | 8012.089080 | 613.6 | u_unit.u_seq.g_die[1].u_die.kind[2]$_DFFE_PN0P_ -> u_unit.u_seq.u_walk.lk_rem_q[3]$_DFFE_PN0P_ | 35 | 15 min, 0.5 GB |
+| dc_chan | idn_syn_chan | 57356 | 0 | 8042.546700 | 603.7 | ctl_i[845] -> u_unit.u_seq.g_die[3].u_die.poll_q[6]$_DFFE_PN0P_ | 28 | 2 min, 0.5 GB |
 | dc_buf | idn_syn_buf | 175614 | 480 | 186616.506660 | 244.2 | req_i[1049] -> req_ready_o[13] | 15 | 54 min, 0.8 GB |
 | dc_kes | idn_syn_kes | 121662 | 0 | 15205.234140 | 1374.9 | u_unit.hp_q$_DFFE_PN0P_ -> u_unit.acc_b_q[10]$_SDFFE_PP0P_ | 23 | 16 min, 0.6 GB |
 | dc_chien | idn_syn_chien | 157794 | 0 | 24786.845640 | 1054.3 | u_unit.nblk_q[0]$_DFFE_PP_ -> loc_ready_o | 12 | 114 min, 1.3 GB |
 | dc_corr | idn_syn_corr | 134162 | 36 | 26800.213860 | 453.4 | kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]$_DFFE_PN0P_ | 20 | 7 min, 0.6 GB |
 | dc_lane | idn_syn_lane | 210344 | 0 | 30824.219520 | 978.0 | syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]$_DFFE_PP_ | 23 | 22 min, 0.8 GB |
 
-Cells per unit of the hierarchical runs (make synth of this version: each kept module's own
-cells times its instances, summed per unit instance, checked against the design's total; [*]
-sums the instances of a generate loop; (top): the glue outside the units):
+Cells per unit of the hierarchical runs (make synth of the row's version: each kept module's
+own cells times its instances, summed per unit instance, checked against the design's total;
+[*] sums the instances of a generate loop; (top): the glue outside the units):
 
 | run | unit | cells | area |
 |-----|------|------:|-----:|
-| boot | u_sched | 151630 | 18380 |
-| boot | g_chan[*] | 88638 | 11602 |
+| boot | u_sched | 151631 | 18380 |
+| boot | g_chan[*] | 88491 | 11622 |
 | boot | u_codec | 67062 | 9415 |
 | boot | u_fe | 49268 | 7831 |
 | boot | u_dma | 35182 | 7474 |
