@@ -639,12 +639,15 @@ command and no event; the program or erase stays, or becomes again, the die's ru
 operation in its busy phase, with its poll and timeout timers where they were (no command
 reached the die, so R/B# stays valid); its next check reads its status and it ends with its
 own ``OP_DONE``. A suspend dropped while its start job waits withdraws the job request in
-the cycle R/B# shows high (the request is not raised in that cycle, so no grant can come
-with it): the die then asks for its status poll at once, which the arbiter may insert at
-the next sector boundary of a data output and grants first once the bus is idle, so such a
-die is polled as any die that waits for a poll (R/B#-to-poll time). Only a suspend whose
-die's R/B# rises between the job's grant and its command step, a few cycles, is dropped in
-the command step; it has cost the job's CE# switch. Left open by design: R/B# rising within
+the cycle after the synchronized R/B# shows high, unless the job was granted in that first
+cycle (the die context registers R/B# for it, which keeps the R/B# input off the request's
+path through the arbiter to the bus engine; a die that shows ready stays ready until its
+next command, and none reaches it while its suspend waits): the die then asks for its status
+poll at once, which the arbiter may insert at the next sector boundary of a data output and
+grants first once the bus is idle, so such a die is polled as any die that waits for a poll
+(R/B#-to-poll time). Only a suspend whose job is granted in that first cycle or before
+R/B# rises, and whose command step then finds R/B# high, is dropped in the command step; it
+has cost the job's CE# switch. Left open by design: R/B# rising within
 the synchronizer latency before the suspend command is sent, when the suspend reaches a die
 that has just finished (the die scheduler chapter, Suspend, events and channel reset).
 

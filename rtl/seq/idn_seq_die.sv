@@ -146,7 +146,8 @@ module idn_seq_die #(
   logic                            take_pend;
   logic                            swap_susp;
   logic                            susp_drop;  // suspend job ended without its command
-  logic                            susp_wrdy;  // suspend start waits, R/B# high
+  logic                            susp_wrdy_q;  // last cycle: suspend start waited, R/B# high
+  logic                            susp_wrdy;  // and still waits: withdraw it
   logic                            susp_wdraw;  // waiting suspend start withdrawn (R/B# high)
   logic                            susp_back;  // suspended operation back in its busy phase
   logic                            drop_pend;
@@ -325,12 +326,15 @@ module idn_seq_die #(
       (rjk_q == CH_JOB_START) && (kind == IDN_NOP_SUSPEND);
   // The suspend's start job waits for the bus (behind another die's data output or program
   // data input, which no start is inserted into) and the die shows ready: the program or
-  // erase has finished. The request is withdrawn in that cycle (req_valid_o is low, so no
-  // grant can come with it) and the operation goes back to its busy phase as after a drop,
-  // where its check, due at once, asks for a status poll: a poll may be inserted at the next
-  // sector boundary of a data output, and goes first once the bus is idle.
-  // Register terms only in the request (below).
-  assign susp_wrdy = (st_q == S_START) && (kind == IDN_NOP_SUSPEND) && rb_i;
+  // erase has finished. In the next cycle, if the job is still not granted, the request is
+  // withdrawn (req_valid_o is low, so no grant can come with it) and the operation goes back
+  // to its busy phase as after a drop, where its check, due at once, asks for a status poll:
+  // a poll may be inserted at the next sector boundary of a data output, and goes first once
+  // the bus is idle. R/B# is registered first, so that the R/B# input stays off the request's
+  // path through the arbiter to the bus engine; a grant in the cycle R/B# shows high still
+  // runs the job, which the bus engine drops in its command step. A die that shows ready
+  // stays ready until its next command, and no command reaches it while its suspend waits.
+  assign susp_wrdy = (st_q == S_START) && susp_wrdy_q;
   assign susp_wdraw = susp_wrdy && !flush_i;
   assign susp_back = susp_drop || susp_wdraw;
 
@@ -469,6 +473,11 @@ module idn_seq_die #(
         endcase
       end
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) susp_wrdy_q <= 1'b0;
+    else susp_wrdy_q <= (st_q == S_START) && (kind == IDN_NOP_SUSPEND) && rb_i && !flush_i;
   end
 
   // Operation registers, timers and results

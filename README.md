@@ -193,13 +193,14 @@ test runner keeps one pool of JOBS slots for builds and tests, starts the longes
 benches (`dv/scripts/objcache.sh`) and builds every bench at -O1, with line, branch and
 covergroup coverage (the datacenter top bench with its covergroups only, in eight output
 groups); the mutant benches are built without coverage instrumentation. Measured on this
-version (`.ci/run` rehearsal on a clean clone with an empty HOME, 8 cores, with up to six
-layouts, a bench build and `make test-long` beside it): the whole run 109 minutes
-wall-clock, 244 CPU-minutes (user and system time); of `make test`, builds 81 CPU-minutes
-and tests 88 (the datacenter tests 35); `make mutants` 13.6 minutes wall-clock, 45
-CPU-minutes. On a shared machine CPU time runs above its figure on a quiet one, so a quiet
-run is expected lower, but not measured. The target is 30 minutes on 8 cores and 90 on 2;
-from these CPU-minutes, two cores would take about 122 minutes: missed (Targets missed).
+version (`.ci/run` rehearsal on a clean clone with an empty HOME, 8 cores, with a layout
+and `make test-long` at four jobs beside it): the whole run 59 minutes wall-clock, 176
+CPU-minutes (user and system time); of `make test`, builds 58 CPU-minutes and tests 65 (the
+datacenter tests 27); `make mutants` 7.3 minutes wall-clock, 30 CPU-minutes. On a shared
+machine CPU time runs above its figure on a quiet one, so a quiet run is expected lower, but
+not measured. The target is 30 minutes on 8 cores and 90 on 2: from these CPU-minutes two
+cores would take about 88 minutes (not run on two cores); the last landing's CI run took
+30.5 minutes on 8 cores: missed (Targets missed).
 
 ## Status
 
@@ -245,11 +246,10 @@ results). What runs:
   destination t, descrambled with the destination seed) and no AXI data moves for it.
   `doc/testplan_top.rst` lists every top-level test.
 * `make test` (`.ci/run` rehearsal on a clean clone with an empty HOME, of this version's
-  RTL and benches, on this 8-core machine shared with layouts, a bench build and
-  `make test-long`): 539 tests, 538 passed; of `dv/known_issues.txt`, `codec_tput_t72_2k`
-  failed as listed. Lint (26 Verilator, 86 slang runs), elaboration (26) and `make formal`
-  passed. The whole `.ci/run` took 109 minutes wall and 244 CPU-minutes (CI time, Targets
-  missed).
+  RTL and benches, on this 8-core machine shared with a layout and `make test-long`): 544
+  tests, 543 passed; of `dv/known_issues.txt`, `codec_tput_t72_2k` failed as listed. Lint
+  (26 Verilator, 86 slang runs), elaboration (26) and `make formal` passed. The whole
+  `.ci/run` took 59 minutes wall and 176 CPU-minutes (CI time, Targets missed).
 * `make test-long` (124 tests: the datacenter top-level tests and six datacenter scheduler
   tests), run to its end on this version's RTL (four jobs, benches built without coverage,
   `IDN_TEST_TIMEOUT=5400` for the machine's load: three layouts, two syntheses and the
@@ -270,24 +270,22 @@ results). What runs:
   killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the
   table (m11, a read-modify-write hazard term of the correction unit, and m28, a retry
   condition of the recovery engine: each differs only on inputs the interface rules exclude;
-  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 817 s wall at 8
-  jobs, 2,714 CPU-seconds on the loaded machine; the mutant benches are built without
-  coverage instrumentation). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken while the
-  reset is
-  applied) is killed by its new test `codec_reset_offer_boot`. Rows m07, m10, m36, m38 and
-  m40 follow their lines through a rename or a realignment.
-* `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,544
-  of 6,575) and 97.9% of its branches (2,813 of 2,873), counted over every bench but the
+  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 437 s wall at 8
+  jobs, 1,823 CPU-seconds on the loaded machine; the mutant benches are built without
+  coverage instrumentation). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken
+  while the reset is applied) is killed by its new test `codec_reset_offer_boot`. Rows m07,
+  m10, m36, m38 and m40 follow their lines through a rename or a realignment.
+* `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,542
+  of 6,578) and 97.9% of its branches (2,815 of 2,876), counted over every bench but the
   datacenter top bench (covergroups only), target 90% each (a branch: each arm of an if,
   with an else that is not written, each case item and both arms of every `?:`; a line: an
   RTL line with a Verilator point, hit if any point on it ran); lowest units: regs 98.2% /
-  96.4%, rec 98.9% / 94.9%, xor 98.5% / 95.3%; the points not hit are listed by the report (mostly
-  unreachable defaults
-  and single stall arms). Exclusions: code inside the simulation-only guard (assertions, RAM
-  models) and functions called only in localparam initializers. Covergroups: boot 74 of 77
-  bins (the three not hit are t = 17, 40 and 72, outside the boot range); datacenter 34 of
-  77 from the six datacenter top tests of `make test`, each bin not hit named with the
-  `make test-long` test that hits its scenario.
+  96.4%, rec 98.9% / 94.9%, xor 98.5% / 95.3%; the points not hit are listed by the report
+  (mostly unreachable defaults and single stall arms). Exclusions: code inside the
+  simulation-only guard (assertions, RAM models) and functions called only in localparam
+  initializers. Covergroups: boot 74 of 77 bins (the three not hit are t = 17, 40 and 72,
+  outside the boot range); datacenter 34 of 77 from the six datacenter top tests of `make
+  test`, each bin not hit named with the `make test-long` test that hits its scenario.
 * Planted faults: the four faults planted by hand before the draw are rows p1 to p4 of the
   mutant table, and p5 planted by hand after it for `dma_drain_edge_boot` (the DMA delivery
   path's same-cycle inherit term dropped); `make mutants` runs them beside the 30 drawn
@@ -561,16 +559,17 @@ Targets missed:
   80 page times of bus, which bounds the programs at 17.8 B per cycle then; 24 needs about
   three quarters of the copybacks' bus time after the programs' last data. Not done: a
   quota share for copybacks, a priority of programs over copybacks beyond the rank.
-* CI time (two attempts, missed): the `.ci/run` rehearsal of this version took 244
-  CPU-minutes (109 minutes wall on a machine shared with layouts and simulations), so about
-  122 minutes on two cores against the target of 90 (CI's limit is 120); the last CI run of
-  a landing took 36 minutes on 8 cores against 30. The earlier attempts: five datacenter
+* CI time (two attempts, missed): the last CI run of a landing took 30.5 minutes on 8 cores
+  against 30; the `.ci/run` rehearsal of this version took 176 CPU-minutes (59 minutes wall
+  on a machine shared with a layout and `make test-long`), about 88 minutes on two cores
+  against 90 by that count (not run on two cores; the previous version's rehearsal, on a
+  machine with more beside it, counted 244). The earlier attempts: five datacenter
   scheduler tests moved to `make test-long` (their boot versions stay), the mutant benches
   built without coverage; measured and rejected: ccache (a mutant usually changes the
   model's headers, so its objects miss), -O0 (the datacenter top tests run at least 3.9
   times slower). The largest
-  parts are the bench builds (98 CPU-minutes: datacenter top 21, datacenter scheduler 13,
-  datacenter_2k codec 10, boot top 8) and the tests (97, of which the datacenter 44); the
+  parts are the bench builds (58 CPU-minutes in this rehearsal) and the tests (65, of which
+  the datacenter 27); the
   per-die scheduler engine is a third of the datacenter top's C++, so its restructuring is
   the next lever.
 * DQ busy (acceptance: random 4 KiB reads, one per die, every channel's DQ bus at least 80%
@@ -613,10 +612,10 @@ Weaknesses found by the tests, by review or by reasoning, not fixed:
 * Scheduler copyback: the bench checks only that a program granted before an older copyback
   of its die is no copyback, not that the copyback could not be granted then; how often the
   scheduler bench reaches the rule was not measured.
-* Sequencer: a suspend whose die's R/B# rises between its start job's grant and the job's
-  command step (a few cycles) is dropped there, after the job's CE# switch; R/B# rising
-  within the synchronizer latency before that step is left open by the sequencer chapter
-  (the suspend then reaches a die that has just finished).
+* Sequencer: a suspend whose start job is granted before its die's R/B# rises, or in the
+  first cycle the synchronized R/B# shows high, is dropped in the job's command step after
+  the job's CE# switch; R/B# rising within the synchronizer latency before that step is left
+  open by the sequencer chapter (the suspend then reaches a die that has just finished).
 * Channel: a two-plane operation's wait for R/B# inside its start job and its busy phase
   after the last confirm each have the whole per-kind limit, so such an operation can be busy
   for up to twice the limit before TIMEOUT (chosen so that no operation that finishes today
