@@ -348,7 +348,7 @@ sequencer, in the channel, and none of the other units).
 
 | Run | RTL | Cells | Macros | Area (um^2) | WNS (ps) | Worst path |
 |-----|-----|------:|-------:|-----:|----:|------------|
-| boot | this | 483,967 | 41 | 72,740 | +346.9 | `u_sched/g_die[0].u_die/u_ent/ent_o[95] -> g_die[0].u_die/cand_o[155]` (55 cells) |
+| boot | this | 483,453 | 41 | 72,721 | +346.9 | `u_sched/g_die[0].u_die/u_ent/ent_o[95] -> g_die[0].u_die/cand_o[155]` (55 cells) |
 | dc_regs | earlier | 17,445 | 0 | 2,314 | +841.0 | `reg_req_i[39] -> cq_restart_q[3]` (18 cells) |
 | dc_apb_bridge | earlier | 1,048 | 0 | 180 | +1198.6 | `state_q[3] -> apb_rsp_o[13]` (3 cells) |
 | dc_axi_master | earlier | 32,132 | 0 | 4,581 | +510.9 | `axi_rsp_i[521] -> rd_req_ready_o[1]` (13 cells) |
@@ -359,27 +359,29 @@ sequencer, in the channel, and none of the other units).
 | dc_rec | earlier | 20,466 | 10 | 5,401 | +682.8 | `ev_i[71] -> sec_res_ready_o` (9 cells) |
 | dc_xor | earlier | 46,851 | 16 | 50,023 | +822.5 | `cmd_i[2] -> cmd_ready_o` (6 cells) |
 | dc_xor_rdo | earlier | 4,901 | 0 | 635 | +861.1 | `ro_valid_i -> ro_ready_o` (3 cells) |
-| dc_chan | this | 57,356 | 0 | 8,043 | +603.7 | `ctl_i[845] -> u_unit.u_seq.g_die[3].u_die.poll_q[6]` (28 cells) |
+| dc_chan | this | 55,753 | 0 | 7,926 | +547.9 | `ctl_i[845] -> u_unit.u_seq.g_die[1].u_die.poll_q[4]` (28 cells) |
 | dc_buf | earlier | 175,614 | 480 | 186,617 | +244.2 | `req_i[1049] -> req_ready_o[13]` (15 cells) |
 | dc_kes | earlier | 121,662 | 0 | 15,205 | +1374.9 | `u_unit.hp_q -> u_unit.acc_b_q[10]` (23 cells) |
 | dc_chien | earlier | 157,794 | 0 | 24,787 | +1054.3 | `u_unit.nblk_q[0] -> loc_ready_o` (12 cells) |
 | dc_corr | earlier | 134,162 | 36 | 26,800 | +453.4 | `kill_i[88] -> u_unit.g_fold[2].u_q.u_wq.g_ram.rd_ptr_q[1]` (20 cells) |
 | dc_lane | earlier | 210,344 | 0 | 30,824 | +978.0 | `syn_ready_i -> u_unit/u_rd/u_word_fifo/g_flop.mem_q[1][492]` (23 cells) |
 
-Every run meets its clock. This version's rows: the boot top +346.9 ps (483,967 cells)
+Every run meets its clock. This version's rows: the boot top +346.9 ps (483,453 cells)
 against +233.8 (484,113) in the previous version: its worst path had run from the channel's
 walker through the channel reset's flush into every die context's job request and on through
-the arbiter to the walker, and the die contexts' requests are no longer gated by the flush
-(the arbiter grants nothing while it runs), so the worst path is now in the scheduler's die
-engine; with the request gated, the suspend withdrawal's two forms gave +200.6 and +209.4.
-The channel +603.7 ps against +613.6: worse by 9.9 ps, its worst path from the control
-inputs to a die context's poll timer, logic this version did not change (the channel ranged
-from +603.7 to +647.9 over the four forms synthesized in this version). The scheduler
-(+144.3) and the front end (+52.9) are of the previous version's RTL, unchanged since.
+the arbiter to the walker; the die contexts' requests are no longer gated by the flush (the
+arbiter grants nothing while it runs), so the worst path is now in the scheduler's die
+engine (with the request gated, the first forms of the suspend withdrawal gave +200.6 and
++209.4). The channel +547.9 ps against +613.6: worse by 65.7 ps, its worst path from the
+control inputs to a die context's poll timer (the first-check delay against T_WB plus the
+R/B# latency, a ripple of adder and comparator cells), logic this version did not change;
+over the five forms of this version's change synthesized, the channel's WNS ranged from
++547.9 to +647.9, each time on a path from the control inputs. The scheduler (+144.3) and the front end (+52.9) are of the previous version's RTL,
+unchanged since.
 
 Boot cells per unit instance (make synth RUNS=boot of this version, from each module's own
 cells times its instances in the hierarchical statistics, checked against the total):
-scheduler 151,631, both channels 88,491, codec 67,062, front end 49,268, DMA 35,182, AXI
+scheduler 151,630, both channels 87,978, codec 67,062, front end 49,268, DMA 35,182, AXI
 bridge 21,743, AXI master 21,357, register file 15,570, recovery engine 14,168, buffer
 manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue 1,928.
 
@@ -389,7 +391,7 @@ manager 6,785 (with its macros), XOR engine 5,542, its read-out unit 5,240, glue
 config include and one SDC: the synthesis SDC with the reset's recovery and removal checks
 from placement on; corners WC and BC; hold repair with a 10 ps margin; `syn/pnr.sh` reads
 the flow's reports and fails on a missing section, an unparsed figure, an unfinished run, a
-routing DRC violation or a negative slack). The boot top is 483,967 cells (make synth
+routing DRC violation or a negative slack). The boot top is 483,453 cells (make synth
 RUNS=boot of this version), past 40,000, so layout goes unit by unit; this machine fits
 about 60,000 cells per run. Slacks in ps of the routed design (setup WNS, hold WHS, reset
 recovery and removal
@@ -592,9 +594,9 @@ Targets missed:
   error through one buffer port at two port cycles per word, about 48 port cycles per
   34-cycle sector time; a second correction port (buffer manager and top) or corrections
   through the lanes' ports is the fix, not started.
-* Area: the boot top synthesizes to 483,967 cells (make synth RUNS=boot of this version;
+* Area: the boot top synthesizes to 483,453 cells (make synth RUNS=boot of this version;
   484,113 in the previous version), still far past what two channels, 16 tags and one 16-bit
-  lane need: the scheduler is 151,631 cells, the two channels 88,491, the codec 67,062
+  lane need: the scheduler is 151,630 cells, the two channels 87,978, the codec 67,062
   (Synthesis). Below the 60,000 cells of one layout run neither the scheduler nor the codec
   fits; that needs architecture work (fewer or shared per-die engines, a cheaper CAM, a
   smaller per-die candidate record; for the codec the error-word queue in a macro or a

@@ -14,7 +14,7 @@ machine ran simulations and layouts beside these runs, so the synthesis times ar
 
 | run | top | cells | macros | area | WNS | worst path start -> end | depth | synthesis |
 |-----|-----|------:|-------:|-----:|----:|-------------------------|------:|----------:|
-| boot | idn_top_boot | 483967 | 41 | 72740.472000 | 346.9 | u_top.u_top/u_sched/g_die[0].u_die/u_ent/ent_o[95]$_DFF_PN0_ -> u_top.u_top/u_sched/g_die[0].u_die/cand_o[155]$_DFFE_PP_ | 55 | 12 min, 1.9 GB |
+| boot | idn_top_boot | 483453 | 41 | 72720.934800 | 346.9 | u_top.u_top/u_sched/g_die[0].u_die/u_ent/ent_o[95]$_DFF_PN0_ -> u_top.u_top/u_sched/g_die[0].u_die/cand_o[155]$_DFFE_PP_ | 55 | 11 min, 1.9 GB |
 | dc_regs | idn_regs | 17445 | 0 | 2314.356300 | 841.0 | reg_req_i[39] -> cq_restart_q[3]$_DFF_PN0_ | 18 | 1 min, 0.3 GB |
 | dc_apb_bridge | idn_apb_bridge | 1048 | 0 | 180.544140 | 1198.6 | state_q[3]$_DFF_PN0_ -> apb_rsp_o[13] | 3 | 1 min, 0.3 GB |
 | dc_axi_master | idn_syn_axi_master | 32132 | 0 | 4581.021420 | 510.9 | axi_rsp_i[521] -> rd_req_ready_o[1] | 13 | 4 min, 0.4 GB |
@@ -25,7 +25,7 @@ machine ran simulations and layouts beside these runs, so the synthesis times ar
 | dc_rec | idn_rec | 20466 | 10 | 5401.343020 | 682.8 | ev_i[71] -> sec_res_ready_o | 9 | 14 min, 0.3 GB |
 | dc_xor | idn_syn_xor | 46851 | 16 | 50023.324480 | 822.5 | cmd_i[2] -> cmd_ready_o | 6 | 7 min, 0.4 GB |
 | dc_xor_rdo | idn_syn_xor_rdo | 4901 | 0 | 635.221440 | 861.1 | ro_valid_i -> ro_ready_o | 3 | 3 min, 0.3 GB |
-| dc_chan | idn_syn_chan | 57356 | 0 | 8042.546700 | 603.7 | ctl_i[845] -> u_unit.u_seq.g_die[3].u_die.poll_q[6]$_DFFE_PN0P_ | 28 | 2 min, 0.5 GB |
+| dc_chan | idn_syn_chan | 55753 | 0 | 7925.790060 | 547.9 | ctl_i[845] -> u_unit.u_seq.g_die[1].u_die.poll_q[4]$_DFFE_PN0P_ | 28 | 2 min, 0.5 GB |
 | dc_buf | idn_syn_buf | 175614 | 480 | 186616.506660 | 244.2 | req_i[1049] -> req_ready_o[13] | 15 | 54 min, 0.8 GB |
 | dc_kes | idn_syn_kes | 121662 | 0 | 15205.234140 | 1374.9 | u_unit.hp_q$_DFFE_PN0P_ -> u_unit.acc_b_q[10]$_SDFFE_PP0P_ | 23 | 16 min, 0.6 GB |
 | dc_chien | idn_syn_chien | 157794 | 0 | 24786.845640 | 1054.3 | u_unit.nblk_q[0]$_DFFE_PP_ -> loc_ready_o | 12 | 114 min, 1.3 GB |
@@ -38,8 +38,8 @@ own cells times its instances, summed per unit instance, checked against the des
 
 | run | unit | cells | area |
 |-----|------|------:|-----:|
-| boot | u_sched | 151631 | 18380 |
-| boot | g_chan[*] | 88491 | 11622 |
+| boot | u_sched | 151630 | 18380 |
+| boot | g_chan[*] | 87978 | 11603 |
 | boot | u_codec | 67062 | 9415 |
 | boot | u_fe | 49268 | 7831 |
 | boot | u_dma | 35182 | 7474 |
