@@ -408,7 +408,7 @@ included), at 400 MHz core and 500 MHz host:
 | scheduler part: event path (`pnr_sched_evq`) | 7,690 | 1,071 | 42.3% | +708.3 | +34.1 | +872.3 | +11.1 | 0 | 64 min, 3.6 GB | this version |
 | front-end part: ring fetch (`pnr_fe_fetch`) | 6,196 | 970 | 45.5% | +635.0 | +26.9 | +828.6 | +8.1 | 0 | 42 min, 2.5 GB | this version |
 | front-end part: tag table (`pnr_fe_tags`) | 6,753 | 1,675 | 49.9% | +1142.3 | +36.6 | +1462.5 | +10.0 | 0 | 61 min, 2.7 GB | this version |
-| channel part: sequencer (`pnr_seq`) | 24,007 | 2,979 | 43.5% | +296.9 | +20.1 | +669.1 | +5.4 | 0 | 216 min, 7.1 GB | this version |
+| channel part: sequencer (`pnr_seq`) | 23,933 | 2,974 | 43.4% | +341.8 | +23.7 | +734.2 | +6.7 | 0 | 50 min, 8.0 GB | this version |
 | channel part: PHY adapter (`pnr_phy`) | 18,638 | 2,595 | 42.2% | +606.1 | +18.9 | +816.9 | +9.5 | 0 | 93 min, 6.3 GB | this version |
 | codec part: Chien engine (`pnr_chien`) | 10,134 | 1,510 | 42.3% | +1071.8 | +30.5 | +1442.5 | +10.8 | 0 | 62 min, 4.0 GB | this version |
 | AXI master (`pnr_axi_master`) | 22,060 | 2,964 | 42.3% | +395.9 | +14.3 | +724.9 | +9.1 | 0 | 116 min, 6.9 GB | this version |
@@ -440,7 +440,9 @@ read-out unit and the per-die engine have never been laid out.
 Cells are the final standard cells (taps, ties, clock tree and repair buffers included);
 time and memory are the whole flow's and its largest step's, on a shared machine (the
 *this version* rows with `NUM_CORES=2`, up to six layouts at a time beside syntheses and
-simulations, at a load average of 6 to 24 on the 8 cores). To keep the machine's memory,
+simulations, at a load average of 6 to 24 on the 8 cores; the sequencer and the reservation
+unit, laid out in this version, with `NUM_CORES=4` and 2 beside `make test-long` and the
+`.ci/run` rehearsal). To keep the machine's memory,
 some runs were stopped for a while in detailed routing and continued (the DMA about 49
 minutes, the front-end dispatch about 27, the completion writer about 13, the lane about 12,
 the correction unit about 4; included in their times), and two runs ended in detailed
@@ -464,8 +466,8 @@ bridge, 277 in the codec dispatch, 25 in the channel share, 7 in the operation b
 +22.2 / +9.0, outputs +70.9 / +9.6 (184 hold buffers); event path inputs +34.1 / +11.1,
 outputs +75.1 / +11.1 (7); ring fetch inputs +26.9 / +8.1, outputs +73.0 / +8.2 (431); tag
 table inputs +36.6 / +11.1, outputs +71.9 / +10.0 (2,764: its RAM macros' write data come
-from its ports, integration chapter, Layout); sequencer inputs +20.1 / +5.4, outputs +59.4 /
-+5.4 (82); PHY adapter inputs +18.9 / +10.6, outputs +69.9 / +9.5 (137); Chien engine
+from its ports, integration chapter, Layout); sequencer inputs +23.7 / +6.7, outputs +63.0 /
++6.7 (99); PHY adapter inputs +18.9 / +10.6, outputs +69.9 / +9.5 (137); Chien engine
 inputs +30.5 / +10.8, outputs +77.7 / +14.1 (162); AXI master inputs +14.3 / +9.1 (the
 reset's removal check), outputs +74.0 / +10.8 (163); AXI bridge inputs +28.9 / +11.3 (data
 inputs; the reset's removal check +31.1 / +15.0), outputs +72.5 / +12.1 (26); buffer manager
