@@ -206,14 +206,15 @@ against a sector's data output of about 290 (t = 72, datacenter).
 
 R/B#-to-poll time. With the R/B# checks above, a busy period that ends during another
 die's data output is polled after (also when the die's suspend start job was waiting for
-the bus at the R/B# edge: it is withdrawn, see Events): the R/B# synchronizer latency (``CH_RB_LAT``, four
-cycles from the pin to the die context), the rest of the sector in progress when the die
-context sees R/B# high (a poll cannot go before that sector's end), the CE# switch with
-``T_RHW`` (about 50 cycles at the reset timings), and about 108 cycles for each other
-die's poll that goes first at that boundary (its CE# switch, four beats, ``T_WHR`` and the
-status byte; ``chan_bus_poll_dc``, last phase). An insert under way at the R/B# edge
-delays the poll only by the rest of that insert: the poll runs in the same pause, or at
-the boundary right after the CE# switch back.
+the bus at the R/B# edge: it is withdrawn a cycle later, see Events): the R/B#
+synchronizer latency (``CH_RB_LAT``, four cycles from the pin to the die context), the
+rest of the sector in progress when the die context sees R/B# high (a poll cannot go
+before that sector's end), the CE# switch with ``T_RHW`` (about 50 cycles at the reset
+timings), and about 108 cycles for each other die's poll that goes first at that boundary
+(its CE# switch, four beats, ``T_WHR`` and the status byte; ``chan_bus_poll_dc``, last
+phase). An insert under way at the R/B# edge delays the poll only by the rest of that
+insert: the poll runs in the same pause, or at the boundary right after the CE# switch
+back.
 
 The requirement set for it is one sector's output time plus ``POLL_INT``. A sector's
 output time is read as the time its output actually took on the bus, from its first to
@@ -250,21 +251,26 @@ Test                          polls  worst  remark
                                             its R/B# edge (program, erase): 58 and 56
                                             against 358
 ``chan_susp_poll_boot``       2      166    the same: 166 and 164 against 202
-``top_poll_lat_boot``         7      306    none above the bound; 2 above the nominal 202
-                                            (sectors of 386 and 431 cycles)
-``top_poll_lat_dc``           143    337    none above the bound or the nominal 358 (the
+``top_poll_lat_boot``         7      173    none above the bound or the nominal 202
+``top_poll_lat_dc``           173    337    none above the bound or the nominal 358 (the
                                             sectors waited for all at the full rate, 290)
+``top_susp_poll_boot``        6      165    die 0's suspend start waiting for the bus at its
+                                            R/B# edge (program); ``_erase_boot`` 10 polls,
+                                            worst 182; bound 202
+``top_susp_poll_dc``          8      303    the same at t = 5 (bound 329); ``_erase_dc`` 10
+                                            polls, worst 285
 ============================  =====  =====  ================================================
 
-Top-level figures of the inserts: random 4 KiB reads, one per die (``top_acc_dq_dc``, run
-on this RTL, which lets several polls run at one boundary), keep every channel's DQ bus
-between 81.2 % and 82.0 % busy over 20,000 cycles (the specification asks for 80 %);
-two-plane 16 KiB cache reads across 32 dies (``top_acc_read_dc``, measured before status
-polls and short starts were inserted, not run again) delivered 28.02 bytes per cycle in the
-steady window (middle half of the data) and 26.28 over the whole run (the specification
-asks for 26). In both, a die's next read arrives while another die's output runs, and its
-tR overlaps that output. In the channel bench, where every die's next read is already
-queued (``chan_dq_busy``), the inserts cost bus time instead (see Interleaving).
+Top-level figures of the inserts: random 4 KiB reads of programmed pages at t = 40, one
+outstanding per die (``top_acc_dq_dc``, make test-long on this RTL), keep every channel's
+DQ bus between 68.0 % and 72.4 % busy over 20,000 cycles, below the specification's 80 %
+(the completion path's round trip limits it, not the bus: README, Targets missed);
+two-plane 16 KiB cache reads across 32 dies (``top_acc_read_dc``, make test-long on this
+RTL) deliver 28.02 bytes per cycle in the steady window (middle half of the data) and
+26.27 over the whole run (the specification asks for 26). In both, a die's next read
+arrives while another die's output runs, and its tR overlaps that output. In the channel
+bench, where every die's next read is already queued (``chan_dq_busy``), the inserts cost
+bus time instead (see Interleaving).
 
 CE# and timing rules
 --------------------

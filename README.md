@@ -194,12 +194,12 @@ benches (`dv/scripts/objcache.sh`) and builds every bench at -O1, with line, bra
 covergroup coverage (the datacenter top bench with its covergroups only, in eight output
 groups); the mutant benches are built without coverage instrumentation. Measured on this
 version (`.ci/run` rehearsal on a clean clone with an empty HOME, 8 cores, with a layout
-and `make test-long` at four jobs beside it): the whole run 59 minutes wall-clock, 176
-CPU-minutes (user and system time); of `make test`, builds 58 CPU-minutes and tests 65 (the
-datacenter tests 27); `make mutants` 7.3 minutes wall-clock, 30 CPU-minutes. On a shared
+and `make test-long` at four jobs beside it): the whole run 55 minutes wall-clock, 173
+CPU-minutes (user and system time); of `make test`, builds 57 CPU-minutes and tests 64 (the
+datacenter tests 26); `make mutants` 7.8 minutes wall-clock, 33 CPU-minutes. On a shared
 machine CPU time runs above its figure on a quiet one, so a quiet run is expected lower, but
 not measured. The target is 30 minutes on 8 cores and 90 on 2: from these CPU-minutes two
-cores would take about 88 minutes (not run on two cores); the last landing's CI run took
+cores would take about 86 minutes (not run on two cores); the last landing's CI run took
 30.5 minutes on 8 cores: missed (Targets missed).
 
 ## Status
@@ -249,18 +249,13 @@ results). What runs:
   RTL and benches, on this 8-core machine shared with a layout and `make test-long`): 544
   tests, 543 passed; of `dv/known_issues.txt`, `codec_tput_t72_2k` failed as listed. Lint
   (26 Verilator, 86 slang runs), elaboration (26) and `make formal` passed. The whole
-  `.ci/run` took 59 minutes wall and 176 CPU-minutes (CI time, Targets missed).
-* `make test-long` (124 tests: the datacenter top-level tests and six datacenter scheduler
+  `.ci/run` took 55 minutes wall and 173 CPU-minutes (CI time, Targets missed).
+* `make test-long` (127 tests: the datacenter top-level tests and six datacenter scheduler
   tests), run to its end on this version's RTL (four jobs, benches built without coverage,
-  `IDN_TEST_TIMEOUT=5400` for the machine's load: three layouts, two syntheses and the
-  `.ci/run` rehearsal beside it; 466 CPU-minutes with the two bench builds, three hours
-  wall): 121 passed; of `dv/known_issues.txt`, `top_acc_dq_dc` failed as listed, and
-  `top_susp_rb_erase_dc` failed with the bench before this version's stimulus mend (its
-  line was then still listed; run again with the mend on this version's RTL it passed, 6 of
-  its 10 rounds reaching the race, 4 suspend commands, none with R/B# high beyond the
-  window, and `top_susp_rb_dc` passed with it; it left the list); `top_cb_fair_both_dc`,
-  listed until then, passed (the takes in the round). Figures in Measured figures and
-  Targets missed.
+  so the runner's cover summary fails as it must; `IDN_TEST_TIMEOUT=5400` for the machine's
+  load: a layout, two syntheses and the `.ci/run` rehearsal beside it; 285 CPU-minutes with
+  the two bench builds, 82 minutes wall): 126 passed; of `dv/known_issues.txt`,
+  `top_acc_dq_dc` failed as listed. Figures in Measured figures and Targets missed.
 * `make formal`: 24 runs, all passed in the `.ci/run` rehearsal (wall-clock limit 1,200 s
   per proof). The SECDED proofs use bitwuzla; parameters, properties and engines are in the
   common cells chapter and the buffer and scheduler chapters.
@@ -270,13 +265,13 @@ results). What runs:
   killed by their tests, 1 proved equivalent by eqy, 2 waived with their reasons in the
   table (m11, a read-modify-write hazard term of the correction unit, and m28, a retry
   condition of the recovery engine: each differs only on inputs the interface rules exclude;
-  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 437 s wall at 8
-  jobs, 1,823 CPU-seconds on the loaded machine; the mutant benches are built without
+  argued, not proved), no survivor (`.ci/run` rehearsal of this version: 469 s wall at 8
+  jobs, 1,963 CPU-seconds on the loaded machine; the mutant benches are built without
   coverage instrumentation). m14 (`run_q` of the codec dispatcher reset to 1: jobs taken
   while the reset is applied) is killed by its new test `codec_reset_offer_boot`. Rows m07,
   m10, m36, m38 and m40 follow their lines through a rename or a realignment.
-* `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,542
-  of 6,578) and 97.9% of its branches (2,815 of 2,876), counted over every bench but the
+* `make coverage` over `make test` (the rehearsal's data): 99.5% of the RTL's lines (6,545
+  of 6,581) and 97.9% of its branches (2,817 of 2,878), counted over every bench but the
   datacenter top bench (covergroups only), target 90% each (a branch: each arm of an if,
   with an else that is not written, each case item and both arms of every `?:`; a line: an
   RTL line with a Verilator point, hit if any point on it ran); lowest units: regs 98.2% /
@@ -296,10 +291,9 @@ results). What runs:
 
 Each figure names the test that measured it (cycles are core cycles at 400 MHz). Targets
 are the requirements', or the specification's where a row says so. Top-level rows: the
-datacenter top, `make test-long` on this version's RTL (the read and program figures as in
-the previous version's run); the boot figure of `top_poll_lat_boot` of an earlier version;
-unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking its own figure, or
-earlier versions where the unit did not change.
+datacenter top, `make test-long` on this version's RTL; the boot figures `make test`
+(`.ci/run` rehearsal); unit-bench rows: `make test` (`.ci/run` rehearsal), each test checking
+its own figure, or earlier versions where the unit did not change.
 
 | Figure | Target | Measured | Test |
 |--------|--------|----------|------|
@@ -310,7 +304,8 @@ earlier versions where the unit did not change.
 | Top: sequential two-plane programs, tPROG 12,000, 12 pages per die, PROG_QUOTA 352, bytes taken from AXI: whole run (first doorbell to last program data beat read) / steady window | >= 24 B per cycle | 28.31 / 28.08 B per cycle (24.83 / 24.54 with programs reserved in command order) | `top_acc_prog_dc` |
 | Top: the same programs at a fixed AXI latency of 400 cycles | >= 24 B per cycle | 28.35 / 28.15 B per cycle (23.30 / 22.56 with programs reserved in command order) | `top_acc_prog_lat400_dc` |
 | Top: codec lane rate while a lane has work (worst lane), t = 40 with 20 errors, all channels reading (specification) | 64 bits per cycle per lane | 64.00 on every lane (63.95 with a two-entry lane job queue) | `top_codec_tput_dc` |
-| Top: R/B# high to the die's status poll during other dies' data output, against the measured sector output time + POLL_INT + 4 (specification) | within the bound | datacenter: 173 polls, worst 337 cycles, 0 above the bound (and 0 above the nominal 358); boot: 12 polls, worst 350, 0 above the bound (6 above the nominal 202: credit-limited sectors) | `top_poll_lat_dc`, `top_poll_lat_boot` |
+| Top: R/B# high to the die's status poll during other dies' data output, against the measured sector output time + POLL_INT + 4 (specification) | within the bound | datacenter: 173 polls, worst 337 cycles, 0 above the bound (and 0 above the nominal 358); boot: 7 polls, worst 173, 0 above the bound or the nominal 202 | `top_poll_lat_dc`, `top_poll_lat_boot` |
+| Top: the same for a die whose suspend start waits for the bus when its R/B# rises (program / erase suspend; specification) | within the bound | datacenter (t = 5, bound 329): worst 303 / 285 cycles over 8 / 10 polls; boot (bound 202): 165 / 182 over 6 / 10 | `top_susp_poll_dc`, `top_susp_poll_erase_dc`, `top_susp_poll_boot`, `top_susp_poll_erase_boot` |
 | Top: outstanding AXI transfers on distinct IDs, reads / writes, also with whole-page host buffers | 32 / 16 | 32 / 16 | `top_host_dc` |
 | Top: per-ring regulators, bytes in a 100,000-cycle window, rings 1 and 2 limited to 2 B per cycle with a 32 KiB burst (limit 232,768 + one command), ring 3 under its limit | at most the limit; ring 3 within 2% of its rate unregulated | rings 0..3: 1,048,576 / 196,608 / 196,608 / 819,200 (ring 3: 819,200 unregulated) | `top_regulator_dc` |
 | Top: the read setup of `top_acc_read_dc` with every read accumulating into the four XOR contexts (and the contexts read out and checked): steady / whole run (printed) (specification) | >= 26 B per cycle | 28.05 / 25.72 B per cycle | `top_xor_tput_read_dc` |
@@ -325,6 +320,7 @@ earlier versions where the unit did not change.
 | Channel bench: two-plane cache program chain, per page (data input 8,834, tPROG 11,020) | close to max of the two | 11,070.0 cycles | `chan_cache_prog_pipe_dc` |
 | Channel bench: two-plane cache read chain, per page (data output 8,832, tR 11,020) | close to max of the two | 11,026.0 cycles | `chan_cache_read_pipe_dc` |
 | Channel bench: R/B# high to status poll, worst / bound, several polls due in one sector | within the bound | 302 / 358 cycles | `chan_bus_poll_dc` |
+| Channel bench: R/B# high to status poll of a die whose suspend start waits behind another die's data output, program / erase suspend | within the bound | 58 / 56 cycles, bound 358 (boot 166 / 164, bound 202) | `chan_susp_poll_dc`, `chan_susp_poll_boot` |
 | DMA bench: delivery to host memory, 100 / 400 cycles of fixed memory latency | 26 B per cycle | 62.21 / 35.54 B per cycle (16 writes outstanding at 400) | `dma_tput_dc`, `dma_tput_lat400_dc` |
 | DMA bench: program fetch from host memory, 100 / 400 cycles | 24 B per cycle | 64.00 / 60.04 B per cycle (32 reads outstanding) | `dma_tput_prog_dc`, `dma_tput_prog_lat400_dc` |
 | XOR engine bench: one accumulate stream, 1,024 words | one word per cycle | 1,024 cycles, no stall | `xor_tput_dc` |
@@ -564,16 +560,16 @@ Targets missed:
   three quarters of the copybacks' bus time after the programs' last data. Not done: a
   quota share for copybacks, a priority of programs over copybacks beyond the rank.
 * CI time (two attempts, missed): the last CI run of a landing took 30.5 minutes on 8 cores
-  against 30; the `.ci/run` rehearsal of this version took 176 CPU-minutes (59 minutes wall
-  on a machine shared with a layout and `make test-long`), about 88 minutes on two cores
+  against 30; the `.ci/run` rehearsal of this version took 173 CPU-minutes (55 minutes wall
+  on a machine shared with a layout and `make test-long`), about 86 minutes on two cores
   against 90 by that count (not run on two cores; the previous version's rehearsal, on a
   machine with more beside it, counted 244). The earlier attempts: five datacenter
   scheduler tests moved to `make test-long` (their boot versions stay), the mutant benches
   built without coverage; measured and rejected: ccache (a mutant usually changes the
   model's headers, so its objects miss), -O0 (the datacenter top tests run at least 3.9
   times slower). The largest
-  parts are the bench builds (58 CPU-minutes in this rehearsal) and the tests (65, of which
-  the datacenter 27); the
+  parts are the bench builds (57 CPU-minutes in this rehearsal) and the tests (64, of which
+  the datacenter 26); the
   per-die scheduler engine is a third of the datacenter top's C++, so its restructuring is
   the next lever.
 * DQ busy (acceptance: random 4 KiB reads, one per die, every channel's DQ bus at least 80%
