@@ -52,18 +52,6 @@ class idn_test_poll_lat extends idn_test_base;
     n_loops_done++;
   endtask
 
-  // First check delay of the busy phase after its command (programmed timings).
-  function longint first_delay(idn_pkg::idn_ctl_t t, logic [7:0] c);
-    longint v = t.tim[IDN_TIM_POLL_I];
-    if (c == t.opt[IDN_OPT_PROG_2].code || c == t.opt[IDN_OPT_PROG_2PLANE].code)
-      v = t.tim[IDN_TIM_POLL_P];
-    else if (c == t.opt[IDN_OPT_ERASE_2].code) v = t.tim[IDN_TIM_POLL_E];
-    else if (c == t.opt[IDN_OPT_RESET].code) v = t.tim[IDN_TIM_RST];
-    else if (c == t.opt[IDN_OPT_SET_FEAT].code) v = t.tim[IDN_TIM_FEAT];
-    if (v < longint'(t.tim[IDN_TIM_WB]) + 4) v = longint'(t.tim[IDN_TIM_WB]) + 4;
-    return v;
-  endfunction
-
   task body();
     int unsigned a_bytes = idn_area_bytes(CFG, CFG.T_MAX);
     int unsigned sec_cyc = (a_bytes + CFG.PHY_BEATS - 1) / CFG.PHY_BEATS;
@@ -97,7 +85,7 @@ class idn_test_poll_lat extends idn_test_base;
         if (!env.phy[ch].plat[i].polled || !env.phy[ch].plat[i].during ||
             conf == t.opt[IDN_OPT_CACHE_PROG].code)
           continue;
-        ready = rise - env.phy[ch].plat[i].busy + first_delay(t, conf);
+        ready = rise - env.phy[ch].plat[i].busy + idn_nand_ops::first_delay(t, conf);
         if (ready < rise) ready = rise;
         lat = poll - ready;
         // The sector in progress when the die context sees R/B# high (the next one when that

@@ -72,13 +72,6 @@ class idn_test_susp_poll extends idn_test_base;
     end
   endtask
 
-  // Last edge at or before cycle c (-1: none).
-  function longint last_le(const ref longint q[$], longint c);
-    longint v = -1;
-    foreach (q[i]) if (q[i] <= c) v = q[i];
-    return v;
-  endfunction
-
   // First edge after cycle c (-1: none).
   function longint first_gt(const ref longint q[$], longint c);
     foreach (q[i]) if (q[i] > c) return q[i];
@@ -103,18 +96,6 @@ class idn_test_susp_poll extends idn_test_base;
     return -1;
   endfunction
 
-  // First check delay of the busy phase after its command (as idn_test_poll_lat).
-  function longint first_delay(idn_pkg::idn_ctl_t t, logic [7:0] c);
-    longint v = t.tim[IDN_TIM_POLL_I];
-    if (c == t.opt[IDN_OPT_PROG_2].code || c == t.opt[IDN_OPT_PROG_2PLANE].code)
-      v = t.tim[IDN_TIM_POLL_P];
-    else if (c == t.opt[IDN_OPT_ERASE_2].code) v = t.tim[IDN_TIM_POLL_E];
-    else if (c == t.opt[IDN_OPT_RESET].code) v = t.tim[IDN_TIM_RST];
-    else if (c == t.opt[IDN_OPT_SET_FEAT].code) v = t.tim[IDN_TIM_FEAT];
-    if (v < longint'(t.tim[IDN_TIM_WB]) + 4) v = longint'(t.tim[IDN_TIM_WB]) + 4;
-    return v;
-  endfunction
-
   // Every 61h to die 0 after cycle c: R/B# low, or risen at most WIN cycles before.
   function void chk_61h(int unsigned k, longint c0);
     idn_nand_pkg::idn_nand_die d0 = env.phy[0].die[0];
@@ -122,8 +103,8 @@ class idn_test_susp_poll extends idn_test_base;
       longint c, lr, lf;
       if (d0.cmd_log[j].cyc <= c0 || d0.cmd_log[j].op != OP_SUSP_R) continue;
       c  = d0.cmd_log[j].cyc;
-      lr = last_le(rise_q, c);
-      lf = last_le(fall_q, c);
+      lr = idn_nand_ops::last_le(rise_q, c);
+      lf = idn_nand_ops::last_le(fall_q, c);
       n_susp++;
       if (lr > lf && c - lr > WIN) begin
         n_viol++;
@@ -257,7 +238,7 @@ class idn_test_susp_poll extends idn_test_base;
                             ));
         continue;
       end
-      ready = rise - busy + first_delay(ctl, conf);
+      ready = rise - busy + idn_nand_ops::first_delay(ctl, conf);
       if (ready < rise) ready = rise;
       lat = poll - ready;
       t_sect = longint'(sec_cyc);

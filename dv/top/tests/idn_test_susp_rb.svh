@@ -60,13 +60,6 @@ class idn_test_susp_rb extends idn_test_base;
     end
   endtask
 
-  // Last edge at or before cycle c (-1: none).
-  function longint last_le(const ref longint q[$], longint c);
-    longint v = -1;
-    foreach (q[i]) if (q[i] <= c) v = q[i];
-    return v;
-  endfunction
-
   // Scheduler acceptance of the tag (probe what 2), -1 when not seen.
   function longint accept_cyc(int unsigned tag, longint from);
     foreach (idn_unit_probe::chev[j]) begin
@@ -125,8 +118,8 @@ class idn_test_susp_rb extends idn_test_base;
     foreach (d0.cmd_log[j]) begin
       if (d0.cmd_log[j].cyc <= t0 || d0.cmd_log[j].op != OP_SUSP_R) continue;
       c  = d0.cmd_log[j].cyc;
-      lr = last_le(rise_q, c);
-      lf = last_le(fall_q, c);
+      lr = idn_nand_ops::last_le(rise_q, c);
+      lf = idn_nand_ops::last_le(fall_q, c);
       n_susp++;
       if (lr > lf && c - lr > WIN) begin
         n_viol++;
