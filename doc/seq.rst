@@ -675,36 +675,36 @@ a poll when only one sector is left; at most one poll per die and one start per 
 no request, discard, descriptor take or cut while a data output is paused, and no credit,
 descriptor, walker start or transmit FIFO read by the inserted job; a resumed output
 issues a column change before its next data-out request; a wait for the die inside a job
-lasts at most the read or program limit (plus four cycles); no beat after a timeout in such
-a wait; a suspend command only while its die's synchronized R/B# is low, and a suspend job
-that sent none says so in its result. Sequencer: an inserted job is
-an insertable job that its die requests and is granted; while a poll of a die not yet
-polled at the boundary waits, the inserted job is such a poll; the oldest waiting poll is
-one die; one grant at most. Timing counters: one beat kind per cycle, column change (E0h, or the
-last column beat of 85h) only on a command or address beat. Data output: descriptors taken
-only when offered, no request together with a command or address beat. Die context:
-pending register push only when empty; grants only with a request; job requests stable
-until granted (only the cut planes of a read grow, a timeout withdraws a poll, a die that
-shows ready withdraws its suspend start, and only then); results
-only for the running job of this die (also after its timeout in the job's wait); a wait
-inside a job only while the die's job runs; a suspend taken only from a program or erase,
-``T_WB + 4`` cycles or more after the job that began the busy phase, with R/B# low; a
-suspend job without its command, or a suspend start withdrawn, only for the suspend of the
-die's suspended operation, which is then back in its busy phase; events
-stable until taken; no flush while a ``DATA_DONE`` waits to be queued. Sequencer: operation
-die
-in range and stable; frees stable; released slots queued and a read report only for a
-queued slot not yet released; a slot freed only after its read report and read once per
-free (no program slot freed twice); at a plane's confirm (or its step skipped after a
-timeout) every slot of the plane has been read; at the end of a program's data input the walker is idle and every slot of the program
-freed or released in the queue; jobs taken when offered; reset results only during the
-channel reset. Walker: start when idle, slot queue room, lookup
+lasts at most the read or program limit (plus four cycles); no beat after a timeout in
+such a wait; a suspend command only while its die's synchronized R/B# is low, and a
+suspend job that sent none says so in its result. Sequencer: an inserted job is an
+insertable job that its die requests and is granted; while a poll of a die not yet polled
+at the boundary waits, the inserted job is such a poll; the oldest waiting poll is one
+die; one grant at most, and none while the channel reset's flush runs (the die contexts'
+requests are not gated by it). Timing counters: one beat kind per cycle, column change
+(E0h, or the last column beat of 85h) only on a command or address beat. Data output:
+descriptors taken only when offered, no request together with a command or address beat.
+Die context: pending register push only when empty; grants only with a request; job
+requests stable until granted (only the cut planes of a read grow, a timeout withdraws a
+poll, a die that shows ready withdraws its suspend start, and only then); results only for
+the running job of this die (also after its timeout in the job's wait); a wait inside a
+job only while the die's job runs; a suspend taken only from a program or erase, ``T_WB +
+4`` cycles or more after the job that began the busy phase, with R/B# low; a suspend job
+without its command, or a suspend start withdrawn, only for the suspend of the die's
+suspended operation, which is then back in its busy phase; events stable until taken; no
+flush while a ``DATA_DONE`` waits to be queued. Sequencer: operation die in range and
+stable; frees stable; released slots queued and a read report only for a queued slot not
+yet released; a slot freed only after its read report and read once per free (no program
+slot freed twice); at a plane's confirm (or its step skipped after a timeout) every slot
+of the plane has been read; at the end of a program's data input the walker is idle and
+every slot of the program freed or released in the queue; jobs taken when offered; reset
+results only during the channel reset. Walker: start when idle, slot queue room, lookup
 responses expected, handshake stability. Arbiter and credit counter (common cells):
 one-hot grants only to requesters, fairness; no take without credit, no overflow.
 Configuration checks (``$fatal`` in if-generate blocks at elaboration): configuration
-legal, dies per channel and channel index in range, page and sector area within the
-column and area counters, four PHY beats at least (features and ID in one cycle), die
-index of a die context in range.
+legal, dies per channel and channel index in range, page and sector area within the column
+and area counters, four PHY beats at least (features and ID in one cycle), die index of a
+die context in range.
 
 Choices where the specification leaves room
 --------------------------------------------
